@@ -1,0 +1,475 @@
+.. ============================================================================
+.. interface.rst : ports, registers, descriptor and timing at the block edge
+.. ============================================================================
+
+==========================
+Potto-RTS Interface
+==========================
+
+1 Overview
+==========
+
+Potto-RTS is one synchronous block on ``i_clk`` (384 MHz) with a synchronous
+active-low reset ``i_rst_n``. The only asynchronous input is ``i_trigger``.
+The build parameter ``BUILD`` of ``prt_top`` selects W (one channel, four
+samples per clock) or M (four channels, one sample per clock each). All widths
+and codes quoted here are constants of ``prt_pkg``, and the C register header
+``sw/prt_regs.h`` repeats the register map for software.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The following table lists the ports of ``prt_top``.
+
+=====================  =====  ======  =================================================
+Port                   Dir    Width   Description
+=====================  =====  ======  =================================================
+``i_clk``              in     1       Clock, 384 MHz
+``i_rst_n``            in     1       Synchronous reset, active low
+``i_adc_valid``        in     4       Lane valid
+``i_adc_data``         in     128     Four lanes of 16-bit I and Q (``group_t``)
+``i_adc_ovr``          in     4       Lane overrange flag from the converter
+``i_trigger``          in     1       Transmit trigger, asynchronous, active high
+``i_axil_*``           in     --      AXI4-Lite subordinate, 12-bit address, 32-bit data
+``o_axil_*``           out    --      AXI4-Lite subordinate responses
+``o_axi_ar*``          out    --      AXI4 read address, 40-bit address, 4-bit ID
+``i_axi_r*``           in     --      AXI4 read data, 128-bit
+``o_axi_rready``       out    1       AXI4 read data ready
+``o_dac_valid``        out    4       Lane valid
+``o_dac_data``         out    128     Four lanes of 16-bit I and Q
+``o_dac_ovr``          out    4       Lane saturated in the AGC
+``o_pulse_marker``     out    1       First output group of a pulse's receive window
+``o_cpi_marker``       out    1       As ``o_pulse_marker``, first pulse of a CPI only
+``o_irq``              out    1       Interrupt, level, active high
+``o_record_valid``     out    1       Status record strobe, one clock
+``o_record``           out    226     Per-CPI status record (``status_rec_t``)
+=====================  =====  ======  =================================================
+
+2.2 Sample lanes
+----------------
+
+Lane k occupies bits 32k+15 to 32k (I) and 32k+31 to 32k+16 (Q) of the
+128-bit group. The lane mapping depends on the build.
+
+=====  ==========================================================
+Build  Lane k carries
+=====  ==========================================================
+W      Sample 4n+k of the single channel in clock n (lane 0 oldest)
+M      Sample n of channel k
+=====  ==========================================================
+
+The output uses the same mapping. ``o_dac_valid`` is all ones from the first
+clock after reset, and the output is zero wherever no echo is present.
+
+2.3 Reset
+---------
+
+While ``i_rst_n`` is low, every AXI4-Lite ready is low, the AXI4 manager
+issues no address, converter input is ignored, ``o_dac_valid`` is low, the
+output data, markers, interrupt and record strobe are zero. Registers return
+to the reset values of section 3. Scene tables are not cleared, but no scene
+is valid after reset. The interconnect must be reset with the block, because a
+read response in flight at reset is not accepted. Every port accepts a
+transfer in the first clock after ``i_rst_n`` rises.
+
+Window memory words that have not been written since reset read as zero, so a
+reset in mid-pulse never replays old samples.
+
+3 Registers
+===========
+
+3.1 Access rules
+----------------
+
+The AXI4-Lite subordinate has one write and one read in progress at most. A
+write address and write data may arrive in either order; the write takes
+effect in the clock after both have been accepted, and the response follows.
+A read is answered in the clock after its address is accepted. When a read and
+a write of the same register are accepted in the same clock, the read returns
+the value before the write. ``*_prot`` is ignored and ``wstrb`` applies per
+byte. An access to an address outside the map returns SLVERR, and a read of it
+returns zero. A write to a read-only register is ignored and returns OKAY.
+
+3.2 Register map
+----------------
+
+The following table gives the register map. Offsets are in bytes.
+
+======  ====================  ======  ===========  ============================================
+Offset  Name                  Access  Reset        Fields
+======  ====================  ======  ===========  ============================================
+0x000   ``ID``                RO      0x50525453   "PRTS"
+0x004   ``VERSION``           RO      0x00010000   Bit 31 is 1 in build M
+0x008   ``CTRL``              RW      0            See 3.3
+0x00C   ``STATUS``            RO      --           See 3.4
+0x010   ``DESC_ADDR_LO``      RW      0            Descriptor address bits 31:0
+0x014   ``DESC_ADDR_HI``      RW      0            Descriptor address bits 39:32 in 7:0
+0x018   ``DOORBELL``          WO      --           Write with bit 0 set to fetch a descriptor
+0x01C   ``DESC_RESULT``       RO      0            Bits 2:0 reason, bit 8 done, bit 9 fetching
+0x020   ``SCENE_ACTIVE``      RO      0            Scene ID of the active scene
+0x024   ``SCENE_PENDING``     RO      0            Scene ID of the pending scene
+0x028   ``IRQ_STATUS``        W1C     0            See 3.5
+0x02C   ``IRQ_ENABLE``        RW      0            Same bits as ``IRQ_STATUS``
+0x030   ``TRIG_CFG``          RW      0x00000304   Bits 3:0 glitch filter length, 11:8 missing limit
+0x034   ``ENV_HIGH``          RW      0            Envelope open threshold, bits 15:0
+0x038   ``ENV_LOW``           RW      0            Envelope close threshold, bits 15:0
+0x03C   ``ENV_MIN_WIDTH``     RW      0            Minimum envelope gate width in clocks, bits 15:0
+0x040   ``DC_CFG``            RW      0            Bits 3:0 DC tracker shift
+0x044   ``AGC_TARGET``        RW      0x4000       Peak target, bits 14:0
+0x048   ``AGC_MANUAL``        RW      0x00118000   Bits 15:0 fine gain, 21:16 shift
+0x080   ``COUNTER[i]``        RC      0            Counter i at 0x080 + 4i, see 3.6
+0x100   ``RECORD[i]``         RO      0            Word i of the last status record, i = 0 to 7
+0x180   ``LOG_STATUS``        RO      0            Bits 6:0 entries held
+0x184   ``LOG_DATA_LO``       RO      0            Head entry bits 31:0 (info)
+0x188   ``LOG_DATA_HI``       RO      0            Head entry: 15:0 pulse, 20:16 code, 31 valid
+======  ====================  ======  ===========  ============================================
+
+3.3 CTRL
+--------
+
+The following table gives the fields of ``CTRL``.
+
+=====  =================  ======================================================
+Bits   Field              Meaning
+=====  =================  ======================================================
+0      ``ENABLE``         Run the emulator; clearing it drains and stops
+1      ``GATE_ENVELOPE``  0 gate from trigger and width, 1 gate from envelope
+2      ``DC_ENABLE``      Track and subtract the input DC offset
+9:8    ``AGC_MODE``       0 automatic, 1 manual (``AGC_MANUAL``), 2 frozen, 3 as 0
+10     ``NOISE_ENABLE``   Receiver noise on
+11     ``CLUTTER_ENABLE`` Clutter on
+=====  =================  ======================================================
+
+``AGC_MODE``, ``NOISE_ENABLE`` and ``CLUTTER_ENABLE`` are shadowed and take
+effect when the next CPI-first marker reaches the output side. The other
+fields take effect in the clock after the write.
+
+3.4 STATUS
+----------
+
+The following table gives the fields of ``STATUS``.
+
+=====  ===============  =========================================================
+Bit    Field            Meaning
+=====  ===============  =========================================================
+0      ``RUNNING``      Enabled and issuing pulses
+1      ``SCENE_VALID``  A scene is active
+2      ``PENDING``      A validated scene waits for a CPI boundary
+3      ``FETCHING``     A descriptor fetch is in progress
+4      ``BANK``         Bank of the active scene
+5      ``IDLE``         Disabled, nothing in flight
+6      ``LOCK_LOST``    The flywheel stopped after missing triggers, cleared by the next pulse
+7      ``BANK_FREE``    The inactive bank may be loaded
+=====  ===============  =========================================================
+
+3.5 Interrupts
+--------------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
+set. A status bit set by an event and cleared by a write in the same clock
+stays set.
+
+=====  ====================  =================================================
+Bit    Name                  Set when
+=====  ====================  =================================================
+0      ``DESC_DONE``         A descriptor was accepted
+1      ``DESC_REJECT``       A doorbell or descriptor was rejected
+2      ``RECORD``            A status record was written
+3      ``LOG``               The error log became non-empty
+4      ``LOCK_LOST``         The flywheel lost lock
+5      ``LOG_OVERFLOW``      An entry was dropped because the log was full
+=====  ====================  =================================================
+
+3.6 Counters
+------------
+
+Every counter is 32 bits and saturates at all ones. A write of any value to a
+counter clears it, and an event in the same clock as the clear is lost. The
+index i is ``counter_e`` of ``prt_pkg``.
+
+===  ====================  ==================================================
+i    Name                  Counts
+===  ====================  ==================================================
+0    ``PULSES``            Pulse strobes issued
+1    ``TRIGGERS``          Triggers accepted in the window
+2    ``GLITCHES``          Triggers shorter than the glitch filter
+3    ``EARLY``             Triggers before the accept window
+4    ``MISSING``           Flywheel pulses for missing triggers
+5    ``LATE``              Triggers after the accept window
+6    ``LOCK_LOST``         Losses of lock
+7    ``OVR_PULSES``        Pulses with overrange inside the gate
+8    ``GAP_PULSES``        Pulses with valid gaps inside the gate
+9    ``ENV_MISSING``       Armed envelope gates that never opened
+10   ``SET_LATE``          Pulses released without their set
+11   ``SET_STALE``         Sets discarded as older than the released pulse
+12   ``DESC_ACCEPTED``     Descriptors accepted
+13   ``DESC_REJECTED``     Doorbells and descriptors rejected
+14   ``LOG_OVERFLOW``      Log entries dropped
+15   ``CPIS``              Status records written
+16   ``OUT_SAT``           Clocks with at least one saturated output lane
+17   ``COEF_SAT``          Sets with at least one saturated coefficient
+18   ``DROPPED``           Sets with at least one dropped contribution
+===  ====================  ==================================================
+
+3.7 Error log
+-------------
+
+The log holds 64 entries. An entry is added for each fault of section 7 of
+the design description, one per pulse and kind. ``LOG_DATA_LO`` and
+``LOG_DATA_HI`` show the oldest entry, and a read of ``LOG_DATA_HI`` removes
+it. An entry that arrives while the log is full is dropped and counted. Two
+sources reporting in the same clock are both kept, in the order timing,
+ingress, taps, host.
+
+The following table lists the codes (``log_code_e``).
+
+====  =====================  =======================================
+Code  Name                   Info word
+====  =====================  =======================================
+1     ``GLITCH``             Width of the glitch in clocks
+2     ``EARLY``              Clocks before the accept window
+3     ``MISSING``            0
+4     ``LATE``               Clocks after the accept window
+5     ``LOCK_LOST``          Consecutive missing triggers
+6     ``OVERRANGE``          Overrange samples in the gate
+7     ``GAP``                Invalid samples in the gate
+8     ``ENVELOPE_MISS``      0
+9     ``SET_LATE``           0
+10    ``SET_STALE``          Pulse number of the discarded set
+11    ``DESC_REJECT``        Reason code
+12    ``LANE_MISMATCH``      Clocks with partly valid groups (W)
+====  =====================  =======================================
+
+3.8 Status record
+-----------------
+
+One record is written per CPI, when the CPI's last receive window has left
+the output, or when the block drains after a disable or a loss of lock. It is
+driven on ``o_record`` with a one-clock ``o_record_valid`` and kept in
+``RECORD[0..7]`` (``status_rec_t`` packed, bit 0 of the struct in bit 0 of
+word 0). A read of ``RECORD[0]`` takes a snapshot of the whole record, and
+``RECORD[1..7]`` read from that snapshot, so a record is never read torn.
+
+The following table gives the fields, from the most significant.
+
+========================  =====  ==================================================
+Field                     Bits   Meaning
+========================  =====  ==================================================
+``cpi``                   16     CPI number
+``scene_id``              32     Scene of the CPI
+``pulses``                11     Pulses released in the CPI
+``broken``                1      The CPI ended on a loss of lock or a disable
+``gain_shift``            6      AGC shift applied in the CPI
+``gain_fine``             16     AGC fine gain applied in the CPI
+``dropped``               16     Contributions dropped, saturating
+``dropped_power``         32     Sum of the dropped contributions' squared magnitude
+``coef_saturations``      16     Coefficients saturated
+``out_saturations``       32     Output lanes saturated
+``overrange``             16     Overrange samples inside the gates
+``gaps``                  16     Invalid samples inside the gates
+``trigger_faults``        8      Glitch, early, missing and late triggers
+``set_faults``            8      Pulses released without their set
+========================  =====  ==================================================
+
+4 Descriptor
+============
+
+4.1 Layout
+----------
+
+A descriptor is a fixed block of 1,577 beats of 16 bytes in host memory,
+little-endian, at a 16-byte aligned address. Beat b is bytes 16b to 16b+15,
+and bit i of a beat is bit i mod 8 of byte 16b + i div 8.
+
+The following table gives the sections.
+
+==========  ======  ==========================================================
+First beat  Beats   Contents
+==========  ======  ==========================================================
+0           8       Header (4.2)
+8           128     64 target records of two beats (4.3)
+136         256     256 scatterer records, index 4t+s (4.4)
+392         1024    2,048 path records of 64 bits, two a beat, index 8(4t+s)+p
+1416        32      Antenna table, 256 entries of 16 bits, eight a beat
+1448        128     Clutter range profile, 1,024 entries of 16 bits
+1576        1       CRC-32 in bits 31:0, other bits zero
+==========  ======  ==========================================================
+
+The CRC is CRC-32 as in IEEE 802.3 (reflected, initial value all ones, final
+inversion), computed over bytes 0 to 25,215 in address order.
+
+4.2 Header
+----------
+
+The following table gives the header fields as beat and bit ranges.
+
+====  ========  ====================  ===================================================
+Beat  Bits      Field                 Meaning and range
+====  ========  ====================  ===================================================
+0     31:0      ``magic``             0x31545250 ("PRT1")
+0     63:32     ``scene_id``          Any
+0     70:64     ``targets``           0 to 64
+1     15:0      ``pri``               PRI in clocks, 3,840 to 38,400
+1     26:16     ``cpi_len``           Pulses per CPI, 1 to 1,024
+1     40:32     ``early``             Early trigger window, 0 to 384 clocks
+1     52:48     ``late``              Late trigger window, 0 to 16 clocks
+1     78:64     ``coarse_delay``      D in clocks, 0 to 16,384
+1     95:80     ``gate_delay``        Gate delay after the pulse reference, clocks
+1     111:96    ``gate_width``        Gate width in clocks, at least 1
+1     127:112   ``arm_window``        Envelope arming window in clocks
+2     39:0      ``k_phase``           Carrier turns per range LSB, units of 2^-52
+2     79:40     ``k_delay``           Samples per range LSB, units of 2^-56
+2     95:80     ``amp_scale``         Amplitude scale, see the numbers specification
+2     111:96    ``path_ratio``        Attenuation per path index, unsigned 2^-16 (0.6 is 39,322)
+2     117:112   ``agc_init_shift``    Initial AGC shift, 0 to 40
+3     15:0      ``agc_init_fine``     Initial AGC fine gain, unsigned 2^-15
+3     31:16     ``noise_power``       Noise standard deviation per component
+3     95:32     ``chan_phase[4]``     M channel phase factor k_c, signed turns 2^-15
+3     127:96    ``swerling_seed``     Seed of the Swerling-I draws
+4     39:0      ``platform_x``        Platform x, signed 2^-20 m
+4     79:40     ``platform_y``        Platform y, signed 2^-20 m
+4     103:80    ``platform_vx``       Platform x velocity, signed 2^-40 m per clock
+4     127:104   ``platform_vy``       Platform y velocity, signed 2^-40 m per clock
+5     15:0      ``clutter_a1``        AR(2) coefficient a1, signed 2^-14
+5     31:16     ``clutter_a2``        AR(2) coefficient a2, signed 2^-14
+5     47:32     ``clutter_drive``     Drive standard deviation
+5     63:48     ``clutter_indep``     M independent power fraction, unsigned 2^-16
+5     127:64    ``clutter_phase[4]``  M clutter channel phase, turns 2^-16
+6     31:0      ``noise_seed``        Seed of the noise generators
+6     63:32     ``clutter_seed``      Seed of the clutter generators
+====  ========  ====================  ===================================================
+
+Unlisted bits are reserved and must be zero; they are covered by the CRC but
+not checked.
+
+4.3 Target record
+-----------------
+
+A target record is two beats, read by the scene path as one 256-bit word
+(``target_rec_t``). Targets at index ``targets`` and above are ignored.
+
+========  ====================  =================================================
+Bits      Field                 Meaning
+========  ====================  =================================================
+39:0      ``x``                 Position x, signed 2^-20 m
+79:40     ``y``                 Position y, signed 2^-20 m
+103:80    ``vx``                Velocity x, signed 2^-40 m per clock
+127:104   ``vy``                Velocity y, signed 2^-40 m per clock
+135:128   ``priority_level``    Larger is processed first, ties in index order
+138:136   ``scatterers``        0 to 4
+139       ``swerling``          Swerling-I fluctuation on
+159:144   ``rcs_amp``           Target amplitude factor, unsigned 2^-16
+========  ====================  =================================================
+
+4.4 Scatterer and path records
+------------------------------
+
+A scatterer record is one beat (``scat_tab_t``). Scatterers at index
+``scatterers`` and above of their target are ignored.
+
+========  ====================  =================================================
+Bits      Field                 Meaning
+========  ====================  =================================================
+23:0      ``offset_x``          Offset from the target, signed 2^-20 m
+47:24     ``offset_y``          Offset from the target, signed 2^-20 m
+63:48     ``rcs_amp``           Square root of the scatterer's RCS, unsigned 2^-16
+67:64     ``paths``             0 to 8
+========  ====================  =================================================
+
+A path record is 64 bits (``path_rec_t``) with ``extra_length`` in bits 31:0,
+unsigned 2^-20 m. Path p of a scatterer is attenuated by ``path_ratio`` to the
+power p, and path 0 is normally the direct path with an extra length of zero.
+
+4.5 Checks
+----------
+
+A descriptor is fetched into the inactive bank, checked, and either becomes
+pending or is rejected with a reason; a rejected descriptor changes nothing
+else. When several checks fail the first in this table is reported.
+
+=========  =======================================================================
+Reason     Rejected when
+=========  =======================================================================
+BUSY (7)   A doorbell arrives while a fetch runs, a scene is pending, or the old bank is still in use
+BUS (6)    The address is not 16-byte aligned, or a read returns SLVERR or DECERR
+CRC (1)    The CRC beat does not match
+RANGE (5)  ``magic`` differs, or any field is outside the range in 4.2 to 4.4
+BUDGET (2) 256 + max(scatterers, ceil(contributions / 2)) > PRI_min
+WINDOW (3) gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
+STEP (4)   With a scene A active: PRI_min(A) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A) − D(new)
+=========  =======================================================================
+
+PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
+(``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
+is skipped when the new scene becomes active at once. BUSY leaves a running
+fetch untouched; its result replaces the BUSY result when it finishes. Within
+the ranges of 4.2 the BUDGET rule cannot fail (at most 1,280 clocks against a
+PRI_min of at least 3,456), and it is kept as a check all the same.
+
+4.6 Activation
+--------------
+
+A validated scene becomes active at once when no scene is active, or when the
+block is disabled and idle. Otherwise it is pending and becomes active at the
+pulse strobe that starts the set of the first pulse of the next CPI. The old
+bank stays in use until the first receive window of the new scene has reached
+the output, or until the block is idle, and ``STATUS.BANK_FREE`` shows when it
+may be loaded again.
+
+5 Timing
+========
+
+5.1 Pulse reference
+-------------------
+
+The reference clock of a triggered pulse is the first clock edge at which
+``i_trigger`` is sampled high, counting only triggers that then stay high for
+``GLITCH_LEN`` samples (a length of 0 counts as 1). The predicted reference of
+the next pulse is the last reference plus ``pri``. A trigger whose reference
+lies from ``pri − early`` to ``pri + late`` after the last reference is the
+pulse, and resynchronizes the prediction. A shorter pulse is a glitch. A
+trigger before that window is early and ignored. When no trigger has come by
+the end of the window the flywheel issues the pulse with its reference at the
+predicted clock, and counts a missing trigger. A trigger after the window and
+before the next window is late and ignored. After ``MISSING_LIMIT``
+consecutive missing triggers (0 means never) lock is lost: the CPI in
+progress is marked broken, the block drains and flushes as for a disable, and
+then re-arms on the next trigger by itself.
+
+5.2 Enable
+----------
+
+When ``ENABLE`` is set with a scene active, the block computes the set of the
+first pulse, a CPI-first pulse, and accepts the first trigger only when that
+set is ready, no pulse is in flight and the window memory holds only zeros.
+Triggers before that are ignored and not logged. When ``ENABLE`` is cleared no
+further pulse is issued, pulses in flight finish, and then every queued set,
+tag and shadow coefficient is flushed. Pulse numbers and CPI numbers continue
+across a disable.
+
+5.3 Echo timing
+---------------
+
+Let n_ref be the input clock of a pulse's reference. In trigger mode the gate
+holds input clocks n_ref + ``gate_delay`` to n_ref + ``gate_delay`` +
+``gate_width`` − 1. In envelope mode the gate is armed over the same first
+clock for ``arm_window`` clocks, opens on the first clock whose envelope
+exceeds ``ENV_HIGH``, closes on the first clock below ``ENV_LOW`` after
+``ENV_MIN_WIDTH`` clocks, and never exceeds ``gate_width`` clocks. Input
+outside the gate is replaced by zero.
+
+Let x be the gated input stream of a channel, indexed by sample, and S the
+samples per clock (4 in W, 1 in M). A contribution of complex amplitude a with
+total delay N_d samples (2R·Fs/c) is produced as
+
+  y[m] += W0 · x[m − S·Λ − S·D − d] + W1 · x[m − S·Λ − S·D − d − 1]
+
+with N_d − S·Λ = S·D + d + f, W0 = (1 − f)·a and W1 = f·a, where Λ is
+``LATENCY_CLOCKS`` and D is the scene's ``coarse_delay``. A contribution with
+N_d − S·Λ − S·D outside 0 to 8,190 samples (W) or 0 to 2,046 (M) is dropped
+and counted. ``o_pulse_marker`` is high with output clock n_ref +
+``gate_delay`` + Λ + D, the group that carries the echo of the first gated
+group at d = 0.
