@@ -1,0 +1,316 @@
+.. ============================================================================
+.. unit_group.rst : delay grouper and set queue
+.. ============================================================================
+
+==========================
+prt_group Delay Grouper
+==========================
+
+1 Design
+========
+
+``prt_group`` turns the contributions of one pulse into a coefficient set of
+32 integer-delay slots and keeps finished sets in a queue for ``prt_taps``.
+Contributions whose integer delays are equal share one slot, and their
+interpolation weights are accumulated separately, as in "A Resource-Efficient
+Streaming FPGA Radar Channel Emulator for Real-Time HIL Testing of SAR/GMTI
+Systems", section 5.2. A slot holds the tap delay d and the weights W0 (for
+x[n−d]) and W1 (for x[n−d−1]) per channel.
+
+The unit takes two contributions per clock without backpressure. A five-stage
+pipeline compares both delays with the 32 slot tags, allocates slots in
+arrival order, forms the weight products and adds them into one accumulator
+per slot, weight, channel and component. When the set ends, the accumulators
+are rounded and saturated slot by slot and written into the set queue, which
+holds ``SET_QUEUE_DEPTH`` (8) sets in one single-port RAM of 256 words.
+
+The unit is made of three modules.
+
+========================  ======================================================
+Module                    Contents
+========================  ======================================================
+``prt_group``             Set control, header counters, finish sequence
+``prt_group_match``       Tag compare, allocation, forwarding, weight products,
+                          accumulators
+``prt_set_queue``         Queue RAM, headers, pointers, read and pop
+========================  ======================================================
+
+2 Ports
+=======
+
+The following table lists the ports. Types are those of ``prt_pkg``. C is the
+number of channels of the build (1 in W, 4 in M).
+
+=====================  =====  ====================  ==============================================
+Port                   Dir    Type                  Description
+=====================  =====  ====================  ==============================================
+``i_clk``              in     logic                 Clock
+``i_rst_n``            in     logic                 Synchronous reset, active low
+``i_compute``          in     ``pulse_cmd_t``       Start a set when ``valid``, latch ``info``
+``i_contrib``          in     ``contrib_t[1:0]``    Two contributions, index 0 first in order
+``i_set_end``          in     logic                 End of the set, one clock after the last
+                                                    contribution
+``i_flush``            in     logic                 Empty the queue
+``o_busy``             out    logic                 A set is being collected or written
+``o_setq_valid``       out    logic                 The queue holds at least one set
+``o_setq_header``      out    ``set_header_t``      Header of the oldest set
+``i_setq_rd_en``       in     logic                 Read a slot of the oldest set
+``i_setq_rd_slot``     in     5 bits                Slot index of the read
+``o_setq_rd_data``     out    ``slot_t``            Slot read, one clock after ``i_setq_rd_en``
+``i_setq_pop``         in     logic                 Remove the oldest set
+``o_setq_count``       out    4 bits                Sets held, 0 to 8
+``o_set_done``         out    logic                 One clock, a set was written to the queue
+``o_set_header``       out    ``set_header_t``      Header of that set, valid with ``o_set_done``
+``o_count``            out    ``count_evt_t``       Counter strobes ``CNT_COEF_SAT`` and
+                                                    ``CNT_DROPPED``, other bits zero
+=====================  =====  ====================  ==============================================
+
+3 Operation
+===========
+
+3.1 Set sequence
+----------------
+
+A set starts with ``i_compute.valid``. In that clock the unit latches
+``i_compute.info`` as the header's ``info``, marks all 32 slots free, clears
+every accumulator and clears the header counters. ``o_busy`` is high from the
+next clock until the set has been written to the queue (or discarded, see
+3.7). Contributions may arrive from the clock after ``i_compute``, in any
+pattern of valid lanes, and ``i_set_end`` follows one clock after the last of
+them. A set without contributions has ``i_set_end`` alone. ``i_compute``
+must not be given while ``o_busy`` is high, and contributions and
+``i_set_end`` are only given between ``i_compute`` and ``i_set_end``.
+
+3.2 Admission
+-------------
+
+A contribution is taken when its ``valid`` bit is high. Let DMAX be the
+largest tap delay of the build.
+
+=====  ======  =========================================
+Build  DMAX    Slot tag width in use
+=====  ======  =========================================
+W      8,190   13 bits
+M      2,046   11 bits (upper bits of ``delay`` zero)
+=====  ======  =========================================
+
+A contribution with ``out_of_window`` set, or with ``delay_int`` above DMAX,
+is dropped. ``delay_frac`` and the amplitudes of a dropped contribution are
+used only for the dropped power (3.6).
+
+3.3 Slot allocation
+-------------------
+
+The result of allocation is defined by the following sequential rule, which
+the pipeline reproduces exactly. Contributions are taken one at a time in
+arrival order: by clock, and within a clock index 0 before index 1. Let n be
+the number of slots in use, 0 at the start of the set.
+
+1. If the contribution is dropped by 3.2, it is counted as dropped.
+2. Otherwise, if a slot in use has ``delay`` equal to ``delay_int``, the
+   contribution is accumulated into that slot.
+3. Otherwise, if n < 32, slot n is taken with ``delay`` = ``delay_int`` and
+   ``valid`` = 1, n is incremented, and the contribution is accumulated into
+   it.
+4. Otherwise the contribution is counted as dropped.
+
+Slots are therefore filled in order from slot 0, and every delay appears in
+at most one slot. A slot is never freed within a set. Because ``prt_amp``
+delivers contributions in descriptor priority order, the contributions
+dropped for want of a slot are those of the lowest priority. Note that a
+contribution whose delay already has a slot is still accumulated after the
+slots have run out.
+
+Two contributions with equal delays in one clock share one slot, and a
+contribution whose delay was given a new slot in the previous clock finds
+that slot (section 5).
+
+3.4 Weights and accumulation
+----------------------------
+
+Let a be one component (re or im) of one channel of a contribution, an 18-bit
+signed integer in units of 2^-17, and f = ``delay_frac``, an unsigned 16-bit
+integer in units of 2^-16. The weights are the integers
+
+  w1 = f,  w0 = 2^16 − f
+
+so w0 lies from 1 to 65,536 and w1 from 0 to 65,535. The exact products
+a·w0 and a·w1 (35-bit signed, units 2^-33) are rounded half up to 2^-21:
+
+  r0 = floor((a·w0 + 2^11) / 2^12),  r1 = floor((a·w1 + 2^11) / 2^12)
+
+Each rounded product lies from −2^21 to 2^21 − 16 and fits 23 bits signed.
+For each slot s, channel c, component and weight k the accumulator is
+
+  A_k[s][c] = sum of r_k over the contributions accumulated into slot s
+
+in 34-bit signed arithmetic. 4,096 contributions of full scale reach at most
+2^33 in magnitude, so an accumulator never wraps. Only channel 0 exists in
+W. In M every channel of a contribution is accumulated into the same slot.
+
+3.5 Rounding and saturation at the set end
+------------------------------------------
+
+When the set ends, each accumulator is rounded half up to 2^-17 and
+saturated to ``COEF_W`` (18) bits:
+
+  W_k = clamp(floor((A_k + 8) / 16), −131,072, 131,071)
+
+``W0`` of a slot is (W_0 re, W_0 im) and ``W1`` is (W_1 re, W_1 im), per
+channel. Every real component that is clamped counts one coefficient
+saturation, so a set has at most 32·C·4 of them. Slots that were not taken
+are written with every field zero, ``valid`` included. In W the fields of
+channels 1 to 3 are zero in every slot.
+
+3.6 Header and counters
+-----------------------
+
+The header of a set (``set_header_t``) is built as follows. Every count
+saturates at its largest value (4,095 for 12 bits, 2^32 − 1 for 32 bits).
+
+======================  =====  ================================================
+Field                   Bits   Value
+======================  =====  ================================================
+``info``                --     ``i_compute.info`` of the set
+``contributions``       12     Contributions with ``valid`` high in the set
+``dropped``             12     Contributions dropped by 3.2 or 3.3
+``dropped_power``       32     Sum of P over the dropped contributions
+``coef_saturations``    12     Coefficient components clamped by 3.5
+======================  =====  ================================================
+
+The power of a dropped contribution uses channel 0 only, with re and im its
+18-bit components:
+
+  P = floor((re² + im²) / 2^12)
+
+in units of 2^-22 of full scale squared. P is at most 2^23, so 512
+full-scale drops fit before the sum saturates.
+
+``o_count`` carries one-clock strobes. ``CNT_DROPPED`` is high once per set
+whose ``dropped`` is nonzero and ``CNT_COEF_SAT`` once per set whose
+``coef_saturations`` is nonzero, in the clock of ``o_set_done`` (for a
+discarded set, the clock in which ``o_busy`` falls). All other bits of
+``o_count`` are zero.
+
+3.7 Set queue
+-------------
+
+The queue holds up to 8 sets. Each set is 32 words of ``slot_t`` in the RAM,
+at word 32·q + slot for queue position q, with its header in flops.
+
+The read side serves ``prt_taps``. ``o_setq_valid`` and ``o_setq_header``
+show the oldest set whenever ``o_setq_count`` is nonzero. A clock with
+``i_setq_rd_en`` high reads slot ``i_setq_rd_slot`` of the oldest set, and
+``o_setq_rd_data`` holds that slot from the next clock until the next read.
+``i_setq_pop`` removes the oldest set. A read in the same clock as a pop
+reads the set being removed. ``i_setq_rd_en`` and ``i_setq_pop`` must only be
+given while ``o_setq_valid`` is high.
+
+The write side writes the finished set one slot per clock, slot 0 first. The
+RAM has a single port and the taps read without a ready signal, so the writer
+yields: in a clock with ``i_setq_rd_en`` high the write sequence does not
+advance, and no write is made. A read is therefore never delayed. The set
+being written is not visible on the read side until its last slot has been
+written.
+
+When the set has been written, in one clock ``o_set_done`` is high,
+``o_set_header`` shows its header, the set becomes the newest in the queue
+and ``o_setq_count`` rises by one (unchanged if the oldest set is popped in
+the same clock). ``o_set_header`` holds its value until the next
+``o_set_done``.
+
+The queue is checked just before the write sequence begins. If it holds 8
+sets then, the finished set is discarded: nothing is written, ``o_set_done``
+stays low, and only the strobes of 3.6 are given. This cannot happen while
+at most seven sets are in flight, and an assertion checks that it never
+does.
+
+``i_flush`` empties the queue in one clock (``o_setq_count`` is zero from the
+next clock). It is issued only while ``o_busy`` is low, and it wins over a
+pop in the same clock.
+
+4 Timing
+========
+
+The following table gives the port timing when no read meets the write
+sequence. Clock e is the clock with ``i_set_end`` high.
+
+==================================  ============================================
+Event                               Clock
+==================================  ============================================
+``i_compute.valid``                 c
+``o_busy`` rises                    c + 1
+Contributions                       c + 1 to e − 1
+``i_set_end``                       e
+First slot written to the RAM       e + 7
+Last slot written to the RAM        e + 38
+``o_set_done``, strobes, set shown  e + 39
+``o_busy`` low                      e + 39
+==================================  ============================================
+
+Every clock from e + 5 to the last slot write in which ``i_setq_rd_en`` is
+high delays the writes that follow, ``o_set_done`` and the fall of
+``o_busy`` by one clock. The queue is checked in clock e + 4, and a discarded
+set has its strobes and the fall of ``o_busy`` in clock e + 5.
+
+A set of 2,048 contributions at two per clock thus takes 1,024 clocks of
+input plus 39 clocks and the read stalls.
+
+5 Pipeline
+==========
+
+The following table gives the stages of a contribution pair that enters in
+clock t. Each stage ends in a register.
+
+=====  ========  ==============================================================
+Stage  Clock     Work
+=====  ========  ==============================================================
+1      t + 1     Input register, window check, tag compare of both delays with
+                 the 32 tags, compare of the two delays with each other and with
+                 the pair one stage ahead, products a·f, squares for the power
+2      t + 2     Slot resolve and allocation, tag write, drop count, a·w0 =
+                 a·2^16 − a·f, power terms
+3      t + 3     Product rounding, dropped power selection
+4      t + 4     Pair sum for a shared slot, per-slot adder selection, dropped
+                 power accumulation
+5      t + 5     Accumulator update
+=====  ========  ==============================================================
+
+The tag compare in stage 1 does not see the slots taken by the pair that is
+in stage 2 in the same clock, because those tags are written at the end of
+that clock. Stage 1 therefore also compares its delays with the delays of
+that pair, and stage 2 uses the slot that the pair was given if it took a
+new one. Each accumulator is a register with its own adder and is read and
+written in the same clock, so hits on one slot in consecutive clocks never
+lose an update. Two contributions of one clock into one slot are summed
+before the accumulator add.
+
+6 Reset
+=======
+
+``i_rst_n`` low empties the queue (``o_setq_count`` = 0), abandons a set in
+progress (``o_busy`` low) and clears ``o_set_done``, ``o_set_header`` and
+``o_count``. The queue RAM and the accumulators are not reset. A set is always
+cleared at its ``i_compute``, and the queue words are only read after they
+have been written.
+
+7 Assertions
+============
+
+The following properties are checked in simulation.
+
+==========================  ===================================================
+Property                    Meaning
+==========================  ===================================================
+``a_compute_idle``          ``i_compute`` only while ``o_busy`` is low
+``a_contrib_in_set``        Contributions and ``i_set_end`` only inside a set
+``a_tags_unique``           No two slots in use have equal delays
+``a_hit_onehot``            A delay hits at most one slot, by tag or forwarding
+``a_slot_onehot``           A contribution is added into at most one slot
+``a_every_contribution``    At the set end, contributions = accumulated +
+                            dropped
+``a_queue_no_overflow``     The write sequence never begins with 8 sets held
+``a_read_yield``            No RAM write in a clock with ``i_setq_rd_en``
+``a_read_valid``            Reads and pops only while ``o_setq_valid``
+``a_flush_idle``            ``i_flush`` only while ``o_busy`` is low
+==========================  ===================================================
