@@ -1,0 +1,257 @@
+// =============================================================================
+// model_check.cpp : hand-worked cases for the reference model
+// =============================================================================
+
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "prt_desc.h"
+#include "prt_sample.h"
+#include "prt_scene.h"
+#include "prt_trigger.h"
+
+using namespace prt;
+
+namespace {
+
+int failures = 0;
+
+void expect(bool condition, const std::string& what) {
+  if (!condition) {
+    ++failures;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+// =============================================================================
+// CRC and descriptor
+// =============================================================================
+
+void check_crc() {
+  const char* text = "123456789";
+  expect(crc32(reinterpret_cast<const uint8_t*>(text), std::strlen(text)) == 0xCBF43926u, "CRC-32 check value");
+  uint32_t part = crc32(reinterpret_cast<const uint8_t*>(text), 4);
+  expect(crc32(reinterpret_cast<const uint8_t*>(text) + 4, 5, part) == 0xCBF43926u, "CRC-32 in two parts");
+}
+
+Scene base_scene() {
+  Scene s;
+  s.scene_id = 0x1234;
+  s.pri = 3840;
+  s.cpi_len = 8;
+  s.gate_width = 256;
+  s.targets = 1;
+  s.target[0].scatterers = 1;
+  s.target[0].x = int64_t(1000) << 20;
+  s.target[0].vx = -12345;
+  s.scat[0].paths = 2;
+  s.scat[0].offset_y = -77;
+  s.path_extra[1] = 99999;
+  s.platform_y = -(int64_t(5) << 20);
+  s.chan_phase[2] = -300;
+  s.clutter_a1 = -1000;
+  return s;
+}
+
+void check_descriptor() {
+  Scene s = base_scene();
+  std::vector<uint8_t> bytes = encode(s);
+  expect(bytes.size() == 25232, "descriptor size");
+  Scene d = decode(bytes);
+  expect(d.target[0].x == s.target[0].x && d.target[0].vx == s.target[0].vx, "target round trip");
+  expect(d.scat[0].offset_y == -77 && d.path_extra[1] == 99999, "scatterer and path round trip");
+  expect(d.platform_y == s.platform_y && d.chan_phase[2] == -300 && d.clutter_a1 == -1000, "header round trip");
+
+  CheckContext idle;
+  expect(check(bytes, idle) == REASON_OK, "good descriptor accepted");
+  expect(check(encode(s, true), idle) == REASON_CRC, "CRC reject");
+
+  CheckContext busy;
+  busy.busy = true;
+  busy.bus_error = true;
+  expect(check(encode(s, true), busy) == REASON_BUSY, "BUSY before BUS and CRC");
+  CheckContext bus;
+  bus.bus_error = true;
+  expect(check(encode(s, true), bus) == REASON_BUS, "BUS before CRC");
+
+  Scene r = s;
+  r.early = 385;
+  expect(check(encode(r), idle) == REASON_RANGE, "early window past 384 is RANGE");
+  r = s;
+  r.magic = 0;
+  expect(check(encode(r), idle) == REASON_RANGE, "wrong magic is RANGE");
+
+  // B against its own PRI: 2,000 + 2,048 + 64 > 3,840
+  Scene b = s;
+  b.gate_width = 2000;
+  CheckContext with_a;
+  with_a.scene_active = true;
+  with_a.active = s;
+  with_a.active.pri = 38400;
+  expect(check(encode(b), with_a) == REASON_WINDOW, "WINDOW uses the new PRI_min");
+
+  // Window limit exactly met
+  Scene edge = s;
+  edge.early = 0;
+  edge.gate_delay = 0;
+  edge.gate_width = 3840 - 2048 - 64;
+  expect(check(encode(edge), idle) == REASON_OK, "WINDOW limit met");
+  edge.gate_width += 1;
+  expect(check(encode(edge), idle) == REASON_WINDOW, "WINDOW limit exceeded by one");
+
+  // Step: active A with D = 16,384 at PRI 38,400, new scene at D = 0
+  Scene a = s;
+  a.pri = 20000;
+  a.coarse_delay = 16384;
+  a.gate_width = 2000;
+  Scene n = s;
+  n.coarse_delay = 0;
+  CheckContext running;
+  running.scene_active = true;
+  running.active = a;
+  expect(check(encode(n), running) == REASON_STEP, "STEP against the active scene");
+  running.activates_at_once = true;
+  expect(check(encode(n), running) == REASON_OK, "STEP skipped when active at once");
+}
+
+// =============================================================================
+// Trigger decisions
+// =============================================================================
+
+std::vector<uint8_t> pulses_at(const std::vector<int64_t>& rises, int width, int64_t length) {
+  std::vector<uint8_t> v(size_t(length), 0);
+  for (int64_t r : rises) {
+    for (int64_t i = r; i < r + width && i < length; ++i) v[size_t(i)] = 1;
+  }
+  return v;
+}
+
+void check_triggers() {
+  TriggerConfig config;
+  config.pri = 4000;
+  config.early = 8;
+  config.late = 4;
+  config.glitch_len = 4;
+  config.missing_limit = 3;
+  config.cpi_len = 4;
+
+  // Jitter of one clock either way logs nothing
+  std::vector<int64_t> rises;
+  int64_t t = 100;
+  for (int k = 0; k < 12; ++k) {
+    rises.push_back(t);
+    t += 4000 + ((k % 2) ? 1 : -1);
+  }
+  TriggerResult jitter = decide_triggers(pulses_at(rises, 20, t), config);
+  expect(jitter.faults.empty(), "jittered triggers log nothing");
+  expect(jitter.pulses.size() == 12, "jittered triggers give 12 pulses");
+
+  // A glitch, an early trigger and a missing trigger in one CPI
+  std::vector<uint8_t> v = pulses_at({100, 4100, 8100, 16100}, 20, 20000);
+  for (int i = 2000; i < 2002; ++i) v[i] = 1;
+  for (int i = 12000; i < 12020; ++i) v[i] = 1;
+  TriggerResult mixed = decide_triggers(v, config);
+  int glitch = 0;
+  int early = 0;
+  int missing = 0;
+  for (const TriggerFault& f : mixed.faults) {
+    if (f.entry.code == LOG_GLITCH) ++glitch;
+    if (f.entry.code == LOG_EARLY) ++early;
+    if (f.entry.code == LOG_MISSING) ++missing;
+  }
+  expect(mixed.faults.size() == 3 && glitch == 1 && early == 1 && missing == 1, "one glitch, early and missing");
+  expect(mixed.pulses.size() == 5 && mixed.pulses[3].ref == 12100 && !mixed.pulses[3].triggered,
+         "flywheel pulse at the predicted clock");
+  expect(mixed.pulses[4].cpi_first && mixed.pulses[4].pulse == 4, "CPI numbering");
+
+  // Missing limit loses lock
+  TriggerResult lost = decide_triggers(pulses_at({100}, 20, 20000), config);
+  expect(lost.lock_lost == 1 && lost.missing == 3 && lost.pulses.size() == 4, "lock lost after three missing");
+}
+
+// =============================================================================
+// Sample path
+// =============================================================================
+
+void check_sample_path(Build build) {
+  const int spc = samples_per_clock(build);
+  std::vector<AdcGroup> input(6000);
+  for (size_t n = 0; n < input.size(); ++n) {
+    for (int l = 0; l < kLanes; ++l) {
+      input[n].lane[l].re = int16_t((n * 37 + l * 11) % 2001 - 1000);
+      input[n].lane[l].im = int16_t((n * 53 + l * 7) % 1999 - 999);
+    }
+  }
+  input[1010].valid = 0x5;
+
+  PulsePlay p;
+  p.pulse = 7;
+  p.cpi_first = true;
+  p.gate_start = 1000;
+  p.gate_width = 100;
+  p.coarse = 300;
+  p.gain.shift = 17;
+  p.gain.fine = 0x8000;
+  p.set.present = true;
+  p.set.slot[0].valid = true;
+  p.set.slot[0].delay = 0;
+  for (int c = 0; c < kMaxChannels; ++c) p.set.slot[0].w0[c] = {1 << 16, 0};
+  p.set.slot[1].valid = true;
+  p.set.slot[1].delay = 9;
+  for (int c = 0; c < kMaxChannels; ++c) p.set.slot[1].w1[c] = {0, -(1 << 15)};
+
+  SamplePathConfig config;
+  config.build = build;
+  SamplePathResult r = run_sample_path(input, {p}, config);
+  int64_t marker = 1000 + 300 + kLatencyClocks;
+  expect(r.out[size_t(marker)].pulse_marker && r.out[size_t(marker)].cpi_marker, "marker clock");
+  expect(r.out[size_t(marker - 1)].lane[0] == Cplx16{}, "zero before the marker");
+
+  // First gated group at d = 0: half of the input, rounded half up
+  const AdcGroup& g = input[1000];
+  int64_t expected_re = (int64_t(g.lane[1].re) * 65536 * 32768 + (int64_t(1) << 31)) >> 32;
+  expect(r.out[size_t(marker)].lane[1].re == expected_re, "half gain at d = 0");
+
+  // Invalid lanes counted as gaps
+  expect(r.pulse_counts[7].gaps == 2, "gap count");
+
+  // Tap at d = 9 with W1 = -j/4 reaches the sample 10 samples back
+  int64_t sample = int64_t(1050 - 1000) * spc;
+  int64_t m = marker + sample / spc;
+  int lane = build == Build::W ? int(sample % 4) : 0;
+  int64_t src = sample - 10;
+  int64_t src_clock = 1000 + src / spc;
+  int src_lane = build == Build::W ? int(src % 4) : 0;
+  const Cplx16 x0 = input[size_t(1000 + sample / spc)].lane[lane];
+  const Cplx16 x1 = input[size_t(src_clock)].lane[src_lane];
+  int64_t tree_re = int64_t(x0.re) * 65536 + int64_t(x1.im) * 32768;
+  int64_t tree_im = int64_t(x0.im) * 65536 - int64_t(x1.re) * 32768;
+  bool sat = false;
+  expect(r.out[size_t(m)].lane[lane].re == agc_output(tree_re, p.gain, &sat), "two taps, I");
+  expect(r.out[size_t(m)].lane[lane].im == agc_output(tree_im, p.gain, &sat), "two taps, Q");
+}
+
+void check_agc() {
+  bool sat = false;
+  Gain unity{17, 0x8000};
+  expect(agc_output(int64_t(1000) << 17, unity, &sat) == 1000 && !sat, "unity gain");
+  expect(agc_output(int64_t(1) << 40, unity, &sat) == 32767 && sat, "positive saturation");
+  expect(agc_output(-(int64_t(1) << 40), unity, &sat) == -32768 && sat, "negative saturation");
+  expect(agc_output(-(int64_t(3) << 16), unity, &sat) == -1, "round half up of -1.5");
+  Gain big{0, 0xFFFF};
+  expect(agc_output((int64_t(1) << 40) - 1, big, &sat) == 32767 && sat, "widest product saturates");
+}
+
+}  // namespace
+
+int main() {
+  check_crc();
+  check_descriptor();
+  check_triggers();
+  check_agc();
+  check_sample_path(Build::W);
+  check_sample_path(Build::M);
+  std::printf("%s model_check, %d failures\n", failures ? "FAIL" : "PASS", failures);
+  return failures ? 1 : 0;
+}

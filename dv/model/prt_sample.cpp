@@ -1,0 +1,181 @@
+// =============================================================================
+// prt_sample.cpp : sample path model, gate to AGC output
+// =============================================================================
+
+#include "prt_sample.h"
+
+#include <algorithm>
+#include <cmath>
+#include <stdexcept>
+
+namespace prt {
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+int64_t sat_signed(int64_t value, int bits, bool* saturated) {
+  int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  int64_t low = -(int64_t(1) << (bits - 1));
+  bool hit = value > high || value < low;
+  if (saturated) *saturated = hit;
+  return hit ? (value > high ? high : low) : value;
+}
+
+int64_t sign_extend(uint64_t value, int bits) {
+  uint64_t sign = uint64_t(1) << (bits - 1);
+  value &= (bits >= 64) ? ~uint64_t(0) : (uint64_t(1) << bits) - 1;
+  return int64_t((value ^ sign) - sign);
+}
+
+int16_t agc_output(int64_t tree, const Gain& gain, bool* saturated) {
+  if (gain.shift < 0 || gain.shift > 40) throw std::runtime_error("AGC shift out of range");
+  __int128 product = __int128(tree) * __int128(gain.fine);
+  __int128 rounded = (product + (__int128(1) << (14 + gain.shift))) >> (15 + gain.shift);
+  __int128 high = 32767;
+  __int128 low = -32768;
+  bool hit = rounded > high || rounded < low;
+  if (saturated) *saturated = hit;
+  return int16_t(hit ? (rounded > high ? high : low) : rounded);
+}
+
+std::complex<int64_t> tap_tree(const CoefSet& set, int channel, const std::vector<std::complex<int64_t>>& coarse,
+                               int64_t sample) {
+  int64_t re = 0;
+  int64_t im = 0;
+  if (!set.present) return {0, 0};
+  auto at = [&](int64_t index) -> std::complex<int64_t> {
+    if (index < 0 || index >= int64_t(coarse.size())) return {0, 0};
+    return coarse[size_t(index)];
+  };
+  for (const Slot& slot : set.slot) {
+    if (!slot.valid) continue;
+    std::complex<int64_t> x0 = at(sample - slot.delay);
+    std::complex<int64_t> x1 = at(sample - slot.delay - 1);
+    const Coef& w0 = slot.w0[channel];
+    const Coef& w1 = slot.w1[channel];
+    re += w0.re * x0.real() - w0.im * x0.imag() + w1.re * x1.real() - w1.im * x1.imag();
+    im += w0.re * x0.imag() + w0.im * x0.real() + w1.re * x1.imag() + w1.im * x1.real();
+  }
+  return {re, im};
+}
+
+// =============================================================================
+// Sample path
+// =============================================================================
+
+SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,
+                                 const SamplePathConfig& config) {
+  const int spc = samples_per_clock(config.build);
+  const int chans = channels(config.build);
+  const int64_t clocks = int64_t(input.size());
+  const int64_t samples = clocks * spc;
+  SamplePathResult result;
+
+  // Gate, valid and overrange checks
+  std::vector<std::vector<std::complex<int64_t>>> gated(chans, std::vector<std::complex<int64_t>>(samples));
+  for (const PulsePlay& p : pulses) {
+    PulseCounts& counts = result.pulse_counts[p.pulse];
+    for (int64_t n = p.gate_start; n < p.gate_start + p.gate_width && n < clocks; ++n) {
+      if (n < 0) continue;
+      const AdcGroup& g = input[size_t(n)];
+      bool partial = config.build == Build::W && g.valid != 0 && g.valid != 0xF;
+      if (partial) ++counts.lane_mismatch;
+      for (int l = 0; l < kLanes; ++l) {
+        bool valid = (g.valid >> l) & 1u;
+        if (partial && config.zero_partial_group) valid = false;
+        if (!valid) {
+          ++counts.gaps;
+          continue;
+        }
+        if ((g.ovr >> l) & 1u) ++counts.overrange;
+        int channel = config.build == Build::W ? 0 : l;
+        int64_t sample = config.build == Build::W ? 4 * n + l : n;
+        gated[channel][size_t(sample)] = {g.lane[l].re, g.lane[l].im};
+      }
+    }
+  }
+
+  // Coarse delay: each pulse plays its own gate from its release, and the
+  // next release ends it
+  std::vector<std::vector<std::complex<int64_t>>> coarse(chans, std::vector<std::complex<int64_t>>(samples));
+  for (size_t k = 0; k < pulses.size(); ++k) {
+    const PulsePlay& p = pulses[k];
+    int64_t release = p.gate_start + p.coarse;
+    int64_t end = release + p.gate_width;
+    if (k + 1 < pulses.size()) end = std::min(end, pulses[k + 1].gate_start + pulses[k + 1].coarse);
+    for (int64_t t = release; t < end && t < clocks; ++t) {
+      int64_t n = t - p.coarse;
+      if (t < 0 || n < 0) continue;
+      for (int c = 0; c < chans; ++c) {
+        for (int s = 0; s < spc; ++s) coarse[c][size_t(t * spc + s)] = gated[c][size_t(n * spc + s)];
+      }
+    }
+  }
+
+  // Taps and AGC, per output clock
+  const int64_t out_clocks = clocks + kLatencyClocks;
+  result.out.resize(size_t(out_clocks));
+  result.out_double.resize(size_t(out_clocks));
+  for (const PulsePlay& p : pulses) result.marker_clocks.push_back(p.gate_start + p.coarse + kLatencyClocks);
+
+  size_t active = 0;
+  bool have_active = false;
+  Gain gain = config.initial_gain;
+  for (int64_t m = 0; m < out_clocks; ++m) {
+    DacGroup& out = result.out[size_t(m)];
+    out.valid = 0xF;
+    while ((have_active ? active + 1 : 0) < pulses.size()) {
+      size_t next = have_active ? active + 1 : 0;
+      if (result.marker_clocks[next] > m) break;
+      active = next;
+      have_active = true;
+      if (result.marker_clocks[next] == m) {
+        out.pulse_marker = true;
+        out.cpi_marker = pulses[next].cpi_first;
+      }
+      if (pulses[next].cpi_first) gain = pulses[next].gain;
+    }
+    int64_t t = m - kLatencyClocks;
+    if (!have_active || t < 0) continue;
+    const PulsePlay& p = pulses[active];
+
+    bool any_saturated = false;
+    for (int l = 0; l < kLanes; ++l) {
+      int channel = config.build == Build::W ? 0 : l;
+      int64_t sample = config.build == Build::W ? 4 * t + l : t;
+      if (config.mode == Mode::BitTrue) {
+        std::complex<int64_t> tree = tap_tree(p.set, channel, coarse[channel], sample);
+        bool sat_re = false;
+        bool sat_im = false;
+        out.lane[l].re = agc_output(tree.real(), gain, &sat_re);
+        out.lane[l].im = agc_output(tree.imag(), gain, &sat_im);
+        if (sat_re || sat_im) {
+          out.ovr |= uint8_t(1u << l);
+          any_saturated = true;
+          ++result.cpi_out_saturations[p.cpi];
+        }
+      } else {
+        std::complex<double> y = 0.0;
+        for (const Contribution& c : p.contributions) {
+          double programmed = c.delay - double(spc) * p.coarse;
+          double whole = std::floor(programmed);
+          double fraction = programmed - whole;
+          if (whole < 0 || whole > tap_delay_max(config.build)) continue;
+          auto at = [&](int64_t index) -> std::complex<double> {
+            if (index < 0 || index >= samples) return 0.0;
+            auto v = coarse[channel][size_t(index)];
+            return {double(v.real()), double(v.imag())};
+          };
+          int64_t d = int64_t(whole);
+          y += c.amp[channel] * ((1.0 - fraction) * at(sample - d) + fraction * at(sample - d - 1));
+        }
+        result.out_double[size_t(m)][l] = y * std::ldexp(double(gain.fine), 17 - 15 - gain.shift);
+      }
+    }
+    if (any_saturated) ++result.saturated_clocks;
+  }
+  return result;
+}
+
+}  // namespace prt

@@ -1,0 +1,70 @@
+// =============================================================================
+// prt_scene.h : scene path model, geometry to coefficient set
+// =============================================================================
+
+#pragma once
+
+#include <complex>
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+#include "prt_desc.h"
+#include "prt_model.h"
+
+namespace prt {
+
+// =============================================================================
+// Stage records
+// =============================================================================
+
+struct ScatterGeometry {
+  int target = 0;
+  int scatterer = 0;
+  bool out_of_range = false;
+  double range = 0.0;       // metres
+  double look_angle = 0.0;  // turns, atan2(dx, dy)
+};
+
+struct PathContribution {
+  int target = 0;
+  int scatterer = 0;
+  int path = 0;
+  double range = 0.0;   // metres, including the extra length
+  double delay = 0.0;   // N_d - S * Lambda, samples
+  double phase = 0.0;   // turns
+  std::array<std::complex<double>, kMaxChannels> amp{};
+};
+
+struct GroupResult {
+  CoefSet set;
+  std::vector<Contribution> accepted;
+  int dropped = 0;
+  double dropped_power = 0.0;
+};
+
+// Amplitude stage: the unit specification of the amplitude unit defines it,
+// and a test supplies it until that stage is modelled
+using AmplitudeStage = std::function<void(const Scene&, const ScatterGeometry&, PathContribution&)>;
+
+// =============================================================================
+// Stages
+// =============================================================================
+
+// Target processing order: larger priority first, ties in index order
+std::vector<int> priority_order(const Scene& scene);
+
+// Geometry of every scatterer at pulse index k of the scene, in double
+// precision from the exact integer positions
+std::vector<ScatterGeometry> scene_geometry(const Scene& scene, int64_t pulse_index);
+
+// Path expansion with delay and carrier phase from K_delay and K_phase
+std::vector<PathContribution> scene_paths(const Scene& scene, Build build,
+                                          const std::vector<ScatterGeometry>& geometry,
+                                          const AmplitudeStage& amplitude);
+
+// Grouping onto 32 slots in arrival order, with drops on overflow and out of
+// window, and the set rounded to 18-bit coefficients
+GroupResult group_contributions(const std::vector<PathContribution>& paths, Build build, int coarse_delay);
+
+}  // namespace prt

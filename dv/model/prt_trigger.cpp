@@ -1,0 +1,144 @@
+// =============================================================================
+// prt_trigger.cpp : trigger decisions, pulse reference and numbering
+// =============================================================================
+
+#include "prt_trigger.h"
+
+namespace prt {
+
+namespace {
+
+struct Edge {
+  int64_t clock;
+  int64_t width;
+};
+
+class Decider {
+ public:
+  Decider(const TriggerConfig& config, TriggerResult& result) : config_(config), result_(result) {
+    pulse_ = config.first_pulse;
+    cpi_ = config.first_cpi;
+    arm_clock_ = config.arm_clock;
+  }
+
+  void trigger(int64_t t) {
+    flywheel_until(t);
+    if (!locked_) {
+      if (t < arm_clock_) return;
+      issue(t, true);
+      return;
+    }
+    int64_t delta = t - last_ref_;
+    int64_t open = config_.pri - config_.early;
+    int64_t close = config_.pri + config_.late;
+    if (delta >= open && delta <= close) {
+      issue(t, true);
+    } else if (after_missing_) {
+      ++result_.late;
+      fault(t, LOG_LATE, uint32_t(delta - config_.late));
+    } else {
+      ++result_.early;
+      fault(t, LOG_EARLY, uint32_t(open - delta));
+    }
+  }
+
+  void glitch(int64_t t, int64_t width) {
+    flywheel_until(t);
+    if (!locked_ && t < arm_clock_) return;
+    ++result_.glitches;
+    fault(t, LOG_GLITCH, uint32_t(width));
+  }
+
+  // Flywheel pulses for every window that closed before clock t
+  void flywheel_until(int64_t t) {
+    while (locked_ && t > last_ref_ + config_.pri + config_.late) {
+      int64_t ref = last_ref_ + config_.pri;
+      ++result_.missing;
+      ++missing_run_;
+      issue(ref, false);
+      fault(ref + config_.late, LOG_MISSING, 0);
+      if (config_.missing_limit > 0 && missing_run_ >= config_.missing_limit) {
+        ++result_.lock_lost;
+        fault(ref + config_.late, LOG_LOCK_LOST, uint32_t(missing_run_));
+        result_.broken_cpis.push_back(cpi_);
+        locked_ = false;
+        missing_run_ = 0;
+        cpi_index_ = 0;
+        ++cpi_;
+        arm_clock_ = ref + config_.late + config_.rearm_clocks;
+      }
+    }
+  }
+
+ private:
+  void issue(int64_t ref, bool triggered) {
+    PulseEvent event;
+    event.ref = ref;
+    event.pulse = pulse_;
+    event.cpi = cpi_;
+    event.cpi_first = cpi_index_ == 0;
+    event.triggered = triggered;
+    result_.pulses.push_back(event);
+    last_pulse_ = pulse_;
+    ++pulse_;
+    if (++cpi_index_ >= config_.cpi_len) {
+      cpi_index_ = 0;
+      ++cpi_;
+    }
+    if (triggered) {
+      ++result_.triggers;
+      missing_run_ = 0;
+    }
+    after_missing_ = !triggered;
+    last_ref_ = ref;
+    locked_ = true;
+  }
+
+  void fault(int64_t clock, int code, uint32_t info) {
+    TriggerFault f;
+    f.clock = clock;
+    f.entry.code = code;
+    f.entry.pulse = last_pulse_;
+    f.entry.info = info;
+    result_.faults.push_back(f);
+  }
+
+  const TriggerConfig& config_;
+  TriggerResult& result_;
+  bool locked_ = false;
+  bool after_missing_ = false;
+  int64_t last_ref_ = 0;
+  int64_t arm_clock_ = 0;
+  uint32_t pulse_ = 0;
+  uint32_t last_pulse_ = 0;
+  uint32_t cpi_ = 0;
+  int cpi_index_ = 0;
+  int missing_run_ = 0;
+};
+
+}  // namespace
+
+TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const TriggerConfig& config) {
+  TriggerResult result;
+  Decider decider(config, result);
+  int64_t length = int64_t(sampled.size());
+  int64_t filter = config.glitch_len < 1 ? 1 : config.glitch_len;
+
+  // Rising edges in clock order, each with its high run
+  for (int64_t t = 0; t < length; ++t) {
+    if (!sampled[t] || (t > 0 && sampled[t - 1])) continue;
+    int64_t width = 0;
+    while (t + width < length && sampled[t + width]) ++width;
+    if (width >= filter) {
+      decider.trigger(t);
+    } else if (t + width < length) {
+      decider.glitch(t, width);
+    }
+  }
+
+  // Windows that close before the end of the run
+  decider.flywheel_until(length);
+  return result;
+}
+
+}  // namespace prt

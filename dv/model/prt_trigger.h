@@ -1,0 +1,60 @@
+// =============================================================================
+// prt_trigger.h : trigger decisions, pulse reference and numbering
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "prt_model.h"
+
+namespace prt {
+
+struct TriggerConfig {
+  int pri = 3840;
+  int early = 0;
+  int late = 0;
+  int glitch_len = 4;
+  int missing_limit = 3;
+  int cpi_len = 16;
+  uint32_t first_pulse = 0;
+  uint32_t first_cpi = 0;
+  // First clock at which the first trigger of an arming may be accepted
+  int64_t arm_clock = 0;
+  // Clocks after a loss of lock before the block re-arms
+  int64_t rearm_clocks = 0;
+};
+
+struct PulseEvent {
+  int64_t ref = 0;
+  uint32_t pulse = 0;
+  uint32_t cpi = 0;
+  bool cpi_first = false;
+  bool triggered = true;
+};
+
+struct TriggerFault {
+  int64_t clock = 0;
+  LogEntry entry;
+};
+
+struct TriggerResult {
+  std::vector<PulseEvent> pulses;
+  std::vector<TriggerFault> faults;
+  int triggers = 0;
+  int glitches = 0;
+  int early = 0;
+  int missing = 0;
+  int late = 0;
+  int lock_lost = 0;
+  // Pulse numbers of the CPIs marked broken
+  std::vector<uint32_t> broken_cpis;
+};
+
+// sampled[n] is the trigger level seen at clock edge n; the run ends at the
+// end of the vector, and a flywheel pulse is issued only for windows that
+// close inside it
+TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const TriggerConfig& config);
+
+}  // namespace prt
