@@ -16,26 +16,83 @@ module prt_ram_sp #(
 );
 
   // ===========================================================================
-  // Storage
+  // Geometry
   // ===========================================================================
 
-  // Behavioural array: the layout flow maps arrays over 4,096 bits onto the
-  // platform's single-port macros, which have no write mask and one clock of
-  // read latency, so the wrapper offers exactly that and nothing more.
-  logic [WIDTH-1:0] mem [DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_WIDTH = 256;
+  localparam int MACRO_ADDR_W = 8;
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem[i_addr];
+  if (!USE_MACROS) begin : g_flops
+
+    // =========================================================================
+    // Small arrays in flops
+    // =========================================================================
+
+    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem[i_addr];
+        end
       end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+
+  end else begin : g_macros
+
+    // =========================================================================
+    // Tiled platform macros
+    // =========================================================================
+
+    logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
+    logic [COLS*MACRO_WIDTH-1:0] rdata_rows [ROWS];
+    logic [MACRO_ADDR_W-1:0]     macro_addr;
+    logic [ROW_W-1:0]            row;
+    logic [ROW_W-1:0]            read_row_r;
+
+    assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
+
+    if (ROWS > 1) begin : g_row
+      assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
+      assign row = ROW_W'(i_addr[ADDR_W-1:MACRO_ADDR_W]);
+    end else begin : g_one_row
+      assign macro_addr = MACRO_ADDR_W'(i_addr);
+      assign row = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_row_r <= row;
+      end
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_rows
+      for (genvar c = 0; c < COLS; c++) begin : g_cols
+        fakeram7_256x256 u_macro (
+          .clk     (i_clk),
+          .ce_in   (i_en && (row == ROW_W'(r))),
+          .we_in   (i_we),
+          .addr_in (macro_addr),
+          .wd_in   (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .rd_out  (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    assign o_rdata = rdata_rows[read_row_r][WIDTH-1:0];
+
+  end
 
   // ===========================================================================
   // Assertions

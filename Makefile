@@ -1,0 +1,84 @@
+# =============================================================================
+# Makefile : lint, test, elaboration, mutants and implementation targets
+# =============================================================================
+
+BUILD_DIR ?= build
+JOBS      ?= 2
+RTL_DIR   ?= rtl
+PYTHON    ?= python3
+
+BUILDS    := w m
+
+# Units whose own tests pass, so their mutant rows run in CI
+MUTANT_UNITS ?=
+TOP       := prt_top
+WAIVERS   := $(RTL_DIR)/lint/verilator.vlt
+
+include tools/tools.mk
+
+.PHONY: all ci lint test elab mutants mutants-draw coverage synth pnr clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) \
+	  -F $(RTL_DIR)/prt_$*.f
+	slang --top $(TOP) -q -F $(RTL_DIR)/prt_$*.f
+
+# =============================================================================
+# Simulation
+# =============================================================================
+
+test:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
+	  --jobs $(JOBS)
+
+coverage:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/cov --sim verilator \
+	  --coverage --jobs $(JOBS)
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_CHECK) -F $(RTL_DIR)/prt_$*.f > $(BUILD_DIR)/elab/$*.log 2>&1 \
+	  || (cat $(BUILD_DIR)/elab/$*.log; exit 1)
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --table dv/mutants/mutants.tsv \
+	  --work $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --units "$(MUTANT_UNITS)"
+
+mutants-draw:
+	$(PYTHON) dv/mutants/mutants.py draw --table dv/mutants/mutants.tsv \
+	  --units "$(UNITS)" --count $(COUNT) --seed $(SEED)
+
+# =============================================================================
+# Implementation, outside the per-landing CI
+# =============================================================================
+
+synth:
+	$(SYNTH_FULL)
+
+pnr:
+	$(PNR_FLOW)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw one-line RTL faults and run them against their tests
+# =============================================================================
+"""Draw and run the mutant table.
+
+draw: picks source lines with shuf from the named units, applies the first
+operator of a fixed list that changes the line, and appends rows to the
+table. Rows already in the table are never redrawn or rewritten.
+
+run: applies each row of an enabled unit to a copy of rtl/, runs the row's
+test against the copy, and reports killed, survived or no-build. A build
+error or a wall-clock time-out is never a kill.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list, tried in order on each drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", None),  # assignment, never mutated
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r"\+ 1'b1", "+ 1'b0"),
+    (r"- 1'b1", "- 1'b0"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\^", "&"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|count|ptr|pointer|enable|flush|pop|push|"
+    r"first|last|busy|idle|release|gate|marker|strobe|armed|lock)\w*",
+    re.IGNORECASE,
+)
+
+SKIP = re.compile(
+    r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
+    r"typedef|assert|a_\w+\s*:|@|\)|\(|end|begin|else\s*begin\s*$|always|"
+    r"assign\s+\w+\s*=\s*\w+\s*;)"
+)
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if replacement is None:
+            continue
+        match = re.search(pattern, text)
+        if match:
+            return text[: match.start()] + replacement + text[match.end():]
+    return None
+
+
+def in_assertions(lines, index):
+    for line in lines[:index]:
+        if "ifndef SYNTHESIS" in line:
+            return True
+    return False
+
+
+def candidates(rtl_dir, unit):
+    found = []
+    unit_dir = os.path.join(rtl_dir, unit)
+    for name in sorted(os.listdir(unit_dir)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(unit_dir, name)
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        for index, line in enumerate(lines):
+            body = line.split("//")[0]
+            if not body.strip() or SKIP.match(body):
+                continue
+            if in_assertions(lines, index):
+                break
+            if mutate(body) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(body) else "data"
+            found.append((unit, os.path.join(unit, name), index + 1, kind, body.rstrip()))
+    return found
+
+
+def shuf(items, count, seed):
+    text = "\n".join(str(i) for i in range(len(items)))
+    source = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        input=text, capture_output=True, text=True, check=True,
+    )
+    return [items[int(i)] for i in source.stdout.split()]
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    tests = dict(item.split("=", 1) for item in args.tests.split()) if args.tests else {}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for unit in args.units.split():
+        pool = [c for c in candidates(args.rtl_dir, unit) if (c[1], str(c[2])) not in taken]
+        control = [c for c in pool if c[3] == "control"]
+        data = [c for c in pool if c[3] == "data"]
+        half = args.count // 2
+        picked = shuf(control, min(half, len(control)), args.seed)
+        picked += shuf(data, min(args.count - len(picked), len(data)), args.seed)
+        for unit_name, file_name, line, kind, body in picked:
+            rows.append({
+                "id": next_id, "unit": unit_name, "file": file_name,
+                "line": line, "kind": kind, "old": body.strip(),
+                "new": mutate(body).strip(), "test": tests.get(unit_name, ""),
+            })
+            next_id += 1
+    write_table(args.table, rows)
+    print(f"{len(rows)} rows in {args.table}")
+
+
+def run_one(args, row):
+    work = os.path.join(args.work, f"m{int(row['id']):03d}")
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(args.rtl_dir, os.path.join(work, "rtl"))
+    path = os.path.join(work, "rtl", row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return row, "line-gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    command = [
+        sys.executable, "dv/run_tests.py", "--rtl-dir", os.path.join(work, "rtl"),
+        "--build-dir", os.path.join(work, "build"), "--only", row["test"], "--jobs", "1",
+    ]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return row, "survived"
+    if result.returncode == 1:
+        return row, "killed"
+    return row, "no-build"
+
+
+def run(args):
+    rows = read_table(args.table)
+    enabled = set(args.units.split()) if args.units else None
+    chosen = [r for r in rows if r["test"] and (enabled is None or r["unit"] in enabled)]
+    if not chosen:
+        print("no mutant rows to run")
+        return 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(args, r), chosen))
+    killed = 0
+    failed = 0
+    for row, outcome in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} {outcome}")
+        if outcome == "killed":
+            killed += 1
+        else:
+            failed += 1
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--rtl-dir", default="rtl")
+    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--tests", default="")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--rtl-dir", default="rtl")
+    run_parser.add_argument("--work", required=True)
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

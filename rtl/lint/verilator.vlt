@@ -1,0 +1,6 @@
+// =============================================================================
+// verilator.vlt : lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
