@@ -243,9 +243,44 @@ void check_agc() {
   expect(agc_output((int64_t(1) << 40) - 1, big, &sat) == 32767 && sat, "widest product saturates");
 }
 
+// =============================================================================
+// Grouping
+// =============================================================================
+
+void check_grouping() {
+  std::vector<ContribWord> words;
+  for (int i = 0; i < 33; ++i) {
+    ContribWord w;
+    w.delay_int = uint32_t(100 + i);
+    w.delay_frac = 0x4000;
+    w.re[0] = 1000;
+    w.im[0] = -1000;
+    words.push_back(w);
+  }
+  words.push_back(words[5]);
+  SetHeaderCounts counts;
+  CoefSet set = group_words(words, Build::W, &counts);
+  expect(counts.contributions == 34 && counts.dropped == 1, "33 distinct delays drop one");
+  expect(counts.dropped_power == uint64_t((2000000) >> 12), "dropped power");
+  // a = 1000, w0 = 49,152: r0 = floor((49,152,000 + 2,048) / 4,096) = 12,000
+  expect(set.slot[0].w0[0].re == 750 && set.slot[0].w1[0].re == 250, "weights of one contribution");
+  expect(set.slot[5].w0[0].re == 1500 && set.slot[5].w0[0].im == -1500, "two contributions in one slot");
+  expect(!set.slot[31].valid || set.slot[31].delay == 131, "slots in arrival order");
+
+  // Full scale into one slot saturates
+  std::vector<ContribWord> loud(4);
+  for (ContribWord& w : loud) {
+    w.delay_int = 7;
+    w.re[0] = 131071;
+  }
+  set = group_words(loud, Build::W, &counts);
+  expect(set.slot[0].w0[0].re == 131071 && counts.coef_saturations == 1, "coefficient saturation");
+}
+
 }  // namespace
 
 int main() {
+  check_grouping();
   check_crc();
   check_descriptor();
   check_triggers();

@@ -150,4 +150,79 @@ GroupResult group_contributions(const std::vector<PathContribution>& paths, Buil
   return result;
 }
 
+// =============================================================================
+// Bit-true grouping
+// =============================================================================
+
+CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts) {
+  const int chans = channels(build);
+  const uint32_t dmax = uint32_t(tap_delay_max(build));
+  SetHeaderCounts local;
+  SetHeaderCounts& c = counts ? *counts : local;
+  c = SetHeaderCounts{};
+
+  // Accumulators per slot, weight, channel and component
+  struct Acc {
+    std::array<int64_t, kMaxChannels> re0{}, im0{}, re1{}, im1{};
+  };
+  std::array<Acc, kTaps> acc{};
+  std::array<uint32_t, kTaps> tag{};
+  int used = 0;
+  auto round_product = [](int64_t a, int64_t w) {
+    int64_t p = a * w + (int64_t(1) << 11);
+    return p >> 12;
+  };
+
+  for (const ContribWord& w : words) {
+    c.contributions = std::min(c.contributions + 1, 4095);
+    int slot = -1;
+    if (!w.out_of_window && w.delay_int <= dmax) {
+      for (int i = 0; i < used; ++i) {
+        if (tag[i] == w.delay_int) slot = i;
+      }
+      if (slot < 0 && used < kTaps) {
+        slot = used++;
+        tag[slot] = w.delay_int;
+      }
+    }
+    if (slot < 0) {
+      c.dropped = std::min(c.dropped + 1, 4095);
+      uint64_t power = uint64_t((int64_t(w.re[0]) * w.re[0] + int64_t(w.im[0]) * w.im[0]) >> 12);
+      c.dropped_power = std::min<uint64_t>(c.dropped_power + power, 0xFFFFFFFFull);
+      continue;
+    }
+    int64_t w1 = w.delay_frac & 0xFFFF;
+    int64_t w0 = 65536 - w1;
+    for (int ch = 0; ch < chans; ++ch) {
+      acc[slot].re0[ch] += round_product(w.re[ch], w0);
+      acc[slot].im0[ch] += round_product(w.im[ch], w0);
+      acc[slot].re1[ch] += round_product(w.re[ch], w1);
+      acc[slot].im1[ch] += round_product(w.im[ch], w1);
+    }
+  }
+
+  // Round half up to 2^-17 and clamp to 18 bits
+  CoefSet set;
+  set.present = true;
+  int saturations = 0;
+  auto finish = [&](int64_t a) {
+    int64_t v = (a + 8) >> 4;
+    bool hit = false;
+    int64_t r = sat_signed(v, kCoefW, &hit);
+    if (hit) ++saturations;
+    return int32_t(r);
+  };
+  for (int i = 0; i < used; ++i) {
+    Slot& s = set.slot[i];
+    s.valid = true;
+    s.delay = int(tag[i]);
+    for (int ch = 0; ch < chans; ++ch) {
+      s.w0[ch] = {finish(acc[i].re0[ch]), finish(acc[i].im0[ch])};
+      s.w1[ch] = {finish(acc[i].re1[ch]), finish(acc[i].im1[ch])};
+    }
+  }
+  c.coef_saturations = std::min(saturations, 4095);
+  return set;
+}
+
 }  // namespace prt

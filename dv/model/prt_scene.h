@@ -47,6 +47,22 @@ struct GroupResult {
 // and a test supplies it until that stage is modelled
 using AmplitudeStage = std::function<void(const Scene&, const ScatterGeometry&, PathContribution&)>;
 
+// Contribution word as the amplitude unit delivers it (contrib_t)
+struct ContribWord {
+  bool out_of_window = false;
+  uint32_t delay_int = 0;
+  uint32_t delay_frac = 0;
+  std::array<int32_t, kMaxChannels> re{};
+  std::array<int32_t, kMaxChannels> im{};
+};
+
+struct SetHeaderCounts {
+  int contributions = 0;
+  int dropped = 0;
+  uint64_t dropped_power = 0;
+  int coef_saturations = 0;
+};
+
 // =============================================================================
 // Stages
 // =============================================================================
@@ -66,5 +82,9 @@ std::vector<PathContribution> scene_paths(const Scene& scene, Build build,
 // Grouping onto 32 slots in arrival order, with drops on overflow and out of
 // window, and the set rounded to 18-bit coefficients
 GroupResult group_contributions(const std::vector<PathContribution>& paths, Build build, int coarse_delay);
+
+// Bit-true grouping of contribution words in arrival order, with the header
+// counts of the set
+CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts);
 
 }  // namespace prt
