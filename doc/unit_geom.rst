@@ -1,0 +1,321 @@
+.. ============================================================================
+.. unit_geom.rst : geometry unit specification
+.. ============================================================================
+
+==========================
+Potto-RTS Geometry Unit
+==========================
+
+1 Function
+==========
+
+``prt_geom`` turns the active scene into one scatterer record per scatterer
+and pulse. On a compute command it advances the platform and every target of
+the scene by one pulse of motion, walks the targets in priority order, and
+for each scatterer forms the position relative to the platform, the slant
+range R, the look angle θ and sin θ. The records go to ``prt_amp`` at up to
+one per clock under credit flow control. Every step is exact integer
+arithmetic or has its rounding fixed below, so a bit-true model reproduces
+every record field.
+
+The geometry follows the echo model of "A Resource-Efficient Streaming FPGA
+Radar Channel Emulator for Real-Time HIL Testing of SAR/GMTI Systems",
+section 4 (slant range, equation 6, without the range offset and extra path
+length, and look angle, equation 7).
+
+The unit uses three arithmetic primitives of ``rtl/common``.
+
+======================  ======================================================
+Module                  Function
+======================  ======================================================
+``prt_sqrt``            Pipelined integer square root, floor, one bit a stage
+``prt_cordic_vec``      Pipelined vectoring CORDIC, atan2 in turns, sin and cos
+``prt_fifo``            Target queue between the motion and scatterer stages
+======================  ======================================================
+
+2 Ports
+=======
+
+The following table lists the ports. Types are those of ``prt_pkg``.
+
+=======================  =====  ============  ==================================================
+Port                     Dir    Type          Description
+=======================  =====  ============  ==================================================
+``i_clk``                in     1             Clock
+``i_rst_n``              in     1             Synchronous reset, active low
+``i_compute``            in     pulse_cmd_t   Start the set of pulse ``info.pulse``
+``i_scene``              in     scene_t [2]   Scene parameters of both banks
+``o_order_rd_bank``      out    1             Order table bank
+``o_order_rd_index``     out    6             Priority position
+``i_order_rd_target``    in     6             Target index, one clock after the index
+``o_target_rd_en``       out    1             Target table read
+``o_target_rd_bank``     out    1             Target table bank
+``o_target_rd_addr``     out    6             Target index t
+``i_target_rd_data``     in     target_rec_t  Target record, one clock after the read
+``o_scat_rd_en``         out    1             Scatterer table read
+``o_scat_rd_bank``       out    1             Scatterer table bank
+``o_scat_rd_addr``       out    8             Scatterer index 4t+s
+``i_scat_rd_data``       in     scat_tab_t    Scatterer record, one clock after the read
+``o_scat``               out    scat_rec_t    Scatterer record toward ``prt_amp``
+``i_credit``             in     1             One credit returned per clock high
+=======================  =====  ============  ==================================================
+
+Every output is registered. The bank of every table read is ``info.bank`` of
+the compute command, and the scene parameters used are those of
+``i_scene[info.bank]``.
+
+3 Set walk
+==========
+
+3.1 Order of records
+--------------------
+
+A compute command starts the walk of one set. Priority positions 0 to
+``targets`` − 1 of the scene are read from the order table in turn, which
+gives every target of the scene exactly once, highest priority first. For
+each target t, scatterers s = 0 to ``scatterers`` − 1 of that target are
+read at scatterer index 4t+s and produce one record each, in that order.
+A target with no scatterers produces no record but is still advanced.
+
+The last record of the set has ``last`` set. A set without any scatterer,
+because ``targets`` is zero or every target has no scatterers, is sent as one
+record with ``valid`` low and ``last`` high and every other field zero. A
+clock without a record shows ``valid`` and ``last`` both low.
+
+3.2 Credits
+-----------
+
+A credit counter starts at ``SCAT_CREDITS`` (16) after reset, gains one in
+every clock with ``i_credit`` high and loses one for every record that is
+started into the pipeline, including the empty-set record. A record is only
+started when a credit is held, and the pipeline never stalls after that, so
+at most 16 records are ever between the scatterer read and the input queue
+of ``prt_amp``. The counter never exceeds 16.
+
+3.3 Timing
+----------
+
+The walk reads one target per clock at most and starts one scatterer per
+clock when credits allow. The following table gives the latencies in clocks,
+counted from the clock in which ``i_compute`` is valid or the scatterer read
+is driven.
+
+===============================================  ======
+Interval                                         Clocks
+===============================================  ======
+``i_compute`` to the first scatterer read        10
+Scatterer read to its record at ``o_scat``       46
+===============================================  ======
+
+A record is held in the last stage until the next record of the set or the
+end of the set reaches it, because only then is it known whether it is the
+last one. The table gives the latency of a record that is followed at once
+by another record or by the end of the set. With credits returned every
+clock, a set of n scatterers from targets of four scatterers each leaves
+within 10 + n + 46 clocks of the compute command. A compute command that
+arrives while a walk is still being issued is an error, flagged by an
+assertion, and is ignored.
+
+4 Motion
+========
+
+4.1 State
+---------
+
+Each target and the platform hold a motion state of two 60-bit signed
+accumulators (x and y, in units of 2^-40 m) and the 16-bit pulse number
+``p_state`` that the accumulators belong to. Target states are kept in RAM
+(64 entries, one read and one write per target and pulse, in two copies used
+alternately so that the read and the write of a pulse never share a port),
+and the platform state in flops. The position used by the geometry is the
+upper 40 bits of an accumulator (2^-20 m). The accumulators are kept modulo
+2^60, that is the positions modulo 2^40 LSB (about 1,049 km), and every
+difference of positions below is taken modulo the same, so relative
+positions are exact for any separation below 2^19 m.
+
+4.2 Update rule
+---------------
+
+Let p be ``info.pulse`` of the compute command and PRI the scene's ``pri``
+in clocks. The step of a body with velocity v (24-bit signed, 2^-40 m per
+clock) is the exact 40-bit product v · PRI in units of 2^-40 m.
+
+* A compute command with ``scene_first`` set loads every state of the walk
+  from the scene, acc = pos · 2^20 with pos the target record's ``x`` and
+  ``y`` (or the scene's ``platform_x`` and ``platform_y``), and sets
+  ``p_state`` = p.
+* Any other compute command reads the state and advances it by one step if
+  p ≠ ``p_state``, or leaves it unchanged if p = ``p_state``, and sets
+  ``p_state`` = p. The difference p − ``p_state`` (modulo 2^16) must be 0 or
+  1, which an assertion checks.
+
+The position of a body at pulse p is therefore exactly
+pos(p) = pos0 + (p − p_first) · v · PRI, with p_first the pulse of the last
+``scene_first`` command, for every pulse that was computed. A pulse that is
+computed again after a disable (difference 0) gets the same positions as the
+first time, and a pulse number that continues after a disable (difference 1)
+advances by one step. The platform is updated in the same way in every
+compute command, also when the scene has no targets.
+
+5 Scatterer geometry
+====================
+
+5.1 Relative position
+---------------------
+
+For scatterer s of target t with offsets ox and oy (24-bit signed, 2^-20 m)
+and the platform position (px, py):
+
+  dx = (tx + ox − px) mod 2^40, read as signed 40-bit
+
+  dy = (ty + oy − py) mod 2^40, read as signed 40-bit
+
+The scatterer is out of range (``out_of_range`` = 1) when |dx| ≥ 2^33 or
+|dy| ≥ 2^33 (2^13 m). Its record is still sent, with ``range``,
+``look_angle`` and ``sin_look`` zero and the other fields as for any record.
+Otherwise dx and dy lie in −2^33 + 1 to 2^33 − 1, and the steps below are
+exact in the stated widths.
+
+5.2 Range
+---------
+
+  R² = dx² + dy²   (exact, below 2^67)
+
+  R = round(sqrt(R²)), half up
+
+R is 34-bit unsigned in 2^-20 m and lies within 0.5 LSB of the true root. The
+square root is computed as R = (q + 1) >> 1 with q = floor(sqrt(4 · R²)), the
+floor root of a 70-bit radicand (35 root bits). A tie cannot occur, because
+(n + 0.5)² is never an integer. The floor root uses the restoring
+digit-by-digit method, one root bit per pipeline stage, which gives the exact
+floor for every input. The largest R is below 2^33.5.
+
+5.3 Look angle and sin θ
+------------------------
+
+θ = atan2(dx, dy) is the angle from the +y axis toward the +x axis, as in the
+reference paper, and is given as ``look_angle``, a 16-bit unsigned fraction
+of a turn (0 is +y, 16,384 is +x, 32,768 is −y, 49,152 is −x). ``sin_look``
+is sin θ as an 18-bit signed value in units of 2^-17.
+
+Both come from one vectoring CORDIC with X = dy and Y = dx. A second vector
+(U, V) is rotated with the opposite direction at every iteration, so it turns
+by θ from the +x axis and ends at (cos θ, sin θ), to the CORDIC's own angle
+accuracy. No separate rotation is needed.
+
+The following table gives the working formats.
+
+========  =======  =========================================================
+Variable  Width    Format
+========  =======  =========================================================
+X, Y      39       Signed, input LSB times 2^3 (three guard bits)
+Z         24       Unsigned fraction of a turn, modulo 2^24
+U, V      25       Signed, 2^-23
+========  =======  =========================================================
+
+Pre-rotation. If dy < 0: X0 = −8·dy, Y0 = −8·dx, Z0 = 2^23 (half a turn),
+U0 = −G, V0 = 0. Otherwise: X0 = 8·dy, Y0 = 8·dx, Z0 = 0, U0 = G, V0 = 0.
+G = 5,094,007 is round(2^23 / K) with K = ∏ sqrt(1 + 2^-2i) over the 18
+iterations (K = 1.6467602581).
+
+Iterations i = 0 to 17, where ``>>>`` is an arithmetic shift right (floor):
+
+* if Y_i < 0: X = X − (Y >>> i), Y = Y + (X >>> i), Z = Z − α_i,
+  U = U + (V >>> i), V = V − (U >>> i)
+* otherwise: X = X + (Y >>> i), Y = Y − (X >>> i), Z = Z + α_i,
+  U = U − (V >>> i), V = V + (U >>> i)
+
+All right-hand sides use the values before the iteration, and Z is taken
+modulo 2^24. The angle table is α_i = round(atan(2^-i) / 2π · 2^24).
+
+The following table gives the angle table.
+
+===  =========  ===  =========  ===  =========
+i    α_i        i    α_i        i    α_i
+===  =========  ===  =========  ===  =========
+0    2,097,152  6    41,718     12   652
+1    1,238,021  7    20,860     13   326
+2    654,136    8    10,430     14   163
+3    332,050    9    5,215      15   81
+4    166,669    10   2,608      16   41
+5    83,416     11   1,304      17   20
+===  =========  ===  =========  ===  =========
+
+Outputs, after iteration 17:
+
+  look_angle = ((Z + 128) mod 2^24) >> 8
+
+  sin_look = sat18((V + 32) >>> 6), saturated to −131,072 to 131,071
+
+The cosine ((U + 32) >>> 6, saturated alike) and the magnitude
+(X >>> 3, which is K · R) are available at the primitive's ports and are not
+used in the record. A scatterer exactly at the platform (dx = dy = 0) follows
+the same iterations and has R = 0.
+
+6 Record
+========
+
+The following table gives the fields of ``scat_rec_t`` for a valid record.
+
+==================  ====  ==================================================
+Field               Bits  Value
+==================  ====  ==================================================
+``valid``           1     1
+``last``            1     1 on the last record of the set
+``target``          6     Target index t
+``scatterer``       2     Scatterer index s within the target
+``paths``           4     ``paths`` of the scatterer record, copied
+``out_of_range``    1     Section 5.1
+``range``           34    R, section 5.2, zero when out of range
+``look_angle``      16    Section 5.3, zero when out of range
+``sin_look``        18    Section 5.3, zero when out of range
+``rcs_amp``         16    (a_t · a_s + 2^15) >> 16, see below
+``swerling``        1     ``swerling`` of the target record, copied
+==================  ====  ==================================================
+
+``rcs_amp`` is the product of the target's and the scatterer's ``rcs_amp``
+(both unsigned 2^-16), rounded half up to unsigned 2^-16. Its largest value
+is 65,534, so it never saturates.
+
+7 Reset and errors
+==================
+
+Reset clears the walk, the credit counter (to 16), the pipeline valid bits,
+the platform state's pulse number and the record output, so no record leaves
+the unit in the first clock after reset. The motion RAM is not cleared. After
+reset the first compute command must carry ``scene_first``, which the
+activation rules of the host guarantee, and an assertion checks it.
+
+The following table lists the assertions of the unit.
+
+==========================  ======================================================
+Assertion                   Condition
+==========================  ======================================================
+Credit bound                The credit counter never exceeds 16
+Credit use                  A record is never started without a credit
+Walk overlap                No compute command arrives while a walk is issued
+Pulse step                  p − ``p_state`` is 0 or 1 for every non-first update
+First after reset           The first compute after reset carries ``scene_first``
+Pipeline alignment          Square root and CORDIC outputs leave in the same clock
+Target queue                No push to a full queue, no pop from an empty one
+==========================  ======================================================
+
+8 Accuracy
+==========
+
+The following table gives the error bounds against double precision for
+scatterers with R of 1 m and more, from a model of the algorithm above run
+over random positions.
+
+=====================  ===================  =================================
+Quantity               Worst case seen      Bound from the algorithm
+=====================  ===================  =================================
+R                      0.5 LSB              0.5 LSB
+look_angle             0.59 LSB             0.5 LSB rounding + 0.12 LSB
+sin_look               1.55 LSB             0.5 LSB rounding + 1.2 LSB
+=====================  ===================  =================================
+
+The CORDIC works on the unnormalized vector, so its truncation error is a
+fixed number of input LSBs and the angle error grows as the range falls. At
+R = 2^10 LSB (1 mm) the angle error reaches about 10 LSB. Scatterers that
+close to the platform have no physical meaning in the emulator.
