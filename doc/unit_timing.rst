@@ -1,0 +1,266 @@
+.. ============================================================================
+.. unit_timing.rst : trigger, flywheel and pulse numbering unit
+.. ============================================================================
+
+==========================
+prt_timing Unit
+==========================
+
+1 Design
+========
+
+``prt_timing`` turns the asynchronous transmit trigger into pulses. The
+trigger passes a three-stage synchronizer (``prt_sync``) and a glitch filter,
+and every trigger that survives the filter is one event with a known
+reference clock. A PRI flywheel compares each event with an accept window
+around the predicted reference, issues the pulse for an event inside the
+window, and issues it by itself at the end of the window when no trigger
+came. Every pulse starts the scene path on the set of the following pulse
+(the compute command) and, a fixed time after its reference, places the
+transmit gate in ``prt_ingress`` (the gate command). Pulse and CPI numbers,
+the scene bank of each pulse and the scene swap strobe are decided here.
+
+The unit is split into ``prt_glitch_filter`` (synchronizer and filter) and
+``prt_flywheel`` (windows, numbering, enable sequence, log), with
+``prt_timing`` as a thin wrapper.
+
+2 Ports
+=======
+
+The following table lists the ports. Types are those of ``prt_pkg``.
+
+=====================  =====  =================  ==============================================
+Port                   Dir    Type               Meaning
+=====================  =====  =================  ==============================================
+``i_trigger``          in     logic              Transmit trigger, asynchronous, active high
+``i_ctrl``             in     ``ctrl_t``         ``enable``, ``glitch_len``, ``missing_limit``
+``i_scene``            in     ``scene_t [1:0]``  Both scene banks
+``i_scene_valid``      in     logic              A scene is active
+``i_scene_bank``       in     logic              Bank of the active scene
+``i_scene_pending``    in     logic              A validated scene waits for a CPI boundary
+``i_scene_activated``  in     logic              One-clock strobe, a scene became active at once
+``o_scene_swap``       out    logic              One-clock strobe, make the pending scene active
+``o_idle``             out    logic              Disabled or not started, nothing in flight
+``i_coarse_idle``      in     logic              No tag waiting and no pulse being read
+``i_window_clear``     in     logic              The window memory holds only zeros
+``i_shadow_valid``     in     logic              The taps hold a set in their shadow registers
+``i_scene_busy``       in     logic              The scene path is computing a set
+``o_gate_cmd``         out    ``pulse_cmd_t``    Gate command, one clock
+``o_compute_cmd``      out    ``pulse_cmd_t``    Compute command, one clock
+``o_flush``            out    logic              Flush strobe, one clock
+``o_log``              out    ``log_evt_t``      Error log entry, one clock
+``o_report``           out    ``timing_report_t`` Trigger fault report, one clock
+``o_count``            out    ``count_evt_t``    Counter strobes, bits 0 to 6 only
+=====================  =====  =================  ==============================================
+
+Every output is driven from a register.
+
+3 Clock numbering
+=================
+
+A value at a pin "in clock n" is the value sampled by the rising edge that
+ends clock n. A register output "in clock n" is the value loaded at the edge
+that starts clock n. A chain of k registers from a pin therefore shows the
+pin's clock-n value in clock n + k.
+
+4 Trigger filter
+================
+
+4.1 Reference clock
+-------------------
+
+Let L be ``glitch_len`` with 0 read as 1 and values above
+``GLITCH_MAX_CLOCKS`` (8) read as 8. A trigger is a run of clocks in which
+``i_trigger`` is sampled high. Its reference clock n_ref is the first clock of
+the run, which is the clock in which the synchronizer's first flop samples
+it high. A run of at least L clocks is a trigger event. A run of 1 to L − 1
+clocks is a glitch whose width is the run length in clocks. A run longer than
+L gives one event only.
+
+The event is seen by the flywheel in clock n_ref + 10, which is
+``SYNC_STAGES`` + ``GLITCH_MAX_CLOCKS`` − 1, for every L. A glitch is detected
+in clock n_end + 3, where n_end is the first low clock after the run.
+
+4.2 Glitch widths
+-----------------
+
+The glitch width is held in 4 bits and saturates at 15, which only matters
+when L changes during a run. ``glitch_len`` must be changed only while the
+unit is idle, because the event delay line depends on it.
+
+5 Flywheel
+==========
+
+5.1 Accept window
+-----------------
+
+Let R be the reference of the last pulse and let ``pri``, ``early`` and
+``late`` be the fields of the scene bank of the pulse being waited for (its
+bank was fixed by its compute command, see section 6). The offset of a
+trigger is n_ref − R in clocks. The following table gives the outcome of an
+event in the running state.
+
+==============================================  ============  ===========================================
+Offset of the event                             Outcome       Info word
+==============================================  ============  ===========================================
+``pri − early`` to ``pri + late``               Pulse         None
+Below ``pri − early``, last pulse triggered     EARLY         ``pri − early`` − offset
+Below ``pri − early``, last pulse from flywheel LATE          offset − ``late`` of the missed pulse
+==============================================  ============  ===========================================
+
+An early or late trigger is ignored otherwise. An offset above ``pri +
+late`` cannot occur, because the flywheel acts at that offset.
+
+5.2 Missing trigger
+-------------------
+
+When no event has an offset up to ``pri + late``, the flywheel decides in the
+clock in which an event of offset ``pri + late`` would have been seen. It
+issues the pulse with reference R + ``pri`` (the predicted clock), counts a
+missing trigger and logs MISSING with info 0. The consecutive-missing count
+then increments, and an accepted trigger clears it.
+
+When ``missing_limit`` is not zero and the missing trigger would make the
+consecutive count equal to ``missing_limit``, no pulse is issued. Lock is
+lost instead: LOCK_LOST is logged with info ``missing_limit``, and the unit
+drains as in section 7.2 and re-primes by itself.
+
+5.3 Pulse strobe and gate command
+---------------------------------
+
+The pulse strobe is the clock of the decision: n_ref + 10 for a trigger, and
+R + ``pri`` + ``late`` + 10 for a flywheel pulse. The gate command of the
+pulse is valid in clock n_ref + ``ALIGN_CLOCKS`` (n_ref + 27), with n_ref the
+predicted clock for a flywheel pulse. In that clock the ingress alignment
+delay outputs the converter group that was at the pins in clock n_ref.
+
+Consecutive gate commands are at least ``pri − early`` apart. Consecutive
+pulse strobes are at least ``pri − early − late`` apart, because a flywheel
+strobe is ``late`` clocks after its reference.
+
+6 Pulse numbering and scenes
+============================
+
+6.1 Numbers
+-----------
+
+Pulse numbers count the pulses issued, from 0 after reset, in 16 bits with
+wrap. CPI numbers start at 0 after reset, 16 bits with wrap. Each pulse has an
+index within its CPI. The pulse after a pulse of index i is CPI-first when
+i + 1 ≥ ``cpi_len`` of the earlier pulse's bank, and then takes the next CPI
+number and index 0. A ``cpi_len`` of 0 acts as 1.
+
+The first pulse after reset is pulse 0 of CPI 0. The first pulse after a
+disable or a loss of lock is CPI-first, its pulse number follows the last
+pulse issued, and its CPI number is one above that pulse's. A set that was
+computed but never issued is flushed, and its pulse number is used again by
+the next compute command.
+
+6.2 Compute command
+-------------------
+
+A compute command is requested at every pulse strobe, for the pulse after the
+one just issued, and when priming (section 7.1), for a CPI-first pulse. It is
+issued in the clock after the request, or later while ``i_scene_busy`` is
+high, so that no compute command is ever issued while the scene path is busy.
+A pending request is cancelled by a disable or a loss of lock.
+
+The bank and flags of the command are decided in the clock of the command.
+
+===================================================  ========================  ==========  ===============
+Condition                                            ``bank``                  Swap        ``scene_first``
+===================================================  ========================  ==========  ===============
+CPI-first and ``i_scene_pending``                    not ``i_scene_bank``      yes         1
+``i_scene_activated`` since the last command         ``i_scene_bank``          no          1
+Otherwise                                            ``i_scene_bank``          no          0
+===================================================  ========================  ==========  ===============
+
+``o_scene_swap`` is high in the clock of the swapping command, and
+``o_compute_cmd`` is valid in the same clock. The gate command of a pulse
+carries the same ``pulse_info_t`` as its compute command.
+
+6.3 Scene values
+----------------
+
+The accept window of a pulse uses ``pri``, ``early`` and ``late`` of that
+pulse's bank, so a new scene's values apply from its first pulse. The CPI
+length that ends a CPI is that of the CPI's own bank.
+
+7 Enable, disable and loss of lock
+==================================
+
+7.1 Enable
+----------
+
+The unit is off after reset, and ``o_idle`` is high while off. When
+``enable`` and ``i_scene_valid`` are both high it leaves the off state and
+requests the priming compute command. It then waits in the armed state and
+accepts the first trigger event only in a clock in which
+``i_shadow_valid``, ``i_coarse_idle`` and ``i_window_clear`` are all high.
+That first event is a pulse whatever its time. Events, glitches and early
+triggers before that clock are ignored and not logged. Glitches are logged
+only in the armed-and-ready and running states.
+
+7.2 Drain
+---------
+
+Clearing ``enable`` in any state but off, or a loss of lock, starts a drain.
+No further pulse is issued, triggers are ignored and a compute request not
+yet issued is cancelled. A gate command already scheduled is still issued.
+The drain ends in the first clock in which all of these hold:
+
+- no gate command is scheduled;
+- at least ``gate_delay`` + max(``arm_window``, 1) + 8 clocks have passed
+  since the last gate command, so that its tag has reached the coarse delay;
+- ``i_coarse_idle`` and ``i_window_clear`` are high and ``i_scene_busy`` is
+  low.
+
+``o_flush`` is then high for one clock. After a disable the unit goes off and
+``o_idle`` rises in the next clock. After a loss of lock, with ``enable``
+still high and a scene valid, it primes again at once. The consecutive
+missing count is cleared by the flush.
+
+8 Log, reports and counters
+===========================
+
+Every fault gives one ``o_log`` entry and one ``o_report`` in the same
+clock. The pulse number and the info of the report are those of the pulse
+concerned, as below.
+
+=============  ===========================================  ======================
+Code           Pulse concerned                              Counter
+=============  ===========================================  ======================
+GLITCH         The pulse being waited for                   ``CNT_GLITCHES``
+EARLY          The pulse being waited for                   ``CNT_EARLY``
+MISSING        The flywheel pulse issued                    ``CNT_MISSING``
+LATE           The flywheel pulse whose window was missed   ``CNT_LATE``
+LOCK_LOST      The last pulse issued                        ``CNT_LOCK_LOST``
+=============  ===========================================  ======================
+
+The report has exactly one of ``glitch``, ``early``, ``missing``, ``late`` and
+``lock_lost`` set. The entry of a trigger fault (EARLY, MISSING, LATE,
+LOCK_LOST) is issued in the clock after the decision. A glitch entry is
+issued in the clock after its detection, or one clock later when a trigger
+fault takes that clock.
+
+Counter strobes are one clock long, in the clock after the decision.
+``CNT_PULSES`` counts every pulse strobe and ``CNT_TRIGGERS`` every accepted
+trigger, including the first after enable. Bits 7 and above of ``o_count``
+are zero.
+
+9 Reset
+=======
+
+Reset clears the synchronizer, the filter, all states and counts. After reset
+the unit is off, ``o_idle`` is high, the next pulse is pulse 0 of CPI 0 and
+every output strobe is low.
+
+10 Assertions
+=============
+
+The unit asserts that no compute command is issued while ``i_scene_busy`` is
+high, that consecutive gate commands are at least ``PRI_MIN_CLOCKS −
+EARLY_MAX_CLOCKS`` apart, that consecutive compute commands issued at pulse
+strobes are at least ``PRI_MIN_CLOCKS − EARLY_MAX_CLOCKS − LATE_MAX_CLOCKS``
+apart, that ``o_flush`` and ``o_gate_cmd`` are never high together, and that
+``o_scene_swap`` comes only with a CPI-first compute command.
