@@ -1,0 +1,19 @@
+# =============================================================================
+# prt_top.sdc : clock and port constraints for sign-off timing
+# =============================================================================
+
+# Clock
+create_clock -name core_clk -period 2604 [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Ports
+set sync_inputs [get_ports {i_adc_* i_axil_* i_axi_* i_rst_n}]
+set_input_delay -clock core_clk -max 900 $sync_inputs
+set_input_delay -clock core_clk -min 100 $sync_inputs
+set_output_delay -clock core_clk -max 900 [all_outputs]
+set_output_delay -clock core_clk -min 100 [all_outputs]
+
+# The trigger is asynchronous and enters the synchronizer wrapper only
+set_input_delay -clock core_clk -max 0 [get_ports i_trigger]
+set_input_delay -clock core_clk -min 0 [get_ports i_trigger]
+set_false_path -from [get_ports i_trigger]
