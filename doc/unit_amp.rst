@@ -1,0 +1,394 @@
+.. ============================================================================
+.. unit_amp.rst : amplitude and phase unit
+.. ============================================================================
+
+===========================
+prt_amp Amplitude and Phase
+===========================
+
+1 Design
+========
+
+``prt_amp`` expands every scatterer record from ``prt_geom`` into its paths
+and forms one contribution per path: the integer and fractional delay, and the
+complex amplitude a = A·e^(−jφ) per channel. It follows the echo model of "A
+Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
+Testing of SAR/GMTI Systems", section 4, equations 6 to 15. Two paths are
+handled per clock, which is one 128-bit word of the path table, so a scatterer
+with eight paths takes four clocks.
+
+Records enter a FIFO of ``SCAT_CREDITS`` (16) entries. A sequencer reads one
+path word per clock for the scatterer at the head of the FIFO and sends both
+paths of the word down one pipeline that has two path lanes. The quantities
+that belong to the scatterer (antenna gain, aspect term, Swerling factor,
+channel phase offsets) are computed once per word and shared by the two lanes.
+Each lane then forms the path range, the delay, the carrier phase and the
+amplitude, and a CORDIC rotation per channel turns amplitude and phase into I
+and Q.
+
+The unit is made of the following modules.
+
+==========================  ====================================================
+Module                      Contents
+==========================  ====================================================
+``prt_amp``                 FIFO, sequencer, table reads, set control, output
+``prt_amp_lane``            Delay, carrier phase and amplitude of one path lane
+``prt_amp_gain``            Antenna interpolation and aspect term of a word
+``prt_amp_swerling``        Swerling-I draws, LFSR, draw table, 64-entry RAM
+``prt_amp_mul``             Pipelined wide unsigned multiplier
+``prt_amp_cos_rom``         Aspect table, generated
+``prt_amp_swerling_rom``    Draw table, generated
+``prt_recip``               Normalized reciprocal (shared primitive)
+``prt_cordic_rot``          Pipelined CORDIC rotation (shared primitive)
+==========================  ====================================================
+
+The two generated tables are written by ``scripts/gen_amp_tables.py`` from
+the formulas of section 5.
+
+2 Ports
+=======
+
+The following table lists the ports. Types are those of ``prt_pkg``.
+
+======================  =====  ====================  ==============================================
+Port                    Dir    Type                  Description
+======================  =====  ====================  ==============================================
+``i_clk``               in     logic                 Clock
+``i_rst_n``             in     logic                 Synchronous reset, active low
+``i_compute``           in     ``pulse_cmd_t``       Start a set when ``valid``
+``i_scene``             in     ``scene_t[1:0]``      Scene parameters of both banks
+``i_scat``              in     ``scat_rec_t``        Scatterer record, at most one per clock
+``o_credit``            out    logic                 One clock per record taken from the FIFO
+``o_path_rd_en``        out    logic                 Path table read
+``o_path_rd_bank``      out    logic                 Bank of the read
+``o_path_rd_addr``      out    10 bits               Word 4·(4t+s) + w
+``i_path_rd_data``      in     128 bits              Paths 2w (63:0) and 2w+1 (127:64), one clock
+                                                     after the read
+``o_antenna_rd_en``     out    logic                 Antenna table read
+``o_antenna_rd_bank``   out    logic                 Bank of the read
+``o_antenna_rd_addr``   out    8 bits                Entry a = θ[15:8]
+``i_antenna_rd_data``   in     32 bits               g[a] (15:0) and g[a+1 mod 256] (31:16)
+``o_contrib``           out    ``contrib_t[1:0]``    Two contributions, index 0 first in order
+``o_set_end``           out    logic                 One clock after the last contribution
+======================  =====  ====================  ==============================================
+
+3 Operation
+===========
+
+3.1 Set start
+-------------
+
+A set starts with ``i_compute.valid``. The unit latches ``info.bank`` and
+takes every scene parameter of the set from ``i_scene[bank]``. In the
+following clocks it computes the path attenuation powers (section 4.6). When
+``info.cpi_first`` or ``info.scene_first`` is set it also draws the 64
+Swerling values (section 4.7), and when ``info.scene_first`` is set the LFSR
+is first loaded from ``swerling_seed``. Records are taken from the FIFO only
+once the powers and the draws are complete, which is 10 clocks after
+``i_compute`` without a draw and 72 clocks with one. Records that arrive
+earlier wait in the FIFO, and ``prt_geom`` stops on credit.
+
+``i_compute`` must not arrive while a set is in progress, that is from one
+``i_compute`` to its ``o_set_end``.
+
+3.2 Scatterer expansion
+-----------------------
+
+A record with ``valid`` high and ``paths`` = P takes ceil(P/2) clocks at the
+head of the FIFO, one for each path word w = 0 to ceil(P/2) − 1, and is then
+removed. Word w carries path 2w in lane 0 and path 2w+1 in lane 1, and lane 1
+is empty in the last word of an odd P. A record with P = 0, or with ``valid``
+low, is removed in one clock without a path word. ``o_credit`` is high for one
+clock for every record removed, in the clock after its removal.
+
+For each path word the unit reads the path table at address 4·(4t+s) + w,
+with t the record's ``target`` and s its ``scatterer``. For the first word of
+a record it also reads the antenna table at a = θ[15:8] (θ is
+``look_angle``), and later words of the record reuse that value. Both reads
+use the bank latched at ``i_compute``.
+
+3.3 Output
+----------
+
+Contributions leave in record order and, within a record, in path order,
+path 2w on ``o_contrib[0]`` and path 2w+1 on ``o_contrib[1]`` of the same
+clock. Index 1 is never valid without index 0. A contribution has ``valid``
+high even when ``out_of_window`` is set; its amplitude is computed as for any
+other path. In W only channel 0 of ``re`` and ``im`` is used and channels 1 to
+3 are zero. In M channel c carries the rotation with the phase of channel c.
+
+``o_set_end`` is high for one clock, one clock after the output clock of the
+last path word of the set. For a set whose last record has no path (a record
+with ``valid`` low and ``last`` high, or ``paths`` = 0), it is high in the
+clock where a path word of that record would have left plus one. The latency
+from a path word's issue to its output clock is 33 clocks, and from the clock
+in which a record is presented on ``i_scat`` to the first output clock of its
+contributions it is at least 35 clocks.
+
+4 Arithmetic
+============
+
+All quantities are unsigned unless stated. ">>" is an arithmetic shift right
+(floor) and "round" adds half of the dropped weight before the shift, which is
+round half up. The record gives R (``range``, 2^-20 m), θ (``look_angle``,
+2^-16 turn), sin θ (``sin_look``, signed 2^-17), ``rcs_amp`` (2^-16),
+``swerling``, ``target`` and ``out_of_range``. The path record gives
+``extra_length`` (2^-20 m).
+
+4.1 Path range
+--------------
+
+The range of path p is Rp = R + extra_length, 35 bits, exact.
+
+4.2 Delay
+---------
+
+Let S be the samples per clock (4 in W, 1 in M), Λ the package constant
+``LATENCY_CLOCKS`` (72 at present), D the scene's ``coarse_delay`` and
+``k_delay`` the scene constant in 2^-56 samples per range LSB. The delay is
+formed in exact integer arithmetic.
+
+  ND = Rp · k_delay (75 bits, 56 fraction bits)
+
+  PD = ND − S·(Λ + D)·2^56 (signed, 76 bits)
+
+A path is out of window when ``out_of_range`` is set, when PD < 0, or when
+PD >> 56 exceeds the tap maximum (8,190 in W, 2,046 in M). An out-of-window
+contribution has ``out_of_window`` high and ``delay_int`` and ``delay_frac``
+zero. Otherwise ``delay_int`` = PD >> 56 and ``delay_frac`` = (PD >> 40) mod
+2^16, so the fraction is truncated. The delay word is formed only after this
+decision, so it never wraps.
+
+4.3 Carrier phase
+-----------------
+
+With ``k_phase`` in 2^-52 turns per range LSB, the carrier phase of the path
+is a 24-bit fraction of a turn, truncated.
+
+  φ = (Rp · k_phase >> 28) mod 2^24
+
+In W the rotation angle of channel 0 is φ0 = φ. In M each channel c adds its
+phase offset, with ``chan_phase[c]`` signed in 2^-15 turns.
+
+  off_c = (chan_phase[c] · sin_look + 2^7) >> 8 (signed)
+
+  φc = (φ + off_c) mod 2^24
+
+The CORDIC angle is ψc = (2^24 − φc) mod 2^24, so the contribution is
+A·e^(−j2πφc).
+
+4.4 Amplitude
+-------------
+
+The contribution of path p in output LSB (2^-17 of full scale) is, in double
+precision,
+
+  \|a\| = amp_scale · 2^27 · g(θ) · c(θ) · (rcs_amp/2^16) · √γ · (path_ratio/2^16)^p / Rm²
+
+with Rm = Rp·2^-20 the path range in metres, g(θ) the antenna gain of
+section 4.5 (linear interpolation of the table, no rounding), c(θ) = \|cos
+2πθ\|^2.5 with θ in turns, and √γ from section 4.7. This is the reference
+paper's equation 14 with equation 13 under the square root, so the aspect
+term \|cos θ\|^5 of σ becomes \|cos θ\|^2.5 of the amplitude. The constants
+G0 and 4π fold into ``amp_scale``, which the host chooses per scene. A
+scatterer at 6.4 km with every other factor at 1 reaches full scale at
+``amp_scale`` = 40,000, and one at 100 m at ``amp_scale`` = 10.
+
+The bit-true computation follows. The CORDIC gain K (section 4.9) is folded
+into the aspect table, so the amplitude a below is the rotation input and the
+rotation output has magnitude K·a.
+
+====  ==================================================  =================
+Step  Computation                                         Range
+====  ==================================================  =================
+1     G = antenna interpolation, section 4.5              0 to 65,535
+2     C = aspect interpolation, section 5.1               0 to 39,797
+3     m1 = (G·C + 2^15) >> 16                             0 to 39,796
+4     m2 = (m1·rcs_amp + 2^15) >> 16                      0 to 39,796
+5     m3 = (m2·W + 2^13) >> 14                            0 to 136,609
+6     m4 = (m3·Pp + 2^15) >> 16                           0 to 136,609
+7     m5 = (m4·Y2 + 2^16) >> 17                           0 to 136,609
+8     T = m5 · amp_scale                                  34 bits
+9     a = min(shift(T, 51 − 2L), 79,593)                  17 bits
+====  ==================================================  =================
+
+W is the Swerling factor of the record's target (section 4.7) when
+``swerling`` is set and 16,384 (1.0 in 2^-14) when it is not. Pp is the
+attenuation power of the path index p (section 4.6). Y2 and L come from the
+reciprocal of Rp (section 4.8). shift(T, e) is T·2^e for e ≥ 0 and (T +
+2^(−e−1)) >> (−e) for e < 0. The limit 79,593 is floor(131,071/K), so the
+rotated magnitude stays within the 18-bit word, and a larger value is
+saturated without a count.
+
+4.5 Antenna gain
+----------------
+
+The antenna entries are unsigned 16-bit gains in 2^-16, the normalized
+pattern g of the reference paper's equation 12 (one way, so that g² is the
+two-way power pattern). With a = θ[15:8] and f = θ[7:0],
+
+  G = (g[a]·(256 − f) + g[a+1 mod 256]·f + 128) >> 8
+
+4.6 Path attenuation
+--------------------
+
+At every set start the powers of ``path_ratio`` (r, 2^-16) are formed by
+repeated multiplication, each rounded to 2^-16.
+
+  P0 = 65,536
+
+  Pk = (Pk−1 · r + 2^15) >> 16 for k = 1 to 7
+
+4.7 Swerling-I draw
+-------------------
+
+The LFSR is 32 bits, Galois form, with the polynomial x^32 + x^22 + x^2 + x +
+1. One step is: b = s[0], s = s >> 1, and if b is 1, s = s XOR 0x80200003.
+At a ``scene_first`` set start s is loaded with ``swerling_seed``, or with 1
+when the seed is zero. At every ``cpi_first`` or ``scene_first`` set start 64
+values are drawn, for targets 0 to 63 in index order, whether or not the
+target exists or has its flag set. Each draw steps the LFSR 32 times and takes
+U = s[31:16] of the new state as the uniform variate u = (U + 0.5)/2^16. The
+state carries on from draw to draw and from CPI to CPI within a scene.
+
+Each U is mapped to W ≈ 2^14·√(−ln u), the square root of a unit-mean
+exponential variate γ, by a table with octave indexing. Let h = U[15]. If h
+is 0 then X = U[14:0], else X = (NOT U)[14:0], and the table TL (h = 0) or TH
+(h = 1) of section 5.2 is used. Let q be the position of the leading one of X.
+
+* If X < 32: i = X, and W = T[i].
+* If X ≥ 32: i = 32 + 16·(q − 5) + X[q−1:q−4], ρ = X[q−5:0] (q − 4 bits), and
+  W = T[i] + ((T[i+1] − T[i])·ρ + 2^(q−5)) >> (q − 4), with a signed
+  difference.
+
+The 64 values are kept in a RAM indexed by target and are used for every set
+of the CPI. In double precision √γ = √(−ln u) with the same u.
+
+4.8 Reciprocal
+--------------
+
+L is the position of the leading one of Rp (0 to 34), and Rp = 0 is taken as
+L = 0. The normalized range n = Rp << (34 − L) has bit 34 set. With i =
+n[33:26] and ρ = n[25:16],
+
+  y = TR[i] − (((TR[i] − TR[i+1])·ρ + 2^9) >> 10)
+
+  Y2 = (y·y + 2^16) >> 17
+
+where TR[k] = round(2^25/(256 + k)) for k = 0 to 256. y approximates 2^17/M
+and Y2 approximates 2^17/M², with M = Rp/2^L in [1, 2), so 1/Rm² =
+Y2·2^(23−2L). The table is computed at elaboration from this formula by an
+integer long division in a constant function.
+
+4.9 CORDIC rotation
+-------------------
+
+Each channel rotates the vector (a, 0) by ψ with 16 iterations on 23-bit
+signed x and y that carry 4 fraction bits. The rotation starts with a
+quarter-turn step.
+
+  u = (ψ + 2^21) mod 2^24, Q = u >> 22, z = (u mod 2^22) − 2^21 (signed)
+
+  (x, y) = (16a, 0), (0, 16a), (−16a, 0), (0, −16a) for Q = 0, 1, 2, 3
+
+Iteration i = 0 to 15 uses the previous x, y and z. If z ≥ 0 then x ← x −
+(y >> i), y ← y + (x >> i), z ← z − ATAN[i], otherwise x ← x + (y >> i), y ← y
+− (x >> i), z ← z + ATAN[i]. ATAN[i] = round(2^24·atan(2^-i)/(2π)).
+
+The following table gives the angle table.
+
+===  =========  ===  =========  ===  =========  ===  =========
+i    ATAN[i]    i    ATAN[i]    i    ATAN[i]    i    ATAN[i]
+===  =========  ===  =========  ===  =========  ===  =========
+0    2,097,152  4    166,669    8    10,430     12   652
+1    1,238,021  5    83,416     9    5,215      13   326
+2    654,136    6    41,718     10   2,608      14   163
+3    332,050    7    20,860     11   1,304      15   81
+===  =========  ===  =========  ===  =========  ===  =========
+
+The outputs are ``re`` = sat18((x + 8) >> 4) and ``im`` = sat18((y + 8) >>
+4), where sat18 limits to −131,072 to 131,071. The gain of the iterations is
+K = Π √(1 + 2^-2i) = 1.6467602578654548 for i = 0 to 15.
+
+5 Tables
+========
+
+5.1 Aspect term
+---------------
+
+Let t = θ[13:0] when θ[14] is 0 and t = 2^14 − θ[13:0] when θ[14] is 1, so t
+is the angle from the nearest multiple of a half turn, 0 to 2^14 in 2^-16
+turn. With i = t >> 6 (0 to 256) and ρ = t mod 64,
+
+  C = (TC[i]·(64 − ρ) + TC[i+1]·ρ + 32) >> 6
+
+  TC[k] = round(2^16 · cos(2πk/1024)^2.5 / K) for k = 0 to 256, TC[257] = 0
+
+TC[0] is 39,797 and TC[256] is 0.
+
+5.2 Swerling draw
+-----------------
+
+For table index i (0 to 192) let Xi = i for i < 32, Xi = 2^q + j·2^(q−4) for
+i = 32 + 16·(q − 5) + j with q = 5 to 14 and j = 0 to 15, and X192 = 2^15.
+With xi = (Xi + 0.5)/2^16,
+
+  TL[i] = round(2^14·√(−ln xi))
+
+  TH[i] = round(2^14·√(−ln(1 − xi)))
+
+TL[0] is 56,242, the largest value of W. Over all 65,536 values of U the
+interpolated W is within 2.8 LSB of 2^14·√(−ln u).
+
+6 Accuracy
+==========
+
+6.1 Word lengths
+----------------
+
+The delay is exact to its truncation (2^-16 sample). The phase into the
+CORDIC is truncated to 2^-24 turn, and 16 iterations leave a residual angle
+below 2^-15 rad. The reciprocal is within 2 LSB of 2^17/M, the aspect
+interpolation within 1.4 LSB of 2^16·c(θ)/K and the draw within 2.8 LSB of
+2^14·√(−ln u), and every product of section 4.4 rounds to at least 16
+significant bits at full scale. The
+unit smoke test measures the amplitude and phase error against the double
+formula of section 4.4 (see section 8).
+
+6.2 M channel phase
+-------------------
+
+In M the offset of channel c enters as a phase only. The exact response of a
+phase centre displaced so that its carrier phase moves by kc·sin θ turns is a
+delay Δτc = kc·sin θ/fc, applied to the whole signal. The unit applies
+2π·kc·sin θ at every frequency of the band instead, so a baseband component
+at frequency f is given a phase error of 2π·kc·sin θ·f/fc radians, and the
+envelope is misplaced by Δτc. For a signal of bandwidth B at baseband the
+error is bounded by
+
+  \|Δφ\| ≤ 2π·\|kc\|·(B/2)/fc radians, \|Δτc\| ≤ \|kc\|/fc
+
+With \|kc\| ≤ 1 turn, B = 300 MHz and fc = 10 GHz this is 0.094 rad (5.4°) at
+the band edge and an envelope shift of 0.1 ns, well below one sample at
+384 MS/s. The approximation is exact at f = 0.
+
+7 Reset and errors
+==================
+
+A reset empties the FIFO, stops the sequencer and clears every valid bit of
+the pipeline, so no contribution or ``o_set_end`` leaves after it and a set in
+progress is lost. The LFSR, the Swerling RAM and the attenuation powers are
+not reset. The LFSR is loaded at the next ``scene_first`` set start, which
+``prt_timing`` issues after every reset, and the RAM and powers are written
+before use. The unit keeps no counts and writes no log entries. Saturation of
+the amplitude (step 9) and of the rotation output is not counted.
+
+8 Verification
+==============
+
+The unit smoke test in ``dv/unit/amp`` runs the unit under Verilator with a
+table model of the host, compares every contribution bit for bit with a C++
+model written from this specification, and measures the amplitude and phase
+error against the double-precision formula. The targets are the NRMSE of the
+whole output within 0.25% and a carrier phase error within 0.05° RMS per
+contribution.
