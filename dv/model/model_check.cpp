@@ -167,7 +167,10 @@ void check_triggers() {
 
   // Missing limit loses lock
   TriggerResult lost = decide_triggers(pulses_at({100}, 20, 20000), config);
-  expect(lost.lock_lost == 1 && lost.missing == 3 && lost.pulses.size() == 4, "lock lost after three missing");
+  expect(lost.lock_lost == 1 && lost.missing == 2 && lost.pulses.size() == 3, "lock lost at the third missing");
+  expect(lost.faults.back().entry.code == LOG_LOCK_LOST && lost.faults.back().entry.info == 3 &&
+             lost.faults.back().entry.pulse == 2,
+         "lock lost entry");
 }
 
 // =============================================================================
@@ -214,7 +217,8 @@ void check_sample_path(Build build) {
   expect(r.out[size_t(marker)].lane[1].re == expected_re, "half gain at d = 0");
 
   // Invalid lanes counted as gaps
-  expect(r.pulse_counts[7].gaps == 2, "gap count");
+  expect(r.pulse_counts[7].gaps == (build == Build::W ? 4 : 2), "gap count");
+  expect(r.pulse_counts[7].lane_mismatch == (build == Build::W ? 1 : 0), "lane mismatch count");
 
   // Tap at d = 9 with W1 = -j/4 reaches the sample 10 samples back
   int64_t sample = int64_t(1050 - 1000) * spc;

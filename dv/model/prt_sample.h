@@ -34,9 +34,8 @@ struct SamplePathConfig {
   Build build = Build::W;
   Mode mode = Mode::BitTrue;
   Gain initial_gain;
-  // W groups with partly valid lanes: zero the whole group, not only the
-  // invalid lanes
-  bool zero_partial_group = false;
+  // A partly valid W group is zeroed whole and counts four gaps
+  bool zero_partial_group = true;
 };
 
 struct PulseCounts {

@@ -35,10 +35,10 @@ class Decider {
       issue(t, true);
     } else if (after_missing_) {
       ++result_.late;
-      fault(t, LOG_LATE, uint32_t(delta - config_.late));
+      fault(t, LOG_LATE, uint32_t(delta - config_.late), last_pulse_);
     } else {
       ++result_.early;
-      fault(t, LOG_EARLY, uint32_t(open - delta));
+      fault(t, LOG_EARLY, uint32_t(open - delta), pulse_);
     }
   }
 
@@ -46,27 +46,31 @@ class Decider {
     flywheel_until(t);
     if (!locked_ && t < arm_clock_) return;
     ++result_.glitches;
-    fault(t, LOG_GLITCH, uint32_t(width));
+    fault(t, LOG_GLITCH, uint32_t(width > 15 ? 15 : width), pulse_);
   }
 
   // Flywheel pulses for every window that closed before clock t
   void flywheel_until(int64_t t) {
     while (locked_ && t > last_ref_ + config_.pri + config_.late) {
       int64_t ref = last_ref_ + config_.pri;
-      ++result_.missing;
-      ++missing_run_;
-      issue(ref, false);
-      fault(ref + config_.late, LOG_MISSING, 0);
-      if (config_.missing_limit > 0 && missing_run_ >= config_.missing_limit) {
+      int64_t decision = ref + config_.late;
+      if (config_.missing_limit > 0 && missing_run_ + 1 >= config_.missing_limit) {
         ++result_.lock_lost;
-        fault(ref + config_.late, LOG_LOCK_LOST, uint32_t(missing_run_));
+        fault(decision, LOG_LOCK_LOST, uint32_t(config_.missing_limit), last_pulse_);
         result_.broken_cpis.push_back(cpi_);
         locked_ = false;
         missing_run_ = 0;
-        cpi_index_ = 0;
-        ++cpi_;
-        arm_clock_ = ref + config_.late + config_.rearm_clocks;
+        if (cpi_index_ != 0) {
+          cpi_index_ = 0;
+          ++cpi_;
+        }
+        arm_clock_ = decision + config_.rearm_clocks;
+        return;
       }
+      ++result_.missing;
+      ++missing_run_;
+      issue(ref, false);
+      fault(decision, LOG_MISSING, 0, last_pulse_);
     }
   }
 
@@ -81,7 +85,7 @@ class Decider {
     result_.pulses.push_back(event);
     last_pulse_ = pulse_;
     ++pulse_;
-    if (++cpi_index_ >= config_.cpi_len) {
+    if (++cpi_index_ >= (config_.cpi_len < 1 ? 1 : config_.cpi_len)) {
       cpi_index_ = 0;
       ++cpi_;
     }
@@ -94,11 +98,11 @@ class Decider {
     locked_ = true;
   }
 
-  void fault(int64_t clock, int code, uint32_t info) {
+  void fault(int64_t clock, int code, uint32_t info, uint32_t pulse) {
     TriggerFault f;
     f.clock = clock;
     f.entry.code = code;
-    f.entry.pulse = last_pulse_;
+    f.entry.pulse = pulse & 0xFFFF;
     f.entry.info = info;
     result_.faults.push_back(f);
   }
@@ -122,7 +126,7 @@ TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const Trigger
   TriggerResult result;
   Decider decider(config, result);
   int64_t length = int64_t(sampled.size());
-  int64_t filter = config.glitch_len < 1 ? 1 : config.glitch_len;
+  int64_t filter = config.glitch_len < 1 ? 1 : (config.glitch_len > kGlitchMax ? kGlitchMax : config.glitch_len);
 
   // Rising edges in clock order, each with its high run
   for (int64_t t = 0; t < length; ++t) {
