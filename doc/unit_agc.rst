@@ -1,0 +1,238 @@
+.. ============================================================================
+.. unit_agc.rst : AGC and status record unit specification
+.. ============================================================================
+
+==========================
+Potto-RTS AGC and Status
+==========================
+
+1 Function
+==========
+
+``prt_agc`` scales the 41-bit tree output to the 16-bit converter output with
+a coarse shift and a fine gain, rounds, saturates, and drives the output pins
+and markers. It measures the peak magnitude of its input over each CPI, and
+in automatic mode sets the gain of every CPI from the peak of the one before.
+The gain changes only at the group of a CPI-first marker.
+
+``prt_status`` collects the counts of each CPI from the units that see its
+pulses, and emits one status record per CPI when the CPI has left the output.
+
+Clutter and noise have no input port yet, so the value s that is scaled and
+measured is the tree value itself. When those ports are added, s will be the
+sum of the three and the latency will not change.
+
+2 AGC ports
+===========
+
+The following table lists the ports of ``prt_agc``.
+
+==================  =====  ==================  ============================================
+Port                Dir    Type                Description
+==================  =====  ==================  ============================================
+``i_clk``           in     logic               Clock
+``i_rst_n``         in     logic               Synchronous reset, active low
+``i_tree``          in     ``tree_group_t``    Tree output, four lanes of 41-bit I and Q
+``i_marker``        in     ``marker_t``        Marker, valid with the first group of a pulse
+``i_ctrl``          in     ``ctrl_t``          Instrument set-up
+``i_scene``         in     ``scene_t [1:0]``   Scene parameters of both banks
+``o_dac_valid``     out    4 bits              Lane valid
+``o_dac_data``      out    ``group_t``         Output group
+``o_dac_ovr``       out    4 bits              Lane saturated
+``o_pulse_marker``  out    logic               Marker on the output group
+``o_cpi_marker``    out    logic               Marker of a CPI-first pulse on the output group
+``o_out_marker``    out    ``marker_t``        The marker as it leaves
+``o_gain_shift``    out    6 bits              Shift applied to the output group
+``o_gain_fine``     out    16 bits             Fine gain applied to the output group
+``o_saturations``   out    3 bits              Lanes saturated in the output group
+``o_count``         out    ``count_evt_t``     ``CNT_OUT_SAT`` strobe
+==================  =====  ==================  ============================================
+
+3 Output timing
+===============
+
+A group on ``i_tree`` in clock t leaves on ``o_dac_data`` in clock t + 10
+(``LAT_AGC``). Its marker, if any, leaves in the same clock on
+``o_out_marker``, ``o_pulse_marker`` (``valid``) and ``o_cpi_marker``
+(``valid`` and ``cpi_first``). ``o_dac_ovr``, ``o_saturations``,
+``o_count``, ``o_gain_shift`` and ``o_gain_fine`` belong to the group on
+``o_dac_data`` in the same clock.
+
+``o_dac_valid`` is all ones in every clock that follows a clock edge with
+``i_rst_n`` high, and zero otherwise. The group of clock t is output as
+computed only if ``i_rst_n`` is high at every clock edge from the end of
+clock t to the end of clock t + 9. Otherwise the output data, flags, counts
+and marker of that clock are zero.
+
+4 Output arithmetic
+===================
+
+Every real component s (I or Q of a lane) is scaled with the gain in use as
+given in the Numbers specification, section 3.
+
+  y = sat16((s · fine + 2^(14 + shift)) >> (15 + shift))
+
+The product is exact (57 bits), the shift is arithmetic, the rounding is
+half up, and sat16 clamps to −32,768 and 32,767. The formula holds for every
+shift from 0 to 63, and a shift past 41 gives 0 or −1 before saturation. A
+lane saturates when its I or Q is clamped, which sets its ``o_dac_ovr`` bit.
+``o_saturations`` is the number of saturated lanes (0 to 4), and
+``o_count[CNT_OUT_SAT]`` is high when it is not zero.
+
+The multiply is split into three partial products of s (bits 13:0, 27:14
+and 40:28) with the fine gain, and the sum, the rounding and the saturation
+each take a clock of their own. Two clocks at the input hold the place of the
+clutter and noise sum.
+
+5 Peak measurement
+==================
+
+The peak P_n of CPI n is the largest |re| or |im| over the four lanes of
+every group of s that arrives on ``i_tree`` in clocks m_n to m_{n+1} − 15,
+where m_n is the arrival clock of the CPI-first marker of CPI n. |x| is
+taken as a 41-bit unsigned value, so −2^40 gives 2^40 and nothing saturates.
+The last 14 groups before the next CPI-first marker are not counted. They
+lie inside the quiet gap of ``GUARD_CLOCKS`` (64) that the scene rules keep
+before every release, so no echo is lost. The peak restarts with the marker's
+own group. Markers without ``cpi_first`` do not affect it.
+
+6 Gain selection
+================
+
+The gain in use is a 6-bit shift and a 16-bit unsigned fine gain (2^-15). It
+is replaced only at a marker with ``cpi_first`` set, and the new value
+already applies to the marker's own group. The mode is ``i_ctrl.agc_mode``
+sampled in clock m + 2, where m is the marker's arrival clock, so a change of
+the mode register takes effect at the next CPI-first marker. The following
+table gives the new gain.
+
+============  ================  ==================================================
+Mode          Marker            New gain
+============  ================  ==================================================
+1 manual      any               ``agc_manual_shift`` and ``agc_manual_fine`` in clock m + 2
+2 frozen      any               Unchanged
+0 or 3 auto   ``scene_first``   ``agc_init_shift`` and ``agc_init_fine`` of ``i_scene[info.bank]`` in clock m + 2
+0 or 3 auto   other             Automatic update of section 7 from P of the CPI that ends
+============  ================  ==================================================
+
+After reset the gain in use is shift 17 and fine 0x8000, the reset value of
+``AGC_MANUAL``, and the stored peak is zero.
+
+7 Automatic update
+==================
+
+The update sets the gain so that the last CPI's peak P lands at the target T
+(``i_ctrl.agc_target``, sampled in clock m − 8). It uses a normalized
+reciprocal from a 64-entry table and one Newton step, and no division. Every
+step below is exact integer arithmetic, and floor() truncates toward zero on
+these non-negative values.
+
+1. If P = 0 or T = 0 the gain is unchanged.
+2. k is the position of the leading one of P (0 to 40).
+3. m = floor(P · 2^(15 − k)), so 2^15 ≤ m < 2^16.
+4. i is bits 14:9 of m, and Y0 = floor(2^31 / (2^15 + 512 · i + 256)).
+5. d = 2^32 − m · Y0, which lies between 0 and 2^32.
+6. R = floor(Y0 · d / 2^31).
+7. Q = T · R, and q is the position of the leading one of Q (15 to 31).
+8. raw = 16 + k − q.
+9. If raw < 0, shift = 0 and fine = 65,535 (largest gain).
+   If raw > 40, shift = 40 and fine = floor(Q / 2^(q − 14)).
+   Otherwise shift = raw and fine = floor(Q / 2^(q − 15)).
+
+Over every m, R is below 2^31 / m by less than 2^-13 of its value, so
+outside the clamps of step 9 the peak lands just below T. The table values
+lie from 32,896 (i = 63) to 65,027 (i = 0). The calculation runs every clock
+in a ten-clock pipeline from the stored peak, so its result is ready at every
+marker.
+
+8 AGC assertions
+================
+
+The unit asserts that every output marker is the input marker of ten clocks
+before, that the gain in use changes only at a CPI-first marker, that a
+saturated lane is clamped to a full-scale value, and that
+``o_saturations`` equals the number of ``o_dac_ovr`` bits set.
+
+9 Status record
+===============
+
+9.1 Ports
+---------
+
+The following table lists the ports of ``prt_status``.
+
+======================  =====  =====================  ==========================================
+Port                    Dir    Type                   Description
+======================  =====  =====================  ==========================================
+``i_clk``               in     logic                  Clock
+``i_rst_n``             in     logic                  Synchronous reset, active low
+``i_scene``             in     ``scene_t [1:0]``      Scene parameters of both banks
+``i_timing_report``     in     ``timing_report_t``    Trigger faults of a pulse
+``i_ingress_report``    in     ``ingress_report_t``   Gate counts of a pulse, at gate close
+``i_set_done``          in     logic                  A set was queued
+``i_set_header``        in     ``set_header_t``       Header of that set
+``i_out_marker``        in     ``marker_t``           Marker leaving the output
+``i_out_saturations``   in     3 bits                 Lanes saturated at the output
+``i_gain_shift``        in     6 bits                 Gain of the output group
+``i_gain_fine``         in     16 bits                Gain of the output group
+``i_idle``              in     logic                  Timing idle, nothing in flight
+``o_record_valid``      out    logic                  Record strobe, one clock
+``o_record``            out    ``status_rec_t``       Record of the CPI that ended
+======================  =====  =====================  ==========================================
+
+9.2 Collection
+--------------
+
+Each count belongs to the CPI of the pulse it came from, taken from the
+``info.cpi`` of the report, the set header or the marker. Several CPIs can
+be in flight at once, so the counts that arrive ahead of the output are kept
+in a table of 16 entries indexed by bits 3:0 of the CPI number. Each entry
+has three groups of fields, one per source, and each group remembers the CPI
+number that last wrote it. A report for a CPI whose number differs from the
+stored one restarts the group at zero before adding. The following table
+gives the sources.
+
+=====================  ==============================  ================================================
+Record field           Source                          Added
+=====================  ==============================  ================================================
+``trigger_faults``     ``i_timing_report.valid``       Number of ``glitch``, ``early``, ``missing``, ``late`` set
+``broken``             ``i_timing_report.valid``       Set by ``lock_lost``
+``overrange``          ``i_ingress_report.valid``      ``overrange``
+``gaps``               ``i_ingress_report.valid``      ``gaps``
+``dropped``            ``i_set_done``                  ``dropped``
+``dropped_power``      ``i_set_done``                  ``dropped_power``
+``coef_saturations``   ``i_set_done``                  ``coef_saturations``
+``pulses``             ``i_out_marker.valid``          1
+``set_faults``         ``i_out_marker.valid``          1 when ``set_present`` is low
+``out_saturations``    Every clock of the output CPI   ``i_out_saturations``
+``gain_shift``         First marker of the CPI         ``i_gain_shift``
+``gain_fine``          First marker of the CPI         ``i_gain_fine``
+``scene_id``           First marker of the CPI         ``i_scene[info.bank].scene_id``
+``cpi``                First marker of the CPI         ``info.cpi``
+=====================  ==============================  ================================================
+
+Every count saturates at the largest value of its record field. A report
+takes two clocks to reach the table, so a report that arrives later than two
+clocks before its CPI's record is emitted is not counted in it.
+
+9.3 Output CPI and emission
+---------------------------
+
+An output marker opens a new output CPI when ``cpi_first`` is set, when no
+CPI is open, or when its ``info.cpi`` differs from the open one. Output
+saturations are added to the open CPI in every clock from its first marker
+up to the clock before the next CPI opens, including the first marker's own
+clock.
+
+A record is emitted when an open CPI is closed, with ``o_record_valid`` high
+for one clock. A CPI closes when the next one opens (the record is valid in
+the clock after that marker) or when ``i_idle`` has been high for 2,084
+consecutive clocks (``WINDOW_CLOCKS`` + ``LAT_TAPS`` + ``LAT_AGC``, the
+longest time the last window takes to leave the output after the pulses
+stop), in which case the record is valid in the clock after the last of
+them. ``broken`` is set when a lock loss was reported for the CPI or when
+``pulses`` differs from the ``cpi_len`` of the CPI's scene, sampled at its
+first marker. ``o_record`` holds its value until the next record.
+
+Reset closes the open CPI without a record and marks every table group
+unused. ``o_record`` is zero after reset.
