@@ -1,0 +1,316 @@
+.. ============================================================================
+.. unit_taps.rst : tap bank, window memory and adder tree
+.. ============================================================================
+
+==========================
+prt_taps Tap Bank
+==========================
+
+1 Design
+========
+
+``prt_taps`` applies the coefficient set of each pulse to the coarse-delayed
+sample stream. It keeps the recent coarse output in a window memory, gives
+each of its 32 taps the samples at n−d and n−d−1 for every sample of the
+clock, forms two exact complex products per sample and channel, and sums the
+32 taps in an exact 41-bit adder tree. Paths that share an integer delay share
+one tap, and their interpolation weights arrive already summed, as in "A
+Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
+Testing of SAR/GMTI Systems", section 5.
+
+The window is held in 1,024-bit words of eight consecutive groups. In W a
+word is 32 consecutive samples, in M it is eight sample times of all four
+channels. There are four copies of the window memory, each serving eight
+taps, and each copy is split into an even-word and an odd-word single-port
+bank. A fixed 16-clock frame gives every tap one read of each bank and every
+bank one write, so the memories never see two requests in one clock. Each tap
+keeps up to three words in a prefetch buffer. A word that has just been
+completed is broadcast to all prefetch buffers, so a tap with a small delay
+never waits for the RAM.
+
+The coefficient sets come from the set queue of ``prt_group``. The unit loads
+the next set into shadow registers ahead of time and makes it active when the
+pulse's release marker passes.
+
+The unit is made of these modules.
+
+======================  ======================================================
+Module                  Contents
+======================  ======================================================
+``prt_taps``            Word assembly, broadcast, marker pipeline, read
+                        counters, window-clear flag
+``prt_tap_shadow``      Set queue reader, shadow registers, pulse matching,
+                        log and counter strobes
+``prt_window``          One window copy: even and odd banks, written bits,
+                        read schedule
+``prt_tap_prefetch``    One tap: delay state, three-word buffer, sample
+                        selection
+``prt_tap_mac``         One tap: active coefficients, complex products, tap sum
+``prt_tap_tree``        Adder tree over 32 taps
+======================  ======================================================
+
+2 Ports
+=======
+
+The following table lists the ports. Types are those of ``prt_pkg``.
+
+=====================  =====  ==================  =================================================
+Port                   Dir    Type                Meaning
+=====================  =====  ==================  =================================================
+``i_clk``              in     logic               Clock
+``i_rst_n``            in     logic               Synchronous reset, active low
+``i_data``             in     ``group_t``         Coarse delay output, one group per clock
+``i_marker``           in     ``marker_t``        Release marker, valid with the pulse's first group
+``i_flush``            in     logic               Empty the shadow, forget the expected pulse
+``i_setq_valid``       in     logic               The set queue holds a set
+``i_setq_header``      in     ``set_header_t``    Header of the oldest set
+``o_setq_rd_en``       out    logic               Read one slot of the oldest set
+``o_setq_rd_slot``     out    5 bits              Slot index of the read
+``i_setq_rd_data``     in     ``slot_t``          Slot, one clock after the read
+``o_setq_pop``         out    logic               Remove the oldest set, one clock
+``o_tree``             out    ``tree_group_t``    Sum of the 32 taps, four lanes
+``o_marker``           out    ``marker_t``        Marker aligned to ``o_tree``
+``o_shadow_valid``     out    logic               The shadow holds a set
+``o_window_clear``     out    logic               The window holds only zeros
+``o_log``              out    ``log_evt_t``       Error log entry, one clock
+``o_count``            out    ``count_evt_t``     Strobes ``CNT_SET_LATE`` and ``CNT_SET_STALE``
+=====================  =====  ==================  =================================================
+
+Every output is driven from a register.
+
+3 Timing at the ports
+=====================
+
+3.1 Clock numbering
+-------------------
+
+A value at an input in clock n is the value sampled by the rising edge that
+ends clock n. Group n is the group on ``i_data`` in clock n, where n counts
+clocks from the first clock after reset (the first group after reset is group
+0).
+
+3.2 Latency and markers
+-----------------------
+
+The tree output for group n is on ``o_tree`` in clock n + 26
+(``LAT_TAPS``). A marker on ``i_marker`` in clock n0 appears on ``o_marker``
+in clock n0 + 26 with the same ``info`` and with ``set_present`` set when the
+pulse found its set (section 5.3). ``o_marker.valid`` is low in every other
+clock. Markers must be at least 32 clocks apart.
+
+3.3 Output equation
+-------------------
+
+Let n0 be the group of the most recent marker at or before group n. A sample
+belongs to the pulse when its group is n0 or later. Every sample of an
+earlier group is read as zero by the pulse, whatever the input held then.
+Let x(i) be sample i of a channel, with this rule applied.
+
+For each tap t with an active slot, let d be its delay and W0, W1 its
+coefficients. For lane k = 0 to 3 of the output group n:
+
+=====  ====================================  ====================================  ==============
+Build  x0                                    x1                                    Coefficients
+=====  ====================================  ====================================  ==============
+W      sample 4n + k − d                     sample 4n + k − d − 1                 channel 0
+M      channel k, sample time n − d          channel k, sample time n − d − 1      channel k
+=====  ====================================  ====================================  ==============
+
+In W, sample i is lane i mod 4 of group ⌊i/4⌋. The output lane is then
+
+  re = Σ (W0.re·x0.re − W0.im·x0.im + W1.re·x1.re − W1.im·x1.im)
+
+  im = Σ (W0.re·x0.im + W0.im·x0.re + W1.re·x1.im + W1.im·x1.re)
+
+summed over the taps with a valid slot, exactly, as 41-bit signed values.
+Taps with an invalid slot contribute zero.
+
+The groups n0 − 14 to n0 − 1 before every marker give an output of exactly
+zero on all lanes. In these clocks the taps already hold the delays of the
+new pulse while the old coefficients are still active. The quiet gap after
+every receive window keeps the input zero there, so a running system never
+sees the difference.
+
+The active set for groups n0 and later is the one chosen at the marker of n0
+(section 5.3). Before the first marker after reset no slot is valid and the
+output is zero. A reset of at least 12 clocks leaves every pipeline register
+of the datapath at zero.
+
+3.4 Delay range
+---------------
+
+The tap delay d is ``TAP_DELAY_W`` (13) bits. In W every value works,
+0 to 8,191, and the specified range is 0 to 8,190. In M the specified range
+is 0 to 2,046, and a slot whose delay exceeds 2,047 is loaded as invalid.
+
+4 Arithmetic
+============
+
+Samples are 16-bit signed and coefficients 18-bit signed (``coef_t``). Each
+tap and lane forms the four real products of each complex product exactly
+(34 bits), the real and imaginary part of each complex product (35 bits), and
+the sum of the W0 and W1 terms (36 bits). The tree adds the 32 taps pairwise
+in five levels of 37, 38, 39, 40 and 41 bits. Nothing is rounded or
+saturated, and the widths follow the bound in the Numbers specification,
+section 2.
+
+The following table gives the pipeline of group n.
+
+=======  ==========================================================
+Clock    Step
+=======  ==========================================================
+n        Group on ``i_data``, marker decision
+n + 16   Read point: buffer word and group select, pulse mask
+n + 17   Lane select (W offset d mod 4, M pass-through)
+n + 18   Sixteen real products per tap
+n + 19   Real and imaginary part per complex product
+n + 20   Tap sum per lane
+n + 21   Tree levels 1 to 5, one per clock
+n + 26   ``o_tree``
+=======  ==========================================================
+
+5 Coefficient sets
+==================
+
+5.1 Shadow load
+---------------
+
+The shadow is a copy of one full set (32 ``slot_t`` and the header). It is
+loaded when it is empty, the queue holds a set and the head is not stale
+(5.4). The unit reads slots 0 to 31 of the oldest set with ``o_setq_rd_en``
+on 32 consecutive clocks, takes each slot from ``i_setq_rd_data`` one clock
+later, and raises ``o_setq_pop`` for one clock with the last slot's data. The
+shadow is full from the clock after the pop. The queue header is examined
+again no earlier than the second clock after a pop. ``o_shadow_valid`` is
+high while the shadow is full or waiting to be made active.
+
+5.2 Expected pulse
+------------------
+
+The unit keeps the pulse number expected at the next marker. It is unknown
+after reset and after ``i_flush``, and becomes p + 1 at a marker of pulse p.
+Pulse numbers are compared modulo 2^16: a is older than b when
+(a − b) mod 2^16 is 2^15 or more.
+
+5.3 Matching
+------------
+
+The decision is made when a marker arrives on ``i_marker`` (clock n0), which
+is the window write point. The pulse finds its set when the shadow is full
+and its pulse number equals ``i_marker.info.pulse``. The prefetch pointers
+restart from the shadow delays at the end of clock n0 + 1, before the pulse's
+first word completes, so a tap moving from a large delay to d = 0 still sees
+the first words of the pulse. The coefficients switch at the read point and
+take effect exactly with group n0. The shadow is then empty again.
+
+When the pulse does not find its set, it plays with an empty set (all slots
+invalid, output zero), ``o_marker.set_present`` is low, and ``SET_LATE`` is
+logged. A shadow set for a later pulse is kept.
+
+A shadow set that arrives at the shadow only after the decision of its marker
+is not used, even if it is complete before the marker reaches the read point,
+because the prefetch has already restarted for the empty set.
+
+5.4 Stale sets
+--------------
+
+A set is stale when the expected pulse is known and the set's pulse number is
+older than it. A stale head of the queue is popped without being read, and a
+stale set in the shadow is dropped. Either logs ``SET_STALE``. Stale checks
+are not made in a clock with ``i_marker.valid`` high, so they wait one clock
+behind a marker.
+
+5.5 Log and counters
+--------------------
+
+The following table gives the log entries and counter strobes. Each is one
+clock of ``o_log`` and ``o_count``, and the unit gives at most one per clock.
+
+================  ===============  ===============  ============  ==================
+Event             Clock            ``code``         ``info``      ``o_count`` bit
+================  ===============  ===============  ============  ==================
+No set            n0 + 1           ``SET_LATE``     0             ``CNT_SET_LATE``
+Stale head pop    pop clock + 1    ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
+Stale shadow      drop clock + 1   ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
+================  ===============  ===============  ============  ==================
+
+The ``pulse`` field is the marker's pulse for ``SET_LATE`` and the set's
+pulse for ``SET_STALE``.
+
+5.6 Flush
+---------
+
+``i_flush`` empties the shadow (a load in progress is abandoned without a
+pop) and makes the expected pulse unknown. The active set is kept. A flush is
+given only while no marker is inside the unit.
+
+6 Window memory
+===============
+
+6.1 Words and banks
+-------------------
+
+Groups 8w to 8w + 7 form word w, counted from reset. A word is written into
+the bank of its parity (even or odd) at address ⌊w/2⌋ mod 129 of every copy.
+Each bank holds 129 words of 1,024 bits (``prt_ram_sp``), one more than the
+128 that 2,048 clocks need, for the read offset and prefetch lead. The word
+is complete in clock 8w + 8 and is broadcast and written in clock 8w + 9.
+
+A written bit per bank word is cleared by reset and set by the write, and a
+word whose bit is clear reads as zero.
+
+6.2 Schedule
+------------
+
+The frame phase of clock c is φ = (c − 9) mod 16, so the even bank is written
+at φ = 0 and the odd bank at φ = 8. Tap t of a copy (t = 0 to 7) reads the
+even bank at φ = 1 + t and the odd bank at φ = 9 + t (mod 16). Every bank thus
+uses 9 of the 16 slots, and no write meets a read. A read that a tap does not
+need (its delay is served by the broadcast) is not issued.
+
+6.3 Prefetch
+------------
+
+A tap with group delay g (⌊d/4⌋ in W, d in M) needs word w from read clock
+8w + g + 16 to 8w + g + 23. A tap with g ≤ 9 takes every word from the
+broadcast. A tap with g ≥ 10 reads word w in its slot of clock
+8w + 10 + t + 16j, with lag j = ⌊(g + 3 − t)/16⌋, which is the newest word of
+that parity less 2j. The read data is registered once and reaches the buffer
+four clocks after the slot's address is formed, never later than the word is
+needed. A word therefore stays in the buffer for at most 23 clocks, so three
+words always suffice. The largest lag is 128, which sets the bank depth.
+
+6.4 Window clear
+----------------
+
+``o_window_clear`` is high when no nonzero sample has arrived on ``i_data``
+since reset, or the last 2,080 groups were all zero. That covers both banks
+(2 × 129 words of 8 groups) and the two words in the write path.
+
+7 Reset
+=======
+
+While ``i_rst_n`` is low the shadow is emptied, the expected pulse becomes
+unknown, no slot is active, the queue is neither read nor popped, every
+written bit is cleared, ``o_window_clear`` is high and ``o_marker``,
+``o_log`` and ``o_count`` are zero. The first group after reset is group 0.
+
+8 Assertions
+============
+
+The RTL checks these properties in simulation.
+
+=============================  ================================================
+Property                       Module
+=============================  ================================================
+No bank sees a read and a      ``prt_window``
+write in one clock
+Buffer never overflows, and    ``prt_tap_prefetch``
+the word of every unmasked
+group is at its head
+Queue read and pop only with   ``prt_tap_shadow``
+``i_setq_valid``
+Marker leaves with its group   ``prt_taps``
+(26 clocks), markers at least
+32 clocks apart
+=============================  ================================================
