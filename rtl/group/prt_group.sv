@@ -1,0 +1,442 @@
+// =============================================================================
+// prt_group.sv : delay grouper and coefficient set queue
+// =============================================================================
+
+module prt_group
+  import prt_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Set control
+    input  pulse_cmd_t       i_compute,
+    input  contrib_t   [1:0] i_contrib,
+    input  logic             i_set_end,
+    input  logic             i_flush,
+    output logic             o_busy,
+
+    // Set queue, read by the taps
+    output logic                          o_setq_valid,
+    output set_header_t                   o_setq_header,
+    input  logic                          i_setq_rd_en,
+    input  logic        [TAP_INDEX_W-1:0] i_setq_rd_slot,
+    output slot_t                         o_setq_rd_data,
+    input  logic                          i_setq_pop,
+    output logic        [            3:0] o_setq_count,
+
+    // Set report and counters
+    output logic        o_set_done,
+    output set_header_t o_set_header,
+    output count_evt_t  o_count
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int CHANNELS = channels(BUILD);
+  localparam int LANES_IN = 2;
+  localparam int TAP_DELAY_MAX = (BUILD == BUILD_W) ? 8190 : 2046;
+  localparam int ACC_W = 34;
+  localparam int ACC_ROUND_SHIFT = 4;
+  localparam int ACC_SHIFTED_W = ACC_W + 1 - ACC_ROUND_SHIFT;
+  localparam int COUNT_FIELD_W = 12;
+  localparam int DRAIN_CLOCKS = 4;
+  localparam int ISSUE_W = TAP_INDEX_W + 1;
+  localparam int ROW_VALUES = CHANNELS * 4;
+  localparam int ROW_SAT_W = $clog2(ROW_VALUES + 1);
+  localparam logic signed [ACC_SHIFTED_W-1:0] COEF_MAX = ACC_SHIFTED_W'((1 << (COEF_W - 1)) - 1);
+  localparam logic signed [ACC_SHIFTED_W-1:0] COEF_MIN = -ACC_SHIFTED_W'(1 << (COEF_W - 1));
+
+  typedef enum logic [1:0] {
+    ST_IDLE    = 2'd0,
+    ST_COLLECT = 2'd1,
+    ST_DRAIN   = 2'd2,
+    ST_WRITE   = 2'd3
+  } state_e;
+
+  // ===========================================================================
+  // Set state
+  // ===========================================================================
+
+  state_e            state_r;
+  state_e            state_nxt;
+  logic              clear;
+  logic        [1:0] drain_r;
+  logic              drain_done;
+  logic              queue_full;
+  logic              commit;
+  pulse_info_t       info_r;
+
+  assign clear = i_compute.valid && (state_r == ST_IDLE);
+  assign drain_done = (state_r == ST_DRAIN) && (drain_r == 2'(DRAIN_CLOCKS - 1));
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_IDLE: begin
+        if (i_compute.valid) begin
+          state_nxt = ST_COLLECT;
+        end
+      end
+      ST_COLLECT: begin
+        if (i_set_end) begin
+          state_nxt = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (drain_done) begin
+          state_nxt = queue_full ? ST_IDLE : ST_WRITE;
+        end
+      end
+      ST_WRITE: begin
+        if (commit) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      drain_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      drain_r <= (state_r == ST_DRAIN) ? drain_r + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_r <= '0;
+    end else if (clear) begin
+      info_r <= i_compute.info;
+    end
+  end
+
+  assign o_busy = (state_r != ST_IDLE);
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic [LANES_IN-1:0]                                  in_valid_r;
+  logic [LANES_IN-1:0]                                  in_out_of_window_r;
+  logic [LANES_IN-1:0][ DELAY_INT_W-1:0]                in_delay_r;
+  logic [LANES_IN-1:0][DELAY_FRAC_W-1:0]                in_frac_r;
+  logic [LANES_IN-1:0][MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_re_r;
+  logic [LANES_IN-1:0][MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES_IN; lane++) begin
+        in_valid_r[lane] <= i_contrib[lane].valid && (state_r == ST_COLLECT);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      in_out_of_window_r[lane] <= i_contrib[lane].out_of_window;
+      in_delay_r[lane] <= i_contrib[lane].delay_int;
+      in_frac_r[lane] <= i_contrib[lane].delay_frac;
+      in_re_r[lane] <= i_contrib[lane].re;
+      in_im_r[lane] <= i_contrib[lane].im;
+    end
+  end
+
+  // ===========================================================================
+  // Match and accumulate
+  // ===========================================================================
+
+  logic        [LANES_IN-1:0]                  match_enable;
+  logic        [LANES_IN-1:0][TAP_INDEX_W-1:0] match_slot;
+  logic        [LANES_IN-1:0]                  match_drop;
+  logic        [    TAPS-1:0]                  tag_valid;
+  logic        [    TAPS-1:0][TAP_DELAY_W-1:0] tag;
+  logic signed [   ACC_W-1:0]                  acc           [TAPS][CHANNELS][2][2];
+  logic        [        31:0]                  dropped_power;
+
+  prt_group_match #(
+      .BUILD        (BUILD),
+      .LANES_IN     (LANES_IN),
+      .TAP_DELAY_MAX(TAP_DELAY_MAX)
+  ) u_match (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_valid        (in_valid_r),
+      .i_out_of_window(in_out_of_window_r),
+      .i_delay        (in_delay_r),
+      .o_enable       (match_enable),
+      .o_slot         (match_slot),
+      .o_drop         (match_drop),
+      .o_tag_valid    (tag_valid),
+      .o_tag          (tag)
+  );
+
+  prt_group_slots #(
+      .BUILD   (BUILD),
+      .LANES_IN(LANES_IN),
+      .CHANNELS(CHANNELS),
+      .ACC_W   (ACC_W)
+  ) u_slots (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_frac         (in_frac_r),
+      .i_re           (in_re_r),
+      .i_im           (in_im_r),
+      .i_enable       (match_enable),
+      .i_slot         (match_slot),
+      .i_drop         (match_drop),
+      .o_acc          (acc),
+      .o_dropped_power(dropped_power)
+  );
+
+  // ===========================================================================
+  // Header counts
+  // ===========================================================================
+
+  logic [COUNT_FIELD_W-1:0] contributions_r;
+  logic [COUNT_FIELD_W-1:0] dropped_r;
+  logic [COUNT_FIELD_W-1:0] saturations_r;
+  logic [    ROW_SAT_W-1:0] row_saturations;
+  logic                     row_count_en;
+
+  function automatic logic [COUNT_FIELD_W-1:0] add_saturate(input logic [COUNT_FIELD_W-1:0] count,
+                                                            input logic [ROW_SAT_W-1:0] increment);
+    logic [COUNT_FIELD_W:0] sum;
+    sum = (COUNT_FIELD_W + 1)'(count) + (COUNT_FIELD_W + 1)'(increment);
+    return sum[COUNT_FIELD_W] ? '1 : sum[COUNT_FIELD_W-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      contributions_r <= '0;
+      dropped_r <= '0;
+      saturations_r <= '0;
+    end else begin
+      contributions_r <= add_saturate(
+          contributions_r, ROW_SAT_W'(in_valid_r[0]) + ROW_SAT_W'(in_valid_r[1])
+      );
+      dropped_r <= add_saturate(dropped_r, ROW_SAT_W'(match_drop[0]) + ROW_SAT_W'(match_drop[1]));
+      if (row_count_en) begin
+        saturations_r <= add_saturate(saturations_r, row_saturations);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Set write
+  // ===========================================================================
+
+  logic                          advance;
+  logic        [    ISSUE_W-1:0] issue_r;
+  logic                          issuing;
+  logic                          row_valid_r;
+  logic        [TAP_INDEX_W-1:0] row_slot_r;
+  logic                          row_tag_valid_r;
+  logic        [TAP_DELAY_W-1:0] row_tag_r;
+  logic signed [      ACC_W-1:0] row_acc_r       [CHANNELS][2][2];
+  logic                          word_valid_r;
+  logic        [TAP_INDEX_W-1:0] word_slot_r;
+  slot_t                         word;
+  slot_t                         word_r;
+  logic                          write_en;
+  set_header_t                   header;
+
+  // The queue RAM has one port and the taps read without a ready, so the
+  // whole write sequence holds in any clock with a read.
+  assign advance = !i_setq_rd_en;
+  assign issuing = (state_r == ST_WRITE) && (issue_r < ISSUE_W'(TAPS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+      row_valid_r <= 1'b0;
+      word_valid_r <= 1'b0;
+    end else if (state_r != ST_WRITE) begin
+      issue_r <= '0;
+      row_valid_r <= 1'b0;
+      word_valid_r <= 1'b0;
+    end else if (advance) begin
+      issue_r <= issue_r + ISSUE_W'(issuing);
+      row_valid_r <= issuing;
+      word_valid_r <= row_valid_r;
+    end
+  end
+
+  // Slot row select
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      row_slot_r <= issue_r[TAP_INDEX_W-1:0];
+      row_tag_valid_r <= tag_valid[issue_r[TAP_INDEX_W-1:0]];
+      row_tag_r <= tag[issue_r[TAP_INDEX_W-1:0]];
+      row_acc_r <= acc[issue_r[TAP_INDEX_W-1:0]];
+    end
+  end
+
+  // Round and saturate
+  always_comb begin
+    logic signed [          ACC_W:0] biased;
+    logic signed [ACC_SHIFTED_W-1:0] shifted;
+    logic signed [       COEF_W-1:0] coef    [2][2];
+
+    word = '0;
+    row_saturations = '0;
+    word.valid = row_tag_valid_r;
+    word.delay = row_tag_valid_r ? row_tag_r : '0;
+
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int weight = 0; weight < 2; weight++) begin
+        for (int part = 0; part < 2; part++) begin
+          biased = (ACC_W + 1)'(row_acc_r[ch][weight][part])
+                   + (ACC_W + 1)'(1 << (ACC_ROUND_SHIFT - 1));
+          shifted = ACC_SHIFTED_W'(biased >>> ACC_ROUND_SHIFT);
+          if (shifted > COEF_MAX) begin
+            coef[weight][part] = COEF_W'(COEF_MAX);
+            row_saturations = row_saturations + 1'b1;
+          end else if (shifted < COEF_MIN) begin
+            coef[weight][part] = COEF_W'(COEF_MIN);
+            row_saturations = row_saturations + 1'b1;
+          end else begin
+            coef[weight][part] = COEF_W'(shifted);
+          end
+        end
+      end
+      word.w0[ch].re = coef[0][0];
+      word.w0[ch].im = coef[0][1];
+      word.w1[ch].re = coef[1][0];
+      word.w1[ch].im = coef[1][1];
+    end
+  end
+
+  assign row_count_en = advance && row_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      word_slot_r <= row_slot_r;
+      word_r <= word;
+    end
+  end
+
+  assign write_en = word_valid_r && advance;
+  assign commit   = write_en && (word_slot_r == TAP_INDEX_W'(TAPS - 1));
+
+  always_comb begin
+    header.info = info_r;
+    header.contributions = contributions_r;
+    header.dropped = dropped_r;
+    header.dropped_power = dropped_power;
+    header.coef_saturations = saturations_r;
+  end
+
+  // ===========================================================================
+  // Set queue
+  // ===========================================================================
+
+  prt_set_queue #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
+  ) u_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_wr_en        (write_en),
+      .i_wr_slot      (word_slot_r),
+      .i_wr_data      (word_r),
+      .i_commit       (commit),
+      .i_commit_header(header),
+      .o_full         (queue_full),
+      .o_valid        (o_setq_valid),
+      .o_header       (o_setq_header),
+      .i_rd_en        (i_setq_rd_en),
+      .i_rd_slot      (i_setq_rd_slot),
+      .o_rd_data      (o_setq_rd_data),
+      .i_pop          (i_setq_pop),
+      .o_count        (o_setq_count)
+  );
+
+  // ===========================================================================
+  // Set report
+  // ===========================================================================
+
+  logic discard;
+
+  assign discard = drain_done && queue_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_set_done <= 1'b0;
+      o_set_header <= '0;
+      o_count <= '0;
+    end else begin
+      o_set_done <= commit;
+      if (commit) begin
+        o_set_header <= header;
+      end
+      o_count <= '0;
+      if (commit || discard) begin
+        o_count[CNT_DROPPED]  <= (dropped_r != '0);
+        o_count[CNT_COEF_SAT] <= (saturations_r != '0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  int unsigned received_total;
+  int unsigned accumulated_total;
+  int unsigned dropped_total;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      received_total <= 0;
+      accumulated_total <= 0;
+      dropped_total <= 0;
+    end else begin
+      received_total <= received_total + 32'(in_valid_r[0]) + 32'(in_valid_r[1]);
+      accumulated_total <= accumulated_total + 32'(match_enable[0]) + 32'(match_enable[1]);
+      dropped_total <= dropped_total + 32'(match_drop[0]) + 32'(match_drop[1]);
+    end
+  end
+
+  a_compute_idle :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_compute.valid |-> (state_r == ST_IDLE)
+  );
+
+  a_contrib_in_set :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_contrib[0].valid || i_contrib[1].valid || i_set_end) |-> (state_r == ST_COLLECT)
+  );
+
+  a_every_contribution :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    drain_done |-> (received_total == accumulated_total + dropped_total)
+  );
+
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_done |-> !queue_full);
+
+  a_flush_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> (state_r == ST_IDLE));
+
+  a_write_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |-> (state_r == ST_WRITE));
+`endif
+
+endmodule

@@ -1,0 +1,157 @@
+// =============================================================================
+// prt_set_queue.sv : coefficient set queue for the taps
+// =============================================================================
+
+module prt_set_queue
+  import prt_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W,
+    parameter int CHANNELS = channels(BUILD),
+    parameter int DEPTH = SET_QUEUE_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // Write side
+    input  logic                          i_wr_en,
+    input  logic        [TAP_INDEX_W-1:0] i_wr_slot,
+    input  slot_t                         i_wr_data,
+    input  logic                          i_commit,
+    input  set_header_t                   i_commit_header,
+    output logic                          o_full,
+
+    // Read side, oldest set
+    output logic                          o_valid,
+    output set_header_t                   o_header,
+    input  logic                          i_rd_en,
+    input  logic        [TAP_INDEX_W-1:0] i_rd_slot,
+    output slot_t                         o_rd_data,
+    input  logic                          i_pop,
+    output logic        [            3:0] o_count
+);
+
+  // ===========================================================================
+  // Word layout
+  // ===========================================================================
+
+  // Only the channels of the build are stored, so W keeps 86 bits a slot
+  localparam int COEF_PAIR_W = $bits(coef_t);
+  localparam int WORD_W = 1 + TAP_DELAY_W + 2 * CHANNELS * COEF_PAIR_W;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int WORDS = DEPTH * TAPS;
+  localparam int ADDR_W = PTR_W + TAP_INDEX_W;
+
+  logic [WORD_W-1:0] wr_word;
+  logic [WORD_W-1:0] rd_word;
+
+  always_comb begin
+    wr_word = '0;
+    wr_word[0] = i_wr_data.valid;
+    wr_word[1+:TAP_DELAY_W] = i_wr_data.delay;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      wr_word[1+TAP_DELAY_W+(2*ch)*COEF_PAIR_W+:COEF_PAIR_W]   = i_wr_data.w0[ch];
+      wr_word[1+TAP_DELAY_W+(2*ch+1)*COEF_PAIR_W+:COEF_PAIR_W] = i_wr_data.w1[ch];
+    end
+  end
+
+  always_comb begin
+    o_rd_data = '0;
+    o_rd_data.valid = rd_word[0];
+    o_rd_data.delay = rd_word[1+:TAP_DELAY_W];
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      o_rd_data.w0[ch] = rd_word[1+TAP_DELAY_W+(2*ch)*COEF_PAIR_W+:COEF_PAIR_W];
+      o_rd_data.w1[ch] = rd_word[1+TAP_DELAY_W+(2*ch+1)*COEF_PAIR_W+:COEF_PAIR_W];
+    end
+  end
+
+  // ===========================================================================
+  // Pointers and headers
+  // ===========================================================================
+
+  logic        [  PTR_W-1:0] wr_ptr_r;
+  logic        [  PTR_W-1:0] rd_ptr_r;
+  logic        [COUNT_W-1:0] count_r;
+  set_header_t               header_r [DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      if (i_commit) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+
+      if (i_pop) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+
+      count_r <= count_r + COUNT_W'(i_commit) - COUNT_W'(i_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int set = 0; set < DEPTH; set++) begin
+        header_r[set] <= '0;
+      end
+    end else if (i_commit) begin
+      header_r[wr_ptr_r] <= i_commit_header;
+    end
+  end
+
+  assign o_full   = (count_r == COUNT_W'(DEPTH));
+  assign o_valid  = (count_r != '0);
+  assign o_header = header_r[rd_ptr_r];
+  assign o_count  = 4'(count_r);
+
+  // ===========================================================================
+  // Slot memory
+  // ===========================================================================
+
+  // Reads take the port: the writer holds its slot in a clock with a read
+  logic              ram_en;
+  logic              ram_we;
+  logic [ADDR_W-1:0] ram_addr;
+
+  assign ram_we   = i_wr_en && !i_rd_en;
+  assign ram_en   = i_rd_en || ram_we;
+  assign ram_addr = i_rd_en ? {rd_ptr_r, i_rd_slot} : {wr_ptr_r, i_wr_slot};
+
+  prt_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(wr_word),
+      .o_rdata(rd_word)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_read_yield :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && i_rd_en));
+
+  a_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_en || i_pop) |-> o_valid);
+
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !o_full || i_pop);
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+  a_write_quiet_on_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_wr_en && !i_commit);
+`endif
+
+endmodule
