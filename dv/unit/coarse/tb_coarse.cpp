@@ -25,6 +25,7 @@ namespace {
 constexpr int kLatency = 6;
 constexpr int kCoarseMax = 16384;
 constexpr int kTagDepth = 8;
+constexpr int kReleaseLead = 6;
 
 struct Pulse {
   int64_t start = 0;
@@ -77,8 +78,9 @@ class Planner {
       const Pulse& last = plan.pulses.back();
       int64_t gate_end = last.empty ? last.start : last.start + last.width - 1;
       start = std::max(start, gate_end + 2);
-      // Last group of the previous pulse leaves before this release
-      start = std::max(start, last.last_out() - kLatency - delay + 1);
+      // Last group of the previous pulse leaves before the release decision,
+      // which is made up to six clocks ahead of the marker
+      start = std::max(start, last.last_out() - kLatency - delay + 1 + kReleaseLead);
       // Tag store holds at most eight tags
       while (waiting(plan, start) >= kTagDepth - 1) start += 64;
     }
@@ -182,11 +184,14 @@ class Bench {
       top_->i_coarse_bank0 = coarse[0];
       top_->i_coarse_bank1 = coarse[1];
 
+      // Ten time units a clock, so an assertion message gives clock * 10 + 5
       top_->i_clk = 0;
       top_->eval();
       check(t);
+      Verilated::threadContextp()->timeInc(5);
       top_->i_clk = 1;
       top_->eval();
+      Verilated::threadContextp()->timeInc(5);
     }
     top_->final();
     if (errors_ == 0 && markers_ != expected_markers_) {
@@ -367,6 +372,14 @@ int main(int argc, char** argv) {
   else {
     std::printf("FAIL %s: unknown test\n", test.c_str());
     return 2;
+  }
+
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "+plan")) continue;
+    for (const Pulse& p : plan.pulses) {
+      std::printf("pulse %u bank %d D %d start %lld width %d empty %d release %lld last %lld\n", p.number, p.bank,
+                  p.delay, (long long)p.start, p.width, p.empty, (long long)p.release(), (long long)p.last_out());
+    }
   }
 
   Bench bench(plan, seed);
