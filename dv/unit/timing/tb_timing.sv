@@ -1,0 +1,407 @@
+// =============================================================================
+// tb_timing.sv : prt_timing smoke test
+// =============================================================================
+
+module tb_timing;
+  import prt_pkg::*;
+
+  localparam int PRI = 4000;
+  localparam int EARLY = 100;
+  localparam int LATE = 10;
+  localparam int CPI_LEN = 4;
+  localparam int GLITCH_LEN = 4;
+  localparam int MISSING_LIMIT = 3;
+  localparam int BUSY_CLOCKS = 100;
+
+  // Reference to gate command, trigger decision and log entry
+  localparam int GATE_AFTER = ALIGN_CLOCKS;
+  localparam int DECIDE_AFTER = SYNC_STAGES + GLITCH_MAX_CLOCKS - 1;
+
+  typedef enum int {
+    EV_GATE,
+    EV_COMPUTE,
+    EV_LOG,
+    EV_FLUSH,
+    EV_SWAP
+  } kind_e;
+
+  typedef struct {
+    kind_e kind;
+    int    clock;
+    int    pulse;
+    int    cpi;
+    int    flags;
+    int    code;
+    int    info;
+  } event_t;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                 clk;
+  logic                 rst_n;
+  logic                 trigger;
+  ctrl_t                ctrl;
+  scene_t         [1:0] scene;
+  logic                 scene_valid;
+  logic                 scene_bank;
+  logic                 scene_pending;
+  logic                 scene_activated;
+  logic                 scene_swap;
+  logic                 idle;
+  logic                 coarse_idle;
+  logic                 window_clear;
+  logic                 shadow_valid;
+  logic                 scene_busy;
+  pulse_cmd_t           gate_cmd;
+  pulse_cmd_t           compute_cmd;
+  logic                 flush;
+  log_evt_t             log_entry;
+  timing_report_t       report;
+  count_evt_t           count;
+
+  prt_timing u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_trigger        (trigger),
+      .i_ctrl           (ctrl),
+      .i_scene          (scene),
+      .i_scene_valid    (scene_valid),
+      .i_scene_bank     (scene_bank),
+      .i_scene_pending  (scene_pending),
+      .i_scene_activated(scene_activated),
+      .o_scene_swap     (scene_swap),
+      .o_idle           (idle),
+      .i_coarse_idle    (coarse_idle),
+      .i_window_clear   (window_clear),
+      .i_shadow_valid   (shadow_valid),
+      .i_scene_busy     (scene_busy),
+      .o_gate_cmd       (gate_cmd),
+      .o_compute_cmd    (compute_cmd),
+      .o_flush          (flush),
+      .o_log            (log_entry),
+      .o_report         (report),
+      .o_count          (count)
+  );
+
+  // ===========================================================================
+  // Clock, cycle count and scene path model
+  // ===========================================================================
+
+  int clock;
+  int busy_left;
+  int passed;
+  int failed;
+  int counts[COUNTERS];
+  int reports;
+  event_t seen[$];
+  event_t expected[$];
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    clock <= clock + 1;
+  end
+
+  // Inputs change on the falling edge, so a value set there is "in clock n"
+  always @(negedge clk) begin
+    if (compute_cmd.valid) begin
+      busy_left = BUSY_CLOCKS;
+    end else if (busy_left > 0) begin
+      busy_left--;
+    end
+    scene_busy <= (busy_left > 0) && !compute_cmd.valid;
+    if (scene_swap) begin
+      scene_bank <= !scene_bank;
+      scene_pending <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  function automatic int flags_of(pulse_info_t info);
+    return int'({info.bank, info.cpi_first, info.scene_first});
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (gate_cmd.valid) begin
+        seen.push_back('{EV_GATE, clock, int'(gate_cmd.info.pulse), int'(gate_cmd.info.cpi),
+                       flags_of(gate_cmd.info), 0, 0});
+      end
+      if (compute_cmd.valid) begin
+        seen.push_back('{EV_COMPUTE, clock, int'(compute_cmd.info.pulse),
+                       int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0, 0});
+      end
+      if (log_entry.valid) begin
+        seen.push_back('{EV_LOG, clock, int'(log_entry.pulse), 0, 0, int'(log_entry.code),
+                       int'(log_entry.info)});
+      end
+      if (flush) begin
+        seen.push_back('{EV_FLUSH, clock, 0, 0, 0, 0, 0});
+      end
+      if (scene_swap) begin
+        seen.push_back('{EV_SWAP, clock, 0, 0, 0, 0, 0});
+      end
+      for (int i = 0; i < COUNTERS; i++) begin
+        counts[i] += int'(count[i]);
+      end
+      reports += int'(report.valid);
+    end
+  end
+
+  // ===========================================================================
+  // Expectations, from the timing unit specification
+  // ===========================================================================
+
+  function automatic void expect_event(kind_e kind, int at, int pulse, int cpi, int flags, int code,
+                                       int info);
+    expected.push_back('{kind, at, pulse, cpi, flags, code, info});
+  endfunction
+
+  function automatic void expect_gate(int reference, int pulse, int cpi, int flags);
+    expect_event(EV_GATE, reference + GATE_AFTER, pulse, cpi, flags, 0, 0);
+  endfunction
+
+  function automatic void expect_compute(int at, int pulse, int cpi, int flags);
+    expect_event(EV_COMPUTE, at, pulse, cpi, flags, 0, 0);
+  endfunction
+
+  function automatic void expect_log(int at, log_code_e code, int pulse, int info);
+    expect_event(EV_LOG, at, pulse, 0, 0, int'(code), info);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic wait_clock(int n);
+    while (clock < n) @(negedge clk);
+  endtask
+
+  task automatic pulse_trigger(int at, int width);
+    wait_clock(at);
+    trigger = 1'b1;
+    wait_clock(at + width);
+    trigger = 1'b0;
+  endtask
+
+  function automatic scene_t make_scene(int cpi_len);
+    scene_t s;
+    s = '0;
+    s.pri = PRI_W'(PRI);
+    s.early = 9'(EARLY);
+    s.late = 5'(LATE);
+    s.cpi_len = CPI_LEN_W'(cpi_len);
+    s.gate_width = 16'd100;
+    return s;
+  endfunction
+
+  localparam int F_FIRST = 2;
+  localparam int F_SCENE = 1;
+  localparam int F_BANK1 = 4;
+
+  int reference;
+  int decide;
+
+  initial begin
+    rst_n = 1'b0;
+    trigger = 1'b0;
+    ctrl = '0;
+    ctrl.glitch_len = 4'(GLITCH_LEN);
+    ctrl.missing_limit = 4'(MISSING_LIMIT);
+    scene[0] = make_scene(CPI_LEN);
+    scene[1] = make_scene(CPI_LEN);
+    scene_valid = 1'b1;
+    scene_bank = 1'b0;
+    scene_pending = 1'b0;
+    scene_activated = 1'b0;
+    coarse_idle = 1'b1;
+    window_clear = 1'b1;
+    shadow_valid = 1'b0;
+    scene_busy = 1'b0;
+    busy_left = 0;
+    clock = 0;
+
+    wait_clock(10);
+    rst_n = 1'b1;
+    wait_clock(12);
+    check(idle, "idle after reset");
+
+    // Enable primes pulse 0 of CPI 0
+    wait_clock(20);
+    ctrl.enable = 1'b1;
+    expect_compute(21, 0, 0, F_FIRST);
+    wait_clock(30);
+    check(!idle, "not idle once primed");
+
+    // Trigger and glitch before the shadow set is ready: ignored, not logged
+    pulse_trigger(300, 6);
+    pulse_trigger(350, 2);
+    wait_clock(400);
+    shadow_valid = 1'b1;
+
+    // First pulse, then jittered triggers inside the window
+    reference = 1000;
+    pulse_trigger(reference, 6);
+    expect_gate(reference, 0, 0, F_FIRST);
+    expect_compute(reference + DECIDE_AFTER + 1, 1, 0, 0);
+
+    reference += PRI + 1;
+    pulse_trigger(reference, 6);
+    expect_gate(reference, 1, 0, 0);
+    expect_compute(reference + DECIDE_AFTER + 1, 2, 0, 0);
+
+    reference += PRI - 1;
+    pulse_trigger(reference, 7);
+    expect_gate(reference, 2, 0, 0);
+    expect_compute(reference + DECIDE_AFTER + 1, 3, 0, 0);
+
+    // Pending scene swaps with the CPI-first compute command of pulse 4
+    wait_clock(12000);
+    scene_pending = 1'b1;
+    reference += PRI;
+    pulse_trigger(reference, 6);
+    expect_gate(reference, 3, 0, 0);
+    expect_compute(reference + DECIDE_AFTER + 1, 4, 1, F_BANK1 | F_FIRST | F_SCENE);
+    expect_event(EV_SWAP, reference + DECIDE_AFTER + 1, 0, 0, 0, 0, 0);
+
+    // A glitch of two clocks
+    pulse_trigger(15000, 2);
+    expect_log(15002 + SYNC_STAGES + 1, LOG_GLITCH, 4, 2);
+
+    // An early trigger, 50 clocks before the window
+    pulse_trigger(reference + PRI - EARLY - 50, 6);
+    expect_log(reference + PRI - EARLY - 50 + DECIDE_AFTER + 1, LOG_EARLY, 4, 50);
+
+    reference += PRI;
+    pulse_trigger(reference, 6);
+    expect_gate(reference, 4, 1, F_BANK1 | F_FIRST | F_SCENE);
+    expect_compute(reference + DECIDE_AFTER + 1, 5, 1, F_BANK1);
+
+    // Missing trigger, then a late one 5 clocks after the window
+    reference += PRI;
+    decide = reference + LATE + DECIDE_AFTER;
+    expect_log(decide + 1, LOG_MISSING, 5, 0);
+    expect_compute(decide + 1, 6, 1, F_BANK1);
+    expect_gate(reference, 5, 1, F_BANK1);
+    pulse_trigger(reference + LATE + 5, 6);
+    expect_log(reference + LATE + 5 + DECIDE_AFTER + 1, LOG_LATE, 5, 5);
+
+    reference += PRI + 3;
+    pulse_trigger(reference, 6);
+    expect_gate(reference, 6, 1, F_BANK1);
+    expect_compute(reference + DECIDE_AFTER + 1, 7, 1, F_BANK1);
+
+    // Triggers stop: two flywheel pulses, then loss of lock
+    reference += PRI;
+    decide = reference + LATE + DECIDE_AFTER;
+    expect_log(decide + 1, LOG_MISSING, 7, 0);
+    expect_compute(decide + 1, 8, 2, F_BANK1 | F_FIRST);
+    expect_gate(reference, 7, 1, F_BANK1);
+
+    reference += PRI;
+    decide = reference + LATE + DECIDE_AFTER;
+    expect_log(decide + 1, LOG_MISSING, 8, 0);
+    expect_compute(decide + 1, 9, 2, F_BANK1);
+    expect_gate(reference, 8, 2, F_BANK1 | F_FIRST);
+
+    reference += PRI;
+    decide = reference + LATE + DECIDE_AFTER;
+    expect_log(decide + 1, LOG_LOCK_LOST, 8, MISSING_LIMIT);
+    expect_event(EV_FLUSH, decide + 2, 0, 0, 0, 0, 0);
+    expect_compute(decide + 3, 9, 3, F_BANK1 | F_FIRST);
+
+    // A trigger 4 clocks after the loss of lock is not taken
+    pulse_trigger(decide + 4, 6);
+    wait_clock(decide + 2);
+    shadow_valid = 1'b0;
+    wait_clock(decide + 300);
+    shadow_valid = 1'b1;
+
+    // Re-armed: the next trigger is a CPI-first pulse
+    reference = 40000;
+    pulse_trigger(reference, 6);
+    expect_gate(reference, 9, 3, F_BANK1 | F_FIRST);
+    expect_compute(reference + DECIDE_AFTER + 1, 10, 3, F_BANK1);
+
+    // Disable drains, flushes and goes idle
+    wait_clock(42000);
+    ctrl.enable = 1'b0;
+    expect_event(EV_FLUSH, 42002, 0, 0, 0, 0, 0);
+    wait_clock(42002);
+    check(!idle, "not idle before the flush");
+    wait_clock(42003);
+    check(idle, "idle after the flush");
+    wait_clock(42100);
+
+    // =========================================================================
+    // Compare
+    // =========================================================================
+
+    check(seen.size() == expected.size(), $sformatf(
+          "%0d events seen, %0d expected", seen.size(), expected.size()));
+    foreach (expected[i]) begin
+      bit found;
+      found = 0;
+      foreach (seen[j]) begin
+        if (seen[j] == expected[i]) found = 1;
+      end
+      check(found, $sformatf(
+            "expected kind %0d at %0d pulse %0d cpi %0d flags %0d code %0d info %0d",
+            expected[i].kind,
+            expected[i].clock,
+            expected[i].pulse,
+            expected[i].cpi,
+            expected[i].flags,
+            expected[i].code,
+            expected[i].info
+            ));
+    end
+    foreach (seen[j]) begin
+      bit found;
+      found = 0;
+      foreach (expected[i]) begin
+        if (seen[j] == expected[i]) found = 1;
+      end
+      check(found, $sformatf(
+            "unexpected kind %0d at %0d pulse %0d cpi %0d flags %0d code %0d info %0d",
+            seen[j].kind,
+            seen[j].clock,
+            seen[j].pulse,
+            seen[j].cpi,
+            seen[j].flags,
+            seen[j].code,
+            seen[j].info
+            ));
+    end
+
+    check(counts[CNT_PULSES] == 10, $sformatf("pulses %0d", counts[CNT_PULSES]));
+    check(counts[CNT_TRIGGERS] == 7, $sformatf("triggers %0d", counts[CNT_TRIGGERS]));
+    check(counts[CNT_GLITCHES] == 1, $sformatf("glitches %0d", counts[CNT_GLITCHES]));
+    check(counts[CNT_EARLY] == 1, $sformatf("early %0d", counts[CNT_EARLY]));
+    check(counts[CNT_MISSING] == 3, $sformatf("missing %0d", counts[CNT_MISSING]));
+    check(counts[CNT_LATE] == 1, $sformatf("late %0d", counts[CNT_LATE]));
+    check(counts[CNT_LOCK_LOST] == 1, $sformatf("lock lost %0d", counts[CNT_LOCK_LOST]));
+    check(reports == 7, $sformatf("reports %0d", reports));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

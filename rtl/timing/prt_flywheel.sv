@@ -1,0 +1,630 @@
+// =============================================================================
+// prt_flywheel.sv : PRI flywheel, pulse numbering and enable sequence
+// =============================================================================
+
+module prt_flywheel
+  import prt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Filtered trigger
+    input logic       i_event,
+    input logic       i_glitch,
+    input logic [3:0] i_glitch_width,
+
+    // Set-up and scenes, of which only the trigger fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctrl_t        i_ctrl,
+    input  scene_t [1:0] i_scene,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         i_scene_valid,
+    input  logic         i_scene_bank,
+    input  logic         i_scene_pending,
+    input  logic         i_scene_activated,
+    output logic         o_scene_swap,
+    output logic         o_idle,
+
+    // Sample path and scene path state
+    input logic i_coarse_idle,
+    input logic i_window_clear,
+    input logic i_shadow_valid,
+    input logic i_scene_busy,
+
+    // Commands
+    output pulse_cmd_t o_gate_cmd,
+    output pulse_cmd_t o_compute_cmd,
+    output logic       o_flush,
+
+    // Faults and counters
+    output log_evt_t       o_log,
+    output timing_report_t o_report,
+    output count_evt_t     o_count
+);
+
+  localparam int ELAPSED_W = PRI_W + 1;
+  localparam int INDEX_W = CPI_LEN_W;
+  localparam int GATE_WAIT_W = $clog2(LATE_MAX_CLOCKS + 1);
+  localparam int TAG_WAIT_W = GATE_W + 2;
+  localparam int TAG_MARGIN_CLOCKS = 8;
+  localparam int MISSING_W = 4;
+
+  typedef enum logic [1:0] {
+    ST_OFF   = 2'd0,
+    ST_ARMED = 2'd1,
+    ST_RUN   = 2'd2,
+    ST_DRAIN = 2'd3
+  } state_e;
+
+  // Pulse number, CPI number and position in the CPI
+  typedef struct packed {
+    logic [CPI_W-1:0]   cpi;
+    logic [PULSE_W-1:0] pulse;
+    logic               cpi_first;
+    logic [INDEX_W-1:0] index;
+  } number_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  state_e                        state_r;
+  state_e                        state_nxt;
+  logic        [  ELAPSED_W-1:0] elapsed_r;
+  logic        [  ELAPSED_W-1:0] elapsed_nxt;
+  logic                          flywheel_last_r;
+  logic                          flywheel_last_nxt;
+  logic        [            4:0] late_missed_r;
+  logic        [            4:0] late_missed_nxt;
+  logic        [  MISSING_W-1:0] missing_r;
+  logic        [  MISSING_W-1:0] missing_nxt;
+  logic                          relock_r;
+  logic                          relock_nxt;
+
+  pulse_info_t                   next_info_r;
+  logic        [    INDEX_W-1:0] next_index_r;
+  pulse_info_t                   last_info_r;
+  logic                          any_issued_r;
+
+  logic                          compute_req_r;
+  logic                          compute_req_nxt;
+  number_t                       compute_num_r;
+  logic                          activated_r;
+
+  logic        [GATE_WAIT_W-1:0] gate_wait_r;
+  logic        [GATE_WAIT_W-1:0] gate_wait_nxt;
+  pulse_info_t                   gate_info_r;
+  logic        [ TAG_WAIT_W-1:0] tag_wait_r;
+  logic        [ TAG_WAIT_W-1:0] tag_wait_nxt;
+
+  logic                          glitch_held_r;
+  logic        [            3:0] glitch_width_r;
+  pulse_info_t                   glitch_info_r;
+
+  // ===========================================================================
+  // Window of the pulse being waited for
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  scene_t                        next_scene;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [            4:0] late_clamped;
+  logic        [  ELAPSED_W-1:0] window_lo_r;
+  logic        [  ELAPSED_W-1:0] window_hi_r;
+  logic        [            4:0] late_r;
+
+  assign next_scene = i_scene[next_info_r.bank];
+
+  always_comb begin
+    late_clamped = next_scene.late;
+    if (next_scene.late > 5'(LATE_MAX_CLOCKS)) begin
+      late_clamped = 5'(LATE_MAX_CLOCKS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_lo_r <= '0;
+      window_hi_r <= '0;
+      late_r <= '0;
+    end else begin
+      if (ELAPSED_W'(next_scene.pri) > ELAPSED_W'(next_scene.early)) begin
+        window_lo_r <= ELAPSED_W'(next_scene.pri) - ELAPSED_W'(next_scene.early);
+      end else begin
+        window_lo_r <= '0;
+      end
+      window_hi_r <= ELAPSED_W'(next_scene.pri) + ELAPSED_W'(late_clamped);
+      late_r <= late_clamped;
+    end
+  end
+
+  // ===========================================================================
+  // Decisions
+  // ===========================================================================
+
+  logic ready;
+  logic enabled;
+  logic start;
+  logic accept;
+  logic flywheel;
+  logic lock_lost;
+  logic early;
+  logic late;
+  logic strobe;
+  logic drain_done;
+  logic at_window_end;
+  logic missing_at_limit;
+
+  assign enabled = i_ctrl.enable && i_scene_valid;
+  assign ready = i_shadow_valid && i_coarse_idle && i_window_clear && !compute_req_r;
+  assign at_window_end = (elapsed_r >= window_hi_r);
+  assign missing_at_limit = (i_ctrl.missing_limit != '0) &&
+                            (missing_r + 1'b1 == i_ctrl.missing_limit);
+
+  assign start = (state_r == ST_OFF) && enabled;
+
+  always_comb begin
+    accept = 1'b0;
+    flywheel = 1'b0;
+    lock_lost = 1'b0;
+    early = 1'b0;
+    late = 1'b0;
+
+    if ((state_r == ST_ARMED) && i_ctrl.enable) begin
+      accept = i_event && ready;
+    end
+
+    if ((state_r == ST_RUN) && i_ctrl.enable) begin
+      if (i_event) begin
+        if (elapsed_r >= window_lo_r) begin
+          accept = 1'b1;
+        end else if (flywheel_last_r) begin
+          late = 1'b1;
+        end else begin
+          early = 1'b1;
+        end
+      end else if (at_window_end) begin
+        if (missing_at_limit) begin
+          lock_lost = 1'b1;
+        end else begin
+          flywheel = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign strobe = accept || flywheel;
+
+  assign drain_done = (state_r == ST_DRAIN) && (gate_wait_r == '0) && (tag_wait_r == '0) &&
+                      !o_gate_cmd.valid && i_coarse_idle && i_window_clear && !i_scene_busy;
+
+  // ===========================================================================
+  // Flywheel state
+  // ===========================================================================
+
+  always_comb begin
+    state_nxt = state_r;
+    elapsed_nxt = elapsed_r;
+    flywheel_last_nxt = flywheel_last_r;
+    late_missed_nxt = late_missed_r;
+    missing_nxt = missing_r;
+    relock_nxt = relock_r;
+
+    if (elapsed_r != '1) begin
+      elapsed_nxt = elapsed_r + 1'b1;
+    end
+
+    case (state_r)
+      ST_OFF: begin
+        if (enabled) begin
+          state_nxt = ST_ARMED;
+        end
+      end
+
+      ST_ARMED, ST_RUN: begin
+        if (!i_ctrl.enable) begin
+          state_nxt  = ST_DRAIN;
+          relock_nxt = 1'b0;
+        end else if (lock_lost) begin
+          state_nxt  = ST_DRAIN;
+          relock_nxt = 1'b1;
+        end else if (accept) begin
+          state_nxt = ST_RUN;
+          elapsed_nxt = ELAPSED_W'(1);
+          flywheel_last_nxt = 1'b0;
+          missing_nxt = '0;
+        end else if (flywheel) begin
+          elapsed_nxt = ELAPSED_W'(late_r) + 1'b1;
+          flywheel_last_nxt = 1'b1;
+          late_missed_nxt = late_r;
+          if (missing_r != '1) begin
+            missing_nxt = missing_r + 1'b1;
+          end
+        end
+      end
+
+      ST_DRAIN: begin
+        if (drain_done) begin
+          state_nxt   = ST_OFF;
+          missing_nxt = '0;
+          relock_nxt  = 1'b0;
+        end
+      end
+
+      default: begin
+        state_nxt = ST_OFF;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_OFF;
+      elapsed_r <= '0;
+      flywheel_last_r <= 1'b0;
+      late_missed_r <= '0;
+      missing_r <= '0;
+      relock_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      elapsed_r <= elapsed_nxt;
+      flywheel_last_r <= flywheel_last_nxt;
+      late_missed_r <= late_missed_nxt;
+      missing_r <= missing_nxt;
+      relock_r <= relock_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Pulse numbering
+  // ===========================================================================
+
+  number_t                   advance_num;
+  number_t                   prime_num;
+  number_t                   request_num;
+  logic        [INDEX_W-1:0] cpi_len;
+  logic        [  INDEX_W:0] index_plus;
+  logic                      compute_fire;
+  logic                      cancel;
+  logic                      swap;
+  pulse_info_t               compute_info;
+
+  assign cpi_len = (next_scene.cpi_len == '0) ? INDEX_W'(1) : next_scene.cpi_len;
+  assign index_plus = {1'b0, next_index_r} + 1'b1;
+
+  always_comb begin
+    advance_num.pulse = next_info_r.pulse + 1'b1;
+    if (index_plus >= {1'b0, cpi_len}) begin
+      advance_num.cpi = next_info_r.cpi + 1'b1;
+      advance_num.cpi_first = 1'b1;
+      advance_num.index = '0;
+    end else begin
+      advance_num.cpi = next_info_r.cpi;
+      advance_num.cpi_first = 1'b0;
+      advance_num.index = index_plus[INDEX_W-1:0];
+    end
+  end
+
+  always_comb begin
+    prime_num = '{cpi: '0, pulse: '0, cpi_first: 1'b1, index: '0};
+    if (any_issued_r) begin
+      prime_num.pulse = last_info_r.pulse + 1'b1;
+      prime_num.cpi   = last_info_r.cpi + 1'b1;
+    end
+  end
+
+  // A request waits while the scene path is busy, and a drain cancels it
+  assign cancel = (state_nxt == ST_DRAIN) || (state_r == ST_DRAIN);
+
+  always_comb begin
+    request_num = compute_num_r;
+    if (start) begin
+      request_num = prime_num;
+    end else if (strobe) begin
+      request_num = advance_num;
+    end
+  end
+
+  assign compute_fire = (start || strobe || compute_req_r) && !i_scene_busy && !cancel;
+  assign compute_req_nxt = (start || strobe || compute_req_r) && i_scene_busy && !cancel;
+  assign swap = compute_fire && request_num.cpi_first && i_scene_pending;
+
+  always_comb begin
+    compute_info.cpi = request_num.cpi;
+    compute_info.pulse = request_num.pulse;
+    compute_info.cpi_first = request_num.cpi_first;
+    compute_info.bank = swap ? !i_scene_bank : i_scene_bank;
+    compute_info.scene_first = swap || activated_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compute_req_r <= 1'b0;
+      compute_num_r <= '0;
+      activated_r   <= 1'b0;
+      next_info_r   <= '0;
+      next_index_r  <= '0;
+      last_info_r   <= '0;
+      any_issued_r  <= 1'b0;
+      o_compute_cmd <= '0;
+      o_scene_swap  <= 1'b0;
+    end else begin
+      compute_req_r <= compute_req_nxt;
+      if (start || strobe) begin
+        compute_num_r <= request_num;
+      end
+
+      if (i_scene_activated) begin
+        activated_r <= 1'b1;
+      end else if (compute_fire) begin
+        activated_r <= 1'b0;
+      end
+
+      if (compute_fire) begin
+        next_info_r  <= compute_info;
+        next_index_r <= request_num.index;
+      end
+
+      if (strobe) begin
+        last_info_r  <= next_info_r;
+        any_issued_r <= 1'b1;
+      end
+
+      o_compute_cmd.valid <= compute_fire;
+      o_compute_cmd.info <= compute_info;
+      o_scene_swap <= swap;
+    end
+  end
+
+  // ===========================================================================
+  // Gate command
+  // ===========================================================================
+
+  // A trigger is decided 10 clocks after its reference and a flywheel pulse
+  // late clocks later, so the wait to reference + ALIGN_CLOCKS is 16 - x.
+  logic        [GATE_WAIT_W-1:0] wait_clocks;
+  logic                          gate_fire;
+  pulse_info_t                   gate_info;
+  /* verilator lint_off UNUSEDSIGNAL */
+  scene_t                        gate_scene;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     GATE_W-1:0] arm_clocks;
+
+  assign wait_clocks = flywheel ? GATE_WAIT_W'(LATE_MAX_CLOCKS) - GATE_WAIT_W'(late_r) :
+                                  GATE_WAIT_W'(LATE_MAX_CLOCKS);
+
+  always_comb begin
+    gate_fire = (gate_wait_r == GATE_WAIT_W'(1));
+    gate_info = gate_info_r;
+    gate_wait_nxt = (gate_wait_r != '0) ? gate_wait_r - 1'b1 : '0;
+
+    if (strobe) begin
+      if (wait_clocks == '0) begin
+        gate_fire = 1'b1;
+        gate_info = next_info_r;
+      end else begin
+        gate_wait_nxt = wait_clocks;
+      end
+    end
+  end
+
+  assign gate_scene = i_scene[gate_info.bank];
+  assign arm_clocks = (gate_scene.arm_window == '0) ? GATE_W'(1) : gate_scene.arm_window;
+
+  always_comb begin
+    tag_wait_nxt = (tag_wait_r != '0) ? tag_wait_r - 1'b1 : '0;
+    if (gate_fire) begin
+      tag_wait_nxt = TAG_WAIT_W'(gate_scene.gate_delay) + TAG_WAIT_W'(arm_clocks) +
+                     TAG_WAIT_W'(TAG_MARGIN_CLOCKS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_wait_r <= '0;
+      gate_info_r <= '0;
+      tag_wait_r <= '0;
+      o_gate_cmd <= '0;
+      o_flush <= 1'b0;
+      o_idle <= 1'b1;
+    end else begin
+      gate_wait_r <= gate_wait_nxt;
+      if (strobe) begin
+        gate_info_r <= next_info_r;
+      end
+      tag_wait_r <= tag_wait_nxt;
+      o_gate_cmd.valid <= gate_fire;
+      o_gate_cmd.info <= gate_info;
+      o_flush <= drain_done;
+      o_idle <= (state_r == ST_OFF) && !enabled;
+    end
+  end
+
+  // ===========================================================================
+  // Log, report and counters
+  // ===========================================================================
+
+  log_evt_t             fault_log;
+  timing_report_t       fault_report;
+  logic                 glitch_in;
+  logic                 glitch_out;
+  logic           [3:0] glitch_width;
+  pulse_info_t          glitch_info;
+  log_evt_t             log_nxt;
+  timing_report_t       report_nxt;
+  count_evt_t           count_nxt;
+
+  assign glitch_in = i_glitch && i_ctrl.enable &&
+                     (((state_r == ST_ARMED) && ready) || (state_r == ST_RUN));
+
+  always_comb begin
+    fault_log = '0;
+    fault_report = '0;
+    fault_log.pulse = next_info_r.pulse;
+    fault_report.info = next_info_r;
+
+    if (early) begin
+      fault_log.valid = 1'b1;
+      fault_log.code = LOG_EARLY;
+      fault_log.info = 32'(window_lo_r - elapsed_r);
+      fault_report.early = 1'b1;
+    end
+
+    if (late) begin
+      fault_log.valid = 1'b1;
+      fault_log.code = LOG_LATE;
+      fault_log.pulse = last_info_r.pulse;
+      fault_log.info = 32'(elapsed_r - ELAPSED_W'(late_missed_r));
+      fault_report.info = last_info_r;
+      fault_report.late = 1'b1;
+    end
+
+    if (flywheel) begin
+      fault_log.valid = 1'b1;
+      fault_log.code = LOG_MISSING;
+      fault_report.missing = 1'b1;
+    end
+
+    if (lock_lost) begin
+      fault_log.valid = 1'b1;
+      fault_log.code = LOG_LOCK_LOST;
+      fault_log.pulse = last_info_r.pulse;
+      fault_log.info = 32'(i_ctrl.missing_limit);
+      fault_report.info = last_info_r;
+      fault_report.lock_lost = 1'b1;
+    end
+
+    fault_report.valid = fault_log.valid;
+  end
+
+  // Trigger faults take the clock; a glitch waits at most one clock
+  always_comb begin
+    glitch_out   = 1'b0;
+    glitch_width = i_glitch_width;
+    glitch_info  = next_info_r;
+    if (!fault_log.valid) begin
+      if (glitch_held_r) begin
+        glitch_out   = 1'b1;
+        glitch_width = glitch_width_r;
+        glitch_info  = glitch_info_r;
+      end else if (glitch_in) begin
+        glitch_out = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    log_nxt = fault_log;
+    report_nxt = fault_report;
+    if (glitch_out) begin
+      log_nxt.valid = 1'b1;
+      log_nxt.code = LOG_GLITCH;
+      log_nxt.pulse = glitch_info.pulse;
+      log_nxt.info = 32'(glitch_width);
+      report_nxt = '0;
+      report_nxt.valid = 1'b1;
+      report_nxt.info = glitch_info;
+      report_nxt.glitch = 1'b1;
+    end
+  end
+
+  always_comb begin
+    count_nxt = '0;
+    count_nxt[CNT_PULSES] = strobe;
+    count_nxt[CNT_TRIGGERS] = accept;
+    count_nxt[CNT_GLITCHES] = glitch_in;
+    count_nxt[CNT_EARLY] = early;
+    count_nxt[CNT_MISSING] = flywheel;
+    count_nxt[CNT_LATE] = late;
+    count_nxt[CNT_LOCK_LOST] = lock_lost;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      glitch_held_r <= 1'b0;
+      glitch_width_r <= '0;
+      glitch_info_r <= '0;
+      o_log <= '0;
+      o_report <= '0;
+      o_count <= '0;
+    end else begin
+      if (glitch_in && !(glitch_out && !glitch_held_r)) begin
+        glitch_held_r  <= 1'b1;
+        glitch_width_r <= i_glitch_width;
+        glitch_info_r  <= next_info_r;
+      end else if (glitch_out) begin
+        glitch_held_r <= 1'b0;
+      end
+      o_log <= log_nxt;
+      o_report <= report_nxt;
+      o_count <= count_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int GATE_SPACING_MIN = PRI_MIN_CLOCKS - EARLY_MAX_CLOCKS;
+  localparam int STROBE_SPACING_MIN = GATE_SPACING_MIN - LATE_MAX_CLOCKS;
+
+  logic [ELAPSED_W-1:0] since_gate_r;
+  logic [ELAPSED_W-1:0] since_strobe_r;
+  logic                 gate_seen_r;
+  logic                 strobe_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_flush) begin
+      since_gate_r <= '0;
+      since_strobe_r <= '0;
+      gate_seen_r <= 1'b0;
+      strobe_seen_r <= 1'b0;
+    end else begin
+      since_gate_r <= o_gate_cmd.valid ? ELAPSED_W'(1) :
+                      (since_gate_r != '1) ? since_gate_r + 1'b1 : since_gate_r;
+      since_strobe_r <= strobe ? ELAPSED_W'(1) :
+                        (since_strobe_r != '1) ? since_strobe_r + 1'b1 : since_strobe_r;
+      gate_seen_r <= gate_seen_r || o_gate_cmd.valid;
+      strobe_seen_r <= strobe_seen_r || strobe;
+    end
+  end
+
+  a_compute_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_compute_cmd.valid |-> !i_scene_busy);
+
+  a_gate_spacing :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_gate_cmd.valid && gate_seen_r) |-> (since_gate_r >= ELAPSED_W'(GATE_SPACING_MIN))
+  );
+
+  a_strobe_spacing :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (strobe && strobe_seen_r) |-> (since_strobe_r >= ELAPSED_W'(STROBE_SPACING_MIN))
+  );
+
+  a_strobe_computed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |-> !compute_req_r);
+
+  a_flush_alone :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_flush |-> !o_gate_cmd.valid && !o_compute_cmd.valid
+  );
+
+  a_swap_cpi_first :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_scene_swap |-> o_compute_cmd.valid && o_compute_cmd.info.cpi_first
+  );
+
+  a_glitch_not_lost :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (glitch_in && glitch_held_r) |-> glitch_out
+  );
+`endif
+
+endmodule
