@@ -155,11 +155,15 @@ then removed. Releases leave in tag order.
 The scene rules of the Interface specification, section 4.5, keep the
 following true, and the unit asserts each of them.
 
-- The last group of pulse k leaves before pulse k + 1 is released.
+- The marker of pulse k + 1 leaves at least four clocks after the last group
+  of pulse k (or after its marker, for an empty tag). The exact bound is
+  2 − odd(D_k) + odd(D_k+1) + odd(s_k+1) clocks, because the single RAM port
+  must finish the reads of pulse k before the reads of pulse k + 1 begin.
 - No tag is offered while the tag FIFO holds 8 entries.
 - A tag that is not empty arrives with ``i_gate`` high, and ``i_gate`` is
   never high in the clock before a tag.
 - A tag is at the head of the FIFO by its release clock.
 
-If a release arrives while a pulse is still playing, the new pulse takes over
-the read and the old pulse is cut short.
+If a release comes while a pulse is still being selected, the new pulse
+takes over the read, the old pulse is cut short, and its gate end is dropped
+so that later pulses stay in step.

@@ -5,28 +5,28 @@
 module prt_coarse
   import prt_pkg::*;
 #(
-  // Both builds move 128 bits per clock, so the coarse delay is the same
-  /* verilator lint_off UNUSEDPARAM */
-  parameter build_e BUILD = BUILD_W
-  /* verilator lint_on UNUSEDPARAM */
+    // Both builds move 128 bits per clock through the same delay
+    /* verilator lint_off UNUSEDPARAM */
+    parameter build_e BUILD = BUILD_W
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  group_t       i_data,
-  input  logic         i_gate,
-  input  pulse_cmd_t   i_tag,
-  input  logic         i_tag_empty,
-  // Only the coarse delay of each bank is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  scene_t [1:0] i_scene,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic         i_flush,
+    input group_t           i_data,
+    input logic             i_gate,
+    input pulse_cmd_t       i_tag,
+    input logic             i_tag_empty,
+    // Only the coarse delay of each bank is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input scene_t     [1:0] i_scene,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic             i_flush,
 
-  output group_t       o_data,
-  output marker_t      o_marker,
-  output logic         o_idle,
-  output logic [3:0]   o_tag_count
+    output group_t        o_data,
+    output marker_t       o_marker,
+    output logic          o_idle,
+    output logic    [3:0] o_tag_count
 );
 
   // ===========================================================================
@@ -64,7 +64,7 @@ module prt_coarse
   // ===========================================================================
 
   logic [GROUP_ADDR_W-1:0] wr_addr_r;
-  logic [TIME_W-1:0]       time_r;
+  logic [      TIME_W-1:0] time_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,10 +80,10 @@ module prt_coarse
   // Word assembly
   // ===========================================================================
 
-  group_t                 even_r;
-  logic [WORD_W-1:0]      wr_word_r;
-  logic [WORD_ADDR_W-1:0] wr_word_addr_r;
-  logic                   wr_valid_r;
+  group_t                   even_r;
+  logic   [     WORD_W-1:0] wr_word_r;
+  logic   [WORD_ADDR_W-1:0] wr_word_addr_r;
+  logic                     wr_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!wr_addr_r[0]) begin
@@ -107,14 +107,14 @@ module prt_coarse
   // Tag FIFO
   // ===========================================================================
 
-  logic [COARSE_W-1:0]    tag_delay;
-  logic [TIME_W-1:0]      tag_release_time;
-  tag_entry_t             tag_push_data;
-  logic                   tag_push_ready;
-  logic                   tag_valid;
-  logic                   tag_pop;
-  tag_entry_t             tag_head;
-  logic [TAG_COUNT_W-1:0] tag_count;
+  logic       [   COARSE_W-1:0] tag_delay;
+  logic       [     TIME_W-1:0] tag_release_time;
+  tag_entry_t                   tag_push_data;
+  logic                         tag_push_ready;
+  logic                         tag_valid;
+  logic                         tag_pop;
+  tag_entry_t                   tag_head;
+  logic       [TAG_COUNT_W-1:0] tag_count;
 
   assign tag_delay = i_scene[i_tag.info.bank].coarse_delay;
 
@@ -132,20 +132,20 @@ module prt_coarse
   end
 
   prt_fifo #(
-    .WIDTH   ($bits(tag_entry_t)),
-    .DEPTH   (TAG_FIFO_DEPTH),
-    .COUNT_W (TAG_COUNT_W)
+      .WIDTH  ($bits(tag_entry_t)),
+      .DEPTH  (TAG_FIFO_DEPTH),
+      .COUNT_W(TAG_COUNT_W)
   ) u_tag_fifo (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (i_tag.valid),
-    .o_push_ready (tag_push_ready),
-    .i_push_data  (tag_push_data),
-    .o_pop_valid  (tag_valid),
-    .i_pop_ready  (tag_pop),
-    .o_pop_data   (tag_head),
-    .o_count      (tag_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_tag.valid),
+      .o_push_ready(tag_push_ready),
+      .i_push_data (tag_push_data),
+      .o_pop_valid (tag_valid),
+      .i_pop_ready (tag_pop),
+      .o_pop_data  (tag_head),
+      .o_count     (tag_count)
   );
 
   // ===========================================================================
@@ -159,7 +159,7 @@ module prt_coarse
   logic                    end_valid;
   logic                    end_pop;
   logic [GROUP_ADDR_W-1:0] end_head;
-  logic [TAG_COUNT_W-1:0]  end_count;
+  logic [ TAG_COUNT_W-1:0] end_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,20 +178,20 @@ module prt_coarse
   assign end_push = gate_r && !i_gate;
 
   prt_fifo #(
-    .WIDTH   (GROUP_ADDR_W),
-    .DEPTH   (TAG_FIFO_DEPTH),
-    .COUNT_W (TAG_COUNT_W)
+      .WIDTH  (GROUP_ADDR_W),
+      .DEPTH  (TAG_FIFO_DEPTH),
+      .COUNT_W(TAG_COUNT_W)
   ) u_end_fifo (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (i_flush),
-    .i_push_valid (end_push),
-    .o_push_ready (end_push_ready),
-    .i_push_data  (gate_last_r),
-    .o_pop_valid  (end_valid),
-    .i_pop_ready  (end_pop),
-    .o_pop_data   (end_head),
-    .o_count      (end_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(end_push),
+      .o_push_ready(end_push_ready),
+      .i_push_data (gate_last_r),
+      .o_pop_valid (end_valid),
+      .i_pop_ready (end_pop),
+      .o_pop_data  (end_head),
+      .o_count     (end_count)
   );
 
   // ===========================================================================
@@ -201,7 +201,7 @@ module prt_coarse
   logic [TIME_W-1:0] wait_left;
   logic              release_now;
 
-  // A negative wait means the tag reached the head late; it still leaves
+  // A tag that reaches the head late is released at once, not lost
   assign wait_left = tag_head.release_time - time_r;
   assign release_now = tag_valid && ((wait_left == '0) || wait_left[TIME_W-1]);
   assign tag_pop = release_now;
@@ -210,26 +210,26 @@ module prt_coarse
   // Read and select control
   // ===========================================================================
 
-  logic                    read_on_r;
-  logic                    read_on_nxt;
-  logic [WORD_ADDR_W-1:0]  rd_word_r;
-  logic [WORD_ADDR_W-1:0]  rd_word_nxt;
-  logic                    pend1_r;
-  logic                    pend2_r;
-  pulse_info_t             cur_info_r;
-  logic                    cur_empty_r;
-  logic                    cur_odd_r;
-  logic [GROUP_ADDR_W-1:0] cur_start_r;
-  logic                    ram_re;
-  logic                    start_now;
+  logic                           read_on_r;
+  logic                           read_on_nxt;
+  logic        [ WORD_ADDR_W-1:0] rd_word_r;
+  logic        [ WORD_ADDR_W-1:0] rd_word_nxt;
+  logic                           pend1_r;
+  logic                           pend2_r;
+  pulse_info_t                    cur_info_r;
+  logic                           cur_empty_r;
+  logic                           cur_odd_r;
+  logic        [GROUP_ADDR_W-1:0] cur_start_r;
+  logic                           ram_re;
+  logic                           start_now;
 
-  logic                    sel_play_r;
-  logic                    sel_play_nxt;
-  logic                    sel_mark_r;
-  logic                    sel_mark_nxt;
-  logic [GROUP_ADDR_W-1:0] sel_addr_r;
-  logic [GROUP_ADDR_W-1:0] sel_addr_nxt;
-  logic                    sel_last;
+  logic                           sel_play_r;
+  logic                           sel_play_nxt;
+  logic                           sel_mark_r;
+  logic                           sel_mark_nxt;
+  logic        [GROUP_ADDR_W-1:0] sel_addr_r;
+  logic        [GROUP_ADDR_W-1:0] sel_addr_nxt;
+  logic                           sel_last;
 
   assign ram_re = read_on_r && wr_addr_r[0];
 
@@ -237,11 +237,12 @@ module prt_coarse
   // three, since it sits in the upper half of the word read for both
   assign start_now = (pend1_r && !cur_start_r[0]) || (pend2_r && cur_start_r[0]);
   assign sel_last = sel_play_r && end_valid && (sel_addr_r == end_head);
-  assign end_pop = sel_last;
+  // A pulse cut short by the next release still gives up its gate end
+  assign end_pop = sel_last || (release_now && sel_play_r && end_valid);
 
   always_comb begin
-    read_on_nxt = read_on_r;
-    rd_word_nxt = rd_word_r;
+    read_on_nxt  = read_on_r;
+    rd_word_nxt  = rd_word_r;
     sel_play_nxt = sel_play_r;
     sel_mark_nxt = 1'b0;
     sel_addr_nxt = sel_addr_r;
@@ -256,7 +257,7 @@ module prt_coarse
 
     if (sel_last) begin
       sel_play_nxt = 1'b0;
-      read_on_nxt = 1'b0;
+      read_on_nxt  = 1'b0;
     end
 
     if (start_now) begin
@@ -266,13 +267,13 @@ module prt_coarse
     end
 
     if (release_now) begin
-      read_on_nxt = !tag_head.empty;
-      rd_word_nxt = tag_head.start[GROUP_ADDR_W-1:1];
+      read_on_nxt  = !tag_head.empty;
+      rd_word_nxt  = tag_head.start[GROUP_ADDR_W-1:1];
       sel_play_nxt = 1'b0;
     end
 
     if (i_flush) begin
-      read_on_nxt = 1'b0;
+      read_on_nxt  = 1'b0;
       sel_play_nxt = 1'b0;
       sel_mark_nxt = 1'b0;
     end
@@ -295,12 +296,12 @@ module prt_coarse
   end
 
   always_ff @(posedge i_clk) begin
-    rd_word_r <= rd_word_nxt;
+    rd_word_r  <= rd_word_nxt;
     sel_addr_r <= sel_addr_nxt;
     if (release_now) begin
-      cur_info_r <= tag_head.info;
+      cur_info_r  <= tag_head.info;
       cur_empty_r <= tag_head.empty;
-      cur_odd_r <= tag_head.odd;
+      cur_odd_r   <= tag_head.odd;
       cur_start_r <= tag_head.start;
     end
   end
@@ -310,20 +311,20 @@ module prt_coarse
   // ===========================================================================
 
   logic [WORD_ADDR_W-1:0] ram_addr;
-  logic [WORD_W-1:0]      ram_rdata;
+  logic [     WORD_W-1:0] ram_rdata;
 
   assign ram_addr = wr_valid_r ? wr_word_addr_r : rd_word_r;
 
   prt_ram_sp #(
-    .DEPTH (WORDS),
-    .WIDTH (WORD_W)
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
   ) u_ram (
-    .i_clk   (i_clk),
-    .i_en    (wr_valid_r || ram_re),
-    .i_we    (wr_valid_r),
-    .i_addr  (ram_addr),
-    .i_wdata (wr_word_r),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_en   (wr_valid_r || ram_re),
+      .i_we   (wr_valid_r),
+      .i_addr (ram_addr),
+      .i_wdata(wr_word_r),
+      .o_rdata(ram_rdata)
   );
 
   // ===========================================================================
@@ -346,7 +347,7 @@ module prt_coarse
   logic    out_active_r;
 
   always_comb begin
-    sel_data.odd = cur_odd_r;
+    sel_data.odd  = cur_odd_r;
     sel_data.info = cur_info_r;
     sel_data.data = '0;
     if (sel_play_r) begin
@@ -362,14 +363,14 @@ module prt_coarse
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       stage1_active_r <= 1'b0;
-      stage1_mark_r <= 1'b0;
+      stage1_mark_r   <= 1'b0;
       stage2_active_r <= 1'b0;
-      stage2_mark_r <= 1'b0;
+      stage2_mark_r   <= 1'b0;
     end else begin
       stage1_active_r <= sel_play_r || sel_mark_r;
-      stage1_mark_r <= sel_mark_r;
+      stage1_mark_r   <= sel_mark_r;
       stage2_active_r <= stage1_active_r;
-      stage2_mark_r <= stage1_mark_r;
+      stage2_mark_r   <= stage1_mark_r;
     end
   end
 
@@ -378,7 +379,7 @@ module prt_coarse
   assign pick_stage1 = stage1_active_r && !stage1_r.odd;
 
   always_comb begin
-    out_data_nxt = '0;
+    out_data_nxt   = '0;
     out_marker_nxt = '0;
     if (pick_stage2) begin
       out_data_nxt = stage2_r.data;
@@ -390,18 +391,18 @@ module prt_coarse
       out_marker_nxt.info = stage1_r.info;
     end
     if (i_flush) begin
-      out_data_nxt = '0;
+      out_data_nxt   = '0;
       out_marker_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_data_r <= '0;
+      out_data_r   <= '0;
       out_marker_r <= '0;
       out_active_r <= 1'b0;
     end else begin
-      out_data_r <= out_data_nxt;
+      out_data_r   <= out_data_nxt;
       out_marker_r <= out_marker_nxt;
       out_active_r <= (pick_stage2 || pick_stage1) && !i_flush;
     end
@@ -419,65 +420,50 @@ module prt_coarse
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_tag_room : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_tag.valid |-> tag_push_ready
-  );
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> tag_push_ready);
 
-  a_end_room : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    end_push |-> end_push_ready
-  );
+  a_end_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_push |-> end_push_ready);
 
-  a_tag_count : assert property (
+  a_tag_count :
+  assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     o_tag_count <= 4'(SETS_IN_FLIGHT_MAX + 1)
   );
 
-  a_ends_behind_tags : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    end_count <= tag_count + 1'b1
-  );
+  a_ends_behind_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_count <= tag_count + 1'b1);
 
-  a_tag_with_gate : assert property (
+  a_tag_with_gate :
+  assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     i_tag.valid && !i_tag_empty |-> i_gate && !gate_r
   );
 
-  a_empty_tag_no_gate : assert property (
+  a_empty_tag_no_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && i_tag_empty |-> !i_gate);
+
+  a_release_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_now |-> wait_left == '0);
+
+  a_read_ends_before_release :
+  assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_tag.valid && i_tag_empty |-> !i_gate
+    release_now |-> (!sel_play_r || sel_last) && !pend1_r && !(pend2_r && cur_start_r[0])
   );
 
-  a_release_on_time : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    release_now |-> wait_left == '0
-  );
+  a_end_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_play_r && !end_valid |-> gate_r);
 
-  a_read_ends_before_release : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    release_now |-> !sel_play_r && !pend1_r && !(pend2_r && cur_start_r[0])
-  );
+  a_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pick_stage2 && pick_stage1));
 
-  a_end_known : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    sel_play_r && !end_valid |-> gate_r
-  );
+  a_marker_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_marker.valid |=> !o_marker.valid);
 
-  a_no_collision : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    !(pick_stage2 && pick_stage1)
-  );
-
-  a_marker_single : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_marker.valid |=> !o_marker.valid
-  );
-
-  a_marker_no_set : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    !o_marker.set_present
-  );
+  a_marker_no_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_marker.set_present);
 `endif
 
 endmodule
