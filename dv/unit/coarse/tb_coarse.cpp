@@ -15,6 +15,9 @@
 
 #include "Vtb_coarse.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -384,6 +387,11 @@ int main(int argc, char** argv) {
 
   Bench bench(plan, seed);
   int errors = bench.run();
+#if VM_COVERAGE
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+coverage=", 10)) Verilated::threadContextp()->coveragep()->write(argv[i] + 10);
+  }
+#endif
   std::printf("%s %s seed %u, %zu pulses, %lld clocks, %d errors\n", errors ? "FAIL" : "PASS", test.c_str(), seed,
               plan.pulses.size(), (long long)plan.length, errors);
   return errors ? 1 : 0;
