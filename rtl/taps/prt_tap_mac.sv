@@ -1,0 +1,139 @@
+// =============================================================================
+// prt_tap_mac.sv : active coefficients and complex products of one tap
+// =============================================================================
+
+module prt_tap_mac
+  import prt_pkg::*;
+  import prt_taps_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W,
+    parameter int CHANNELS = channels(BUILD)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Coefficient switch at the read point
+    input logic                 i_switch,
+    input logic                 i_use,
+    input logic                 i_valid,
+    input coef_t [CHANNELS-1:0] i_w0,
+    input coef_t [CHANNELS-1:0] i_w1,
+
+    // Samples at n-d and n-d-1
+    input lanes_t i_x0,
+    input lanes_t i_x1,
+
+    output tap_lanes_t o_sum
+);
+
+  localparam int TERMS = 2;
+
+  // ===========================================================================
+  // Active coefficients
+  // ===========================================================================
+
+  logic                 active_valid_r;
+  coef_t [CHANNELS-1:0] active_w0_r;
+  coef_t [CHANNELS-1:0] active_w1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_valid_r <= 1'b0;
+    end else if (i_switch) begin
+      active_valid_r <= i_use && i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_switch) begin
+      active_w0_r <= i_w0;
+      active_w1_r <= i_w1;
+    end
+  end
+
+  // ===========================================================================
+  // Operands
+  // ===========================================================================
+
+  // An invalid slot multiplies by zero, which also keeps unloaded
+  // coefficients out of the tree after reset.
+  coef_t   [LANES-1:0][TERMS-1:0] coef;
+  cplx16_t [LANES-1:0][TERMS-1:0] sample;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (BUILD == BUILD_W) begin
+        coef[lane][0] = active_valid_r ? active_w0_r[0] : '0;
+        coef[lane][1] = active_valid_r ? active_w1_r[0] : '0;
+      end else begin
+        coef[lane][0] = active_valid_r ? active_w0_r[lane%CHANNELS] : '0;
+        coef[lane][1] = active_valid_r ? active_w1_r[lane%CHANNELS] : '0;
+      end
+      sample[lane][0] = i_x0[lane];
+      sample[lane][1] = i_x1[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  logic signed [PRODUCT_W-1:0] re_re_r[LANES][TERMS];
+  logic signed [PRODUCT_W-1:0] im_im_r[LANES][TERMS];
+  logic signed [PRODUCT_W-1:0] re_im_r[LANES][TERMS];
+  logic signed [PRODUCT_W-1:0] im_re_r[LANES][TERMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int term = 0; term < TERMS; term++) begin
+        re_re_r[lane][term] <= coef[lane][term].re * sample[lane][term].re;
+        im_im_r[lane][term] <= coef[lane][term].im * sample[lane][term].im;
+        re_im_r[lane][term] <= coef[lane][term].re * sample[lane][term].im;
+        im_re_r[lane][term] <= coef[lane][term].im * sample[lane][term].re;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Complex parts
+  // ===========================================================================
+
+  logic signed [PART_W-1:0] part_re_r[LANES][TERMS];
+  logic signed [PART_W-1:0] part_im_r[LANES][TERMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int term = 0; term < TERMS; term++) begin
+        part_re_r[lane][term] <= PART_W'(re_re_r[lane][term]) - PART_W'(im_im_r[lane][term]);
+        part_im_r[lane][term] <= PART_W'(re_im_r[lane][term]) + PART_W'(im_re_r[lane][term]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tap sum
+  // ===========================================================================
+
+  tap_lanes_t sum_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum_r[lane].re <= TAP_SUM_W'(part_re_r[lane][0]) + TAP_SUM_W'(part_re_r[lane][1]);
+      sum_r[lane].im <= TAP_SUM_W'(part_im_r[lane][0]) + TAP_SUM_W'(part_im_r[lane][1]);
+    end
+  end
+
+  assign o_sum = sum_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_coef_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_valid_r |-> !$isunknown(
+      {active_w0_r, active_w1_r}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,385 @@
+// =============================================================================
+// prt_taps.sv : tap bank with window memory and adder tree
+// =============================================================================
+
+module prt_taps
+  import prt_pkg::*;
+  import prt_taps_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Coarse delay output
+    input group_t  i_data,
+    input marker_t i_marker,
+    input logic    i_flush,
+
+    // Set queue
+    input  logic                          i_setq_valid,
+    input  set_header_t                   i_setq_header,
+    output logic                          o_setq_rd_en,
+    output logic        [TAP_INDEX_W-1:0] o_setq_rd_slot,
+    input  slot_t                         i_setq_rd_data,
+    output logic                          o_setq_pop,
+
+    // Tree output
+    output tree_group_t o_tree,
+    output marker_t     o_marker,
+
+    // Status
+    output logic       o_shadow_valid,
+    output logic       o_window_clear,
+    output log_evt_t   o_log,
+    output count_evt_t o_count
+);
+
+  localparam int CHANNELS = channels(BUILD);
+
+  // ===========================================================================
+  // Group counter and frame phase
+  // ===========================================================================
+
+  logic [GROUP_INDEX_W-1:0] group_r;
+  logic [GROUP_INDEX_W-1:0] read_group_r;
+  logic [FRAME_PHASE_W-1:0] phase_r;
+  logic [  WORD_SLOT_W-1:0] word_slot;
+
+  assign word_slot = group_r[WORD_SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_r <= '0;
+      read_group_r <= GROUP_INDEX_W'(-READ_STAGE);
+      phase_r <= FRAME_PHASE_W'(-WRITE_STAGE);
+    end else begin
+      group_r <= group_r + 1'b1;
+      read_group_r <= group_r - GROUP_INDEX_W'(READ_STAGE - 1);
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Word assembly
+  // ===========================================================================
+
+  group_t [ WORD_GROUPS-2:0] assembly_r;
+  word_t                     word_r;
+  logic   [WORD_INDEX_W-1:0] word_index_r;
+  logic   [ BANK_ADDR_W-1:0] word_addr_r;
+  logic                      word_new_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < WORD_GROUPS - 1; slot++) begin
+      if (word_slot == WORD_SLOT_W'(slot)) begin
+        assembly_r[slot] <= i_data;
+      end
+    end
+    if (word_slot == WORD_SLOT_W'(WORD_GROUPS - 1)) begin
+      word_r <= {i_data, assembly_r};
+    end
+  end
+
+  // Even and odd word of a pair share one bank address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_index_r <= '0;
+      word_addr_r  <= BANK_ADDR_W'(BANK_WORDS - 1);
+      word_new_r   <= 1'b0;
+    end else begin
+      word_new_r <= (word_slot == WORD_SLOT_W'(WORD_GROUPS - 1));
+      if (word_slot == WORD_SLOT_W'(WORD_GROUPS - 1)) begin
+        word_index_r <= group_r[GROUP_INDEX_W-1:WORD_SLOT_W];
+        if (!group_r[WORD_SLOT_W]) begin
+          word_addr_r <= (word_addr_r == BANK_ADDR_W'(BANK_WORDS - 1)) ? '0 : word_addr_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Marker pipeline
+  // ===========================================================================
+
+  marker_t [MARKER_STAGES:1] marker_q;
+  logic                      restart;
+  logic                      match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= MARKER_STAGES; stage++) begin
+        marker_q[stage].valid <= 1'b0;
+      end
+    end else begin
+      marker_q[1].valid <= i_marker.valid;
+      for (int stage = 2; stage <= MARKER_STAGES; stage++) begin
+        marker_q[stage].valid <= marker_q[stage-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    marker_q[1].set_present <= 1'b0;
+    marker_q[1].info <= i_marker.info;
+    marker_q[RESTART_STAGE+1].set_present <= match;
+    marker_q[RESTART_STAGE+1].info <= marker_q[RESTART_STAGE].info;
+    for (int stage = RESTART_STAGE + 2; stage <= MARKER_STAGES; stage++) begin
+      marker_q[stage].set_present <= marker_q[stage-1].set_present;
+      marker_q[stage].info <= marker_q[stage-1].info;
+    end
+  end
+
+  assign o_marker = marker_q[MARKER_STAGES];
+
+  // ===========================================================================
+  // Read point state
+  // ===========================================================================
+
+  // Masked from the restart until the marker's group reaches the read point
+  logic                    pending_r;
+  logic [       AGE_W-1:0] age_r;
+  logic [WORD_INDEX_W-1:0] first_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b1;
+      age_r <= '1;
+      first_word_r <= '0;
+    end else begin
+      if (i_marker.valid) begin
+        first_word_r <= group_r[GROUP_INDEX_W-1:WORD_SLOT_W];
+      end
+      if (restart) begin
+        pending_r <= 1'b1;
+      end else if (marker_q[READ_STAGE-1].valid) begin
+        pending_r <= 1'b0;
+      end
+      if (marker_q[READ_STAGE-1].valid) begin
+        age_r <= '0;
+      end else if (age_r != '1) begin
+        age_r <= age_r + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shadow set
+  // ===========================================================================
+
+  logic  [TAPS-1:0]                  slot_valid;
+  logic  [TAPS-1:0][TAP_DELAY_W-1:0] slot_delay;
+  coef_t [TAPS-1:0][   CHANNELS-1:0] slot_w0;
+  coef_t [TAPS-1:0][   CHANNELS-1:0] slot_w1;
+
+  prt_tap_shadow #(
+      .BUILD   (BUILD),
+      .CHANNELS(CHANNELS)
+  ) u_shadow (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_marker      (i_marker),
+      .i_switch      (marker_q[SWITCH_STAGE].valid),
+      .i_flush       (i_flush),
+      .i_setq_valid  (i_setq_valid),
+      .i_setq_header (i_setq_header),
+      .o_setq_rd_en  (o_setq_rd_en),
+      .o_setq_rd_slot(o_setq_rd_slot),
+      .i_setq_rd_data(i_setq_rd_data),
+      .o_setq_pop    (o_setq_pop),
+      .o_slot_valid  (slot_valid),
+      .o_slot_delay  (slot_delay),
+      .o_slot_w0     (slot_w0),
+      .o_slot_w1     (slot_w1),
+      .o_restart     (restart),
+      .o_match       (match),
+      .o_shadow_valid(o_shadow_valid),
+      .o_log         (o_log),
+      .o_count       (o_count)
+  );
+
+  // ===========================================================================
+  // Window copies and taps
+  // ===========================================================================
+
+  logic       [TAPS-1:0][LAG_W-1:0] lag;
+  logic       [TAPS-1:0]            broadcast;
+  lanes_t     [TAPS-1:0]            x0;
+  lanes_t     [TAPS-1:0]            x1;
+  tap_lanes_t [TAPS-1:0]            tap_sum;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    word_t                    bcast_word;
+    logic  [WORD_INDEX_W-1:0] bcast_index;
+    logic                     bcast_new;
+    word_t                    read_word;
+    logic  [WORD_INDEX_W-1:0] read_index;
+    logic  [  COPY_TAP_W-1:0] read_tap;
+    logic                     read_valid;
+
+    prt_window u_window (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_word       (word_r),
+        .i_word_index (word_index_r),
+        .i_word_addr  (word_addr_r),
+        .i_word_new   (word_new_r),
+        .i_phase      (phase_r),
+        .i_lag        (lag[copy*COPY_TAPS+:COPY_TAPS]),
+        .i_broadcast  (broadcast[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_bcast_word (bcast_word),
+        .o_bcast_index(bcast_index),
+        .o_bcast_new  (bcast_new),
+        .o_read_word  (read_word),
+        .o_read_index (read_index),
+        .o_read_tap   (read_tap),
+        .o_read_valid (read_valid)
+    );
+
+    for (genvar copy_tap = 0; copy_tap < COPY_TAPS; copy_tap++) begin : g_tap
+      localparam int TAP = copy * COPY_TAPS + copy_tap;
+
+      prt_tap_prefetch #(
+          .BUILD   (BUILD),
+          .COPY_TAP(copy_tap)
+      ) u_prefetch (
+          .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
+          .i_restart    (restart),
+          .i_delay_valid(match && slot_valid[TAP]),
+          .i_delay      (slot_delay[TAP]),
+          .i_first_word (first_word_r),
+          .i_bcast_word (bcast_word),
+          .i_bcast_index(bcast_index),
+          .i_bcast_new  (bcast_new),
+          .i_read_word  (read_word),
+          .i_read_index (read_index),
+          .i_read_tap   (read_tap),
+          .i_read_valid (read_valid),
+          .o_lag        (lag[TAP]),
+          .o_broadcast  (broadcast[TAP]),
+          .i_read_group (read_group_r),
+          .i_age        (age_r),
+          .i_pending    (pending_r),
+          .o_x0         (x0[TAP]),
+          .o_x1         (x1[TAP])
+      );
+
+      prt_tap_mac #(
+          .BUILD   (BUILD),
+          .CHANNELS(CHANNELS)
+      ) u_mac (
+          .i_clk   (i_clk),
+          .i_rst_n (i_rst_n),
+          .i_switch(marker_q[SWITCH_STAGE].valid),
+          .i_use   (marker_q[SWITCH_STAGE].set_present),
+          .i_valid (slot_valid[TAP]),
+          .i_w0    (slot_w0[TAP]),
+          .i_w1    (slot_w1[TAP]),
+          .i_x0    (x0[TAP]),
+          .i_x1    (x1[TAP]),
+          .o_sum   (tap_sum[TAP])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Adder tree
+  // ===========================================================================
+
+  prt_tap_tree u_tree (
+      .i_clk (i_clk),
+      .i_taps(tap_sum),
+      .o_tree(o_tree)
+  );
+
+  // ===========================================================================
+  // Window clear
+  // ===========================================================================
+
+  logic [CLEAR_W-1:0] zero_groups_r;
+  logic [CLEAR_W-1:0] zero_groups_nxt;
+  logic               window_clear_r;
+
+  always_comb begin
+    if (i_data != '0) begin
+      zero_groups_nxt = '0;
+    end else if (zero_groups_r != CLEAR_W'(CLEAR_GROUPS)) begin
+      zero_groups_nxt = zero_groups_r + 1'b1;
+    end else begin
+      zero_groups_nxt = zero_groups_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_groups_r  <= CLEAR_W'(CLEAR_GROUPS);
+      window_clear_r <= 1'b1;
+    end else begin
+      zero_groups_r  <= zero_groups_nxt;
+      window_clear_r <= (zero_groups_nxt == CLEAR_W'(CLEAR_GROUPS));
+    end
+  end
+
+  assign o_window_clear = window_clear_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [MARKER_STAGES:1] marker_valid;
+  logic [            7:0] spacing_r;
+
+  always_comb begin
+    for (int stage = 1; stage <= MARKER_STAGES; stage++) begin
+      marker_valid[stage] = marker_q[stage].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spacing_r <= '1;
+    end else if (i_marker.valid) begin
+      spacing_r <= '0;
+    end else if (spacing_r != '1) begin
+      spacing_r <= spacing_r + 1'b1;
+    end
+  end
+
+  a_marker_spacing :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_marker.valid |-> (int'(spacing_r) >= MARKER_SPACING_MIN - 1)
+  );
+
+  property p_marker_aligned;
+    pulse_info_t info;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_marker.valid,
+    info = i_marker.info
+    ) |-> ##LAT_TAPS(o_marker.valid && (o_marker.info == info));
+  endproperty
+
+  a_marker_aligned :
+  assert property (p_marker_aligned);
+
+  a_marker_only :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !i_marker.valid |-> ##LAT_TAPS !o_marker.valid
+  );
+
+  a_flush_idle :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |-> (marker_valid == '0) && !i_marker.valid
+  );
+
+  a_switch_stage :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    marker_q[READ_STAGE-1].valid |-> pending_r
+  );
+`endif
+
+endmodule

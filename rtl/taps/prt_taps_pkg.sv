@@ -1,0 +1,82 @@
+// =============================================================================
+// prt_taps_pkg.sv : tap bank constants and types
+// =============================================================================
+
+package prt_taps_pkg;
+
+  import prt_pkg::*;
+
+  // ===========================================================================
+  // Window words and copies
+  // ===========================================================================
+
+  localparam int WORD_GROUPS = 8;
+  localparam int WORD_SLOT_W = 3;
+  localparam int COPIES = 4;
+  localparam int COPY_TAPS = TAPS / COPIES;
+  localparam int COPY_TAP_W = 3;
+  localparam int FRAME_CLOCKS = 16;
+  localparam int FRAME_PHASE_W = $clog2(FRAME_CLOCKS);
+
+  // Largest lag is 128 words, so one word beyond the 2,048-clock window
+  localparam int BANK_WORDS = 129;
+  localparam int BANK_ADDR_W = 8;
+
+  localparam int WORD_INDEX_W = 10;
+  localparam int GROUP_INDEX_W = WORD_INDEX_W + WORD_SLOT_W;
+  localparam int GROUP_DELAY_W = 11;
+  localparam int LANE_OFFSET_W = 2;
+  localparam int LAG_W = 8;
+  localparam int AGE_W = 12;
+  localparam int BUFFER_WORDS = 3;
+  localparam int BUFFER_PTR_W = 2;
+
+  // ===========================================================================
+  // Pipeline, in clocks after the group is on i_data
+  // ===========================================================================
+
+  localparam int WRITE_STAGE = 9;
+  localparam int RESTART_STAGE = 1;
+  localparam int READ_STAGE = 16;
+  localparam int SWITCH_STAGE = READ_STAGE + 1;
+  localparam int MARKER_STAGES = LAT_TAPS;
+
+  // Group delays up to this take every word from the broadcast
+  localparam int BROADCAST_MAX_DELAY = 9;
+  localparam int LAG_BIAS = 3;
+
+  localparam int MARKER_SPACING_MIN = 32;
+  localparam int CLEAR_GROUPS = 2 * BANK_WORDS * WORD_GROUPS + 2 * WORD_GROUPS;
+  localparam int CLEAR_W = 12;
+
+  // ===========================================================================
+  // Arithmetic widths
+  // ===========================================================================
+
+  localparam int PRODUCT_W = SAMPLE_W + COEF_W;
+  localparam int PART_W = PRODUCT_W + 1;
+  localparam int TAP_SUM_W = PART_W + 1;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef group_t [WORD_GROUPS-1:0] word_t;
+
+  typedef cplx16_t [LANES-1:0] lanes_t;
+
+  typedef struct packed {
+    logic signed [TAP_SUM_W-1:0] im;
+    logic signed [TAP_SUM_W-1:0] re;
+  } cplx_tap_t;
+
+  typedef cplx_tap_t [LANES-1:0] tap_lanes_t;
+
+  typedef struct packed {
+    logic [GROUP_DELAY_W-1:0] group_delay;
+    logic [LANE_OFFSET_W-1:0] lane_offset;
+    logic                     broadcast;
+    logic [LAG_W-1:0]         lag;
+  } tap_delay_t;
+
+endpackage
