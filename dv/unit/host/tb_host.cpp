@@ -678,6 +678,34 @@ int main(int argc, char** argv) {
   check_equal(tb.read(kRegStatus) & 0x80u, 0x80u, "bank released by the new scene's marker");
   check_tables(tb, scene_d, desc_d, 0);
 
+  // ===========================================================================
+  // Reset in mid-fetch, then a reload
+  // ===========================================================================
+
+  tb.write(kRegCtrl, 0);
+  tb.top->i_timing_idle = 1;
+  desc_b = make_descriptor(scene_b, 0xB0000005u, 64);
+  tb.load(base, desc_b);
+  tb.write(kRegDescAddrLo, uint32_t(base));
+  tb.write(kRegDoorbell, 1);
+  for (int clock = 0; clock < 400; ++clock) tb.tick();
+  tb.reset(3);
+  tb.top->i_axil_awvalid = 1;
+  tb.top->i_axil_wvalid = 1;
+  tb.top->eval();
+  check(tb.top->o_axil_awready && tb.top->o_axil_wready, "write ready in the first clock after reset");
+  tb.top->i_axil_awvalid = 0;
+  tb.top->i_axil_wvalid = 0;
+  check_equal(tb.top->o_scene_valid, 0, "no scene after reset");
+  check_equal(tb.read(kRegDescResult), 0, "DESC_RESULT after reset");
+  check_equal(tb.read(kRegCounterBase + 4 * kCounterRejected), 0, "counters after reset");
+  check_equal(tb.top->o_axi_arvalid, 0, "no read address after reset");
+  tb.activations = 0;
+  check_equal(tb.ring(base), kReasonOk, "reload after reset");
+  check_equal(tb.top->o_scene_bank, 1, "reload into bank 1");
+  check_equal(tb.activations, 1, "activation after reload");
+  check_tables(tb, scene_b, desc_b, 1);
+
   check_equal(tb.rule_faults, 0, "AXI rule faults");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
