@@ -1,0 +1,505 @@
+// =============================================================================
+// prt_amp.sv : amplitude and phase unit
+// =============================================================================
+
+module prt_amp
+  import prt_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Pulse number, CPI number and the reserved scene fields are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pulse_cmd_t                    i_compute,
+    input  scene_t     [             1:0] i_scene,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  scat_rec_t                     i_scat,
+    output logic                          o_credit,
+    output logic                          o_path_rd_en,
+    output logic                          o_path_rd_bank,
+    output logic       [PATH_INDEX_W-2:0] o_path_rd_addr,
+    // The reserved upper half of each path record is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [  AXI_DATA_W-1:0] i_path_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          o_antenna_rd_en,
+    output logic                          o_antenna_rd_bank,
+    output logic       [             7:0] o_antenna_rd_addr,
+    input  logic       [            31:0] i_antenna_rd_data,
+    output contrib_t   [             1:0] o_contrib,
+    output logic                          o_set_end
+);
+
+  localparam int CHANNELS = channels(BUILD);
+  localparam int SAMPLES = samples_per_clock(BUILD);
+  localparam int TAP_MAX = (BUILD == BUILD_W) ? 8190 : 2046;
+  localparam int OFFSET_W = 17;
+  localparam int POWERS = MAX_PATHS;
+  localparam int POWER_W = 17;
+  localparam logic [POWER_W-1:0] POWER_ONE = 17'd65536;
+  localparam int WORD_W = 2;
+  localparam int REC_W = $bits(scat_rec_t);
+  localparam int LANES_PER_WORD = 2;
+  localparam int EXTRA_W = 32;
+  localparam int PATH_REC_W = 64;
+  // Stages after word issue
+  localparam int LANE_OUT_STAGE = 29;
+  localparam int WORD_FACTOR_STAGE = 5;
+
+  // ===========================================================================
+  // Set control and scene constants
+  // ===========================================================================
+
+  logic                               bank_r;
+  logic                               active_r;
+  logic                               busy_r;
+  logic                               set_end_r;
+  logic                               scene_bank;
+  // Only the fields of this unit are read from the selected scene
+  /* verilator lint_off UNUSEDSIGNAL */
+  scene_t                             scene;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [    KDELAY_W-1:0]       k_delay_r;
+  logic      [    KPHASE_W-1:0]       k_phase_r;
+  logic      [            15:0]       amp_scale_r;
+  logic      [            15:0]       path_ratio_r;
+  // Channel phases and the sine of the look angle are read in M only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [MAX_CHANNELS-1:0][15:0] chan_phase_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [            31:0]       seed_r;
+  logic      [    OFFSET_W-1:0]       offset_r;
+  logic                               go;
+  logic                               pop;
+  logic                               set_last;
+  scat_rec_t                          head;
+  logic                               draw_start_r;
+  logic                               draw_seed_r;
+  logic                               draw_done;
+  logic                               draw_rd_en;
+  logic      [            15:0]       draw1;
+
+  assign scene_bank = i_compute.valid ? i_compute.info.bank : bank_r;
+  assign scene = i_scene[scene_bank];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r   <= 1'b0;
+      active_r <= 1'b0;
+      busy_r   <= 1'b0;
+    end else begin
+      if (i_compute.valid) begin
+        bank_r   <= i_compute.info.bank;
+        active_r <= 1'b1;
+        busy_r   <= 1'b1;
+      end else begin
+        if (pop && set_last) begin
+          active_r <= 1'b0;
+        end
+        if (set_end_r) begin
+          busy_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    k_delay_r <= scene.k_delay;
+    k_phase_r <= scene.k_phase;
+    amp_scale_r <= scene.amp_scale;
+    path_ratio_r <= scene.path_ratio;
+    chan_phase_r <= scene.chan_phase;
+    seed_r <= scene.swerling_seed;
+    offset_r <= OFFSET_W'((OFFSET_W'(scene.coarse_delay) + OFFSET_W'(LATENCY_CLOCKS)) * OFFSET_W'(SAMPLES));
+  end
+
+  // ===========================================================================
+  // Path attenuation powers
+  // ===========================================================================
+
+  logic [ POWER_W-1:0] power_r       [POWERS];
+  logic [ POWER_W-1:0] power_last_r;
+  logic [         2:0] power_count_r;
+  logic                power_busy_r;
+  // Rounded product: the bits below the rounding point are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [POWER_W+15:0] power_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign power_product = (POWER_W + 16)'(power_last_r * path_ratio_r) + (POWER_W + 16)'(1 << 15);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      power_busy_r  <= 1'b0;
+      power_count_r <= '0;
+    end else if (i_compute.valid) begin
+      power_busy_r  <= 1'b1;
+      power_count_r <= 3'd1;
+    end else if (power_busy_r) begin
+      power_count_r <= power_count_r + 1'b1;
+      if (power_count_r == 3'(POWERS - 1)) begin
+        power_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_compute.valid) begin
+      power_r[0]   <= POWER_ONE;
+      power_last_r <= POWER_ONE;
+    end else if (power_busy_r) begin
+      power_r[power_count_r] <= power_product[POWER_W+15:16];
+      power_last_r           <= power_product[POWER_W+15:16];
+    end
+  end
+
+  // ===========================================================================
+  // Record FIFO and word sequencer
+  // ===========================================================================
+
+  logic [                 REC_W-1:0] head_bits;
+  logic                              fifo_ready;
+  logic                              fifo_valid;
+  logic [$clog2(SCAT_CREDITS+1)-1:0] fifo_count;
+  logic                              ready;
+  logic [                       2:0] words;
+  logic [                WORD_W-1:0] word_r;
+  logic                              last_word;
+  logic [        LANES_PER_WORD-1:0] lanes;
+  logic                              credit_r;
+
+  prt_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(SCAT_CREDITS)
+  ) u_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_scat.valid || i_scat.last),
+      .o_push_ready(fifo_ready),
+      .i_push_data (i_scat),
+      .o_pop_valid (fifo_valid),
+      .i_pop_ready (pop),
+      .o_pop_data  (head_bits),
+      .o_count     (fifo_count)
+  );
+
+  assign head = head_bits;
+  assign ready = !power_busy_r && !draw_start_r && draw_done;
+  assign go = active_r && ready && fifo_valid;
+  assign words = head.valid ? 3'((5'(head.paths) + 5'd1) >> 1) : 3'd0;
+  assign last_word = (words == 3'd0) || ({1'b0, word_r} == words - 3'd1);
+  assign pop = go && last_word;
+  assign set_last = head.last;
+  assign lanes[0] = (words != 3'd0) && (4'({word_r, 1'b0}) < head.paths);
+  assign lanes[1] = (words != 3'd0) && (4'({word_r, 1'b1}) < head.paths);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_r   <= '0;
+      credit_r <= 1'b0;
+    end else begin
+      credit_r <= pop;
+      if (go) begin
+        word_r <= last_word ? '0 : word_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_credit = credit_r;
+
+  // ===========================================================================
+  // Stage 0: path word and table reads
+  // ===========================================================================
+
+  logic        [LANES_PER_WORD-1:0] slot_lanes_r;
+  logic                             slot_last_r;
+  logic                             slot_first_r;
+  logic        [TARGET_INDEX_W-1:0] slot_target_r;
+  logic        [               1:0] slot_scatterer_r;
+  logic        [        WORD_W-1:0] slot_word_r;
+  logic        [       RANGE_W-1:0] slot_range_r;
+  logic        [       ANGLE_W-1:0] slot_angle_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [              17:0] slot_sin_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [              15:0] slot_rcs_r;
+  logic                             slot_swerling_r;
+  logic                             slot_out_of_range_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_lanes_r <= '0;
+      slot_last_r  <= 1'b0;
+    end else begin
+      slot_lanes_r <= go ? lanes : '0;
+      slot_last_r  <= go && last_word && set_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (go) begin
+      slot_first_r        <= word_r == '0;
+      slot_target_r       <= head.target;
+      slot_scatterer_r    <= head.scatterer;
+      slot_word_r         <= word_r;
+      slot_range_r        <= head.range;
+      slot_angle_r        <= head.look_angle;
+      slot_sin_r          <= head.sin_look;
+      slot_rcs_r          <= head.rcs_amp;
+      slot_swerling_r     <= head.swerling;
+      slot_out_of_range_r <= head.out_of_range;
+    end
+  end
+
+  assign o_path_rd_en      = slot_lanes_r[0];
+  assign o_path_rd_bank    = bank_r;
+  assign o_path_rd_addr    = {slot_target_r, slot_scatterer_r, slot_word_r};
+  assign o_antenna_rd_en   = slot_lanes_r[0] && slot_first_r;
+  assign o_antenna_rd_bank = bank_r;
+  assign o_antenna_rd_addr = slot_angle_r[15:8];
+  assign draw_rd_en        = slot_lanes_r[0];
+
+  // ===========================================================================
+  // Swerling draws
+  // ===========================================================================
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draw_start_r <= 1'b0;
+      draw_seed_r  <= 1'b0;
+    end else begin
+      draw_start_r <= i_compute.valid && (i_compute.info.cpi_first || i_compute.info.scene_first);
+      draw_seed_r  <= i_compute.valid && i_compute.info.scene_first;
+    end
+  end
+
+  prt_amp_swerling u_swerling (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (draw_start_r),
+      .i_load_seed(draw_seed_r),
+      .i_seed     (seed_r),
+      .o_done     (draw_done),
+      .i_rd_en    (draw_rd_en),
+      .i_rd_target(slot_target_r),
+      .o_rd_data  (draw1)
+  );
+
+  // ===========================================================================
+  // Stage 1: path records arrive
+  // ===========================================================================
+
+  logic [LANES_PER_WORD-1:0] lanes1_r;
+  logic                      first1_r;
+  logic [       RANGE_W-1:0] range1_r;
+  logic [              15:0] rcs1_r;
+  logic                      swerling1_r;
+  logic                      out_of_range1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lanes1_r <= '0;
+    end else begin
+      lanes1_r <= slot_lanes_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first1_r        <= slot_first_r;
+    range1_r        <= slot_range_r;
+    rcs1_r          <= slot_rcs_r;
+    swerling1_r     <= slot_swerling_r;
+    out_of_range1_r <= slot_out_of_range_r;
+  end
+
+  // ===========================================================================
+  // Word factors
+  // ===========================================================================
+
+  logic [17:0] scale5;
+
+  prt_amp_gain u_gain (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (slot_lanes_r[0]),
+      .i_angle   (slot_angle_r),
+      .i_first   (first1_r),
+      .i_antenna (i_antenna_rd_data),
+      .i_rcs     (rcs1_r),
+      .i_swerling(swerling1_r),
+      .i_draw    (draw1),
+      .o_scale   (scale5)
+  );
+
+  // Attenuation power of each lane's path index
+  logic [        WORD_W-1:0]              word4;
+  logic [LANES_PER_WORD-1:0][POWER_W-1:0] power5_r;
+
+  prt_amp_delay #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORD_FACTOR_STAGE - 1)
+  ) u_word4 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (slot_word_r),
+      .o_data (word4)
+  );
+
+  always_ff @(posedge i_clk) begin
+    power5_r[0] <= power_r[{word4, 1'b0}];
+    power5_r[1] <= power_r[{word4, 1'b1}];
+  end
+
+  // Channel phase offsets
+  logic [CHANNELS-1:0][PHASE_W-1:0] chan_offset5;
+
+  if (CHANNELS > 1) begin : g_chan_offset
+    logic signed [CHANNELS-1:0][33:0] product1_r;
+    logic [CHANNELS-1:0][PHASE_W-1:0] offset2_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        product1_r[c] <= $signed(chan_phase_r[c]) * slot_sin_r;
+        offset2_r[c]  <= PHASE_W'((product1_r[c] + 34'sd128) >>> 8);
+      end
+    end
+
+    prt_amp_delay #(
+        .WIDTH(CHANNELS * PHASE_W),
+        .DEPTH(WORD_FACTOR_STAGE - 2)
+    ) u_offset5 (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data (offset2_r),
+        .o_data (chan_offset5)
+    );
+  end else begin : g_no_chan_offset
+    assign chan_offset5 = '0;
+  end
+
+  // ===========================================================================
+  // Path lanes
+  // ===========================================================================
+
+  logic [LANES_PER_WORD-1:0] lane_valid;
+  logic [LANES_PER_WORD-1:0] lane_out_of_window;
+  logic [LANES_PER_WORD-1:0][DELAY_INT_W-1:0] lane_delay_int;
+  logic [LANES_PER_WORD-1:0][DELAY_FRAC_W-1:0] lane_delay_frac;
+  logic [LANES_PER_WORD-1:0][CHANNELS-1:0][CONTRIB_W-1:0] lane_re;
+  logic [LANES_PER_WORD-1:0][CHANNELS-1:0][CONTRIB_W-1:0] lane_im;
+
+  for (genvar l = 0; l < LANES_PER_WORD; l++) begin : g_lane
+    prt_amp_lane #(
+        .CHANNELS(CHANNELS),
+        .TAP_MAX (TAP_MAX),
+        .OFFSET_W(OFFSET_W)
+    ) u_lane (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_valid        (lanes1_r[l]),
+        .i_range        (range1_r),
+        .i_extra        (i_path_rd_data[l*PATH_REC_W+:EXTRA_W]),
+        .i_out_of_range (out_of_range1_r),
+        .i_k_delay      (k_delay_r),
+        .i_k_phase      (k_phase_r),
+        .i_offset       (offset_r),
+        .i_amp_scale    (amp_scale_r),
+        .i_scale        (scale5),
+        .i_power        (power5_r[l]),
+        .i_chan_offset  (chan_offset5),
+        .o_valid        (lane_valid[l]),
+        .o_out_of_window(lane_out_of_window[l]),
+        .o_delay_int    (lane_delay_int[l]),
+        .o_delay_frac   (lane_delay_frac[l]),
+        .o_re           (lane_re[l]),
+        .o_im           (lane_im[l])
+    );
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  logic                          last_out;
+  contrib_t [LANES_PER_WORD-1:0] contrib_r;
+  logic     [LANES_PER_WORD-1:0] contrib_valid_r;
+  logic                          last_r;
+
+  prt_amp_delay #(
+      .WIDTH(1),
+      .DEPTH(LANE_OUT_STAGE),
+      .RESET(1'b1)
+  ) u_last (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (slot_last_r),
+      .o_data (last_out)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r    <= 1'b0;
+      set_end_r <= 1'b0;
+      contrib_valid_r <= '0;
+    end else begin
+      last_r    <= last_out;
+      set_end_r <= last_r;
+      contrib_valid_r <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES_PER_WORD; l++) begin
+      contrib_r[l].valid         <= 1'b0;
+      contrib_r[l].out_of_window <= lane_out_of_window[l];
+      contrib_r[l].delay_int     <= lane_delay_int[l];
+      contrib_r[l].delay_frac    <= lane_delay_frac[l];
+      for (int c = 0; c < MAX_CHANNELS; c++) begin
+        contrib_r[l].re[c] <= (c < CHANNELS) ? lane_re[l][c%CHANNELS] : '0;
+        contrib_r[l].im[c] <= (c < CHANNELS) ? lane_im[l][c%CHANNELS] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    o_contrib = contrib_r;
+    for (int l = 0; l < LANES_PER_WORD; l++) begin
+      o_contrib[l].valid = contrib_valid_r[l];
+    end
+  end
+  assign o_set_end = set_end_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_credit_respected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_scat.valid || i_scat.last) |-> fifo_ready);
+
+  a_fifo_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= $bits(
+      fifo_count
+  )'(SCAT_CREDITS));
+
+  a_compute_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_compute.valid |-> !busy_r);
+
+  a_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_contrib[1].valid |-> o_contrib[0].valid);
+
+  a_output_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_contrib[0].valid || o_set_end |-> busy_r);
+
+  a_no_draw_read_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> draw_done);
+
+  a_word_in_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go && head.valid |-> head.paths <= 4'(MAX_PATHS));
+`endif
+
+endmodule
