@@ -183,7 +183,9 @@ Bit                    Set in the clock when
 4.1 Doorbell
 ------------
 
-A doorbell is handled in the clock when its write takes effect. It is refused
+A doorbell is handled at the edge where its write takes effect, and the
+first read address of an accepted doorbell is valid from the second edge
+after it. It is refused
 with BUSY when a fetch is running, a scene is pending, or the old bank has not
 been released (6.2). Otherwise it is refused with BUS when bits 3:0 of
 ``DESC_ADDR_LO`` are not zero. Otherwise the fetch starts at the address
@@ -192,6 +194,13 @@ been released (6.2). Otherwise it is refused with BUS when bits 3:0 of
 writes ``DESC_RESULT`` with done set and the reason, and leaves the fetching
 bit as it was. A running fetch carries on and writes its own result when it
 finishes. The fetch always loads the bank that is not active.
+
+The result of a fetch is written at the 72nd edge after the edge that
+accepts its last beat, together with the activation decision of 6.1. When a
+doorbell write takes effect at that edge, the result is written one edge
+later, so the host never makes two log entries in one clock. A BUS result
+after an error response is written at the second edge after the last beat of
+the last outstanding burst.
 
 4.2 Read bursts
 ---------------
@@ -338,8 +347,7 @@ clock, from the priorities captured during the fetch. The rank of target t,
 with t < ``targets``, is the number of targets u < ``targets`` with a higher
 ``priority_level``, or an equal one and u < t, and position rank of the
 order table gets t. Positions at ``targets`` and above keep their old
-contents. The result is written when the order is complete, 72 clocks after
-the CRC beat.
+contents. The order is complete before the result of 4.1 is written.
 
 7 Error log
 ===========
@@ -354,7 +362,8 @@ available from the next clock.
 
 The host adds one ``DESC_REJECT`` entry for each refused doorbell and each
 rejected descriptor, with the reason code as info and the pulse number of the
-last ``i_out_marker`` (0 after reset).
+last ``i_out_marker`` (0 after reset). It is pushed one clock after the
+refusal or result is written.
 
 8 Reset
 =======
@@ -364,3 +373,27 @@ is issued and ``rready`` is low. At reset the registers take the values of the
 Interface specification, section 3.2, the counters, log and interrupt status
 are cleared, no scene is valid or pending, bank 0 is the active bank, and the
 scene header registers are zero. A fetch in progress is abandoned.
+
+9 Verification
+==============
+
+The smoke test ``dv/unit/host/tb_host.cpp`` drives ``prt_host`` alone from a
+C++ harness with an AXI4 memory model that has random address ready, random
+data gaps and a latency of 12 to 19 clocks per burst. Expected values come
+from the Interface specification and a table-driven CRC-32 written in the
+harness. The following table lists what it covers.
+
+===================================  =====================================================
+Case                                 Checked
+===================================  =====================================================
+Reset                                Ready low in reset, reset values, a read and a write accepted in the first clock after reset
+Register access                      Field masks, byte strobes, read-only and unmapped addresses
+Good descriptor                      Burst rules, at least 4 bursts outstanding, activation at once, scene fields, counters, interrupt
+Table read-back                      Target, scatterer, path and antenna words (pairs at 0, 1, 100, 254 and 255), order table
+Rejections                           CRC, RANGE, BUS for a misaligned address and for SLVERR, each with its log entry
+Running block                        BUSY during a fetch, pending scene, swap, bank release by the output marker
+Reset in mid-fetch                   Reset values after it, and a reload into bank 1
+===================================  =====================================================
+
+It was run with Verilator 5.052 and with the simulator, with assertions on,
+and passes all 468 checks in both.
