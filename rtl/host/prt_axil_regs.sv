@@ -60,6 +60,8 @@ module prt_axil_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int WORD_W = AXIL_ADDR_W - 2;
   localparam int RECORD_W = STATUS_WORDS * 32;
+  localparam int COUNTER_SEL_W = $clog2(COUNTERS);
+  localparam int COUNTER_SLOTS = 2 ** COUNTER_SEL_W;
   localparam logic [31:0] VERSION_BUILD = (BUILD == BUILD_M) ? 32'h8000_0000 : 32'h0;
   localparam logic [31:0] TRIG_CFG_RESET = 32'h0000_0304;
   localparam logic [31:0] AGC_TARGET_RESET = 32'h0000_4000;
@@ -322,16 +324,18 @@ module prt_axil_regs
   // Read channel
   // ===========================================================================
 
-  logic              rvalid_r;
-  logic       [31:0] rdata_r;
-  logic       [ 1:0] rresp_r;
-  logic              read_accept;
-  word_addr_t        read_word;
-  logic       [31:0] read_value;
+  logic                                 rvalid_r;
+  logic       [             31:0]       rdata_r;
+  logic       [              1:0]       rresp_r;
+  logic                                 read_accept;
+  word_addr_t                           read_word;
+  logic       [             31:0]       read_value;
+  logic       [COUNTER_SLOTS-1:0][31:0] counter_table;
 
   assign o_axil_arready = i_rst_n && !rvalid_r;
   assign read_accept = i_axil_arvalid && o_axil_arready;
   assign read_word = word_of(i_axil_araddr);
+  assign counter_table = (COUNTER_SLOTS * 32)'(i_counter);
 
   assign snapshot = read_accept && (read_word == W_RECORD_BASE);
   assign o_log_pop = read_accept && (read_word == W_LOG_DATA_HI);
@@ -364,7 +368,7 @@ module prt_axil_regs
       end
       default: begin
         if (is_counter(read_word)) begin
-          read_value = i_counter[read_word[4:0]];
+          read_value = counter_table[read_word[COUNTER_SEL_W-1:0]];
         end else if (read_word == W_RECORD_BASE) begin
           read_value = record_r[31:0];
         end else if (is_record(read_word)) begin
