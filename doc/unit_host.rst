@@ -199,8 +199,9 @@ The result of a fetch is written at the 72nd edge after the edge that
 accepts its last beat, together with the activation decision of 6.1. When a
 doorbell write takes effect at that edge, the result is written one edge
 later, so the host never makes two log entries in one clock. A BUS result
-after an error response is written at the second edge after the last beat of
-the last outstanding burst.
+after an error response is written at the third edge after the edge that
+accepts the last beat of the last outstanding burst, or later when an address
+handshake was still in progress at the error.
 
 4.2 Read bursts
 ---------------
