@@ -71,6 +71,11 @@ module prt_geom
   localparam int CORDIC_LATENCY = 20;
   localparam int ALIGN_STAGES = SQUARE_STAGES + ROOT_W - CORDIC_LATENCY;
 
+  // Output queue: every record in the pipeline has an entry reserved, so the
+  // pipeline never stalls and the credit loop to the amplitude unit stays short
+  localparam int OUT_DEPTH = 64;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
   // Queue entry: target index, scatterer count, swerling, rcs, y, x
   localparam int ENTRY_W = TARGET_INDEX_W + 3 + 1 + RCS_W + 2 * POS_W;
 
@@ -82,30 +87,35 @@ module prt_geom
   // Compute command and walk control
   // ===========================================================================
 
-  logic                  busy_r;
-  logic                  bank_r;
-  logic   [ PULSE_W-1:0] pulse_r;
-  logic                  first_r;
-  logic                  loaded_r;
-  logic                  copy_r;
-  logic   [ COUNT_W-1:0] targets_r;
-  logic   [ COUNT_W-1:0] fetch_index_r;
-  logic   [         3:0] inflight_r;
-  logic                  issued_any_r;
-  logic   [         1:0] scat_index_r;
-  logic   [CREDIT_W-1:0] credits_r;
-  logic   [CREDIT_W-1:0] credits_nxt;
+  logic                     busy_r;
+  logic                     bank_r;
+  logic   [    PULSE_W-1:0] pulse_r;
+  logic                     first_r;
+  logic                     loaded_r;
+  logic                     copy_r;
+  logic   [    COUNT_W-1:0] targets_r;
+  logic   [    COUNT_W-1:0] fetch_index_r;
+  logic   [            3:0] inflight_r;
+  logic                     issued_any_r;
+  logic   [            1:0] scat_index_r;
+  logic   [   CREDIT_W-1:0] credits_r;
+  logic   [   CREDIT_W-1:0] credits_nxt;
 
-  logic                  start;
-  logic                  fetch_go;
-  logic                  issue_go;
-  logic                  end_go;
-  logic                  queue_pop;
-  logic                  take_credit;
+  logic                     start;
+  logic                     fetch_go;
+  logic                     issue_go;
+  logic                     end_go;
+  logic                     queue_pop;
+  logic                     take_credit;
+  logic                     take_room;
+  logic                     room;
+  logic   [OUT_COUNT_W-1:0] reserved_r;
+  logic                     out_push;
+  logic                     out_pop;
 
   // Only the platform and PRI fields of the scene are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  scene_t                scene;
+  scene_t                   scene;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign scene = i_scene[bank_r];
@@ -328,17 +338,18 @@ module prt_geom
   assign {head_index, head_scatterers, head_swerling, head_rcs, head_y, head_x} = queue_pop_data;
 
   assign head_done = (head_scatterers == 3'd0) || ({1'b0, scat_index_r} == head_scatterers - 3'd1);
-  assign issue_go = queue_pop_valid && (head_scatterers != 3'd0) && (credits_r != '0);
+  assign issue_go = queue_pop_valid && (head_scatterers != 3'd0) && room;
   assign queue_pop = queue_pop_valid && head_done && ((head_scatterers == 3'd0) || issue_go);
 
-  // The end of the set needs a credit only when it goes out as the empty record
+  // The end of the set takes an output entry only as the empty record
   assign end_go = busy_r
                && (fetch_index_r == targets_r)
                && (inflight_r == '0)
                && !queue_pop_valid
-               && (issued_any_r || (credits_r != '0));
+               && (issued_any_r || room);
 
-  assign take_credit = issue_go || (end_go && !issued_any_r);
+  assign take_room = issue_go || (end_go && !issued_any_r);
+  assign take_credit = out_pop;
 
   always_comb begin
     credits_nxt = credits_r;
@@ -364,8 +375,15 @@ module prt_geom
       issued_any_r <= 1'b0;
       scat_index_r <= '0;
       credits_r <= CREDIT_W'(SCAT_CREDITS);
+      reserved_r <= '0;
     end else begin
       credits_r <= credits_nxt;
+
+      if (take_room && !out_push) begin
+        reserved_r <= reserved_r + 1'b1;
+      end else if (!take_room && out_push) begin
+        reserved_r <= reserved_r - 1'b1;
+      end
 
       if (start) begin
         busy_r <= 1'b1;
@@ -695,15 +713,19 @@ module prt_geom
 
   assign {root_end, root_target, root_scatterer, root_paths, root_swerling, root_rcs, root_out} = root_tag;
 
-  logic      tail_valid_r;
-  logic      tail_end_r;
-  scat_rec_t tail_rec_r;
-  logic      hold_valid_r;
-  logic      hold_valid_nxt;
-  scat_rec_t hold_r;
-  scat_rec_t hold_nxt;
-  scat_rec_t scat_r;
-  scat_rec_t scat_nxt;
+  logic                        tail_valid_r;
+  logic                        tail_end_r;
+  scat_rec_t                   tail_rec_r;
+  logic                        hold_valid_r;
+  logic                        hold_valid_nxt;
+  scat_rec_t                   hold_r;
+  scat_rec_t                   hold_nxt;
+  scat_rec_t                   out_push_data;
+  logic                        out_push_ready;
+  logic                        out_pop_valid;
+  scat_rec_t                   out_pop_data;
+  logic      [OUT_COUNT_W-1:0] out_count;
+  scat_rec_t                   scat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -733,13 +755,13 @@ module prt_geom
 
   // A record waits here until it is known whether it is the last one
   always_comb begin
-    scat_nxt = '0;
+    out_push_data = '0;
     hold_nxt = hold_r;
     hold_valid_nxt = hold_valid_r;
 
     if (tail_valid_r) begin
       if (hold_valid_r) begin
-        scat_nxt = hold_r;
+        out_push_data = hold_r;
       end
       hold_nxt = tail_rec_r;
       hold_valid_nxt = 1'b1;
@@ -747,9 +769,9 @@ module prt_geom
 
     if (tail_end_r) begin
       if (hold_valid_r) begin
-        scat_nxt = hold_r;
+        out_push_data = hold_r;
       end
-      scat_nxt.last  = 1'b1;
+      out_push_data.last = 1'b1;
       hold_valid_nxt = 1'b0;
     end
   end
@@ -760,13 +782,33 @@ module prt_geom
       scat_r <= '0;
     end else begin
       hold_valid_r <= hold_valid_nxt;
-      scat_r <= scat_nxt;
+      scat_r <= out_pop ? out_pop_data : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     hold_r <= hold_nxt;
   end
+
+  assign out_push = (tail_valid_r && hold_valid_r) || tail_end_r;
+  assign room = (int'(out_count) + int'(reserved_r) < OUT_DEPTH);
+  assign out_pop = out_pop_valid && (credits_r != '0);
+
+  prt_fifo #(
+      .WIDTH($bits(scat_rec_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(out_push),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_push_data),
+      .o_pop_valid (out_pop_valid),
+      .i_pop_ready (out_pop),
+      .o_pop_data  (out_pop_data),
+      .o_count     (out_count)
+  );
 
   assign o_scat = scat_r;
 
@@ -824,6 +866,15 @@ module prt_geom
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     int'(queue_count) + int'(inflight_r) <= QUEUE_DEPTH
+  );
+
+  a_out_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_ready);
+
+  a_room_bound :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    int'(out_count) + int'(reserved_r) <= OUT_DEPTH
   );
 
   a_root_alignment :
