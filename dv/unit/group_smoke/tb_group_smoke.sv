@@ -1,0 +1,469 @@
+// =============================================================================
+// tb_group_smoke.sv : self-checking smoke test of prt_group
+// =============================================================================
+
+module tb_group_smoke;
+  import prt_pkg::*;
+
+  parameter build_e BUILD = BUILD_W;
+  parameter int SEED = 1;
+
+  localparam int CHANNELS = channels(BUILD);
+  localparam int DMAX = (BUILD == BUILD_W) ? 8190 : 2046;
+  localparam int WRITE_CLOCKS = 39;
+  localparam int FIRST_STALL_CLOCK = 5;
+  localparam longint POWER_MAX = 64'hFFFF_FFFF;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  pulse_cmd_t             compute;
+  contrib_t [1:0]         contrib;
+  logic                   set_end;
+  logic                   flush;
+  logic                   busy;
+  logic                   setq_valid;
+  set_header_t            setq_header;
+  logic                   setq_rd_en;
+  logic [TAP_INDEX_W-1:0] setq_rd_slot;
+  slot_t                  setq_rd_data;
+  logic                   setq_pop;
+  logic [3:0]             setq_count;
+  logic                   set_done;
+  set_header_t            set_header;
+  count_evt_t             count;
+
+  always #5 clk = ~clk;
+
+  prt_group #(
+    .BUILD (BUILD)
+  ) u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_compute      (compute),
+    .i_contrib      (contrib),
+    .i_set_end      (set_end),
+    .i_flush        (flush),
+    .o_busy         (busy),
+    .o_setq_valid   (setq_valid),
+    .o_setq_header  (setq_header),
+    .i_setq_rd_en   (setq_rd_en),
+    .i_setq_rd_slot (setq_rd_slot),
+    .o_setq_rd_data (setq_rd_data),
+    .i_setq_pop     (setq_pop),
+    .o_setq_count   (setq_count),
+    .o_set_done     (set_done),
+    .o_set_header   (set_header),
+    .o_count        (count)
+  );
+
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ===========================================================================
+  // Reference model, from the unit specification
+  // ===========================================================================
+
+  typedef struct {
+    slot_t       slots[TAPS];
+    set_header_t header;
+  } set_t;
+
+  typedef contrib_t [1:0] beat_t;
+
+  int passed = 0;
+  int failed = 0;
+  set_t expected_q[$];
+
+  function automatic longint round_shift(longint value, int shift);
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic logic [COEF_W-1:0] clamp_coef(longint value, ref int saturations);
+    if (value > 131071) begin
+      saturations++;
+      return COEF_W'(131071);
+    end
+    if (value < -131072) begin
+      saturations++;
+      return COEF_W'(-131072);
+    end
+    return COEF_W'(value);
+  endfunction
+
+  function automatic set_t model_set(pulse_info_t info, beat_t beats[$]);
+    set_t   result;
+    int     used = 0;
+    int     tags[TAPS];
+    longint acc[TAPS][MAX_CHANNELS][2][2];
+    int     contributions = 0;
+    int     dropped = 0;
+    longint power = 0;
+    int     saturations = 0;
+
+    foreach (acc[s, c, w, p]) acc[s][c][w][p] = 0;
+
+    foreach (beats[b]) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        contrib_t x = beats[b][lane];
+        int slot = -1;
+
+        if (!x.valid) continue;
+        contributions++;
+
+        if (!x.out_of_window && (int'(x.delay_int) <= DMAX)) begin
+          for (int s = 0; s < used; s++) begin
+            if (tags[s] == int'(x.delay_int)) slot = s;
+          end
+          if (slot < 0 && used < TAPS) begin
+            slot = used;
+            tags[used] = int'(x.delay_int);
+            used++;
+          end
+        end
+
+        if (slot < 0) begin
+          longint re0 = longint'($signed(x.re[0]));
+          longint im0 = longint'($signed(x.im[0]));
+          dropped++;
+          power += (re0 * re0 + im0 * im0) >>> 12;
+          if (power > POWER_MAX) power = POWER_MAX;
+        end else begin
+          longint f = longint'(x.delay_frac);
+          for (int c = 0; c < CHANNELS; c++) begin
+            longint a[2];
+            a[0] = longint'($signed(x.re[c]));
+            a[1] = longint'($signed(x.im[c]));
+            for (int p = 0; p < 2; p++) begin
+              acc[slot][c][0][p] += round_shift(a[p] * (65536 - f), 12);
+              acc[slot][c][1][p] += round_shift(a[p] * f, 12);
+            end
+          end
+        end
+      end
+    end
+
+    for (int s = 0; s < TAPS; s++) begin
+      result.slots[s] = '0;
+      if (s < used) begin
+        result.slots[s].valid = 1'b1;
+        result.slots[s].delay = TAP_DELAY_W'(tags[s]);
+        for (int c = 0; c < CHANNELS; c++) begin
+          result.slots[s].w0[c].re = clamp_coef(round_shift(acc[s][c][0][0], 4), saturations);
+          result.slots[s].w0[c].im = clamp_coef(round_shift(acc[s][c][0][1], 4), saturations);
+          result.slots[s].w1[c].re = clamp_coef(round_shift(acc[s][c][1][0], 4), saturations);
+          result.slots[s].w1[c].im = clamp_coef(round_shift(acc[s][c][1][1], 4), saturations);
+        end
+      end
+    end
+
+    result.header.info = info;
+    result.header.contributions = 12'(contributions);
+    result.header.dropped = 12'(dropped);
+    result.header.dropped_power = 32'(power);
+    result.header.coef_saturations = 12'(saturations);
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s (clock %0d)", what, cycle);
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  function automatic contrib_t make_contrib(int delay, int frac, int amplitude);
+    contrib_t x = '0;
+    x.valid = 1'b1;
+    x.delay_int = DELAY_INT_W'(delay);
+    x.delay_frac = DELAY_FRAC_W'(frac);
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      x.re[c] = CONTRIB_W'(amplitude + 17 * c);
+      x.im[c] = CONTRIB_W'(-amplitude / 2 - 5 * c);
+    end
+    return x;
+  endfunction
+
+  function automatic contrib_t random_contrib(int delay_pool[$], bit full_scale);
+    contrib_t x = '0;
+    x.valid = ($urandom_range(0, 9) != 0);
+    x.out_of_window = ($urandom_range(0, 40) == 0);
+    case ($urandom_range(0, 30))
+      0: x.delay_int = DELAY_INT_W'(DMAX + 1);
+      1: x.delay_int = DELAY_INT_W'($urandom);
+      default: x.delay_int = DELAY_INT_W'(delay_pool[$urandom_range(0, delay_pool.size() - 1)]);
+    endcase
+    x.delay_frac = DELAY_FRAC_W'($urandom);
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      if (full_scale) begin
+        x.re[c] = $urandom_range(0, 1) ? CONTRIB_W'(-131072) : CONTRIB_W'(131071);
+        x.im[c] = $urandom_range(0, 1) ? CONTRIB_W'(-131072) : CONTRIB_W'(131071);
+      end else begin
+        x.re[c] = CONTRIB_W'($urandom);
+        x.im[c] = CONTRIB_W'($urandom);
+      end
+    end
+    return x;
+  endfunction
+
+  // ===========================================================================
+  // Set and queue sequences
+  // ===========================================================================
+
+  bit   read_noise = 1'b0;
+  int   pulse_number = 0;
+
+  // Drives one set and checks its report, with optional reads of the oldest
+  // set from the taps side while it is written.
+  task automatic run_set(beat_t beats[$], string name);
+    pulse_info_t info;
+    set_t        model;
+    int unsigned end_clock;
+    int unsigned stalls = 0;
+    int          read_slot = -1;
+    int          timeout = 0;
+
+    info = '0;
+    info.pulse = PULSE_W'(pulse_number);
+    info.cpi = CPI_W'(pulse_number / 3);
+    info.cpi_first = (pulse_number % 3 == 0);
+    info.bank = pulse_number[0];
+    pulse_number++;
+    model = model_set(info, beats);
+
+    @(negedge clk);
+    compute.valid = 1'b1;
+    compute.info = info;
+    @(negedge clk);
+    compute = '0;
+    check(busy, {name, ": busy after compute"});
+
+    foreach (beats[b]) begin
+      contrib[0] = beats[b][0];
+      contrib[1] = beats[b][1];
+      @(negedge clk);
+    end
+    contrib = '0;
+    set_end = 1'b1;
+    end_clock = cycle;
+    @(negedge clk);
+    set_end = 1'b0;
+
+    while (!set_done && timeout < 2000) begin
+      if (read_slot >= 0) begin
+        check(setq_rd_data == expected_q[0].slots[read_slot], {name, ": read during write"});
+        read_slot = -1;
+      end
+      setq_rd_en = 1'b0;
+      if (read_noise && setq_valid && ($urandom_range(0, 2) == 0)) begin
+        read_slot = $urandom_range(0, TAPS - 1);
+        setq_rd_en = 1'b1;
+        setq_rd_slot = TAP_INDEX_W'(read_slot);
+        if (cycle >= end_clock + FIRST_STALL_CLOCK) stalls++;
+      end
+      @(negedge clk);
+      timeout++;
+    end
+    setq_rd_en = 1'b0;
+    if (read_slot >= 0) begin
+      check(setq_rd_data == expected_q[0].slots[read_slot], {name, ": read during write"});
+    end
+
+    check(set_done, {name, ": set done"});
+    check(cycle - end_clock == WRITE_CLOCKS + stalls, $sformatf(
+          "%s: set done %0d clocks after set end, %0d stalls", name, cycle - end_clock, stalls));
+    check(!busy, {name, ": busy low with set done"});
+    check(set_header == model.header, $sformatf(
+          "%s: header contributions %0d/%0d dropped %0d/%0d power %0d/%0d saturations %0d/%0d",
+          name, set_header.contributions, model.header.contributions, set_header.dropped,
+          model.header.dropped, set_header.dropped_power, model.header.dropped_power,
+          set_header.coef_saturations, model.header.coef_saturations));
+    check(count[CNT_DROPPED] == (model.header.dropped != 0), {name, ": dropped strobe"});
+    check(count[CNT_COEF_SAT] == (model.header.coef_saturations != 0), {name, ": saturation strobe"});
+    expected_q.push_back(model);
+    @(negedge clk);
+    check(int'(setq_count) == expected_q.size(), {name, ": queue count"});
+  endtask
+
+  // Reads every slot of the oldest set, then pops it
+  task automatic drain_one(string name);
+    set_t expected;
+    expected = expected_q.pop_front();
+    check(setq_valid && (setq_header == expected.header), {name, ": head header"});
+    for (int s = 0; s < TAPS; s++) begin
+      setq_rd_en = 1'b1;
+      setq_rd_slot = TAP_INDEX_W'(s);
+      setq_pop = (s == TAPS - 1);
+      @(negedge clk);
+      setq_pop = 1'b0;
+      if (setq_rd_data != expected.slots[s]) begin
+        $display("  slot %0d got %h want %h", s, setq_rd_data, expected.slots[s]);
+      end
+      check(setq_rd_data == expected.slots[s], $sformatf("%s: slot %0d", name, s));
+    end
+    setq_rd_en = 1'b0;
+  endtask
+
+  task automatic drain_all(string name);
+    while (expected_q.size() > 0) drain_one(name);
+    check(!setq_valid && (setq_count == 0), {name, ": queue empty"});
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  initial begin
+    beat_t beats[$];
+    beat_t beat;
+    int    pool[$];
+
+    void'($urandom(SEED));
+    compute = '0;
+    contrib = '0;
+    set_end = 1'b0;
+    flush = 1'b0;
+    setq_rd_en = 1'b0;
+    setq_rd_slot = '0;
+    setq_pop = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // 33 distinct delays, the last one dropped
+    beats.delete();
+    for (int k = 0; k < 33; k += 2) begin
+      beat[0] = make_contrib(100 + 7 * k, 1000 * k, 1000 + 300 * k);
+      beat[1] = (k + 1 < 33) ? make_contrib(100 + 7 * (k + 1), 1000 * k + 77, -2000 - 300 * k) : '0;
+      beats.push_back(beat);
+    end
+    run_set(beats, "distinct33");
+    drain_all("distinct33");
+
+    // Equal delays in one clock and in the next
+    beats.delete();
+    beat[0] = make_contrib(40, 0, 5000);
+    beat[1] = make_contrib(40, 65535, 7000);
+    beats.push_back(beat);
+    beat[0] = make_contrib(40, 32768, -3000);
+    beat[1] = make_contrib(41, 12345, 11);
+    beats.push_back(beat);
+    beat[0] = make_contrib(41, 1, 9999);
+    beat[1] = make_contrib(40, 2, -9999);
+    beats.push_back(beat);
+    beat[0] = make_contrib(42, 3, 100);
+    beat[1] = make_contrib(43, 4, 200);
+    beats.push_back(beat);
+    beat[0] = make_contrib(43, 5, 300);
+    beat[1] = make_contrib(42, 6, 400);
+    beats.push_back(beat);
+    beat[0] = '0;
+    beat[1] = make_contrib(44, 7, 500);
+    beats.push_back(beat);
+    beat[0] = make_contrib(44, 8, 600);
+    beat[1] = '0;
+    beats.push_back(beat);
+    run_set(beats, "equal delays");
+    drain_all("equal delays");
+
+    // Window edges and the out-of-window flag
+    beats.delete();
+    beat[0] = make_contrib(DMAX, 100, 4000);
+    beat[1] = make_contrib(DMAX + 1, 100, 4000);
+    beats.push_back(beat);
+    beat[0] = make_contrib(0, 100, -131072);
+    beat[1] = make_contrib(5, 100, 4000);
+    beat[1].out_of_window = 1'b1;
+    beats.push_back(beat);
+    beat[0] = make_contrib(5, 100, 4000);
+    beat[1] = make_contrib(262143, 100, -131072);
+    beats.push_back(beat);
+    run_set(beats, "window");
+    drain_all("window");
+
+    // Full scale into one slot saturates
+    beats.delete();
+    for (int k = 0; k < 8; k++) begin
+      beat[0] = make_contrib(7, 0, 131071 - 51);
+      beat[1] = make_contrib(7, 65535, -131072 + 51);
+      beats.push_back(beat);
+    end
+    run_set(beats, "saturation");
+    drain_all("saturation");
+
+    // Empty set
+    beats.delete();
+    run_set(beats, "empty");
+    drain_all("empty");
+
+    // Random sets, with reads of the oldest set during the writes
+    read_noise = 1'b1;
+    for (int set = 0; set < 24; set++) begin
+      int pool_size = (set % 4 == 0) ? 48 : $urandom_range(1, 30);
+      pool.delete();
+      for (int k = 0; k < pool_size; k++) pool.push_back($urandom_range(0, DMAX));
+      beats.delete();
+      for (int b = 0; b < $urandom_range(0, 200); b++) begin
+        beat[0] = random_contrib(pool, set % 5 == 4);
+        beat[1] = random_contrib(pool, set % 5 == 4);
+        beats.push_back(beat);
+      end
+      run_set(beats, $sformatf("random %0d", set));
+      if (expected_q.size() == 7 || set % 5 == 2) begin
+        while (expected_q.size() > 1) drain_one($sformatf("random %0d", set));
+      end
+    end
+    drain_all("random");
+
+    // Largest set, 2,048 contributions
+    pool.delete();
+    for (int k = 0; k < 40; k++) pool.push_back($urandom_range(0, DMAX));
+    beats.delete();
+    for (int b = 0; b < 1024; b++) begin
+      beat[0] = random_contrib(pool, 1'b0);
+      beat[1] = random_contrib(pool, 1'b0);
+      beat[0].valid = 1'b1;
+      beat[1].valid = 1'b1;
+      beats.push_back(beat);
+    end
+    run_set(beats, "largest");
+    drain_all("largest");
+
+    // Flush empties the queue
+    read_noise = 1'b0;
+    beats.delete();
+    beat[0] = make_contrib(9, 9, 9);
+    beat[1] = '0;
+    beats.push_back(beat);
+    run_set(beats, "flush a");
+    run_set(beats, "flush b");
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    check(!setq_valid && (setq_count == 0), "flush: queue empty");
+    expected_q.delete();
+    run_set(beats, "after flush");
+    drain_all("after flush");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
