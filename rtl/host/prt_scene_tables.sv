@@ -313,15 +313,6 @@ module prt_scene_tables
         .i_wdata(i_beat_data),
         .o_rdata(clutter_rdata[bank])
     );
-
-`ifndef SYNTHESIS
-    a_no_read_while_loading :
-    assert property (
-      @(posedge i_clk) disable iff (!i_rst_n)
-      !((target_bank_we && target_bank_rd) || (scat_bank_we && scat_bank_rd)
-        || (path_bank_we && path_bank_rd) || (antenna_bank_we && antenna_bank_rd))
-    );
-`endif
   end
 
   // ===========================================================================
@@ -368,6 +359,15 @@ module prt_scene_tables
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_no_read_while_loading :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !((target_we && i_target_rd_en && (i_target_rd_bank == i_load_bank))
+      || (in_scat && i_scat_rd_en && (i_scat_rd_bank == i_load_bank))
+      || (in_path && i_path_rd_en && (i_path_rd_bank == i_load_bank))
+      || (in_antenna && i_antenna_rd_en && (i_antenna_rd_bank == i_load_bank)))
+  );
+
   a_one_section :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {in_header, in_target, in_scat, in_path, in_antenna, in_clutter}
