@@ -30,7 +30,7 @@ Module                  Function
 ======================  ======================================================
 ``prt_sqrt``            Pipelined integer square root, floor, one bit a stage
 ``prt_cordic_vec``      Pipelined vectoring CORDIC, atan2 in turns, sin and cos
-``prt_fifo``            Target queue between the motion and scatterer stages
+``prt_fifo``            Target queue and output queue
 ======================  ======================================================
 
 2 Ports
@@ -86,11 +86,17 @@ clock without a record shows ``valid`` and ``last`` both low.
 -----------
 
 A credit counter starts at ``SCAT_CREDITS`` (16) after reset, gains one in
-every clock with ``i_credit`` high and loses one for every record that is
-started into the pipeline, including the empty-set record. A record is only
-started when a credit is held, and the pipeline never stalls after that, so
-at most 16 records are ever between the scatterer read and the input queue
-of ``prt_amp``. The counter never exceeds 16.
+every clock with ``i_credit`` high and loses one for every record driven on
+``o_scat``, including the empty-set record. A record is only driven when a
+credit is held, so at most 16 records are ever in the input queue of
+``prt_amp``, and the counter never exceeds 16.
+
+Records wait for credits in an output queue of 64 entries at the end of the
+pipeline. An entry is reserved when a scatterer is read, and a scatterer is
+only read when an entry is free, so the pipeline never stalls. The credit
+loop to ``prt_amp`` then spans only the output register and its queue, and
+16 credits sustain one record per clock, whereas a credit taken at the
+scatterer read would have to cover the whole 47-clock pipeline.
 
 3.3 Timing
 ----------
@@ -104,15 +110,16 @@ is driven.
 Interval                                         Clocks
 ===============================================  ======
 ``i_compute`` to the first scatterer read        10
-Scatterer read to its record at ``o_scat``       46
+Scatterer read to its record at ``o_scat``       47
+``i_compute`` to the last of n records           n + 56
 ===============================================  ======
 
 A record is held in the last stage until the next record of the set or the
 end of the set reaches it, because only then is it known whether it is the
 last one. The table gives the latency of a record that is followed at once
-by another record or by the end of the set. With credits returned every
-clock, a set of n scatterers from targets of four scatterers each leaves
-within 10 + n + 46 clocks of the compute command. A compute command that
+by another record or by the end of the set, with a credit held. The last row
+holds for targets of four scatterers each and credits returned every clock,
+and gives 312 clocks for 256 scatterers. A compute command that
 arrives while a walk is still being issued is an error, flagged by an
 assertion, and is ignored.
 
@@ -281,8 +288,8 @@ is 65,534, so it never saturates.
 ==================
 
 Reset clears the walk, the credit counter (to 16), the pipeline valid bits,
-the platform state's pulse number and the record output, so no record leaves
-the unit in the first clock after reset. The motion RAM is not cleared. After
+both queues, the platform state's pulse number and the record output, so no
+record leaves the unit in the first clock after reset. The motion RAM is not cleared. After
 reset the first compute command must carry ``scene_first``, which the
 activation rules of the host guarantee, and an assertion checks it.
 
@@ -292,30 +299,59 @@ The following table lists the assertions of the unit.
 Assertion                   Condition
 ==========================  ======================================================
 Credit bound                The credit counter never exceeds 16
-Credit use                  A record is never started without a credit
+Credit use                  A record is never driven without a credit
 Walk overlap                No compute command arrives while a walk is issued
 Pulse step                  p − ``p_state`` is 0 or 1 for every non-first update
 First after reset           The first compute after reset carries ``scene_first``
 Pipeline alignment          Square root and CORDIC outputs leave in the same clock
-Target queue                No push to a full queue, no pop from an empty one
+Target queue                Fetches in flight never exceed the free entries
+Output queue                Reserved entries never exceed the free entries
 ==========================  ======================================================
 
 8 Accuracy
 ==========
 
-The following table gives the error bounds against double precision for
-scatterers with R of 1 m and more, from a model of the algorithm above run
-over random positions.
+The unit testbench compares every record with a bit-true model written from
+this specification, and the records of scatterers with R of 1 m and more
+also with double precision. The following table gives the worst errors
+against double precision over seeds 1 to 4 (about 25,000 such records), and
+the bounds that follow from the algorithm.
 
 =====================  ===================  =================================
-Quantity               Worst case seen      Bound from the algorithm
+Quantity               Worst case measured  Bound from the algorithm
 =====================  ===================  =================================
-R                      0.5 LSB              0.5 LSB
-look_angle             0.59 LSB             0.5 LSB rounding + 0.12 LSB
-sin_look               1.55 LSB             0.5 LSB rounding + 1.2 LSB
+R                      0.500 LSB            0.5 LSB
+look_angle             0.580 LSB            0.5 LSB rounding + 0.12 LSB
+sin_look               1.493 LSB            0.5 LSB rounding + 1.2 LSB
 =====================  ===================  =================================
 
-The CORDIC works on the unnormalized vector, so its truncation error is a
-fixed number of input LSBs and the angle error grows as the range falls. At
-R = 2^10 LSB (1 mm) the angle error reaches about 10 LSB. Scatterers that
-close to the platform have no physical meaning in the emulator.
+The angle bound is the CORDIC residual after 18 iterations (atan 2^-17) plus
+the rounding of the 18 table entries. The sin bound adds the truncation of
+the (U, V) shifts. The CORDIC works on the unnormalized vector, so its
+truncation error is a fixed number of input LSBs and the angle error grows
+as the range falls. At R = 2^10 LSB (1 mm) the angle error reaches about 10
+LSB. Scatterers that close to the platform have no physical meaning in the
+emulator.
+
+9 Unit testbench
+================
+
+The testbench (``dv/unit/geom``) drives the unit with scene tables of one
+clock of read latency and a model of the ``prt_amp`` input queue that frees
+entries at a random rate. The following table lists its cases. Every case
+compares each record with the bit-true model and counts a queue overflow as
+a failure. ``run.sh SEED`` builds and runs it and ends with one line of
+passed and failed checks.
+
+==========================  ===================================================
+Case                        Stimulus
+==========================  ===================================================
+Full set                    64 targets of 4 scatterers, credits every clock, latencies and set time
+Motion                      Five further pulses, the same pulse again, slow credits
+Sparse                      One scatterer per target, trailing targets without scatterers
+Empty sets                  No targets, and targets without scatterers
+Edges                       Axes, the range limit from both sides, the platform itself
+Reset                       Reset in the middle of a walk, then a new scene
+Random scenes               12 scenes in both banks, 6 pulses each, random credit rates
+Long motion                 40 pulses at full velocity and the largest PRI
+==========================  ===================================================

@@ -44,6 +44,7 @@ module prt_sqrt #(
     logic [TAG_W-1:0] tag_in;
     logic [REM_W-1:0] shifted;
     logic [REM_W-1:0] trial;
+    logic [  REM_W:0] difference;
     logic             fits;
 
     if (k == 0) begin : g_first
@@ -63,7 +64,9 @@ module prt_sqrt #(
     // Next radicand pair enters from the top
     assign shifted = (remainder_in << 2) | REM_W'(radicand_in[IN_W-1-:2]);
     assign trial = {root_in, 2'b01};
-    assign fits = (shifted >= trial);
+    // One subtractor serves as the compare
+    assign difference = {1'b0, shifted} - {1'b0, trial};
+    assign fits = !difference[REM_W];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -74,7 +77,7 @@ module prt_sqrt #(
     end
 
     always_ff @(posedge i_clk) begin
-      remainder_r[k] <= fits ? shifted - trial : shifted;
+      remainder_r[k] <= fits ? difference[REM_W-1:0] : shifted;
       root_r[k] <= {root_in[OUT_W-2:0], fits};
       radicand_r[k] <= {radicand_in[IN_W-3:0], 2'b00};
       tag_r[k] <= tag_in;
