@@ -177,8 +177,8 @@ and the platform position (px, py):
 
   dy = (ty + oy − py) mod 2^40, read as signed 40-bit
 
-The scatterer is out of range (``out_of_range`` = 1) when |dx| ≥ 2^33 or
-|dy| ≥ 2^33 (2^13 m). Its record is still sent, with ``range``,
+The scatterer is out of range (``out_of_range`` = 1) when the magnitude of dx or
+dy is 2^33 or more (2^13 m). Its record is still sent, with ``range``,
 ``look_angle`` and ``sin_look`` zero and the other fields as for any record.
 Otherwise dx and dy lie in −2^33 + 1 to 2^33 − 1, and the steps below are
 exact in the stated widths.
