@@ -393,8 +393,10 @@ Good descriptor                      Burst rules, at least 4 bursts outstanding,
 Table read-back                      Target, scatterer, path and antenna words (pairs at 0, 1, 100, 254 and 255), order table
 Rejections                           CRC, RANGE, BUS for a misaligned address and for SLVERR, each with its log entry
 Running block                        BUSY during a fetch, pending scene, swap, bank release by the output marker
+Scene rules                          WINDOW, STEP while running, STEP skipped on an activation at once
+Error log                            Three sources in one clock, overflow count and interrupt, counter clear, drain
 Reset in mid-fetch                   Reset values after it, and a reload into bank 1
 ===================================  =====================================================
 
 It was run with Verilator 5.052 and with the simulator, with assertions on,
-and passes all 468 checks in both.
+and passes all 501 checks in both.

@@ -43,9 +43,13 @@ constexpr uint32_t kRegLogDataHi = 0x188;
 
 constexpr int kCounterAccepted = 12;
 constexpr int kCounterRejected = 13;
+constexpr int kCounterLogOverflow = 14;
+constexpr int kLogEntryBits = 54;
 
 constexpr uint32_t kReasonOk = 0;
 constexpr uint32_t kReasonCrc = 1;
+constexpr uint32_t kReasonWindow = 3;
+constexpr uint32_t kReasonStep = 4;
 constexpr uint32_t kReasonRange = 5;
 constexpr uint32_t kReasonBus = 6;
 constexpr uint32_t kReasonBusy = 7;
@@ -188,7 +192,8 @@ uint32_t next_random() {
 }
 
 // A legal scene: PRI 3,840, gate 500, no early window
-Descriptor make_descriptor(Scene& scene, uint32_t id, int targets) {
+Descriptor make_descriptor(Scene& scene, uint32_t id, int targets, int gate_width = 500,
+                           int coarse_delay = 100) {
   Descriptor desc;
   scene.id = id;
   scene.targets = targets;
@@ -204,9 +209,9 @@ Descriptor make_descriptor(Scene& scene, uint32_t id, int targets) {
   desc.put(1, 16, 11, 64);
   desc.put(1, 32, 9, 0);
   desc.put(1, 48, 5, 8);
-  desc.put(1, 64, 15, 100);
+  desc.put(1, 64, 15, uint64_t(coarse_delay));
   desc.put(1, 80, 16, 10);
-  desc.put(1, 96, 16, 500);
+  desc.put(1, 96, 16, uint64_t(gate_width));
   desc.put(1, 112, 16, 0);
   desc.put(2, 0, 40, 0x12'3456'789Aull);
   desc.put(2, 40, 40, 0xAB'CDEF'0123ull);
@@ -529,10 +534,10 @@ void check_tables(Harness& tb, const Scene& scene, const Descriptor& desc, int b
   }
 }
 
-void check_log_head(Harness& tb, uint32_t reason, const char* name) {
+void check_log_head(Harness& tb, uint32_t reason, const char* name, uint32_t pulse = 0) {
   check_equal(tb.read(kRegLogStatus), 1, name);
   check_equal(tb.read(kRegLogDataLo), reason, name);
-  check_equal(tb.read(kRegLogDataHi), 0x80000000u | (kLogDescReject << 16), name);
+  check_equal(tb.read(kRegLogDataHi), 0x80000000u | (kLogDescReject << 16) | pulse, name);
   check_equal(tb.read(kRegLogStatus), 0, name);
 }
 
@@ -664,6 +669,7 @@ int main(int argc, char** argv) {
   tb.write(kRegDoorbell, 1);
   check_equal(tb.read(kRegDescResult), 0x300u | kReasonBusy, "BUSY while fetching");
   check_equal(tb.wait_result(), kReasonOk, "fetch result replaces BUSY");
+  check_log_head(tb, kReasonBusy, "BUSY log entry");
   check_equal(tb.read(kRegScenePending), scene_d.id, "SCENE_PENDING");
   check_equal(tb.read(kRegStatus) & 0x86u, 0x06u, "STATUS pending, bank not free");
   tb.top->i_scene_swap = 1;
@@ -679,11 +685,87 @@ int main(int argc, char** argv) {
   check_tables(tb, scene_d, desc_d, 0);
 
   // ===========================================================================
-  // Reset in mid-fetch, then a reload
+  // Scene rules: WINDOW on the new scene, STEP against the active one
   // ===========================================================================
+
+  Scene scene_e;
+  Descriptor desc_e = make_descriptor(scene_e, 0xE0000006u, 8, 2000);
+  tb.load(base, desc_e);
+  check_equal(tb.ring(base), kReasonWindow, "WINDOW reject");
+  check_log_head(tb, kReasonWindow, "WINDOW log entry", 0x55);
 
   tb.write(kRegCtrl, 0);
   tb.top->i_timing_idle = 1;
+  desc_e = make_descriptor(scene_e, 0xE0000007u, 8, 1500, 16384);
+  tb.load(base, desc_e);
+  check_equal(tb.ring(base), kReasonOk, "scene at the WINDOW limit accepted at once");
+  check_equal(tb.read(kRegSceneActive), scene_e.id, "SCENE_ACTIVE of the long delay scene");
+
+  tb.write(kRegCtrl, 1);
+  tb.top->i_timing_idle = 0;
+  Scene scene_f;
+  Descriptor desc_f = make_descriptor(scene_f, 0xF0000008u, 8, 500, 0);
+  tb.load(base, desc_f);
+  check_equal(tb.ring(base), kReasonStep, "STEP reject while running");
+  check_log_head(tb, kReasonStep, "STEP log entry", 0x55);
+
+  tb.write(kRegCtrl, 0);
+  tb.top->i_timing_idle = 1;
+  check_equal(tb.ring(base), kReasonOk, "STEP skipped on an activation at once");
+  check_equal(tb.read(kRegSceneActive), scene_f.id, "SCENE_ACTIVE after the step");
+
+  // ===========================================================================
+  // Error log: entries of one clock in source order, overflow
+  // ===========================================================================
+
+  auto push_log = [&](int source, uint32_t code, uint32_t pulse, uint32_t info) {
+    int low = source * kLogEntryBits;
+    set_bits(tb.top->i_log, low, 32, info);
+    set_bits(tb.top->i_log, low + 32, 16, pulse);
+    set_bits(tb.top->i_log, low + 48, 5, code);
+    set_bits(tb.top->i_log, low + 53, 1, 1);
+  };
+  auto clear_log = [&]() {
+    for (int word = 0; word < 7; ++word) tb.top->i_log[word] = 0;
+  };
+
+  tb.write(kRegIrqStatus, 0x3F);
+  push_log(0, 1, 101, 10);
+  push_log(1, 6, 102, 20);
+  push_log(2, 9, 103, 30);
+  tb.tick();
+  clear_log();
+  check_equal(tb.read(kRegLogStatus), 3, "three entries in one clock");
+  const uint32_t codes[] = {1, 6, 9};
+  for (int entry = 0; entry < 3; ++entry) {
+    check_equal(tb.read(kRegLogDataLo), uint32_t(10 * (entry + 1)), "log info in source order");
+    check_equal(tb.read(kRegLogDataHi), 0x80000000u | (codes[entry] << 16) | uint32_t(101 + entry),
+                "log code and pulse in source order");
+  }
+  check_equal(tb.read(kRegIrqStatus) & 0x28u, 0x08u, "IRQ LOG without overflow");
+
+  for (int clock = 0; clock < 22; ++clock) {
+    push_log(0, 2, uint32_t(clock), 0);
+    push_log(1, 7, uint32_t(clock), 1);
+    push_log(2, 10, uint32_t(clock), 2);
+    tb.tick();
+  }
+  clear_log();
+  check_equal(tb.read(kRegLogStatus), 64, "log full");
+  check_equal(tb.read(kRegCounterBase + 4 * kCounterLogOverflow), 2, "LOG_OVERFLOW counts drops");
+  check_equal(tb.read(kRegIrqStatus) & 0x20u, 0x20u, "IRQ LOG_OVERFLOW");
+  tb.write(kRegCounterBase + 4 * kCounterLogOverflow, 0);
+  check_equal(tb.read(kRegCounterBase + 4 * kCounterLogOverflow), 0, "counter cleared by write");
+  uint32_t last_entry = 0;
+  for (int entry = 0; entry < 64; ++entry) last_entry = tb.read(kRegLogDataHi);
+  check_equal(last_entry, 0x80000000u | (2u << 16) | 21u, "last kept entry");
+  check_equal(tb.read(kRegLogStatus), 0, "log drained");
+  check_equal(tb.read(kRegLogDataHi), 0, "empty log reads zero");
+
+  // ===========================================================================
+  // Reset in mid-fetch, then a reload
+  // ===========================================================================
+
   desc_b = make_descriptor(scene_b, 0xB0000005u, 64);
   tb.load(base, desc_b);
   tb.write(kRegDescAddrLo, uint32_t(base));
