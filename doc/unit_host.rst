@@ -82,10 +82,10 @@ Channel          Behaviour
 ===============  =====================================================================
 AW               ``awready`` is high when ``i_rst_n`` is high and no write address is held
 W                ``wready`` is high when ``i_rst_n`` is high and no write data is held
-Write            Takes effect at the first edge after both are held and no write response is waiting, ``bvalid`` rises at that edge
+Write            Takes effect at the first edge at which both are held and no write response is waiting, and ``bvalid`` rises at that edge
 B                ``bvalid`` stays high until ``bready``
 AR               ``arready`` is high when ``i_rst_n`` is high and ``rvalid`` is low
-R                ``rvalid`` rises at the edge after the AR handshake, with data taken from the state before that edge
+R                ``rvalid`` rises at the edge of the AR handshake, with data taken from the state before that edge
 ===============  =====================================================================
 
 Because the ready signals are gated by ``i_rst_n`` only, a transfer is
