@@ -82,7 +82,7 @@ Channel          Behaviour
 ===============  =====================================================================
 AW               ``awready`` is high when ``i_rst_n`` is high and no write address is held
 W                ``wready`` is high when ``i_rst_n`` is high and no write data is held
-Write            Takes effect at the first edge at which both are held and no write response is waiting, and ``bvalid`` rises at that edge
+Write            Takes effect at the edge after the later of the AW and W handshakes, or later while a response waits, and ``bvalid`` rises at that edge
 B                ``bvalid`` stays high until ``bready``
 AR               ``arready`` is high when ``i_rst_n`` is high and ``rvalid`` is low
 R                ``rvalid`` rises at the edge of the AR handshake, with data taken from the state before that edge
