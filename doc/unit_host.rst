@@ -2,9 +2,9 @@
 .. unit_host.rst : host interface unit specification
 .. ============================================================================
 
-==========================
+===========================
 prt_host Unit Specification
-==========================
+===========================
 
 1 Design
 ========
@@ -41,29 +41,29 @@ The ports are those connected in ``prt_top``. The following table lists the
 ports beside the AXI4-Lite and AXI4 channels, whose signals follow the AXI
 specification.
 
-=======================  =====  ===============  ===============================================
-Port                     Dir    Type             Meaning
-=======================  =====  ===============  ===============================================
-``o_irq``                out    1                Interrupt, level
-``o_ctrl``               out    ``ctrl_t``       Register values, see 3.3
-``o_scene``              out    ``scene_t[2]``   Scene parameters of each bank
-``o_scene_valid``        out    1                A scene is active
-``o_scene_bank``         out    1                Bank of the active scene
-``o_scene_pending``      out    1                A validated scene waits for a swap
-``o_scene_activated``    out    1                One clock, a scene became active at once
-``i_scene_swap``         in     1                One clock, make the pending scene active
-``i_timing_idle``        in     1                Timing is disabled and nothing is in flight
-``i_out_marker``         in     ``marker_t``     Marker of the first output group of a pulse
-``i_order_rd_*``         --     --               Order table read, 1 clock latency
-``i_target_rd_*``        --     --               Target table read, 1 clock latency
-``i_scat_rd_*``          --     --               Scatterer table read, 1 clock latency
-``i_path_rd_*``          --     --               Path table read, 1 clock latency
-``i_antenna_rd_*``       --     --               Antenna table read, 1 clock latency
-``i_log``                in     ``log_evt_t[4]`` Log entries of timing, ingress and taps
-``i_count``              in     ``count_evt_t``  Counter strobes, one clock each
-``i_record_valid``       in     1                New status record
-``i_record``             in     ``status_rec_t`` Status record
-=======================  =====  ===============  ===============================================
+=======================  =====  =================  ===============================================
+Port                     Dir    Type               Meaning
+=======================  =====  =================  ===============================================
+``o_irq``                out    1                  Interrupt, level
+``o_ctrl``               out    ``ctrl_t``         Register values, see 3.3
+``o_scene``              out    ``scene_t[2]``     Scene parameters of each bank
+``o_scene_valid``        out    1                  A scene is active
+``o_scene_bank``         out    1                  Bank of the active scene
+``o_scene_pending``      out    1                  A validated scene waits for a swap
+``o_scene_activated``    out    1                  One clock, a scene became active at once
+``i_scene_swap``         in     1                  One clock, make the pending scene active
+``i_timing_idle``        in     1                  Timing is disabled and nothing is in flight
+``i_out_marker``         in     ``marker_t``       Marker of the first output group of a pulse
+``i_order_rd_*``         --     --                 Order table read, 1 clock latency
+``i_target_rd_*``        --     --                 Target table read, 1 clock latency
+``i_scat_rd_*``          --     --                 Scatterer table read, 1 clock latency
+``i_path_rd_*``          --     --                 Path table read, 1 clock latency
+``i_antenna_rd_*``       --     --                 Antenna table read, 1 clock latency
+``i_log``                in     ``log_evt_t[4]``   Log entries of timing, ingress and taps
+``i_count``              in     ``count_evt_t``    Counter strobes, one clock each
+``i_record_valid``       in     1                  New status record
+``i_record``             in     ``status_rec_t``   Status record
+=======================  =====  =================  ===============================================
 
 Entry 3 of ``i_log`` (host) is not used. The host's own entries are made
 inside the unit.
@@ -74,8 +74,7 @@ inside the unit.
 3.1 AXI4-Lite timing
 --------------------
 
-Clock n is the clock whose rising edge samples a handshake. The following
-table gives the timing of each channel.
+The following table gives the timing of each channel.
 
 ===============  =====================================================================
 Channel          Behaviour
@@ -210,15 +209,15 @@ The 1,577 beats are read in address order with INCR bursts. A burst starts
 at the next unread beat and has length min(16, beats left, beats to the next
 4 KB boundary). The following table gives the fixed read address fields.
 
-==========  ==============  ===========================================
-Field       Value           Note
-==========  ==============  ===========================================
-``arid``    0               One ID, so data returns in order
-``arsize``  4               16 bytes a beat
-``arburst`` 1               INCR
-``arcache`` 4'b0011         Modifiable, bufferable
-``arprot``  0
-==========  ==============  ===========================================
+===========  ==============  ===========================================
+Field        Value           Note
+===========  ==============  ===========================================
+``arid``     0               One ID, so data returns in order
+``arsize``   4               16 bytes a beat
+``arburst``  1               INCR
+``arcache``  4'b0011         Modifiable, bufferable
+``arprot``   0               Unprivileged, secure, data
+===========  ==============  ===========================================
 
 At most 8 bursts are outstanding. An address is issued at most every third
 clock, which is enough for one beat per clock on 16-beat bursts.
