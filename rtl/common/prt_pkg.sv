@@ -335,7 +335,7 @@ package prt_pkg;
 
   // Target record, two beats, read as one 256-bit table word
   typedef struct packed {
-    logic [111:0]            reserved;
+    logic [95:0]             reserved;
     logic [15:0]             rcs_amp;
     logic [3:0]              reserved_flags;
     logic                    swerling;
