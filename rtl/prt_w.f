@@ -4,6 +4,14 @@ macros/fakeram7_256x256.sv
 common/prt_ram_sp.sv
 common/prt_sync.sv
 common/prt_fifo.sv
+host/prt_crc32.sv
+host/prt_desc_fetch.sv
+host/prt_desc_check.sv
+host/prt_scene_tables.sv
+host/prt_target_order.sv
+host/prt_log.sv
+host/prt_host_counters.sv
+host/prt_axil_regs.sv
 host/prt_host.sv
 timing/prt_timing.sv
 ingress/prt_ingress.sv

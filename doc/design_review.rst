@@ -1,0 +1,61 @@
+.. ============================================================================
+.. design_review.rst : findings against the plan and their coverage
+.. ============================================================================
+
+==========================
+Potto-RTS Design Review
+==========================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second reading of the plan added five cases
+(S1 to S5). Every finding below was taken into the design. The last column
+names the test of the top-level or unit testbench that covers it, as listed
+in the test plan, and the status that ``make test`` last reported.
+
+The following table gives the first review's findings.
+
+====  ========  =================================================  ====================================================  ==========================
+ID    Severity  Failing case                                       Fix                                                   Test
+====  ========  =================================================  ====================================================  ==========================
+R1    High      Scene swap at strobe 63 with D = 16,384 gives      Set header and marker carry bank and scene-first;     ``scene_change_far``
+                pulses 59 to 63 the new scene's gate and gain,     sample-side units read the pulse's own bank;
+                and a doorbell may overwrite their bank            doorbell BUSY until the old bank has left the output
+R2    High      No first scene after reset; a short-PRI scene      Activation at once with no active scene or a          ``first_scene``,
+                passes WINDOW against the old scene's PRI          disabled idle block; BUDGET and WINDOW on the new     ``reject_window``,
+                                                                   scene's own PRI, STEP alone against the active one    ``load_disabled_step``
+R3    High      Taps and AGC switch at release while the last      Marker travels with the samples; taps and AGC         ``window_limit``,
+                echoes of the previous pulse are still playing     switch when it reaches them; guard G in WINDOW and    ``gain_step``
+                                                                   STEP
+R4    High      8,192 words of 256 bits hold 16,384 groups, so     Storage for 16,384 groups plus pipeline plus two      ``coarse_unit``,
+                D = 16,383 and 16,384 read overwritten data                                                              ``coarse_extremes``
+R5    High      R = 13,000 m wraps a 17-bit delay to a false       18 integer delay bits; ranges past the window are     ``far_scatterer``
+                echo at 209 m                                      marked out of window before the delay is formed
+R6    Medium    PRI of 4,740.48 clocks logs half the triggers      Accept window from early to late; flywheel fires at   ``trigger_jitter``,
+                twice                                              its end with the gate at the predicted time           ``trigger_faults``
+R7    Medium    Early window of 1,600 clocks puts nine sets in     Early window at most 384 clocks under RANGE; at most  ``shortest_pri``
+                an 8-entry queue                                   seven sets in flight, asserted
+R8    Medium    M independent clutter has no Gaussian source       Independent generators per channel and cell           Not built, see the known issues
+R9    Medium    Reset in mid-pulse, reload and trigger: a tap at   Written bit per window word cleared by reset; first   ``reset_mid_pulse``
+                d = 6,000 reads words from before the reset        trigger after enable waits for a window of zeros
+====  ========  =================================================  ====================================================  ==========================
+
+The following table gives the cases of the second reading.
+
+====  ========  =================================================  ====================================================  ==========================
+ID    Severity  Failing case                                       Fix                                                   Test
+====  ========  =================================================  ====================================================  ==========================
+S1    High      A trigger 100 clocks after enable is released      The first trigger after enable is accepted only       ``early_first_trigger``
+                before the first set exists, so the scene's        when the first set is in the tap shadow registers
+                flags are lost with the missing header
+S2    High      A look-ahead set survives a disable and is used    Disable drains, then flushes set queue, tag FIFO      ``reenable_new_scene``
+                for the first pulse of the next run                and shadow before the next first set is computed
+S3    Medium    After loss of lock a stopped flywheel locks to a   Loss of lock drains, flushes, primes a CPI-first set  ``lock_loss_rearm``
+                trigger 4 clocks after its last pulse              and re-arms by itself; the broken CPI is recorded
+S4    Medium    A tap going from d = 4,000 to d = 0 restarts its   Prefetch pointers restart at the window write point,  ``delay_jump``
+                prefetch after the pulse's first word has gone     coefficients switch at the read point
+S5    Medium    An envelope gate 300 clocks late shortens the      Arming window is a descriptor field and is added to   ``envelope_late``
+                quiet gap below zero                               the gate delay in WINDOW and STEP
+====  ========  =================================================  ====================================================  ==========================
