@@ -1,0 +1,690 @@
+// =============================================================================
+// tb_tests.cpp : top-level tests
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "tb_env.h"
+
+namespace tb {
+namespace {
+
+using namespace prt;
+
+// =============================================================================
+// Scenes and set-up
+// =============================================================================
+
+constexpr uint64_t kDescA = 0x0010000;
+constexpr uint64_t kDescB = 0x0040000;
+constexpr uint64_t kDescC = 0x0070000;
+constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
+constexpr int kFirstTriggerDelay = 9000;
+const Gain kUnity{17, 0x8000};
+
+Scene quiet_scene(uint32_t id) {
+  Scene s;
+  s.scene_id = id;
+  s.pri = 3840;
+  s.cpi_len = 8;
+  s.early = 16;
+  s.late = 8;
+  s.gate_delay = 16;
+  s.gate_width = 512;
+  s.coarse_delay = 0;
+  s.agc_init_shift = 17;
+  s.agc_init_fine = 0x8000;
+  for (auto& g : s.antenna) g = 0xFFFF;
+  return s;
+}
+
+// One scatterer on the +y axis at range metres, placed so that its
+// programmed delay is S * D + d + f samples
+void add_echo(Scene& s, double range, double programmed, int amp_scale) {
+  const double lsb = std::ldexp(1.0, 20);
+  int t = int(s.targets);
+  s.targets = uint32_t(t + 1);
+  s.target[t].y = int64_t(range * lsb);
+  s.target[t].scatterers = 1;
+  s.target[t].rcs_amp = 0xFFFF;
+  s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
+  s.scat[t * kMaxScatterers].paths = 1;
+  if (s.k_delay == 0) {
+    double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
+    s.k_delay = uint64_t(std::llround(total * std::ldexp(1.0, 56) / (range * lsb)));
+  }
+  s.amp_scale = uint32_t(amp_scale);
+}
+
+// Second and later scatterers share K_delay, so their delay follows from range
+double range_for(const Scene& s, double programmed) {
+  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
+  return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
+}
+
+void bring_up(Env& env, uint32_t trig_cfg = 0x304) {
+  env.reset(8);
+  env.write(PRT_REG_TRIG_CFG, trig_cfg);
+  env.write(PRT_REG_CTRL, kManual);
+  env.write(PRT_REG_IRQ_ENABLE, PRT_IRQ_ALL);
+}
+
+int64_t enable(Env& env, uint32_t extra = 0) {
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE | extra);
+  return int64_t(env.input.size());
+}
+
+TriggerConfig trigger_config(const Scene& s, int64_t arm, int glitch = 4, int missing = 3) {
+  TriggerConfig c;
+  c.pri = int(s.pri);
+  c.early = int(s.early);
+  c.late = int(s.late);
+  c.cpi_len = int(s.cpi_len);
+  c.glitch_len = glitch;
+  c.missing_limit = missing;
+  c.arm_clock = arm;
+  return c;
+}
+
+// Triggers every pri clocks from first, each with a random sub-clock rise
+// and a jitter of up to jitter clocks either way
+void periodic(Env& env, int64_t first, int count, int pri, int jitter, std::mt19937& rng) {
+  std::uniform_real_distribution<double> offset(0.0, kClockPs * 0.999);
+  std::uniform_int_distribution<int> shift(-jitter, jitter);
+  for (int k = 0; k < count; ++k) {
+    int64_t cycle = first + int64_t(k) * pri + (k ? shift(rng) : 0);
+    env.trigger.at_cycle(cycle, offset(rng), 6);
+  }
+}
+
+std::vector<PlanPulse> plan_of(const TriggerResult& r, const std::function<const Scene*(uint32_t)>& scene_of,
+                               const std::function<int64_t(uint32_t)>& index_of) {
+  std::vector<PlanPulse> plan;
+  for (const PulseEvent& e : r.pulses) {
+    PlanPulse p;
+    p.event = e;
+    p.scene = scene_of(e.pulse);
+    p.scene_index = index_of(e.pulse);
+    plan.push_back(p);
+  }
+  return plan;
+}
+
+// =============================================================================
+// Log, counters and records
+// =============================================================================
+
+std::vector<LogEntry> expected_log(const TriggerResult& triggers, const SamplePathResult& sample) {
+  std::vector<LogEntry> log;
+  for (const TriggerFault& f : triggers.faults) log.push_back(f.entry);
+  for (const auto& item : sample.pulse_counts) {
+    const PulseCounts& c = item.second;
+    auto add = [&](int code, int count) {
+      if (count > 0) log.push_back({code, item.first & 0xFFFF, uint32_t(std::min(count, 65535))});
+    };
+    add(LOG_OVERRANGE, c.overrange);
+    add(LOG_GAP, c.gaps);
+    if (kBuild == Build::W) add(LOG_LANE_MISMATCH, c.lane_mismatch);
+  }
+  return log;
+}
+
+void check_log(Env& env, std::vector<LogEntry> expected) {
+  std::vector<LogEntry> seen = env.drain_log();
+  auto order = [](const LogEntry& a, const LogEntry& b) {
+    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
+  };
+  std::sort(expected.begin(), expected.end(), order);
+  std::sort(seen.begin(), seen.end(), order);
+  if (seen == expected) return;
+  env.error("log has " + std::to_string(seen.size()) + " entries, expected " + std::to_string(expected.size()));
+  for (const LogEntry& e : expected) std::printf("  expected %s\n", to_string(e).c_str());
+  for (const LogEntry& e : seen) std::printf("  seen     %s\n", to_string(e).c_str());
+}
+
+uint32_t counter(Env& env, int index) { return env.read(PRT_REG_COUNTER(index)); }
+
+void check_trigger_counters(Env& env, const TriggerResult& r) {
+  env.expect_eq("PULSES counter", r.pulses.size(), counter(env, 0));
+  env.expect_eq("TRIGGERS counter", uint64_t(r.triggers), counter(env, 1));
+  env.expect_eq("GLITCHES counter", uint64_t(r.glitches), counter(env, 2));
+  env.expect_eq("EARLY counter", uint64_t(r.early), counter(env, 3));
+  env.expect_eq("MISSING counter", uint64_t(r.missing), counter(env, 4));
+  env.expect_eq("LATE counter", uint64_t(r.late), counter(env, 5));
+  env.expect_eq("LOCK_LOST counter", uint64_t(r.lock_lost), counter(env, 6));
+}
+
+uint64_t record_field(const Record& r, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    if ((r.words[bit / 32] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
+  }
+  return value;
+}
+
+struct RecordFields {
+  uint64_t cpi, scene_id, pulses, broken, gain_shift, gain_fine, out_saturations, trigger_faults, set_faults;
+};
+
+RecordFields fields(const Record& r) {
+  RecordFields f;
+  f.set_faults = record_field(r, 0, 8);
+  f.trigger_faults = record_field(r, 8, 8);
+  f.out_saturations = record_field(r, 48, 32);
+  f.gain_fine = record_field(r, 144, 16);
+  f.gain_shift = record_field(r, 160, 6);
+  f.broken = record_field(r, 166, 1);
+  f.pulses = record_field(r, 167, 11);
+  f.scene_id = record_field(r, 178, 32);
+  f.cpi = record_field(r, 210, 16);
+  return f;
+}
+
+// Records of the CPIs whose last window has left by the end of the run
+void check_records(Env& env, const TriggerResult& r, const SamplePathResult& sample, const Scene& scene) {
+  std::map<uint32_t, int> pulses;
+  std::map<uint32_t, int64_t> last_end;
+  for (size_t i = 0; i < r.pulses.size(); ++i) {
+    ++pulses[r.pulses[i].cpi];
+    last_end[r.pulses[i].cpi] = sample.marker_clocks[i] + scene.gate_width + 64;
+  }
+  int64_t end = int64_t(env.output.size());
+  for (const auto& item : pulses) {
+    if (item.second < int(scene.cpi_len) || last_end[item.first] + 200 > end) continue;
+    const Record* found = nullptr;
+    for (const Record& rec : env.records) {
+      if (fields(rec).cpi == item.first) found = &rec;
+    }
+    if (!found) {
+      env.error("no status record for CPI " + std::to_string(item.first));
+      continue;
+    }
+    RecordFields f = fields(*found);
+    env.expect_eq("record scene_id", scene.scene_id, f.scene_id);
+    env.expect_eq("record pulses", uint64_t(item.second), f.pulses);
+    env.expect_eq("record broken", 0, f.broken);
+    env.expect_eq("record gain_shift", 17, f.gain_shift);
+    env.expect_eq("record gain_fine", 0x8000, f.gain_fine);
+    env.expect_eq("record set_faults", 0, f.set_faults);
+  }
+}
+
+// =============================================================================
+// Registers and reset
+// =============================================================================
+
+void test_axil_after_reset(Env& env) {
+  env.reset(8);
+  // First clock after reset: a read and a write of the same register
+  int resp = -1;
+  env.expect_eq("ID", PRT_ID_VALUE, env.read(PRT_REG_ID, &resp));
+  env.expect_eq("ID response", 0, resp);
+  env.expect_eq("VERSION", PRT_VERSION_VALUE | (kBuild == Build::M ? PRT_VERSION_BUILD_M : 0),
+                env.read(PRT_REG_VERSION));
+  env.expect_eq("CTRL reset", 0, env.read(PRT_REG_CTRL));
+  env.expect_eq("TRIG_CFG reset", PRT_TRIG_CFG_RESET, env.read(PRT_REG_TRIG_CFG));
+  env.expect_eq("AGC_TARGET reset", PRT_AGC_TARGET_RESET, env.read(PRT_REG_AGC_TARGET));
+  env.expect_eq("AGC_MANUAL reset", PRT_AGC_MANUAL_RESET, env.read(PRT_REG_AGC_MANUAL));
+  env.expect_eq("DESC_RESULT reset", 0, env.read(PRT_REG_DESC_RESULT));
+  env.expect_eq("SCENE_ACTIVE reset", 0, env.read(PRT_REG_SCENE_ACTIVE));
+  env.expect_eq("LOG_STATUS reset", 0, env.read(PRT_REG_LOG_STATUS));
+  uint32_t status = env.read(PRT_REG_STATUS);
+  env.expect_eq("STATUS.SCENE_VALID after reset", 0, status & PRT_STATUS_SCENE_VALID);
+  env.expect_eq("STATUS.IDLE after reset", PRT_STATUS_IDLE, status & PRT_STATUS_IDLE);
+
+  // Plain storage with byte strobes
+  env.write(PRT_REG_DESC_ADDR_LO, 0x12345670);
+  env.write(PRT_REG_DESC_ADDR_LO, 0xAB000000, 0x8);
+  env.expect_eq("DESC_ADDR_LO strobes", 0xAB345670, env.read(PRT_REG_DESC_ADDR_LO));
+  env.expect_eq("ENV_HIGH", 0, env.read(PRT_REG_ENV_HIGH));
+  env.write(PRT_REG_ENV_HIGH, 0xFFFFFFFF);
+  env.expect_eq("ENV_HIGH field", 0xFFFF, env.read(PRT_REG_ENV_HIGH));
+
+  // Read-only write ignored with OKAY, unmapped address answers SLVERR
+  env.expect_eq("write to ID response", 0, env.write(PRT_REG_ID, 0));
+  env.expect_eq("ID after write", PRT_ID_VALUE, env.read(PRT_REG_ID));
+  env.expect_eq("unmapped write response", 2, env.write(0x7F0, 1));
+  env.expect_eq("unmapped read data", 0, env.read(0x7F0, &resp));
+  env.expect_eq("unmapped read response", 2, resp);
+
+  // Reset in mid-access, then an access in the first clock after it
+  LiteOp op;
+  op.write = true;
+  op.address = PRT_REG_IRQ_ENABLE;
+  op.data = 0x3F;
+  env.lite.start(op);
+  env.tick();
+  env.reset(3);
+  env.expect_eq("IRQ_ENABLE after reset", 0, env.read(PRT_REG_IRQ_ENABLE));
+  env.write(PRT_REG_IRQ_ENABLE, 0x15);
+  env.expect_eq("IRQ_ENABLE", 0x15, env.read(PRT_REG_IRQ_ENABLE));
+  env.run(20);
+}
+
+void test_first_scene(Env& env) {
+  bring_up(env);
+  Scene a = quiet_scene(0xA1);
+  env.expect_eq("first scene result", REASON_OK, env.load_scene(a, kDescA));
+  env.expect_eq("SCENE_ACTIVE", 0xA1, env.read(PRT_REG_SCENE_ACTIVE));
+  uint32_t status = env.read(PRT_REG_STATUS);
+  env.expect_eq("STATUS.SCENE_VALID", PRT_STATUS_SCENE_VALID, status & PRT_STATUS_SCENE_VALID);
+  env.expect_eq("STATUS.PENDING", 0, status & PRT_STATUS_PENDING);
+  env.expect_eq("IRQ_STATUS.DESC_DONE", PRT_IRQ_DESC_DONE, env.read(PRT_REG_IRQ_STATUS) & PRT_IRQ_DESC_DONE);
+  env.expect_eq("DESC_ACCEPTED", 1, counter(env, 12));
+  env.write(PRT_REG_IRQ_STATUS, PRT_IRQ_ALL);
+  env.expect_eq("IRQ cleared", 0, env.read(PRT_REG_IRQ_STATUS));
+  // 1,577 beats from a 4 KB aligned address: 98 bursts of 16 and one of 9
+  env.expect_eq("descriptor bursts", 99, uint64_t(env.memory.bursts()));
+}
+
+// =============================================================================
+// Descriptor rejects
+// =============================================================================
+
+void expect_reject(Env& env, const char* what, int reason, int result, uint32_t active) {
+  env.expect_eq(std::string(what) + " reason", uint64_t(reason), uint64_t(result));
+  env.expect_eq(std::string(what) + " keeps the active scene", active, env.read(PRT_REG_SCENE_ACTIVE));
+}
+
+void test_desc_rejects(Env& env) {
+  bring_up(env);
+  Scene a = quiet_scene(0xA);
+  a.pri = 38400;
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+
+  // B passes WINDOW against A's PRI but not against its own
+  Scene b = quiet_scene(0xB);
+  b.gate_width = 2000;
+  expect_reject(env, "WINDOW", REASON_WINDOW, env.load_scene(b, kDescB), 0xA);
+
+  Scene c = quiet_scene(0xC);
+  expect_reject(env, "CRC", REASON_CRC, env.load_scene(c, kDescB, true), 0xA);
+  Scene r = quiet_scene(0xD);
+  r.early = 385;
+  expect_reject(env, "RANGE early", REASON_RANGE, env.load_scene(r, kDescB), 0xA);
+  r = quiet_scene(0xD);
+  r.cpi_len = 0;
+  expect_reject(env, "RANGE cpi_len", REASON_RANGE, env.load_scene(r, kDescB), 0xA);
+
+  // Misaligned address and error responses
+  env.memory.write(kDescC + 8, encode(quiet_scene(0xE)));
+  env.doorbell(kDescC + 8);
+  expect_reject(env, "BUS misaligned", REASON_BUS, int(env.wait_result() & 7), 0xA);
+  env.memory.error_region(kDescC + 0x2000, kDescC + 0x2010, 2);
+  expect_reject(env, "BUS SLVERR", REASON_BUS, env.load_scene(quiet_scene(0xE), kDescC), 0xA);
+  env.memory.clear_errors();
+  env.memory.error_region(kDescC + 0x6000, kDescC + 0x6010, 3);
+  expect_reject(env, "BUS DECERR", REASON_BUS, env.load_scene(quiet_scene(0xE), kDescC), 0xA);
+  env.memory.clear_errors();
+
+  // A doorbell while a fetch runs is BUSY and leaves the fetch alone
+  Scene f = quiet_scene(0xF);
+  env.memory.write(kDescB, encode(f));
+  env.doorbell(kDescB);
+  env.write(PRT_REG_DOORBELL, PRT_DOORBELL_RING);
+  uint32_t busy = env.read(PRT_REG_DESC_RESULT);
+  env.expect_eq("BUSY reason", REASON_BUSY, busy & 7);
+  env.expect_eq("BUSY keeps fetching", PRT_DESC_RESULT_FETCHING, busy & PRT_DESC_RESULT_FETCHING);
+  env.expect_eq("fetch after BUSY", REASON_OK, env.wait_result() & 7);
+  env.expect_eq("SCENE_ACTIVE after disabled load", 0xF, env.read(PRT_REG_SCENE_ACTIVE));
+
+  env.expect_eq("DESC_REJECTED", 8, counter(env, 13));
+  std::vector<LogEntry> log;
+  for (int reason : {REASON_WINDOW, REASON_CRC, REASON_RANGE, REASON_RANGE, REASON_BUS, REASON_BUS, REASON_BUS,
+                     REASON_BUSY}) {
+    log.push_back({LOG_DESC_REJECT, 0, uint32_t(reason)});
+  }
+  check_log(env, log);
+}
+
+// =============================================================================
+// Pulses with a quiet scene: markers, numbering, log, counters, records
+// =============================================================================
+
+struct QuietRun {
+  Scene scene;
+  TriggerResult triggers;
+  SamplePathResult expected;
+};
+
+QuietRun quiet_run(Env& env, Scene scene, int pulses, int jitter) {
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(scene, kDescA));
+  int64_t enabled = enable(env);
+  int64_t first = enabled + kFirstTriggerDelay;
+  periodic(env, first, pulses, int(scene.pri), jitter, rng);
+  env.run(first + int64_t(pulses) * scene.pri + scene.coarse_delay + 6000 - int64_t(env.input.size()));
+
+  QuietRun run;
+  run.scene = scene;
+  run.triggers = decide_triggers(env.trigger_levels, trigger_config(scene, first));
+  const Scene* s = &run.scene;
+  auto plan = plan_of(run.triggers, [&](uint32_t) { return s; }, [&](uint32_t p) { return int64_t(p); });
+  run.expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(run.expected, 0, int64_t(env.output.size()), "quiet scene");
+  return run;
+}
+
+void test_jitter_quiet(Env& env) {
+  QuietRun r = quiet_run(env, quiet_scene(0x51), 20, 1);
+  env.expect_eq("pulses", 20, r.triggers.pulses.size());
+  check_log(env, expected_log(r.triggers, r.expected));
+  check_trigger_counters(env, r.triggers);
+  check_records(env, r.triggers, r.expected, r.scene);
+}
+
+void test_trigger_faults_logged(Env& env) {
+  Scene s = quiet_scene(0x53);
+  s.cpi_len = 16;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  for (int k = 0; k < 12; ++k) {
+    if (k == 6) continue;
+    env.trigger.at_cycle(first + int64_t(k) * s.pri, 700.0, 6);
+  }
+  env.trigger.at_cycle(first + 2 * s.pri - 1500, 300.0, 2);
+  env.trigger.at_cycle(first + 4 * s.pri - 900, 100.0, 6);
+  env.run(first + 13 * int64_t(s.pri) + 4000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  int glitch = 0, early = 0, missing = 0;
+  for (const TriggerFault& f : triggers.faults) {
+    glitch += f.entry.code == LOG_GLITCH;
+    early += f.entry.code == LOG_EARLY;
+    missing += f.entry.code == LOG_MISSING;
+  }
+  if (glitch != 1 || early != 1 || missing != 1) env.error("stimulus does not give one fault of each kind");
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(expected, 0, int64_t(env.output.size()), "faults in one CPI");
+  check_log(env, expected_log(triggers, expected));
+  check_trigger_counters(env, triggers);
+}
+
+void test_early_after_enable(Env& env) {
+  Scene s = quiet_scene(0x54);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t enabled = enable(env);
+  // Too soon: the set is not ready and the window is not clear
+  env.trigger.at_cycle(enabled + 40, 500.0, 6);
+  env.trigger.at_cycle(enabled + 300, 500.0, 2);
+  int64_t first = enabled + kFirstTriggerDelay;
+  for (int k = 0; k < 4; ++k) env.trigger.at_cycle(first + int64_t(k) * s.pri, 500.0, 6);
+  env.run(first + 4 * int64_t(s.pri) + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(expected, 0, int64_t(env.output.size()), "early trigger after enable");
+  check_log(env, {});
+  check_trigger_counters(env, triggers);
+}
+
+void test_lock_lost(Env& env) {
+  Scene s = quiet_scene(0x55);
+  bring_up(env, 0x304);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  for (int k = 0; k < 5; ++k) env.trigger.at_cycle(first + int64_t(k) * s.pri, 900.0, 6);
+  // Three missing triggers lose lock, then triggers resume well after
+  int64_t resume = first + 4 * int64_t(s.pri) + 3 * int64_t(s.pri) + kFirstTriggerDelay;
+  for (int k = 0; k < 6; ++k) env.trigger.at_cycle(resume + int64_t(k) * s.pri, 900.0, 6);
+  env.run(resume + 6 * int64_t(s.pri) + 4000 - int64_t(env.input.size()));
+
+  TriggerConfig c = trigger_config(s, first);
+  c.rearm_clocks = kFirstTriggerDelay - 2 * int64_t(s.pri);
+  TriggerResult triggers = decide_triggers(env.trigger_levels, c);
+  env.expect_eq("lock lost", 1, triggers.lock_lost);
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(expected, 0, int64_t(env.output.size()), "loss of lock and re-arm");
+  // Receive windows never overlap
+  for (size_t i = 1; i < expected.marker_clocks.size(); ++i) {
+    if (expected.marker_clocks[i] - expected.marker_clocks[i - 1] < int64_t(s.gate_width)) {
+      env.error("overlapping pulses in the plan");
+    }
+  }
+  check_log(env, expected_log(triggers, expected));
+  check_trigger_counters(env, triggers);
+  bool broken = false;
+  for (const Record& rec : env.records) broken = broken || fields(rec).broken;
+  if (!broken) env.error("no record marked broken after the loss of lock");
+}
+
+// =============================================================================
+// Echoes
+// =============================================================================
+
+struct EchoRun {
+  Scene scene;
+  TriggerResult triggers;
+  SamplePathResult bit;
+  SamplePathResult dbl;
+  double nrmse = 0.0;
+};
+
+EchoRun echo_run(Env& env, const Scene& scene, int pulses, double tolerance, const char* what) {
+  std::mt19937 rng(env.seed);
+  EchoRun run;
+  run.scene = scene;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(run.scene, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, pulses, int(scene.pri), 0, rng);
+  env.run(first + int64_t(pulses) * scene.pri + scene.coarse_delay + 6000 - int64_t(env.input.size()));
+
+  run.triggers = decide_triggers(env.trigger_levels, trigger_config(run.scene, first));
+  const Scene* sp = &run.scene;
+  auto plan = plan_of(run.triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  run.dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  run.nrmse = env.compare_double(run.dbl, 0, int64_t(env.output.size()), tolerance, what);
+  std::printf("%s: NRMSE %.5f%% against the double model\n", what, 100.0 * run.nrmse);
+  return run;
+}
+
+Scene echo_scene(uint32_t id, int coarse, double d) {
+  Scene s = quiet_scene(id);
+  s.coarse_delay = uint32_t(coarse);
+  s.pri = uint32_t(std::max(3840, coarse + 4000));
+  add_echo(s, 100.0, double(samples_per_clock(kBuild)) * coarse + d, 2);
+  return s;
+}
+
+void coarse_case(Env& env, int coarse) {
+  Scene s = echo_scene(0x60 + uint32_t(coarse % 7), coarse, 37.25);
+  echo_run(env, s, 4, 0.01, "coarse delay at top level");
+}
+
+void test_coarse_d0(Env& env) { coarse_case(env, 0); }
+void test_coarse_d1(Env& env) { coarse_case(env, 1); }
+void test_coarse_d16383(Env& env) { coarse_case(env, 16383); }
+void test_coarse_d16384(Env& env) { coarse_case(env, 16384); }
+
+void test_latency(Env& env) {
+  static_assert(kLatencyClocks <= kLatencyMaxClocks, "latency budget");
+  Scene s = echo_scene(0x70, 0, 0.25);
+  env.converter.config.amplitude = 0;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  env.trigger.at_cycle(first, 1000.0, 6);
+  env.run(first + int64_t(s.gate_delay) - int64_t(env.input.size()));
+
+  // One impulse at the first gated clock, then silence
+  int64_t impulse = int64_t(env.input.size());
+  env.converter.config.amplitude = 0;
+  env.converter.config.full_scale = true;
+  env.tick();
+  env.converter.config.full_scale = false;
+  env.run(400);
+  int64_t seen = -1;
+  for (int64_t m = impulse; m < int64_t(env.output.size()); ++m) {
+    if (env.output[size_t(m)].dac.lane[0] != Cplx16{}) {
+      seen = m;
+      break;
+    }
+  }
+  if (seen < 0) {
+    env.error("no output from the impulse");
+    return;
+  }
+  std::printf("latency measured at the ports: %lld clocks, package constant %d\n", (long long)(seen - impulse),
+              kLatencyClocks);
+  env.expect_eq("latency", uint64_t(kLatencyClocks), uint64_t(seen - impulse));
+  if (seen - impulse > kLatencyMaxClocks) env.error("latency above 80 clocks");
+  env.expect_eq("marker with the impulse", 1, env.output[size_t(seen)].dac.pulse_marker);
+}
+
+void test_zero_velocity(Env& env) {
+  Scene s = echo_scene(0x71, 0, 100.5);
+  add_echo(s, range_for(s, 260.75), 0, 2);
+  env.converter.config.amplitude = 12000;
+  env.converter.config.period = int(s.pri);
+  EchoRun r = echo_run(env, s, 6, 0.01, "zero velocity");
+
+  // Identical gate input must give bit-identical windows
+  const auto& markers = r.dbl.marker_clocks;
+  int64_t span = int64_t(s.gate_width) + 400;
+  for (size_t k = 1; k < markers.size(); ++k) {
+    for (int64_t i = 0; i < span; ++i) {
+      size_t a = size_t(markers[0] + i);
+      size_t b = size_t(markers[k] + i);
+      if (b >= env.output.size()) break;
+      bool same = true;
+      for (int l = 0; l < kLanes; ++l) same = same && env.output[a].dac.lane[l] == env.output[b].dac.lane[l];
+      if (!same) {
+        env.error("pulse " + std::to_string(k) + " differs from pulse 0 at window clock " + std::to_string(i));
+        break;
+      }
+    }
+  }
+}
+
+void test_full_scale_taps(Env& env) {
+  Scene s = quiet_scene(0x72);
+  for (int t = 0; t < 32; ++t) {
+    double d = 10.0 + 3.0 * t;
+    if (t == 0) {
+      add_echo(s, 100.0, d, 40000);
+    } else {
+      add_echo(s, range_for(s, d), d, 40000);
+    }
+  }
+  env.converter.config.full_scale = true;
+  EchoRun r = echo_run(env, s, 2, 0.01, "32 taps at full scale");
+  uint64_t expected = 0;
+  uint64_t seen = 0;
+  for (size_t m = 0; m < env.output.size() && m < r.dbl.out_double.size(); ++m) {
+    bool over = false;
+    for (int l = 0; l < kLanes; ++l) {
+      std::complex<double> y = r.dbl.out_double[m][l];
+      over = over || std::fabs(y.real()) > 32767.5 || std::fabs(y.imag()) > 32767.5;
+    }
+    expected += over;
+    seen += env.output[m].dac.ovr != 0;
+  }
+  if (expected == 0) env.error("stimulus does not saturate");
+  env.expect_eq("clocks with saturated lanes at the ports", expected, seen);
+  env.expect_eq("OUT_SAT counter", expected, counter(env, 16));
+}
+
+void test_window_limit(Env& env) {
+  Scene s = quiet_scene(0x73);
+  s.gate_delay = 0;
+  s.early = 0;
+  s.gate_width = s.pri - kWindowClocks - kGuardClocks;
+  add_echo(s, 100.0, double(tap_delay_max(kBuild)) - 0.5, 2);
+  echo_run(env, s, 3, 0.01, "scene at the WINDOW limit");
+}
+
+void test_shortest_pri(Env& env) {
+  Scene s = quiet_scene(0x74);
+  s.early = 384;
+  s.coarse_delay = 16384;
+  s.gate_width = 256;
+  s.cpi_len = 16;
+  add_echo(s, 100.0, double(samples_per_clock(kBuild)) * 16384 + 5.5, 2);
+  echo_run(env, s, 14, 0.01, "shortest PRI, longest D, widest early window");
+  check_log(env, {});
+}
+
+void test_bad_desc_mid_cpi(Env& env) {
+  Scene a = quiet_scene(0x75);
+  a.cpi_len = 16;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(a, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, 10, int(a.pri), 0, rng);
+  env.run(first + 3 * int64_t(a.pri) + 1000 - int64_t(env.input.size()));
+  Scene bad = quiet_scene(0x76);
+  expect_reject(env, "bad descriptor mid-CPI", REASON_CRC, env.load_scene(bad, kDescB, true), 0x75);
+  env.run(first + 10 * int64_t(a.pri) + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a, first));
+  const Scene* sp = &a;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(expected, 0, int64_t(env.output.size()), "old scene keeps running");
+  env.expect_eq("pulses", 10, triggers.pulses.size());
+}
+
+void test_reset_mid_pulse(Env& env) {
+  Scene s = echo_scene(0x77, 0, 6000.0 / (kBuild == Build::W ? 1 : 4));
+  s.gate_width = 1200;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, 2, int(s.pri), 0, rng);
+  env.run(first + int64_t(s.pri) + 700 - int64_t(env.input.size()));
+
+  // Reset inside the second pulse's gate, reload at once and trigger
+  bring_up(env);
+  env.expect_eq("reload", REASON_OK, env.load_scene(s, kDescA));
+  int64_t again = enable(env) + kFirstTriggerDelay;
+  periodic(env, again, 3, int(s.pri), 0, rng);
+  env.run(again + 3 * int64_t(s.pri) + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, again));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "after reset in mid-pulse");
+}
+
+// =============================================================================
+// Registry
+// =============================================================================
+
+Register r01("axil_after_reset", test_axil_after_reset);
+Register r02("first_scene", test_first_scene);
+Register r03("desc_rejects", test_desc_rejects);
+Register r04("jitter_quiet", test_jitter_quiet);
+Register r05("trigger_faults", test_trigger_faults_logged);
+Register r06("early_after_enable", test_early_after_enable);
+Register r07("lock_lost_rearm", test_lock_lost);
+Register r08("coarse_d0", test_coarse_d0);
+Register r09("coarse_d1", test_coarse_d1);
+Register r10("coarse_d16383", test_coarse_d16383);
+Register r11("coarse_d16384", test_coarse_d16384);
+Register r12("latency", test_latency);
+Register r13("zero_velocity", test_zero_velocity);
+Register r14("full_scale_taps", test_full_scale_taps);
+Register r15("window_limit", test_window_limit);
+Register r16("shortest_pri", test_shortest_pri);
+Register r17("bad_desc_mid_cpi", test_bad_desc_mid_cpi);
+Register r18("reset_mid_pulse", test_reset_mid_pulse);
+
+}  // namespace
+}  // namespace tb
