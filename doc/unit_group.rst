@@ -78,8 +78,9 @@ next clock until the set has been written to the queue (or discarded, see
 3.7). Contributions may arrive from the clock after ``i_compute``, in any
 pattern of valid lanes, and ``i_set_end`` follows one clock after the last of
 them. A set without contributions has ``i_set_end`` alone. ``i_compute``
-must not be given while ``o_busy`` is high, and contributions and
-``i_set_end`` are only given between ``i_compute`` and ``i_set_end``.
+must not be given while ``o_busy`` is high, and is ignored if it is.
+Contributions and ``i_set_end`` are only given between ``i_compute`` and
+``i_set_end``, and are ignored elsewhere.
 
 3.2 Admission
 -------------
@@ -221,7 +222,7 @@ the same clock). ``o_set_header`` holds its value until the next
 
 The queue is checked just before the write sequence begins. If it holds 8
 sets then, the finished set is discarded: nothing is written, ``o_set_done``
-stays low, and only the strobes of 3.6 are given. This cannot happen while
+stays low, and of the strobes of 3.6 only ``CNT_DROPPED`` can be given. This cannot happen while
 at most seven sets are in flight, and an assertion checks that it never
 does.
 

@@ -208,7 +208,9 @@ module prt_group
   logic [COUNT_FIELD_W-1:0] dropped_r;
   logic [COUNT_FIELD_W-1:0] saturations_r;
   logic [    ROW_SAT_W-1:0] row_saturations;
-  logic                     row_count_en;
+  logic [    ROW_SAT_W-1:0] word_saturations_r;
+  logic [COUNT_FIELD_W-1:0] set_saturations;
+  logic                     write_en;
 
   function automatic logic [COUNT_FIELD_W-1:0] add_saturate(input logic [COUNT_FIELD_W-1:0] count,
                                                             input logic [ROW_SAT_W-1:0] increment);
@@ -227,8 +229,8 @@ module prt_group
           contributions_r, ROW_SAT_W'(in_valid_r[0]) + ROW_SAT_W'(in_valid_r[1])
       );
       dropped_r <= add_saturate(dropped_r, ROW_SAT_W'(match_drop[0]) + ROW_SAT_W'(match_drop[1]));
-      if (row_count_en) begin
-        saturations_r <= add_saturate(saturations_r, row_saturations);
+      if (write_en) begin
+        saturations_r <= add_saturate(saturations_r, word_saturations_r);
       end
     end
   end
@@ -249,7 +251,6 @@ module prt_group
   logic        [TAP_INDEX_W-1:0] word_slot_r;
   slot_t                         word;
   slot_t                         word_r;
-  logic                          write_en;
   set_header_t                   header;
 
   // The queue RAM has one port and the taps read without a ready, so the
@@ -318,24 +319,26 @@ module prt_group
     end
   end
 
-  assign row_count_en = advance && row_valid_r;
-
   always_ff @(posedge i_clk) begin
     if (advance) begin
       word_slot_r <= row_slot_r;
       word_r <= word;
+      word_saturations_r <= row_saturations;
     end
   end
 
   assign write_en = word_valid_r && advance;
-  assign commit   = write_en && (word_slot_r == TAP_INDEX_W'(TAPS - 1));
+  assign commit = write_en && (word_slot_r == TAP_INDEX_W'(TAPS - 1));
+
+  // The last slot's saturations join the count in the commit clock
+  assign set_saturations = add_saturate(saturations_r, word_saturations_r);
 
   always_comb begin
     header.info = info_r;
     header.contributions = contributions_r;
     header.dropped = dropped_r;
     header.dropped_power = dropped_power;
-    header.coef_saturations = saturations_r;
+    header.coef_saturations = set_saturations;
   end
 
   // ===========================================================================
@@ -385,7 +388,7 @@ module prt_group
       o_count <= '0;
       if (commit || discard) begin
         o_count[CNT_DROPPED]  <= (dropped_r != '0);
-        o_count[CNT_COEF_SAT] <= (saturations_r != '0);
+        o_count[CNT_COEF_SAT] <= commit && (set_saturations != '0);
       end
     end
   end
