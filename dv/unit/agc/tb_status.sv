@@ -1,0 +1,199 @@
+// =============================================================================
+// tb_status.sv : status record smoke test
+// =============================================================================
+
+module tb_status;
+  import prt_pkg::*;
+
+  localparam int DRAIN_CLOCKS = 2084;
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+
+  logic                               clk = 1'b0;
+  logic                               rst_n = 1'b0;
+  scene_t          [             1:0] scene;
+  timing_report_t                     timing_report;
+  ingress_report_t                    ingress_report;
+  logic                               set_done;
+  set_header_t                        set_header;
+  marker_t                            out_marker;
+  logic            [             2:0] out_saturations;
+  logic            [GAIN_SHIFT_W-1:0] gain_shift;
+  logic            [ GAIN_FINE_W-1:0] gain_fine;
+  logic                               idle;
+  logic                               record_valid;
+  status_rec_t                        record;
+
+  always #1 clk = ~clk;
+
+  prt_status u_status (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_scene          (scene),
+      .i_timing_report  (timing_report),
+      .i_ingress_report (ingress_report),
+      .i_set_done       (set_done),
+      .i_set_header     (set_header),
+      .i_out_marker     (out_marker),
+      .i_out_saturations(out_saturations),
+      .i_gain_shift     (gain_shift),
+      .i_gain_fine      (gain_fine),
+      .i_idle           (idle),
+      .o_record_valid   (record_valid),
+      .o_record         (record)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  int records = 0;
+  status_rec_t seen[$];
+
+  task automatic check(string what, longint want, longint got);
+    if (want == got) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR %s expected %0d seen %0d", what, want, got);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && record_valid) seen.push_back(record);
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic step(int clocks = 1);
+    repeat (clocks) begin
+      @(posedge clk);
+      #0.5;
+      timing_report = '0;
+      ingress_report = '0;
+      set_done = 1'b0;
+      set_header = '0;
+      out_marker = '0;
+      out_saturations = '0;
+    end
+  endtask
+
+  task automatic marker_out(int cpi, logic first, logic set_present, logic bank);
+    out_marker.valid = 1'b1;
+    out_marker.set_present = set_present;
+    out_marker.info.cpi = 16'(cpi);
+    out_marker.info.cpi_first = first;
+    out_marker.info.bank = bank;
+    step();
+  endtask
+
+  initial begin
+    scene = '0;
+    scene[0].scene_id = 32'hABCD_0001;
+    scene[0].cpi_len = 11'd2;
+    scene[1].scene_id = 32'hABCD_0002;
+    scene[1].cpi_len = 11'd3;
+    gain_shift = 6'd19;
+    gain_fine = 16'h8123;
+    idle = 1'b0;
+    step(4);
+    rst_n = 1'b1;
+    step(4);
+
+    // Reports ahead of the output for CPIs 5, 6 and 21 (same table entry as 5)
+    timing_report.valid = 1'b1;
+    timing_report.info.cpi = 16'd5;
+    timing_report.glitch = 1'b1;
+    timing_report.early = 1'b1;
+    step();
+    ingress_report.valid = 1'b1;
+    ingress_report.info.cpi = 16'd5;
+    ingress_report.overrange = 16'd3;
+    ingress_report.gaps = 16'd2;
+    set_done = 1'b1;
+    set_header.info.cpi = 16'd5;
+    set_header.dropped = 12'd7;
+    set_header.dropped_power = 32'd1000;
+    set_header.coef_saturations = 12'd4;
+    step();
+    set_done = 1'b1;
+    set_header.info.cpi = 16'd5;
+    set_header.dropped = 12'd1;
+    set_header.dropped_power = 32'hFFFF_FF00;
+    step();
+    ingress_report.valid = 1'b1;
+    ingress_report.info.cpi = 16'd5;
+    ingress_report.overrange = 16'hFFFF;
+    step();
+    set_done = 1'b1;
+    set_header.info.cpi = 16'd6;
+    set_header.dropped = 12'd9;
+    step(10);
+
+    // CPI 5 at the output: two pulses, one without its set, saturations
+    marker_out(5, 1'b1, 1'b1, 1'b0);
+    out_saturations = 3'd2;
+    step();
+    out_saturations = 3'd4;
+    step(20);
+    marker_out(5, 1'b0, 1'b0, 1'b0);
+    out_saturations = 3'd1;
+    step(30);
+
+    // CPI 6 opens with a saturation in its own first clock
+    gain_shift = 6'd25;
+    out_saturations = 3'd3;
+    marker_out(6, 1'b1, 1'b1, 1'b1);
+    step(5);
+
+    // A report for CPI 21 reuses the entry of CPI 5
+    set_done = 1'b1;
+    set_header.info.cpi = 16'd21;
+    set_header.dropped = 12'd2;
+    step(5);
+
+    // Drain with CPI 6 cut short after one pulse of three
+    idle = 1'b1;
+    step(DRAIN_CLOCKS + 10);
+    idle = 1'b0;
+    step(5);
+
+    check("records", 2, seen.size());
+    if (seen.size() >= 1) begin
+      check("cpi", 5, seen[0].cpi);
+      check("scene", 32'hABCD_0001, seen[0].scene_id);
+      check("pulses", 2, seen[0].pulses);
+      check("broken", 0, seen[0].broken);
+      check("gain shift", 19, seen[0].gain_shift);
+      check("gain fine", 16'h8123, seen[0].gain_fine);
+      check("dropped", 8, seen[0].dropped);
+      check("dropped power", 32'hFFFF_FFFF, seen[0].dropped_power);
+      check("coefficient saturations", 4, seen[0].coef_saturations);
+      check("output saturations", 7, seen[0].out_saturations);
+      check("overrange", 16'hFFFF, seen[0].overrange);
+      check("gaps", 2, seen[0].gaps);
+      check("trigger faults", 2, seen[0].trigger_faults);
+      check("set faults", 1, seen[0].set_faults);
+    end
+    if (seen.size() >= 2) begin
+      check("cpi", 6, seen[1].cpi);
+      check("scene", 32'hABCD_0002, seen[1].scene_id);
+      check("pulses", 1, seen[1].pulses);
+      check("broken", 1, seen[1].broken);
+      check("gain shift", 25, seen[1].gain_shift);
+      check("dropped", 9, seen[1].dropped);
+      check("output saturations", 3, seen[1].out_saturations);
+      check("trigger faults", 0, seen[1].trigger_faults);
+      check("set faults", 0, seen[1].set_faults);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
