@@ -76,6 +76,12 @@ module prt_geom
   localparam int OUT_DEPTH = 64;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
+  // Flop memories stop at 4,096 bits in synthesis, so the output queue is two
+  // queues side by side, each with half of the record
+  localparam int REC_W = $bits(scat_rec_t);
+  localparam int OUT_LANES = 2;
+  localparam int OUT_LANE_W = (REC_W + OUT_LANES - 1) / OUT_LANES;
+
   // Queue entry: target index, scatterer count, swerling, rcs, y, x
   localparam int ENTRY_W = TARGET_INDEX_W + 3 + 1 + RCS_W + 2 * POS_W;
 
@@ -713,19 +719,24 @@ module prt_geom
 
   assign {root_end, root_target, root_scatterer, root_paths, root_swerling, root_rcs, root_out} = root_tag;
 
-  logic                        tail_valid_r;
-  logic                        tail_end_r;
-  scat_rec_t                   tail_rec_r;
-  logic                        hold_valid_r;
-  logic                        hold_valid_nxt;
-  scat_rec_t                   hold_r;
-  scat_rec_t                   hold_nxt;
-  scat_rec_t                   out_push_data;
-  logic                        out_push_ready;
-  logic                        out_pop_valid;
-  scat_rec_t                   out_pop_data;
-  logic      [OUT_COUNT_W-1:0] out_count;
-  scat_rec_t                   scat_r;
+  logic                                 tail_valid_r;
+  logic                                 tail_end_r;
+  scat_rec_t                            tail_rec_r;
+  logic                                 hold_valid_r;
+  logic                                 hold_valid_nxt;
+  scat_rec_t                            hold_r;
+  scat_rec_t                            hold_nxt;
+  scat_rec_t                            out_push_data;
+  logic                                 out_push_ready;
+  logic                                 out_pop_valid;
+  scat_rec_t                            out_pop_data;
+  logic      [         OUT_COUNT_W-1:0] out_count;
+  logic      [OUT_LANES*OUT_LANE_W-1:0] out_push_word;
+  logic      [OUT_LANES*OUT_LANE_W-1:0] out_pop_word;
+  logic      [           OUT_LANES-1:0] lane_push_ready;
+  logic      [           OUT_LANES-1:0] lane_pop_valid;
+  logic      [         OUT_COUNT_W-1:0] lane_count      [OUT_LANES];
+  scat_rec_t                            scat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -794,21 +805,30 @@ module prt_geom
   assign room = (int'(out_count) + int'(reserved_r) < OUT_DEPTH);
   assign out_pop = out_pop_valid && (credits_r != '0);
 
-  prt_fifo #(
-      .WIDTH($bits(scat_rec_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(out_push),
-      .o_push_ready(out_push_ready),
-      .i_push_data (out_push_data),
-      .o_pop_valid (out_pop_valid),
-      .i_pop_ready (out_pop),
-      .o_pop_data  (out_pop_data),
-      .o_count     (out_count)
-  );
+  assign out_push_word = (OUT_LANES * OUT_LANE_W)'(out_push_data);
+
+  for (genvar lane = 0; lane < OUT_LANES; lane++) begin : g_out_lane
+    prt_fifo #(
+        .WIDTH(OUT_LANE_W),
+        .DEPTH(OUT_DEPTH)
+    ) u_out (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (1'b0),
+        .i_push_valid(out_push),
+        .o_push_ready(lane_push_ready[lane]),
+        .i_push_data (out_push_word[lane*OUT_LANE_W+:OUT_LANE_W]),
+        .o_pop_valid (lane_pop_valid[lane]),
+        .i_pop_ready (out_pop),
+        .o_pop_data  (out_pop_word[lane*OUT_LANE_W+:OUT_LANE_W]),
+        .o_count     (lane_count[lane])
+    );
+  end
+
+  assign out_push_ready = &lane_push_ready;
+  assign out_pop_valid = lane_pop_valid[0];
+  assign out_pop_data = scat_rec_t'(out_pop_word[REC_W-1:0]);
+  assign out_count = lane_count[0];
 
   assign o_scat = scat_r;
 
@@ -870,6 +890,11 @@ module prt_geom
 
   a_out_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_ready);
+
+  a_lanes_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lane_count[1] == lane_count[0]) && (lane_pop_valid[1] == lane_pop_valid[0])
+  );
 
   a_room_bound :
   assert property (
