@@ -45,7 +45,7 @@ module prt_tap_prefetch
 
   tap_delay_t tap_r;
   tap_delay_t tap_nxt;
-  logic [GROUP_DELAY_W-1:0] lag_base;
+  logic [GROUP_DELAY_W:0] lag_base;
 
   always_comb begin
     tap_nxt = '0;
@@ -59,7 +59,8 @@ module prt_tap_prefetch
       end
     end
     tap_nxt.broadcast = (tap_nxt.group_delay <= GROUP_DELAY_W'(BROADCAST_MAX_DELAY));
-    lag_base = tap_nxt.group_delay + GROUP_DELAY_W'(LAG_BIAS) - GROUP_DELAY_W'(COPY_TAP);
+    lag_base = (GROUP_DELAY_W + 1)'(tap_nxt.group_delay) + (GROUP_DELAY_W + 1)'(LAG_BIAS)
+        - (GROUP_DELAY_W + 1)'(COPY_TAP);
     if (!tap_nxt.broadcast) begin
       tap_nxt.lag = LAG_W'(lag_base >> FRAME_PHASE_W);
     end
@@ -86,6 +87,7 @@ module prt_tap_prefetch
   logic  [BUFFER_PTR_W-1:0] rd_ptr_r;
   logic  [BUFFER_PTR_W-1:0] count_r;
   logic  [WORD_INDEX_W-1:0] next_word_r;
+  logic                     started_r;
   logic                     push;
   logic                     pop;
   word_t                    push_word;
@@ -95,9 +97,13 @@ module prt_tap_prefetch
   endfunction
 
   // Only the next word the tap needs is taken, so words of an earlier pulse
-  // and reads issued before the restart fall through.
+  // and reads issued before the restart fall through. Nothing is taken
+  // before the first restart after reset, since nothing would pop it.
   always_comb begin
-    if (tap_r.broadcast) begin
+    if (!started_r) begin
+      push = 1'b0;
+      push_word = i_bcast_word;
+    end else if (tap_r.broadcast) begin
       push = i_bcast_new && (i_bcast_index == next_word_r);
       push_word = i_bcast_word;
     end else begin
@@ -108,11 +114,13 @@ module prt_tap_prefetch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      started_r <= 1'b0;
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r <= '0;
       next_word_r <= '0;
     end else if (i_restart) begin
+      started_r <= 1'b1;
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r <= '0;
@@ -153,6 +161,7 @@ module prt_tap_prefetch
   group_t                     carry_r;
   group_t                     now_r;
   group_t                     prev_r;
+  logic   [LANE_OFFSET_W-1:0] lane_offset_q;
 
   assign source_group = i_read_group - GROUP_INDEX_W'(tap_r.group_delay);
   assign slot = source_group[WORD_SLOT_W-1:0];
@@ -170,7 +179,8 @@ module prt_tap_prefetch
     if (pop) begin
       carry_r <= group_now;
     end
-    now_r  <= mask_now ? '0 : group_now;
+    lane_offset_q <= tap_r.lane_offset;
+    now_r <= mask_now ? '0 : group_now;
     prev_r <= mask_prev ? '0 : group_prev;
   end
 
@@ -187,8 +197,8 @@ module prt_tap_prefetch
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (BUILD == BUILD_W) begin
-        x0_r[lane] <= pair[LANES+lane-int'(tap_r.lane_offset)];
-        x1_r[lane] <= pair[LANES-1+lane-int'(tap_r.lane_offset)];
+        x0_r[lane] <= pair[LANES+lane-int'(lane_offset_q)];
+        x1_r[lane] <= pair[LANES-1+lane-int'(lane_offset_q)];
       end else begin
         x0_r[lane] <= now_r[lane];
         x1_r[lane] <= prev_r[lane];

@@ -125,11 +125,12 @@ module prt_window
   logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr;
   logic [BANKS-1:0][     WORD_W-1:0] bank_rdata;
 
+  // No access while in reset, whatever the registers hold
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_write[bank] = bcast_new_r && (bcast_index_r[0] == 1'(bank));
       bank_read[bank] = issue_en_r && (issue_bank_r == 1'(bank));
-      bank_en[bank] = bank_write[bank] || bank_read[bank];
+      bank_en[bank] = i_rst_n && (bank_write[bank] || bank_read[bank]);
       bank_addr[bank] = bank_write[bank] ? bcast_addr_r : issue_addr_r;
     end
   end

@@ -1,0 +1,552 @@
+// =============================================================================
+// tb_taps_smoke.cpp : tap bank smoke test against an output-equation model
+// =============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vprt_taps.h"
+#include "verilated.h"
+
+#ifndef TAPS_BUILD_M
+#define TAPS_BUILD_M 0
+#endif
+
+// =============================================================================
+// Constants from the tap bank specification
+// =============================================================================
+
+static const bool BUILD_M = TAPS_BUILD_M != 0;
+static const int TAPS = 32;
+static const int LANES = 4;
+static const int LATENCY = 26;
+static const int ZERO_BEFORE_MARKER = 14;
+static const int MARKER_STAGES = 26;
+static const int LOG_SET_LATE = 9;
+static const int LOG_SET_STALE = 10;
+static const int CNT_SET_LATE = 10;
+static const int CNT_SET_STALE = 11;
+
+// =============================================================================
+// Bit packing helpers
+// =============================================================================
+
+template <typename W>
+static void put_bits(W& wide, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    int pos = lsb + bit;
+    uint32_t mask = 1u << (pos % 32);
+    if ((value >> bit) & 1) {
+      wide[pos / 32] |= mask;
+    } else {
+      wide[pos / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename W>
+static uint64_t get_bits(const W& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int pos = lsb + bit;
+    value |= static_cast<uint64_t>((wide[pos / 32] >> (pos % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+static int64_t sign_extend(uint64_t value, int width) {
+  uint64_t sign = 1ull << (width - 1);
+  return static_cast<int64_t>((value ^ sign) - sign);
+}
+
+// =============================================================================
+// Sets and stimulus
+// =============================================================================
+
+struct Coef {
+  int re = 0;
+  int im = 0;
+};
+
+struct Slot {
+  bool valid = false;
+  int delay = 0;
+  Coef w0[4];
+  Coef w1[4];
+};
+
+struct Set {
+  uint16_t pulse = 0;
+  Slot slot[TAPS];
+};
+
+struct Sample {
+  int re = 0;
+  int im = 0;
+};
+
+struct Group {
+  Sample lane[LANES];
+};
+
+struct Marker {
+  int group = 0;
+  uint16_t pulse = 0;
+  bool present = false;
+  Set set;
+};
+
+struct QueueEntry {
+  int push_clock = 0;
+  Set set;
+};
+
+struct LogEntry {
+  int code = 0;
+  uint16_t pulse = 0;
+  uint32_t info = 0;
+};
+
+struct Scenario {
+  std::vector<Group> data;
+  std::vector<Marker> markers;
+  std::vector<QueueEntry> queue;
+  std::vector<LogEntry> log;
+};
+
+static std::mt19937 rng;
+
+static int random_range(int low, int high) {
+  return std::uniform_int_distribution<int>(low, high)(rng);
+}
+
+static Coef random_coef() {
+  Coef coef;
+  coef.re = random_range(-(1 << 17), (1 << 17) - 1);
+  coef.im = random_range(-(1 << 17), (1 << 17) - 1);
+  return coef;
+}
+
+static Set random_set(uint16_t pulse, const std::vector<int>& delays) {
+  Set set;
+  set.pulse = pulse;
+  for (int tap = 0; tap < TAPS; tap++) {
+    Slot& slot = set.slot[tap];
+    slot.valid = tap < static_cast<int>(delays.size()) && delays[tap] >= 0;
+    slot.delay = slot.valid ? delays[tap] : random_range(0, 8191);
+    for (int ch = 0; ch < 4; ch++) {
+      bool used = BUILD_M || ch == 0;
+      slot.w0[ch] = used ? random_coef() : Coef();
+      slot.w1[ch] = used ? random_coef() : Coef();
+    }
+  }
+  return set;
+}
+
+static void fill_random(Scenario& scenario, int first, int count) {
+  for (int group = first; group < first + count; group++) {
+    for (int lane = 0; lane < LANES; lane++) {
+      scenario.data[group].lane[lane].re = random_range(-32768, 32767);
+      scenario.data[group].lane[lane].im = random_range(-32768, 32767);
+    }
+  }
+}
+
+// =============================================================================
+// Reference: the output equation of the specification
+// =============================================================================
+
+static bool slot_usable(const Slot& slot) {
+  return slot.valid && (!BUILD_M || slot.delay <= 2047);
+}
+
+static Sample sample_at(const Scenario& scenario, int first_group, int group, int lane) {
+  if (group < first_group || group < 0 || group >= static_cast<int>(scenario.data.size())) {
+    return Sample();
+  }
+  return scenario.data[group].lane[lane];
+}
+
+// Sample i of the single W channel, zero before the pulse's first group
+static Sample w_sample(const Scenario& scenario, int first_group, int64_t index) {
+  if (index < 0) {
+    return Sample();
+  }
+  return sample_at(scenario, first_group, static_cast<int>(index / 4), static_cast<int>(index % 4));
+}
+
+static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES], int64_t im[LANES]) {
+  for (int lane = 0; lane < LANES; lane++) {
+    re[lane] = 0;
+    im[lane] = 0;
+  }
+  const Marker* current = nullptr;
+  for (const Marker& marker : scenario.markers) {
+    if (marker.group <= group) {
+      current = &marker;
+    } else if (group >= marker.group - ZERO_BEFORE_MARKER) {
+      return;
+    }
+  }
+  if (current == nullptr || !current->present) {
+    return;
+  }
+  for (int tap = 0; tap < TAPS; tap++) {
+    const Slot& slot = current->set.slot[tap];
+    if (!slot_usable(slot)) {
+      continue;
+    }
+    for (int lane = 0; lane < LANES; lane++) {
+      Sample x0;
+      Sample x1;
+      int ch = BUILD_M ? lane : 0;
+      if (BUILD_M) {
+        x0 = sample_at(scenario, current->group, group - slot.delay, lane);
+        x1 = sample_at(scenario, current->group, group - slot.delay - 1, lane);
+      } else {
+        int64_t index = 4ll * group + lane - slot.delay;
+        x0 = w_sample(scenario, current->group, index);
+        x1 = w_sample(scenario, current->group, index - 1);
+      }
+      const Coef& w0 = slot.w0[ch];
+      const Coef& w1 = slot.w1[ch];
+      re[lane] += int64_t(w0.re) * x0.re - int64_t(w0.im) * x0.im + int64_t(w1.re) * x1.re -
+                  int64_t(w1.im) * x1.im;
+      im[lane] += int64_t(w0.re) * x0.im + int64_t(w0.im) * x0.re + int64_t(w1.re) * x1.im +
+                  int64_t(w1.im) * x1.re;
+    }
+  }
+}
+
+// =============================================================================
+// Scenarios
+// =============================================================================
+
+// One tap, an impulse, d = 0 then d = 100
+static Scenario impulse_scenario() {
+  Scenario scenario;
+  const int pulse_clocks = 400;
+  scenario.data.resize(3 * pulse_clocks + 200);
+  for (int pulse = 0; pulse < 2; pulse++) {
+    Marker marker;
+    marker.group = 100 + pulse * pulse_clocks;
+    marker.pulse = static_cast<uint16_t>(7 + pulse);
+    marker.present = true;
+    marker.set = random_set(marker.pulse, {pulse == 0 ? 0 : 100});
+    scenario.markers.push_back(marker);
+    scenario.queue.push_back({pulse == 0 ? 10 : marker.group - 150, marker.set});
+    scenario.data[marker.group + 3].lane[2].re = 12345;
+    scenario.data[marker.group + 3].lane[2].im = -2222;
+  }
+  return scenario;
+}
+
+static int max_delay() {
+  return BUILD_M ? 2046 : 8190;
+}
+
+static std::vector<int> random_delays(int pulse) {
+  std::vector<int> delays;
+  if (pulse % 2 == 0) {
+    // Small delays around the broadcast limit, then the largest
+    int fixed[] = {0, 1, 2, 3, 4, 5, 36, 37, 38, 39, 40, 41, 42, 43, 44, 45};
+    for (int d : fixed) {
+      delays.push_back(BUILD_M ? d / 4 + (d % 4) * 3 : d);
+    }
+    delays.push_back(max_delay());
+    delays.push_back(max_delay() - 1);
+    delays.push_back(100);
+    delays.push_back(-1);
+  } else {
+    // Large delays, then the small ones the previous pulse held large
+    delays.push_back(max_delay());
+    delays.push_back(0);
+    delays.push_back(max_delay() - 3);
+    delays.push_back(1);
+  }
+  while (delays.size() < TAPS) {
+    delays.push_back(random_range(0, 5) == 0 ? -1 : random_range(0, max_delay()));
+  }
+  if (BUILD_M) {
+    delays[TAPS - 1] = 3000;
+  }
+  return delays;
+}
+
+static Scenario random_scenario() {
+  Scenario scenario;
+  const int gate = 300;
+  const int spacing[] = {2700, 1200, 2500, 2600, 600, 2600, 2400};
+  const int markers = 7;
+  int group = 120;
+  std::vector<int> starts;
+  for (int pulse = 0; pulse < markers; pulse++) {
+    starts.push_back(group);
+    group += spacing[pulse];
+  }
+  scenario.data.resize(group + 2200);
+
+  for (int pulse = 0; pulse < markers; pulse++) {
+    Marker marker;
+    marker.group = starts[pulse];
+    marker.pulse = static_cast<uint16_t>(0xfffd + pulse);
+    marker.set = random_set(marker.pulse, random_delays(pulse));
+    fill_random(scenario, marker.group, gate);
+
+    // Nonzero input just before a marker, which the pulse must not see
+    if (pulse == 2) {
+      fill_random(scenario, marker.group - 40, 40);
+    }
+
+    int early = (pulse == 0) ? 5 : starts[pulse] - 200;
+    switch (pulse) {
+      case 2:
+        // Set queued after its marker: late, then stale
+        marker.present = false;
+        scenario.queue.push_back({marker.group + 60, marker.set});
+        scenario.log.push_back({LOG_SET_LATE, marker.pulse, 0});
+        scenario.log.push_back({LOG_SET_STALE, marker.pulse, marker.pulse});
+        break;
+      case 4: {
+        // The shadow holds this pulse's set, but the marker skips to the next
+        // pulse number, so the marker is late and the shadow set is stale
+        marker.present = false;
+        scenario.queue.push_back({early, marker.set});
+        uint16_t skipped = marker.pulse;
+        marker.pulse = static_cast<uint16_t>(marker.pulse + 1);
+        scenario.log.push_back({LOG_SET_LATE, marker.pulse, 0});
+        scenario.log.push_back({LOG_SET_STALE, skipped, skipped});
+        break;
+      }
+      default:
+        marker.present = true;
+        if (pulse > 4) {
+          marker.pulse = static_cast<uint16_t>(marker.pulse + 1);
+          marker.set.pulse = marker.pulse;
+        }
+        scenario.queue.push_back({early, marker.set});
+        break;
+    }
+    scenario.markers.push_back(marker);
+  }
+  return scenario;
+}
+
+// =============================================================================
+// Harness
+// =============================================================================
+
+static int passed = 0;
+static int failed = 0;
+static int reported = 0;
+
+static void check(bool ok, const char* what, int clock) {
+  if (ok) {
+    passed++;
+    return;
+  }
+  failed++;
+  if (reported++ < 20) {
+    std::printf("ERROR clock %d: %s\n", clock, what);
+  }
+}
+
+static void pack_slot(Vprt_taps* dut, const Slot& slot) {
+  auto& wide = dut->i_setq_rd_data;
+  for (int word = 0; word < 10; word++) {
+    wide[word] = 0;
+  }
+  for (int ch = 0; ch < 4; ch++) {
+    put_bits(wide, 36 * ch, 18, static_cast<uint32_t>(slot.w0[ch].re));
+    put_bits(wide, 36 * ch + 18, 18, static_cast<uint32_t>(slot.w0[ch].im));
+    put_bits(wide, 144 + 36 * ch, 18, static_cast<uint32_t>(slot.w1[ch].re));
+    put_bits(wide, 144 + 36 * ch + 18, 18, static_cast<uint32_t>(slot.w1[ch].im));
+  }
+  put_bits(wide, 288, 13, static_cast<uint32_t>(slot.delay));
+  put_bits(wide, 301, 1, slot.valid ? 1 : 0);
+}
+
+static VerilatedContext* context = nullptr;
+
+static void tick(Vprt_taps* dut) {
+  dut->i_clk = 0;
+  dut->eval();
+  context->timeInc(1);
+  dut->i_clk = 1;
+  dut->eval();
+  context->timeInc(1);
+}
+
+static void run(const Scenario& scenario) {
+  Vprt_taps* dut = new Vprt_taps{context};
+  const int clocks = static_cast<int>(scenario.data.size()) + LATENCY + 4;
+
+  // Reset
+  dut->i_rst_n = 0;
+  dut->i_flush = 0;
+  dut->i_marker = 0;
+  dut->i_setq_valid = 0;
+  for (int word = 0; word < 4; word++) {
+    dut->i_data[word] = 0;
+  }
+  dut->i_clk = 0;
+  dut->eval();
+  context->timeInc(1);
+  for (int clock = 0; clock < 20; clock++) {
+    tick(dut);
+  }
+  dut->i_rst_n = 1;
+
+  std::deque<Set> queue;
+  size_t next_push = 0;
+  Slot read_data;
+  std::vector<LogEntry> logged;
+  int late_strobes = 0;
+  int stale_strobes = 0;
+  std::vector<QueueEntry> pushes = scenario.queue;
+
+  for (int clock = 0; clock < clocks; clock++) {
+    // Outputs of this clock
+    int group = clock - LATENCY;
+    int64_t re[LANES];
+    int64_t im[LANES];
+    expected_tree(scenario, group, re, im);
+    bool tree_ok = true;
+    for (int lane = 0; lane < LANES; lane++) {
+      int64_t got_re = sign_extend(get_bits(dut->o_tree, 82 * lane, 41), 41);
+      int64_t got_im = sign_extend(get_bits(dut->o_tree, 82 * lane + 41, 41), 41);
+      if (got_re != re[lane] || got_im != im[lane]) {
+        tree_ok = false;
+        if (reported < 20) {
+          std::printf("group %d lane %d: got %lld %lld expected %lld %lld\n", group, lane,
+                      static_cast<long long>(got_re), static_cast<long long>(got_im),
+                      static_cast<long long>(re[lane]), static_cast<long long>(im[lane]));
+        }
+      }
+    }
+    check(tree_ok, "tree output", clock);
+
+    uint64_t marker_out = dut->o_marker;
+    bool marker_valid = (marker_out >> 36) & 1;
+    const Marker* expected_marker = nullptr;
+    for (const Marker& marker : scenario.markers) {
+      if (marker.group == group) {
+        expected_marker = &marker;
+      }
+    }
+    if (expected_marker != nullptr) {
+      bool ok = marker_valid && (((marker_out >> 35) & 1) == (expected_marker->present ? 1u : 0u)) &&
+                (((marker_out >> 3) & 0xffff) == expected_marker->pulse);
+      check(ok, "marker", clock);
+    } else if (marker_valid) {
+      check(false, "marker without a marker group", clock);
+    }
+
+    uint64_t log = dut->o_log;
+    if ((log >> 53) & 1) {
+      logged.push_back({static_cast<int>((log >> 48) & 0x1f), static_cast<uint16_t>((log >> 32) & 0xffff),
+                        static_cast<uint32_t>(log & 0xffffffffu)});
+    }
+    late_strobes += (dut->o_count >> CNT_SET_LATE) & 1;
+    stale_strobes += (dut->o_count >> CNT_SET_STALE) & 1;
+
+    bool read_enable = dut->o_setq_rd_en;
+    int read_slot = dut->o_setq_rd_slot;
+    bool pop = dut->o_setq_pop;
+    if (read_enable || pop) {
+      check(!queue.empty(), "queue access while empty", clock);
+    }
+
+    // Inputs of this clock
+    while (next_push < pushes.size() && pushes[next_push].push_clock <= clock) {
+      queue.push_back(pushes[next_push].set);
+      next_push++;
+    }
+    for (int lane = 0; lane < LANES; lane++) {
+      Sample sample = clock < static_cast<int>(scenario.data.size()) ? scenario.data[clock].lane[lane] : Sample();
+      put_bits(dut->i_data, 32 * lane, 16, static_cast<uint16_t>(sample.re));
+      put_bits(dut->i_data, 32 * lane + 16, 16, static_cast<uint16_t>(sample.im));
+    }
+    dut->i_marker = 0;
+    for (const Marker& marker : scenario.markers) {
+      if (marker.group == clock) {
+        dut->i_marker = (1ull << 36) | (static_cast<uint64_t>(marker.pulse) << 3);
+      }
+    }
+    dut->i_setq_valid = !queue.empty();
+    for (int word = 0; word < 4; word++) {
+      dut->i_setq_header[word] = 0;
+    }
+    if (!queue.empty()) {
+      put_bits(dut->i_setq_header, 71, 16, queue.front().pulse);
+    }
+    pack_slot(dut, read_data);
+
+    tick(dut);
+
+    // Queue model after the edge
+    if (read_enable && !queue.empty()) {
+      read_data = queue.front().slot[read_slot];
+    }
+    if (pop && !queue.empty()) {
+      queue.pop_front();
+    }
+  }
+
+  // Log and counters
+  bool log_ok = logged.size() == scenario.log.size();
+  for (size_t entry = 0; log_ok && entry < logged.size(); entry++) {
+    log_ok = logged[entry].code == scenario.log[entry].code && logged[entry].pulse == scenario.log[entry].pulse &&
+             logged[entry].info == scenario.log[entry].info;
+  }
+  if (!log_ok) {
+    for (const LogEntry& entry : logged) {
+      std::printf("logged code %d pulse %u info %u\n", entry.code, entry.pulse, entry.info);
+    }
+  }
+  check(log_ok, "log entries", clocks);
+  int late = 0;
+  int stale = 0;
+  for (const LogEntry& entry : scenario.log) {
+    late += entry.code == LOG_SET_LATE;
+    stale += entry.code == LOG_SET_STALE;
+  }
+  check(late_strobes == late && stale_strobes == stale, "counter strobes", clocks);
+  check(queue.empty(), "every set consumed", clocks);
+
+  dut->final();
+  delete dut;
+}
+
+int main(int argc, char** argv) {
+  context = new VerilatedContext;
+  context->commandArgs(argc, argv);
+  std::string test = "random";
+  unsigned seed = 1;
+  for (int arg = 1; arg < argc; arg++) {
+    if (std::strncmp(argv[arg], "+test=", 6) == 0) {
+      test = argv[arg] + 6;
+    } else if (std::strncmp(argv[arg], "+seed=", 6) == 0) {
+      seed = static_cast<unsigned>(std::strtoul(argv[arg] + 6, nullptr, 0));
+    }
+  }
+  rng.seed(seed);
+
+  if (test == "impulse") {
+    run(impulse_scenario());
+  } else if (test == "random") {
+    run(random_scenario());
+  } else {
+    std::printf("ERROR unknown test %s\n", test.c_str());
+    failed++;
+  }
+
+  std::printf("%s %s build %s seed %u\n", failed == 0 ? "PASS" : "FAIL", test.c_str(), BUILD_M ? "M" : "W", seed);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
