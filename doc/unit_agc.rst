@@ -87,14 +87,16 @@ clutter and noise sum.
 5 Peak measurement
 ==================
 
-The peak P_n of CPI n is the largest |re| or |im| over the four lanes of
-every group of s that arrives on ``i_tree`` in clocks m_n to m_{n+1} − 15,
-where m_n is the arrival clock of the CPI-first marker of CPI n. |x| is
-taken as a 41-bit unsigned value, so −2^40 gives 2^40 and nothing saturates.
-The last 14 groups before the next CPI-first marker are not counted. They
-lie inside the quiet gap of ``GUARD_CLOCKS`` (64) that the scene rules keep
-before every release, so no echo is lost. The peak restarts with the marker's
-own group. Markers without ``cpi_first`` do not affect it.
+The peak P_n of CPI n is the largest magnitude of I or Q over the four lanes
+of every group of s that arrives on ``i_tree`` in clocks m_n to
+m_{n+1} − 15, where m_n is the arrival clock of the CPI-first marker of
+CPI n. The magnitude is taken as a 41-bit unsigned value, so −2^40 gives
+2^40 and nothing saturates. The last 14 groups before the next CPI-first
+marker are not counted. They lie inside the quiet gap of ``GUARD_CLOCKS``
+(64) that the scene rules keep before every release, so no echo is lost.
+The peak restarts with the marker's own group, and markers without
+``cpi_first`` do not affect it. Before the first CPI-first marker after
+reset, the peak covers every group that arrived after the reset.
 
 6 Gain selection
 ================
