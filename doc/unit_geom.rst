@@ -119,7 +119,9 @@ end of the set reaches it, because only then is it known whether it is the
 last one. The table gives the latency of a record that is followed at once
 by another record or by the end of the set, with a credit held. The last row
 holds for targets of four scatterers each and credits returned every clock,
-and gives 312 clocks for 256 scatterers. A compute command that
+and gives 312 clocks for 256 scatterers. Targets of one scatterer each are
+fetched at nearly one per clock, and 64 of them took 127 clocks in the
+testbench. A compute command that
 arrives while a walk is still being issued is an error, flagged by an
 assertion, and is ignored.
 
@@ -348,6 +350,7 @@ Case                        Stimulus
 ==========================  ===================================================
 Full set                    64 targets of 4 scatterers, credits every clock, latencies and set time
 Motion                      Five further pulses, the same pulse again, slow credits
+Single                      64 targets of one scatterer, set time
 Sparse                      One scatterer per target, trailing targets without scatterers
 Empty sets                  No targets, and targets without scatterers
 Edges                       Axes, the range limit from both sides, the platform itself
@@ -355,3 +358,22 @@ Reset                       Reset in the middle of a walk, then a new scene
 Random scenes               12 scenes in both banks, 6 pulses each, random credit rates
 Long motion                 40 pulses at full velocity and the largest PRI
 ==========================  ===================================================
+
+10 Implementation
+=================
+
+The unit was synthesized alone for ASAP7 at the slow corner with the block
+clock of 2,604 ps and 900 ps of delay on every port. The following table
+gives the result, whose timing is an estimate before placement.
+
+=====================  =====================================================
+Item                   Result
+=====================  =====================================================
+Cells                  58,390, of which 16,680 are registers
+Area                   14,509 µm², of which 5,504 µm² are the two RAM macros
+Slack                  +66 ps, from ``i_scene`` (PRI) through the step multiply
+Motion RAM             Two 64 × 136 arrays, each on one 256 × 256 macro
+=====================  =====================================================
+
+The output queue holds 64 records as two queues of 50 bits side by side,
+because a flop memory may hold at most 4,096 bits.

@@ -604,6 +604,15 @@ int main(int argc, char** argv) {
   bench.RunSet(sparse, 1, 107, true, "sparse first");
   bench.RunSet(sparse, 1, 108, false, "sparse next");
 
+  // One scatterer on every target, the fastest target rate
+  Scene single = RandomScene(rng, kTargets, 1, false);
+  for (int t = 0; t < kTargets; ++t) single.target[t].count = 1;
+  bench.Load(single, 0);
+  bench.RunSet(single, 0, 150, true, "single");
+  const long single_clocks = bench.last_set_clocks();
+  bench.Check(single_clocks <= kComputeToRead + 2 * kTargets + kReadToRecord,
+              "64 single scatterers in " + std::to_string(single_clocks) + " clocks");
+
   // Empty sets
   Scene empty = RandomScene(rng, 0, 4, false);
   bench.Load(empty, 0);
@@ -659,6 +668,7 @@ int main(int argc, char** argv) {
   std::printf("compute to first read %ld clocks, read to record %ld clocks, "
               "256 scatterers in %ld clocks\n",
               compute_to_read, read_to_record, full_clocks);
+  std::printf("64 targets of one scatterer in %ld clocks\n", single_clocks);
   std::printf("against double precision over %ld records with R >= 1 m: range %.3f LSB, "
               "look angle %.3f LSB, sin %.3f LSB\n",
               accuracy.samples, accuracy.range, accuracy.angle, accuracy.sin);
