@@ -312,7 +312,11 @@ module prt_coarse
 
   logic [WORD_ADDR_W-1:0] ram_addr;
   logic [     WORD_W-1:0] ram_rdata;
+  logic                   ram_en;
 
+  // The enable flops are unknown until the first reset edge, so reset gates
+  // the RAM to keep it from being written in reset
+  assign ram_en   = i_rst_n && (wr_valid_r || ram_re);
   assign ram_addr = wr_valid_r ? wr_word_addr_r : rd_word_r;
 
   prt_ram_sp #(
@@ -320,7 +324,7 @@ module prt_coarse
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_en   (wr_valid_r || ram_re),
+      .i_en   (ram_en),
       .i_we   (wr_valid_r),
       .i_addr (ram_addr),
       .i_wdata(wr_word_r),
