@@ -316,14 +316,14 @@ Output queue                Reserved entries never exceed the free entries
 The unit testbench compares every record with a bit-true model written from
 this specification, and the records of scatterers with R of 1 m and more
 also with double precision. The following table gives the worst errors
-against double precision over seeds 1 to 4 (about 25,000 such records), and
+against double precision over seeds 1 to 4 (27,428 such records), and
 the bounds that follow from the algorithm.
 
 =====================  ===================  =================================
 Quantity               Worst case measured  Bound from the algorithm
 =====================  ===================  =================================
 R                      0.500 LSB            0.5 LSB
-look_angle             0.580 LSB            0.5 LSB rounding + 0.12 LSB
+look_angle             0.581 LSB            0.5 LSB rounding + 0.12 LSB
 sin_look               1.493 LSB            0.5 LSB rounding + 1.2 LSB
 =====================  ===================  =================================
 
@@ -354,7 +354,7 @@ Single                      64 targets of one scatterer, set time
 Sparse                      One scatterer per target, trailing targets without scatterers
 Empty sets                  No targets, and targets without scatterers
 Edges                       Axes, the range limit from both sides, the platform itself
-Reset                       Reset in the middle of a walk, then a new scene
+Reset                       Reset in the middle of a walk, then a scene-first compute in the first clock after it
 Random scenes               12 scenes in both banks, 6 pulses each, random credit rates
 Long motion                 40 pulses at full velocity and the largest PRI
 ==========================  ===================================================

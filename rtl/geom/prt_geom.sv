@@ -45,6 +45,9 @@ module prt_geom
   localparam int STEP_W = VEL_W + PRI_W + 1;
   localparam int MOTION_W = PULSE_W + 2 * ACC_W;
   localparam int COUNT_W = TARGET_INDEX_W + 1;
+  localparam int SCAT_W = $clog2(MAX_SCATTERERS);
+  localparam int SCAT_COUNT_W = SCAT_W + 1;
+  localparam int PATHS_W = 4;
 
   // In range: |d| < 2^33 LSB, which is 2^13 m
   localparam int LIMIT_BIT = 33;
@@ -83,45 +86,45 @@ module prt_geom
   localparam int OUT_LANE_W = (REC_W + OUT_LANES - 1) / OUT_LANES;
 
   // Queue entry: target index, scatterer count, swerling, rcs, y, x
-  localparam int ENTRY_W = TARGET_INDEX_W + 3 + 1 + RCS_W + 2 * POS_W;
+  localparam int ENTRY_W = TARGET_INDEX_W + SCAT_COUNT_W + 1 + RCS_W + 2 * POS_W;
 
   // Record tag through the square root: end, target, scatterer, paths,
   // swerling, rcs, out of range
-  localparam int TAG_W = 1 + TARGET_INDEX_W + 2 + 4 + 1 + RCS_W + 1;
+  localparam int TAG_W = 1 + TARGET_INDEX_W + SCAT_W + PATHS_W + 1 + RCS_W + 1;
 
   // ===========================================================================
   // Compute command and walk control
   // ===========================================================================
 
-  logic                     busy_r;
-  logic                     bank_r;
-  logic   [    PULSE_W-1:0] pulse_r;
-  logic                     first_r;
-  logic                     loaded_r;
-  logic                     copy_r;
-  logic   [    COUNT_W-1:0] targets_r;
-  logic   [    COUNT_W-1:0] fetch_index_r;
-  logic   [            3:0] inflight_r;
-  logic                     issued_any_r;
-  logic   [            1:0] scat_index_r;
-  logic   [   CREDIT_W-1:0] credits_r;
-  logic   [   CREDIT_W-1:0] credits_nxt;
+  logic                       busy_r;
+  logic                       bank_r;
+  logic   [      PULSE_W-1:0] pulse_r;
+  logic                       first_r;
+  logic                       loaded_r;
+  logic                       copy_r;
+  logic   [      COUNT_W-1:0] targets_r;
+  logic   [      COUNT_W-1:0] fetch_index_r;
+  logic   [QUEUE_COUNT_W-1:0] inflight_r;
+  logic                       issued_any_r;
+  logic   [       SCAT_W-1:0] scat_index_r;
+  logic   [     CREDIT_W-1:0] credits_r;
+  logic   [     CREDIT_W-1:0] credits_nxt;
 
-  logic                     start;
-  logic                     fetch_go;
-  logic                     issue_go;
-  logic                     end_go;
-  logic                     queue_pop;
-  logic                     take_credit;
-  logic                     take_room;
-  logic                     room;
-  logic   [OUT_COUNT_W-1:0] reserved_r;
-  logic                     out_push;
-  logic                     out_pop;
+  logic                       start;
+  logic                       fetch_go;
+  logic                       issue_go;
+  logic                       end_go;
+  logic                       queue_pop;
+  logic                       take_credit;
+  logic                       take_room;
+  logic                       room;
+  logic   [  OUT_COUNT_W-1:0] reserved_r;
+  logic                       out_push;
+  logic                       out_pop;
 
   // Only the platform and PRI fields of the scene are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  scene_t                   scene;
+  scene_t                     scene;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign scene = i_scene[bank_r];
@@ -334,7 +337,7 @@ module prt_geom
   // ===========================================================================
 
   logic        [TARGET_INDEX_W-1:0] head_index;
-  logic        [               2:0] head_scatterers;
+  logic        [  SCAT_COUNT_W-1:0] head_scatterers;
   logic                             head_swerling;
   logic        [         RCS_W-1:0] head_rcs;
   logic signed [         POS_W-1:0] head_y;
@@ -343,9 +346,9 @@ module prt_geom
 
   assign {head_index, head_scatterers, head_swerling, head_rcs, head_y, head_x} = queue_pop_data;
 
-  assign head_done = (head_scatterers == 3'd0) || ({1'b0, scat_index_r} == head_scatterers - 3'd1);
-  assign issue_go = queue_pop_valid && (head_scatterers != 3'd0) && room;
-  assign queue_pop = queue_pop_valid && head_done && ((head_scatterers == 3'd0) || issue_go);
+  assign head_done = (head_scatterers == '0) || ({1'b0, scat_index_r} == head_scatterers - 1'b1);
+  assign issue_go = queue_pop_valid && (head_scatterers != '0) && room;
+  assign queue_pop = queue_pop_valid && head_done && ((head_scatterers == '0) || issue_go);
 
   // The end of the set takes an output entry only as the empty record
   assign end_go = busy_r
@@ -417,7 +420,7 @@ module prt_geom
 
       if (issue_go) begin
         issued_any_r <= 1'b1;
-        scat_index_r <= head_done ? 2'd0 : scat_index_r + 1'b1;
+        scat_index_r <= head_done ? '0 : scat_index_r + 1'b1;
       end
 
       if (end_go) begin
@@ -434,7 +437,7 @@ module prt_geom
   logic                             read_valid_r;
   logic                             read_end_r;
   logic        [TARGET_INDEX_W-1:0] read_target_r;
-  logic        [               1:0] read_scatterer_r;
+  logic        [        SCAT_W-1:0] read_scatterer_r;
   logic                             read_swerling_r;
   logic        [         RCS_W-1:0] read_rcs_r;
   logic signed [         POS_W-1:0] read_x_r;
@@ -443,7 +446,7 @@ module prt_geom
   logic                             data_valid_r;
   logic                             data_end_r;
   logic        [TARGET_INDEX_W-1:0] data_target_r;
-  logic        [               1:0] data_scatterer_r;
+  logic        [        SCAT_W-1:0] data_scatterer_r;
   logic                             data_swerling_r;
   logic        [         RCS_W-1:0] data_rcs_r;
   logic signed [         POS_W-1:0] data_x_r;
@@ -711,8 +714,8 @@ module prt_geom
 
   logic                      root_end;
   logic [TARGET_INDEX_W-1:0] root_target;
-  logic [               1:0] root_scatterer;
-  logic [               3:0] root_paths;
+  logic [        SCAT_W-1:0] root_scatterer;
+  logic [       PATHS_W-1:0] root_paths;
   logic                      root_swerling;
   logic [         RCS_W-1:0] root_rcs;
   logic                      root_out;
