@@ -101,8 +101,8 @@ scatterer read would have to cover the whole 47-clock pipeline.
 3.3 Timing
 ----------
 
-The walk reads one target per clock at most and starts one scatterer per
-clock when credits allow. The following table gives the latencies in clocks,
+The walk reads one target per clock at most and reads one scatterer per
+clock while the output queue has a free entry. The following table gives the latencies in clocks,
 counted from the clock in which ``i_compute`` is valid or the scatterer read
 is driven.
 
@@ -121,9 +121,8 @@ by another record or by the end of the set, with a credit held. The last row
 holds for targets of four scatterers each and credits returned every clock,
 and gives 312 clocks for 256 scatterers. Targets of one scatterer each are
 fetched at nearly one per clock, and 64 of them took 127 clocks in the
-testbench. A compute command that
-arrives while a walk is still being issued is an error, flagged by an
-assertion, and is ignored.
+testbench. A compute command that arrives while a walk is still being issued
+is an error, flagged by an assertion, and is ignored.
 
 4 Motion
 ========
@@ -159,8 +158,9 @@ clock) is the exact 40-bit product v · PRI in units of 2^-40 m.
   1, which an assertion checks.
 
 The position of a body at pulse p is therefore exactly
-pos(p) = pos0 + (p − p_first) · v · PRI, with p_first the pulse of the last
-``scene_first`` command, for every pulse that was computed. A pulse that is
+pos(p) = pos0 + (p − p_first) · v · PRI (modulo 2^60 in accumulator units),
+with p_first the pulse of the last ``scene_first`` command, for every pulse
+that was computed. A pulse that is
 computed again after a disable (difference 0) gets the same positions as the
 first time, and a pulse number that continues after a disable (difference 1)
 advances by one step. The platform is updated in the same way in every
@@ -291,9 +291,11 @@ is 65,534, so it never saturates.
 
 Reset clears the walk, the credit counter (to 16), the pipeline valid bits,
 both queues, the platform state's pulse number and the record output, so no
-record leaves the unit in the first clock after reset. The motion RAM is not cleared. After
-reset the first compute command must carry ``scene_first``, which the
-activation rules of the host guarantee, and an assertion checks it.
+record leaves the unit in the first clock after reset. The motion RAM is not
+cleared. After reset the first compute command must carry ``scene_first``,
+which the activation rules of the host and the timing unit guarantee, and an
+assertion checks it. A compute command is accepted in the first clock after
+reset.
 
 The following table lists the assertions of the unit.
 
