@@ -84,8 +84,8 @@ following clocks it computes the path attenuation powers (section 4.6). When
 ``info.cpi_first`` or ``info.scene_first`` is set it also draws the 64
 Swerling values (section 4.7), and when ``info.scene_first`` is set the LFSR
 is first loaded from ``swerling_seed``. Records are taken from the FIFO only
-once the powers and the draws are complete, which is 10 clocks after
-``i_compute`` without a draw and 72 clocks with one. Records that arrive
+once the powers and the draws are complete, which is 8 clocks after
+``i_compute`` without a draw and 70 clocks with one. Records that arrive
 earlier wait in the FIFO, and ``prt_geom`` stops on credit.
 
 ``i_compute`` must not arrive while a set is in progress, that is from one
@@ -121,9 +121,11 @@ other path. In W only channel 0 of ``re`` and ``im`` is used and channels 1 to
 last path word of the set. For a set whose last record has no path (a record
 with ``valid`` low and ``last`` high, or ``paths`` = 0), it is high in the
 clock where a path word of that record would have left plus one. The latency
-from a path word's issue to its output clock is 33 clocks, and from the clock
-in which a record is presented on ``i_scat`` to the first output clock of its
-contributions it is at least 35 clocks.
+from the clock in which a path word's table read is presented to its output
+clock is 30 clocks, and from the clock in which a record is presented on
+``i_scat`` to the first output clock of its contributions it is at least 32
+clocks. Records with eight paths keep both lanes busy, so 2,048
+contributions leave in 1,024 consecutive clocks.
 
 4 Arithmetic
 ============
@@ -377,10 +379,9 @@ the band edge and an envelope shift of 0.1 ns, well below one sample at
 
 A reset empties the FIFO, stops the sequencer and clears every valid bit of
 the pipeline, so no contribution or ``o_set_end`` leaves after it and a set in
-progress is lost. The LFSR, the Swerling RAM and the attenuation powers are
-not reset. The LFSR is loaded at the next ``scene_first`` set start, which
-``prt_timing`` issues after every reset, and the RAM and powers are written
-before use. The unit keeps no counts and writes no log entries. Saturation of
+progress is lost. The LFSR is reset to 1 and is loaded from the seed at the
+next ``scene_first`` set start. The Swerling RAM and the attenuation powers
+are not reset, because they are written at every set start that uses them. The unit keeps no counts and writes no log entries. Saturation of
 the amplitude (step 9) and of the rotation output is not counted.
 
 8 Verification

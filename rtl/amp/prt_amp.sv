@@ -56,6 +56,7 @@ module prt_amp
   logic                               busy_r;
   logic                               set_end_r;
   logic                               scene_bank;
+  logic                               compute_valid;
   // Only the fields of this unit are read from the selected scene
   /* verilator lint_off UNUSEDSIGNAL */
   scene_t                             scene;
@@ -80,6 +81,7 @@ module prt_amp
   logic                               draw_rd_en;
   logic      [            15:0]       draw1;
 
+  assign compute_valid = i_compute.valid;
   assign scene_bank = i_compute.valid ? i_compute.info.bank : bank_r;
   assign scene = i_scene[scene_bank];
 
@@ -486,8 +488,10 @@ module prt_amp
       fifo_count
   )'(SCAT_CREDITS));
 
+  // Assertion operands are plain signals: Verilator 5.052 was seen to sample a
+  // struct member of an input port one clock late in an implication
   a_compute_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_compute.valid |-> !busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) compute_valid |-> !busy_r);
 
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_contrib[1].valid |-> o_contrib[0].valid);

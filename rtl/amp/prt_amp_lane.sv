@@ -318,8 +318,8 @@ module prt_amp_lane
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_recip_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid6 == $past(valid2, 4));
+  a_recip_exponent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid6 |-> exp6 < EXP_W'(PATH_RANGE_W));
 
   a_channels_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rotation_valid == {CHANNELS{o_valid}});

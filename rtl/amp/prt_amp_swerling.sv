@@ -66,7 +66,9 @@ module prt_amp_swerling
 
   // Loaded at a scene's first set only, so the state runs on across CPIs
   always_ff @(posedge i_clk) begin
-    if (i_start && i_load_seed) begin
+    if (!i_rst_n) begin
+      lfsr_r <= 32'd1;
+    end else if (i_start && i_load_seed) begin
       lfsr_r <= (i_seed == '0) ? 32'd1 : i_seed;
     end else if (drawing_r) begin
       lfsr_r <= lfsr_next;

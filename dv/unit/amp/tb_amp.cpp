@@ -1,0 +1,419 @@
+// =============================================================================
+// tb_amp.cpp : prt_amp smoke test against the bit-true and double models
+// =============================================================================
+
+#include <verilated.h>
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <deque>
+#include <random>
+#include <vector>
+
+#include "Vtb_amp.h"
+#include "amp_model.h"
+
+using namespace amp_model;
+
+#ifndef BUILD_M
+#define BUILD_M 0
+#endif
+
+// =============================================================================
+// Bit packing of prt_pkg structs
+// =============================================================================
+
+const int CONTRIB_BITS = 180;
+const int SCAT_BITS = 100;
+
+template <size_t N>
+static uint64_t get_bits(const VlWide<N>& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    v |= (uint64_t)((w[b / 32] >> (b % 32)) & 1) << i;
+  }
+  return v;
+}
+
+template <size_t N>
+static void set_bits(VlWide<N>& w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    uint32_t mask = 1u << (b % 32);
+    if ((v >> i) & 1)
+      w[b / 32] |= mask;
+    else
+      w[b / 32] &= ~mask;
+  }
+}
+
+static void pack_record(VlWide<4>& w, const Record& r, bool drive) {
+  for (int i = 0; i < 4; i++) w[i] = 0;
+  if (!drive) return;
+  set_bits(w, 0, 1, r.swerling);
+  set_bits(w, 1, 16, r.rcs);
+  set_bits(w, 17, 18, (uint32_t)r.sin_look & 0x3ffff);
+  set_bits(w, 35, 16, r.angle);
+  set_bits(w, 51, 34, r.range);
+  set_bits(w, 85, 1, r.out_of_range);
+  set_bits(w, 86, 4, r.paths);
+  set_bits(w, 90, 2, r.scatterer);
+  set_bits(w, 92, 6, r.target);
+  set_bits(w, 98, 1, r.last);
+  set_bits(w, 99, 1, r.valid);
+}
+
+static int32_t sext18(uint64_t v) { return (int32_t)((v & 0x20000) ? (v | ~0x3ffffull) : v); }
+
+// =============================================================================
+// Test bench
+// =============================================================================
+
+struct Seen {
+  uint64_t cycle;
+  int lane;
+  Contrib c;
+};
+
+struct SetPlan {
+  int bank;
+  bool cpi_first;
+  bool scene_first;
+  bool write_scene;
+  bool measure;
+  std::vector<Record> records;
+};
+
+struct Bench {
+  Vtb_amp* top;
+  uint64_t cycle = 0;
+  Build build;
+  Unit unit;
+  Scene scene[2];
+  uint32_t extra[2][2048] = {};
+  uint32_t antenna[2][256] = {};
+  int passed = 0;
+  int failed = 0;
+  int credits = 16;
+  int credit_returns = 0;
+  std::vector<Seen> seen;
+  std::vector<uint64_t> set_ends;
+  // Error sums
+  double err2 = 0, ref_max = 0, ref_min = 1e300;
+  long err_count = 0;
+  double phase2 = 0;
+  long phase_count = 0;
+  double phase_max = 0;
+
+  Bench(Vtb_amp* t, Build b) : top(t), build(b), unit(b) {}
+
+  void check(bool ok, const char* what) {
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+      if (failed < 20) printf("FAIL cycle %lu: %s\n", (unsigned long)cycle, what);
+    }
+  }
+
+  void tick() {
+    // Sample requests and strobes of this clock
+    bool prd = top->o_path_rd_en, ard = top->o_antenna_rd_en;
+    int pb = top->o_path_rd_bank, pa = top->o_path_rd_addr;
+    int ab = top->o_antenna_rd_bank, aa = top->o_antenna_rd_addr;
+    if (top->o_credit) credit_returns++, credits++;
+    for (int l = 0; l < 2; l++) {
+      int base = l * CONTRIB_BITS;
+      if (get_bits(top->o_contrib, base + 179, 1)) {
+        Seen s;
+        s.cycle = cycle;
+        s.lane = l;
+        s.c.out_of_window = get_bits(top->o_contrib, base + 178, 1);
+        s.c.delay_int = get_bits(top->o_contrib, base + 160, 18);
+        s.c.delay_frac = get_bits(top->o_contrib, base + 144, 16);
+        for (int ch = 0; ch < 4; ch++) {
+          s.c.re[ch] = sext18(get_bits(top->o_contrib, base + 72 + 18 * ch, 18));
+          s.c.im[ch] = sext18(get_bits(top->o_contrib, base + 18 * ch, 18));
+        }
+        seen.push_back(s);
+      }
+    }
+    if (top->o_set_end) set_ends.push_back(cycle);
+
+    top->i_clk = 1;
+    top->eval();
+    cycle++;
+
+    // Host tables answer one clock after the request
+    for (int i = 0; i < 4; i++) top->i_path_rd_data[i] = 0xdeadbeef;
+    if (prd) {
+      int w = pa;
+      top->i_path_rd_data[0] = extra[pb][2 * w];
+      top->i_path_rd_data[1] = 0;
+      top->i_path_rd_data[2] = extra[pb][2 * w + 1];
+      top->i_path_rd_data[3] = 0;
+    }
+    if (ard) top->i_antenna_rd_data = antenna[ab][aa] | (antenna[ab][(aa + 1) & 255] << 16);
+
+    top->i_clk = 0;
+    top->eval();
+  }
+
+  void write_scene(int bank, const Scene& s) {
+    scene[bank] = s;
+    top->i_scene_wr = 1;
+    top->i_scene_wr_bank = bank;
+    top->i_k_phase = s.k_phase;
+    top->i_k_delay = s.k_delay;
+    top->i_amp_scale = s.amp_scale;
+    top->i_path_ratio = s.path_ratio;
+    uint64_t cp = 0;
+    for (int c = 0; c < 4; c++) cp |= (uint64_t)(s.chan_phase[c] & 0xffff) << (16 * c);
+    top->i_chan_phase = cp;
+    top->i_swerling_seed = s.seed;
+    top->i_coarse_delay = s.coarse_delay;
+    tick();
+    top->i_scene_wr = 0;
+  }
+
+  // Runs one set and compares it; returns false on a reset abort
+  void run_set(const SetPlan& plan, std::mt19937_64& rng, int abort_after = -1) {
+    const Scene& sc = scene[plan.bank];
+    std::vector<Contrib> expect;
+    unit.start(sc, plan.cpi_first, plan.scene_first);
+    for (const Record& r : plan.records) {
+      if (!r.valid) continue;
+      for (int p = 0; p < r.paths; p++) {
+        int idx = 8 * (4 * r.target + r.scatterer) + p;
+        int a = r.angle >> 8;
+        expect.push_back(unit.path(sc, r, p, extra[plan.bank][idx], antenna[plan.bank][a],
+                                   antenna[plan.bank][(a + 1) & 255]));
+      }
+    }
+
+    seen.clear();
+    set_ends.clear();
+    credit_returns = 0;
+    top->i_compute_valid = 1;
+    top->i_compute_bank = plan.bank;
+    top->i_cpi_first = plan.cpi_first;
+    top->i_scene_first = plan.scene_first;
+    tick();
+    top->i_compute_valid = 0;
+    top->i_cpi_first = 0;
+    top->i_scene_first = 0;
+    uint64_t start = cycle;
+
+    size_t next = 0;
+    std::uniform_real_distribution<double> uni(0.0, 1.0);
+    int guard = 0;
+    while ((next < plan.records.size() || set_ends.empty()) && guard < 20000) {
+      bool send = next < plan.records.size() && credits > 0 && uni(rng) < 0.8;
+      pack_record(top->i_scat, send ? plan.records[next] : Record(), send);
+      if (send) {
+        next++;
+        credits--;
+      }
+      tick();
+      guard++;
+      if (abort_after >= 0 && guard == abort_after) return;
+    }
+    pack_record(top->i_scat, Record(), false);
+    for (int i = 0; i < 8; i++) tick();
+    if (guard >= 20000) printf("set did not end: %zu of %zu records sent, %zu outputs\n", next, plan.records.size(), seen.size());
+
+    // Structure
+    check(set_ends.size() == 1, "one set end per set");
+    check(seen.size() == expect.size(), "contribution count");
+    check(credit_returns == (int)plan.records.size(), "one credit per record");
+    bool tail_empty = !plan.records.back().valid || plan.records.back().paths == 0;
+    if (!seen.empty() && !set_ends.empty()) {
+      if (tail_empty)
+        check(set_ends[0] > seen.back().cycle, "set end after the last contribution");
+      else
+        check(set_ends[0] == seen.back().cycle + 1, "set end one clock after the last contribution");
+    }
+    for (size_t i = 1; i < seen.size(); i++) {
+      bool ordered = seen[i].cycle > seen[i - 1].cycle ||
+                     (seen[i].cycle == seen[i - 1].cycle && seen[i].lane == 1 && seen[i - 1].lane == 0);
+      if (!ordered) check(false, "contribution order");
+    }
+
+    // Values
+    size_t n = std::min(seen.size(), expect.size());
+    for (size_t i = 0; i < n; i++) {
+      const Contrib& g = seen[i].c;
+      const Contrib& e = expect[i];
+      bool ok = g.out_of_window == e.out_of_window && g.delay_int == e.delay_int && g.delay_frac == e.delay_frac;
+      for (int ch = 0; ch < 4; ch++) ok = ok && g.re[ch] == e.re[ch] && g.im[ch] == e.im[ch];
+      if (!ok && failed < 10)
+        printf("  #%zu got oow %d d %u.%u re %d im %d, expected oow %d d %u.%u re %d im %d\n", i, g.out_of_window,
+               g.delay_int, g.delay_frac, g.re[0], g.im[0], e.out_of_window, e.delay_int, e.delay_frac, e.re[0],
+               e.im[0]);
+      check(ok, "contribution matches the bit-true model");
+      if (!plan.measure) continue;
+      for (int ch = 0; ch < build.channels; ch++) {
+        std::complex<double> got(g.re[ch], g.im[ch]), ref(e.ref_re[ch], e.ref_im[ch]);
+        err2 += std::norm(got - ref);
+        err_count++;
+        ref_max = std::max(ref_max, std::abs(ref));
+        ref_min = std::min(ref_min, std::abs(ref));
+        if (std::abs(ref) >= 1024.0) {
+          double d = std::arg(got * std::conj(ref)) * 180.0 / M_PI;
+          phase2 += d * d;
+          phase_count++;
+          phase_max = std::max(phase_max, std::fabs(d));
+        }
+      }
+    }
+    if (!seen.empty())
+      printf("set: %zu contributions, %zu records, first output %lu clocks after compute, span %lu clocks\n",
+             seen.size(), plan.records.size(), (unsigned long)(seen.front().cycle - start),
+             (unsigned long)(seen.back().cycle - seen.front().cycle + 1));
+    else
+      printf("set: no contributions, %zu records\n", plan.records.size());
+  }
+};
+
+// =============================================================================
+// Scenes and records
+// =============================================================================
+
+static Scene make_scene(std::mt19937_64& rng, const Build& b, double r0, double gamma_max, uint32_t seed) {
+  Scene s;
+  double fc = 10e9, c = 299792458.0;
+  double fs = b.samples * 384e6;
+  s.k_phase = (uint64_t)std::llround(2.0 * fc / c * std::ldexp(1.0, 32));
+  s.k_delay = (uint64_t)std::llround(2.0 * fs / c * std::ldexp(1.0, 36));
+  s.path_ratio = 39322;
+  std::uniform_int_distribution<int> ph(-32768, 32767);
+  for (int k = 0; k < 4; k++) s.chan_phase[k] = ph(rng);
+  s.seed = seed;
+  double nd = 2.0 * r0 * fs / c;
+  s.coarse_delay = (uint32_t)std::max(0.0, nd / b.samples - b.latency - 150.0);
+  double rmin = std::max(100.0, r0 - 300.0);
+  double scale = 0.9 * 131071.0 * rmin * rmin / std::ldexp(1.0, 27) / gamma_max;
+  s.amp_scale = (uint32_t)std::min(65535.0, std::max(1.0, std::floor(scale)));
+  return s;
+}
+
+static std::vector<Record> make_records(std::mt19937_64& rng, double r0, int scatterers, bool full, double oor) {
+  std::vector<Record> v;
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  for (int i = 0; i < scatterers; i++) {
+    Record r;
+    r.valid = true;
+    r.target = (i / 4) & 63;
+    r.scatterer = i & 3;
+    r.paths = full ? 8 : (int)(uni(rng) * 9.0);
+    r.out_of_range = uni(rng) < oor;
+    double rm = std::max(100.0, r0 - 300.0 + uni(rng) * 800.0);
+    r.range = (uint64_t)std::llround(rm * 1048576.0);
+    r.angle = (uint32_t)(uni(rng) * 65536.0) & 0xffff;
+    double sn = std::sin(2.0 * M_PI * r.angle / 65536.0) * 131072.0;
+    r.sin_look = (int32_t)std::max(-131072.0, std::min(131071.0, std::floor(sn + 0.5)));
+    r.rcs = 20000 + (uint32_t)(uni(rng) * 45535.0);
+    r.swerling = uni(rng) < 0.5;
+    v.push_back(r);
+  }
+  if (!v.empty()) v.back().last = true;
+  return v;
+}
+
+int main(int argc, char** argv) {
+  setvbuf(stdout, nullptr, _IONBF, 0);
+  Verilated::commandArgs(argc, argv);
+  Vtb_amp* top = new Vtb_amp;
+  top->i_clk = 0;
+  top->i_rst_n = 0;
+  top->eval();
+
+  Build b;
+  b.channels = BUILD_M ? 4 : 1;
+  b.samples = BUILD_M ? 1 : 4;
+  b.tap_max = BUILD_M ? 2046 : 8190;
+  b.latency = 0;
+  Bench bench(top, b);
+  for (int i = 0; i < 4; i++) bench.tick();
+  top->i_rst_n = 1;
+  bench.build.latency = top->o_latency_clocks;
+  bench.unit.b.latency = top->o_latency_clocks;
+  for (int i = 0; i < 2; i++) bench.tick();
+
+  std::mt19937_64 rng(20261220);
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  for (int bank = 0; bank < 2; bank++) {
+    for (int i = 0; i < 2048; i++) {
+      int p = i & 7;
+      bench.extra[bank][i] = p == 0 ? 0 : (uint32_t)(uni(rng) * 200.0 * 1048576.0);
+    }
+    for (int a = 0; a < 256; a++) {
+      double cs = std::cos(M_PI * a / 256.0 + bank * 0.3);
+      bench.antenna[bank][a] = (uint32_t)std::llround(65535.0 * (0.3 + 0.7 * cs * cs));
+    }
+  }
+
+  const double gamma_max = 3.5;
+  double r0a = 2500.0, r0b = 5200.0;
+  bench.write_scene(0, make_scene(rng, bench.build, r0a, gamma_max, 0x1234abcd));
+
+  // Scene start, a full set of 2,048 contributions, then a new CPI
+  SetPlan plan;
+  plan = {0, true, true, false, true, make_records(rng, r0a, 120, false, 0.03)};
+  bench.run_set(plan, rng);
+  plan = {0, false, false, false, true, make_records(rng, r0a, 256, true, 0.0)};
+  bench.run_set(plan, rng);
+  plan = {0, true, false, false, true, make_records(rng, r0a, 90, false, 0.03)};
+  bench.run_set(plan, rng);
+
+  // Second bank, zero seed, then an empty set and a set of path-less records
+  bench.write_scene(1, make_scene(rng, bench.build, r0b, gamma_max, 0));
+  plan = {1, true, true, false, true, make_records(rng, r0b, 100, false, 0.03)};
+  bench.run_set(plan, rng);
+  Record term;
+  term.valid = false;
+  term.last = true;
+  plan = {1, false, false, false, true, {term}};
+  bench.run_set(plan, rng);
+  plan = {1, false, false, false, true, make_records(rng, r0b, 6, false, 0.0)};
+  for (Record& r : plan.records) r.paths = 0;
+  bench.run_set(plan, rng);
+
+  // Saturating amplitude, compared bit for bit only
+  Scene hot = make_scene(rng, bench.build, 300.0, gamma_max, 77);
+  hot.amp_scale = 65535;
+  bench.write_scene(0, hot);
+  plan = {0, true, true, false, false, make_records(rng, 300.0, 40, false, 0.0)};
+  bench.run_set(plan, rng);
+
+  // Reset in the middle of a set, then a fresh scene start
+  plan = {0, true, true, false, false, make_records(rng, r0a, 60, false, 0.0)};
+  bench.run_set(plan, rng, 120);
+  top->i_rst_n = 0;
+  pack_record(top->i_scat, Record(), false);
+  bench.tick();
+  top->i_rst_n = 1;
+  bench.credits = 16;
+  bench.seen.clear();
+  for (int i = 0; i < 60; i++) bench.tick();
+  bench.check(bench.seen.empty(), "no contribution after reset");
+  bench.write_scene(0, make_scene(rng, bench.build, r0a, gamma_max, 99));
+  plan = {0, true, true, false, true, make_records(rng, r0a, 80, false, 0.03)};
+  bench.run_set(plan, rng);
+
+  double nrmse = std::sqrt(bench.err2 / std::max(1L, bench.err_count)) / (bench.ref_max - bench.ref_min);
+  double phase_rms = std::sqrt(bench.phase2 / std::max(1L, bench.phase_count));
+  printf("amplitude NRMSE %.5f%% over %ld contributions (target 0.25%%)\n", 100.0 * nrmse, bench.err_count);
+  printf("phase error %.5f deg RMS, %.5f deg max, over %ld contributions of at least 1024 LSB (target 0.05)\n",
+         phase_rms, bench.phase_max, bench.phase_count);
+  bench.check(nrmse <= 0.0025, "NRMSE target");
+  bench.check(phase_rms <= 0.05, "phase error target");
+
+  top->final();
+  printf("%d passed, %d failed\n", bench.passed, bench.failed);
+  delete top;
+  return bench.failed ? 1 : 0;
+}
