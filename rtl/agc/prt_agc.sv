@@ -515,7 +515,7 @@ module prt_agc
   end
 
   a_valid_after_reset :
-  assert property (@(posedge i_clk) $past(i_rst_n) |-> o_dac_valid == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_dac_valid == '1);
 `endif
 
 endmodule

@@ -302,6 +302,7 @@ module tb_agc;
       failed++;
       $display("ERROR automatic steps missing");
     end
+    $display("%s agc_smoke", (failed == 0) ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -192,6 +192,7 @@ module tb_status;
       check("trigger faults", 0, seen[1].trigger_faults);
       check("set faults", 0, seen[1].set_faults);
     end
+    $display("%s status_smoke", (failed == 0) ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
