@@ -16,7 +16,7 @@ module prt_glitch_filter
 
   localparam int RUN_W = 4;
   localparam int EVENT_TAPS = GLITCH_MAX_CLOCKS - 1;
-  localparam int TAP_W = $clog2(EVENT_TAPS);
+  localparam int TAP_W = $clog2(GLITCH_MAX_CLOCKS);
 
   // ===========================================================================
   // Synchronizer
@@ -88,13 +88,13 @@ module prt_glitch_filter
     end
   end
 
-  always_comb begin
-    if (filter_len == RUN_W'(GLITCH_MAX_CLOCKS)) begin
-      o_event = confirm;
-    end else begin
-      o_event = delay_r[TAP_W'(GLITCH_MAX_CLOCKS-1)-filter_len[TAP_W-1:0]];
-    end
-  end
+  // Tap i holds the confirmation delayed by i clocks, and tap 0 is undelayed
+  logic [GLITCH_MAX_CLOCKS-1:0] taps;
+  logic [            TAP_W-1:0] tap;
+
+  assign taps = {delay_r, confirm};
+  assign tap = TAP_W'(GLITCH_MAX_CLOCKS - 1) - filter_len[TAP_W-1:0] + 1'b1;
+  assign o_event = taps[tap];
 
   // ===========================================================================
   // Assertions

@@ -2,14 +2,18 @@
 // tb_timing.sv : prt_timing smoke test
 // =============================================================================
 
-module tb_timing;
+module tb_timing
   import prt_pkg::*;
+#(
+    parameter int GLITCH_LEN = 4
+);
 
   localparam int PRI = 4000;
   localparam int EARLY = 100;
   localparam int LATE = 10;
   localparam int CPI_LEN = 4;
-  localparam int GLITCH_LEN = 4;
+  localparam int WIDTH = GLITCH_LEN + 2;
+  localparam int GLITCH_WIDTH = 2;
   localparam int MISSING_LIMIT = 3;
   localparam int BUSY_CLOCKS = 100;
 
@@ -115,6 +119,9 @@ module tb_timing;
       busy_left--;
     end
     scene_busy <= (busy_left > 0) && !compute_cmd.valid;
+    if (flush) begin
+      shadow_valid <= 1'b0;
+    end
     if (scene_swap) begin
       scene_bank <= !scene_bank;
       scene_pending <= 1'b0;
@@ -251,24 +258,24 @@ module tb_timing;
     check(!idle, "not idle once primed");
 
     // Trigger and glitch before the shadow set is ready: ignored, not logged
-    pulse_trigger(300, 6);
-    pulse_trigger(350, 2);
+    pulse_trigger(300, WIDTH);
+    pulse_trigger(350, GLITCH_WIDTH);
     wait_clock(400);
     shadow_valid = 1'b1;
 
     // First pulse, then jittered triggers inside the window
     reference = 1000;
-    pulse_trigger(reference, 6);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 0, 0, F_FIRST);
     expect_compute(reference + DECIDE_AFTER + 1, 1, 0, 0);
 
     reference += PRI + 1;
-    pulse_trigger(reference, 6);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 1, 0, 0);
     expect_compute(reference + DECIDE_AFTER + 1, 2, 0, 0);
 
     reference += PRI - 1;
-    pulse_trigger(reference, 7);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 2, 0, 0);
     expect_compute(reference + DECIDE_AFTER + 1, 3, 0, 0);
 
@@ -276,21 +283,23 @@ module tb_timing;
     wait_clock(12000);
     scene_pending = 1'b1;
     reference += PRI;
-    pulse_trigger(reference, 6);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 3, 0, 0);
     expect_compute(reference + DECIDE_AFTER + 1, 4, 1, F_BANK1 | F_FIRST | F_SCENE);
     expect_event(EV_SWAP, reference + DECIDE_AFTER + 1, 0, 0, 0, 0, 0);
 
     // A glitch of two clocks
-    pulse_trigger(15000, 2);
-    expect_log(15002 + SYNC_STAGES + 1, LOG_GLITCH, 4, 2);
+    if (GLITCH_LEN > GLITCH_WIDTH) begin
+      pulse_trigger(15000, GLITCH_WIDTH);
+      expect_log(15000 + GLITCH_WIDTH + SYNC_STAGES + 1, LOG_GLITCH, 4, GLITCH_WIDTH);
+    end
 
     // An early trigger, 50 clocks before the window
-    pulse_trigger(reference + PRI - EARLY - 50, 6);
+    pulse_trigger(reference + PRI - EARLY - 50, WIDTH);
     expect_log(reference + PRI - EARLY - 50 + DECIDE_AFTER + 1, LOG_EARLY, 4, 50);
 
     reference += PRI;
-    pulse_trigger(reference, 6);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 4, 1, F_BANK1 | F_FIRST | F_SCENE);
     expect_compute(reference + DECIDE_AFTER + 1, 5, 1, F_BANK1);
 
@@ -300,11 +309,11 @@ module tb_timing;
     expect_log(decide + 1, LOG_MISSING, 5, 0);
     expect_compute(decide + 1, 6, 1, F_BANK1);
     expect_gate(reference, 5, 1, F_BANK1);
-    pulse_trigger(reference + LATE + 5, 6);
+    pulse_trigger(reference + LATE + 5, WIDTH);
     expect_log(reference + LATE + 5 + DECIDE_AFTER + 1, LOG_LATE, 5, 5);
 
     reference += PRI + 3;
-    pulse_trigger(reference, 6);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 6, 1, F_BANK1);
     expect_compute(reference + DECIDE_AFTER + 1, 7, 1, F_BANK1);
 
@@ -328,15 +337,13 @@ module tb_timing;
     expect_compute(decide + 3, 9, 3, F_BANK1 | F_FIRST);
 
     // A trigger 4 clocks after the loss of lock is not taken
-    pulse_trigger(decide + 4, 6);
-    wait_clock(decide + 2);
-    shadow_valid = 1'b0;
+    pulse_trigger(decide + 4, WIDTH);
     wait_clock(decide + 300);
     shadow_valid = 1'b1;
 
     // Re-armed: the next trigger is a CPI-first pulse
     reference = 40000;
-    pulse_trigger(reference, 6);
+    pulse_trigger(reference, WIDTH);
     expect_gate(reference, 9, 3, F_BANK1 | F_FIRST);
     expect_compute(reference + DECIDE_AFTER + 1, 10, 3, F_BANK1);
 
@@ -393,12 +400,13 @@ module tb_timing;
 
     check(counts[CNT_PULSES] == 10, $sformatf("pulses %0d", counts[CNT_PULSES]));
     check(counts[CNT_TRIGGERS] == 7, $sformatf("triggers %0d", counts[CNT_TRIGGERS]));
-    check(counts[CNT_GLITCHES] == 1, $sformatf("glitches %0d", counts[CNT_GLITCHES]));
+    check(counts[CNT_GLITCHES] == int'(GLITCH_LEN > GLITCH_WIDTH), $sformatf(
+          "glitches %0d", counts[CNT_GLITCHES]));
     check(counts[CNT_EARLY] == 1, $sformatf("early %0d", counts[CNT_EARLY]));
     check(counts[CNT_MISSING] == 3, $sformatf("missing %0d", counts[CNT_MISSING]));
     check(counts[CNT_LATE] == 1, $sformatf("late %0d", counts[CNT_LATE]));
     check(counts[CNT_LOCK_LOST] == 1, $sformatf("lock lost %0d", counts[CNT_LOCK_LOST]));
-    check(reports == 7, $sformatf("reports %0d", reports));
+    check(reports == 6 + int'(GLITCH_LEN > GLITCH_WIDTH), $sformatf("reports %0d", reports));
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
