@@ -124,8 +124,8 @@ mean of x, so dc follows the mean with a time constant of about 2^s updates.
 The update by group m happens when all of these hold:
 
 - ``dc_enable`` is high in clock m + 28;
-- group m is neither inside a gate nor, in envelope mode, inside an arming
-  window;
+- group m is neither inside a gate nor, in envelope mode, armed and not yet
+  open;
 - the sample is good.
 
 While ``dc_enable`` is low in clock m + 28, A is loaded with zero instead.
@@ -153,12 +153,13 @@ command. The tag is valid with group r + d on ``o_data``.
 
 The envelope of a group is the largest of |I| and |Q| over its four lanes
 after correction and zeroing, 17 bits unsigned (|−32,768| is 32,768). Let a
-be max(``arm_window``, 1). The gate is armed for groups r + d to r + d + a − 1.
-It opens on the first armed group g0 whose envelope is above ``env_high``,
-and that group is the first gated group. Group g0 + j (j ≥ 1) closes the gate
-and is not gated when j ≥ w, or when j ≥ ``env_min_width`` and its envelope
-is below ``env_low``. The gate may run past the end of the arming window. The
-thresholds are compared in the clock in which the group is at stage 28.
+be max(``arm_window``, 1). The gate is armed from group r + d until it opens
+or group r + d + a − 1 has passed. It opens on the first armed group g0 whose
+envelope is above ``env_high``, and that group is the first gated group.
+Group g0 + j (j ≥ 1) closes the gate and is not gated when j ≥ w, or when
+j ≥ ``env_min_width`` and its envelope is below ``env_low``. The gate may run
+past the end of the arming window. The thresholds are the register values in
+the clock in which the group is at stage 28.
 
 When no armed group opens the gate, the pulse gets a tag with
 ``o_tag_empty`` high, valid with the last armed group (r + d + a − 1) on
@@ -171,7 +172,9 @@ A gate command that arrives while the previous pulse is still waiting out its
 delay, armed or open ends that pulse first. The old gate holds no group from
 r on, and its report comes with group r. An old pulse that has not yet sent
 its tag gets an empty tag with group r, unless the new gate opens on group r,
-in which case the old pulse gets no tag. This cannot happen under the scene
+in which case the old pulse gets no tag. When the new pulse's own report
+falls on group r as well (an arming window of one group that does not open),
+the old pulse's report is kept and the new one is lost. This cannot happen under the scene
 rules (``gate_delay + arm_window + gate_width`` + 2,048 + G ≤ PRI_min), and an
 assertion checks that it never does.
 

@@ -109,7 +109,9 @@ Below ``pri − early``, last pulse from flywheel LATE          offset − ``lat
 ==============================================  ============  ===========================================
 
 An early or late trigger is ignored otherwise. An offset above ``pri +
-late`` cannot occur, because the flywheel acts at that offset.
+late`` cannot occur, because the flywheel acts at that offset. A ``late``
+field above ``LATE_MAX_CLOCKS`` (16) acts as 16, and an ``early`` field above
+``pri`` gives a window that opens at offset 0.
 
 5.2 Missing trigger
 -------------------
@@ -192,9 +194,10 @@ length that ends a CPI is that of the CPI's own bank.
 7.1 Enable
 ----------
 
-The unit is off after reset, and ``o_idle`` is high while off. When
-``enable`` and ``i_scene_valid`` are both high it leaves the off state and
-requests the priming compute command. It then waits in the armed state and
+The unit is off after reset. ``o_idle`` is high in the clock after a clock in
+which the unit is off and ``enable`` and ``i_scene_valid`` are not both high.
+When both are high the unit leaves the off state and requests the priming
+compute command. It then waits in the armed state and
 accepts the first trigger event only in a clock in which
 ``i_shadow_valid``, ``i_coarse_idle`` and ``i_window_clear`` are all high.
 That first event is a pulse whatever its time. Events, glitches and early
@@ -216,7 +219,7 @@ The drain ends in the first clock in which all of these hold:
   low.
 
 ``o_flush`` is then high for one clock. After a disable the unit goes off and
-``o_idle`` rises in the next clock. After a loss of lock, with ``enable``
+``o_idle`` rises in the clock after ``o_flush``. After a loss of lock, with ``enable``
 still high and a scene valid, it primes again at once. The consecutive
 missing count is cleared by the flush.
 
