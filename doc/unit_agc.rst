@@ -238,3 +238,20 @@ first marker. ``o_record`` holds its value until the next record.
 
 Reset closes the open CPI without a record and marks every table group
 unused. ``o_record`` is zero after reset.
+
+10 Implementation results
+=========================
+
+Each unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
+2,604 ps clock, before placement. The following table gives the result.
+
+==============  ======  =========  ===========  ====================
+Unit            Cells   Registers  Area (µm²)   Setup slack estimate
+==============  ======  =========  ===========  ====================
+``prt_agc``     26,277  5,433      3,974        67 ps
+``prt_status``  11,328  2,820      1,655        9 ps
+==============  ======  =========  ===========  ====================
+
+Synthesis trades spare time for area, so the slack is small. Its estimate
+without loads leaves about 1.4 ns of slack in both units when built for
+speed.
