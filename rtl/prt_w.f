@@ -1,9 +1,12 @@
 // Build W: one channel, four samples per clock
 common/prt_pkg.sv
 macros/fakeram7_256x256.sv
+macros/fakeram7_64x256.sv
 common/prt_ram_sp.sv
 common/prt_sync.sv
 common/prt_fifo.sv
+common/prt_sqrt.sv
+common/prt_cordic_vec.sv
 host/prt_crc32.sv
 host/prt_desc_fetch.sv
 host/prt_desc_check.sv

@@ -20,9 +20,10 @@ module prt_ram_sp #(
   // ===========================================================================
 
   localparam int FLOP_MAX_BITS = 4096;
-  localparam int MACRO_DEPTH = 256;
+  localparam bit SHALLOW = DEPTH <= 64;
+  localparam int MACRO_DEPTH = SHALLOW ? 64 : 256;
   localparam int MACRO_WIDTH = 256;
-  localparam int MACRO_ADDR_W = 8;
+  localparam int MACRO_ADDR_W = SHALLOW ? 6 : 8;
   localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -59,7 +60,6 @@ module prt_ram_sp #(
     logic [COLS*MACRO_WIDTH-1:0] rdata_rows [ROWS];
     logic [MACRO_ADDR_W-1:0]     macro_addr;
     logic [ROW_W-1:0]            row;
-    logic [ROW_W-1:0]            read_row_r;
 
     assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
 
@@ -71,26 +71,43 @@ module prt_ram_sp #(
       assign row = '0;
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        read_row_r <= row;
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] read_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          read_row_r <= row;
+        end
       end
+
+      assign o_rdata = rdata_rows[read_row_r][WIDTH-1:0];
+    end else begin : g_row_only
+      assign o_rdata = rdata_rows[0][WIDTH-1:0];
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       for (genvar c = 0; c < COLS; c++) begin : g_cols
-        fakeram7_256x256 u_macro (
-          .clk     (i_clk),
-          .ce_in   (i_en && (row == ROW_W'(r))),
-          .we_in   (i_we),
-          .addr_in (macro_addr),
-          .wd_in   (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out  (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (SHALLOW) begin : g_shallow
+          fakeram7_64x256 u_macro (
+            .clk     (i_clk),
+            .ce_in   (i_en && (row == ROW_W'(r))),
+            .we_in   (i_we),
+            .addr_in (macro_addr),
+            .wd_in   (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out  (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_deep
+          fakeram7_256x256 u_macro (
+            .clk     (i_clk),
+            .ce_in   (i_en && (row == ROW_W'(r))),
+            .we_in   (i_we),
+            .addr_in (macro_addr),
+            .wd_in   (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out  (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
-
-    assign o_rdata = rdata_rows[read_row_r][WIDTH-1:0];
 
   end
 
