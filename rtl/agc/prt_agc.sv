@@ -74,7 +74,7 @@ module prt_agc
   localparam int SEEDS = 1 << SEED_INDEX_W;
   localparam int SEED_W = 16;
 
-  // Built at elaboration from interval midpoints; no divider is synthesized
+  // Built at elaboration from interval midpoints, so no divider is synthesized
   function automatic logic [SEEDS*SEED_W-1:0] seed_table();
     logic [SEEDS*SEED_W-1:0] table_bits;
     longint unsigned midpoint;

@@ -8,7 +8,7 @@ module prt_status
     input logic i_clk,
     input logic i_rst_n,
 
-    // Only the scene ID and CPI length of each bank are read
+    // Only a few fields of the scenes and the set header are read
     /* verilator lint_off UNUSEDSIGNAL */
     input scene_t          [             1:0] i_scene,
     input set_header_t                        i_set_header,
