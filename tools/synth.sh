@@ -11,7 +11,7 @@ libs=()
 for group in AO INVBUF OA SEQ SIMPLE; do
   libs+=(--lib "$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)")
 done
-libs+=(--lib "$lib_dir/fakeram7_256x256.lib")
+libs+=(--lib "$lib_dir/fakeram7_64x256.lib" --lib "$lib_dir/fakeram7_256x256.lib")
 
 status=0
 for build in w m; do
