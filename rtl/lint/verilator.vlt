@@ -1,5 +1,5 @@
 // =============================================================================
-// verilator.vlt : lint waivers, each with its reason
+// Lint waivers, each with its reason
 // =============================================================================
 
 `verilator_config
