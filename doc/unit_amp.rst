@@ -85,7 +85,7 @@ following clocks it computes the path attenuation powers (section 4.6). When
 Swerling values (section 4.7), and when ``info.scene_first`` is set the LFSR
 is first loaded from ``swerling_seed``. Records are taken from the FIFO only
 once the powers and the draws are complete, which is 8 clocks after
-``i_compute`` without a draw and 70 clocks with one. Records that arrive
+``i_compute`` without a draw and 72 clocks with one. Records that arrive
 earlier wait in the FIFO, and ``prt_geom`` stops on credit.
 
 ``i_compute`` must not arrive while a set is in progress, that is from one

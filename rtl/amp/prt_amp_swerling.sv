@@ -160,27 +160,44 @@ module prt_amp_swerling
   end
 
   // ===========================================================================
-  // Stage 4: interpolate
+  // Stages 4 to 6: interpolate
   // ===========================================================================
 
   localparam int PRODUCT_W = DRAW_W + 1 + RHO_W + 1;
 
-  logic signed [     DRAW_W:0] difference;
+  logic signed [     DRAW_W:0] difference4_r;
+  logic        [   DRAW_W-1:0] base4_r;
+  logic        [    RHO_W-1:0] rho4_r;
+  logic        [  SHIFT_W-1:0] shift4_r;
+  logic        [  COUNT_W-1:0] target4_r;
   logic signed [PRODUCT_W-1:0] product;
   logic signed [PRODUCT_W-1:0] rounding;
-  logic        [   DRAW_W-1:0] scaled;
+  logic        [   DRAW_W-1:0] scaled5_r;
+  logic        [   DRAW_W-1:0] base5_r;
+  logic        [  COUNT_W-1:0] target5_r;
+  logic        [   DRAW_W-1:0] draw6_r;
+  logic        [  COUNT_W-1:0] target6_r;
   logic                        valid4_r;
-  logic        [   DRAW_W-1:0] draw4_r;
-  logic        [  COUNT_W-1:0] target4_r;
-
-  assign difference = $signed({1'b0, pair3[31:16]}) - $signed({1'b0, pair3[15:0]});
-  assign product = PRODUCT_W'(difference) * $signed({1'b0, rho3_r});
-  assign rounding = (shift3_r == '0) ? '0 : PRODUCT_W'(1) <<< (shift3_r - 1'b1);
-  assign scaled = DRAW_W'((product + rounding) >>> shift3_r);
+  logic                        valid5_r;
+  logic                        valid6_r;
 
   always_ff @(posedge i_clk) begin
-    draw4_r   <= pair3[15:0] + scaled;
-    target4_r <= target3_r;
+    difference4_r <= $signed({1'b0, pair3[31:16]}) - $signed({1'b0, pair3[15:0]});
+    base4_r       <= pair3[15:0];
+    rho4_r        <= rho3_r;
+    shift4_r      <= shift3_r;
+    target4_r     <= target3_r;
+  end
+
+  assign product  = PRODUCT_W'(difference4_r) * $signed({1'b0, rho4_r});
+  assign rounding = (shift4_r == '0) ? '0 : PRODUCT_W'(1) <<< (shift4_r - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    scaled5_r <= DRAW_W'((product + rounding) >>> shift4_r);
+    base5_r   <= base4_r;
+    target5_r <= target4_r;
+    draw6_r   <= base5_r + scaled5_r;
+    target6_r <= target5_r;
   end
 
   // ===========================================================================
@@ -193,15 +210,19 @@ module prt_amp_swerling
       valid2_r <= 1'b0;
       valid3_r <= 1'b0;
       valid4_r <= 1'b0;
+      valid5_r <= 1'b0;
+      valid6_r <= 1'b0;
     end else begin
       valid1_r <= drawing_r;
       valid2_r <= valid1_r;
       valid3_r <= valid2_r;
       valid4_r <= valid3_r;
+      valid5_r <= valid4_r;
+      valid6_r <= valid5_r;
     end
   end
 
-  assign o_done = !(drawing_r || valid1_r || valid2_r || valid3_r || valid4_r);
+  assign o_done = !(drawing_r || valid1_r || valid2_r || valid3_r || valid4_r || valid5_r || valid6_r);
 
   // ===========================================================================
   // Draw RAM
@@ -212,10 +233,10 @@ module prt_amp_swerling
       .WIDTH(DRAW_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_en   (valid4_r || i_rd_en),
-      .i_we   (valid4_r),
-      .i_addr (valid4_r ? target4_r : i_rd_target),
-      .i_wdata(draw4_r),
+      .i_en   (valid6_r || i_rd_en),
+      .i_we   (valid6_r),
+      .i_addr (valid6_r ? target6_r : i_rd_target),
+      .i_wdata(draw6_r),
       .o_rdata(o_rd_data)
   );
 

@@ -45,11 +45,19 @@ module prt_recip #(
     return Y_W'((quotient + 1'b1) >> 1);
   endfunction
 
-  logic [TABLE_SIZE-1:0][Y_W-1:0] table_w;
+  // Entries and the steps to their successors, both constant, so the
+  // interpolation multiplies a 10-bit step
+  localparam int STEP_W = 10;
 
-  for (genvar k = 0; k < TABLE_SIZE; k++) begin : g_table
+  logic [TABLE_SIZE-2:0][   Y_W-1:0] table_w;
+  logic [TABLE_SIZE-2:0][STEP_W-1:0] step_w;
+
+  for (genvar k = 0; k < TABLE_SIZE - 1; k++) begin : g_table
     localparam logic [Y_W-1:0] ENTRY = recip_entry(k);
+    localparam logic [Y_W-1:0] NEXT = recip_entry(k + 1);
+    localparam logic [Y_W-1:0] STEP = ENTRY - NEXT;
     assign table_w[k] = ENTRY;
+    assign step_w[k]  = STEP_W'(STEP);
   end
 
   // ===========================================================================
@@ -113,14 +121,14 @@ module prt_recip #(
   // Table pair
   // ===========================================================================
 
-  logic [  Y_W-1:0] low3_r;
-  logic [  Y_W-1:0] high3_r;
+  logic [Y_W-1:0] low3_r;
+  logic [STEP_W-1:0] step3_r;
   logic [RHO_W-1:0] rho3_r;
   logic [EXP_W-1:0] exp3_r;
 
   always_ff @(posedge i_clk) begin
     low3_r  <= table_w[index2_r];
-    high3_r <= table_w[{1'b0, index2_r}+1'b1];
+    step3_r <= step_w[index2_r];
     rho3_r  <= rho2_r;
     exp3_r  <= exp2_r;
   end
@@ -129,13 +137,14 @@ module prt_recip #(
   // Interpolate
   // ===========================================================================
 
-  logic [    Y_W-1:0] step;
-  logic [Y_W+RHO_W:0] step_scaled;
-  logic [    Y_W-1:0] y4_r;
-  logic [  EXP_W-1:0] exp4_r;
+  // Rounded product: the bits below the rounding point are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STEP_W+RHO_W:0] step_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [       Y_W-1:0] y4_r;
+  logic [     EXP_W-1:0] exp4_r;
 
-  assign step = low3_r - high3_r;
-  assign step_scaled = (Y_W + RHO_W + 1)'(step * rho3_r) + (Y_W + RHO_W + 1)'(1 << (RHO_W - 1));
+  assign step_scaled = (STEP_W + RHO_W + 1)'(step3_r * rho3_r) + (STEP_W + RHO_W + 1)'(1 << (RHO_W - 1));
 
   always_ff @(posedge i_clk) begin
     y4_r   <= low3_r - Y_W'(step_scaled >> RHO_W);
@@ -150,8 +159,10 @@ module prt_recip #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_table_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> low3_r >= high3_r);
+  initial begin
+    assert (recip_entry(0) - recip_entry(1) < (1 << STEP_W))
+    else $fatal(1, "prt_recip: table step does not fit its word");
+  end
 
   a_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] && x1_r != '0 |-> normal[IN_W-1]);

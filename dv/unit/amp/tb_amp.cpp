@@ -395,12 +395,14 @@ int main(int argc, char** argv) {
   top->i_rst_n = 0;
   pack_record(top->i_scat, Record(), false);
   bench.tick();
+  bench.seen.clear();
+  bench.set_ends.clear();
+  bench.write_scene(0, make_scene(rng, bench.build, r0a, gamma_max, 99));
   top->i_rst_n = 1;
   bench.credits = 16;
-  bench.seen.clear();
-  for (int i = 0; i < 60; i++) bench.tick();
-  bench.check(bench.seen.empty(), "no contribution after reset");
-  bench.write_scene(0, make_scene(rng, bench.build, r0a, gamma_max, 99));
+  bench.check(bench.seen.empty() && bench.set_ends.empty(), "no output during reset");
+
+  // A set start in the first clock after reset
   plan = {0, true, true, false, true, make_records(rng, r0a, 80, false, 0.03)};
   bench.run_set(plan, rng);
 
