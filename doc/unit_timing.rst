@@ -177,6 +177,10 @@ CPI-first and ``i_scene_pending``                    not ``i_scene_bank``      y
 Otherwise                                            ``i_scene_bank``          no          0
 ===================================================  ========================  ==========  ===============
 
+``i_scene_activated`` counts from the clock in which it is high, so a
+priming command in that same clock already carries ``scene_first``. The host
+must raise it no later than ``i_scene_valid``.
+
 ``o_scene_swap`` is high in the clock of the swapping command, and
 ``o_compute_cmd`` is valid in the same clock. The gate command of a pulse
 carries the same ``pulse_info_t`` as its compute command.

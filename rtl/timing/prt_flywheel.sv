@@ -334,7 +334,7 @@ module prt_flywheel
     compute_info.pulse = request_num.pulse;
     compute_info.cpi_first = request_num.cpi_first;
     compute_info.bank = swap ? !i_scene_bank : i_scene_bank;
-    compute_info.scene_first = swap || activated_r;
+    compute_info.scene_first = swap || activated_r || i_scene_activated;
   end
 
   always_ff @(posedge i_clk) begin
@@ -354,10 +354,10 @@ module prt_flywheel
         compute_num_r <= request_num;
       end
 
-      if (i_scene_activated) begin
-        activated_r <= 1'b1;
-      end else if (compute_fire) begin
+      if (compute_fire) begin
         activated_r <= 1'b0;
+      end else if (i_scene_activated) begin
+        activated_r <= 1'b1;
       end
 
       if (compute_fire) begin

@@ -253,7 +253,10 @@ module tb_timing
     // Enable primes pulse 0 of CPI 0
     wait_clock(20);
     ctrl.enable = 1'b1;
-    expect_compute(21, 0, 0, F_FIRST);
+    scene_activated = 1'b1;
+    expect_compute(21, 0, 0, F_FIRST | F_SCENE);
+    wait_clock(21);
+    scene_activated = 1'b0;
     wait_clock(30);
     check(!idle, "not idle once primed");
 
@@ -266,7 +269,7 @@ module tb_timing
     // First pulse, then jittered triggers inside the window
     reference = 1000;
     pulse_trigger(reference, WIDTH);
-    expect_gate(reference, 0, 0, F_FIRST);
+    expect_gate(reference, 0, 0, F_FIRST | F_SCENE);
     expect_compute(reference + DECIDE_AFTER + 1, 1, 0, 0);
 
     reference += PRI + 1;
