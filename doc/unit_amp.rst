@@ -36,6 +36,7 @@ Module                      Contents
 ``prt_amp_gain``            Antenna interpolation and aspect term of a word
 ``prt_amp_swerling``        Swerling-I draws, LFSR, draw table, 64-entry RAM
 ``prt_amp_mul``             Pipelined wide unsigned multiplier
+``prt_amp_delay``           Fixed delay line for fields that travel alongside
 ``prt_amp_cos_rom``         Aspect table, generated
 ``prt_amp_swerling_rom``    Draw table, generated
 ``prt_recip``               Normalized reciprocal (shared primitive)
@@ -353,9 +354,8 @@ CORDIC is truncated to 2^-24 turn, and 16 iterations leave a residual angle
 below 2^-15 rad. The reciprocal is within 2 LSB of 2^17/M, the aspect
 interpolation within 1.4 LSB of 2^16·c(θ)/K and the draw within 2.8 LSB of
 2^14·√(−ln u), and every product of section 4.4 rounds to at least 16
-significant bits at full scale. The
-unit smoke test measures the amplitude and phase error against the double
-formula of section 4.4 (see section 8).
+significant bits at full scale. The unit smoke test measures the amplitude
+and phase error against the double formula of section 4.4 (see section 8).
 
 6.2 M channel phase
 -------------------
@@ -370,9 +370,10 @@ error is bounded by
 
   \|Δφ\| ≤ 2π·\|kc\|·(B/2)/fc radians, \|Δτc\| ≤ \|kc\|/fc
 
-With \|kc\| ≤ 1 turn, B = 300 MHz and fc = 10 GHz this is 0.094 rad (5.4°) at
-the band edge and an envelope shift of 0.1 ns, well below one sample at
-384 MS/s. The approximation is exact at f = 0.
+``chan_phase`` limits \|kc\| to 1 turn. With B = 300 MHz and fc = 10 GHz
+the bound is then 0.094 rad (5.4°) at the band edge, and the envelope shift
+is at most 0.1 ns, well below one sample at 384 MS/s. The approximation is
+exact at f = 0, and the error scales with \|kc\|·B/fc.
 
 7 Reset and errors
 ==================
@@ -381,15 +382,38 @@ A reset empties the FIFO, stops the sequencer and clears every valid bit of
 the pipeline, so no contribution or ``o_set_end`` leaves after it and a set in
 progress is lost. The LFSR is reset to 1 and is loaded from the seed at the
 next ``scene_first`` set start. The Swerling RAM and the attenuation powers
-are not reset, because they are written at every set start that uses them. The unit keeps no counts and writes no log entries. Saturation of
-the amplitude (step 9) and of the rotation output is not counted.
+are not reset, because they are written at every set start that uses them.
+
+The unit keeps no counts and writes no log entries. Saturation of the
+amplitude (step 9) and of the rotation output is not counted.
 
 8 Verification
 ==============
 
-The unit smoke test in ``dv/unit/amp`` runs the unit under Verilator with a
-table model of the host, compares every contribution bit for bit with a C++
-model written from this specification, and measures the amplitude and phase
-error against the double-precision formula. The targets are the NRMSE of the
-whole output within 0.25% and a carrier phase error within 0.05° RMS per
-contribution.
+The unit smoke test in ``dv/unit/amp`` (``run.sh``) runs the unit under
+Verilator with assertions on, in both builds, with a table model of the host
+and a credit-driven record source that leaves random gaps. Every contribution
+is compared bit for bit with a C++ model written from this specification, and
+the amplitude and phase are compared with the double-precision formula of
+section 4.4. The sets cover a scene start with draws, a full set of 2,048
+contributions, a new CPI, a second bank with a zero seed, an empty set, a set
+of records without paths, a saturating amplitude, and a reset in the middle of
+a set followed by a set start in the first clock after reset.
+
+The phase error is the angle between the rotated contribution and the double
+reference, taken over contributions of at least 1,024 LSB, because the
+rounding of smaller words to 18 bits dominates their angle. The following
+table gives the results of the last run.
+
+============================================  ==========  ==========  ========
+Quantity                                      W           M           Target
+============================================  ==========  ==========  ========
+Contributions compared bit for bit            3,605       3,605       --
+Mismatches with the bit-true model            0           0           0
+NRMSE against double precision                0.0025%     0.0025%     0.25%
+Phase error, RMS                              0.0088°     0.0089°     0.05°
+Phase error, largest                          0.037°      0.050°      --
+Clocks for 2,048 contributions                1,024       1,024       1,024
+============================================  ==========  ==========  ========
+
+In M the NRMSE and phase error are taken over all four channels.
