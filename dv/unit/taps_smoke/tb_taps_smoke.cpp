@@ -337,6 +337,35 @@ static Scenario random_scenario() {
   return scenario;
 }
 
+// Every tap valid at full-scale coefficients on full-scale input
+static Scenario fullscale_scenario() {
+  Scenario scenario;
+  scenario.data.resize(3000);
+  Marker marker;
+  marker.group = 60;
+  marker.pulse = 1;
+  marker.present = true;
+  marker.set.pulse = 1;
+  for (int tap = 0; tap < TAPS; tap++) {
+    Slot& slot = marker.set.slot[tap];
+    slot.valid = true;
+    slot.delay = BUILD_M ? tap : 3 * tap;
+    for (int ch = 0; ch < 4; ch++) {
+      bool used = BUILD_M || ch == 0;
+      slot.w0[ch] = used ? Coef{-(1 << 17), (1 << 17) - 1} : Coef();
+      slot.w1[ch] = used ? Coef{-(1 << 17), (1 << 17) - 1} : Coef();
+    }
+  }
+  scenario.markers.push_back(marker);
+  scenario.queue.push_back({0, marker.set});
+  for (int group = marker.group; group < marker.group + 600; group++) {
+    for (int lane = 0; lane < LANES; lane++) {
+      scenario.data[group].lane[lane] = Sample{-32768, -32768};
+    }
+  }
+  return scenario;
+}
+
 // =============================================================================
 // Harness
 // =============================================================================
@@ -382,22 +411,21 @@ static void tick(Vprt_taps* dut) {
   context->timeInc(1);
 }
 
-static void run(const Scenario& scenario) {
-  Vprt_taps* dut = new Vprt_taps{context};
-  const int clocks = static_cast<int>(scenario.data.size()) + LATENCY + 4;
+// Runs a scenario from reset; a limit below its length stops it mid-pulse
+// and skips the end-of-run checks
+static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
+  const int full = static_cast<int>(scenario.data.size()) + LATENCY + 4;
+  const int clocks = (limit > 0 && limit < full) ? limit : full;
 
-  // Reset
+  // Reset, with the inputs still moving
   dut->i_rst_n = 0;
   dut->i_flush = 0;
   dut->i_marker = 0;
   dut->i_setq_valid = 0;
-  for (int word = 0; word < 4; word++) {
-    dut->i_data[word] = 0;
-  }
-  dut->i_clk = 0;
-  dut->eval();
-  context->timeInc(1);
   for (int clock = 0; clock < 20; clock++) {
+    for (int word = 0; word < 4; word++) {
+      dut->i_data[word] = static_cast<uint32_t>(rng());
+    }
     tick(dut);
   }
   dut->i_rst_n = 1;
@@ -498,6 +526,10 @@ static void run(const Scenario& scenario) {
     }
   }
 
+  if (clocks < full) {
+    return;
+  }
+
   // Log and counters
   bool log_ok = logged.size() == scenario.log.size();
   for (size_t entry = 0; log_ok && entry < logged.size(); entry++) {
@@ -518,9 +550,6 @@ static void run(const Scenario& scenario) {
   }
   check(late_strobes == late && stale_strobes == stale, "counter strobes", clocks);
   check(queue.empty(), "every set consumed", clocks);
-
-  dut->final();
-  delete dut;
 }
 
 int main(int argc, char** argv) {
@@ -537,14 +566,27 @@ int main(int argc, char** argv) {
   }
   rng.seed(seed);
 
+  Vprt_taps* dut = new Vprt_taps{context};
   if (test == "impulse") {
-    run(impulse_scenario());
+    run(dut, impulse_scenario(), 0);
   } else if (test == "random") {
-    run(random_scenario());
+    run(dut, random_scenario(), 0);
+  } else if (test == "fullscale") {
+    run(dut, fullscale_scenario(), 0);
+  } else if (test == "reset") {
+    // Reset in the middle of a pulse, then a set queued in the first clock
+    Scenario first = random_scenario();
+    run(dut, first, first.markers[1].group + 150);
+    Scenario second = fullscale_scenario();
+    second.markers[0].group = 40;
+    run(dut, second, 0);
   } else {
     std::printf("ERROR unknown test %s\n", test.c_str());
     failed++;
   }
+
+  dut->final();
+  delete dut;
 
   std::printf("%s %s build %s seed %u\n", failed == 0 ? "PASS" : "FAIL", test.c_str(), BUILD_M ? "M" : "W", seed);
   std::printf("%d passed, %d failed\n", passed, failed);
