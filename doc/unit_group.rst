@@ -315,3 +315,33 @@ Property                    Meaning
 ``a_read_valid``            Reads and pops only while ``o_setq_valid``
 ``a_flush_idle``            ``i_flush`` only while ``o_busy`` is low
 ==========================  ===================================================
+
+8 Unit smoke test
+=================
+
+A short self-checking testbench (``dv/unit/group_smoke``) drives the unit
+against its own model of sections 3.2 to 3.6 and checks every header, every
+slot read back from the queue, the strobes and the ``o_set_done`` clock of
+section 4. It is run with ``run.sh w`` and ``run.sh m``, and with the
+assertions of section 7 enabled. The following table lists its cases.
+
+========================  ======================================================
+Case                      Stimulus
+========================  ======================================================
+``distinct33``            33 distinct delays in one set, the last one dropped
+``equal delays``          Equal delays in one clock and again in the next, in
+                          both lane orders, and a new slot hit in the next clock
+``window``                Delays DMAX, DMAX + 1, 2^18 − 1 and the
+                          ``out_of_window`` flag
+``saturation``            Full-scale contributions into one slot
+``empty``                 ``i_set_end`` with no contribution
+``random``                24 sets from small and large delay pools, idle lanes,
+                          queue reads from the taps side during the writes
+``largest``               2,048 contributions in 1,024 clocks
+``flush``                 ``i_flush`` with two sets queued
+``reset``                 Reset while collecting and while writing, and a set
+                          started in the first clock after reset
+========================  ======================================================
+
+The discard of a set on a full queue is not exercised, because it is covered
+by an assertion that fails whenever it happens.

@@ -231,7 +231,7 @@ module tb_group_smoke;
 
   // Drives one set and checks its report, with optional reads of the oldest
   // set from the taps side while it is written.
-  task automatic run_set(beat_t beats[$], string name);
+  task automatic run_set(beat_t beats[$], string name, bit at_once = 1'b0);
     pulse_info_t info;
     set_t        model;
     int unsigned end_clock;
@@ -247,7 +247,7 @@ module tb_group_smoke;
     pulse_number++;
     model = model_set(info, beats);
 
-    @(negedge clk);
+    if (!at_once) @(negedge clk);
     compute.valid = 1'b1;
     compute.info = info;
     @(negedge clk);
@@ -415,7 +415,7 @@ module tb_group_smoke;
     // Random sets, with reads of the oldest set during the writes
     read_noise = 1'b1;
     for (int set = 0; set < 24; set++) begin
-      int pool_size = (set % 4 == 0) ? 48 : $urandom_range(1, 30);
+      automatic int pool_size = (set % 4 == 0) ? 48 : $urandom_range(1, 30);
       pool.delete();
       for (int k = 0; k < pool_size; k++) pool.push_back($urandom_range(0, DMAX));
       beats.delete();
@@ -461,6 +461,46 @@ module tb_group_smoke;
     expected_q.delete();
     run_set(beats, "after flush");
     drain_all("after flush");
+
+    // Reset while collecting and while writing, then a set at once
+    for (int when = 0; when < 2; when++) begin
+      beats.delete();
+      for (int b = 0; b < 20; b++) begin
+        beat[0] = make_contrib(b, 3 * b, 50 * b);
+        beat[1] = make_contrib(b + 1, 5 * b, -70 * b);
+        beats.push_back(beat);
+      end
+      run_set(beats, "before reset");
+      @(negedge clk);
+      compute.valid = 1'b1;
+      @(negedge clk);
+      compute = '0;
+      foreach (beats[b]) begin
+        contrib = beats[b];
+        @(negedge clk);
+        if (when == 0 && b == 10) break;
+      end
+      contrib = '0;
+      if (when == 1) begin
+        set_end = 1'b1;
+        @(negedge clk);
+        set_end = 1'b0;
+        repeat (12) @(negedge clk);
+        check(busy, "reset: writing");
+      end
+      rst_n = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      expected_q.delete();
+      check(!busy && !setq_valid && (setq_count == 0) && !set_done && (count == '0),
+            $sformatf("reset %0d: outputs cleared", when));
+      beats.delete();
+      beat[0] = make_contrib(3, 300, 3000);
+      beat[1] = make_contrib(4, 400, 4000);
+      beats.push_back(beat);
+      run_set(beats, "after reset", 1'b1);
+      drain_all("after reset");
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
