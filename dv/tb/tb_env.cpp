@@ -294,9 +294,13 @@ void Env::tick() {
   } else if (cycle_ > 0) {
     // Nothing is accepted or issued while in reset
     if (top->o_axil_awready || top->o_axil_wready || top->o_axil_arready) faults.push_back("AXI4-Lite ready in reset");
-    if (top->o_axi_arvalid) faults.push_back("AXI4 read address in reset");
-    if (top->o_dac_valid || top->o_pulse_marker || top->o_cpi_marker || top->o_irq || top->o_record_valid) {
-      faults.push_back("output active in reset");
+    // Registered outputs clear at the first reset edge, so the first clock
+    // of a reset still shows their old values
+    if (reset_clocks_ > 0) {
+      if (top->o_axi_arvalid) faults.push_back("AXI4 read address in reset");
+      if (top->o_dac_valid || top->o_pulse_marker || top->o_cpi_marker || top->o_irq || top->o_record_valid) {
+        faults.push_back("output active in reset");
+      }
     }
   }
   lite.sample(top);
@@ -308,6 +312,7 @@ void Env::tick() {
   top->eval();
   context_->timeInc(1);
   ++cycle_;
+  reset_clocks_ = in_reset_ ? reset_clocks_ + 1 : 0;
 }
 
 void Env::run(int64_t cycles) {

@@ -228,6 +228,7 @@ class Env {
   int64_t cycle_ = 0;
   int64_t origin_ = 0;
   bool in_reset_ = true;
+  int64_t reset_clocks_ = 0;
   int errors_ = 0;
   std::mt19937 rng_;
 };

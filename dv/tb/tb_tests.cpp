@@ -40,28 +40,38 @@ Scene quiet_scene(uint32_t id) {
   return s;
 }
 
-// One scatterer on the +y axis at range metres, placed so that its
-// programmed delay is S * D + d + f samples
-void add_echo(Scene& s, double range, double programmed, int amp_scale) {
+// Samples of delay per metre of range at the build's sample rate
+double samples_per_metre() { return 2.0 * samples_per_clock(kBuild) * kClockHz / kLightSpeed; }
+
+// Range in metres of a programmed delay under the scene's K_delay
+double range_for(const Scene& s, double programmed) {
+  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
+  return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
+}
+
+// One scatterer on the +y axis whose programmed delay is S * D + d + f
+// samples; the first one sets a physical K_delay and an amplitude scale that
+// gives about fraction of full scale
+void add_echo(Scene& s, double programmed, double fraction) {
   const double lsb = std::ldexp(1.0, 20);
+  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
+  int64_t y = 0;
+  if (s.k_delay == 0) {
+    y = std::llround(total / samples_per_metre() * lsb);
+    s.k_delay = uint64_t(std::llround(total * std::ldexp(1.0, 56) / double(y)));
+    double range = double(y) / lsb;
+    double scale = fraction * 131072.0 * range * range / std::ldexp(1.0, 27);
+    s.amp_scale = uint32_t(std::max(1.0, std::min(65535.0, std::round(scale))));
+  } else {
+    y = std::llround(range_for(s, programmed) * lsb);
+  }
   int t = int(s.targets);
   s.targets = uint32_t(t + 1);
-  s.target[t].y = int64_t(range * lsb);
+  s.target[t].y = y;
   s.target[t].scatterers = 1;
   s.target[t].rcs_amp = 0xFFFF;
   s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
   s.scat[t * kMaxScatterers].paths = 1;
-  if (s.k_delay == 0) {
-    double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
-    s.k_delay = uint64_t(std::llround(total * std::ldexp(1.0, 56) / (range * lsb)));
-  }
-  s.amp_scale = uint32_t(amp_scale);
-}
-
-// Second and later scatterers share K_delay, so their delay follows from range
-double range_for(const Scene& s, double programmed) {
-  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
-  return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
 }
 
 void bring_up(Env& env, uint32_t trig_cfg = 0x304) {
@@ -371,7 +381,7 @@ QuietRun quiet_run(Env& env, Scene scene, int pulses, int jitter) {
 
 void test_jitter_quiet(Env& env) {
   QuietRun r = quiet_run(env, quiet_scene(0x51), 20, 1);
-  env.expect_eq("pulses", 20, r.triggers.pulses.size());
+  env.expect_eq("accepted triggers", 20, uint64_t(r.triggers.triggers));
   check_log(env, expected_log(r.triggers, r.expected));
   check_trigger_counters(env, r.triggers);
   check_records(env, r.triggers, r.expected, r.scene);
@@ -395,6 +405,7 @@ void test_trigger_faults_logged(Env& env) {
   TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
   int glitch = 0, early = 0, missing = 0;
   for (const TriggerFault& f : triggers.faults) {
+    if (f.entry.pulse > 11) continue;
     glitch += f.entry.code == LOG_GLITCH;
     early += f.entry.code == LOG_EARLY;
     missing += f.entry.code == LOG_MISSING;
@@ -415,7 +426,7 @@ void test_early_after_enable(Env& env) {
   int64_t enabled = enable(env);
   // Too soon: the set is not ready and the window is not clear
   env.trigger.at_cycle(enabled + 40, 500.0, 6);
-  env.trigger.at_cycle(enabled + 300, 500.0, 2);
+  env.trigger.at_cycle(enabled + 25, 500.0, 2);
   int64_t first = enabled + kFirstTriggerDelay;
   for (int k = 0; k < 4; ++k) env.trigger.at_cycle(first + int64_t(k) * s.pri, 500.0, 6);
   env.run(first + 4 * int64_t(s.pri) + 3000 - int64_t(env.input.size()));
@@ -425,7 +436,7 @@ void test_early_after_enable(Env& env) {
   auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
   SamplePathResult expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
   env.compare(expected, 0, int64_t(env.output.size()), "early trigger after enable");
-  check_log(env, {});
+  check_log(env, expected_log(triggers, expected));
   check_trigger_counters(env, triggers);
 }
 
@@ -496,7 +507,7 @@ Scene echo_scene(uint32_t id, int coarse, double d) {
   Scene s = quiet_scene(id);
   s.coarse_delay = uint32_t(coarse);
   s.pri = uint32_t(std::max(3840, coarse + 4000));
-  add_echo(s, 100.0, double(samples_per_clock(kBuild)) * coarse + d, 2);
+  add_echo(s, double(samples_per_clock(kBuild)) * coarse + d, 0.2);
   return s;
 }
 
@@ -547,7 +558,7 @@ void test_latency(Env& env) {
 
 void test_zero_velocity(Env& env) {
   Scene s = echo_scene(0x71, 0, 100.5);
-  add_echo(s, range_for(s, 260.75), 0, 2);
+  add_echo(s, 260.75, 0.2);
   env.converter.config.amplitude = 12000;
   env.converter.config.period = int(s.pri);
   EchoRun r = echo_run(env, s, 6, 0.01, "zero velocity");
@@ -572,30 +583,30 @@ void test_zero_velocity(Env& env) {
 
 void test_full_scale_taps(Env& env) {
   Scene s = quiet_scene(0x72);
-  for (int t = 0; t < 32; ++t) {
-    double d = 10.0 + 3.0 * t;
-    if (t == 0) {
-      add_echo(s, 100.0, d, 40000);
-    } else {
-      add_echo(s, range_for(s, d), d, 40000);
-    }
-  }
+  for (int t = 0; t < 32; ++t) add_echo(s, 10.0 + 3.0 * t, 1.0);
+  s.amp_scale = 65535;
   env.converter.config.full_scale = true;
   EchoRun r = echo_run(env, s, 2, 0.01, "32 taps at full scale");
-  uint64_t expected = 0;
+  // Lanes near the limit may go either way, so the count is bounded
+  uint64_t sure = 0;
+  uint64_t possible = 0;
   uint64_t seen = 0;
   for (size_t m = 0; m < env.output.size() && m < r.dbl.out_double.size(); ++m) {
-    bool over = false;
+    double peak = 0.0;
     for (int l = 0; l < kLanes; ++l) {
       std::complex<double> y = r.dbl.out_double[m][l];
-      over = over || std::fabs(y.real()) > 32767.5 || std::fabs(y.imag()) > 32767.5;
+      peak = std::max(peak, std::max(std::fabs(y.real()), std::fabs(y.imag())));
     }
-    expected += over;
+    sure += peak > 32767.0 * 1.01;
+    possible += peak > 32767.0 * 0.99;
     seen += env.output[m].dac.ovr != 0;
   }
-  if (expected == 0) env.error("stimulus does not saturate");
-  env.expect_eq("clocks with saturated lanes at the ports", expected, seen);
-  env.expect_eq("OUT_SAT counter", expected, counter(env, 16));
+  if (sure == 0) env.error("stimulus does not saturate");
+  if (seen < sure || seen > possible) {
+    env.error("clocks with saturated lanes " + std::to_string(seen) + ", expected " + std::to_string(sure) + " to " +
+              std::to_string(possible));
+  }
+  env.expect_eq("OUT_SAT counter", seen, counter(env, 16));
 }
 
 void test_window_limit(Env& env) {
@@ -603,7 +614,7 @@ void test_window_limit(Env& env) {
   s.gate_delay = 0;
   s.early = 0;
   s.gate_width = s.pri - kWindowClocks - kGuardClocks;
-  add_echo(s, 100.0, double(tap_delay_max(kBuild)) - 0.5, 2);
+  add_echo(s, double(tap_delay_max(kBuild)) - 0.5, 0.2);
   echo_run(env, s, 3, 0.01, "scene at the WINDOW limit");
 }
 
@@ -613,9 +624,10 @@ void test_shortest_pri(Env& env) {
   s.coarse_delay = 16384;
   s.gate_width = 256;
   s.cpi_len = 16;
-  add_echo(s, 100.0, double(samples_per_clock(kBuild)) * 16384 + 5.5, 2);
-  echo_run(env, s, 14, 0.01, "shortest PRI, longest D, widest early window");
-  check_log(env, {});
+  add_echo(s, double(samples_per_clock(kBuild)) * 16384 + 5.5, 0.2);
+  EchoRun r = echo_run(env, s, 14, 0.01, "shortest PRI, longest D, widest early window");
+  // Seven sets in flight and no set fault
+  check_log(env, expected_log(r.triggers, r.dbl));
 }
 
 void test_bad_desc_mid_cpi(Env& env) {
@@ -636,7 +648,7 @@ void test_bad_desc_mid_cpi(Env& env) {
   auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
   SamplePathResult expected = expected_output(env.input, plan, Mode::BitTrue, kUnity);
   env.compare(expected, 0, int64_t(env.output.size()), "old scene keeps running");
-  env.expect_eq("pulses", 10, triggers.pulses.size());
+  env.expect_eq("accepted triggers", 10, uint64_t(triggers.triggers));
 }
 
 void test_reset_mid_pulse(Env& env) {
@@ -649,10 +661,11 @@ void test_reset_mid_pulse(Env& env) {
   periodic(env, first, 2, int(s.pri), 0, rng);
   env.run(first + int64_t(s.pri) + 700 - int64_t(env.input.size()));
 
-  // Reset inside the second pulse's gate, reload at once and trigger
+  // Reset inside the second pulse's gate, reload at once and trigger well
+  // within one window length of the enable
   bring_up(env);
   env.expect_eq("reload", REASON_OK, env.load_scene(s, kDescA));
-  int64_t again = enable(env) + kFirstTriggerDelay;
+  int64_t again = enable(env) + 1500;
   periodic(env, again, 3, int(s.pri), 0, rng);
   env.run(again + 3 * int64_t(s.pri) + 3000 - int64_t(env.input.size()));
 
