@@ -219,7 +219,7 @@ module prt_ingress
     else $fatal(1, "ingress latency does not match LAT_INGRESS");
   end
 
-  a_tag_needs_command :
+  a_gate_cmd_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gate_cmd.valid |=> !i_gate_cmd.valid);
 `endif
 

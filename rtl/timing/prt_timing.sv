@@ -85,7 +85,7 @@ module prt_timing
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_gate_compute_apart :
+  a_flush_without_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !o_scene_swap);
 
   a_counts_own_bits :

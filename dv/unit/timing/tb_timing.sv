@@ -95,6 +95,8 @@ module tb_timing
 
   int clock;
   int busy_left;
+  int hold_from;
+  int hold_to;
   int passed;
   int failed;
   int counts[COUNTERS];
@@ -118,7 +120,8 @@ module tb_timing
     end else if (busy_left > 0) begin
       busy_left--;
     end
-    scene_busy <= (busy_left > 0) && !compute_cmd.valid;
+    scene_busy <= ((busy_left > 0) && !compute_cmd.valid) ||
+                  ((clock >= hold_from) && (clock < hold_to));
     if (flush) begin
       shadow_valid <= 1'b0;
     end
@@ -225,6 +228,8 @@ module tb_timing
 
   int reference;
   int decide;
+  int disable_at;
+  int flush_at;
 
   initial begin
     rst_n = 1'b0;
@@ -243,6 +248,8 @@ module tb_timing
     shadow_valid = 1'b0;
     scene_busy = 1'b0;
     busy_left = 0;
+    hold_from = 0;
+    hold_to = 0;
     clock = 0;
 
     wait_clock(10);
@@ -277,10 +284,13 @@ module tb_timing
     expect_gate(reference, 1, 0, 0);
     expect_compute(reference + DECIDE_AFTER + 1, 2, 0, 0);
 
+    // The scene path is still busy at this strobe, so the command waits
     reference += PRI - 1;
+    hold_from = reference;
+    hold_to   = reference + DECIDE_AFTER + 20;
     pulse_trigger(reference, WIDTH);
     expect_gate(reference, 2, 0, 0);
-    expect_compute(reference + DECIDE_AFTER + 1, 3, 0, 0);
+    expect_compute(hold_to + 1, 3, 0, 0);
 
     // Pending scene swaps with the CPI-first compute command of pulse 4
     wait_clock(12000);
@@ -350,15 +360,21 @@ module tb_timing
     expect_gate(reference, 9, 3, F_BANK1 | F_FIRST);
     expect_compute(reference + DECIDE_AFTER + 1, 10, 3, F_BANK1);
 
-    // Disable drains, flushes and goes idle
-    wait_clock(42000);
+    // Disable with the gate command still scheduled: the gate is issued, and
+    // the flush waits for the scene path, busy until 100 clocks after its command
+    disable_at = reference + DECIDE_AFTER + 2;
+    wait_clock(disable_at);
     ctrl.enable = 1'b0;
-    expect_event(EV_FLUSH, 42002, 0, 0, 0, 0, 0);
-    wait_clock(42002);
+    flush_at = reference + DECIDE_AFTER + 1 + BUSY_CLOCKS + 1;
+    expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
+    wait_clock(flush_at);
     check(!idle, "not idle before the flush");
-    wait_clock(42003);
+    wait_clock(flush_at + 1);
     check(idle, "idle after the flush");
-    wait_clock(42100);
+
+    // Triggers while disabled are ignored
+    pulse_trigger(reference + PRI, WIDTH);
+    wait_clock(reference + 2 * PRI);
 
     // =========================================================================
     // Compare
