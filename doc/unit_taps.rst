@@ -175,14 +175,15 @@ n + 26   ``o_tree``
 5.1 Shadow load
 ---------------
 
-The shadow is a copy of one full set (32 ``slot_t`` and the header). It is
+The shadow is a copy of one full set (32 slots and the pulse number). It is
 loaded when it is empty, the queue holds a set and the head is not stale
 (5.4). The unit reads slots 0 to 31 of the oldest set with ``o_setq_rd_en``
 on 32 consecutive clocks, takes each slot from ``i_setq_rd_data`` one clock
 later, and raises ``o_setq_pop`` for one clock with the last slot's data. The
 shadow is full from the clock after the pop. The queue header is examined
-again no earlier than the second clock after a pop. ``o_shadow_valid`` is
-high while the shadow is full or waiting to be made active.
+again no earlier than the second clock after a pop, and no load starts in a
+clock with ``i_marker.valid`` high. ``o_shadow_valid`` is high while the
+shadow is full or waiting to be made active.
 
 5.2 Expected pulse
 ------------------
@@ -201,7 +202,8 @@ and its pulse number equals ``i_marker.info.pulse``. The prefetch pointers
 restart from the shadow delays at the end of clock n0 + 1, before the pulse's
 first word completes, so a tap moving from a large delay to d = 0 still sees
 the first words of the pulse. The coefficients switch at the read point and
-take effect exactly with group n0. The shadow is then empty again.
+take effect exactly with group n0. The shadow is empty again from clock
+n0 + 18.
 
 When the pulse does not find its set, it plays with an empty set (all slots
 invalid, output zero), ``o_marker.set_present`` is low, and ``SET_LATE`` is
@@ -216,9 +218,10 @@ because the prefetch has already restarted for the empty set.
 
 A set is stale when the expected pulse is known and the set's pulse number is
 older than it. A stale head of the queue is popped without being read, and a
-stale set in the shadow is dropped. Either logs ``SET_STALE``. Stale checks
-are not made in a clock with ``i_marker.valid`` high, so they wait one clock
-behind a marker.
+stale set in the shadow is dropped in the first clock in which it is full,
+stale and ``i_marker.valid`` is low. Either logs ``SET_STALE``. Stale checks
+are not made in a clock with ``i_marker.valid`` high, so a shadow set made
+stale by a marker in clock n0 is dropped in clock n0 + 1.
 
 5.5 Log and counters
 --------------------
@@ -230,7 +233,7 @@ clock of ``o_log`` and ``o_count``, and the unit gives at most one per clock.
 Event             Clock            ``code``         ``info``      ``o_count`` bit
 ================  ===============  ===============  ============  ==================
 No set            n0 + 1           ``SET_LATE``     0             ``CNT_SET_LATE``
-Stale head pop    pop clock + 1    ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
+Stale head pop    pop clock        ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
 Stale shadow      drop clock + 1   ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
 ================  ===============  ===============  ============  ==================
 
@@ -285,7 +288,9 @@ words always suffice. The largest lag is 128, which sets the bank depth.
 
 ``o_window_clear`` is high when no nonzero sample has arrived on ``i_data``
 since reset, or the last 2,080 groups were all zero. That covers both banks
-(2 × 129 words of 8 groups) and the two words in the write path.
+(2 × 129 words of 8 groups) and the two words in the write path. A nonzero
+group in clock c makes it low from clock c + 1, and it rises again in the
+clock after the 2,080th zero group.
 
 7 Reset
 =======

@@ -171,8 +171,15 @@ module prt_tap_prefetch
   assign mask_prev = i_pending || (i_age <= AGE_W'(tap_r.group_delay));
   assign pop = !mask_now && (slot == WORD_SLOT_W'(WORD_GROUPS - 1));
 
-  assign head = buffer_r[rd_ptr_r];
-  assign group_now = head[slot];
+  // The pointer never reaches 3, so that code reuses the first entry
+  always_comb begin
+    case (rd_ptr_r)
+      BUFFER_PTR_W'(1): head = buffer_r[1];
+      BUFFER_PTR_W'(2): head = buffer_r[2];
+      default: head = buffer_r[0];
+    endcase
+  end
+  assign group_now  = head[slot];
   assign group_prev = (slot == '0) ? carry_r : head[slot-1'b1];
 
   always_ff @(posedge i_clk) begin

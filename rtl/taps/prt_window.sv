@@ -153,8 +153,12 @@ module prt_window
   // Written bits
   // ===========================================================================
 
-  logic [BANKS-1:0][BANK_WORDS-1:0] written_r;
-  logic                             written_q;
+  logic [         BANKS-1:0][BANK_WORDS-1:0] written_r;
+  logic [2**BANK_ADDR_W-1:0]                 written_lookup;
+  logic                                      written_q;
+
+  // Padded to the address range, so a lookup never leaves the vector
+  assign written_lookup = (2 ** BANK_ADDR_W)'(written_r[issue_bank_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,7 +170,7 @@ module prt_window
           written_r[bank][bcast_addr_r] <= 1'b1;
         end
       end
-      written_q <= written_r[issue_bank_r][issue_addr_r];
+      written_q <= written_lookup[issue_addr_r];
     end
   end
 
