@@ -1,5 +1,6 @@
 #!/bin/sh
-# Builds and runs the tap bank smoke test: run.sh [w|m] [impulse|random] [seed]
+# Builds and runs the tap bank smoke test:
+# run.sh [w|m] [impulse|random|fullscale|flush|reset] [seed]
 set -e
 BUILD_NAME=${1:-w}
 TEST=${2:-random}

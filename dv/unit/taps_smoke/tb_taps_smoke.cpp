@@ -117,6 +117,7 @@ struct Scenario {
   std::vector<Marker> markers;
   std::vector<QueueEntry> queue;
   std::vector<LogEntry> log;
+  std::vector<int> flushes;
 };
 
 static std::mt19937 rng;
@@ -366,6 +367,33 @@ static Scenario fullscale_scenario() {
   return scenario;
 }
 
+// A flush empties a loaded shadow and forgets the expected pulse
+static Scenario flush_scenario() {
+  Scenario scenario;
+  scenario.data.resize(5800);
+  const uint16_t pulses[] = {10, 11, 3};
+  const int groups[] = {60, 2700, 3300};
+  const bool present[] = {true, false, true};
+  const int pushes[] = {5, 300, 3100};
+  for (int pulse = 0; pulse < 3; pulse++) {
+    Marker marker;
+    marker.group = groups[pulse];
+    marker.pulse = pulses[pulse];
+    marker.present = present[pulse];
+    marker.set = random_set(marker.pulse, random_delays(pulse));
+    scenario.queue.push_back({pushes[pulse], marker.set});
+    fill_random(scenario, marker.group, 200);
+    scenario.markers.push_back(marker);
+    if (pulse == 1) {
+      scenario.queue.push_back({2800, random_set(5, random_delays(3))});
+    }
+  }
+  scenario.flushes = {2600, 3000};
+  scenario.log.push_back({LOG_SET_LATE, 11, 0});
+  scenario.log.push_back({LOG_SET_STALE, 5, 5});
+  return scenario;
+}
+
 // =============================================================================
 // Harness
 // =============================================================================
@@ -506,6 +534,11 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
         dut->i_marker = (1ull << 36) | (static_cast<uint64_t>(marker.pulse) << 3);
       }
     }
+    bool flush = false;
+    for (int flush_clock : scenario.flushes) {
+      flush = flush || flush_clock == clock;
+    }
+    dut->i_flush = flush;
     dut->i_setq_valid = !queue.empty();
     for (int word = 0; word < 4; word++) {
       dut->i_setq_header[word] = 0;
@@ -521,7 +554,9 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     if (read_enable && !queue.empty()) {
       read_data = queue.front().slot[read_slot];
     }
-    if (pop && !queue.empty()) {
+    if (flush) {
+      queue.clear();
+    } else if (pop && !queue.empty()) {
       queue.pop_front();
     }
   }
@@ -573,6 +608,8 @@ int main(int argc, char** argv) {
     run(dut, random_scenario(), 0);
   } else if (test == "fullscale") {
     run(dut, fullscale_scenario(), 0);
+  } else if (test == "flush") {
+    run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
     // Reset in the middle of a pulse, then a set queued in the first clock
     Scenario first = random_scenario();
