@@ -263,6 +263,11 @@ void Env::tick() {
   top->i_trigger = level;
   lite.drive(top);
   memory.drive(top, cycle_);
+  if (in_reset_) {
+    // The interconnect is reset with the block
+    top->i_axi_arready = 0;
+    top->i_axi_rvalid = 0;
+  }
 
   top->i_clk = 0;
   top->eval();
@@ -303,8 +308,10 @@ void Env::tick() {
       }
     }
   }
-  lite.sample(top);
-  memory.sample(top, cycle_, faults);
+  if (!in_reset_) {
+    lite.sample(top);
+    memory.sample(top, cycle_, faults);
+  }
   for (const std::string& f : faults) error(f);
 
   context_->timeInc(1);
