@@ -122,8 +122,9 @@ issues the pulse with reference R + ``pri`` (the predicted clock), counts a
 missing trigger and logs MISSING with info 0. The consecutive-missing count
 then increments, and an accepted trigger clears it.
 
-When ``missing_limit`` is not zero and the missing trigger would make the
-consecutive count equal to ``missing_limit``, no pulse is issued. Lock is
+When ``missing_limit`` is not zero and the missing trigger would bring the
+consecutive count to ``missing_limit`` or above, no pulse is issued. The count
+saturates at 15. Lock is
 lost instead: LOCK_LOST is logged with info ``missing_limit``, and the unit
 drains as in section 7.2 and re-primes by itself.
 

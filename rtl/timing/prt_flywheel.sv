@@ -78,8 +78,6 @@ module prt_flywheel
   logic        [            4:0] late_missed_nxt;
   logic        [  MISSING_W-1:0] missing_r;
   logic        [  MISSING_W-1:0] missing_nxt;
-  logic                          relock_r;
-  logic                          relock_nxt;
 
   pulse_info_t                   next_info_r;
   logic        [    INDEX_W-1:0] next_index_r;
@@ -159,7 +157,7 @@ module prt_flywheel
   assign ready = i_shadow_valid && i_coarse_idle && i_window_clear && !compute_req_r;
   assign at_window_end = (elapsed_r >= window_hi_r);
   assign missing_at_limit = (i_ctrl.missing_limit != '0) &&
-                            (missing_r + 1'b1 == i_ctrl.missing_limit);
+                            ({1'b0, missing_r} + 1'b1 >= {1'b0, i_ctrl.missing_limit});
 
   assign start = (state_r == ST_OFF) && enabled;
 
@@ -208,7 +206,6 @@ module prt_flywheel
     flywheel_last_nxt = flywheel_last_r;
     late_missed_nxt = late_missed_r;
     missing_nxt = missing_r;
-    relock_nxt = relock_r;
 
     if (elapsed_r != '1) begin
       elapsed_nxt = elapsed_r + 1'b1;
@@ -222,12 +219,8 @@ module prt_flywheel
       end
 
       ST_ARMED, ST_RUN: begin
-        if (!i_ctrl.enable) begin
-          state_nxt  = ST_DRAIN;
-          relock_nxt = 1'b0;
-        end else if (lock_lost) begin
-          state_nxt  = ST_DRAIN;
-          relock_nxt = 1'b1;
+        if (!i_ctrl.enable || lock_lost) begin
+          state_nxt = ST_DRAIN;
         end else if (accept) begin
           state_nxt = ST_RUN;
           elapsed_nxt = ELAPSED_W'(1);
@@ -247,7 +240,6 @@ module prt_flywheel
         if (drain_done) begin
           state_nxt   = ST_OFF;
           missing_nxt = '0;
-          relock_nxt  = 1'b0;
         end
       end
 
@@ -264,14 +256,12 @@ module prt_flywheel
       flywheel_last_r <= 1'b0;
       late_missed_r <= '0;
       missing_r <= '0;
-      relock_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       elapsed_r <= elapsed_nxt;
       flywheel_last_r <= flywheel_last_nxt;
       late_missed_r <= late_missed_nxt;
       missing_r <= missing_nxt;
-      relock_r <= relock_nxt;
     end
   end
 
