@@ -370,8 +370,9 @@ module prt_flywheel
   // Gate command
   // ===========================================================================
 
-  // A trigger is decided 10 clocks after its reference and a flywheel pulse
-  // late clocks later, so the wait to reference + ALIGN_CLOCKS is 16 - x.
+  // The command leaves ALIGN_CLOCKS after the reference. A trigger is decided
+  // 10 clocks after its reference and a flywheel pulse late clocks after that,
+  // so the countdown starts at 16 or at 16 - late.
   logic        [GATE_WAIT_W-1:0] wait_clocks;
   logic                          gate_fire;
   pulse_info_t                   gate_info;
