@@ -276,7 +276,7 @@ module prt_group
 
   // Slot row select
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance && issuing) begin
       row_slot_r <= issue_r[TAP_INDEX_W-1:0];
       row_tag_valid_r <= tag_valid[issue_r[TAP_INDEX_W-1:0]];
       row_tag_r <= tag[issue_r[TAP_INDEX_W-1:0]];
@@ -320,7 +320,7 @@ module prt_group
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance && row_valid_r) begin
       word_slot_r <= row_slot_r;
       word_r <= word;
       word_saturations_r <= row_saturations;
