@@ -268,7 +268,9 @@ every output strobe is low.
 
 The unit asserts that no compute command is issued while ``i_scene_busy`` is
 high, that consecutive gate commands are at least ``PRI_MIN_CLOCKS −
-EARLY_MAX_CLOCKS`` apart, that consecutive compute commands issued at pulse
-strobes are at least ``PRI_MIN_CLOCKS − EARLY_MAX_CLOCKS − LATE_MAX_CLOCKS``
-apart, that ``o_flush`` and ``o_gate_cmd`` are never high together, and that
-``o_scene_swap`` comes only with a CPI-first compute command.
+EARLY_MAX_CLOCKS`` apart, that consecutive pulse strobes are at least
+``PRI_MIN_CLOCKS − EARLY_MAX_CLOCKS − LATE_MAX_CLOCKS`` apart, that a strobe
+never finds its compute request still waiting, that ``o_flush`` comes with
+neither a gate nor a compute command, and that ``o_scene_swap`` comes only
+with a CPI-first compute command. The spacing checks restart after every
+flush.
