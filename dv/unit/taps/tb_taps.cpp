@@ -146,6 +146,9 @@ struct LogEvent {
 // Bench
 // =============================================================================
 
+// TAPS_TRACE prints markers, pops and log entries
+static const bool g_trace = std::getenv("TAPS_TRACE") != nullptr;
+
 struct Bench {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vprt_taps> dut;
@@ -358,7 +361,7 @@ struct Bench {
     }
     if (pop && !queue.empty()) {
       Set head = queue.front();
-      if (std::getenv("TAPS_TRACE")) std::printf("      pop clock %lld pulse %u run %d\n", (long long)clock, head.pulse, read_run);
+      if (g_trace) std::printf("      pop clock %lld pulse %u run %d\n", (long long)clock, head.pulse, read_run);
       queue.pop_front();
       if (read_run == TAPS && !rd_en) {
         load_done(head);
@@ -397,7 +400,7 @@ struct Bench {
   }
 
   void decide(uint32_t pulse, uint64_t info) {
-    if (std::getenv("TAPS_TRACE")) std::printf("      marker clock %lld pulse %u shadow %d/%u\n", (long long)clock, pulse, shadow_full, shadow.pulse);
+    if (g_trace) std::printf("      marker clock %lld pulse %u shadow %d/%u\n", (long long)clock, pulse, shadow_full, shadow.pulse);
     Marker m;
     m.group = clock;
     m.pulse = pulse;
@@ -461,7 +464,7 @@ struct Bench {
     if (get_bits64(lg, LOG_VALID, 1)) {
       LogEvent e{clock, int(get_bits64(lg, LOG_CODE, 5)), uint32_t(get_bits64(lg, LOG_PULSE, 16)),
                  uint32_t(get_bits64(lg, 0, 32))};
-      if (std::getenv("TAPS_TRACE")) std::printf("      log clock %lld code %d pulse %u\n", (long long)clock, e.code, e.pulse);
+      if (g_trace) std::printf("      log clock %lld code %d pulse %u\n", (long long)clock, e.code, e.pulse);
       uint32_t want = e.code == LOG_SET_LATE ? (1u << CNT_SET_LATE)
                       : e.code == LOG_SET_STALE ? (1u << CNT_SET_STALE) : 0u;
       if (count != want) error("o_count does not match the log entry");
