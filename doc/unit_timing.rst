@@ -123,10 +123,9 @@ missing trigger and logs MISSING with info 0. The consecutive-missing count
 then increments, and an accepted trigger clears it.
 
 When ``missing_limit`` is not zero and the missing trigger would bring the
-consecutive count to ``missing_limit`` or above, no pulse is issued. The count
-saturates at 15. Lock is
+consecutive count to ``missing_limit`` or above, no pulse is issued. Lock is
 lost instead: LOCK_LOST is logged with info ``missing_limit``, and the unit
-drains as in section 7.2 and re-primes by itself.
+drains as in section 7.2 and re-primes by itself. The count saturates at 15.
 
 5.3 Pulse strobe and gate command
 ---------------------------------
@@ -164,11 +163,12 @@ the next compute command.
 
 A compute command is requested at every pulse strobe, for the pulse after the
 one just issued, and when priming (section 7.1), for a CPI-first pulse. It is
-issued in the clock after the request, or later while ``i_scene_busy`` is
-high, so that no compute command is ever issued while the scene path is busy.
-A pending request is cancelled by a disable or a loss of lock.
+issued in the first clock from the request on in which ``i_scene_busy`` is
+low, and is valid on ``o_compute_cmd`` in the clock after that. A pending
+request is cancelled by a disable or a loss of lock.
 
-The bank and flags of the command are decided in the clock of the command.
+The bank and flags of the command are decided from the inputs in the clock in
+which it is issued.
 
 ===================================================  ========================  ==========  ===============
 Condition                                            ``bank``                  Swap        ``scene_first``
@@ -182,8 +182,8 @@ Otherwise                                            ``i_scene_bank``          n
 priming command in that same clock already carries ``scene_first``. The host
 must raise it no later than ``i_scene_valid``.
 
-``o_scene_swap`` is high in the clock of the swapping command, and
-``o_compute_cmd`` is valid in the same clock. The gate command of a pulse
+``o_scene_swap`` is high in the clock in which the swapping command is valid
+on ``o_compute_cmd``. The gate command of a pulse
 carries the same ``pulse_info_t`` as its compute command.
 
 6.3 Scene values
@@ -202,9 +202,9 @@ length that ends a CPI is that of the CPI's own bank.
 The unit is off after reset. ``o_idle`` is high in the clock after a clock in
 which the unit is off and ``enable`` and ``i_scene_valid`` are not both high.
 When both are high the unit leaves the off state and requests the priming
-compute command. It then waits in the armed state and
-accepts the first trigger event only in a clock in which
-``i_shadow_valid``, ``i_coarse_idle`` and ``i_window_clear`` are all high.
+compute command. It then waits in the armed state and accepts the first
+trigger event only in a clock in which ``i_shadow_valid``, ``i_coarse_idle``
+and ``i_window_clear`` are all high and the priming command has been issued.
 That first event is a pulse whatever its time. Events, glitches and early
 triggers before that clock are ignored and not logged. Glitches are logged
 only in the armed-and-ready and running states.
@@ -224,8 +224,8 @@ The drain ends in the first clock in which all of these hold:
   low.
 
 ``o_flush`` is then high for one clock. After a disable the unit goes off and
-``o_idle`` rises in the clock after ``o_flush``. After a loss of lock, with ``enable``
-still high and a scene valid, it primes again at once. The consecutive
+``o_idle`` rises in the clock after ``o_flush``. After a loss of lock, with
+``enable`` still high and a scene valid, it primes again at once. The consecutive
 missing count is cleared by the flush.
 
 8 Log, reports and counters
