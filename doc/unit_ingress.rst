@@ -115,8 +115,9 @@ where >>> is an arithmetic shift (round half up), and the update is
   A ← A − (A >>> s) + x.
 
 For a fixed s, A stays within −2^(s+15) to 2^(s+15) − 1, and for any sequence
-of s values from 0 to 15 it stays within 31 signed bits, so no step wraps. A settles near 2^s times the
-mean of x, so dc follows the mean with a time constant of about 2^s updates.
+of s values from 0 to 15 it stays within 31 signed bits, so no step wraps. A
+settles near 2^s times the mean of x, so dc follows the mean with a time
+constant of about 2^s updates.
 
 5.2 Update and use
 ------------------
@@ -131,7 +132,9 @@ The update by group m happens when all of these hold:
 While ``dc_enable`` is low in clock m + 28, A is loaded with zero instead.
 The estimate subtracted from group m is the one formed from A after the
 updates by groups up to m − 3, and it is zero when ``dc_enable`` was low in
-clock m + 26. The corrected sample is
+clock m + 26. The update by group m uses ``dc_shift`` of clock m + 28, and
+the estimate for group m uses ``dc_shift`` of clock m + 26. The corrected
+sample is
 
   y = sat16(x − dc),
 
@@ -151,6 +154,7 @@ command. The tag is valid with group r + d on ``o_data``.
 6.2 Envelope mode
 -----------------
 
+With ``gate_envelope`` high in clock r + 27 the gate follows the envelope.
 The envelope of a group is the largest of |I| and |Q| over its four lanes
 after correction and zeroing, 17 bits unsigned (|−32,768| is 32,768). Let a
 be max(``arm_window``, 1). The gate is armed from group r + d until it opens
@@ -174,9 +178,9 @@ r on, and its report comes with group r. An old pulse that has not yet sent
 its tag gets an empty tag with group r, unless the new gate opens on group r,
 in which case the old pulse gets no tag. When the new pulse's own report
 falls on group r as well (an arming window of one group that does not open),
-the old pulse's report is kept and the new one is lost. This cannot happen under the scene
-rules (``gate_delay + arm_window + gate_width`` + 2,048 + G ≤ PRI_min), and an
-assertion checks that it never does.
+the old pulse's report is kept and the new one is lost. This cannot happen
+under the scene rules (``gate_delay + arm_window + gate_width`` + 2,048 + G
+≤ PRI_min), and an assertion checks that it never does.
 
 7 Reports, log and counters
 ===========================
@@ -186,7 +190,9 @@ last gated group on ``o_data``, or with its empty tag. It carries the pulse's
 ``pulse_info_t`` and its overrange and gap counts (zero for an empty tag).
 
 The log entries of a pulse follow its report, one per clock starting in the
-report clock, in this order and only when the count is not zero.
+report clock, in this order and only when the count is not zero. A pulse whose
+arming window expired has the single ENVELOPE_MISS entry, in the report
+clock.
 
 =================  =============================  ======================
 Code               Info                           Counter strobe
@@ -194,7 +200,7 @@ Code               Info                           Counter strobe
 OVERRANGE          Overrange count                ``CNT_OVR_PULSES``
 GAP                Gap count                      ``CNT_GAP_PULSES``
 LANE_MISMATCH      Partly valid groups (W only)   None
-ENVELOPE_MISS      0, for an empty tag only       ``CNT_ENV_MISSING``
+ENVELOPE_MISS      0, arming window expired       ``CNT_ENV_MISSING``
 =================  =============================  ======================
 
 Counter strobes are one clock long, in the report clock. The pulse number of
