@@ -417,3 +417,8 @@ Clocks for 2,048 contributions                1,024       1,024       1,024
 ============================================  ==========  ==========  ========
 
 In M the NRMSE and phase error are taken over all four channels.
+
+The unit was also synthesized alone in build W for the slow corner at the
+2.604 ns clock. The synthesis estimate, before layout, meets the clock with
+45,015 cells, of which 9,170 are registers. The longest path is the first
+partial product of the delay multiplier.
