@@ -106,27 +106,17 @@ module prt_taps
   logic                      restart;
   logic                      match;
 
+  // The presence flag joins in the clock after the marker decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 1; stage <= MARKER_STAGES; stage++) begin
-        marker_q[stage].valid <= 1'b0;
-      end
+      marker_q <= '0;
     end else begin
-      marker_q[1].valid <= i_marker.valid;
+      marker_q[1] <= i_marker;
+      marker_q[1].set_present <= 1'b0;
       for (int stage = 2; stage <= MARKER_STAGES; stage++) begin
-        marker_q[stage].valid <= marker_q[stage-1].valid;
+        marker_q[stage] <= marker_q[stage-1];
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    marker_q[1].set_present <= 1'b0;
-    marker_q[1].info <= i_marker.info;
-    marker_q[RESTART_STAGE+1].set_present <= match;
-    marker_q[RESTART_STAGE+1].info <= marker_q[RESTART_STAGE].info;
-    for (int stage = RESTART_STAGE + 2; stage <= MARKER_STAGES; stage++) begin
-      marker_q[stage].set_present <= marker_q[stage-1].set_present;
-      marker_q[stage].info <= marker_q[stage-1].info;
+      marker_q[RESTART_STAGE+1].set_present <= match;
     end
   end
 
@@ -328,6 +318,15 @@ module prt_taps
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The read point must see a word broadcast at d = 0, and the largest lag
+  // must fit the banks
+  initial begin
+    assert (READ_STAGE >= BROADCAST_READY)
+    else $fatal(1, "read point ahead of the broadcast");
+    assert (((2 ** GROUP_DELAY_W - 1 + LAG_BIAS) >> FRAME_PHASE_W) < BANK_WORDS)
+    else $fatal(1, "largest lag exceeds the bank depth");
+  end
+
   logic [MARKER_STAGES:1] marker_valid;
   logic [            7:0] spacing_r;
 

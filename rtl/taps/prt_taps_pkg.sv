@@ -37,13 +37,19 @@ package prt_taps_pkg;
 
   localparam int WRITE_STAGE = 9;
   localparam int RESTART_STAGE = 1;
-  localparam int READ_STAGE = 16;
+  localparam int DATAPATH_STAGES = 10;
+  localparam int READ_STAGE = LAT_TAPS - DATAPATH_STAGES;
   localparam int SWITCH_STAGE = READ_STAGE + 1;
   localparam int MARKER_STAGES = LAT_TAPS;
 
+  // A broadcast word is in the buffers one clock after its write, and a
+  // read word three clocks after its slot
+  localparam int BROADCAST_READY = WRITE_STAGE + 1;
+  localparam int READ_READY = WRITE_STAGE + 4;
+
   // Group delays up to this take every word from the broadcast
-  localparam int BROADCAST_MAX_DELAY = 9;
-  localparam int LAG_BIAS = 3;
+  localparam int BROADCAST_MAX_DELAY = FRAME_CLOCKS - 1 + BROADCAST_READY - READ_STAGE;
+  localparam int LAG_BIAS = READ_STAGE - READ_READY;
 
   localparam int MARKER_SPACING_MIN = 32;
   localparam int CLEAR_GROUPS = 2 * BANK_WORDS * WORD_GROUPS + 2 * WORD_GROUPS;
