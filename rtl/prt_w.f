@@ -16,7 +16,12 @@ host/prt_log.sv
 host/prt_host_counters.sv
 host/prt_axil_regs.sv
 host/prt_host.sv
+timing/prt_glitch_filter.sv
+timing/prt_flywheel.sv
 timing/prt_timing.sv
+ingress/prt_dc_track.sv
+ingress/prt_envelope.sv
+ingress/prt_gate.sv
 ingress/prt_ingress.sv
 coarse/prt_coarse.sv
 taps/prt_taps.sv
