@@ -534,10 +534,10 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
     play.pulse = p.event.pulse;
     play.cpi = p.event.cpi;
     play.cpi_first = p.event.cpi_first;
-    play.gate_start = p.event.ref + p.scene->gate_delay;
-    play.gate_width = int(p.scene->gate_width);
+    play.gate_start = p.envelope ? p.gate_start : p.event.ref + p.scene->gate_delay;
+    play.gate_width = p.envelope ? p.gate_width : int(p.scene->gate_width);
     play.coarse = int(p.scene->coarse_delay);
-    play.gain = gain;
+    play.gain = p.gain;
     play.set.present = true;
     if (p.scene->targets > 0) play.contributions = scene_contributions(*p.scene, p.scene_index);
     plays.push_back(play);

@@ -246,6 +246,12 @@ struct PlanPulse {
   prt::PulseEvent event;
   const prt::Scene* scene = nullptr;
   int64_t scene_index = 0;
+  // Envelope mode: first gated clock and gate length (zero for an empty tag)
+  bool envelope = false;
+  int64_t gate_start = 0;
+  int gate_width = 0;
+  // Gain taken at the marker when the pulse is CPI-first
+  prt::Gain gain{17, 0x8000};
 };
 
 prt::SamplePathResult expected_output(const std::vector<prt::AdcGroup>& input, const std::vector<PlanPulse>& pulses,

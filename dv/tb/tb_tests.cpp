@@ -677,6 +677,247 @@ void test_reset_mid_pulse(Env& env) {
 }
 
 // =============================================================================
+// Scene changes
+// =============================================================================
+
+// Pulse number of the last marker before clock, as the host logs it
+uint32_t last_marker_pulse(const SamplePathResult& r, const std::vector<PlanPulse>& plan, int64_t clock) {
+  uint32_t pulse = 0;
+  for (size_t i = 0; i < plan.size(); ++i) {
+    if (r.marker_clocks[i] <= clock) pulse = plan[i].event.pulse;
+  }
+  return pulse;
+}
+
+void test_scene_change(Env& env) {
+  const int spc = samples_per_clock(kBuild);
+  Scene a = quiet_scene(0xA0);
+  a.cpi_len = 4;
+  a.coarse_delay = 16384;
+  a.gate_width = 256;
+  add_echo(a, spc * 16384.0 + tap_delay_max(kBuild) - 600.5, 0.2);
+  Scene b = quiet_scene(0xB0);
+  b.cpi_len = 4;
+  b.coarse_delay = 16384;
+  b.gate_delay = 40;
+  b.gate_width = 300;
+  add_echo(b, spc * 16384.0 + 0.25, 0.2);
+
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  const int pulses = 16;
+  periodic(env, first, pulses, int(a.pri), 0, rng);
+
+  // B becomes pending in CPI 0 and swaps in at the compute of pulse 4
+  env.run(first + int64_t(a.pri) + 200 - int64_t(env.input.size()));
+  env.expect_eq("scene B", REASON_OK, env.load_scene(b, kDescB));
+  env.expect_eq("STATUS.PENDING", PRT_STATUS_PENDING, env.read(PRT_REG_STATUS) & PRT_STATUS_PENDING);
+  std::vector<int64_t> busy_clocks;
+  env.doorbell(kDescC);
+  busy_clocks.push_back(int64_t(env.input.size()));
+  env.expect_eq("doorbell while pending", REASON_BUSY, env.read(PRT_REG_DESC_RESULT) & 7);
+
+  // Old bank held until B's first window reaches the output
+  int64_t b_out = first + 4 * int64_t(a.pri) + b.gate_delay + kLatencyClocks + 16384;
+  env.run(first + 5 * int64_t(a.pri) - int64_t(env.input.size()));
+  env.expect_eq("SCENE_ACTIVE after the swap", 0xB0, env.read(PRT_REG_SCENE_ACTIVE));
+  env.expect_eq("STATUS.BANK_FREE while held", 0, env.read(PRT_REG_STATUS) & PRT_STATUS_BANK_FREE);
+  env.doorbell(kDescC);
+  busy_clocks.push_back(int64_t(env.input.size()));
+  env.expect_eq("doorbell while the old bank is held", REASON_BUSY, env.read(PRT_REG_DESC_RESULT) & 7);
+  env.run(b_out + 400 - int64_t(env.input.size()));
+  env.expect_eq("STATUS.BANK_FREE after release", PRT_STATUS_BANK_FREE,
+                env.read(PRT_REG_STATUS) & PRT_STATUS_BANK_FREE);
+  env.run(first + int64_t(pulses) * a.pri + 16384 + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a, first));
+  auto plan = plan_of(
+      triggers, [&](uint32_t p) { return p < 4 ? &a : &b; },
+      [&](uint32_t p) { return p < 4 ? int64_t(p) : int64_t(p) - 4; });
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  double nrmse = env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "scene change at D = 16,384");
+  std::printf("scene change: NRMSE %.5f%% against the double model\n", 100.0 * nrmse);
+
+  std::vector<LogEntry> log = expected_log(triggers, dbl);
+  for (int64_t clock : busy_clocks) {
+    log.push_back({LOG_DESC_REJECT, last_marker_pulse(dbl, plan, clock), REASON_BUSY});
+  }
+  check_log(env, log);
+}
+
+void test_disable_new_scene(Env& env) {
+  const int spc = samples_per_clock(kBuild);
+  Scene a = quiet_scene(0xA2);
+  a.coarse_delay = 16384;
+  a.cpi_len = 4;
+  add_echo(a, spc * 16384.0 + 40.5, 0.2);
+  Scene b = quiet_scene(0xB2);
+  b.coarse_delay = 0;
+  b.cpi_len = 4;
+  b.gate_width = 700;
+  add_echo(b, 900.25, 0.3);
+
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, 6, int(a.pri), 0, rng);
+  env.run(first + 5 * int64_t(a.pri) + a.pri / 2 - int64_t(env.input.size()));
+  env.write(PRT_REG_CTRL, kManual);
+  int64_t disabled = int64_t(env.input.size());
+  if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 40000)) {
+    env.error("block not idle after the disable");
+  }
+
+  // A step from D = 16,384 to 0 would fail STEP against a running scene
+  env.expect_eq("scene B while disabled", REASON_OK, env.load_scene(b, kDescB));
+  env.expect_eq("SCENE_ACTIVE", 0xB2, env.read(PRT_REG_SCENE_ACTIVE));
+  int64_t second = enable(env) + kFirstTriggerDelay;
+  periodic(env, second, 6, int(b.pri), 0, rng);
+  env.run(second + 6 * int64_t(b.pri) + 3000 - int64_t(env.input.size()));
+
+  std::vector<uint8_t> before(env.trigger_levels.begin(), env.trigger_levels.begin() + disabled);
+  TriggerResult one = decide_triggers(before, trigger_config(a, first));
+  TriggerConfig c = trigger_config(b, second);
+  c.first_pulse = one.pulses.back().pulse + 1;
+  c.first_cpi = one.pulses.back().cpi + 1;
+  TriggerResult two = decide_triggers(env.trigger_levels, c);
+  TriggerResult all = one;
+  all.pulses.insert(all.pulses.end(), two.pulses.begin(), two.pulses.end());
+  all.faults.insert(all.faults.end(), two.faults.begin(), two.faults.end());
+  all.triggers += two.triggers;
+  uint32_t b_first = c.first_pulse;
+  auto plan = plan_of(
+      all, [&](uint32_t p) { return p < b_first ? &a : &b; },
+      [&](uint32_t p) { return p < b_first ? int64_t(p) : int64_t(p - b_first); });
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "disable and re-enable with a new scene");
+  check_log(env, expected_log(all, dbl));
+  env.expect_eq("TRIGGERS counter", uint64_t(all.triggers), counter(env, 1));
+}
+
+void test_gain_step(Env& env) {
+  Scene s = quiet_scene(0x78);
+  s.gate_delay = 0;
+  s.early = 0;
+  s.cpi_len = 2;
+  s.gate_width = s.pri - kWindowClocks - kGuardClocks;
+  add_echo(s, double(tap_delay_max(kBuild)) - 0.5, 0.2);
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, 4, int(s.pri), 0, rng);
+
+  // A new manual gain inside CPI 0 applies from the marker of pulse 2
+  env.run(first + int64_t(s.pri) + 500 - int64_t(env.input.size()));
+  Gain step{16, 0x6000};
+  env.write(PRT_REG_AGC_MANUAL, (uint32_t(step.shift) << PRT_AGC_SHIFT_SHIFT) | step.fine);
+  env.run(first + 4 * int64_t(s.pri) + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  for (PlanPulse& p : plan) p.gain = p.event.pulse >= 2 ? step : kUnity;
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "gain step at a CPI boundary");
+}
+
+// =============================================================================
+// Ingress faults and envelope gate
+// =============================================================================
+
+void test_ingress_faults(Env& env) {
+  Scene s = quiet_scene(0x79);
+  env.converter.config.gap_rate = 0.004;
+  env.converter.config.partial_rate = 0.004;
+  env.converter.config.ovr_rate = 0.002;
+  QuietRun r = quiet_run(env, s, 10, 0);
+  check_log(env, expected_log(r.triggers, r.expected));
+  uint64_t ovr = 0;
+  uint64_t gaps = 0;
+  for (const auto& item : r.expected.pulse_counts) {
+    ovr += item.second.overrange > 0;
+    gaps += item.second.gaps > 0;
+  }
+  env.expect_eq("OVR_PULSES counter", ovr, counter(env, 7));
+  env.expect_eq("GAP_PULSES counter", gaps, counter(env, 8));
+}
+
+// Envelope gate of the ingress specification: first armed group above the
+// upper threshold, closed by width or by the lower threshold after the
+// minimum width
+void envelope_gate(const std::vector<AdcGroup>& input, int64_t armed, int arm, int width, int high, int low,
+                   int min_width, PlanPulse& p) {
+  auto envelope = [&](int64_t n) {
+    int peak = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      const AdcGroup& g = input[size_t(n)];
+      bool valid = (g.valid >> l) & 1u;
+      if (!valid || (kBuild == Build::W && g.valid != 0xF)) continue;
+      peak = std::max(peak, std::max(std::abs(int(g.lane[l].re)), std::abs(int(g.lane[l].im))));
+    }
+    return peak;
+  };
+  p.envelope = true;
+  int window = std::max(arm, 1);
+  for (int64_t g = armed; g < armed + window && g < int64_t(input.size()); ++g) {
+    if (envelope(g) <= high) continue;
+    int j = 1;
+    while (j < width && g + j < int64_t(input.size()) && !(j >= min_width && envelope(g + j) < low)) ++j;
+    p.gate_start = g;
+    p.gate_width = j;
+    return;
+  }
+  p.gate_start = armed + window - 1;
+  p.gate_width = 0;
+}
+
+void test_envelope_late_burst(Env& env) {
+  Scene s = quiet_scene(0x7A);
+  s.arm_window = 600;
+  s.gate_width = 400;
+  add_echo(s, 120.75, 0.3);
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.write(PRT_REG_ENV_HIGH, 12000);
+  env.write(PRT_REG_ENV_LOW, 6000);
+  env.write(PRT_REG_ENV_MIN_WIDTH, 32);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env, PRT_CTRL_GATE_ENVELOPE) + kFirstTriggerDelay;
+  const int pulses = 6;
+  periodic(env, first, pulses, int(s.pri), 0, rng);
+
+  // Quiet input, with a burst late in the arming window of every pulse but
+  // pulse 3, which has none
+  env.converter.config.amplitude = 3000;
+  for (int k = 0; k < pulses; ++k) {
+    int64_t burst = first + int64_t(k) * s.pri + s.gate_delay + s.arm_window - 20 + k;
+    env.run(burst - int64_t(env.input.size()));
+    env.converter.config.amplitude = k == 3 ? 3000 : 20000;
+    env.run(150 + 30 * k);
+    env.converter.config.amplitude = 3000;
+  }
+  env.run(first + int64_t(pulses + 1) * s.pri + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  for (PlanPulse& p : plan) {
+    envelope_gate(env.input, p.event.ref + s.gate_delay, int(s.arm_window), int(s.gate_width), 12000, 6000, 32, p);
+  }
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "envelope gate with a late burst");
+  std::vector<LogEntry> log = expected_log(triggers, dbl);
+  for (const PlanPulse& p : plan) {
+    if (p.gate_width == 0) log.push_back({LOG_ENVELOPE_MISS, p.event.pulse, 0});
+  }
+  check_log(env, log);
+}
+
+// =============================================================================
 // Registry
 // =============================================================================
 
@@ -698,6 +939,11 @@ Register r15("window_limit", test_window_limit);
 Register r16("shortest_pri", test_shortest_pri);
 Register r17("bad_desc_mid_cpi", test_bad_desc_mid_cpi);
 Register r18("reset_mid_pulse", test_reset_mid_pulse);
+Register r19("scene_change", test_scene_change);
+Register r20("disable_new_scene", test_disable_new_scene);
+Register r21("gain_step", test_gain_step);
+Register r22("ingress_faults", test_ingress_faults);
+Register r23("envelope_late_burst", test_envelope_late_burst);
 
 }  // namespace
 }  // namespace tb
