@@ -253,6 +253,15 @@ static int max_delay() {
 
 static std::vector<int> random_delays(int pulse) {
   std::vector<int> delays;
+  if (pulse == 5 || pulse == 6) {
+    // RAM words that arrive exactly when needed, or a frame early
+    int early = pulse == 5 ? 0 : 15;
+    for (int tap = 0; tap < TAPS; tap++) {
+      int group_delay = 16 * random_range(1, 126) + tap % 8 - 3 + early;
+      delays.push_back(BUILD_M ? group_delay : 4 * group_delay + random_range(0, 3));
+    }
+    return delays;
+  }
   if (pulse % 2 == 0) {
     // Small delays around the broadcast limit, then the largest
     int fixed[] = {0, 1, 2, 3, 4, 5, 36, 37, 38, 39, 40, 41, 42, 43, 44, 45};
@@ -284,11 +293,12 @@ static Scenario random_scenario() {
   const int gate = 300;
   const int spacing[] = {2700, 1200, 2500, 2600, 600, 2600, 2400};
   const int markers = 7;
-  int group = 120;
+  int group = 120 + random_range(0, 15);
   std::vector<int> starts;
   for (int pulse = 0; pulse < markers; pulse++) {
+    // Any phase of the word and of the 16-clock frame
     starts.push_back(group);
-    group += spacing[pulse];
+    group += spacing[pulse] + random_range(0, 15);
   }
   scenario.data.resize(group + 2200);
 
