@@ -418,7 +418,14 @@ Clocks for 2,048 contributions                1,024       1,024       1,024
 
 In M the NRMSE and phase error are taken over all four channels.
 
-The unit was also synthesized alone in build W for the slow corner at the
-2.604 ns clock. The synthesis estimate, before layout, meets the clock with
-45,015 cells, of which 9,170 are registers. The longest path is the first
-partial product of the delay multiplier.
+The unit was also synthesized alone in both builds for the slow corner at
+the 2.604 ns clock. The synthesis estimate, made before layout, meets the
+clock in both, and in both the longest path is a partial product of the delay
+multiplier. The following table gives the sizes.
+
+=====  ==========  ==========  ================
+Build  Cells       Registers   Slack estimate
+=====  ==========  ==========  ================
+W      45,015      9,170       16 ps
+M      75,132      17,914      15 ps
+=====  ==========  ==========  ================
