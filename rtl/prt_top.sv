@@ -5,7 +5,7 @@
 module prt_top
   import prt_pkg::*;
 #(
-  parameter build_e BUILD = BUILD_W
+  parameter int BUILD = 0
 ) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
@@ -68,6 +68,9 @@ module prt_top
   output logic                   o_record_valid,
   output status_rec_t            o_record
 );
+
+  // Build 0 is W and build 1 is M; tools differ in how they set enum values
+  localparam build_e BUILD_KIND = (BUILD == 0) ? BUILD_W : BUILD_M;
 
   // ===========================================================================
   // Interconnect
@@ -162,7 +165,7 @@ module prt_top
   // ===========================================================================
 
   prt_host #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_host (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -268,7 +271,7 @@ module prt_top
   // ===========================================================================
 
   prt_ingress #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_ingress (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -288,7 +291,7 @@ module prt_top
   );
 
   prt_coarse #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_coarse (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -305,7 +308,7 @@ module prt_top
   );
 
   prt_taps #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_taps (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -327,7 +330,7 @@ module prt_top
   );
 
   prt_agc #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_agc (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -352,7 +355,7 @@ module prt_top
   // ===========================================================================
 
   prt_geom #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_geom (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -374,7 +377,7 @@ module prt_top
   );
 
   prt_amp #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_amp (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -395,7 +398,7 @@ module prt_top
   );
 
   prt_group #(
-    .BUILD (BUILD)
+    .BUILD (BUILD_KIND)
   ) u_group (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -452,12 +455,12 @@ module prt_top
 
   a_tags_in_flight : assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    coarse_tag_count <= SETS_IN_FLIGHT_MAX + 1
+    int'(coarse_tag_count) <= SETS_IN_FLIGHT_MAX + 1
   );
 
   a_sets_queued : assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    setq_count <= SET_QUEUE_DEPTH
+    int'(setq_count) <= SET_QUEUE_DEPTH
   );
 `endif
 

@@ -1,5 +1,6 @@
 // Build W: one channel, four samples per clock
 common/prt_pkg.sv
+taps/prt_taps_pkg.sv
 macros/fakeram7_256x256.sv
 macros/fakeram7_64x256.sv
 common/prt_ram_sp.sv
@@ -7,6 +8,8 @@ common/prt_sync.sv
 common/prt_fifo.sv
 common/prt_sqrt.sv
 common/prt_cordic_vec.sv
+common/prt_cordic_rot.sv
+common/prt_recip.sv
 host/prt_crc32.sv
 host/prt_desc_fetch.sv
 host/prt_desc_check.sv
@@ -24,10 +27,25 @@ ingress/prt_envelope.sv
 ingress/prt_gate.sv
 ingress/prt_ingress.sv
 coarse/prt_coarse.sv
+taps/prt_window.sv
+taps/prt_tap_prefetch.sv
+taps/prt_tap_shadow.sv
+taps/prt_tap_mac.sv
+taps/prt_tap_tree.sv
 taps/prt_taps.sv
 agc/prt_agc.sv
 agc/prt_status.sv
 geom/prt_geom.sv
+amp/prt_amp_cos_rom.sv
+amp/prt_amp_swerling_rom.sv
+amp/prt_amp_mul.sv
+amp/prt_amp_swerling.sv
+amp/prt_amp_gain.sv
+amp/prt_amp_delay.sv
+amp/prt_amp_lane.sv
 amp/prt_amp.sv
+group/prt_group_match.sv
+group/prt_group_slots.sv
+group/prt_set_queue.sv
 group/prt_group.sv
 prt_top.sv
