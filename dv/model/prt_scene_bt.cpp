@@ -1,0 +1,384 @@
+// =============================================================================
+// prt_scene_bt.cpp : bit-true scene path, geometry to coefficient set
+// =============================================================================
+
+#include "prt_scene_bt.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace prt {
+
+namespace {
+
+using uint128 = unsigned __int128;
+
+// =============================================================================
+// Constants of the geometry and amplitude specifications
+// =============================================================================
+
+constexpr int kRangeLimitBits = 33;
+constexpr uint64_t kMask40 = (uint64_t(1) << 40) - 1;
+constexpr uint64_t kMask60 = (uint64_t(1) << 60) - 1;
+constexpr int kVectorIterations = 18;
+constexpr int64_t kVectorGain = 5094007;
+constexpr uint32_t kHalfTurn24 = uint32_t(1) << 23;
+constexpr uint32_t kTurn24 = uint32_t(1) << 24;
+constexpr int kRotateIterations = 16;
+constexpr uint32_t kAmplitudeLimit = 79593;
+constexpr uint32_t kLfsrTaps = 0x80200003u;
+constexpr uint32_t kUnitFactor = 16384;
+constexpr int kDelayFracShift = 40;
+constexpr int kDelayIntShift = 56;
+constexpr int kPhaseShift = 28;
+
+constexpr std::array<uint32_t, kVectorIterations> kVectorAtan = {
+    2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
+    5215,    2608,    1304,   652,    326,    163,   81,    41,    20};
+
+int64_t sat18(int64_t value) { return std::min<int64_t>(std::max<int64_t>(value, -131072), 131071); }
+
+int64_t signed40(uint64_t value) {
+  value &= kMask40;
+  return (value & (uint64_t(1) << 39)) ? int64_t(value) - (int64_t(1) << 40) : int64_t(value);
+}
+
+int leading_one(unsigned __int128 value) {
+  int position = 0;
+  while (value > 1) {
+    value >>= 1;
+    ++position;
+  }
+  return position;
+}
+
+// =============================================================================
+// Generated tables, from the formulas of the amplitude specification
+// =============================================================================
+
+struct Tables {
+  std::array<uint32_t, kRotateIterations> rotate_atan{};
+  std::array<int64_t, 258> aspect{};
+  std::array<int64_t, 193> swerling_low{};
+  std::array<int64_t, 193> swerling_high{};
+  std::array<int64_t, 257> reciprocal{};
+
+  Tables() {
+    for (int i = 0; i < kRotateIterations; ++i) {
+      rotate_atan[size_t(i)] = uint32_t(std::llround(std::ldexp(std::atan(std::ldexp(1.0, -i)), 24) / (2.0 * M_PI)));
+    }
+    for (int k = 0; k <= 256; ++k) {
+      double c = std::cos(2.0 * M_PI * k / 1024.0);
+      aspect[size_t(k)] = std::llround(65536.0 * std::pow(std::max(c, 0.0), 2.5) / kRotationGain);
+    }
+    aspect[257] = 0;
+    for (int i = 0; i <= 192; ++i) {
+      double x;
+      if (i < 32) {
+        x = i;
+      } else if (i == 192) {
+        x = 32768.0;
+      } else {
+        int q = 5 + (i - 32) / 16;
+        int j = (i - 32) % 16;
+        x = std::ldexp(1.0, q) + j * std::ldexp(1.0, q - 4);
+      }
+      double u = (x + 0.5) / 65536.0;
+      swerling_low[size_t(i)] = std::llround(16384.0 * std::sqrt(-std::log(u)));
+      swerling_high[size_t(i)] = std::llround(16384.0 * std::sqrt(-std::log(1.0 - u)));
+    }
+    for (int k = 0; k <= 256; ++k) {
+      int64_t d = 256 + k;
+      reciprocal[size_t(k)] = ((int64_t(1) << 26) + d) / (2 * d);
+    }
+  }
+};
+
+const Tables& tables() {
+  static const Tables t;
+  return t;
+}
+
+}  // namespace
+
+// =============================================================================
+// Arithmetic steps
+// =============================================================================
+
+uint64_t sqrt_floor(unsigned __int128 radicand) {
+  unsigned __int128 root = 0;
+  unsigned __int128 bit = uint128(1) << 70;
+  while (bit > radicand) bit >>= 2;
+  while (bit != 0) {
+    if (radicand >= root + bit) {
+      radicand -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return uint64_t(root);
+}
+
+void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look) {
+  int64_t x, y, u, v;
+  uint32_t z;
+  if (dy < 0) {
+    x = -8 * dy;
+    y = -8 * dx;
+    z = kHalfTurn24;
+    u = -kVectorGain;
+  } else {
+    x = 8 * dy;
+    y = 8 * dx;
+    z = 0;
+    u = kVectorGain;
+  }
+  v = 0;
+  for (int i = 0; i < kVectorIterations; ++i) {
+    int64_t xs = x >> i, ys = y >> i, us = u >> i, vs = v >> i;
+    if (y < 0) {
+      x -= ys;
+      y += xs;
+      z = (z - kVectorAtan[size_t(i)]) % kTurn24;
+      u += vs;
+      v -= us;
+    } else {
+      x += ys;
+      y -= xs;
+      z = (z + kVectorAtan[size_t(i)]) % kTurn24;
+      u -= vs;
+      v += us;
+    }
+  }
+  *angle = ((z + 128) % kTurn24) >> 8;
+  *sin_look = int32_t(sat18((v + 32) >> 6));
+}
+
+void rotate(uint32_t a, uint32_t psi, int32_t* re, int32_t* im) {
+  uint32_t u = (psi + (uint32_t(1) << 21)) % kTurn24;
+  uint32_t quadrant = u >> 22;
+  int64_t z = int64_t(u % (uint32_t(1) << 22)) - (int64_t(1) << 21);
+  int64_t m = 16 * int64_t(a);
+  int64_t x = 0, y = 0;
+  switch (quadrant) {
+    case 0: x = m; break;
+    case 1: y = m; break;
+    case 2: x = -m; break;
+    default: y = -m; break;
+  }
+  const Tables& t = tables();
+  for (int i = 0; i < kRotateIterations; ++i) {
+    int64_t xs = x >> i, ys = y >> i;
+    if (z >= 0) {
+      x -= ys;
+      y += xs;
+      z -= t.rotate_atan[size_t(i)];
+    } else {
+      x += ys;
+      y -= xs;
+      z += t.rotate_atan[size_t(i)];
+    }
+  }
+  *re = int32_t(sat18((x + 8) >> 4));
+  *im = int32_t(sat18((y + 8) >> 4));
+}
+
+uint32_t swerling_map(uint32_t uniform) {
+  const Tables& t = tables();
+  bool high = (uniform >> 15) & 1;
+  uint32_t x = (high ? ~uniform : uniform) & 0x7FFF;
+  const auto& table = high ? t.swerling_high : t.swerling_low;
+  if (x < 32) return uint32_t(table[x]);
+  int q = leading_one(x);
+  size_t i = size_t(32 + 16 * (q - 5) + ((x >> (q - 4)) & 15));
+  int64_t rho = int64_t(x & ((uint32_t(1) << (q - 4)) - 1));
+  int64_t step = ((table[i + 1] - table[i]) * rho + (int64_t(1) << (q - 5))) >> (q - 4);
+  return uint32_t(table[i] + step);
+}
+
+void range_reciprocal(uint64_t path_range, uint32_t* y2, int* lead) {
+  const Tables& t = tables();
+  int l = path_range ? leading_one(path_range) : 0;
+  uint64_t n = path_range << (34 - l);
+  size_t i = size_t((n >> 26) & 0xFF);
+  int64_t rho = int64_t((n >> 16) & 0x3FF);
+  int64_t y = t.reciprocal[i] - (((t.reciprocal[i] - t.reciprocal[i + 1]) * rho + 512) >> 10);
+  *y2 = uint32_t((y * y + 65536) >> 17);
+  *lead = l;
+}
+
+uint32_t antenna_gain(const Scene& scene, uint32_t theta) {
+  uint32_t a = (theta >> 8) & 0xFF;
+  uint32_t f = theta & 0xFF;
+  uint64_t g0 = scene.antenna[a];
+  uint64_t g1 = scene.antenna[(a + 1) & 0xFF];
+  return uint32_t((g0 * (256 - f) + g1 * f + 128) >> 8);
+}
+
+uint32_t aspect_term(uint32_t theta) {
+  const Tables& t = tables();
+  uint32_t low = theta & 0x3FFF;
+  uint32_t from_axis = ((theta >> 14) & 1) ? (uint32_t(1) << 14) - low : low;
+  size_t i = from_axis >> 6;
+  int64_t rho = from_axis & 63;
+  return uint32_t((t.aspect[i] * (64 - rho) + t.aspect[i + 1] * rho + 32) >> 6);
+}
+
+// =============================================================================
+// Scene path
+// =============================================================================
+
+SceneBitTrue::SceneBitTrue(Build build) : build_(build) {}
+
+void SceneBitTrue::advance(Motion& body, int64_t x0, int64_t y0, int32_t vx, int32_t vy, const Scene& scene,
+                           const PulseCommand& command) const {
+  if (command.scene_first) {
+    body.x = (uint64_t(x0) << 20) & kMask60;
+    body.y = (uint64_t(y0) << 20) & kMask60;
+  } else if (body.pulse != command.pulse) {
+    body.x = (body.x + uint64_t(int64_t(vx) * int64_t(scene.pri))) & kMask60;
+    body.y = (body.y + uint64_t(int64_t(vy) * int64_t(scene.pri))) & kMask60;
+  }
+  body.pulse = command.pulse;
+}
+
+std::vector<ScatRecord> SceneBitTrue::geometry(const Scene& scene, const PulseCommand& command) {
+  std::vector<ScatRecord> records;
+  advance(platform_, scene.platform_x, scene.platform_y, scene.platform_vx, scene.platform_vy, scene, command);
+  uint64_t px = platform_.x >> 20;
+  uint64_t py = platform_.y >> 20;
+
+  for (int t : priority_order(scene)) {
+    const TargetRec& target = scene.target[size_t(t)];
+    Motion& state = target_state_[size_t(t)];
+    advance(state, target.x, target.y, target.vx, target.vy, scene, command);
+    uint64_t tx = state.x >> 20;
+    uint64_t ty = state.y >> 20;
+
+    int scatterers = int(std::min<uint32_t>(target.scatterers, kMaxScatterers));
+    for (int s = 0; s < scatterers; ++s) {
+      const ScatRec& scat = scene.scat[size_t(t * kMaxScatterers + s)];
+      ScatRecord r;
+      r.target = t;
+      r.scatterer = s;
+      r.paths = int(std::min<uint32_t>(scat.paths, kMaxPaths));
+      r.swerling = target.swerling;
+      r.rcs_amp = uint32_t((uint64_t(target.rcs_amp) * scat.rcs_amp + 32768) >> 16);
+
+      int64_t dx = signed40(tx + uint64_t(int64_t(scat.offset_x)) - px);
+      int64_t dy = signed40(ty + uint64_t(int64_t(scat.offset_y)) - py);
+      const int64_t limit = int64_t(1) << kRangeLimitBits;
+      r.out_of_range = dx >= limit || dx <= -limit || dy >= limit || dy <= -limit;
+      if (!r.out_of_range) {
+        unsigned __int128 square = uint128(__int128(dx) * dx) + uint128(__int128(dy) * dy);
+        uint64_t q = sqrt_floor(square * 4);
+        r.range = (q + 1) >> 1;
+        look_angle(dx, dy, &r.look_angle, &r.sin_look);
+      }
+      records.push_back(r);
+    }
+  }
+  return records;
+}
+
+std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const PulseCommand& command,
+                                                    const std::vector<ScatRecord>& records) {
+  const int spc = samples_per_clock(build_);
+  const int chans = channels(build_);
+  const int64_t delay_max = tap_delay_max(build_);
+
+  // Set start: attenuation powers and the Swerling draws
+  std::array<uint64_t, kMaxPaths> power{};
+  power[0] = 65536;
+  for (int k = 1; k < kMaxPaths; ++k) power[size_t(k)] = (power[size_t(k - 1)] * scene.path_ratio + 32768) >> 16;
+  if (command.scene_first) lfsr_ = scene.swerling_seed ? scene.swerling_seed : 1;
+  if (command.scene_first || command.cpi_first) {
+    for (int t = 0; t < kMaxTargets; ++t) {
+      for (int step = 0; step < 32; ++step) {
+        bool bit = lfsr_ & 1;
+        lfsr_ >>= 1;
+        if (bit) lfsr_ ^= kLfsrTaps;
+      }
+      uniform_[size_t(t)] = lfsr_ >> 16;
+      factor_[size_t(t)] = swerling_map(uniform_[size_t(t)]);
+    }
+  }
+
+  const __int128 window_start = __int128(spc) * (kLatencyClocks + int64_t(scene.coarse_delay)) << kDelayIntShift;
+  std::vector<BtContribution> out;
+  for (const ScatRecord& r : records) {
+    uint32_t g = antenna_gain(scene, r.look_angle);
+    uint32_t c = aspect_term(r.look_angle);
+    uint64_t m1 = (uint64_t(g) * c + 32768) >> 16;
+    uint64_t m2 = (m1 * r.rcs_amp + 32768) >> 16;
+    uint64_t w = r.swerling ? factor_[size_t(r.target)] : kUnitFactor;
+    uint64_t m3 = (m2 * w + 8192) >> 14;
+
+    for (int p = 0; p < r.paths; ++p) {
+      BtContribution b;
+      b.target = r.target;
+      b.scatterer = r.scatterer;
+      b.path = p;
+      uint32_t extra = scene.path_extra[size_t((r.target * kMaxScatterers + r.scatterer) * kMaxPaths + p)];
+      b.path_range = r.range + extra;
+
+      // Delay
+      __int128 nd = __int128(b.path_range) * __int128(scene.k_delay);
+      __int128 pd = nd - window_start;
+      ContribWord& word = b.word;
+      word.out_of_window = r.out_of_range || pd < 0 || (pd >> kDelayIntShift) > delay_max;
+      if (!word.out_of_window) {
+        word.delay_int = uint32_t(pd >> kDelayIntShift);
+        word.delay_frac = uint32_t((pd >> kDelayFracShift) & 0xFFFF);
+      }
+
+      // Carrier phase
+      unsigned __int128 turns = uint128(b.path_range) * scene.k_phase;
+      b.phase = uint32_t((turns >> kPhaseShift) % kTurn24);
+
+      // Amplitude
+      uint64_t m4 = (m3 * power[size_t(p)] + 32768) >> 16;
+      uint32_t y2 = 0;
+      int lead = 0;
+      range_reciprocal(b.path_range, &y2, &lead);
+      uint64_t m5 = (m4 * y2 + 65536) >> 17;
+      unsigned __int128 product = uint128(m5) * scene.amp_scale;
+      int exponent = 51 - 2 * lead;
+      unsigned __int128 scaled;
+      if (exponent >= 0) {
+        scaled = product << exponent;
+      } else {
+        scaled = (product + (uint128(1) << (-exponent - 1))) >> (-exponent);
+      }
+      b.amplitude = uint32_t(std::min<uint128>(scaled, kAmplitudeLimit));
+
+      // Rotation per channel
+      for (int ch = 0; ch < chans; ++ch) {
+        uint32_t phase = b.phase;
+        if (build_ == Build::M) {
+          int64_t offset = (int64_t(scene.chan_phase[size_t(ch)]) * r.sin_look + 128) >> 8;
+          phase = uint32_t((int64_t(phase) + offset) & int64_t(kTurn24 - 1));
+        }
+        uint32_t psi = (kTurn24 - phase) % kTurn24;
+        rotate(b.amplitude, psi, &word.re[size_t(ch)], &word.im[size_t(ch)]);
+      }
+      out.push_back(b);
+    }
+  }
+  return out;
+}
+
+BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
+  BtSet result;
+  result.records = geometry(scene, command);
+  result.contributions = amplitude(scene, command, result.records);
+  std::vector<ContribWord> words;
+  words.reserve(result.contributions.size());
+  for (const BtContribution& b : result.contributions) words.push_back(b.word);
+  result.set = group_words(words, build_, &result.counts);
+  return result;
+}
+
+}  // namespace prt

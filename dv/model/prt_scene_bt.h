@@ -1,0 +1,130 @@
+// =============================================================================
+// prt_scene_bt.h : bit-true scene path, geometry to coefficient set
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "prt_desc.h"
+#include "prt_model.h"
+#include "prt_scene.h"
+
+namespace prt {
+
+// =============================================================================
+// Records between the stages
+// =============================================================================
+
+struct PulseCommand {
+  uint32_t pulse = 0;
+  bool cpi_first = false;
+  bool scene_first = false;
+};
+
+// Scatterer record as the geometry unit sends it (scat_rec_t)
+struct ScatRecord {
+  int target = 0;
+  int scatterer = 0;
+  int paths = 0;
+  bool out_of_range = false;
+  uint64_t range = 0;       // 2^-20 m
+  uint32_t look_angle = 0;  // 2^-16 turn
+  int32_t sin_look = 0;     // 2^-17
+  uint32_t rcs_amp = 0;     // 2^-16
+  bool swerling = false;
+};
+
+// One contribution with the intermediate values that the double model checks
+struct BtContribution {
+  ContribWord word;
+  int target = 0;
+  int scatterer = 0;
+  int path = 0;
+  uint64_t path_range = 0;  // Rp, 2^-20 m
+  uint32_t phase = 0;       // channel 0 carrier phase, 2^-24 turn
+  uint32_t amplitude = 0;   // rotation input a, before the CORDIC gain
+};
+
+struct BtSet {
+  std::vector<ScatRecord> records;
+  std::vector<BtContribution> contributions;
+  CoefSet set;
+  SetHeaderCounts counts;
+};
+
+// =============================================================================
+// Scene path state across pulses
+// =============================================================================
+
+class SceneBitTrue {
+ public:
+  explicit SceneBitTrue(Build build);
+
+  // Whole set of one compute command: geometry, amplitude and grouping
+  BtSet compute(const Scene& scene, const PulseCommand& command);
+
+  // Stages alone, in the order compute() runs them
+  std::vector<ScatRecord> geometry(const Scene& scene, const PulseCommand& command);
+  std::vector<BtContribution> amplitude(const Scene& scene, const PulseCommand& command,
+                                        const std::vector<ScatRecord>& records);
+
+  // Swerling draw of a target in the current CPI: the 16-bit uniform U and
+  // the factor W (2^-14)
+  uint32_t swerling_uniform(int target) const { return uniform_[size_t(target)]; }
+  uint32_t swerling_factor(int target) const { return factor_[size_t(target)]; }
+
+  // Motion accumulators of the last compute, 2^-40 m modulo 2^60
+  uint64_t target_x(int target) const { return target_state_[size_t(target)].x; }
+  uint64_t target_y(int target) const { return target_state_[size_t(target)].y; }
+  uint64_t platform_x() const { return platform_.x; }
+  uint64_t platform_y() const { return platform_.y; }
+
+ private:
+  struct Motion {
+    uint64_t x = 0;
+    uint64_t y = 0;
+    uint32_t pulse = 0;
+  };
+
+  void advance(Motion& body, int64_t x0, int64_t y0, int32_t vx, int32_t vy, const Scene& scene,
+               const PulseCommand& command) const;
+
+  Build build_;
+  Motion platform_;
+  std::array<Motion, kMaxTargets> target_state_{};
+  uint32_t lfsr_ = 1;
+  std::array<uint32_t, kMaxTargets> uniform_{};
+  std::array<uint32_t, kMaxTargets> factor_{};
+};
+
+// =============================================================================
+// Arithmetic steps, for unit checks
+// =============================================================================
+
+// Floor square root of a radicand below 2^70
+uint64_t sqrt_floor(unsigned __int128 radicand);
+
+// Vectoring CORDIC of the geometry unit: look angle (2^-16 turn) and sin
+// (2^-17) of atan2(dx, dy)
+void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look);
+
+// Rotation CORDIC of the amplitude unit: (a, 0) turned by psi (2^-24 turn)
+void rotate(uint32_t a, uint32_t psi, int32_t* re, int32_t* im);
+
+// Swerling factor W (2^-14) of a 16-bit uniform U
+uint32_t swerling_map(uint32_t uniform);
+
+// Reciprocal of Rp: Y2 and the leading-one position L
+void range_reciprocal(uint64_t path_range, uint32_t* y2, int* lead);
+
+// Antenna interpolation G and aspect term C at look angle theta
+uint32_t antenna_gain(const Scene& scene, uint32_t theta);
+uint32_t aspect_term(uint32_t theta);
+
+// Gain of the 16-iteration rotation CORDIC
+constexpr double kRotationGain = 1.6467602578654548;
+
+}  // namespace prt

@@ -1,0 +1,117 @@
+// =============================================================================
+// prt_scene_double.h : double-precision echo model and accuracy measures
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "prt_desc.h"
+#include "prt_model.h"
+#include "prt_scene.h"
+#include "prt_scene_bt.h"
+
+namespace prt {
+
+// =============================================================================
+// Contributions in double precision
+// =============================================================================
+
+// Square root of the Swerling-I variate per target, 1.0 where the target has
+// no fluctuation
+using SwerlingRoots = std::array<double, kMaxTargets>;
+
+// The roots of the bit-true draws of the current CPI, sqrt(-ln u) with
+// u = (U + 0.5) / 2^16
+SwerlingRoots swerling_roots(const Scene& scene, const SceneBitTrue& model);
+
+struct DoublePath {
+  PathContribution path;        // range in m, delay P = N_d - S*Lambda, phase in turns, amp per channel
+  bool out_of_window = false;   // the programmed delay less S*D falls outside the taps
+  double magnitude = 0.0;       // |a| in coefficient LSB (2^-17 of full scale)
+  double look_angle = 0.0;      // turns, atan2(dx, dy)
+};
+
+// Every path of the scene at pulse_index pulses after its first pulse, in
+// the order in which the scene path delivers them, from the exact positions
+std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int64_t pulse_index,
+                                           const SwerlingRoots& roots);
+
+// The paths that reach the taps, as the sample path model takes them
+std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths);
+
+// Echo of one channel: y[m] = sum of a * x(m - (P - S*D)) with linear
+// interpolation, where m counts samples after the fixed latency S*Lambda
+std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& contributions, Build build,
+                                              int coarse_delay, int channel,
+                                              const std::vector<std::complex<double>>& input, size_t length);
+
+// =============================================================================
+// Accuracy measures
+// =============================================================================
+
+// RMS error over the range of the reference magnitude, max|x| - min|x|, as
+// equation 33 of the reference paper defines it
+double nrmse(const std::vector<std::complex<double>>& reference, const std::vector<std::complex<double>>& test);
+
+struct PhaseError {
+  int count = 0;
+  double rms_degrees = 0.0;
+  double max_degrees = 0.0;
+};
+
+// Carrier phase of every bit-true contribution against the double path of
+// the same index, over contributions of at least min_magnitude LSB
+PhaseError phase_error(const std::vector<BtContribution>& bit_true, const std::vector<DoublePath>& reference,
+                       Build build, double min_magnitude = 1024.0);
+
+// Number of distinct integer delays among the in-window contributions
+int distinct_delays(const std::vector<BtContribution>& contributions);
+
+// =============================================================================
+// Update time
+// =============================================================================
+
+// Clocks from the pulse strobe that the scene rules allow for its set
+int update_budget(const Scene& scene);
+
+constexpr int kUpdateTargetClocks = 2600;
+
+// Pairs pulse strobes with finished sets in order and keeps the worst delay
+class UpdateTimeMeter {
+ public:
+  void strobe(int64_t clock) { pending_.push_back(clock); }
+  void set_done(int64_t clock);
+  int64_t worst() const { return worst_; }
+  int sets() const { return sets_; }
+  int unmatched() const { return unmatched_; }
+
+ private:
+  std::deque<int64_t> pending_;
+  int64_t worst_ = 0;
+  int sets_ = 0;
+  int unmatched_ = 0;
+};
+
+// =============================================================================
+// Random scenes
+// =============================================================================
+
+struct SceneDraw {
+  double carrier_hz = 0.0;
+  double sample_rate_hz = 0.0;
+  double scene_half_width_m = 0.0;
+};
+
+// A scene drawn from the parameter ranges of the reference paper, Table 2,
+// scaled to this block: 1 to 8 targets of 1 or 2 scatterers with 1 or 2
+// paths, so that every delay finds a slot, and an amplitude scale that keeps
+// the sum of all contributions below 0.9 of full scale. zero_velocity stops
+// every body.
+Scene random_scene(uint64_t seed, Build build, bool zero_velocity = false, SceneDraw* draw = nullptr);
+
+}  // namespace prt
