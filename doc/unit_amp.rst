@@ -397,8 +397,10 @@ is compared bit for bit with a C++ model written from this specification, and
 the amplitude and phase are compared with the double-precision formula of
 section 4.4. The sets cover a scene start with draws, a full set of 2,048
 contributions, a new CPI, a second bank with a zero seed, an empty set, a set
-of records without paths, a saturating amplitude, and a reset in the middle of
-a set followed by a set start in the first clock after reset.
+of records without paths, a saturating set with path ranges from 0 to the
+largest value and look angles on the quarter turns, and a reset in the middle
+of a set followed by a set start in the first clock after reset. The seed of
+the stimulus is the second argument of ``run.sh``.
 
 The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the
@@ -408,20 +410,25 @@ table gives the results of the last run.
 ============================================  ==========  ==========  ========
 Quantity                                      W           M           Target
 ============================================  ==========  ==========  ========
-Contributions compared bit for bit            3,605       3,605       --
+Contributions compared bit for bit            3,795       3,795       --
 Mismatches with the bit-true model            0           0           0
+Contributions in the error measurement        3,605       3,605       --
 NRMSE against double precision                0.0025%     0.0025%     0.25%
 Phase error, RMS                              0.0088°     0.0089°     0.05°
 Phase error, largest                          0.037°      0.050°      --
 Clocks for 2,048 contributions                1,024       1,024       1,024
 ============================================  ==========  ==========  ========
 
-In M the NRMSE and phase error are taken over all four channels.
+The saturating set and the set cut by the reset are left out of the error
+measurement. In M the NRMSE and phase error are taken over all four
+channels. Runs with seeds 1, 2 and 3 in W and 5 in M also passed, with NRMSE
+from 0.0014% to 0.0022% and RMS phase error from 0.0084° to 0.0091°.
 
 The unit was also synthesized alone in both builds for the slow corner at
 the 2.604 ns clock. The synthesis estimate, made before layout, meets the
 clock in both, and in both the longest path is a partial product of the delay
-multiplier. The following table gives the sizes.
+multiplier. Synthesis trades spare time for area, so the slack it reports is
+small by construction. The following table gives the sizes.
 
 =====  ==========  ==========  ================
 Build  Cells       Registers   Slack estimate

@@ -1,8 +1,9 @@
 #!/bin/sh
-# Builds and runs the amplitude unit smoke test in both builds: run.sh [w|m]
+# Builds and runs the amplitude unit smoke test in both builds: run.sh [w|m] [seed]
 set -e
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 BUILDS=${1:-"w m"}
+SEED=${2:-20261220}
 for B in $BUILDS; do
   case $B in
     w) SEL=0 ;;
@@ -32,6 +33,6 @@ for B in $BUILDS; do
     "$ROOT/dv/unit/amp/tb_amp.cpp" > "$OUT/build.log" 2>&1 \
     || { cat "$OUT/build.log"; exit 1; }
   echo "build $B"
-  "$OUT/Vtb_amp" | tee "$OUT/run.log"
+  "$OUT/Vtb_amp" +seed="$SEED" | tee "$OUT/run.log"
   grep -q ' 0 failed' "$OUT/run.log"
 done

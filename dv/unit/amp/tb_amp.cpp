@@ -343,13 +343,17 @@ int main(int argc, char** argv) {
   bench.unit.b.latency = top->o_latency_clocks;
   for (int i = 0; i < 2; i++) bench.tick();
 
-  std::mt19937_64 rng(20261220);
+  uint64_t seed = 20261220;
+  for (int i = 1; i < argc; i++)
+    if (std::sscanf(argv[i], "+seed=%lu", &seed) == 1) printf("seed %lu\n", (unsigned long)seed);
+  std::mt19937_64 rng(seed);
   std::uniform_real_distribution<double> uni(0.0, 1.0);
   for (int bank = 0; bank < 2; bank++) {
     for (int i = 0; i < 2048; i++) {
       int p = i & 7;
       bench.extra[bank][i] = p == 0 ? 0 : (uint32_t)(uni(rng) * 200.0 * 1048576.0);
     }
+    bench.extra[bank][7] = 0xffffffffu;
     for (int a = 0; a < 256; a++) {
       double cs = std::cos(M_PI * a / 256.0 + bank * 0.3);
       bench.antenna[bank][a] = (uint32_t)std::llround(65535.0 * (0.3 + 0.7 * cs * cs));
@@ -387,6 +391,13 @@ int main(int argc, char** argv) {
   hot.amp_scale = 65535;
   bench.write_scene(0, hot);
   plan = {0, true, true, false, false, make_records(rng, 300.0, 40, false, 0.0)};
+  const uint64_t corner_range[] = {0, 1, 1ull << 20, 30ull << 20, 64ull << 20, (1ull << 34) - 1};
+  const uint32_t corner_angle[] = {0x0000, 0x4000, 0xc000, 0x8000, 0x3fff, 0xffff};
+  for (int i = 0; i < 6; i++) {
+    plan.records[i].range = corner_range[i];
+    plan.records[i].angle = corner_angle[i];
+    plan.records[i].paths = 8;
+  }
   bench.run_set(plan, rng);
 
   // Reset in the middle of a set, then a fresh scene start
