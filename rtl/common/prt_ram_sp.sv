@@ -57,7 +57,7 @@ module prt_ram_sp #(
     // =========================================================================
 
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
-    logic [COLS*MACRO_WIDTH-1:0] rdata_rows [ROWS];
+    logic [COLS*MACRO_WIDTH-1:0] rdata_rows [2**ROW_W];
     logic [MACRO_ADDR_W-1:0]     macro_addr;
     logic [ROW_W-1:0]            row;
 
@@ -83,6 +83,11 @@ module prt_ram_sp #(
       assign o_rdata = rdata_rows[read_row_r][WIDTH-1:0];
     end else begin : g_row_only
       assign o_rdata = rdata_rows[0][WIDTH-1:0];
+    end
+
+    // Rows past the last macro read as zero, so the row select never runs off
+    for (genvar r = ROWS; r < 2 ** ROW_W; r++) begin : g_pad_rows
+      assign rdata_rows[r] = '0;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
