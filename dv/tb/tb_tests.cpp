@@ -274,6 +274,24 @@ void test_axil_after_reset(Env& env) {
   env.run(20);
 }
 
+void test_reset_output_quiet(Env& env) {
+  // From random initial state the output must be zero after every reset
+  for (int length : {8, 1, 3}) {
+    env.reset(length);
+    env.run(200);
+    for (size_t m = 0; m < env.output.size(); ++m) {
+      const OutputClock& o = env.output[m];
+      bool quiet = o.dac.ovr == 0 && !o.dac.pulse_marker && !o.dac.cpi_marker && !o.record_valid;
+      for (int l = 0; l < kLanes; ++l) quiet = quiet && o.dac.lane[l] == Cplx16{};
+      if (!quiet) {
+        env.error("output not zero in clock " + std::to_string(m) + " after a reset of " + std::to_string(length) +
+                  " clocks");
+        break;
+      }
+    }
+  }
+}
+
 void test_first_scene(Env& env) {
   bring_up(env);
   Scene a = quiet_scene(0xA1);
@@ -944,6 +962,7 @@ Register r20("disable_new_scene", test_disable_new_scene);
 Register r21("gain_step", test_gain_step);
 Register r22("ingress_faults", test_ingress_faults);
 Register r23("envelope_late_burst", test_envelope_late_burst);
+Register r24("reset_output_quiet", test_reset_output_quiet);
 
 }  // namespace
 }  // namespace tb
