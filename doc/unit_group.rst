@@ -334,6 +334,7 @@ Case                      Stimulus
 ``window``                Delays DMAX, DMAX + 1, 2^18 − 1 and the
                           ``out_of_window`` flag
 ``saturation``            Full-scale contributions into one slot
+``power saturation``      928 full-scale drops, beyond the dropped power range
 ``empty``                 ``i_set_end`` with no contribution
 ``random``                24 sets from small and large delay pools, idle lanes,
                           queue reads from the taps side during the writes

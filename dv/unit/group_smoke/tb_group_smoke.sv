@@ -407,6 +407,16 @@ module tb_group_smoke;
     run_set(beats, "saturation");
     drain_all("saturation");
 
+    // Dropped power saturates
+    beats.delete();
+    for (int b = 0; b < 480; b++) begin
+      beat[0] = make_contrib(b, 0, -131072);
+      beat[1] = make_contrib(b + 1000, 0, 131071 - 51);
+      beats.push_back(beat);
+    end
+    run_set(beats, "power saturation");
+    drain_all("power saturation");
+
     // Empty set
     beats.delete();
     run_set(beats, "empty");
