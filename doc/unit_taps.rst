@@ -305,17 +305,42 @@ written bit is cleared, ``o_window_clear`` is high and ``o_marker``,
 
 The RTL checks these properties in simulation.
 
-=============================  ================================================
-Property                       Module
-=============================  ================================================
-No bank sees a read and a      ``prt_window``
-write in one clock
-Buffer never overflows, and    ``prt_tap_prefetch``
-the word of every unmasked
-group is at its head
-Queue read and pop only with   ``prt_tap_shadow``
-``i_setq_valid``
-Marker leaves with its group   ``prt_taps``
-(26 clocks), markers at least
-32 clocks apart
-=============================  ================================================
+======================  ===================================================================
+Module                  Property
+======================  ===================================================================
+``prt_window``          No bank sees a read and a write in one clock
+``prt_tap_prefetch``    The buffer never overflows
+``prt_tap_prefetch``    The word of every unmasked group is at the buffer head
+``prt_tap_shadow``      The queue is read and popped only with ``i_setq_valid``
+``prt_taps``            A marker leaves 26 clocks after it entered, with the same ``info``
+``prt_taps``            Markers are at least 32 clocks apart
+``prt_taps``            A flush arrives only while no marker is inside the unit
+======================  ===================================================================
+
+9 Verification status
+=====================
+
+The unit smoke test (``dv/unit/taps_smoke``) drives the unit alone, with a
+model of the set queue, and compares ``o_tree``, ``o_marker``, ``o_log`` and
+``o_count`` in every clock with the equation of section 3.3 and the rules of
+section 5. Its cases are listed below, and all of them passed in both builds
+with the assertions on, from a random initial state.
+
+=============  ===============================================================  =======
+Case           Contents                                                         Seeds
+=============  ===============================================================  =======
+``impulse``    One tap, an impulse, d = 0 in one pulse and d = 100 in the next  1
+``random``     Seven pulses of random data and sets at random word and frame    1 to 8
+               phases, with a late, a stale and a skipped set, delays at the
+               broadcast limit and the largest delay, and RAM words that arrive
+               exactly when needed or a frame early
+``fullscale``  All 32 taps at full-scale coefficients on full-scale input       1
+``flush``      A flush of a full shadow and of the expected pulse               1
+``reset``      A reset in the middle of a pulse, then a set queued in the       1
+               first clock after it
+=============  ===============================================================  =======
+
+Synthesis of the unit alone at full size, at the slow corner with the
+2,604 ps clock, met timing by the synthesis estimate in both builds (124 ps
+to spare in W, 50 ps in M, on the adder tree). No layout has been run. The
+unit testbench written from this specification does not exist yet.
