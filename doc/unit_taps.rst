@@ -332,8 +332,8 @@ Case           Contents                                                         
 ``impulse``    One tap, an impulse, d = 0 in one pulse and d = 100 in the next  1
 ``random``     Seven pulses of random data and sets at random word and frame    1 to 8
                phases, with a late, a stale and a skipped set, delays at the
-               broadcast limit and the largest delay, and RAM words that arrive
-               exactly when needed or a frame early
+               broadcast limit and the largest delay, and RAM words that
+               arrive exactly when needed or a frame early
 ``fullscale``  All 32 taps at full-scale coefficients on full-scale input       1
 ``flush``      A flush of a full shadow and of the expected pulse               1
 ``reset``      A reset in the middle of a pulse, then a set queued in the       1
