@@ -24,14 +24,15 @@ per slot, weight, channel and component. When the set ends, the accumulators
 are rounded and saturated slot by slot and written into the set queue, which
 holds ``SET_QUEUE_DEPTH`` (8) sets in one single-port RAM of 256 words.
 
-The unit is made of three modules.
+The unit is made of four modules.
 
 ========================  ======================================================
 Module                    Contents
 ========================  ======================================================
-``prt_group``             Set control, header counters, finish sequence
-``prt_group_match``       Tag compare, allocation, forwarding, weight products,
-                          accumulators
+``prt_group``             Set control, input register, header counts, set write
+                          with rounding and saturation
+``prt_group_match``       Tag compare, slot allocation, forwarding
+``prt_group_slots``       Weight products, slot accumulators, dropped power
 ``prt_set_queue``         Queue RAM, headers, pointers, read and pop
 ========================  ======================================================
 
@@ -184,7 +185,7 @@ The power of a dropped contribution uses channel 0 only, with re and im its
 
   P = floor((re² + im²) / 2^12)
 
-in units of 2^-22 of full scale squared. P is at most 2^23, so 512
+in units of 2^-22 of full scale squared. P is at most 2^23, so 511
 full-scale drops fit before the sum saturates.
 
 ``o_count`` carries one-clock strobes. ``CNT_DROPPED`` is high once per set
@@ -222,9 +223,9 @@ the same clock). ``o_set_header`` holds its value until the next
 
 The queue is checked just before the write sequence begins. If it holds 8
 sets then, the finished set is discarded: nothing is written, ``o_set_done``
-stays low, and of the strobes of 3.6 only ``CNT_DROPPED`` can be given. This cannot happen while
-at most seven sets are in flight, and an assertion checks that it never
-does.
+stays low, and of the strobes of 3.6 only ``CNT_DROPPED`` can be given.
+This cannot happen while at most seven sets are in flight, and an assertion
+checks that it never does.
 
 ``i_flush`` empties the queue in one clock (``o_setq_count`` is zero from the
 next clock). It is issued only while ``o_busy`` is low, and it wins over a
