@@ -516,14 +516,9 @@ std::vector<Contribution> scene_contributions(const Scene& scene, int64_t pulse_
   };
   std::vector<ScatterGeometry> geometry = scene_geometry(scene, pulse_index);
   std::vector<PathContribution> paths = scene_paths(scene, kBuild, geometry, amplitude);
-  std::vector<Contribution> out;
-  for (const PathContribution& p : paths) {
-    Contribution c;
-    c.delay = p.delay;
-    c.amp = p.amp;
-    out.push_back(c);
-  }
-  return out;
+
+  // Slot overflow and out-of-window drops, in priority order
+  return group_contributions(paths, kBuild, int(scene.coarse_delay)).accepted;
 }
 
 SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::vector<PlanPulse>& pulses, Mode mode,

@@ -50,20 +50,16 @@ double range_for(const Scene& s, double programmed) {
 }
 
 // One scatterer on the +y axis whose programmed delay is S * D + d + f
-// samples; the first one sets a physical K_delay and an amplitude scale that
-// gives about fraction of full scale
+// samples. A scene without K_delay gets the physical one, and a scene without
+// an amplitude scale gets one that puts this echo near fraction of full scale
 void add_echo(Scene& s, double programmed, double fraction) {
   const double lsb = std::ldexp(1.0, 20);
-  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
-  int64_t y = 0;
-  if (s.k_delay == 0) {
-    y = std::llround(total / samples_per_metre() * lsb);
-    s.k_delay = uint64_t(std::llround(total * std::ldexp(1.0, 56) / double(y)));
+  if (s.k_delay == 0) s.k_delay = uint64_t(std::llround(samples_per_metre() / lsb * std::ldexp(1.0, 56)));
+  int64_t y = std::llround(range_for(s, programmed) * lsb);
+  if (s.amp_scale == 0) {
     double range = double(y) / lsb;
     double scale = fraction * 131072.0 * range * range / std::ldexp(1.0, 27);
     s.amp_scale = uint32_t(std::max(1.0, std::min(65535.0, std::round(scale))));
-  } else {
-    y = std::llround(range_for(s, programmed) * lsb);
   }
   int t = int(s.targets);
   s.targets = uint32_t(t + 1);
@@ -936,6 +932,40 @@ void test_envelope_late_burst(Env& env) {
 }
 
 // =============================================================================
+// Grouping corners
+// =============================================================================
+
+uint64_t record_dropped(const Record& r) { return record_field(r, 128, 16); }
+
+void test_group_corners(Env& env) {
+  Scene s = quiet_scene(0x7B);
+  s.cpi_len = 4;
+  s.gate_width = 300;
+  // Ranges four times those of W, so that each echo stays small
+  s.k_delay = uint64_t(std::llround(2.0 * kClockHz / kLightSpeed * std::ldexp(1.0, 36)));
+  // 33 distinct delays, the last of which has no slot
+  for (int t = 0; t < 33; ++t) add_echo(s, 50.25 + 7.0 * t, 0.02);
+  // Target 0 gets three more paths at its own delay: equal delays in one
+  // clock and again in the next
+  s.scat[0].paths = 4;
+  // One scatterer past 2^13 m and one past the window
+  int far = int(s.targets);
+  add_echo(s, 60.0, 0.02);
+  s.target[far].y = int64_t(9000) << 20;
+  add_echo(s, double(tap_delay_max(kBuild)) + 40.0, 0.02);
+
+  EchoRun r = echo_run(env, s, 8, 0.01, "33 delays, equal delays, out of window");
+  int records = 0;
+  for (const Record& rec : env.records) {
+    ++records;
+    env.expect_eq("record dropped", 3 * 4, record_dropped(rec));
+  }
+  if (records < 1) env.error("no status record");
+  if (counter(env, 18) < 8) env.error("DROPPED counter below the pulse count");
+  (void)r;
+}
+
+// =============================================================================
 // Registry
 // =============================================================================
 
@@ -963,6 +993,7 @@ Register r21("gain_step", test_gain_step);
 Register r22("ingress_faults", test_ingress_faults);
 Register r23("envelope_late_burst", test_envelope_late_burst);
 Register r24("reset_output_quiet", test_reset_output_quiet);
+Register r25("group_corners", test_group_corners);
 
 }  // namespace
 }  // namespace tb
