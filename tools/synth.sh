@@ -5,32 +5,73 @@
 set -euo pipefail
 
 out="${1:-build/synth}"
-threads="${THREADS:-$(nproc)}"
+shift || true
+tops=("$@")
+if [ "${#tops[@]}" -eq 0 ]; then
+  tops=(prt_timing prt_ingress prt_coarse prt_taps prt_agc prt_status prt_geom
+        prt_amp prt_group prt_host prt_top)
+fi
+threads="${THREADS:-4}"
+root="$(pwd)"
+
+# Slow corner, regular threshold, macros last
 lib_dir="${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7/lib/NLDM"
 libs=()
 for group in AO INVBUF OA SEQ SIMPLE; do
-  libs+=(--lib "$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)")
+  libs+=("$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)")
 done
-libs+=(--lib "$lib_dir/fakeram7_64x256.lib" --lib "$lib_dir/fakeram7_256x256.lib")
+libs+=("$lib_dir/fakeram7_64x256.lib" "$lib_dir/fakeram7_256x256.lib")
+
+mkdir -p "$out"
+rm -f "$out/failing.txt"
+sed "s|^\([a-z]\)|$root/rtl/\1|" rtl/prt_w.f > "$out/files.f"
+summary="$out/summary.txt"
+printf '%-12s %-5s %8s %10s %10s %10s\n' top build cells area slack estimate \
+  > "$summary"
 
 status=0
-for build in w m; do
-  mkdir -p "$out/$build"
-
-  # Synthesis reads the macro from Liberty, not the simulation model
-  grep -v 'macros/' rtl/prt_w.f | sed 's|^\([a-z]\)|rtl/\1|' > "$out/$build/files.f"
-  params=()
-  if [ "$build" = m ]; then
-    params=(-G BUILD=1)
+for top in "${tops[@]}"; do
+  source_file="$(grep -l -E "^module $top\b" rtl/*.sv rtl/*/*.sv | head -1)"
+  builds=(-)
+  if grep -q 'build_e BUILD' "$source_file"; then
+    builds=(0 1)
   fi
 
-  gatesyn --top prt_top "${params[@]}" "${libs[@]}" --threads "$threads" \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
-    --dont-use 'ICG*' --sdc syn/prt_top_pre.sdc --same-polarity \
-    --stat "$out/$build/cells.txt" -o "$out/$build/prt_top.v" \
-    -f "$out/$build/files.f" > "$out/$build/synth.log" 2>&1 || status=1
+  for build in "${builds[@]}"; do
+    case "$build" in
+      0) name=w ;;
+      1) name=m ;;
+      *) name=wm ;;
+    esac
+    if [ "$top" = prt_top ]; then
+      sdc=syn/prt_top_pre.sdc
+    else
+      sdc=syn/prt_unit_pre.sdc
+    fi
+    dir="$out/$name/$top"
+    mkdir -p "$dir"
 
-  grep -E 'FLOW-040|FLOW-046|Error' "$out/$build/synth.log" || true
-  grep -q 'FLOW-040.* is met' "$out/$build/synth.log" || status=1
+    log="$dir/synth.log"
+    timeout "${SYNTH_TIMEOUT:-1800}" gatesyn tools/synth.tcl "$top" "$build" \
+      "$dir" "$out/files.f" "$sdc" "$threads" "${libs[@]}" > "$log" 2>&1 \
+      || { echo "$top $name: synthesis failed"; grep -E 'ERROR' "$log" | head; status=1; continue; }
+
+    # Figures from the reports
+    cells="$(sed -n 's/.*FLOW-040\] \([0-9]*\) cells.*/\1/p' "$log")"
+    area="$(sed -n 's/.*FLOW-040\].*area \([0-9.]*\);.*/\1/p' "$log")"
+    slack="$(sed -n 's/^worst slack \(.*\)/\1/p' "$log")"
+    estimate="$(sed -n 's/.*FLOW-040\].* \(met\|missed\) \(by\|with\) \([0-9]*\) ps.*/\1 \3/p' "$log" | tr ' ' ':')"
+    printf '%-12s %-5s %8s %10s %10s %10s\n' "$top" "$name" "$cells" "$area" \
+      "$slack" "$estimate" >> "$summary"
+    sed -n '/^@@ failing/,/^@@ worst/p' "$log" | grep '^Endpoint' | head -20 \
+      | sed "s/^/$top $name: /" >> "$out/failing.txt" || true
+
+    # The estimate with layout buffering decides, the unbuffered slack is listed
+    if ! grep -q 'FLOW-040.* is met' "$log"; then
+      status=1
+    fi
+  done
 done
+
+cat "$summary"
 exit "$status"

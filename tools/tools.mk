@@ -12,5 +12,12 @@ ELAB_CHECK := gatesyn lint --top prt_top --rules chip --no-latches
 # Full-size synthesis and timing, outside the per-landing CI
 SYNTH_FULL := bash tools/synth.sh $(BUILD_DIR)/synth
 
-# Place and route of the reduced-size blocks, outside the per-landing CI
-PNR_FLOW := bash tools/pnr.sh $(BUILD_DIR)/pnr
+# Layout unit by unit, then equivalence of each routed netlist
+PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress
+PNR_FLOW  := bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS); \
+  synth_status=$$?; \
+  SYNTH_DIR=$(BUILD_DIR)/pnr_synth bash tools/pnr.sh $(BUILD_DIR)/pnr \
+  $(PNR_UNITS); pnr_status=$$?; \
+  SYNTH_DIR=$(BUILD_DIR)/pnr_synth PNR_DIR=$(BUILD_DIR)/pnr \
+  bash tools/eqcheck.sh $(BUILD_DIR)/eq $(PNR_UNITS); \
+  exit $$(( synth_status | pnr_status | $$? ))

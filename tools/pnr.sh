@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : layout of each unit with laypnr under the stock flow
+# =============================================================================
+set -euo pipefail
+
+out="${1:-build/pnr}"
+shift || true
+units=("$@")
+if [ "${#units[@]}" -eq 0 ]; then
+  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress)
+fi
+root="$(pwd)"
+synth="${SYNTH_DIR:-build/synth}"
+cores="${NUM_CORES:-4}"
+build="${PNR_BUILD:-w}"
+router="$(command -v laypnr)"
+
+mkdir -p "$out"
+summary="$out/summary.txt"
+printf '%-12s %-5s %8s %6s %6s %9s %9s %9s %9s\n' unit build cells drc \
+  open wc_setup wc_hold bc_setup bc_hold > "$summary"
+
+status=0
+for unit in "${units[@]}"; do
+  netlist="$synth/$build/$unit/$unit.v"
+  name="$build"
+  if [ ! -f "$netlist" ]; then
+    netlist="$synth/wm/$unit/$unit.v"
+    name=wm
+  fi
+  if [ ! -f "$netlist" ]; then
+    echo "$unit: no synthesized netlist under $synth"
+    status=1
+    continue
+  fi
+
+  work="$root/$out/$unit"
+  mkdir -p "$work"
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+        DESIGN_NAME="$unit" WORK_HOME="$work" OPENROAD_EXE="$router"
+        SYNTH_NETLIST_FILES="$root/$netlist" NUM_CORES="$cores")
+
+  # Layout to GDS
+  if ! timeout "${PNR_TIMEOUT:-3600}" "${flow[@]}" > "$work/flow.log" 2>&1; then
+    echo "$unit: layout flow failed, see $work/flow.log"
+    status=1
+    continue
+  fi
+
+  # Sign-off figures at both corners
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/signoff.tcl" \
+    RUN_LOG_NAME_STEM=signoff > "$work/signoff.log" 2>&1 || true
+  logs="$work/logs/asap7/$unit/base"
+  drc="$(python3 -c "import json; print(json.load(open('$logs/5_2_route.json'))['detailedroute__route__drc_errors'])" 2>/dev/null || echo '?')"
+  cells="$(python3 -c "import json; print(json.load(open('$logs/6_report.json'))['finish__design__instance__count__stdcell'])" 2>/dev/null || echo '?')"
+  open_nets="$(sed -n 's/^signoff unrouted \([0-9]*\)/\1/p' "$work/signoff.log")"
+  read -r wc_setup wc_hold < <(sed -n 's/^signoff corner WC setup \(.*\) hold \(.*\)/\1 \2/p' "$work/signoff.log")
+  read -r bc_setup bc_hold < <(sed -n 's/^signoff corner BC setup \(.*\) hold \(.*\)/\1 \2/p' "$work/signoff.log")
+  printf '%-12s %-5s %8s %6s %6s %9s %9s %9s %9s\n' "$unit" "$name" "$cells" \
+    "$drc" "${open_nets:-?}" "${wc_setup:-?}" "${wc_hold:-?}" "${bc_setup:-?}" \
+    "${bc_hold:-?}" >> "$summary"
+
+  if [ "$drc" != 0 ] || [ "${open_nets:-x}" != 0 ] || ! awk \
+    -v a="${wc_setup:-x}" -v b="${wc_hold:-x}" -v c="${bc_setup:-x}" \
+    -v d="${bc_hold:-x}" \
+    'BEGIN { exit !(a+0 >= 0 && b+0 >= 0 && c+0 >= 0 && d+0 >= 0 && a != "x" && d != "x") }'; then
+    status=1
+  fi
+done
+
+cat "$summary"
+exit "$status"
