@@ -1,0 +1,50 @@
+# =============================================================================
+# config.mk : layout settings for the units and the top on ASAP7
+# =============================================================================
+
+# Design
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= prt_timing
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export PROJECT_DIR     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES    = $(PROJECT_DIR)/rtl/common/prt_pkg.sv
+ifeq ($(DESIGN_NAME),prt_top)
+export SDC_FILE         = $(PROJECT_DIR)/syn/prt_top.sdc
+else
+export SDC_FILE         = $(PROJECT_DIR)/syn/prt_unit.sdc
+endif
+
+# Corners
+export CORNER           = WC
+export CORNERS          = WC BC
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# Unit ports are wide for their area, so pins take every track on two layer pairs
+export IO_PLACER_H       = M4 M6
+export IO_PLACER_V       = M5 M7
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
+# Timing repair
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+
+# Per-unit settings
+ifeq ($(DESIGN_NAME),prt_coarse)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.45
+endif
