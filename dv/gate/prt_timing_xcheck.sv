@@ -18,6 +18,8 @@ module prt_timing_xcheck
 );
 
   logic [6:0] control;
+  logic       control_known;
+  logic       outputs_known;
 
   assign control = {
     o_scene_swap,
@@ -29,6 +31,9 @@ module prt_timing_xcheck
     o_report.valid
   };
 
+  assign control_known = !$isunknown(control);
+  assign outputs_known = control_known && !$isunknown(o_count);
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -36,16 +41,10 @@ module prt_timing_xcheck
   // One clock in reset sets every control register, so outputs are checked
   // from the first edge after reset is released.
   a_control_known :
-  assert property (@(posedge i_clk) $rose(
-      i_rst_n
-  ) |-> !$isunknown(
-      control
-  ) && !$isunknown(
-      o_count
-  ));
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> outputs_known);
 
   a_control_stays_known :
-  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> !$isunknown(control));
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> control_known);
 
 endmodule
 
