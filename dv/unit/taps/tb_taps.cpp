@@ -43,8 +43,7 @@ static const int CNT_SET_STALE = 11;
 
 // Slack for events whose clock the specification leaves open
 static const int LOAD_START_SLACK = 48;
-static const int STALE_DROP_SLACK = 48;
-static const int SHADOW_RELEASE_SLACK = 24;
+static const int SHADOW_EMPTY_AFTER = 18;
 
 // =============================================================================
 // Port layout of the packed structs
@@ -175,11 +174,12 @@ struct Bench {
 
   // Expected log events
   std::vector<LogEvent> expect_exact;
-  std::vector<LogEvent> expect_window;
   std::vector<LogEvent> seen_log;
+  std::vector<std::pair<int64_t, int>> shadow_valid_events;  // from clock, value (-1 open)
   int64_t load_wait = 0;
 
   int errors = 0;
+  int printed_base = 0;
   int64_t tree_checks = 0;
 
   explicit Bench(uint64_t seed) : rng(seed) {
@@ -192,7 +192,7 @@ struct Bench {
   }
 
   void error(const std::string& what) {
-    if (errors < 5) std::printf("    clock %lld: %s\n", (long long)clock, what.c_str());
+    if (errors - printed_base < 5) std::printf("    clock %lld: %s\n", (long long)clock, what.c_str());
     ++errors;
   }
 
@@ -296,8 +296,8 @@ struct Bench {
     last_consume = -1000;
     expected_known = false;
     expect_exact.clear();
-    expect_window.clear();
     seen_log.clear();
+    shadow_valid_events.clear();
     load_wait = 0;
   }
 
@@ -314,6 +314,12 @@ struct Bench {
 
   // One clock: the group, an optional marker and flush
   void step(const Group& g, bool marker, uint32_t pulse, bool flush = false) {
+    bool rd_en = dut->o_setq_rd_en;
+    int rd_slot = dut->o_setq_rd_slot;
+    bool pop = dut->o_setq_pop;
+    bool stale_pop = pop && !rd_en && read_run <= 0 && !queue.empty();
+    if (stale_pop) expect_exact.push_back({clock, LOG_SET_STALE, queue.front().pulse, queue.front().pulse});
+
     // Outputs of this clock
     check_outputs();
 
@@ -333,10 +339,6 @@ struct Bench {
     dut->i_marker = marker ? ((1ull << MARKER_VALID) | info) : (rng() & ((1ull << INFO_BITS) - 1));
     dut->i_flush = flush;
 
-    bool rd_en = dut->o_setq_rd_en;
-    int rd_slot = dut->o_setq_rd_slot;
-    bool pop = dut->o_setq_pop;
-
     // Queue protocol
     if ((rd_en || pop) && queue.empty()) error("queue read or pop while the queue is empty");
 
@@ -350,6 +352,7 @@ struct Bench {
       shadow_full = false;
       expected_known = false;
       read_run = -1;
+      shadow_valid_events.push_back({clock + 1, 0});
     }
 
     // Loads and stale pops seen at the queue
@@ -365,11 +368,10 @@ struct Bench {
       queue.pop_front();
       if (read_run == TAPS && !rd_en) {
         load_done(head);
-      } else if (read_run <= 0 && !rd_en) {
+      } else if (stale_pop) {
         if (!(expected_known && older(head.pulse, expected_pulse))) {
           error("head of pulse " + std::to_string(head.pulse) + " popped unread but not stale");
         }
-        expect_exact.push_back({clock + 1, LOG_SET_STALE, head.pulse, head.pulse});
       } else {
         error("pop in the middle of a load, after slot " + std::to_string(read_run - 1));
       }
@@ -390,13 +392,16 @@ struct Bench {
 
   void load_done(const Set& set) {
     if (expected_known && older(set.pulse, expected_pulse)) {
-      // Arrived after its marker's decision: dropped as stale
-      expect_window.push_back({clock + 1, LOG_SET_STALE, set.pulse, set.pulse});
+      // Arrived after its marker's decision: full for one clock, then dropped
+      expect_exact.push_back({clock + 2, LOG_SET_STALE, set.pulse, set.pulse});
+      shadow_valid_events.push_back({clock + 1, -1});
+      shadow_valid_events.push_back({clock + 2, 0});
       return;
     }
     shadow_full = true;
     shadow = set;
     shadow_since = clock + 1;
+    shadow_valid_events.push_back({clock + 1, 1});
   }
 
   void decide(uint32_t pulse, uint64_t info) {
@@ -411,6 +416,7 @@ struct Bench {
       m.set = shadow;
       shadow_full = false;
       last_consume = clock;
+      shadow_valid_events.push_back({clock + SHADOW_EMPTY_AFTER, 0});
     } else {
       m.found = false;
       expect_exact.push_back({clock + 1, LOG_SET_LATE, pulse, 0});
@@ -418,7 +424,10 @@ struct Bench {
     expected_known = true;
     expected_pulse = (pulse + 1) & 0xFFFF;
     if (shadow_full && older(shadow.pulse, expected_pulse)) {
-      expect_window.push_back({clock + 1, LOG_SET_STALE, shadow.pulse, shadow.pulse});
+      // Dropped in the clock after the marker, logged one clock later
+      expect_exact.push_back({clock + 2, LOG_SET_STALE, shadow.pulse, shadow.pulse});
+      shadow_valid_events.push_back({clock + 1, -1});
+      shadow_valid_events.push_back({clock + 2, 0});
       shadow_full = false;
       last_consume = clock;
     }
@@ -483,29 +492,19 @@ struct Bench {
         ++i;
       }
     }
-    for (size_t i = 0; i < expect_window.size();) {
-      if (expect_window[i].clock + STALE_DROP_SLACK < clock) {
-        error("missing SET_STALE for a shadow set of pulse " + std::to_string(expect_window[i].pulse));
-        expect_window.erase(expect_window.begin() + long(i));
-      } else {
-        ++i;
-      }
-    }
 
     // Shadow valid
-    if (shadow_full && clock > shadow_since && !dut->o_shadow_valid) error("o_shadow_valid low with a full shadow");
-    if (!shadow_full && expect_window.empty() && read_run < 0 && clock > last_consume + SHADOW_RELEASE_SLACK &&
-        dut->o_shadow_valid) {
-      error("o_shadow_valid high with an empty shadow");
+    int shadow_expect = 0;
+    for (const auto& event : shadow_valid_events) {
+      if (event.first <= clock) shadow_expect = event.second;
+    }
+    if (shadow_expect >= 0 && bool(dut->o_shadow_valid) != bool(shadow_expect)) {
+      error("o_shadow_valid expected " + std::to_string(shadow_expect));
     }
 
-    // Window clear, away from its edges
-    bool now = window_clear_model(clock - 1);
-    bool before = window_clear_model(clock - 3);
-    bool after = window_clear_model(clock + 1);
-    if (now == before && now == after && bool(dut->o_window_clear) != now) {
-      error(std::string("o_window_clear expected ") + (now ? "1" : "0"));
-    }
+    // Window clear: groups up to the previous clock
+    bool clear = window_clear_model(clock - 1);
+    if (bool(dut->o_window_clear) != clear) error(std::string("o_window_clear expected ") + (clear ? "1" : "0"));
   }
 
   void match_log(const LogEvent& e) {
@@ -513,13 +512,6 @@ struct Bench {
       const LogEvent& x = expect_exact[i];
       if (x.clock == e.clock && x.code == e.code && x.pulse == e.pulse && x.info == e.info) {
         expect_exact.erase(expect_exact.begin() + long(i));
-        return;
-      }
-    }
-    for (size_t i = 0; i < expect_window.size(); ++i) {
-      const LogEvent& x = expect_window[i];
-      if (x.code == e.code && x.pulse == e.pulse && x.info == e.info && e.clock >= x.clock) {
-        expect_window.erase(expect_window.begin() + long(i));
         return;
       }
     }
@@ -654,6 +646,7 @@ static void report(Bench& b, const std::string& name, int before, const std::str
   bool pass = b.errors == before;
   std::printf("%s %-30s %s\n", pass ? "PASS" : "FAIL", name.c_str(), note.c_str());
   g_results.push_back({name, pass});
+  b.printed_base = b.errors;
 }
 
 static uint32_t g_pulse = 100;
@@ -807,9 +800,11 @@ static void case_set_late(Bench& b) {
     plan.queue_lead = 200;
     plans.push_back(plan);
   }
-  // Pulse 1 has no set at all, pulse 3 gets its set only after its marker
+  // Pulse 1 has no set at all, pulse 3 gets its set only after its marker,
+  // and pulse 4's load is still running at its marker
   plans[1].queue_set = false;
   plans[3].queue_lead = -20;
+  plans[4].queue_lead = 20;
   play(b, r, plans);
   report(b, "set_late_empty_set", before);
 }
@@ -892,6 +887,45 @@ static void case_flush(Bench& b) {
   report(b, "flush_shadow_keeps_active", before);
 }
 
+static void case_pulse_wrap(Bench& b) {
+  int before = b.errors;
+  b.reset();
+  Run r;
+  r.pri = 200;
+  r.gate = 80;
+  std::vector<PulsePlan> plans;
+  for (uint32_t pulse : {0xFFFDu, 0xFFFEu, 0xFFFFu, 0x0000u, 0x0001u}) {
+    PulsePlan plan;
+    plan.pulse = pulse;
+    plan.set = random_set(b.rng, pulse, random_delays(b.rng, 8, 400));
+    plan.queue_lead = 150;
+    plans.push_back(plan);
+  }
+  // A stale set from before the wrap sits behind pulse 0's set
+  play(b, r, plans);
+  b.queue.push_back(random_set(b.rng, 0xFFF0u, {3}));
+  b.queue.push_back(random_set(b.rng, 0x0002u, {4, 5}));
+  idle(b, 120);
+  b.step(random_group(b.rng), true, 0x0002u);
+  for (int i = 0; i < 150; ++i) b.step(random_group(b.rng), false, 0);
+  report(b, "pulse_number_wrap", before);
+}
+
+static void case_reset_mid_load(Bench& b) {
+  int before = b.errors;
+  b.reset();
+  b.queue.push_back(random_set(b.rng, g_pulse, {1, 2, 3}));
+  idle(b, 12);
+  b.reset(RESET_CLOCKS);
+  // The queue holds a set in the first clock after reset
+  uint32_t pulse = g_pulse++;
+  b.queue.push_back(random_set(b.rng, pulse, {0, 9, 100}));
+  idle(b, 60);
+  b.step(random_group(b.rng), true, pulse);
+  for (int i = 0; i < 200; ++i) b.step(random_group(b.rng), false, 0);
+  report(b, "reset_mid_load", before);
+}
+
 static void case_window_clear(Bench& b) {
   int before = b.errors;
   b.reset();
@@ -934,7 +968,7 @@ int main(int argc, char** argv) {
   case_latency(b);
   case_delays(b, {0, 1, 31, 32, 33, DELAY_MAX}, "delays_0_1_31_32_33_max");
   case_delays(b, {DELAY_MAX, DELAY_MAX - 1, DELAY_MAX - 4, 4, 5, 2, 3}, "delays_near_max_and_phases");
-  case_random_32(b, 5);
+  case_random_32(b, 24);
   case_large_to_zero(b);
   case_full_scale(b);
   case_reset_mid_pulse(b);
@@ -942,6 +976,8 @@ int main(int argc, char** argv) {
   case_shadow_kept(b);
   case_stale(b);
   case_flush(b);
+  case_pulse_wrap(b);
+  case_reset_mid_load(b);
   case_window_clear(b);
   if (BUILD_M) case_m_invalid_delay(b);
 
