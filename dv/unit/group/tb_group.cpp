@@ -357,9 +357,10 @@ struct PortModel {
 
     if (job && n == job_end + QUEUE_CHECK_OFFSET && held >= QUEUE_DEPTH) job_discard = true;
     if (job && job_discard && n == job_end + QUEUE_CHECK_OFFSET) {
+      // A discarded set is never rounded, so only the drop strobe is given
       job = false;
       out.busy = false;
-      out.count_evt = strobes(job_set.header);
+      out.count_evt = strobes(job_set.header) & (1u << CNT_DROPPED);
     } else if (job && n >= job_end + WRITE_START_OFFSET && !in.rd_en) {
       if (++job_steps == WRITE_STEPS) {
         job = false;
@@ -971,8 +972,26 @@ static void case_reset_mid_set(Bench& b) {
   int errors = run_scenario(b, sc);
   Scenario after;
   after.sets = small_sets(b, 2);
+  after.sets[0].gap_before = 0;
   errors += run_scenario(b, after);
   report("reset_in_mid_set", errors);
+}
+
+static void case_reset_mid_write(Bench& b) {
+  Scenario sc;
+  sc.sets = small_sets(b, 1);
+  std::vector<Contrib> list;
+  for (int i = 0; i < 20; ++i) list.push_back(make(b.rng, uint32_t(b.rng() % (DELAY_MAX + 1)), 16));
+  sc.sets[0].clocks = pairs_from(list, b.rng);
+  sc.sets[0].gap_before = 0;
+  sc.reader = Reader::None;
+  sc.drain = false;
+  sc.reset_at_clock = 30;
+  sc.reset_clocks = 1;
+  sc.sets.push_back(small_sets(b, 1)[0]);
+  sc.sets[1].gap_before = 0;
+  int errors = run_scenario(b, sc);
+  report("reset_in_write_sequence", errors);
 }
 
 static void case_full_pulse(Bench& b) {
@@ -1002,8 +1021,8 @@ int main(int argc, char** argv) {
 
   case_distinct33(b);
   case_equal_delays(b);
-  case_random_forwarding(b, 30, 6, "random_forwarding_dense");
-  case_random_forwarding(b, 20, 40, "random_forwarding_overflow");
+  case_random_forwarding(b, 150, 6, "random_forwarding_dense");
+  case_random_forwarding(b, 100, 40, "random_forwarding_overflow");
   case_window(b);
   case_saturation(b);
   case_dropped_power_saturates(b);
@@ -1014,6 +1033,7 @@ int main(int argc, char** argv) {
   case_taps_reader_stream(b);
   case_flush(b);
   case_reset_mid_set(b);
+  case_reset_mid_write(b);
   case_full_pulse(b);
 
   int missing = 0;
