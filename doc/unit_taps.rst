@@ -233,12 +233,14 @@ clock of ``o_log`` and ``o_count``, and the unit gives at most one per clock.
 Event             Clock            ``code``         ``info``      ``o_count`` bit
 ================  ===============  ===============  ============  ==================
 No set            n0 + 1           ``SET_LATE``     0             ``CNT_SET_LATE``
-Stale head pop    pop clock        ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
+Stale head pop    pop clock + 1    ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
 Stale shadow      drop clock + 1   ``SET_STALE``    Set's pulse   ``CNT_SET_STALE``
 ================  ===============  ===============  ============  ==================
 
 The ``pulse`` field is the marker's pulse for ``SET_LATE`` and the set's
-pulse for ``SET_STALE``.
+pulse for ``SET_STALE``. When a marker arrives in the clock of a stale pop,
+its ``SET_LATE`` entry comes first and the ``SET_STALE`` entry follows one
+clock later (pop clock + 2).
 
 5.6 Flush
 ---------
@@ -343,4 +345,5 @@ Case           Contents                                                         
 Synthesis of the unit alone at full size, at the slow corner with the
 2,604 ps clock, met timing by the synthesis estimate in both builds (124 ps
 to spare in W, 50 ps in M, on the adder tree). No layout has been run. The
-unit testbench written from this specification does not exist yet.
+unit testbench written from this specification (``dv/unit/taps``) passed all
+its cases in both builds with seeds 1 and 2.

@@ -86,6 +86,9 @@ module prt_tap_shadow
 
   logic                         match;
   logic                         late;
+  logic       [    PULSE_W-1:0] stale_pulse_r;
+  logic       [    PULSE_W-1:0] stale_pulse_nxt;
+  logic                         stale_deferred_r;
   logic                         stale_head;
   logic                         stale_shadow;
 
@@ -98,14 +101,14 @@ module prt_tap_shadow
     rd_en_nxt = 1'b0;
     pop_nxt = 1'b0;
     pulse_nxt = pulse_r;
-    stale_head = 1'b0;
+    stale_pulse_nxt = stale_pulse_r;
     stale_shadow = 1'b0;
 
     case (state_r)
       S_EMPTY: begin
         if (i_setq_valid && !i_marker.valid) begin
           if (expected_valid_r && older(i_setq_header.info.pulse, expected_r)) begin
-            stale_head = 1'b1;
+            stale_pulse_nxt = i_setq_header.info.pulse;
             pop_nxt = 1'b1;
             state_nxt = S_STALE_POP;
           end else begin
@@ -165,7 +168,6 @@ module prt_tap_shadow
       state_nxt = S_EMPTY;
       rd_en_nxt = 1'b0;
       pop_nxt = 1'b0;
-      stale_head = 1'b0;
       stale_shadow = 1'b0;
     end
   end
@@ -190,6 +192,10 @@ module prt_tap_shadow
   // Log and counters
   // ===========================================================================
 
+  // A stale head is logged in the clock after its pop, or one clock later
+  // when a marker's SET_LATE entry takes that clock
+  assign stale_head = ((state_r == S_STALE_POP) || stale_deferred_r) && !late;
+
   always_comb begin
     log_nxt   = '0;
     count_nxt = '0;
@@ -201,8 +207,8 @@ module prt_tap_shadow
     end else if (stale_head) begin
       log_nxt.valid = 1'b1;
       log_nxt.code = LOG_SET_STALE;
-      log_nxt.pulse = i_setq_header.info.pulse;
-      log_nxt.info = 32'(i_setq_header.info.pulse);
+      log_nxt.pulse = stale_pulse_r;
+      log_nxt.info = 32'(stale_pulse_r);
       count_nxt[CNT_SET_STALE] = 1'b1;
     end else if (stale_shadow) begin
       log_nxt.valid = 1'b1;
@@ -220,6 +226,8 @@ module prt_tap_shadow
       rd_en_r <= 1'b0;
       pop_r <= 1'b0;
       pulse_r <= '0;
+      stale_pulse_r <= '0;
+      stale_deferred_r <= 1'b0;
       expected_r <= '0;
       expected_valid_r <= 1'b0;
       restart_r <= 1'b0;
@@ -233,6 +241,8 @@ module prt_tap_shadow
       rd_en_r <= rd_en_nxt;
       pop_r <= pop_nxt;
       pulse_r <= pulse_nxt;
+      stale_pulse_r <= stale_pulse_nxt;
+      stale_deferred_r <= (state_r == S_STALE_POP) && late;
       expected_r <= expected_nxt;
       expected_valid_r <= expected_valid_nxt;
       restart_r <= i_marker.valid;
