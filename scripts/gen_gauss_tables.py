@@ -6,6 +6,7 @@
 specification, section 3. Run from the repository root."""
 
 import math
+import subprocess
 import sys
 
 U_BITS = 16
@@ -53,9 +54,11 @@ def cos_table():
 
 
 def case_lines(table, addr_w, data_w):
+    width = len(f"{addr_w}'d{len(table) - 1}:") + 1
     lines = []
     for index, value in enumerate(table):
-        lines.append(f"      {addr_w}'d{index:<4d}: value = {data_w}'d{value};")
+        label = f"{addr_w}'d{index}:".ljust(width)
+        lines.append(f"      {label}value = {data_w}'d{value};")
     return lines
 
 
@@ -110,6 +113,7 @@ def main():
     path = sys.argv[1] if len(sys.argv) > 1 else "rtl/common/prt_gauss_rom.sv"
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(out) + "\n")
+    subprocess.run(["verible-verilog-format", "--inplace", path], check=True)
 
     # Summary for the specification
     second = 0.0
