@@ -966,6 +966,122 @@ void test_group_corners(Env& env) {
 }
 
 // =============================================================================
+// Random scenes against the double model
+// =============================================================================
+
+Scene random_scene(std::mt19937& rng, uint32_t id) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
+  Scene s = quiet_scene(id);
+  s.gate_width = uint32_t(pick(64, 1200));
+  s.gate_delay = uint32_t(pick(0, 200));
+  s.k_phase = uint64_t(unit(rng) * std::ldexp(1.0, 39));
+  s.path_ratio = uint32_t(pick(20000, 60000));
+  for (int i = 0; i < kAntennaEntries; ++i) {
+    s.antenna[i] = uint16_t(40000 + 25000 * std::cos(2.0 * M_PI * i / 256.0) * std::cos(2.0 * M_PI * i / 256.0));
+  }
+  int targets = pick(1, 8);
+  for (int t = 0; t < targets; ++t) {
+    add_echo(s, unit(rng) * (tap_delay_max(kBuild) - 200) + 20.0, 0.05);
+    s.target[t].x = std::llround((unit(rng) - 0.5) * 40.0 * std::ldexp(1.0, 20));
+    s.target[t].scatterers = uint32_t(pick(1, 4));
+    s.target[t].rcs_amp = uint32_t(pick(30000, 65535));
+    for (uint32_t k = 0; k < s.target[t].scatterers; ++k) {
+      ScatRec& r = s.scat[t * kMaxScatterers + k];
+      r.offset_x = pick(-(1 << 22), 1 << 22);
+      r.offset_y = pick(-(1 << 22), 1 << 22);
+      r.rcs_amp = uint32_t(pick(30000, 65535));
+      r.paths = uint32_t(pick(1, 3));
+      for (uint32_t p = 1; p < r.paths; ++p) {
+        s.path_extra[(t * kMaxScatterers + k) * kMaxPaths + p] = uint32_t(pick(0, 20 << 20));
+      }
+    }
+  }
+  // Scale so that the magnitudes sum to 0.7 of full scale, which cannot
+  // saturate at the input amplitude of these scenes
+  double sum = 0.0;
+  for (const Contribution& c : scene_contributions(s, 0)) sum += std::abs(c.amp[0]);
+  double scale = sum > 0.0 ? double(s.amp_scale) * 0.7 / sum : double(s.amp_scale);
+  s.amp_scale = uint32_t(std::max(1.0, std::min(65535.0, std::floor(scale))));
+  return s;
+}
+
+void random_scenes(Env& env, int count) {
+  std::mt19937 rng(env.seed * 977 + 5);
+  env.converter.config.amplitude = 30000;
+  bring_up(env);
+  std::vector<Scene> scenes;
+  scenes.reserve(size_t(count));
+  std::vector<std::pair<int64_t, int64_t>> segments;
+  std::vector<int64_t> firsts;
+  const int pulses = 2;
+  for (int k = 0; k < count; ++k) {
+    scenes.push_back(random_scene(rng, 0x1000 + uint32_t(k)));
+    const Scene& s = scenes.back();
+    env.expect_eq("random scene " + std::to_string(k), REASON_OK, env.load_scene(s, k % 2 ? kDescB : kDescA));
+    int64_t start = enable(env);
+    int64_t first = start + 4000;
+    for (int p = 0; p < pulses; ++p) env.trigger.at_cycle(first + int64_t(p) * s.pri, 800.0, 6);
+    env.run(first + int64_t(pulses - 1) * s.pri + s.pri / 2 - int64_t(env.input.size()));
+    env.write(PRT_REG_CTRL, kManual);
+    int64_t end = int64_t(env.input.size());
+    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 40000)) {
+      env.error("block not idle after the disable");
+    }
+    segments.push_back({start, end});
+    firsts.push_back(first);
+  }
+  env.run(200);
+
+  // Each scene is a segment of its own, with numbering carried on
+  std::vector<PlanPulse> plan;
+  uint32_t next_pulse = 0;
+  uint32_t next_cpi = 0;
+  std::vector<size_t> scene_of_plan;
+  for (int k = 0; k < count; ++k) {
+    std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
+    for (int64_t n = segments[size_t(k)].first; n < segments[size_t(k)].second; ++n) {
+      levels[size_t(n)] = env.trigger_levels[size_t(n)];
+    }
+    TriggerConfig c = trigger_config(scenes[size_t(k)], firsts[size_t(k)]);
+    c.first_pulse = next_pulse;
+    c.first_cpi = next_cpi;
+    TriggerResult r = decide_triggers(std::vector<uint8_t>(levels.begin(), levels.begin() + segments[size_t(k)].second), c);
+    if (r.pulses.size() != size_t(pulses)) env.error("scene " + std::to_string(k) + " plan has the wrong pulse count");
+    for (const PulseEvent& e : r.pulses) {
+      PlanPulse p;
+      p.event = e;
+      p.scene = &scenes[size_t(k)];
+      p.scene_index = int64_t(e.pulse - next_pulse);
+      plan.push_back(p);
+      scene_of_plan.push_back(size_t(k));
+    }
+    if (!r.pulses.empty()) {
+      next_pulse = r.pulses.back().pulse + 1;
+      next_cpi = r.pulses.back().cpi + 1;
+    }
+  }
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+
+  // NRMSE per scene over its own echoes
+  double worst = 0.0;
+  double sum = 0.0;
+  for (int k = 0; k < count; ++k) {
+    int64_t from = segments[size_t(k)].first;
+    int64_t to = k + 1 < count ? segments[size_t(k) + 1].first : int64_t(env.output.size());
+    double nrmse = env.compare_double(dbl, from, to, 0.01, "random scene " + std::to_string(k));
+    worst = std::max(worst, nrmse);
+    sum += nrmse;
+  }
+  std::printf("random scenes: %d, NRMSE mean %.4f%%, worst %.4f%% (target at most 0.25%%)\n", count,
+              100.0 * sum / count, 100.0 * worst);
+  if (worst > 0.0025) env.error("NRMSE above 0.25 %");
+}
+
+void test_random_scenes(Env& env) { random_scenes(env, 12); }
+void test_nrmse_200(Env& env) { random_scenes(env, 200); }
+
+// =============================================================================
 // Registry
 // =============================================================================
 
@@ -994,6 +1110,8 @@ Register r22("ingress_faults", test_ingress_faults);
 Register r23("envelope_late_burst", test_envelope_late_burst);
 Register r24("reset_output_quiet", test_reset_output_quiet);
 Register r25("group_corners", test_group_corners);
+Register r26("random_scenes", test_random_scenes);
+Register r27("nrmse_200", test_nrmse_200);
 
 }  // namespace
 }  // namespace tb
