@@ -176,6 +176,8 @@ struct Bench {
   std::vector<LogEvent> expect_exact;
   std::vector<LogEvent> seen_log;
   std::vector<std::pair<int64_t, int>> shadow_valid_events;  // from clock, value (-1 open)
+  int64_t stale_drop_from = -1;
+  uint32_t stale_drop_pulse = 0;
   int64_t load_wait = 0;
 
   int errors = 0;
@@ -298,6 +300,7 @@ struct Bench {
     expect_exact.clear();
     seen_log.clear();
     shadow_valid_events.clear();
+    stale_drop_from = -1;
     load_wait = 0;
   }
 
@@ -378,6 +381,14 @@ struct Bench {
       read_run = -1;
     }
 
+    // Stale shadow drop, logged one clock later
+    if (stale_drop_from >= 0 && clock >= stale_drop_from && !marker) {
+      expect_exact.push_back({clock + 1, LOG_SET_STALE, stale_drop_pulse, stale_drop_pulse});
+      shadow_valid_events.push_back({clock, -1});
+      shadow_valid_events.push_back({clock + 1, 0});
+      stale_drop_from = -1;
+    }
+
     // A load must start soon after the shadow can take a set
     bool idle = !shadow_full && !queue.empty() && read_run < 0 && clock > last_consume + LOAD_START_SLACK;
     load_wait = idle ? load_wait + 1 : 0;
@@ -392,10 +403,10 @@ struct Bench {
 
   void load_done(const Set& set) {
     if (expected_known && older(set.pulse, expected_pulse)) {
-      // Arrived after its marker's decision: full for one clock, then dropped
-      expect_exact.push_back({clock + 2, LOG_SET_STALE, set.pulse, set.pulse});
+      // Arrived after its marker's decision: full, then dropped
+      stale_drop_from = clock + 1;
+      stale_drop_pulse = set.pulse;
       shadow_valid_events.push_back({clock + 1, -1});
-      shadow_valid_events.push_back({clock + 2, 0});
       return;
     }
     shadow_full = true;
@@ -424,10 +435,9 @@ struct Bench {
     expected_known = true;
     expected_pulse = (pulse + 1) & 0xFFFF;
     if (shadow_full && older(shadow.pulse, expected_pulse)) {
-      // Dropped in the clock after the marker, logged one clock later
-      expect_exact.push_back({clock + 2, LOG_SET_STALE, shadow.pulse, shadow.pulse});
-      shadow_valid_events.push_back({clock + 1, -1});
-      shadow_valid_events.push_back({clock + 2, 0});
+      // Dropped in the next clock without a marker
+      stale_drop_from = clock + 1;
+      stale_drop_pulse = shadow.pulse;
       shadow_full = false;
       last_consume = clock;
     }
@@ -926,6 +936,26 @@ static void case_reset_mid_load(Bench& b) {
   report(b, "reset_mid_load", before);
 }
 
+static void case_close_markers(Bench& b, int pri) {
+  int before = b.errors;
+  b.reset();
+  Run r;
+  r.pri = pri;
+  r.gate = pri - 16;
+  r.quiet = 15;
+  std::vector<PulsePlan> plans;
+  for (int p = 0; p < 12; ++p) {
+    PulsePlan plan;
+    plan.pulse = g_pulse++;
+    plan.set = random_set(b.rng, plan.pulse, random_delays(b.rng, 6, 2 * pri));
+    plan.queue_lead = 40 + p * 10;
+    plans.push_back(plan);
+  }
+  play(b, r, plans);
+  idle(b, 100);
+  report(b, "markers_" + std::to_string(pri) + "_apart", before);
+}
+
 static void case_window_clear(Bench& b) {
   int before = b.errors;
   b.reset();
@@ -977,6 +1007,8 @@ int main(int argc, char** argv) {
   case_stale(b);
   case_flush(b);
   case_pulse_wrap(b);
+  case_close_markers(b, 32);
+  case_close_markers(b, 64);
   case_reset_mid_load(b);
   case_window_clear(b);
   if (BUILD_M) case_m_invalid_delay(b);
