@@ -55,7 +55,8 @@ std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& c
 // =============================================================================
 
 // RMS error over the range of the reference magnitude, max|x| - min|x|, as
-// equation 33 of the reference paper defines it
+// "A Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time
+// HIL Testing of SAR/GMTI Systems" defines it in section 5.4 (equation 33)
 double nrmse(const std::vector<std::complex<double>>& reference, const std::vector<std::complex<double>>& test);
 
 struct PhaseError {
@@ -107,11 +108,11 @@ struct SceneDraw {
   double scene_half_width_m = 0.0;
 };
 
-// A scene drawn from the parameter ranges of the reference paper, Table 2,
-// scaled to this block: 1 to 8 targets of 1 or 2 scatterers with 1 or 2
-// paths, so that every delay finds a slot, and an amplitude scale that keeps
-// the sum of all contributions below 0.9 of full scale. zero_velocity stops
-// every body.
+// A scene drawn from the parameter ranges of the same paper, section 3
+// (Table 2), scaled to this block. It has 1 to 8 targets of 1 or 2
+// scatterers with 1 or 2 paths, so every delay finds a slot, and an amplitude
+// scale that keeps the sum of all contributions below 0.9 of full scale.
+// zero_velocity stops every body.
 Scene random_scene(uint64_t seed, Build build, bool zero_velocity = false, SceneDraw* draw = nullptr);
 
 }  // namespace prt
