@@ -464,7 +464,9 @@ double Env::compare_double(const SamplePathResult& expected, int64_t from, int64
       double dim = seen.lane[l].im - im;
       error_power += dre * dre + dim * dim;
       signal_power += re * re + im * im;
-      double limit = 2.0 + tolerance * std::abs(std::complex<double>(re, im));
+      // The amplitude unit's table approximations, about 1e-4 of each term,
+      // add up to a few LSB at full-scale input where terms cancel
+      double limit = 5.0 + tolerance * std::abs(std::complex<double>(re, im));
       if (std::fabs(dre) > limit || std::fabs(dim) > limit) fault = "outside tolerance";
       double peak = std::max(std::fabs(y.real()), std::fabs(y.imag()));
       bool ovr = (seen.ovr >> l) & 1u;
