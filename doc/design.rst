@@ -84,12 +84,18 @@ no tag is waiting and no pulse is being read.
 ``i_setq_rd_en`` and ``i_setq_rd_slot`` and get ``o_setq_rd_data`` one clock
 later, then remove the set with a one-clock ``i_setq_pop``. ``prt_taps``
 loads its shadow registers from the queue head ahead of time. When a marker
-reaches the tap read point, the shadow set is made active if its pulse number
-equals the marker's; otherwise the pulse is played with an empty set and
-``SET_LATE`` is logged. A queued set older than the next pulse to be released
-is popped and logged as ``SET_STALE``. The match is made at the taps, not in
-the coarse delay as first planned, because the shadow registers, not the
-queue, hold the set at release time.
+enters the tap bank, the shadow set is chosen for the pulse if its pulse
+number equals the marker's; otherwise the pulse is played with an empty set
+and ``SET_LATE`` is logged. The chosen set becomes active when the marker
+reaches the tap read point. A queued set older than the next pulse to be
+released is popped and logged as ``SET_STALE``. The match is made at the taps,
+not in the coarse delay as first planned, because the shadow registers, not
+the queue, hold the set at release time.
+
+Each pulse treats every sample from before its own first group as zero, and
+the tree output is zero for the 14 groups before each marker. Both are
+invisible at the ports while the scene rules hold, because the quiet gap
+after every receive window is longer.
 
 2.5 Scene path
 --------------
