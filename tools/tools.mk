@@ -21,3 +21,8 @@ PNR_FLOW  := bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS); \
   SYNTH_DIR=$(BUILD_DIR)/pnr_synth PNR_DIR=$(BUILD_DIR)/pnr \
   bash tools/eqcheck.sh $(BUILD_DIR)/eq $(PNR_UNITS); \
   exit $$(( synth_status | pnr_status | $$? ))
+
+# Timing unit smoke test on its synthesized netlist, started from X
+GATE_SIM := bash tools/synth.sh $(BUILD_DIR)/gate_synth prt_timing && \
+  bash tools/gate_sim.sh $(BUILD_DIR)/gate \
+  $(BUILD_DIR)/gate_synth/wm/prt_timing/prt_timing.v
