@@ -9,6 +9,7 @@
 #include <cstdio>
 
 #include "Vprt_top.h"
+#include "prt_scene_bt.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -526,6 +527,7 @@ std::vector<Contribution> scene_contributions(const Scene& scene, int64_t pulse_
 SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::vector<PlanPulse>& pulses, Mode mode,
                                  const Gain& gain) {
   std::vector<PulsePlay> plays;
+  SceneBitTrue scene_path(kBuild);
   for (const PlanPulse& p : pulses) {
     PulsePlay play;
     play.pulse = p.event.pulse;
@@ -536,7 +538,15 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
     play.coarse = int(p.scene->coarse_delay);
     play.gain = p.gain;
     play.set.present = true;
-    if (p.scene->targets > 0) play.contributions = scene_contributions(*p.scene, p.scene_index);
+    if (mode == Mode::BitTrue) {
+      PulseCommand command;
+      command.pulse = p.event.pulse & 0xFFFF;
+      command.cpi_first = p.event.cpi_first;
+      command.scene_first = p.scene_index == 0;
+      play.set = scene_path.compute(*p.scene, command).set;
+    } else if (p.scene->targets > 0) {
+      play.contributions = scene_contributions(*p.scene, p.scene_index);
+    }
     plays.push_back(play);
   }
   SamplePathConfig config;

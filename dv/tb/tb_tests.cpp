@@ -118,6 +118,12 @@ std::vector<PlanPulse> plan_of(const TriggerResult& r, const std::function<const
   return plan;
 }
 
+// Bit-exact comparison with the bit-true model over the whole run
+void compare_bit_true(Env& env, const std::vector<PlanPulse>& plan, const std::string& what) {
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, 0, int64_t(env.output.size()), what + ", bit-true");
+}
+
 // =============================================================================
 // Log, counters and records
 // =============================================================================
@@ -512,6 +518,8 @@ EchoRun echo_run(Env& env, const Scene& scene, int pulses, double tolerance, con
   const Scene* sp = &run.scene;
   auto plan = plan_of(run.triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
   run.dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  run.bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(run.bit, 0, int64_t(env.output.size()), std::string(what) + ", bit-true");
   run.nrmse = env.compare_double(run.dbl, 0, int64_t(env.output.size()), tolerance, what);
   std::printf("%s: NRMSE %.5f%% against the double model\n", what, 100.0 * run.nrmse);
   return run;
@@ -687,6 +695,7 @@ void test_reset_mid_pulse(Env& env) {
   const Scene* sp = &s;
   auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "echo");
   env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "after reset in mid-pulse");
 }
 
@@ -751,6 +760,7 @@ void test_scene_change(Env& env) {
       triggers, [&](uint32_t p) { return p < 4 ? &a : &b; },
       [&](uint32_t p) { return p < 4 ? int64_t(p) : int64_t(p) - 4; });
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "echo");
   double nrmse = env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "scene change at D = 16,384");
   std::printf("scene change: NRMSE %.5f%% against the double model\n", 100.0 * nrmse);
 
@@ -807,6 +817,7 @@ void test_disable_new_scene(Env& env) {
       all, [&](uint32_t p) { return p < b_first ? &a : &b; },
       [&](uint32_t p) { return p < b_first ? int64_t(p) : int64_t(p - b_first); });
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "echo");
   env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "disable and re-enable with a new scene");
   check_log(env, expected_log(all, dbl));
   env.expect_eq("TRIGGERS counter", uint64_t(all.triggers), counter(env, 1));
@@ -836,6 +847,7 @@ void test_gain_step(Env& env) {
   auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
   for (PlanPulse& p : plan) p.gain = p.event.pulse >= 2 ? step : kUnity;
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "echo");
   env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "gain step at a CPI boundary");
 }
 
@@ -923,6 +935,7 @@ void test_envelope_late_burst(Env& env) {
     envelope_gate(env.input, p.event.ref + s.gate_delay, int(s.arm_window), int(s.gate_width), 12000, 6000, 32, p);
   }
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "echo");
   env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "envelope gate with a late burst");
   std::vector<LogEntry> log = expected_log(triggers, dbl);
   for (const PlanPulse& p : plan) {
@@ -1062,6 +1075,7 @@ void random_scenes(Env& env, int count) {
     }
   }
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "echo");
 
   // NRMSE per scene over its own echoes
   double worst = 0.0;
