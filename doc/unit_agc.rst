@@ -9,18 +9,15 @@ Potto-RTS AGC and Status
 1 Function
 ==========
 
-``prt_agc`` scales the 41-bit tree output to the 16-bit converter output with
-a coarse shift and a fine gain, rounds, saturates, and drives the output pins
-and markers. It measures the peak magnitude of its input over each CPI, and
-in automatic mode sets the gain of every CPI from the peak of the one before.
-The gain changes only at the group of a CPI-first marker.
+``prt_agc`` adds clutter and noise to the 41-bit tree output and scales the
+sum to the 16-bit converter output with a coarse shift and a fine gain,
+rounds, saturates, and drives the output pins and markers. It measures the
+peak magnitude of the sum over each CPI, and in automatic mode sets the gain
+of every CPI from the peak of the one before. The gain changes only at the
+group of a CPI-first marker.
 
 ``prt_status`` collects the counts of each CPI from the units that see its
 pulses, and emits one status record per CPI when the CPI has left the output.
-
-Clutter and noise have no input port yet, so the value s that is scaled and
-measured is the tree value itself. When those ports are added, s will be the
-sum of the three and the latency will not change.
 
 2 AGC ports
 ===========
@@ -34,6 +31,8 @@ Port                Dir    Type                Description
 ``i_rst_n``         in     logic               Synchronous reset, active low
 ``i_tree``          in     ``tree_group_t``    Tree output, four lanes of 41-bit I and Q
 ``i_marker``        in     ``marker_t``        Marker, valid with the first group of a pulse
+``i_clutter``       in     ``tree_group_t``    Clutter of the group on ``i_tree`` one clock before
+``i_noise``         in     ``tree_group_t``    Noise of the group on ``i_tree`` one clock before
 ``i_ctrl``          in     ``ctrl_t``          Instrument set-up
 ``i_scene``         in     ``scene_t [1:0]``   Scene parameters of both banks
 ``o_dac_valid``     out    4 bits              Lane valid
@@ -51,6 +50,10 @@ Port                Dir    Type                Description
 3 Output timing
 ===============
 
+The clutter and noise that belong to the group on ``i_tree`` in clock t are
+on ``i_clutter`` and ``i_noise`` in clock t + 1. Both inputs read as zero
+when left unconnected.
+
 A group on ``i_tree`` in clock t leaves on ``o_dac_data`` in clock t + 10
 (``LAT_AGC``). Its marker, if any, leaves in the same clock on
 ``o_out_marker``, ``o_pulse_marker`` (``valid``) and ``o_cpi_marker``
@@ -67,8 +70,12 @@ and marker of that clock are zero.
 4 Output arithmetic
 ===================
 
-Every real component s (I or Q of a lane) is scaled with the gain in use as
-given in the Numbers specification, section 3.
+Every real component s (I or Q of a lane) is the exact sum s = tree + clutter
++ noise of that component. The tree is bounded by 2^39 (Numbers
+specification, section 2), the clutter by 2^34 (Clutter unit specification,
+section 7) and the noise by 2^31 (Noise unit specification, section 4.2), so
+s stays below 2^40 in magnitude and is held in 41 bits without wrap. s is
+scaled with the gain in use as given in the Numbers specification, section 3.
 
   y = sat16((s · fine + 2^(14 + shift)) >> (15 + shift))
 
@@ -81,14 +88,14 @@ lane saturates when its I or Q is clamped, which sets its ``o_dac_ovr`` bit.
 
 The multiply is split into three partial products of s (bits 13:0, 27:14
 and 40:28) with the fine gain, and the sum, the rounding and the saturation
-each take a clock of their own. Two clocks at the input hold the place of the
-clutter and noise sum.
+each take a clock of their own. The input register and the sum take the two
+clocks before the multiply.
 
 5 Peak measurement
 ==================
 
 The peak P_n of CPI n is the largest magnitude of I or Q over the four lanes
-of every group of s that arrives on ``i_tree`` in clocks m_n to
+of every group of s whose tree part arrives on ``i_tree`` in clocks m_n to
 m_{n+1} − 15, where m_n is the arrival clock of the CPI-first marker of
 CPI n. The magnitude is taken as a 41-bit unsigned value, so −2^40 gives
 2^40 and nothing saturates. The last 14 groups before the next CPI-first
@@ -151,9 +158,10 @@ marker.
 ================
 
 The unit asserts that every output marker is the input marker of ten clocks
-before, that the gain in use changes only at a CPI-first marker, that a
-saturated lane is clamped to a full-scale value, and that
-``o_saturations`` equals the number of ``o_dac_ovr`` bits set.
+before, that clutter and noise stay within their bounds, that the gain in use
+changes only at a CPI-first marker, that a saturated lane is clamped to a
+full-scale value, and that ``o_saturations`` equals the number of
+``o_dac_ovr`` bits set.
 
 9 Status record
 ===============

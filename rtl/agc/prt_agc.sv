@@ -15,6 +15,10 @@ module prt_agc
 
     input tree_group_t       i_tree,
     input marker_t           i_marker,
+    // Clutter and noise of the group on i_tree one clock before, zero when
+    // left unconnected
+    input tree_group_t       i_clutter = '0,
+    input tree_group_t       i_noise = '0,
     // Only the AGC fields of the set-up and the scenes are read
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t             i_ctrl,
@@ -142,7 +146,8 @@ module prt_agc
   // Input and sum stages
   // ===========================================================================
 
-  // The second stage holds the place of the clutter and noise sum
+  // Tree, clutter and noise stay below 2^40 in magnitude, so the sum keeps
+  // the tree width and cannot wrap
   values_t in_r;
   values_t sum_r;
 
@@ -151,7 +156,10 @@ module prt_agc
       in_r[2*lane]   <= i_tree[lane].re;
       in_r[2*lane+1] <= i_tree[lane].im;
     end
-    sum_r <= in_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum_r[2*lane]   <= in_r[2*lane] + i_clutter[lane].re + i_noise[lane].re;
+      sum_r[2*lane+1] <= in_r[2*lane+1] + i_clutter[lane].im + i_noise[lane].im;
+    end
   end
 
   // ===========================================================================
@@ -511,6 +519,22 @@ module prt_agc
       @(posedge i_clk) disable iff (!i_rst_n)
       o_dac_ovr[lane] |-> (o_dac_data[lane].re == SAMPLE_MAX) || (o_dac_data[lane].re == SAMPLE_MIN)
                        || (o_dac_data[lane].im == SAMPLE_MAX) || (o_dac_data[lane].im == SAMPLE_MIN)
+    );
+  end
+
+  // Clutter and noise bounds that, with the tree bound of 2^39, keep the sum
+  // stage from wrapping
+  localparam logic signed [TREE_W-1:0] CLUTTER_BOUND = TREE_W'(64'd1 << 34);
+  localparam logic signed [TREE_W-1:0] NOISE_BOUND = TREE_W'(64'd1 << 31);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum_bounds
+    a_sum_operands :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_clutter[lane].re < CLUTTER_BOUND) && (i_clutter[lane].re > -CLUTTER_BOUND)
+      && (i_clutter[lane].im < CLUTTER_BOUND) && (i_clutter[lane].im > -CLUTTER_BOUND)
+      && (i_noise[lane].re < NOISE_BOUND) && (i_noise[lane].re > -NOISE_BOUND)
+      && (i_noise[lane].im < NOISE_BOUND) && (i_noise[lane].im > -NOISE_BOUND)
     );
   end
 
