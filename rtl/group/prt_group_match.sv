@@ -30,6 +30,11 @@ module prt_group_match
 
   localparam int USED_W = TAP_INDEX_W + 1;
 
+  // Lane 1 is resolved after lane 0 by hand, so exactly two lanes are built
+  if (LANES_IN != 2) begin : g_lanes_check
+    $error("prt_group takes exactly two contribution lanes");
+  end
+
   // ===========================================================================
   // Slot tags
   // ===========================================================================

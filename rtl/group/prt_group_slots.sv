@@ -46,6 +46,11 @@ module prt_group_slots
   localparam int POWER_PAIR_W = POWER_W + 1;
   localparam int DROPPED_POWER_W = 32;
 
+  // The pair sum and the adder select are written for two lanes
+  if (LANES_IN != 2) begin : g_lanes_check
+    $error("prt_group takes exactly two contribution lanes");
+  end
+
   // ===========================================================================
   // Stage 1: products a·f and squares
   // ===========================================================================
