@@ -277,11 +277,32 @@ module prt_taps
   // Adder tree
   // ===========================================================================
 
+  tree_group_t tree;
+
   prt_tap_tree u_tree (
       .i_clk (i_clk),
       .i_taps(tap_sum),
-      .o_tree(o_tree)
+      .o_tree(tree)
   );
+
+  // The MAC and tree registers are not reset, so the output is held at zero
+  // until a group that entered after reset can have reached it
+  localparam int PRIME_W = $clog2(LAT_TAPS + 1);
+
+  logic [PRIME_W-1:0] prime_count_r;
+  logic               primed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prime_count_r <= '0;
+      primed_r <= 1'b0;
+    end else if (!primed_r) begin
+      prime_count_r <= prime_count_r + 1'b1;
+      primed_r <= (prime_count_r == PRIME_W'(LAT_TAPS - 2));
+    end
+  end
+
+  assign o_tree = primed_r ? tree : '0;
 
   // ===========================================================================
   // Window clear

@@ -321,7 +321,8 @@ struct Bench {
     int rd_slot = dut->o_setq_rd_slot;
     bool pop = dut->o_setq_pop;
     bool stale_pop = pop && !rd_en && read_run <= 0 && !queue.empty();
-    if (stale_pop) expect_exact.push_back({clock, LOG_SET_STALE, queue.front().pulse, queue.front().pulse});
+    // A stale head is logged in the clock after its pop (tap bank specification, section 5.5)
+    if (stale_pop) expect_exact.push_back({clock + 1, LOG_SET_STALE, queue.front().pulse, queue.front().pulse});
 
     // Outputs of this clock
     check_outputs();
@@ -431,6 +432,10 @@ struct Bench {
     } else {
       m.found = false;
       expect_exact.push_back({clock + 1, LOG_SET_LATE, pulse, 0});
+      // A stale pop in the marker's clock is logged after the SET_LATE entry
+      for (auto& e : expect_exact) {
+        if (e.code == LOG_SET_STALE && e.clock == clock + 1) e.clock = clock + 2;
+      }
     }
     expected_known = true;
     expected_pulse = (pulse + 1) & 0xFFFF;
