@@ -2,6 +2,8 @@
 // tb_clutter.sv : clutter unit self-checking testbench
 // =============================================================================
 
+`timescale 1ns / 1ps
+
 module tb_clutter #(
     parameter int BUILD = 0
 );

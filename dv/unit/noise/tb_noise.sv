@@ -2,6 +2,8 @@
 // tb_noise.sv : noise unit self-checking testbench
 // =============================================================================
 
+`timescale 1ns / 1ps
+
 module tb_noise;
   import prt_pkg::*;
 
@@ -211,10 +213,9 @@ module tb_noise;
       model_state[k] = {SEED ^ HI[k], SEED ^ LO[k]};
     end
 
-    // The marker reaches the AGC input LAT_TAPS clocks after the release,
-    // and its group's noise is on the output one clock later
+    // The wait ends at the edge that closes the marker's clock, and the
+    // noise of the marker's group is on the output in the clock after it
     while (!(marker.valid)) @(posedge clk);
-    @(posedge clk);
     mismatches = 0;
     for (int g = 0; g < GROUPS_EXACT; g++) begin
       #0.1;
@@ -301,7 +302,6 @@ module tb_noise;
     // Bank 0 power after a CPI-first marker of bank 0
     #0.1 send_marker(1'b1, 1'b0, 1'b0);
     while (!(marker.valid)) @(posedge clk);
-    @(posedge clk);
     #0.1;
     exact_ok = 1'b1;
     for (int k = 0; k < 4; k++) begin
