@@ -42,6 +42,7 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
+export POST_CTS_TCL       = $(PROJECT_DIR)/syn/hold_repair.tcl
 
 # Per-unit settings
 ifeq ($(DESIGN_NAME),prt_coarse)

@@ -35,3 +35,9 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "signoff unrouted $open_nets"
+
+# Worst paths by corner
+foreach corner $::env(CORNERS) {
+  report_checks -corner $corner -path_delay min -format end -group_path_count 5
+  report_checks -corner $corner -path_delay max -format end -group_path_count 5
+}
