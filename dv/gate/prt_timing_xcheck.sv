@@ -10,11 +10,14 @@ module prt_timing_xcheck
     input logic           o_scene_swap,
     input logic           o_idle,
     input logic           o_flush,
+    // Payloads may stay X, so only their valid bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input pulse_cmd_t     o_gate_cmd,
     input pulse_cmd_t     o_compute_cmd,
     input log_evt_t       o_log,
     input timing_report_t o_report,
     input count_evt_t     o_count
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [6:0] control;
