@@ -143,11 +143,13 @@ module prt_group
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
-      in_out_of_window_r[lane] <= i_contrib[lane].out_of_window;
-      in_delay_r[lane] <= i_contrib[lane].delay_int;
-      in_frac_r[lane] <= i_contrib[lane].delay_frac;
-      in_re_r[lane] <= i_contrib[lane].re;
-      in_im_r[lane] <= i_contrib[lane].im;
+      if (i_contrib[lane].valid) begin
+        in_out_of_window_r[lane] <= i_contrib[lane].out_of_window;
+        in_delay_r[lane] <= i_contrib[lane].delay_int;
+        in_frac_r[lane] <= i_contrib[lane].delay_frac;
+        in_re_r[lane] <= i_contrib[lane].re;
+        in_im_r[lane] <= i_contrib[lane].im;
+      end
     end
   end
 
