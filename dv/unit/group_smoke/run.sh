@@ -1,5 +1,8 @@
 #!/bin/sh
-# Builds and runs the grouper smoke test for one build: run.sh [w|m] [seed]
+# =============================================================================
+# run.sh : build and run the grouper smoke test
+# =============================================================================
+# Usage: run.sh [w|m] [seed]. Exit status 0 only when every check passed.
 set -e
 BUILD_NAME=${1:-w}
 SEED=${2:-1}
