@@ -33,7 +33,7 @@ module prt_amp
 
   localparam int CHANNELS = channels(BUILD);
   localparam int SAMPLES = samples_per_clock(BUILD);
-  localparam int TAP_MAX = (BUILD == BUILD_W) ? 8190 : 2046;
+  localparam int TAP_MAX = tap_delay_max(BUILD);
   localparam int OFFSET_W = 17;
   localparam int POWERS = MAX_PATHS;
   localparam int POWER_W = 17;

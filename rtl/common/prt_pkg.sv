@@ -26,6 +26,11 @@ package prt_pkg;
     return (build == BUILD_W) ? 4 : 1;
   endfunction
 
+  // Largest tap delay in samples: the window less the interpolation sample
+  function automatic int tap_delay_max(build_e build);
+    return (build == BUILD_W) ? 8190 : 2046;
+  endfunction
+
   // ===========================================================================
   // Timing limits, in clocks
   // ===========================================================================

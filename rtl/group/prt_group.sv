@@ -38,7 +38,7 @@ module prt_group
 
   localparam int CHANNELS = channels(BUILD);
   localparam int LANES_IN = 2;
-  localparam int TAP_DELAY_MAX = (BUILD == BUILD_W) ? 8190 : 2046;
+  localparam int TAP_DELAY_MAX = tap_delay_max(BUILD);
   localparam int ACC_W = 34;
   localparam int ACC_ROUND_SHIFT = 4;
   localparam int ACC_SHIFTED_W = ACC_W + 1 - ACC_ROUND_SHIFT;

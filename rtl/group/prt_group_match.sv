@@ -7,7 +7,7 @@ module prt_group_match
 #(
     parameter build_e BUILD = BUILD_W,
     parameter int LANES_IN = 2,
-    parameter int TAP_DELAY_MAX = (BUILD == BUILD_W) ? 8190 : 2046
+    parameter int TAP_DELAY_MAX = tap_delay_max(BUILD)
 ) (
     input logic i_clk,
     input logic i_rst_n,
