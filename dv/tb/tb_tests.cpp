@@ -1075,7 +1075,7 @@ void random_scenes(Env& env, int count) {
     }
   }
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
-  compare_bit_true(env, plan, "echo");
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
 
   // NRMSE per scene over its own echoes
   double worst = 0.0;
@@ -1083,6 +1083,7 @@ void random_scenes(Env& env, int count) {
   for (int k = 0; k < count; ++k) {
     int64_t from = segments[size_t(k)].first;
     int64_t to = k + 1 < count ? segments[size_t(k) + 1].first : int64_t(env.output.size());
+    env.compare(bit, from, to, "random scene " + std::to_string(k) + ", bit-true");
     double nrmse = env.compare_double(dbl, from, to, 0.01, "random scene " + std::to_string(k));
     worst = std::max(worst, nrmse);
     sum += nrmse;
