@@ -31,8 +31,11 @@ module prt_clutter_mix
   localparam int FACTOR_W = 17;
   localparam int ROT_PROD_W = CELL_W + TRIG_W;
   localparam int ROT_W = 19;
-  localparam int IND_PROD_W = DRAW_W + 17;
-  localparam int IND_W = 17;
+  localparam int OWN_DRIVE_W = 24;
+  localparam int PART_W = OWN_DRIVE_W / 2;
+  localparam int IND_PROD_W = DRAW_W + PART_W + 1;
+  localparam int IND_SUM_W = DRAW_W + OWN_DRIVE_W + 2;
+  localparam int IND_W = CELL_W;
   localparam int MIX_PROD_W = FACTOR_W + 1 + ROT_W;
   localparam int ROUND_SHIFT = 16;
   localparam int PAIRS = 2 * MAX_CHANNELS;
@@ -151,15 +154,34 @@ module prt_clutter_mix
   end
 
   // ===========================================================================
+  // Drive of the independent part per bank
+  // ===========================================================================
+
+  logic [OWN_DRIVE_W-1:0] own_drive[2];
+
+  prt_clutter_gain #(
+      .OWN_DRIVE_W(OWN_DRIVE_W)
+  ) u_gain (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_scene    (i_scene),
+      .o_own_drive(own_drive)
+  );
+
+  // ===========================================================================
   // Rotation and independent products
   // ===========================================================================
 
-  logic signed [ROT_PROD_W-1:0] rot_a_r   [MAX_CHANNELS][2];
-  logic signed [ROT_PROD_W-1:0] rot_b_r   [MAX_CHANNELS][2];
-  logic signed [IND_PROD_W-1:0] ind_prod_r[MAX_CHANNELS][2];
-  logic        [          15:0] drive;
+  logic signed [ROT_PROD_W-1:0] rot_a_r    [MAX_CHANNELS][2];
+  logic signed [ROT_PROD_W-1:0] rot_b_r    [MAX_CHANNELS][2];
+  logic signed [IND_PROD_W-1:0] ind_low_r  [MAX_CHANNELS][2];
+  logic signed [IND_PROD_W-1:0] ind_high_r [MAX_CHANNELS][2];
+  logic signed [      PART_W:0] drive_low;
+  logic signed [      PART_W:0] drive_high;
 
-  assign drive = i_scene[i_bank].clutter_drive;
+  // The 24-bit drive is split so that each product is at most 16 by 13 bits
+  assign drive_low  = $signed({1'b0, own_drive[i_bank][PART_W-1:0]});
+  assign drive_high = $signed({1'b0, own_drive[i_bank][OWN_DRIVE_W-1:PART_W]});
 
   always_ff @(posedge i_clk) begin
     for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
@@ -167,8 +189,10 @@ module prt_clutter_mix
       rot_b_r[ch][0] <= i_value_im * sin_r[i_bank][ch];
       rot_a_r[ch][1] <= i_value_re * sin_r[i_bank][ch];
       rot_b_r[ch][1] <= i_value_im * cos_r[i_bank][ch];
-      ind_prod_r[ch][0] <= $signed({1'b0, drive}) * i_draw_re[ch];
-      ind_prod_r[ch][1] <= $signed({1'b0, drive}) * i_draw_im[ch];
+      ind_low_r[ch][0] <= drive_low * i_draw_re[ch];
+      ind_low_r[ch][1] <= drive_low * i_draw_im[ch];
+      ind_high_r[ch][0] <= drive_high * i_draw_re[ch];
+      ind_high_r[ch][1] <= drive_high * i_draw_im[ch];
     end
   end
 
@@ -177,10 +201,23 @@ module prt_clutter_mix
   // ===========================================================================
 
   localparam logic signed [ROT_PROD_W:0] ROT_HALF = (ROT_PROD_W + 1)'(1 << (ROUND_SHIFT - 1));
-  localparam logic signed [IND_PROD_W-1:0] IND_HALF = IND_PROD_W'(1 << (ROUND_SHIFT - 1));
+  localparam int IND_WIDE_W = IND_SUM_W - ROUND_SHIFT;
+  localparam logic signed [IND_SUM_W-1:0] IND_HALF = IND_SUM_W'(1 << (ROUND_SHIFT - 1));
+  localparam logic signed [IND_WIDE_W-1:0] IND_MAX = IND_WIDE_W'((1 << (IND_W - 1)) - 1);
+  localparam logic signed [IND_WIDE_W-1:0] IND_MIN = -IND_WIDE_W'(1 << (IND_W - 1));
 
   logic signed [ROT_W-1:0] rotated_r[MAX_CHANNELS][2];
-  logic signed [IND_W-1:0] indep_r  [MAX_CHANNELS][2];
+  logic signed [IND_W-1:0] indep_r[MAX_CHANNELS][2];
+  logic signed [IND_WIDE_W-1:0] indep_wide[MAX_CHANNELS][2];
+
+  always_comb begin
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
+      for (int part = 0; part < 2; part++) begin
+        indep_wide[ch][part] = IND_WIDE_W'(((IND_SUM_W'(ind_high_r[ch][part]) <<< PART_W)
+            + IND_SUM_W'(ind_low_r[ch][part]) + IND_HALF) >>> ROUND_SHIFT);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
@@ -189,7 +226,13 @@ module prt_clutter_mix
       rotated_r[ch][1] <= ROT_W'(((ROT_PROD_W + 1)'(rot_a_r[ch][1]) + (ROT_PROD_W + 1)'(rot_b_r[ch][1])
                                   + ROT_HALF) >>> ROUND_SHIFT);
       for (int part = 0; part < 2; part++) begin
-        indep_r[ch][part] <= IND_W'((ind_prod_r[ch][part] + IND_HALF) >>> ROUND_SHIFT);
+        if (indep_wide[ch][part] > IND_MAX) begin
+          indep_r[ch][part] <= IND_W'(IND_MAX);
+        end else if (indep_wide[ch][part] < IND_MIN) begin
+          indep_r[ch][part] <= IND_W'(IND_MIN);
+        end else begin
+          indep_r[ch][part] <= IND_W'(indep_wide[ch][part]);
+        end
       end
     end
   end

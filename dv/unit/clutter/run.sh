@@ -22,6 +22,7 @@ verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
   "$RTL/common/prt_gauss.sv" \
   "$RTL/common/prt_sqrt.sv" \
   "$RTL/common/prt_cordic_rot.sv" \
+  "$RTL/clutter/prt_clutter_gain.sv" \
   "$RTL/clutter/prt_clutter_mix.sv" \
   "$RTL/clutter/prt_clutter.sv" \
   "$ROOT/dv/unit/clutter/tb_clutter.sv" > "$OUT/build.log" 2>&1 \

@@ -253,6 +253,25 @@ module tb_clutter #(
     im = sat18((y + 8) >>> 4);
   endfunction
 
+  // Drive of the independent part: the drive times the root of the AR(2)
+  // power gain, from exact integers
+  function automatic longint own_drive(logic bank);
+    longint a1, a2, upper, lower, pole, gain, root;
+    a1 = longint'($signed(scene[bank].clutter_a1));
+    a2 = longint'($signed(scene[bank].clutter_a2));
+    upper = 16384 - a2;
+    lower = 16384 + a2;
+    pole = upper * upper - a1 * a1;
+    if (upper <= 0 || lower <= 0 || pole <= 0) begin
+      gain = longint'(1) << 32;
+    end else begin
+      gain = (upper << 44) / (lower * pole);
+      if (gain > (longint'(1) << 32)) gain = longint'(1) << 32;
+    end
+    root = isqrt(gain);
+    return (root * longint'(scene[bank].clutter_drive)) >> 8;
+  endfunction
+
   function automatic longint isqrt(longint value);
     longint root;
     root = longint'($floor($sqrt(real'(value))));
@@ -264,7 +283,7 @@ module tb_clutter #(
   // One window of the model, filling expect_value
   function automatic void model_window(logic bank, bit scene_first);
     longint a1, a2, drive, value[2], newer[2], older[2], g[2], acc, t;
-    longint h[4][2], cosv[4], sinv[4], alpha, beta, rotated[2], own[2];
+    longint h[4][2], cosv[4], sinv[4], alpha, beta, rotated[2], own[2], drive_own;
     longint scaled[CELLS+1][4][2];
     longint p;
     bit zero_state;
@@ -274,6 +293,7 @@ module tb_clutter #(
     drive = longint'(scene[bank].clutter_drive);
     alpha = isqrt((65536 - longint'(scene[bank].clutter_indep)) * 65536);
     beta = isqrt(longint'(scene[bank].clutter_indep) * 65536);
+    drive_own = own_drive(bank);
     for (int ch = 0; ch < 4; ch++) cordic(int'(scene[bank].clutter_phase[ch]), cosv[ch], sinv[ch]);
     zero_state = scene_first || !primed;
     if (scene_first) begin
@@ -305,7 +325,7 @@ module tb_clutter #(
           rotated[0] = (value[0] * cosv[ch] - value[1] * sinv[ch] + 32768) >>> 16;
           rotated[1] = (value[0] * sinv[ch] + value[1] * cosv[ch] + 32768) >>> 16;
           for (int part = 0; part < 2; part++) begin
-            own[part] = (drive * h[ch][part] + 32768) >>> 16;
+            own[part] = sat18((drive_own * h[ch][part] + 32768) >>> 16);
             scaled[c][ch][part] = ((alpha * rotated[part] + beta * own[part] + 32768) >>> 16) * p;
           end
         end
@@ -418,6 +438,8 @@ module tb_clutter #(
     repeat (5) @(posedge clk);
     #0.1 rst_n = 1'b1;
     capture_on = 1'b1;
+    // The per-bank factors settle within 200 clocks of reset
+    repeat (200) @(posedge clk);
 
     // Clutter off: exact zeros, while the state still advances
     play_window(1'b1, 1'b1, 1'b0, 1'b0, "off at scene start");
@@ -443,11 +465,21 @@ module tb_clutter #(
     outside_zero = 1'b1;
     repeat (1500) @(posedge clk);
     check("zero after reset", outside_zero);
+    repeat (200) @(posedge clk);
     for (int k = 0; k < 3; k++) source_state[k] = {HI[k], LO[k]};
     primed = 1'b0;
     play_window(1'b0, 1'b0, 1'b0, 1'b0, "after reset, enable cleared");
     play_window(1'b1, 1'b0, 1'b0, 1'b1, "after reset, enabled again");
     check("zero outside the windows after reset", outside_zero);
+
+    // Parameters outside the stable region clamp the power gain
+    scene[0].clutter_a1 = 16'sd30000;
+    scene[0].clutter_a2 = -16'sd16384;
+    scene[0].clutter_drive = 16'd65535;
+    repeat (200) @(posedge clk);
+    play_window(1'b1, 1'b1, 1'b0, 1'b1, "unstable, first");
+    play_window(1'b0, 1'b0, 1'b0, 1'b1, "unstable, second");
+    play_window(1'b0, 1'b0, 1'b0, 1'b1, "unstable, third");
 
     // Statistics: AR(2) in build W, cross-channel correlation in build M
     foreach (profile[b, c]) if (b == 1) profile[b][c] = 16'd1;
@@ -457,9 +489,9 @@ module tb_clutter #(
       scene[1].clutter_a2 = -16'sd8192;
       scene[1].clutter_drive = 16'd4096;
     end else begin
-      scene[1].clutter_a1 = 16'sd0;
-      scene[1].clutter_a2 = 16'sd0;
-      scene[1].clutter_drive = 16'd20000;
+      scene[1].clutter_a1 = 16'sd19661;
+      scene[1].clutter_a2 = -16'sd8192;
+      scene[1].clutter_drive = 16'd4096;
       scene[1].clutter_indep = 16'd16384;
       scene[1].clutter_phase = {16'd19661, 16'd32768, 16'd8192, 16'd0};
     end
@@ -508,7 +540,7 @@ module tb_clutter #(
         cross_re = 0;
         cross_im = 0;
         for (int k = 0; k < 4; k++) power[k] = 0;
-        for (int w = 0; w < STAT_WINDOWS; w++) begin
+        for (int w = STAT_SKIP; w < STAT_WINDOWS; w++) begin
           for (int c = 0; c < CELLS; c++) begin
             real a_re, a_im, b_re, b_im;
             a_re = cell_history[w][c][0][0];
