@@ -39,6 +39,7 @@ Module                      Contents
                             interpolation and output
 ``prt_clutter_mix``         Build M channel rotation, mixing and the per-bank
                             rotation and mixing factors
+``prt_clutter_gain``        Build M drive of the independent part per bank
 ``prt_gauss``               Box-Muller source (shared primitive)
 ``prt_cordic_rot``          CORDIC rotation (shared primitive)
 ``prt_sqrt``                Integer square root (shared primitive)
@@ -85,10 +86,11 @@ abandons the rest of the running window. Cells of that window that were not
 yet written keep their state, and the draws made for it are undefined.
 
 The scene parameters of a window are those of ``i_scene[b]``. The per-bank
-rotation and mixing factors of build M (section 6.1) follow a change of the
-bank's ``clutter_phase`` or ``clutter_indep`` within 30 clocks. A bank is
-always loaded long before the first release that uses it, so this is never
-seen.
+factors of build M (section 6.1) are recomputed continuously and follow a
+change of the bank's clutter fields within 200 clocks, and they are first
+valid 200 clocks after reset. The header of a descriptor is written at the
+start of a fetch of 1,577 beats, and the bank is played only after the fetch
+has ended, so a window never sees a stale factor.
 
 4 Cell update
 =============
@@ -161,7 +163,21 @@ With ρ = ``clutter_indep`` (unsigned, 2^-16) it keeps
 
   α = floor(√((2^16 − ρ)·2^16)) and β = floor(√(ρ·2^16))
 
-so α is 0 to 65,536 and β is 0 to 65,535, both 2^-16.
+so α is 0 to 65,536 and β is 0 to 65,535, both 2^-16, and α² + β² ≤ 2^32.
+
+The independent part must have the stationary power of the common AR(2)
+process, so every bank also keeps a drive D' scaled by the root of the
+process power gain. With a1, a2 and D as in section 4.3, all steps exact,
+
+  u = 16,384 − a2, w = 16,384 + a2 and q = u² − a1²
+
+  V = 2^32 if u ≤ 0, w ≤ 0 or q ≤ 0, otherwise V = min(floor(u·2^44/(w·q)), 2^32)
+
+  G = floor(√V) and D' = floor(G·D/256)
+
+V is the power gain (1 − a2)/((1 + a2)((1 − a2)² − a1²)) in 2^-16, clamped
+at 65,536 and outside the stable region of the coefficients. G is its root
+in 2^-8, and D' is 0 to 16,776,960 (24 bits).
 
 6.2 Independent draws
 ---------------------
@@ -172,9 +188,9 @@ draws twice per cell in cell order, first for the lower channel, so channel
 k of cell c in window w after the load uses draw 2·(1,024·w + c) + (k mod 2)
 of its source. Each draw h gives the independent value
 
-  I_k = (D·h + 2^15) >> 16
+  J_k = sat18((D'·h + 2^15) >> 16)
 
-per component, with D = ``clutter_drive``.
+per component, with the arithmetic shift and sat18 of section 4.3.
 
 6.3 Channel value
 -----------------
@@ -186,18 +202,18 @@ scaled cell value S_k[c] are, with arithmetic shifts,
 
   R_k.im = (C0.re·sin_k + C0.im·cos_k + 2^15) >> 16
 
-  M_k = (α·R_k + β·I_k + 2^15) >> 16, per component
+  M_k = (α·R_k + β·J_k + 2^15) >> 16, per component
 
   S_k[c] = M_k·P, per component
 
 with P as in section 5.1. R_k fits 19 bits signed, M_k 19 bits and S_k 35
 bits (|S_k| < 2^34). S_k[1024] = S_k[1023].
 
-The common part has the power of the AR(2) process, while the independent
-part has the power of the drive alone (D²/256 per component). The
-cross-channel correlation is therefore 1 − ρ in magnitude, with phase
-difference ``clutter_phase[k] − clutter_phase[l]``, when the AR(2) power gain
-V is 1 (a1 = a2 = 0), and (1 − ρ)·V / ((1 − ρ)·V + ρ) in general.
+The common and independent parts have the same stationary power, so the
+correlation between channels k and l is 1 − ρ in magnitude, with the phase
+``clutter_phase[k] − clutter_phase[l]``. It departs from 1 − ρ only where V
+is clamped, where values saturate, and in the first windows after a restart,
+while the common process builds up from zero.
 
 6.4 Interpolation
 -----------------
@@ -245,3 +261,34 @@ The unit asserts that every marker on ``i_marker`` was on ``i_release``
 ``LAT_TAPS`` clocks before with the same bank and flags, that a RAM read and
 a RAM write never fall in the same clock, and that the output is zero outside
 a window and while E is 0.
+
+11 Verification
+===============
+
+``dv/unit/clutter/tb_clutter.sv`` checks the unit in both builds against a
+model written from this specification, including the Gaussian source, the
+CORDIC and the square roots. ``run.sh w`` and ``run.sh m`` build and run it
+in Verilator with assertions on, with ``RTL_DIR`` naming the RTL root
+(``rtl`` by default). The following table gives the checks.
+
+==========================================  =================================================
+Check                                       Pass condition
+==========================================  =================================================
+Clutter off, enable at the next CPI-first   Exact zeros, while the state still advances
+Windows after a scene-first marker          Every sample bit-exact with the model
+Restart at a second scene-first marker      Bit-exact
+Reset in mid-window                         Zero output, then a bit-exact zero-state window
+Coefficients outside the stable region      Bit-exact, with V clamped
+Outside the windows                         Exact zeros
+W, a1 = 1.2, a2 = −0.5, 40 windows          Mean within 10, variance within 10 percent of
+                                            the AR(2) value, lag-1 correlation 0.77 to 0.83,
+                                            lag-2 correlation 0.41 to 0.51
+M, same AR(2), ρ = 0.25, 40 windows         Correlation of channel 0 with 1, 2 and 3 within
+                                            0.73 to 0.77, phase within 0.01 turn
+==========================================  =================================================
+
+In the last run build W passed 19 checks and build M 21, with none failing.
+``run_agc_sum.sh`` checks that the AGC output is the scaled sum of tree,
+clutter and noise for 20,000 random groups and for the extremes of the three
+bounds, and it passed.
+

@@ -187,3 +187,28 @@ The unit asserts that every marker on ``i_marker`` was on ``i_release``
 ``LAT_TAPS`` clocks before with the same bank and flags, and that the output
 is zero while E is 0. ``prt_gauss`` asserts that its outputs stay within
 ±19,885.
+
+7 Verification
+==============
+
+``dv/unit/noise/tb_noise.sv`` checks the unit against a model of sections 3
+and 4 written from this specification. ``run.sh`` builds and runs it in
+Verilator with assertions on, with ``RTL_DIR`` naming the RTL root (``rtl``
+by default). The following table gives the checks.
+
+==========================================  =================================================
+Check                                       Pass condition
+==========================================  =================================================
+Noise off across a scene-first marker       Exact zeros for 3,000 clocks
+Enable waits for a CPI-first marker         Zeros until the marker
+3,000 groups after a scene-first marker     Every lane bit-exact with the model
+40,000 groups, every lane and part          Mean within 4 standard errors, variance within
+                                            3 percent of 4,096²
+Lanes 0 and 1                               Correlation within ±0.03
+Reset in mid-traffic                        Zeros until the next CPI-first marker
+Marker without ``cpi_first``                Enable unchanged
+Noise power of bank 0                       Every value a multiple of that bank's power
+==========================================  =================================================
+
+In the last run all 23 checks passed.
+
