@@ -1,0 +1,398 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : merged line, branch and cover point report of the RTL
+# =============================================================================
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+COVERAGE_DIR = ROOT / "dv" / "coverage"
+LINE_GOAL = 90.0
+BRANCH_GOAL = 90.0
+RUN_TIMEOUT = 600
+
+# Decision arms that Verilator records as line points
+BRANCH_KINDS = ("if", "else", "elsif", "case")
+
+# =============================================================================
+# Unit benches
+# =============================================================================
+#
+# name, top module, bench sources, options, runs (plusargs of each run).
+# Each bench is built with the options of its own run script, and starts
+# from random state only where that script does.
+
+SEEDS_AMP = ["+seed=20261220"]
+RANDOM_STATE = ["--x-initial", "unique", "--x-assign", "unique"]
+RANDOM_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
+
+
+def unit_benches():
+    unit = ROOT / "dv" / "unit"
+    benches = []
+    for name, value in (("w", 0), ("m", 1)):
+        benches += [
+            ("amp_" + name, "tb_amp",
+             [unit / "amp" / "tb_amp.sv", unit / "amp" / "tb_amp.cpp"],
+             [f"-GBUILD_SEL={value}", "-CFLAGS", f"-DBUILD_M={value} -I{unit / 'amp'}"],
+             [SEEDS_AMP]),
+            ("group_" + name, "prt_group",
+             [unit / "group" / "tb_group.cpp"],
+             [f"-GBUILD={value}", "-CFLAGS", f"-DGROUP_BUILD_M={value}"] + RANDOM_STATE,
+             [["+seed=1"] + RANDOM_RUN]),
+            ("group_smoke_" + name, "tb_group_smoke",
+             [unit / "group_smoke" / "tb_group_smoke.sv"],
+             ["--binary", "--timing", f"-GBUILD={value}", "-GSEED=1"],
+             [[]]),
+            ("taps_" + name, "prt_taps",
+             [unit / "taps" / "tb_taps.cpp"],
+             [f"-GBUILD={value}", "-CFLAGS", f"-DTAPS_BUILD_M={value}"] + RANDOM_STATE,
+             [["+seed=1"] + RANDOM_RUN]),
+            ("taps_smoke_" + name, "prt_taps",
+             [unit / "taps_smoke" / "tb_taps_smoke.cpp"],
+             [f"-GBUILD={value}", "-CFLAGS", f"-DTAPS_BUILD_M={value}"] + RANDOM_STATE,
+             [[f"+test={t}", "+seed=1"] + RANDOM_RUN for t in ("impulse", "random", "fullscale", "flush", "reset")]),
+            ("clutter_" + name, "tb_clutter",
+             [unit / "clutter" / "tb_clutter.sv"],
+             ["--binary", "--timing", f"-GBUILD={value}"],
+             [[]]),
+            ("ingress_" + name, "tb_ingress",
+             [unit / "ingress" / "tb_ingress.sv"],
+             ["--binary", "--timing", f"-GBUILD={value}"],
+             [[]]),
+        ]
+    benches += [
+        ("geom", "tb_geom",
+         [unit / "geom" / "tb_geom.sv", unit / "geom" / "tb_geom.cpp"], [], [["+seed=1"]]),
+        ("host", "prt_host", [unit / "host" / "tb_host.cpp"], [], [[]]),
+        ("agc", "tb_agc", [unit / "agc" / "tb_agc.sv"], ["--binary", "--timing"], [[]]),
+        ("agc_sum", "tb_agc_sum", [unit / "clutter" / "tb_agc_sum.sv"], ["--binary", "--timing"], [[]]),
+        ("status", "tb_status", [unit / "agc" / "tb_status.sv"], ["--binary", "--timing"], [[]]),
+        ("noise", "tb_noise", [unit / "noise" / "tb_noise.sv"], ["--binary", "--timing"], [[]]),
+        ("timing", "tb_timing", [unit / "timing" / "tb_timing.sv"], ["--binary", "--timing"], [[]]),
+    ]
+
+    # Benches of the coverage flow, one folder per unit
+    for folder in sorted(unit.glob("*_cov")):
+        for bench in read_bench_list(folder):
+            benches.append(bench)
+    return benches
+
+
+def read_bench_list(folder):
+    """A coverage bench folder holds bench.txt: name top options, then runs."""
+    listing = folder / "bench.txt"
+    if not listing.exists():
+        return []
+    benches = []
+    for line in listing.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        name, top, sources, options, runs = (f.strip() for f in line.split("|"))
+        benches.append((name, top, [folder / s for s in sources.split()], shlex.split(options),
+                        [shlex.split(r) for r in runs.split(";")]))
+    return benches
+
+
+# =============================================================================
+# Builds and runs
+# =============================================================================
+
+def cover_sources():
+    return sorted(str(p) for p in COVERAGE_DIR.glob("prt_*_cover.sv"))
+
+
+def logged(command, log, cwd, timeout=None):
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(str(c)) for c in command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run([str(c) for c in command], cwd=cwd, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            handle.write(f"timeout after {timeout} s\n")
+            return 124
+    return result.returncode
+
+
+def build_unit(bench, build_dir, rtl, jobs):
+    name, top, sources, options, _ = bench
+    work = build_dir / "unit" / name
+    work.mkdir(parents=True, exist_ok=True)
+    binary_main = "--binary" in options
+    command = ["verilator", "--assert", "-j", str(jobs), "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--coverage-line", "--coverage-user", "--top-module", top,
+               "--Mdir", work / "obj", "-o", "sim", "-MAKEFLAGS", f"-j{jobs}",
+               f"+define+PRT_COV_TOP={top}", "-I" + str(rtl / "common")]
+    if not binary_main:
+        command += ["--cc", "--exe", "--build", "-CFLAGS", "-O1 -std=c++17"]
+    command += options
+    command += ["-F", rtl / "prt_w.f"]
+    for folder in ("common", "macros", "clutter", "noise"):
+        command += ["-y", rtl / folder]
+    command += cover_sources()
+    command += [COVERAGE_DIR / "prt_cov_hook.sv", COVERAGE_DIR / "prt_cov_hook.cpp"]
+    command += sources
+    status = logged(command, work / "build.log", ROOT)
+    binary = work / "obj" / "sim"
+    return binary if status == 0 and binary.exists() else None
+
+
+def run_unit(bench, binary, build_dir):
+    name, _, _, _, runs = bench
+    work = build_dir / "unit" / name
+    results = []
+    for index, plusargs in enumerate(runs):
+        data = work / f"run{index}.dat"
+        if data.exists():
+            data.unlink()
+        log = work / f"run{index}.log"
+        status = logged([binary] + plusargs + [f"+coverage={data}"], log, work, RUN_TIMEOUT)
+        text = log.read_text(errors="replace")
+        counts = re.findall(r"^\s*(\d+) passed, (\d+) failed", text, re.M)
+        passed = status == 0 and bool(counts) and int(counts[-1][1]) == 0
+        default = work / "coverage.dat"
+        if default.exists():
+            if data.exists():
+                default.unlink()
+            else:
+                default.rename(data)
+        results.append((f"{name}/run{index}", passed, data.exists(), log))
+    return results
+
+
+def run_test_list(build_dir, jobs):
+    """Top-level and coarse tests through the runner, with the hook bound into prt_top."""
+    command = ["verilator", f"+define+PRT_COV_TOP=prt_top"] + cover_sources()
+    command += [str(COVERAGE_DIR / "prt_cov_hook.sv"), str(COVERAGE_DIR / "prt_cov_hook.cpp")]
+    # The harness coverage write does not build under this Verilator, so the
+    # hook writes the data and the macro is cleared for the harness sources.
+    command += ["-CFLAGS", "-UVM_COVERAGE"]
+    env = dict(os.environ, VERILATOR_CMD=" ".join(shlex.quote(c) for c in command))
+    log = build_dir / "tests.log"
+    status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
+                     "--sim", "verilator", "--coverage", "--jobs", str(jobs)], log, ROOT)
+    return status, log
+
+
+# =============================================================================
+# Coverage data
+# =============================================================================
+
+def parse_dat(path):
+    points = []
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        body, count = line[3:].rsplit("' ", 1)
+        fields = {}
+        for item in body.split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        points.append((fields, int(count)))
+    return points
+
+
+def merge(dat_files, rtl):
+    """Sum counts over tests, builds and instances for each source point."""
+    merged = defaultdict(int)
+    rtl = rtl.resolve()
+    for dat in dat_files:
+        for fields, count in parse_dat(dat):
+            source = Path(fields.get("f", ""))
+            if not source.is_absolute():
+                source = (ROOT / source)
+            try:
+                relative = source.resolve().relative_to(rtl)
+            except ValueError:
+                continue
+            kind = fields.get("page", "").split("/")[0]
+            key = (str(relative), int(fields.get("l", 0)), fields.get("n", ""), kind,
+                   fields.get("o", ""), fields.get("S", fields.get("l", "")))
+            merged[key] += count
+    return merged
+
+
+def read_exclusions(path):
+    exclusions = []
+    if not path.exists():
+        return exclusions
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2 or not fields[1].strip():
+            sys.exit(f"{path}:{number}: every exclusion needs a reason")
+        match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", fields[0])
+        if not match:
+            sys.exit(f"{path}:{number}: expected FILE[:LINE[-LINE]] REASON")
+        first = int(match.group(2)) if match.group(2) else 0
+        last = int(match.group(3)) if match.group(3) else (first if match.group(2) else 1 << 30)
+        exclusions.append((match.group(1), first, last, fields[1].strip()))
+    return exclusions
+
+
+def excluded(exclusions, source, line):
+    return any(source == f and first <= line <= last for f, first, last, _ in exclusions)
+
+
+def span(text, line):
+    match = re.fullmatch(r"(\d+)(?:-(\d+))?", text)
+    if not match:
+        return [line]
+    first = int(match.group(1))
+    return list(range(first, int(match.group(2) or first) + 1))
+
+
+def unit_of(source):
+    parts = Path(source).parts
+    return parts[0] if len(parts) > 1 else "top"
+
+
+def summarize(merged, exclusions):
+    lines = defaultdict(lambda: None)
+    branches = {}
+    covers = defaultdict(int)
+    for (source, line, column, kind, comment, lines_text), count in merged.items():
+        if kind == "v_user":
+            covers[(source, comment)] += count
+            continue
+        if excluded(exclusions, source, line):
+            continue
+        if kind == "v_line":
+            # A line is hit only when every block that covers it was hit
+            for number in span(lines_text, line):
+                if excluded(exclusions, source, number):
+                    continue
+                key = (source, number)
+                lines[key] = count if lines[key] is None else min(lines[key], count)
+        if kind == "v_branch" or (kind == "v_line" and comment in BRANCH_KINDS):
+            key = (source, line, column, comment)
+            branches[key] = branches.get(key, 0) + count
+    return dict(lines), branches, covers
+
+
+# =============================================================================
+# Report
+# =============================================================================
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(merged, exclusions, out_dir):
+    lines, branches, covers = summarize(merged, exclusions)
+    units = sorted({unit_of(s) for s, _ in lines} | {unit_of(s) for s, *_ in branches})
+    rows = []
+    for unit in units + ["total"]:
+        pick = (lambda s: True) if unit == "total" else (lambda s, u=unit: unit_of(s) == u)
+        line_keys = [k for k in lines if pick(k[0])]
+        branch_keys = [k for k in branches if pick(k[0])]
+        line_hit = sum(1 for k in line_keys if lines[k] > 0)
+        branch_hit = sum(1 for k in branch_keys if branches[k] > 0)
+        rows.append((unit, line_hit, len(line_keys), branch_hit, len(branch_keys)))
+
+    text = ["Unit         Lines                 Branches",
+            "-----------  --------------------  --------------------"]
+    for unit, line_hit, line_total, branch_hit, branch_total in rows:
+        text.append(f"{unit:<11}  {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):6.1f} %"
+                    f"  {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):6.1f} %")
+    text.append("")
+    text.append("Cover point                                            Count")
+    text.append("-----------------------------------------------------  ----------")
+    for (source, name), count in sorted(covers.items()):
+        text.append(f"{Path(source).stem + '.' + name:<53}  {count:>10}")
+    missed_covers = sorted(f"{Path(s).stem}.{n}" for (s, n), c in covers.items() if c == 0)
+    text.append(f"{len(covers) - len(missed_covers)} of {len(covers)} cover points hit")
+
+    uncovered = [f"{s}:{n} line" for (s, n), c in sorted(lines.items()) if c == 0]
+    uncovered += [f"{s}:{l} {comment}" for (s, l, _, comment), c in sorted(branches.items()) if c == 0]
+    (out_dir / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
+    (out_dir / "coverage.txt").write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+
+    _, line_hit, line_total, branch_hit, branch_total = rows[-1]
+    return (percent(line_hit, line_total), percent(branch_hit, branch_total), missed_covers)
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every test with coverage and report the RTL.")
+    parser.add_argument("--build-dir", default="build/cov")
+    parser.add_argument("--rtl-dir", default=os.environ.get("RTL_DIR", "rtl"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--report-only", action="store_true", help="merge the data already there")
+    parser.add_argument("--skip-test-list", action="store_true",
+                        help="unit benches only, for a quick look")
+    parser.add_argument("--only", default="", help="comma list of unit bench names")
+    args = parser.parse_args()
+
+    jobs = max(1, min(args.jobs, 2))
+    build_dir = (ROOT / args.build_dir).resolve()
+    rtl = (ROOT / args.rtl_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    failures = []
+
+    if not args.report_only:
+        start = time.time()
+        if not args.only:
+            for stale in build_dir.rglob("*.dat"):
+                stale.unlink()
+        benches = unit_benches()
+        if args.only:
+            wanted = set(args.only.split(","))
+            benches = [b for b in benches if b[0] in wanted]
+        for bench in benches:
+            binary = build_unit(bench, build_dir, rtl, jobs)
+            if binary is None:
+                failures.append(f"{bench[0]}: build failed, see {build_dir / 'unit' / bench[0] / 'build.log'}")
+                print(f"BUILD FAILED {bench[0]}", flush=True)
+                continue
+            for run, passed, has_data, log in run_unit(bench, binary, build_dir):
+                state = "PASS" if passed else "FAIL"
+                print(f"{state:<6} {run}{'' if has_data else ' (no coverage data)'}", flush=True)
+                if not passed:
+                    failures.append(f"{run}: failed, see {log}")
+                if not has_data:
+                    failures.append(f"{run}: wrote no coverage data")
+        if not args.skip_test_list and not args.only:
+            status, log = run_test_list(build_dir, jobs)
+            print(log.read_text(errors="replace").split("\n", 1)[-1], end="", flush=True)
+            if status != 0:
+                failures.append(f"test list: runner exit {status}, see {log}")
+        print(f"runs took {time.time() - start:.0f} s")
+
+    dat_files = sorted(build_dir.rglob("*.dat"))
+    if not dat_files:
+        print("no coverage data")
+        return 1
+    merged = merge(dat_files, rtl)
+    exclusions = read_exclusions(COVERAGE_DIR / "exclusions.txt")
+    line_total, branch_total, missed_covers = report(merged, exclusions, build_dir)
+
+    if line_total < LINE_GOAL:
+        failures.append(f"line coverage {line_total:.1f} % is below {LINE_GOAL:.0f} %")
+    if branch_total < BRANCH_GOAL:
+        failures.append(f"branch coverage {branch_total:.1f} % is below {BRANCH_GOAL:.0f} %")
+    for name in missed_covers:
+        failures.append(f"cover point {name} never hit")
+    for failure in failures:
+        print("FAIL " + failure)
+    print("coverage " + ("FAILED" if failures else "passed"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

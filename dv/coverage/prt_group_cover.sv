@@ -1,0 +1,101 @@
+// =============================================================================
+// prt_group_cover.sv : grouper and set queue cover points
+// =============================================================================
+
+module prt_group_cover #(
+    parameter int DELAY_W = 18
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic [        1:0] i_valid,
+    input logic [        1:0] i_out_of_window,
+    input logic [DELAY_W-1:0] i_delay_0,
+    input logic [DELAY_W-1:0] i_delay_1,
+    input logic               i_compute,
+    input logic               i_busy,
+    input logic               i_flush,
+    input logic               i_set_done,
+    input logic               i_set_empty,
+    input logic               i_set_dropped,
+    input logic               i_set_coef_sat,
+    input logic               i_queue_full,
+    input logic               i_pop
+);
+
+  // ===========================================================================
+  // Previous clock
+  // ===========================================================================
+
+  logic [        1:0] valid_r;
+  logic [DELAY_W-1:0] delay_0_r;
+  logic [DELAY_W-1:0] delay_1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= i_valid & ~i_out_of_window;
+    end
+    delay_0_r <= i_delay_0;
+    delay_1_r <= i_delay_1;
+  end
+
+  logic [1:0] live;
+  logic       equal_same_clock;
+  logic       hit_previous;
+
+  assign live = i_valid & ~i_out_of_window;
+  assign equal_same_clock = &live && (i_delay_0 == i_delay_1);
+  assign hit_previous = (live[0] && valid_r[0] && i_delay_0 == delay_0_r)
+                     || (live[0] && valid_r[1] && i_delay_0 == delay_1_r)
+                     || (live[1] && valid_r[0] && i_delay_1 == delay_0_r)
+                     || (live[1] && valid_r[1] && i_delay_1 == delay_1_r);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  group_equal_same_clock :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) equal_same_clock);
+  group_equal_then_next :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) equal_same_clock ##1 hit_previous);
+  group_back_to_back_hit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit_previous);
+  group_out_of_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(i_valid & i_out_of_window));
+  group_compute_while_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_compute && i_busy);
+  group_flush_while_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && i_busy);
+  group_empty_set :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_set_done && i_set_empty);
+  group_set_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_set_dropped);
+  group_set_coef_sat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_set_coef_sat);
+  group_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_queue_full);
+  group_pop_with_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && i_set_done);
+
+endmodule
+
+bind prt_group prt_group_cover #(
+    .DELAY_W($bits(i_contrib[0].delay_int))
+) group_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_valid        ({i_contrib[1].valid, i_contrib[0].valid}),
+    .i_out_of_window({i_contrib[1].out_of_window, i_contrib[0].out_of_window}),
+    .i_delay_0      (i_contrib[0].delay_int),
+    .i_delay_1      (i_contrib[1].delay_int),
+    .i_compute      (i_compute.valid),
+    .i_busy         (o_busy),
+    .i_flush        (i_flush),
+    .i_set_done     (o_set_done),
+    .i_set_empty    (o_set_header.contributions == '0),
+    .i_set_dropped  (o_count[prt_pkg::CNT_DROPPED]),
+    .i_set_coef_sat (o_count[prt_pkg::CNT_COEF_SAT]),
+    .i_queue_full   (o_setq_count == 4'd8),
+    .i_pop          (i_setq_pop)
+);
