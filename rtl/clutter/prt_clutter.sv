@@ -388,11 +388,6 @@ module prt_clutter
         .o_mixed_im(mixed_im)
     );
 
-`ifndef SYNTHESIS
-    a_own_draws :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[WRITE_DEPTH] |-> own_valid == 2'b11);
-`endif
 
   end else begin : g_single
     assign mixed_re[0] = MIXED_W'(value_r[0]);
@@ -538,6 +533,12 @@ module prt_clutter
 
   a_common_draw_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> draw_valid);
+
+  if (BUILD_IS_M) begin : g_mix_checks
+    a_own_draws :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[WRITE_DEPTH] |-> g_mix.own_valid == 2'b11);
+  end
 
   a_zero_outside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !($past(
