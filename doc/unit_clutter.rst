@@ -292,3 +292,21 @@ In the last run build W passed 19 checks and build M 21, with none failing.
 clutter and noise for 20,000 random groups and for the extremes of the three
 bounds, and it passed.
 
+12 Implementation results
+=========================
+
+Each build of the unit was synthesized alone for the ASAP7 slow corner (RVT
+cells) with a 2,604 ps clock, before placement. The area includes the state
+RAM, which the RAM wrapper maps onto four 256 x 256 macros. The following
+table gives the result.
+
+===============  ======  =========  ==========  ====================
+Build            Cells   Registers  Area (µm²)  Setup slack estimate
+===============  ======  =========  ==========  ====================
+W                12,059  1,860      12,707      15 ps
+M                61,217  8,416      19,962      27 ps
+===============  ======  =========  ==========  ====================
+
+The estimate includes wires, the clock tree and port buffers. Synthesis
+trades spare time for area, so the slack is small.
+

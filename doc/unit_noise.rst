@@ -212,3 +212,13 @@ Noise power of bank 0                       Every value a multiple of that bank'
 
 In the last run all 23 checks passed.
 
+8 Implementation results
+========================
+
+The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
+2,604 ps clock, before placement. It has 17,484 cells, 1,687 of them
+registers, and an area of 2,250 µm². The estimate of the layout (wires,
+clock tree and port buffers) meets the clock with 0 ps to spare, on the path
+from the noise power of the selected bank through the multiply. Synthesis
+trades spare time for area, so the slack is small.
+
