@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : runs every proof task and prints one line each
+# =============================================================================
+"""Run the SymbiYosys jobs in formal/ and summarise them.
+
+Every task of every job runs on its own. Only a task that ends in PASS
+passes; a failure, an error, a timeout or an undecided result fails it.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FORMAL = ROOT / "formal"
+
+
+def job_tasks(sby_file):
+    tasks = []
+    in_tasks = False
+    for line in sby_file.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("["):
+            in_tasks = stripped == "[tasks]"
+            continue
+        if in_tasks and stripped and not stripped.startswith("#"):
+            tasks.append(stripped.split()[0])
+    return tasks
+
+
+def run_task(job, task, build_dir, timeout):
+    prefix = build_dir / job
+    workdir = Path(f"{prefix}_{task}")
+    command = ["sby", "-f", str(FORMAL / f"{job}.sby"), "--prefix", str(prefix), task]
+    start = time.monotonic()
+    log_path = build_dir / f"{job}_{task}.log"
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return job, task, "TIMEOUT", time.monotonic() - start, log_path
+    status_file = workdir / "status"
+    status = "ERROR"
+    if status_file.exists():
+        words = status_file.read_text().split()
+        if words:
+            status = words[0]
+    if process.returncode != 0 and status == "PASS":
+        status = "ERROR"
+    return job, task, status, time.monotonic() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=300.0,
+                        help="seconds per task before it counts as failed")
+    parser.add_argument("only", nargs="*", help="job names to run, all by default")
+    args = parser.parse_args()
+
+    build_dir = (ROOT / args.build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    jobs = sorted(path.stem for path in FORMAL.glob("*.sby"))
+    if args.only:
+        unknown = [name for name in args.only if name not in jobs]
+        if unknown:
+            print(f"unknown job: {' '.join(unknown)}")
+            return 2
+        jobs = [name for name in jobs if name in args.only]
+
+    work = [(job, task) for job in jobs for task in job_tasks(FORMAL / f"{job}.sby")]
+    if not work:
+        print("no proof tasks found")
+        return 2
+
+    passed = 0
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_task, job, task, build_dir, args.timeout)
+                   for job, task in work]
+        for future in concurrent.futures.as_completed(futures):
+            job, task, status, seconds, log_path = future.result()
+            if status == "PASS":
+                passed += 1
+            else:
+                failed += 1
+            note = "" if status == "PASS" else f"  (see {os.path.relpath(log_path, ROOT)})"
+            print(f"{job + '/' + task:32s} {status:8s} {seconds:6.1f} s{note}", flush=True)
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
