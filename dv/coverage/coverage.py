@@ -211,11 +211,14 @@ def merge(dat_files, rtl):
             source = Path(fields.get("f", ""))
             if not source.is_absolute():
                 source = (ROOT / source)
-            try:
-                relative = source.resolve().relative_to(rtl)
-            except ValueError:
-                continue
             kind = fields.get("page", "").split("/")[0]
+            source = source.resolve()
+            if kind == "v_user" and source.is_relative_to(COVERAGE_DIR):
+                relative = source.relative_to(ROOT)
+            elif source.is_relative_to(rtl):
+                relative = source.relative_to(rtl)
+            else:
+                continue
             key = (str(relative), int(fields.get("l", 0)), fields.get("n", ""), kind,
                    fields.get("o", ""), fields.get("S", fields.get("l", "")))
             merged[key] += count
@@ -232,6 +235,9 @@ def read_exclusions(path):
         fields = line.split(None, 1)
         if len(fields) < 2 or not fields[1].strip():
             sys.exit(f"{path}:{number}: every exclusion needs a reason")
+        if fields[0].startswith("cover:"):
+            exclusions.append(("cover", fields[0][6:], 0, fields[1].strip()))
+            continue
         match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", fields[0])
         if not match:
             sys.exit(f"{path}:{number}: expected FILE[:LINE[-LINE]] REASON")
@@ -307,12 +313,15 @@ def report(merged, exclusions, out_dir):
         text.append(f"{unit:<11}  {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):6.1f} %"
                     f"  {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):6.1f} %")
     text.append("")
+    waived = {name for kind, name, _, _ in exclusions if kind == "cover"}
     text.append("Cover point                                            Count")
     text.append("-----------------------------------------------------  ----------")
-    for (source, name), count in sorted(covers.items()):
-        text.append(f"{Path(source).stem + '.' + name:<53}  {count:>10}")
-    missed_covers = sorted(f"{Path(s).stem}.{n}" for (s, n), c in covers.items() if c == 0)
-    text.append(f"{len(covers) - len(missed_covers)} of {len(covers)} cover points hit")
+    for (source, name), count in sorted(covers.items(), key=lambda item: item[0][1]):
+        note = "  excluded" if name in waived else ""
+        text.append(f"{name:<53}  {count:>10}{note}")
+    missed_covers = sorted(n for (s, n), c in covers.items() if c == 0 and n not in waived)
+    hit = sum(1 for c in covers.values() if c > 0)
+    text.append(f"{hit} of {len(covers)} cover points hit, {len(waived)} excluded")
 
     uncovered = [f"{s}:{n} line" for (s, n), c in sorted(lines.items()) if c == 0]
     uncovered += [f"{s}:{l} {comment}" for (s, l, _, comment), c in sorted(branches.items()) if c == 0]
