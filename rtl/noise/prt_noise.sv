@@ -33,7 +33,7 @@ module prt_noise
   localparam int MARK_DELAY = LAT_TAPS;
   localparam int DRAW_LEAD = GAUSS_LAT + 1;
   localparam int LOAD_TAP = MARK_DELAY - DRAW_LEAD;
-  localparam int BANK_TAP = MARK_DELAY - 1;
+  localparam int BANK_TAP = MARK_DELAY - 2;
 
   localparam logic [LANES-1:0][31:0] SEED_HI = {
     32'h1F83_D9AB, 32'h510E_527F, 32'h3C6E_F372, 32'h6A09_E667
@@ -106,12 +106,11 @@ module prt_noise
 
   logic                      bank_r;
   logic                      bank_now;
-  logic        [POWER_W-1:0] power;
+  logic        [POWER_W-1:0] power_r;
   logic signed [NOISE_W-1:0] noise_re_r[LANES];
   logic signed [NOISE_W-1:0] noise_im_r[LANES];
 
   assign bank_now = mark_r[BANK_TAP].valid ? mark_r[BANK_TAP].bank : bank_r;
-  assign power = i_scene[bank_now].noise_power;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,10 +120,15 @@ module prt_noise
     end
   end
 
+  // The power is selected a clock ahead so that the multiply has its own clock
+  always_ff @(posedge i_clk) begin
+    power_r <= i_scene[bank_now].noise_power;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      noise_re_r[lane] <= draw_re[lane] * $signed({1'b0, power});
-      noise_im_r[lane] <= draw_im[lane] * $signed({1'b0, power});
+      noise_re_r[lane] <= draw_re[lane] * $signed({1'b0, power_r});
+      noise_im_r[lane] <= draw_im[lane] * $signed({1'b0, power_r});
     end
   end
 
