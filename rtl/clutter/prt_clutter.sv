@@ -42,7 +42,8 @@ module prt_clutter
   localparam int AR_COEF_W = 16;
   localparam int DRAW_W = 16;
   localparam int AR_PROD_W = AR_COEF_W + CELL_W;
-  localparam int DRIVE_PROD_W = DRAW_W + 17;
+  localparam int DRIVE_W = 16;
+  localparam int DRIVE_PROD_W = DRAW_W + DRIVE_W + 1;
   localparam int ACC_W = AR_PROD_W + 1;
   localparam int UPDATE_W = ACC_W + 3;
   localparam int MIXED_W = 19;
@@ -218,7 +219,7 @@ module prt_clutter
   cell_t                                  older        [2];
   logic signed [           AR_COEF_W-1:0] a1;
   logic signed [           AR_COEF_W-1:0] a2;
-  logic        [           AR_COEF_W-1:0] drive;
+  logic        [             DRIVE_W-1:0] drive;
   logic signed [              DRAW_W-1:0] draw         [2];
   logic signed [           AR_PROD_W-1:0] a1_prod_r    [2];
   logic signed [           AR_PROD_W-1:0] a2_prod_r    [2];
