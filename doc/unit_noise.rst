@@ -216,9 +216,9 @@ In the last run all 23 checks passed.
 ========================
 
 The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
-2,604 ps clock, before placement. It has 17,484 cells, 1,687 of them
-registers, and an area of 2,250 µm². The estimate of the layout (wires,
-clock tree and port buffers) meets the clock with 0 ps to spare, on the path
-from the noise power of the selected bank through the multiply. Synthesis
-trades spare time for area, so the slack is small.
+2,604 ps clock, before placement. It has 17,114 cells, 1,701 of them
+registers, and an area of 2,221 µm². The estimate of the layout (wires, clock
+tree and port buffers) meets the clock with 1 ps to spare, on the multiply of
+a draw by the noise power. Synthesis trades spare time for area, so the slack
+is small.
 
