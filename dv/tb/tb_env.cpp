@@ -219,6 +219,10 @@ Env::Env(int argc, char** argv, uint32_t seed_value)
       rng_(seed_value) {
   context_.reset(new VerilatedContext);
   context_->commandArgs(argc, argv);
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+coverage=", 0) == 0) coverage_file_ = arg.substr(10);
+  }
   top_.reset(new Vprt_top(context_.get()));
   top_->i_clk = 0;
   top_->i_rst_n = 0;
@@ -230,10 +234,7 @@ Env::Env(int argc, char** argv, uint32_t seed_value)
 Env::~Env() {
   top_->final();
 #if VM_COVERAGE
-  for (int i = 1; i < context_->argc(); ++i) {
-    std::string arg = context_->argv()[i];
-    if (arg.rfind("+coverage=", 0) == 0) context_->coveragep()->write(arg.substr(10).c_str());
-  }
+  if (!coverage_file_.empty()) context_->coveragep()->write(coverage_file_.c_str());
 #endif
 }
 

@@ -230,6 +230,7 @@ class Env {
   bool in_reset_ = true;
   int64_t reset_clocks_ = 0;
   int errors_ = 0;
+  std::string coverage_file_;
   std::mt19937 rng_;
 };
 
