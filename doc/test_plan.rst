@@ -30,26 +30,27 @@ write its data.
 
 The following table lists the testbenches that the coverage run uses.
 
-=====================  ===============  ======  ==========================================
-Testbench              Top              Builds  Runs
-=====================  ===============  ======  ==========================================
-Top-level harness      ``prt_top``      W, M    Every top-level line of the test list
-Coarse delay           ``tb_coarse``    W       Every ``coarse_*`` line of the test list
-Grouper                ``prt_group``    W, M    One run, seed 1, every case
-Grouper smoke          ``tb_group_smoke``  W, M  One run, seed 1
-Tap bank               ``prt_taps``     W, M    One run, seed 1, every case
-Tap bank smoke         ``prt_taps``     W, M    impulse, random, fullscale, flush, reset
-Geometry               ``tb_geom``      W       One run, seed 1
-Amplitude              ``tb_amp``       W, M    One run, seed 20,261,220
-Host interface         ``prt_host``     W       One run
-Timing                 ``tb_timing``    W       One run
-Ingress                ``tb_ingress``   W, M    One run
-Clutter                ``tb_clutter``   W, M    One run
-Noise                  ``tb_noise``     W       One run
-AGC                    ``tb_agc``       W       One run
-AGC sum                ``tb_agc_sum``   W       One run
-Status record          ``tb_status``    W       One run
-=====================  ===============  ======  ==========================================
+=====================  ==================  ======  ==========================================
+Testbench              Top                 Builds  Runs
+=====================  ==================  ======  ==========================================
+Top-level harness      ``prt_top``         W, M    Every top-level line of the test list
+Coarse delay           ``tb_coarse``       W       Every ``coarse_*`` line of the test list
+Grouper                ``prt_group``       W, M    One run, seed 1, every case
+Grouper smoke          ``tb_group_smoke``  W, M    One run, seed 1
+Tap bank               ``prt_taps``        W, M    One run, seed 1, every case
+Tap bank smoke         ``prt_taps``        W, M    impulse, random, fullscale, flush, reset
+Geometry               ``tb_geom``         W       One run, seed 1
+Amplitude              ``tb_amp``          W, M    One run, seed 20,261,220
+Host interface         ``prt_host``        W       One run
+Timing                 ``tb_timing``       W       One run
+Ingress                ``tb_ingress``      W, M    One run
+Clutter                ``tb_clutter``      W, M    One run
+Noise                  ``tb_noise``        W       One run
+AGC                    ``tb_agc``          W       One run
+AGC sum                ``tb_agc_sum``      W       One run
+Status record          ``tb_status``       W       One run
+Tables and rotation    ``tb_tables_cov``   W       One run
+=====================  ==================  ======  ==========================================
 
 A folder ``dv/unit/<unit>_cov/`` holds a testbench added for coverage. Its
 ``bench.txt`` names the top, the sources and the runs, and the coverage run
@@ -168,6 +169,10 @@ Rule                                                   Tests and cover points
 =====================================================  ======================================================
 Exact position advance, range and look angle           Geometry testbench
 Amplitude, phase, delay and Swerling draw              Amplitude testbench
+Aspect and Swerling tables, every entry                Tables testbench
+CORDIC rotation, bit-exact, saturation at the limits   Tables testbench (20,000 random rotations and the
+                                                       quarter-turn edges at the largest amplitude)
+Box-Muller radius and cosine tables, every entry       Tables testbench
 33 distinct delays, the 33rd dropped and counted       Grouper ``case_distinct33``, ``top_group_corners``;
                                                        ``group_set_dropped``
 Equal delays in one clock and again in the next        Grouper ``case_equal_delays``, ``top_group_corners``;

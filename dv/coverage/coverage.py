@@ -134,7 +134,7 @@ def build_unit(bench, build_dir, rtl, jobs):
                "--Mdir", work / "obj", "-o", "sim", "-MAKEFLAGS", f"-j{jobs}",
                f"+define+PRT_COV_TOP={top}", "-I" + str(rtl / "common")]
     if not binary_main:
-        command += ["--cc", "--exe", "--build", "-CFLAGS", "-O1 -std=c++17"]
+        command += ["--cc", "--exe", "--build", "-CFLAGS", "-std=c++17"]
     command += options
     command += ["-F", rtl / "prt_w.f"]
     for folder in ("common", "macros", "clutter", "noise"):
