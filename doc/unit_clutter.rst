@@ -278,6 +278,7 @@ Clutter off, enable at the next CPI-first   Exact zeros, while the state still a
 Windows after a scene-first marker          Every sample bit-exact with the model
 Restart at a second scene-first marker      Bit-exact
 Reset in mid-window                         Zero output, then a bit-exact zero-state window
+W, release in the first clock after reset   Bit-exact
 Coefficients outside the stable region      Bit-exact, with V clamped
 Outside the windows                         Exact zeros
 W, a1 = 1.2, a2 = −0.5, 40 windows          Mean within 10, variance within 10 percent of
@@ -287,7 +288,7 @@ M, same AR(2), ρ = 0.25, 40 windows         Correlation of channel 0 with 1, 2 
                                             0.73 to 0.77, phase within 0.01 turn
 ==========================================  =================================================
 
-In the last run build W passed 19 checks and build M 21, with none failing.
+In the last run build W passed 20 checks and build M 21, with none failing.
 ``run_agc_sum.sh`` checks that the AGC output is the scaled sum of tree,
 clutter and noise for 20,000 random groups and for the extremes of the three
 bounds, and it passed.

@@ -472,6 +472,36 @@ module tb_clutter #(
     play_window(1'b1, 1'b0, 1'b0, 1'b1, "after reset, enabled again");
     check("zero outside the windows after reset", outside_zero);
 
+    // Build W has no per-bank factors, so a release may come in the first
+    // clock after reset
+    if (!BUILD_IS_M) begin
+      int mismatches;
+      @(posedge clk);
+      #0.1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      for (int k = 0; k < 3; k++) source_state[k] = {HI[k], LO[k]};
+      primed = 1'b0;
+      model_window(1'b0, 1'b1);
+      #0.1;
+      rst_n = 1'b1;
+      release_marker = '0;
+      release_marker.valid = 1'b1;
+      release_marker.info.cpi_first = 1'b1;
+      release_marker.info.scene_first = 1'b1;
+      @(posedge clk);
+      #0.1 release_marker = '0;
+      repeat (PERIOD - 2) @(posedge clk);
+      mismatches = 0;
+      for (int j = 0; j < WINDOW; j++) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          for (int part = 0; part < 2; part++) begin
+            if (got[j][lane][part] != expect_value[j][lane][part]) mismatches++;
+          end
+        end
+      end
+      check("release in the first clock after reset bit-exact", mismatches == 0);
+    end
+
     // Parameters outside the stable region clamp the power gain
     scene[0].clutter_a1 = 16'sd30000;
     scene[0].clutter_a2 = -16'sd16384;
