@@ -35,9 +35,8 @@ def job_tasks(sby_file):
 
 
 def run_task(job, task, build_dir, timeout):
-    prefix = build_dir / job
-    workdir = Path(f"{prefix}_{task}")
-    command = ["sby", "-f", str(FORMAL / f"{job}.sby"), "--prefix", str(prefix), task]
+    workdir = build_dir / f"{job}_{task}"
+    command = ["sby", "-f", "-d", str(workdir), str(FORMAL / f"{job}.sby"), task]
     start = time.monotonic()
     log_path = build_dir / f"{job}_{task}.log"
     with open(log_path, "w") as log:
