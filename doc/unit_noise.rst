@@ -206,11 +206,12 @@ Enable waits for a CPI-first marker         Zeros until the marker
                                             3 percent of 4,096²
 Lanes 0 and 1                               Correlation within ±0.03
 Reset in mid-traffic                        Zeros until the next CPI-first marker
+Release in the first clock after reset      100 groups bit-exact with the model
 Marker without ``cpi_first``                Enable unchanged
 Noise power of bank 0                       Every value a multiple of that bank's power
 ==========================================  =================================================
 
-In the last run all 23 checks passed.
+In the last run all 24 checks passed.
 
 8 Implementation results
 ========================

@@ -310,6 +310,37 @@ module tb_noise;
     end
     check("noise power taken from the marker bank", exact_ok && !all_zero());
 
+    // A scene-first release in the first clock after reset
+    @(posedge clk);
+    #0.1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    release_marker = '0;
+    release_marker.valid = 1'b1;
+    release_marker.info.cpi_first = 1'b1;
+    release_marker.info.scene_first = 1'b1;
+    release_marker.info.bank = 1'b1;
+    @(posedge clk);
+    #0.1 release_marker = '0;
+    for (int k = 0; k < 4; k++) begin
+      model_state[k] = {SEED ^ HI[k], SEED ^ LO[k]};
+    end
+    while (!(marker.valid)) @(posedge clk);
+    mismatches = 0;
+    for (int g = 0; g < 100; g++) begin
+      #0.1;
+      for (int k = 0; k < 4; k++) begin
+        longint re;
+        longint im;
+        gauss_draw(k, re, im);
+        if (noise[k].re != TREE_W'(re * POWER) || noise[k].im != TREE_W'(im * POWER)) begin
+          mismatches++;
+        end
+      end
+      @(posedge clk);
+    end
+    check("release in the first clock after reset bit-exact", mismatches == 0);
+
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
