@@ -59,11 +59,17 @@ Port                     Dir    Type               Meaning
 ``i_scat_rd_*``          --     --                 Scatterer table read, 1 clock latency
 ``i_path_rd_*``          --     --                 Path table read, 1 clock latency
 ``i_antenna_rd_*``       --     --                 Antenna table read, 1 clock latency
+``i_clutter_rd_*``       --     --                 Clutter profile read, 1 clock latency
 ``i_log``                in     ``log_evt_t[4]``   Log entries of timing, ingress and taps
 ``i_count``              in     ``count_evt_t``    Counter strobes, one clock each
 ``i_record_valid``       in     1                  New status record
 ``i_record``             in     ``status_rec_t``   Status record
 =======================  =====  =================  ===============================================
+
+The clutter profile read has an enable, a bank and a 7-bit word address w
+(``i_clutter_rd_en``, ``i_clutter_rd_bank``, ``i_clutter_rd_addr``) and
+returns the 128-bit beat on ``o_clutter_rd_data``, with entry 8w + e in bits
+16e + 15 to 16e. The three inputs read as zero when left unconnected.
 
 Entry 3 of ``i_log`` (host) is not used. The host's own entries are made
 inside the unit.
@@ -328,7 +334,7 @@ Target           64 x 256      8 + 2t (bits 127:0), 9 + 2t (255:128)   ``target_
 Scatterer        256 x 128     136 + j                                 Beat as ``scat_tab_t``
 Path             1,024 x 128   392 + w                                 Beat, records 2w and 2w+1
 Antenna          2 x 32 x 64   1,416 to 1,447                          {g[(a+1) mod 256], g[a]}
-Clutter          128 x 128     1,448 to 1,575                          No read port yet
+Clutter          128 x 128     1,448 to 1,575                          Beat, entries 8w to 8w + 7
 Order            64 x 6        Built after the fetch                   Target at position i
 ===============  ============  ======================================  ===================================
 

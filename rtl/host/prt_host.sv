@@ -89,6 +89,11 @@ module prt_host
     input  logic                             i_antenna_rd_bank,
     input  logic        [               7:0] i_antenna_rd_addr,
     output logic        [              31:0] o_antenna_rd_data,
+    // Clutter profile, idle when its inputs are left unconnected
+    input  logic                             i_clutter_rd_en = 1'b0,
+    input  logic                             i_clutter_rd_bank = 1'b0,
+    input  logic        [               6:0] i_clutter_rd_addr = '0,
+    output logic        [    AXI_DATA_W-1:0] o_clutter_rd_data,
 
     // Log, counters, status record
     /* verilator lint_off UNUSEDSIGNAL */
@@ -260,7 +265,11 @@ module prt_host
       .i_antenna_rd_en  (i_antenna_rd_en),
       .i_antenna_rd_bank(i_antenna_rd_bank),
       .i_antenna_rd_addr(i_antenna_rd_addr),
-      .o_antenna_rd_data(o_antenna_rd_data)
+      .o_antenna_rd_data(o_antenna_rd_data),
+      .i_clutter_rd_en  (i_clutter_rd_en),
+      .i_clutter_rd_bank(i_clutter_rd_bank),
+      .i_clutter_rd_addr(i_clutter_rd_addr),
+      .o_clutter_rd_data(o_clutter_rd_data)
   );
 
   assign o_scene = scene;

@@ -34,7 +34,11 @@ module prt_scene_tables
     input  logic                             i_antenna_rd_en,
     input  logic                             i_antenna_rd_bank,
     input  logic        [               7:0] i_antenna_rd_addr,
-    output logic        [              31:0] o_antenna_rd_data
+    output logic        [              31:0] o_antenna_rd_data,
+    input  logic                             i_clutter_rd_en,
+    input  logic                             i_clutter_rd_bank,
+    input  logic        [               6:0] i_clutter_rd_addr,
+    output logic        [    AXI_DATA_W-1:0] o_clutter_rd_data
 );
 
   localparam int TARGET_WORD_W = 2 * AXI_DATA_W;
@@ -199,10 +203,7 @@ module prt_scene_tables
   logic [1:0][    AXI_DATA_W-1:0] path_rdata;
   logic [1:0][ANTENNA_WORD_W-1:0] antenna_even_rdata;
   logic [1:0][ANTENNA_WORD_W-1:0] antenna_odd_rdata;
-  // The clutter profile has no reader until the clutter unit takes a port
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0][    AXI_DATA_W-1:0] clutter_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0]                     load_this;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -215,11 +216,13 @@ module prt_scene_tables
     logic                      scat_bank_rd;
     logic                      path_bank_rd;
     logic                      antenna_bank_rd;
+    logic                      clutter_bank_rd;
     logic [TARGET_INDEX_W-1:0] target_addr;
     logic [  SCAT_INDEX_W-1:0] scat_addr;
     logic [   PATH_ADDR_W-1:0] path_addr;
     logic [ANTENNA_ADDR_W-1:0] antenna_even_addr;
     logic [ANTENNA_ADDR_W-1:0] antenna_odd_addr;
+    logic [CLUTTER_ADDR_W-1:0] clutter_addr;
 
     assign load_this[bank] = (i_load_bank == 1'(bank));
 
@@ -233,6 +236,7 @@ module prt_scene_tables
     assign scat_bank_rd = i_scat_rd_en && (i_scat_rd_bank == 1'(bank));
     assign path_bank_rd = i_path_rd_en && (i_path_rd_bank == 1'(bank));
     assign antenna_bank_rd = i_antenna_rd_en && (i_antenna_rd_bank == 1'(bank));
+    assign clutter_bank_rd = i_clutter_rd_en && (i_clutter_rd_bank == 1'(bank));
 
     assign target_addr = target_bank_we ? target_waddr : i_target_rd_addr;
     assign scat_addr = scat_bank_we ? scat_offset : i_scat_rd_addr;
@@ -241,6 +245,7 @@ module prt_scene_tables
                                                : antenna_even_entry[2+:ANTENNA_ADDR_W];
     assign antenna_odd_addr = antenna_bank_we ? antenna_offset
                                               : antenna_odd_entry[2+:ANTENNA_ADDR_W];
+    assign clutter_addr = clutter_bank_we ? clutter_offset : i_clutter_rd_addr;
 
     prt_ram_sp #(
         .DEPTH(MAX_TARGETS),
@@ -307,9 +312,9 @@ module prt_scene_tables
         .WIDTH(AXI_DATA_W)
     ) u_clutter_ram (
         .i_clk  (i_clk),
-        .i_en   (clutter_bank_we),
+        .i_en   (clutter_bank_we || clutter_bank_rd),
         .i_we   (clutter_bank_we),
-        .i_addr (clutter_offset),
+        .i_addr (clutter_addr),
         .i_wdata(i_beat_data),
         .o_rdata(clutter_rdata[bank])
     );
@@ -323,6 +328,7 @@ module prt_scene_tables
   logic                      scat_bank_r;
   logic                      path_bank_r;
   logic                      antenna_bank_r;
+  logic                      clutter_bank_r;
   logic [ANTENNA_WORD_W-1:0] antenna_even_word;
   logic [ANTENNA_WORD_W-1:0] antenna_odd_word;
   logic [       ENTRY_W-1:0] antenna_even_value;
@@ -341,11 +347,15 @@ module prt_scene_tables
     if (i_antenna_rd_en) begin
       antenna_bank_r <= i_antenna_rd_bank;
     end
+    if (i_clutter_rd_en) begin
+      clutter_bank_r <= i_clutter_rd_bank;
+    end
   end
 
   assign o_target_rd_data = target_rec_t'(target_rdata[target_bank_r]);
   assign o_scat_rd_data = scat_tab_t'(scat_rdata[scat_bank_r]);
   assign o_path_rd_data = path_rdata[path_bank_r];
+  assign o_clutter_rd_data = clutter_rdata[clutter_bank_r];
 
   assign antenna_even_word = antenna_even_rdata[antenna_bank_r];
   assign antenna_odd_word = antenna_odd_rdata[antenna_bank_r];
@@ -365,7 +375,8 @@ module prt_scene_tables
     !((target_we && i_target_rd_en && (i_target_rd_bank == i_load_bank))
       || (in_scat && i_scat_rd_en && (i_scat_rd_bank == i_load_bank))
       || (in_path && i_path_rd_en && (i_path_rd_bank == i_load_bank))
-      || (in_antenna && i_antenna_rd_en && (i_antenna_rd_bank == i_load_bank)))
+      || (in_antenna && i_antenna_rd_en && (i_antenna_rd_bank == i_load_bank))
+      || (in_clutter && i_clutter_rd_en && (i_clutter_rd_bank == i_load_bank)))
   );
 
   a_one_section :
