@@ -44,8 +44,9 @@ taps, which fits 41 signed bits with one bit to spare.
 3 AGC output
 ============
 
-Let s be the 41-bit tree value of one real component (clutter and noise are
-added to it when those units exist). The output is
+Let s be the sum of the 41-bit tree value, the clutter and the noise of one
+real component, formed in 41 bits as the AGC specification shows. The output
+is
 
   y = sat16((s · fine + 2^(14 + shift)) >> (15 + shift))
 
@@ -60,7 +61,6 @@ update is specified with ``prt_agc`` in the AGC unit specification.
 4 Unit specifications
 =====================
 
-Each unit's own numbers are in its specification: ``unit_timing.rst``,
-``unit_ingress.rst``, ``unit_coarse.rst``, ``unit_taps.rst``,
-``unit_agc.rst``, ``unit_host.rst``, ``unit_geom.rst``, ``unit_amp.rst``
-and ``unit_group.rst``.
+Each unit's own numbers are in its specification: the Timing, Ingress,
+Coarse Delay, Tap Bank, AGC and Status, Host, Geometry, Amplitude, Grouper,
+Clutter and Noise unit specifications.

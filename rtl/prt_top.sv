@@ -134,12 +134,18 @@ module prt_top
   logic            antenna_rd_bank;
   logic [7:0]      antenna_rd_addr;
   logic [31:0]     antenna_rd_data;
+  logic            clutter_rd_en;
+  logic            clutter_rd_bank;
+  logic [6:0]      clutter_rd_addr;
+  logic [AXI_DATA_W-1:0] clutter_rd_data;
 
   scat_rec_t       scat;
   logic            scat_credit;
   contrib_t [1:0]  contrib;
   logic            contrib_set_end;
 
+  tree_group_t     clutter;
+  tree_group_t     noise;
   marker_t         out_marker;
   logic [GAIN_SHIFT_W-1:0] gain_shift;
   logic [GAIN_FINE_W-1:0]  gain_fine;
@@ -232,6 +238,10 @@ module prt_top
     .i_antenna_rd_bank  (antenna_rd_bank),
     .i_antenna_rd_addr  (antenna_rd_addr),
     .o_antenna_rd_data  (antenna_rd_data),
+    .i_clutter_rd_en    (clutter_rd_en),
+    .i_clutter_rd_bank  (clutter_rd_bank),
+    .i_clutter_rd_addr  (clutter_rd_addr),
+    .o_clutter_rd_data  (clutter_rd_data),
     .i_log              (log_evt),
     .i_count            (count_all),
     .i_record_valid     (record_valid),
@@ -336,6 +346,8 @@ module prt_top
     .i_rst_n            (i_rst_n),
     .i_tree             (tree),
     .i_marker           (tree_marker),
+    .i_clutter          (clutter),
+    .i_noise            (noise),
     .i_ctrl             (ctrl),
     .i_scene            (scene),
     .o_dac_valid        (o_dac_valid),
@@ -348,6 +360,40 @@ module prt_top
     .o_gain_fine        (gain_fine),
     .o_saturations      (out_saturations),
     .o_count            (count_agc)
+  );
+
+  // ===========================================================================
+  // Clutter and noise
+  // ===========================================================================
+
+  // Both start from the release marker, because their pipelines need the lead
+  // of the tap bank to be aligned with the tree output
+  prt_clutter #(
+    .BUILD (BUILD_KIND)
+  ) u_clutter (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_release          (coarse_marker),
+    .i_marker           (tree_marker),
+    .i_ctrl             (ctrl),
+    .i_scene            (scene),
+    .o_profile_rd_en    (clutter_rd_en),
+    .o_profile_rd_bank  (clutter_rd_bank),
+    .o_profile_rd_addr  (clutter_rd_addr),
+    .i_profile_rd_data  (clutter_rd_data),
+    .o_clutter          (clutter)
+  );
+
+  prt_noise #(
+    .BUILD (BUILD_KIND)
+  ) u_noise (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_release          (coarse_marker),
+    .i_marker           (tree_marker),
+    .i_ctrl             (ctrl),
+    .i_scene            (scene),
+    .o_noise            (noise)
   );
 
   // ===========================================================================

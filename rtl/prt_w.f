@@ -10,6 +10,9 @@ common/prt_sqrt.sv
 common/prt_cordic_vec.sv
 common/prt_cordic_rot.sv
 common/prt_recip.sv
+common/prt_lfsr.sv
+common/prt_gauss_rom.sv
+common/prt_gauss.sv
 host/prt_crc32.sv
 host/prt_desc_fetch.sv
 host/prt_desc_check.sv
@@ -33,6 +36,10 @@ taps/prt_tap_shadow.sv
 taps/prt_tap_mac.sv
 taps/prt_tap_tree.sv
 taps/prt_taps.sv
+clutter/prt_clutter_gain.sv
+clutter/prt_clutter_mix.sv
+clutter/prt_clutter.sv
+noise/prt_noise.sv
 agc/prt_agc.sv
 agc/prt_status.sv
 geom/prt_geom.sv

@@ -90,9 +90,9 @@ module prt_host
     input  logic        [               7:0] i_antenna_rd_addr,
     output logic        [              31:0] o_antenna_rd_data,
     // Clutter profile, idle when its inputs are left unconnected
-    input  logic                             i_clutter_rd_en = 1'b0,
-    input  logic                             i_clutter_rd_bank = 1'b0,
-    input  logic        [               6:0] i_clutter_rd_addr = '0,
+    input  logic                             i_clutter_rd_en,
+    input  logic                             i_clutter_rd_bank,
+    input  logic        [               6:0] i_clutter_rd_addr,
     output logic        [    AXI_DATA_W-1:0] o_clutter_rd_data,
 
     // Log, counters, status record
