@@ -10,6 +10,7 @@ import shlex
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -35,7 +36,9 @@ class Test:
 
     @property
     def target(self):
-        return "top_" + self.build if self.bench == "top" else self.bench
+        if self.bench in ("top", "model") or self.build not in ("w", "m"):
+            return self.bench if self.bench != "top" else "top_" + self.build
+        return f"{self.bench}_{self.build}"
 
 
 def read_tests():
@@ -100,7 +103,8 @@ def verilate(build_dir, name, sim, coverage, jobs, sources, top, extra):
     if command is None:
         (work / "build.log").write_text("no simulator command: set SIM_VERILATE or tools/tools.mk\n")
         return None
-    flags = ["--cc", "--exe", "--build", "-j", str(jobs), "--assert", "--x-initial", "unique",
+    kind = [] if "--binary" in extra else ["--cc", "--exe", "--build"]
+    flags = kind + ["-j", str(jobs), "--assert", "--x-initial", "unique",
              "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--top-module", top, "--Mdir", str(work / "obj"), "-o", "sim",
              "-CFLAGS", "-std=c++17 -O1", "-MAKEFLAGS", f"-j{jobs}"]
@@ -111,20 +115,56 @@ def verilate(build_dir, name, sim, coverage, jobs, sources, top, extra):
     return binary if ok and binary.exists() else None
 
 
-def build_coarse(build_dir, sim, coverage, jobs):
-    sources = [str(ROOT / "rtl" / "common" / "prt_pkg.sv"),
-               str(ROOT / "dv" / "unit" / "coarse" / "tb_coarse.sv"),
-               str(ROOT / "dv" / "unit" / "coarse" / "tb_coarse.cpp")]
-    extra = ["-I" + str(ROOT / "rtl" / "common")]
-    for folder in ("common", "macros", "coarse"):
-        extra += ["-y", str(ROOT / "rtl" / folder)]
-    return verilate(build_dir, "coarse", sim, coverage, jobs, sources, "tb_coarse", extra)
+# Unit benches: top, testbench files, kind, packages and per-build options.
+# RTL modules are found by name in the unit folders of the RTL root.
+UNIT_BENCHES = {
+    "coarse":      dict(top="tb_coarse", tb=["coarse/tb_coarse.sv", "coarse/tb_coarse.cpp"]),
+    "taps":        dict(top="prt_taps", tb=["taps/tb_taps.cpp"], build_param="BUILD"),
+    "taps_smoke":  dict(top="prt_taps", tb=["taps_smoke/tb_taps_smoke.cpp"], build_param="BUILD"),
+    "group":       dict(top="prt_group", tb=["group/tb_group.cpp"], build_param="BUILD"),
+    "group_smoke": dict(top="tb_group_smoke", tb=["group_smoke/tb_group_smoke.sv"],
+                        build_param="BUILD", seed_param="SEED"),
+    "geom":        dict(top="tb_geom", tb=["geom/tb_geom.sv", "geom/tb_geom.cpp"]),
+    "amp":         dict(top="tb_amp", tb=["amp/tb_amp.sv", "amp/tb_amp.cpp"],
+                        build_param="BUILD_SEL", cflags="-I{tb}/amp -DBUILD_M={build}"),
+    "host":        dict(top="prt_host", tb=["host/tb_host.cpp"]),
+    "timing":      dict(top="tb_timing", tb=["timing/tb_timing.sv"]),
+    "ingress":     dict(top="tb_ingress", tb=["ingress/tb_ingress.sv"], build_param="BUILD"),
+    "agc":         dict(top="tb_agc", tb=["agc/tb_agc.sv"]),
+    "status":      dict(top="tb_status", tb=["agc/tb_status.sv"]),
+    "clutter":     dict(top="tb_clutter", tb=["clutter/tb_clutter.sv"], build_param="BUILD"),
+    "noise":       dict(top="tb_noise", tb=["noise/tb_noise.sv"]),
+    "agc_sum":     dict(top="tb_agc_sum", tb=["clutter/tb_agc_sum.sv"]),
+    "tables":      dict(top="tb_tables_cov", tb=["tables_cov/tb_tables_cov.sv"]),
+}
+
+RTL_PACKAGES = ["common/prt_pkg.sv", "taps/prt_taps_pkg.sv"]
 
 
-def build_top(build_dir, build, sim, coverage, jobs):
+def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
+    spec = UNIT_BENCHES[bench]
+    tb_dir = ROOT / "dv" / "unit"
+    build_value = 1 if build == "m" else 0
+    sources = [str(rtl_dir / p) for p in RTL_PACKAGES]
+    sources += [str(f) for f in sorted(rtl_dir.glob(f"*/{spec['top']}.sv"))]
+    sources += [str(tb_dir / f) for f in spec["tb"]]
+    extra = ["-I" + str(rtl_dir / "common")]
+    for folder in sorted(p.name for p in rtl_dir.iterdir() if p.is_dir()):
+        extra += ["-y", str(rtl_dir / folder)]
+    if spec.get("build_param") and build in ("w", "m"):
+        extra += [f"-G{spec['build_param']}={build_value}"]
+    if not any(f.endswith(".cpp") for f in spec["tb"]):
+        extra += ["--binary", "--timing"]
+    if spec.get("cflags"):
+        extra += ["-CFLAGS", spec["cflags"].format(tb=tb_dir, build=build_value)]
+    name = bench if build not in ("w", "m") else f"{bench}_{build}"
+    return verilate(build_dir, name, sim, coverage, jobs, sources, spec["top"], extra)
+
+
+def build_top(build_dir, rtl_dir, build, sim, coverage, jobs):
     tb = ROOT / "dv" / "tb"
     sources = [str(tb / "tb_main.cpp"), str(tb / "tb_env.cpp"), str(tb / "tb_tests.cpp")] + MODEL_SOURCES
-    extra = ["-F", str(ROOT / "rtl" / f"prt_{build}.f"),
+    extra = ["-F", str(rtl_dir / f"prt_{build}.f"),
              "-CFLAGS", f"-I{ROOT / 'dv' / 'model'} -I{ROOT / 'sw'} -DPRT_BUILD={1 if build == 'm' else 0}"]
     return verilate(build_dir, "top_" + build, sim, coverage, jobs, sources, "prt_top", extra)
 
@@ -142,7 +182,8 @@ def run_test(test, binary, build_dir, coverage):
         command += [f"+test={test.case}", f"+seed={test.seed}",
                     "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
         if coverage:
-            command += [f"+coverage={work / (test.name + '.dat')}"]
+            command += [f"+coverage={work / (test.name + '.dat')}",
+                        f"+verilator+coverage+file+{work / (test.name + '.dat')}"]
     start = time.time()
     try:
         with open(log, "w") as handle:
@@ -155,9 +196,11 @@ def run_test(test, binary, build_dir, coverage):
         detail = f"timeout after {TIMEOUT_SECONDS} s"
     if passed:
         text = log.read_text(errors="replace")
-        if not re.search(r"^PASS\b", text, re.M) or re.search(r"^FAIL\b", text, re.M):
+        claimed = re.search(r"^PASS\b", text, re.M) or re.search(r"^\s*\d+ passed, 0 failed", text, re.M)
+        refuted = re.search(r"^FAIL\b", text, re.M) or re.search(r"\d+ passed, [1-9]\d* failed", text)
+        if not claimed or refuted:
             passed = False
-            detail = "no PASS line"
+            detail = "no PASS line" if not claimed else "a case failed"
     if not passed:
         lines = [l for l in log.read_text(errors="replace").splitlines() if l.strip()]
         errors = [l for l in lines if "ERROR" in l or "FAIL" in l or "Error" in l]
@@ -168,6 +211,7 @@ def run_test(test, binary, build_dir, coverage):
 def main():
     parser = argparse.ArgumentParser(description="Build the benches and run the test list.")
     parser.add_argument("--build-dir", default="build/dv")
+    parser.add_argument("--rtl-dir", default=str(ROOT / "rtl"))
     parser.add_argument("--sim", choices=("verilator", "simulator"), default="verilator")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--only", action="append", default=[],
@@ -177,7 +221,8 @@ def main():
 
     if args.coverage and args.sim != "verilator":
         sys.exit("line and branch coverage needs --sim verilator")
-    jobs = max(1, min(args.jobs, 2))
+    jobs = max(1, args.jobs)
+    rtl_dir = Path(args.rtl_dir).resolve()
     build_dir = Path(args.build_dir).resolve()
     if args.coverage:
         build_dir = build_dir / "coverage"
@@ -191,29 +236,44 @@ def main():
             sys.exit("unknown test: " + ", ".join(sorted(unknown)))
         tests = [t for t in tests if t.name in only]
 
-    # Build each bench that a selected test uses
-    binaries = {}
-    for target in dict.fromkeys(t.target for t in tests):
+    # Build each bench that a selected test uses, two compile jobs a build
+    def build(target, test):
         if target == "model":
-            binaries[target] = build_model(build_dir, jobs)
-        elif target == "coarse":
-            binaries[target] = build_coarse(build_dir, args.sim, args.coverage, jobs)
-        elif target in ("top_w", "top_m"):
-            binaries[target] = build_top(build_dir, target[-1], args.sim, args.coverage, jobs)
-        else:
-            binaries[target] = None
-        state = "built" if binaries[target] else "BUILD FAILED, see " + str(build_dir / target / "build.log")
+            return build_model(build_dir, 2)
+        if target in ("top_w", "top_m"):
+            return build_top(build_dir, rtl_dir, target[-1], args.sim, args.coverage, 2)
+        if test.bench in UNIT_BENCHES:
+            return build_unit(build_dir, rtl_dir, test.bench, test.build, args.sim, args.coverage, 2)
+        return None
+
+    targets = {}
+    for test in tests:
+        targets.setdefault(test.target, test)
+    with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        futures = {target: pool.submit(build, target, test) for target, test in targets.items()}
+        binaries = {target: future.result() for target, future in futures.items()}
+    build_failed = False
+    for target, binary in binaries.items():
+        if binary is None:
+            build_failed = True
+        state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
         print(f"{target}: {state}", flush=True)
+
+    # Run the tests
+    runnable = [t for t in tests if binaries.get(t.target)]
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = dict(zip([t.name for t in runnable],
+                           pool.map(lambda t: run_test(t, binaries[t.target], build_dir, args.coverage),
+                                    runnable)))
 
     passed = failed = 0
     known = []
     for test in tests:
-        binary = binaries.get(test.target)
-        if binary is None:
+        if test.name not in results:
             failed += 1
             print(f"FAIL   {test.name}: bench {test.target} did not build", flush=True)
             continue
-        ok, seconds, detail = run_test(test, binary, build_dir, args.coverage)
+        ok, seconds, detail = results[test.name]
         if ok:
             passed += 1
             note = " (listed as known, now passes)" if test.known else ""
@@ -228,6 +288,11 @@ def main():
     for test in known:
         print(f"known: {test.name}: {test.reason}")
     print(f"{passed} passed, {failed} failed")
+
+    # A bench that does not build is never a test failure: the mutant runner
+    # tells the two apart by the exit status
+    if build_failed:
+        return 2
     return 1 if failed else 0
 
 

@@ -329,6 +329,14 @@ int main(int argc, char** argv) {
   Vtb_amp* top = new Vtb_amp;
   top->i_clk = 0;
   top->i_rst_n = 0;
+
+  // Every input is driven before the first edge, so a random start state
+  // never reaches the unit through an undriven port
+  top->i_compute_valid = 0;
+  top->i_cpi_first = 0;
+  top->i_scene_first = 0;
+  top->i_scene_wr = 0;
+  pack_record(top->i_scat, Record(), false);
   top->eval();
 
   Build b;
@@ -339,6 +347,10 @@ int main(int argc, char** argv) {
   Bench bench(top, b);
   for (int i = 0; i < 4; i++) bench.tick();
   top->i_rst_n = 1;
+
+  // Credit pulses seen before the first reset edge come from the random start state
+  bench.credits = 16;
+  bench.credit_returns = 0;
   bench.build.latency = top->o_latency_clocks;
   bench.unit.b.latency = top->o_latency_clocks;
   for (int i = 0; i < 2; i++) bench.tick();

@@ -287,6 +287,29 @@ class Harness {
     top->i_clk = 0;
     top->i_rst_n = 0;
     top->i_timing_idle = 1;
+
+    // Every input is driven before the first edge, so a random start state
+    // never reaches the unit through an undriven port
+    top->i_axil_awvalid = 0;
+    top->i_axil_wvalid = 0;
+    top->i_axil_bready = 1;
+    top->i_axil_arvalid = 0;
+    top->i_axil_rready = 1;
+    top->i_axi_arready = 0;
+    top->i_axi_rvalid = 0;
+    top->i_axi_rlast = 0;
+    top->i_scene_swap = 0;
+    top->i_order_rd_bank = 0;
+    top->i_order_rd_index = 0;
+    top->i_target_rd_en = 0;
+    top->i_scat_rd_en = 0;
+    top->i_path_rd_en = 0;
+    top->i_antenna_rd_en = 0;
+    top->i_clutter_rd_en = 0;
+    top->i_count = 0;
+    top->i_record_valid = 0;
+    top->i_out_marker = 0;
+    for (int word = 0; word < 7; ++word) top->i_log[word] = 0;
     top->eval();
   }
 
