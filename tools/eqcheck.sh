@@ -8,7 +8,8 @@ out="${1:-build/eq}"
 shift || true
 units=("$@")
 if [ "${#units[@]}" -eq 0 ]; then
-  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress)
+  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress prt_group prt_amp
+         prt_geom prt_host)
 fi
 root="$(pwd)"
 synth="${SYNTH_DIR:-build/synth}"
@@ -32,6 +33,9 @@ for unit in "${units[@]}"; do
   name="$build"
   params=()
   if [ ! -d "$synth/$name/$unit" ]; then
+    if [ "$build" != w ]; then
+      continue
+    fi
     name=wm
   elif [ "$build" = m ]; then
     params=(-G BUILD=1)

@@ -8,7 +8,8 @@ out="${1:-build/pnr}"
 shift || true
 units=("$@")
 if [ "${#units[@]}" -eq 0 ]; then
-  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress)
+  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress prt_group prt_amp
+         prt_geom prt_host)
 fi
 root="$(pwd)"
 synth="${SYNTH_DIR:-build/synth}"
@@ -26,6 +27,10 @@ for unit in "${units[@]}"; do
   netlist="$synth/$build/$unit/$unit.v"
   name="$build"
   if [ ! -f "$netlist" ]; then
+    # A unit without a build parameter is laid out once, with build W
+    if [ "$build" != w ]; then
+      continue
+    fi
     netlist="$synth/wm/$unit/$unit.v"
     name=wm
   fi

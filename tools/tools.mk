@@ -12,15 +12,19 @@ ELAB_CHECK := gatesyn lint --top prt_top --rules chip --no-latches
 # Full-size synthesis and timing, outside the per-landing CI
 SYNTH_FULL := bash tools/synth.sh $(BUILD_DIR)/synth
 
-# Layout unit by unit, then equivalence of each routed netlist
-PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress
-PNR_FLOW  := bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS); \
-  synth_status=$$?; \
-  SYNTH_DIR=$(BUILD_DIR)/pnr_synth bash tools/pnr.sh $(BUILD_DIR)/pnr \
-  $(PNR_UNITS); pnr_status=$$?; \
-  SYNTH_DIR=$(BUILD_DIR)/pnr_synth PNR_DIR=$(BUILD_DIR)/pnr \
-  bash tools/eqcheck.sh $(BUILD_DIR)/eq $(PNR_UNITS); \
-  exit $$(( synth_status | pnr_status | $$? ))
+# Layout unit by unit for both builds, then equivalence of each routed netlist
+PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress prt_group \
+  prt_amp prt_geom prt_host
+PNR_FLOW   = status=0; \
+  bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS) || status=1; \
+  for build in w m; do \
+    PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
+      bash tools/pnr.sh $(BUILD_DIR)/pnr/$$build $(PNR_UNITS) || status=1; \
+    PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
+      PNR_DIR=$(BUILD_DIR)/pnr/$$build \
+      bash tools/eqcheck.sh $(BUILD_DIR)/eq/$$build $(PNR_UNITS) || status=1; \
+  done; \
+  exit $$status
 
 # Timing unit smoke test on its synthesized netlist, started from X
 GATE_SIM := bash tools/synth.sh $(BUILD_DIR)/gate_synth prt_timing && \
