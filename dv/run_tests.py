@@ -119,9 +119,12 @@ def verilate(build_dir, name, sim, coverage, jobs, sources, top, extra):
 # RTL modules are found by name in the unit folders of the RTL root.
 UNIT_BENCHES = {
     "coarse":      dict(top="tb_coarse", tb=["coarse/tb_coarse.sv", "coarse/tb_coarse.cpp"]),
-    "taps":        dict(top="prt_taps", tb=["taps/tb_taps.cpp"], build_param="BUILD"),
-    "taps_smoke":  dict(top="prt_taps", tb=["taps_smoke/tb_taps_smoke.cpp"], build_param="BUILD"),
-    "group":       dict(top="prt_group", tb=["group/tb_group.cpp"], build_param="BUILD"),
+    "taps":        dict(top="prt_taps", tb=["taps/tb_taps.cpp"], build_param="BUILD",
+                        cflags="-DTAPS_BUILD_M={build}"),
+    "taps_smoke":  dict(top="prt_taps", tb=["taps_smoke/tb_taps_smoke.cpp"], build_param="BUILD",
+                        cflags="-DTAPS_BUILD_M={build}"),
+    "group":       dict(top="prt_group", tb=["group/tb_group.cpp"], build_param="BUILD",
+                        cflags="-DGROUP_BUILD_M={build}"),
     "group_smoke": dict(top="tb_group_smoke", tb=["group_smoke/tb_group_smoke.sv"],
                         build_param="BUILD", seed_param="SEED"),
     "geom":        dict(top="tb_geom", tb=["geom/tb_geom.sv", "geom/tb_geom.cpp"]),
