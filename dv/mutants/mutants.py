@@ -53,7 +53,7 @@ CONTROL_WORDS = re.compile(
 )
 
 SKIP = re.compile(
-    r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
+    r"^\s*(for\s*\(|if\s*\(!i_rst_n\)|//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
     r"typedef|assert|a_\w+\s*:|@|\)|\(|end|begin|else\s*begin\s*$|always|"
     r"assign\s+\w+\s*=\s*\w+\s*;)"
 )
@@ -131,14 +131,15 @@ def draw(args):
         pool = [c for c in candidates(args.rtl_dir, unit) if (c[1], str(c[2])) not in taken]
         control = [c for c in pool if c[3] == "control"]
         data = [c for c in pool if c[3] == "data"]
-        half = args.count // 2
-        picked = shuf(control, min(half, len(control)), args.seed)
+        want_control = args.control if args.control is not None else args.count // 2
+        picked = shuf(control, min(want_control, len(control)), args.seed)
         picked += shuf(data, min(args.count - len(picked), len(data)), args.seed)
         for unit_name, file_name, line, kind, body in picked:
             rows.append({
                 "id": next_id, "unit": unit_name, "file": file_name,
                 "line": line, "kind": kind, "old": body.strip(),
-                "new": mutate(body).strip(), "test": tests.get(unit_name, ""),
+                "new": mutate(body).strip(),
+                "test": tests.get(os.path.basename(file_name), tests.get(unit_name, "")),
             })
             next_id += 1
     write_table(args.table, rows)
@@ -205,6 +206,7 @@ def main():
     draw_parser.add_argument("--units", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--control", type=int, default=None)
     draw_parser.add_argument("--tests", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
