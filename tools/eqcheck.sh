@@ -73,6 +73,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['i_clk']
+reset: {i_rst_n: 0}
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQ_BUDGET:-900}
