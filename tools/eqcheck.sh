@@ -8,8 +8,8 @@ out="${1:-build/eq}"
 shift || true
 units=("$@")
 if [ "${#units[@]}" -eq 0 ]; then
-  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress prt_group prt_amp
-         prt_geom prt_host)
+  units=(prt_timing prt_agc prt_coarse prt_status prt_ingress prt_clutter
+         prt_noise prt_group prt_amp prt_geom prt_host)
 fi
 root="$(pwd)"
 synth="${SYNTH_DIR:-build/synth}"

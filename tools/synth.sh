@@ -8,8 +8,9 @@ out="${1:-build/synth}"
 shift || true
 tops=("$@")
 if [ "${#tops[@]}" -eq 0 ]; then
-  tops=(prt_timing prt_ingress prt_coarse prt_taps prt_agc prt_status prt_geom
-        prt_amp prt_group prt_host prt_top)
+  # Every unit that the top instantiates, then the top
+  mapfile -t tops < <(sed -n 's/^  \(prt_[a-z_]*\) \(#(\|u_\).*/\1/p' rtl/prt_top.sv)
+  tops+=(prt_top)
 fi
 threads="${THREADS:-4}"
 root="$(pwd)"

@@ -13,8 +13,8 @@ ELAB_CHECK := gatesyn lint --top prt_top --rules chip --no-latches
 SYNTH_FULL := bash tools/synth.sh $(BUILD_DIR)/synth
 
 # Layout unit by unit for both builds, then equivalence of each routed netlist
-PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress prt_group \
-  prt_amp prt_geom prt_host
+PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress \
+  prt_clutter prt_noise prt_group prt_amp prt_geom prt_host
 PNR_FLOW   = status=0; \
   bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS) || status=1; \
   for build in w m; do \
