@@ -16,6 +16,7 @@ verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   "$RTL/amp/prt_amp_cos_rom.sv" \
   "$RTL/common/prt_gauss_rom.sv" \
   "$RTL/common/prt_cordic_rot.sv" \
+  "$RTL/common/prt_cordic_vec.sv" \
   "$ROOT/dv/unit/tables_cov/tb_tables_cov.sv" > "$OUT/build.log" 2>&1 \
   || { cat "$OUT/build.log"; exit 2; }
 "$OUT/Vtb_tables_cov" | tee "$OUT/run.log"

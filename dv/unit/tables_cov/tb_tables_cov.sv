@@ -4,6 +4,7 @@
 
 // Table values come from the formulas of the amplitude unit specification,
 // sections 4.9, 5.1 and 5.2, and the noise unit specification, section 3.3.
+// The vectoring CORDIC follows the geometry unit specification, section 5.3.
 // The word layout of the two amplitude ROMs ({T[i+1], T[i]} at address i, TH
 // from address 256) is the one their headers give.
 
@@ -14,6 +15,11 @@ module tb_tables_cov;
   localparam int OUT_W = 18;
   localparam int AMP_LIMIT = 79593;
   localparam int ROTATIONS = 20000;
+  localparam int VECTORS = 20000;
+  localparam int VEC_IN_W = 34;
+  localparam int VEC_ANGLE_W = 16;
+  localparam longint VEC_LIMIT = (64'sd1 <<< (VEC_IN_W - 1)) - 1;
+  localparam longint UNIT_START = 5094007;
   localparam real TWO_PI = 6.283185307179586;
   localparam real CORDIC_GAIN = 1.6467602578654548;
 
@@ -43,6 +49,16 @@ module tb_tables_cov;
   logic rot_valid;
   logic signed [OUT_W-1:0] rot_re;
   logic signed [OUT_W-1:0] rot_im;
+
+  logic vec_valid_in = 1'b0;
+  logic signed [VEC_IN_W-1:0] vec_x = '0;
+  logic signed [VEC_IN_W-1:0] vec_y = '0;
+  logic vec_valid;
+  logic [VEC_ANGLE_W-1:0] vec_angle;
+  logic [VEC_IN_W:0] vec_magnitude;
+  logic signed [OUT_W-1:0] vec_sin;
+  logic signed [OUT_W-1:0] vec_cos;
+  logic vec_tag;
 
   prt_amp_swerling_rom u_swerling (
       .i_clk (clk),
@@ -80,6 +96,26 @@ module tb_tables_cov;
       .o_valid(rot_valid),
       .o_re   (rot_re),
       .o_im   (rot_im)
+  );
+
+  prt_cordic_vec #(
+      .IN_W   (VEC_IN_W),
+      .ANGLE_W(VEC_ANGLE_W),
+      .SIN_W  (OUT_W),
+      .TAG_W  (1)
+  ) u_vector (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_valid    (vec_valid_in),
+      .i_x        (vec_x),
+      .i_y        (vec_y),
+      .i_tag      (1'b0),
+      .o_valid    (vec_valid),
+      .o_angle    (vec_angle),
+      .o_magnitude(vec_magnitude),
+      .o_sin      (vec_sin),
+      .o_cos      (vec_cos),
+      .o_tag      (vec_tag)
   );
 
   // ===========================================================================
@@ -171,9 +207,17 @@ module tb_tables_cov;
       81
   };
 
+  int saturations_expected = 0;
+
   function automatic longint saturate(longint value);
-    if (value > 131071) return 131071;
-    if (value < -131072) return -131072;
+    if (value > 131071) begin
+      saturations_expected++;
+      return 131071;
+    end
+    if (value < -131072) begin
+      saturations_expected++;
+      return -131072;
+    end
     return value;
   endfunction
 
@@ -226,7 +270,6 @@ module tb_tables_cov;
   longint expected_im[$];
   longint expected_amp[$];
   longint expected_angle[$];
-  int saturated_seen = 0;
 
   longint stimulus_amp[$];
   longint stimulus_angle[$];
@@ -269,7 +312,6 @@ module tb_tables_cov;
         automatic longint im = expected_im.pop_front();
         automatic longint amp = expected_amp.pop_front();
         automatic longint angle = expected_angle.pop_front();
-        if (re == 131071 || re == -131072 || im == 131071 || im == -131072) saturated_seen++;
         check(longint'(rot_re) == re && longint'(rot_im) == im, $sformatf(
               "rotation a=%0d psi=%0d: expected (%0d, %0d), seen (%0d, %0d)",
               amp,
@@ -279,6 +321,132 @@ module tb_tables_cov;
               rot_re,
               rot_im
               ));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Vectoring CORDIC model
+  // ===========================================================================
+
+  localparam longint ALPHA[18] = '{
+      2097152,
+      1238021,
+      654136,
+      332050,
+      166669,
+      83416,
+      41718,
+      20860,
+      10430,
+      5215,
+      2608,
+      1304,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20
+  };
+
+  function automatic void vectorize(longint dx, longint dy, output longint angle,
+                                    output longint sin_value, output longint cos_value,
+                                    output longint magnitude);
+    longint x;
+    longint y;
+    longint z;
+    longint u;
+    longint v;
+    longint x_next;
+    longint y_next;
+    longint u_next;
+    if (dy < 0) begin
+      x = -8 * dy;
+      y = -8 * dx;
+      z = 1 << 23;
+      u = -UNIT_START;
+    end else begin
+      x = 8 * dy;
+      y = 8 * dx;
+      z = 0;
+      u = UNIT_START;
+    end
+    v = 0;
+    for (int i = 0; i < 18; i++) begin
+      if (y < 0) begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z = z - ALPHA[i];
+        u_next = u + (v >>> i);
+        v = v - (u >>> i);
+      end else begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z = z + ALPHA[i];
+        u_next = u - (v >>> i);
+        v = v + (u >>> i);
+      end
+      x = x_next;
+      y = y_next;
+      u = u_next;
+    end
+    angle = ((z + 128) & 64'hffffff) >> 8;
+    sin_value = saturate((v + 32) >>> 6);
+    cos_value = saturate((u + 32) >>> 6);
+    magnitude = x >>> 3;
+  endfunction
+
+  longint vec_angle_expected[$];
+  longint vec_sin_expected[$];
+  longint vec_cos_expected[$];
+  longint vec_magnitude_expected[$];
+  longint vec_dx[$];
+  longint vec_dy[$];
+
+  function automatic void send_vector(longint dx, longint dy);
+    longint angle;
+    longint sin_value;
+    longint cos_value;
+    longint magnitude;
+    vectorize(dx, dy, angle, sin_value, cos_value, magnitude);
+    vec_angle_expected.push_back(angle);
+    vec_sin_expected.push_back(sin_value);
+    vec_cos_expected.push_back(cos_value);
+    vec_magnitude_expected.push_back(magnitude);
+    vec_dx.push_back(dx);
+    vec_dy.push_back(dy);
+  endfunction
+
+  always @(posedge clk) begin
+    vec_valid_in <= 1'b0;
+    if (vec_dx.size() != 0) begin
+      vec_valid_in <= 1'b1;
+      vec_x <= VEC_IN_W'(vec_dy.pop_front());
+      vec_y <= VEC_IN_W'(vec_dx.pop_front());
+    end
+    if (rst_n && vec_valid) begin
+      if (vec_angle_expected.size() == 0) begin
+        check(1'b0, "vector output without input");
+      end else begin
+        automatic longint angle = vec_angle_expected.pop_front();
+        automatic longint sin_value = vec_sin_expected.pop_front();
+        automatic longint cos_value = vec_cos_expected.pop_front();
+        automatic longint magnitude = vec_magnitude_expected.pop_front();
+        check(
+            longint'(vec_angle) == angle && longint'(vec_sin) == sin_value
+              && longint'(vec_cos) == cos_value && longint'(vec_magnitude) == magnitude,
+            $sformatf(
+            "vector: expected angle %0d sin %0d cos %0d magnitude %0d, seen %0d %0d %0d %0d",
+            angle,
+            sin_value,
+            cos_value,
+            magnitude,
+            vec_angle,
+            vec_sin,
+            vec_cos,
+            vec_magnitude
+            ));
       end
     end
   end
@@ -386,15 +554,42 @@ module tb_tables_cov;
       send_rotation(0, corner_angles[i]);
     end
     for (int n = 0; n < ROTATIONS; n++) begin
-      automatic longint amp = longint'($urandom()) % (AMP_LIMIT + 1);
+      automatic longint amp = longint'($urandom()) % (1 << AMP_W);
       automatic longint angle = longint'($urandom()) % (1 << 24);
       if (n % 7 == 0) amp = AMP_LIMIT;
+      if (n % 3 == 0) amp = amp % (AMP_LIMIT + 1);
       send_rotation(amp, angle, n % 5 == 0);
     end
     wait (stimulus_amp.size() == 0);
     repeat (40) @(posedge clk);
     check(expected_re.size() == 0, "every rotation came out");
-    check(saturated_seen > 0, "largest amplitude reaches the output limits");
+    check(saturations_expected > 0, "amplitudes past the limit saturate");
+
+    // Vectoring: the axes, where sin and cos reach the limits, then random
+    // positions inside the input range
+    saturations_expected = 0;
+    send_vector(1000, 0);
+    send_vector(-1000, 0);
+    send_vector(0, 1000);
+    send_vector(0, -1000);
+    send_vector(0, 0);
+    send_vector(VEC_LIMIT, 0);
+    send_vector(-VEC_LIMIT, 0);
+    send_vector(0, VEC_LIMIT);
+    send_vector(0, -VEC_LIMIT);
+    send_vector(VEC_LIMIT, VEC_LIMIT);
+    send_vector(-VEC_LIMIT, -VEC_LIMIT);
+    for (int n = 0; n < VECTORS; n++) begin
+      automatic longint dx = (longint'({$urandom(), $urandom()}) % (VEC_LIMIT + 1));
+      automatic longint dy = (longint'({$urandom(), $urandom()}) % (VEC_LIMIT + 1));
+      if (n % 4 == 1) dx = dx >>> 20;
+      if (n % 4 == 2) dy = dy >>> 20;
+      send_vector(dx, dy);
+    end
+    wait (vec_dx.size() == 0);
+    repeat (40) @(posedge clk);
+    check(vec_angle_expected.size() == 0, "every vector came out");
+    check(saturations_expected > 0, "sin and cos reach the limits on the axes");
 
     // Reset in mid-stream clears the valid pipeline
     for (int n = 0; n < 8; n++) send_rotation(1000, n * 100000);
