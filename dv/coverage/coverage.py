@@ -225,26 +225,54 @@ def merge(dat_files, rtl):
     return merged
 
 
-def read_exclusions(path):
+def read_exclusions(path, rtl):
+    """FILE, FILE:LINE, FILE:FIRST-LAST, FILE:/TEXT/ or FILE:/FIRST/../LAST/, then a reason.
+
+    TEXT may hold spaces but no slash.
+    """
     exclusions = []
     if not path.exists():
         return exclusions
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        fields = line.split(None, 1)
-        if len(fields) < 2 or not fields[1].strip():
+        match = re.fullmatch(r"\s*(\S+?)(?::(/[^/]+/(?:\.\./[^/]+/)?|\S+))?(?:\s+(.*))?", line)
+        if not match or not (match.group(3) or "").strip():
             sys.exit(f"{path}:{number}: every exclusion needs a reason")
-        if fields[0].startswith("cover:"):
-            exclusions.append(("cover", fields[0][6:], 0, fields[1].strip()))
+        source, selector, reason = match.group(1), match.group(2) or "", match.group(3).strip()
+        if source == "cover":
+            exclusions.append(("cover", selector, 0, reason))
             continue
-        match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", fields[0])
-        if not match:
-            sys.exit(f"{path}:{number}: expected FILE[:LINE[-LINE]] REASON")
-        first = int(match.group(2)) if match.group(2) else 0
-        last = int(match.group(3)) if match.group(3) else (first if match.group(2) else 1 << 30)
-        exclusions.append((match.group(1), first, last, fields[1].strip()))
+        for first, last in select_lines(rtl / source, selector, f"{path}:{number}"):
+            exclusions.append((source, first, last, reason))
     return exclusions
+
+
+def select_lines(source, selector, where):
+    if not selector:
+        return [(0, 1 << 30)]
+    match = re.fullmatch(r"(\d+)(?:-(\d+))?", selector)
+    if match:
+        return [(int(match.group(1)), int(match.group(2) or match.group(1)))]
+    match = re.fullmatch(r"/(.+?)/(?:\.\./(.+)/)?", selector)
+    if not match:
+        sys.exit(f"{where}: expected FILE[:LINE[-LINE]], FILE:/TEXT/ or FILE:/FIRST/../LAST/")
+    if not source.exists():
+        sys.exit(f"{where}: no file {source}")
+    text = source.read_text(errors="replace").splitlines()
+    ranges = []
+    for index, content in enumerate(text, 1):
+        if match.group(1) not in content:
+            continue
+        last = index
+        if match.group(2):
+            last = next((i for i in range(index, len(text) + 1) if match.group(2) in text[i - 1]), None)
+            if last is None:
+                sys.exit(f"{where}: no line with {match.group(2)!r} after line {index}")
+        ranges.append((index, last))
+    if not ranges:
+        sys.exit(f"{where}: no line of {source} holds {match.group(1)!r}")
+    return ranges
 
 
 def excluded(exclusions, source, line):
@@ -388,7 +416,7 @@ def main():
         print("no coverage data")
         return 1
     merged = merge(dat_files, rtl)
-    exclusions = read_exclusions(COVERAGE_DIR / "exclusions.txt")
+    exclusions = read_exclusions(COVERAGE_DIR / "exclusions.txt", rtl)
     line_total, branch_total, missed_covers = report(merged, exclusions, build_dir)
 
     if line_total < LINE_GOAL:
