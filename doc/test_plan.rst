@@ -185,7 +185,7 @@ Empty set written with every slot invalid              Grouper ``case_empty_set`
 Queue full and empty, pop in the clock of a write      Grouper ``case_queue_full_empty``;
                                                        ``group_queue_full``, ``group_pop_with_write``
 Compute while busy is ignored                          ``group_compute_while_busy``
-Flush in mid-set                                       Grouper ``case_flush``; ``group_flush_while_busy``
+Flush with sets queued                                 Grouper ``case_flush``; ``group_flush_with_sets``
 =====================================================  ======================================================
 
 3.6 Targets
@@ -222,7 +222,7 @@ Cover point                   Bound into        Condition
 ``group_back_to_back_hit``    ``prt_group``     A lane hits a delay given in the previous clock
 ``group_out_of_window``       ``prt_group``     A valid lane marked out of window
 ``group_compute_while_busy``  ``prt_group``     Compute command while a set is open
-``group_flush_while_busy``    ``prt_group``     Flush while a set is open
+``group_flush_with_sets``     ``prt_group``     Flush with sets in the queue
 ``group_empty_set``           ``prt_group``     Set written without contributions
 ``group_set_dropped``         ``prt_group``     Set with a dropped contribution
 ``group_set_coef_sat``        ``prt_group``     Set with a saturated coefficient
@@ -287,8 +287,12 @@ instances by its source position. A line counts as covered when every block
 that Verilator records on it was executed. A branch is one arm of an ``if``,
 ``else`` or ``case`` item, or one side of a conditional operator.
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
-reason. They are the RAM macro simulation models and the unreachable BUDGET
-check of section 6.
+reason, and name the excluded lines by their text so that they follow edits
+of the RTL. They cover the RAM macro simulation models, a constant function
+that runs only at elaboration, default arms of fully decoded cases, the set
+discard on a full queue that an assertion rules out, and the unreachable
+BUDGET check of section 6. The run stops when an exclusion has no reason or
+its text is no longer found.
 
 The report is printed per unit (the folder under ``rtl/``) and in total, and
 written to ``coverage.txt`` in the build folder with the uncovered lines and
