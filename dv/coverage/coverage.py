@@ -292,13 +292,21 @@ def unit_of(source):
     return parts[0] if len(parts) > 1 else "top"
 
 
+def planned_cover_points():
+    """Labels of the cover properties in the bind files, the test plan's cover points."""
+    names = []
+    for source in cover_sources():
+        names += re.findall(r"(\w+)\s*:\s*cover\s+property", Path(source).read_text())
+    return names
+
+
 def summarize(merged, exclusions):
     lines = defaultdict(lambda: None)
     branches = {}
     covers = defaultdict(int)
     for (source, line, column, kind, comment, lines_text), count in merged.items():
         if kind == "v_user":
-            covers[(source, comment)] += count
+            covers[comment] += count
             continue
         if excluded(exclusions, source, line):
             continue
@@ -344,12 +352,13 @@ def report(merged, exclusions, out_dir):
     waived = {name for kind, name, _, _ in exclusions if kind == "cover"}
     text.append("Cover point                                            Count")
     text.append("-----------------------------------------------------  ----------")
-    for (source, name), count in sorted(covers.items(), key=lambda item: item[0][1]):
+    planned = planned_cover_points()
+    for name in planned:
         note = "  excluded" if name in waived else ""
-        text.append(f"{name:<53}  {count:>10}{note}")
-    missed_covers = sorted(n for (s, n), c in covers.items() if c == 0 and n not in waived)
-    hit = sum(1 for c in covers.values() if c > 0)
-    text.append(f"{hit} of {len(covers)} cover points hit, {len(waived)} excluded")
+        text.append(f"{name:<53}  {covers.get(name, 0):>10}{note}")
+    missed_covers = [n for n in planned if covers.get(n, 0) == 0 and n not in waived]
+    hit = sum(1 for n in planned if covers.get(n, 0) > 0)
+    text.append(f"{hit} of {len(planned)} cover points hit, {len(waived)} excluded")
 
     uncovered = [f"{s}:{n} line" for (s, n), c in sorted(lines.items()) if c == 0]
     uncovered += [f"{s}:{l} {comment}" for (s, l, _, comment), c in sorted(branches.items()) if c == 0]
