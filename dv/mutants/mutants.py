@@ -53,7 +53,7 @@ CONTROL_WORDS = re.compile(
 )
 
 SKIP = re.compile(
-    r"^\s*(for\s*\(|if\s*\(!i_rst_n\)|//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
+    r"^\s*(for\s*\(|if\s*\(!i_rst_n\)|function|task|//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
     r"typedef|assert|a_\w+\s*:|@|\)|\(|end|begin|else\s*begin\s*$|always|"
     r"assign\s+\w+\s*=\s*\w+\s*;)"
 )
@@ -146,8 +146,37 @@ def draw(args):
     print(f"{len(rows)} rows in {args.table}")
 
 
+def legal(work):
+    """The mutated copy must still be legal SystemVerilog for the lint tool."""
+    for build in ("w", "m"):
+        result = subprocess.run(
+            ["slang", "-q", "--top", "prt_top", "-F", os.path.join(work, "rtl", f"prt_{build}.f")],
+            capture_output=True, text=True,
+        )
+        if result.returncode != 0:
+            return False
+    return True
+
+
+def eqy_job(work, module):
+    sources = []
+    with open(os.path.join(work, "gold", "prt_w.f")) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line and not line.startswith("-"):
+                sources.append(line)
+    sections = []
+    for side in ("gold", "gate"):
+        files = " ".join(os.path.join(side, f) for f in sources)
+        sections.append(
+            f"[{side}]\nread_slang {files} --top {module}\nhierarchy -top {module}\n"
+            f"blackbox fakeram7_256x256 fakeram7_64x256\nprep -top {module}\n"
+        )
+    return "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n"
+
+
 def run_one(args, row):
-    work = os.path.join(args.work, f"m{int(row['id']):03d}")
+    work = os.path.abspath(os.path.join(args.work, f"m{int(row['id']):03d}"))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(args.rtl_dir, os.path.join(work, "rtl"))
     path = os.path.join(work, "rtl", row["file"])
@@ -159,9 +188,30 @@ def run_one(args, row):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    if not legal(work):
+        return row, "no-build"
+    if row["test"].startswith("waived"):
+        return row, "waived"
+
+    # Equivalence proof instead of a test
+    if row["test"].startswith("eqy:"):
+        module = row["test"].split(":", 1)[1]
+        shutil.copytree(args.rtl_dir, os.path.join(work, "gold"))
+        os.rename(os.path.join(work, "rtl"), os.path.join(work, "gate"))
+        with open(os.path.join(work, "mutant.eqy"), "w") as handle:
+            handle.write(eqy_job(work, module))
+        try:
+            result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
+                                    text=True, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            return row, "timeout"
+        with open(os.path.join(work, "run.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        return row, "equivalent" if result.returncode == 0 else "survived"
+
     command = [
         sys.executable, "dv/run_tests.py", "--rtl-dir", os.path.join(work, "rtl"),
-        "--build-dir", os.path.join(work, "build"), "--only", row["test"], "--jobs", "1",
+        "--build-dir", os.path.join(work, "build"), "--only", row["test"], "--jobs", "2",
     ]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
@@ -185,15 +235,23 @@ def run(args):
         return 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(args, r), chosen))
-    killed = 0
+    resolved = 0
     failed = 0
+    waived = []
     for row, outcome in results:
         print(f"mutant {row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} {outcome}")
-        if outcome == "killed":
-            killed += 1
+        if outcome in ("killed", "equivalent"):
+            resolved += 1
+        elif outcome == "waived":
+            waived.append(row)
         else:
             failed += 1
-    print(f"mutants: {killed} passed, {failed} failed")
+    for row in waived:
+        print(f"waived: mutant {row['id']}: {row['test']}")
+    if len(waived) > 2:
+        print("more than two waived rows")
+        failed += 1
+    print(f"mutants: {resolved} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 

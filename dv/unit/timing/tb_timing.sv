@@ -253,7 +253,10 @@ module tb_timing
     clock = 0;
 
     wait_clock(10);
+    check(idle, "idle in reset");
     rst_n = 1'b1;
+    wait_clock(11);
+    check(idle, "idle in the first clock after reset");
     wait_clock(12);
     check(idle, "idle after reset");
 
