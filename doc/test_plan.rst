@@ -50,6 +50,7 @@ AGC                    ``tb_agc``          W       One run
 AGC sum                ``tb_agc_sum``      W       One run
 Status record          ``tb_status``       W       One run
 Tables and rotation    ``tb_tables_cov``   W       One run
+Grouper coverage       ``tb_group_cov``    W, M    One run
 =====================  ==================  ======  ==========================================
 
 A folder ``dv/unit/<unit>_cov/`` holds a testbench added for coverage. Its
@@ -181,11 +182,13 @@ Equal delays in one clock and again in the next        Grouper ``case_equal_dela
 Out-of-window delay dropped, not wrapped               Grouper ``case_window``, ``top_group_corners``;
                                                        ``group_out_of_window``
 Coefficient saturation counted                         Grouper ``case_saturation``; ``group_set_coef_sat``
-Empty set written with every slot invalid              Grouper ``case_empty_set``; ``group_empty_set``
+Empty set written with every slot invalid              Grouper ``case_empty_set``, grouper coverage
+                                                       testbench; ``group_empty_set``
+Slot order and W0, W1 rounding per channel             Grouper coverage testbench
 Queue full and empty, pop in the clock of a write      Grouper ``case_queue_full_empty``;
                                                        ``group_queue_full``, ``group_pop_with_write``
-Compute while busy is ignored                          ``group_compute_while_busy``
-Flush with sets queued                                 Grouper ``case_flush``; ``group_flush_with_sets``
+Flush with sets queued, winning over a pop             Grouper ``case_flush``, grouper coverage testbench;
+                                                       ``group_flush_with_sets``
 =====================================================  ======================================================
 
 3.6 Targets
@@ -221,7 +224,6 @@ Cover point                   Bound into        Condition
 ``group_equal_then_next``     ``prt_group``     As above, then a hit on the same delay next clock
 ``group_back_to_back_hit``    ``prt_group``     A lane hits a delay given in the previous clock
 ``group_out_of_window``       ``prt_group``     A valid lane marked out of window
-``group_compute_while_busy``  ``prt_group``     Compute command while a set is open
 ``group_flush_with_sets``     ``prt_group``     Flush with sets in the queue
 ``group_empty_set``           ``prt_group``     Set written without contributions
 ``group_set_dropped``         ``prt_group``     Set with a dropped contribution

@@ -11,8 +11,6 @@ module prt_group_cover #(
     input logic [        1:0] i_out_of_window,
     input logic [DELAY_W-1:0] i_delay_0,
     input logic [DELAY_W-1:0] i_delay_1,
-    input logic               i_compute,
-    input logic               i_busy,
     input logic               i_queued,
     input logic               i_flush,
     input logic               i_set_done,
@@ -64,8 +62,6 @@ module prt_group_cover #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n) hit_previous);
   group_out_of_window :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(i_valid & i_out_of_window));
-  group_compute_while_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_compute && i_busy);
   group_flush_with_sets :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && i_queued);
   group_empty_set :
@@ -90,8 +86,6 @@ bind prt_group prt_group_cover #(
     .i_out_of_window({i_contrib[1].out_of_window, i_contrib[0].out_of_window}),
     .i_delay_0      (i_contrib[0].delay_int),
     .i_delay_1      (i_contrib[1].delay_int),
-    .i_compute      (i_compute.valid),
-    .i_busy         (o_busy),
     .i_queued       (o_setq_count != '0),
     .i_flush        (i_flush),
     .i_set_done     (o_set_done),

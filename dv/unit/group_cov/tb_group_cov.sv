@@ -1,0 +1,261 @@
+// =============================================================================
+// tb_group_cov.sv : grouper slot contents, empty set and flush over a pop
+// =============================================================================
+
+// Expected values follow the grouper specification, sections 3.3 (slot
+// order), 3.4 and 3.5 (weights and rounding) and 3.7 (flush wins over a pop).
+
+module tb_group_cov
+  import prt_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W
+);
+
+  localparam int CHANNELS = channels(BUILD);
+  localparam int SLOTS = 32;
+  localparam int SET_CLOCKS = 200;
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  pulse_cmd_t compute = '0;
+  contrib_t [1:0] contrib = '0;
+  logic set_end = 1'b0;
+  logic flush = 1'b0;
+  logic busy;
+  logic setq_valid;
+  set_header_t setq_header;
+  logic setq_rd_en = 1'b0;
+  logic [TAP_INDEX_W-1:0] setq_rd_slot = '0;
+  slot_t setq_rd_data;
+  logic setq_pop = 1'b0;
+  logic [3:0] setq_count;
+  logic set_done;
+  set_header_t set_header;
+  count_evt_t count;
+
+  prt_group #(
+      .BUILD(BUILD)
+  ) u_group (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_compute     (compute),
+      .i_contrib     (contrib),
+      .i_set_end     (set_end),
+      .i_flush       (flush),
+      .o_busy        (busy),
+      .o_setq_valid  (setq_valid),
+      .o_setq_header (setq_header),
+      .i_setq_rd_en  (setq_rd_en),
+      .i_setq_rd_slot(setq_rd_slot),
+      .o_setq_rd_data(setq_rd_data),
+      .i_setq_pop    (setq_pop),
+      .o_setq_count  (setq_count),
+      .o_set_done    (set_done),
+      .o_set_header  (set_header),
+      .o_count       (count)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Model of one slot
+  // ===========================================================================
+
+  function automatic longint weight_product(longint amplitude, longint weight);
+    longint product = amplitude * weight + 2048;
+    return (product >= 0) ? product / 4096 : -((-product + 4095) / 4096);
+  endfunction
+
+  function automatic longint coefficient(longint accumulator);
+    longint value = accumulator + 8;
+    value = (value >= 0) ? value / 16 : -((-value + 15) / 16);
+    if (value > 131071) return 131071;
+    if (value < -131072) return -131072;
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  function automatic pulse_cmd_t command(int pulse);
+    pulse_cmd_t value = '0;
+    value.valid = 1'b1;
+    value.info.pulse = PULSE_W'(pulse);
+    value.info.cpi = CPI_W'(pulse / 4);
+    value.info.cpi_first = (pulse % 4) == 0;
+    return value;
+  endfunction
+
+  function automatic contrib_t contribution(int delay, int fraction, int re, int im);
+    contrib_t value = '0;
+    value.valid = 1'b1;
+    value.delay_int = DELAY_INT_W'(delay);
+    value.delay_frac = DELAY_FRAC_W'(fraction);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      value.re[channel] = CONTRIB_W'(re + channel);
+      value.im[channel] = CONTRIB_W'(im - channel);
+    end
+    return value;
+  endfunction
+
+  task automatic wait_done(output bit done);
+    done = 1'b0;
+    for (int clock = 0; clock < SET_CLOCKS; clock++) begin
+      @(posedge clk);
+      if (set_done) begin
+        done = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic read_slot(int slot, output slot_t value);
+    @(negedge clk);
+    setq_rd_en   = 1'b1;
+    setq_rd_slot = TAP_INDEX_W'(slot);
+    @(negedge clk);
+    setq_rd_en = 1'b0;
+    value = setq_rd_data;
+  endtask
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  initial begin
+    bit done;
+    slot_t slot;
+    set_header_t header;
+
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // A set of three contributions, one delay hit again a clock later
+    compute = command(5);
+    @(negedge clk);
+    compute = '0;
+    contrib[0] = contribution(40, 0, 1000, -2000);
+    contrib[1] = contribution(7, 16384, -3000, 500);
+    @(negedge clk);
+    contrib[0] = contribution(40, 32768, 200, 300);
+    contrib[1] = '0;
+    check(busy, "busy while collecting");
+    @(negedge clk);
+    contrib = '0;
+    set_end = 1'b1;
+    @(negedge clk);
+    set_end = 1'b0;
+    wait_done(done);
+    check(done, "set written");
+    header = set_header;
+    check(header.info.pulse == PULSE_W'(5), $sformatf(
+          "header carries the command's pulse, seen %0d", header.info.pulse));
+    check(header.contributions == 12'd3, $sformatf(
+          "three contributions counted, seen %0d", header.contributions));
+    check(header.dropped == 12'd0, "nothing dropped");
+    repeat (3) @(posedge clk);
+    check(!busy, "idle after the set");
+    check(setq_count == 4'd1, $sformatf("one set queued, seen %0d", setq_count));
+
+    // Slots in order of first arrival: delay 40, then delay 7
+    read_slot(0, slot);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      automatic
+      longint
+      w0_re = coefficient(
+          weight_product(1000 + channel, 65536) + weight_product(200 + channel, 32768)
+      );
+      automatic
+      longint
+      w1_re = coefficient(
+          weight_product(1000 + channel, 0) + weight_product(200 + channel, 32768)
+      );
+      automatic
+      longint
+      w0_im = coefficient(
+          weight_product(-2000 - channel, 65536) + weight_product(300 - channel, 32768)
+      );
+      check(slot.valid && slot.delay == TAP_DELAY_W'(40), "slot 0 holds delay 40");
+      check(
+          longint'(slot.w0[channel].re) == w0_re && longint'(slot.w1[channel].re) == w1_re
+            && longint'(slot.w0[channel].im) == w0_im,
+          $sformatf(
+          "slot 0 channel %0d: expected W0 (%0d, %0d) W1 re %0d, seen (%0d, %0d) %0d",
+          channel,
+          w0_re,
+          w0_im,
+          w1_re,
+          slot.w0[channel].re,
+          slot.w0[channel].im,
+          slot.w1[channel].re
+          ));
+    end
+    read_slot(1, slot);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      automatic longint w0_re = coefficient(weight_product(-3000 + channel, 49152));
+      automatic longint w1_im = coefficient(weight_product(500 - channel, 16384));
+      check(slot.valid && slot.delay == TAP_DELAY_W'(7), "slot 1 holds delay 7");
+      check(longint'(slot.w0[channel].re) == w0_re && longint'(slot.w1[channel].im) == w1_im,
+            $sformatf(
+            "slot 1 channel %0d: expected W0 re %0d W1 im %0d, seen %0d %0d",
+            channel,
+            w0_re,
+            w1_im,
+            slot.w0[channel].re,
+            slot.w1[channel].im
+            ));
+    end
+    for (int index = 2; index < SLOTS; index++) begin
+      read_slot(index, slot);
+      check(slot == '0, $sformatf("slot %0d untaken and zero", index));
+    end
+
+    // A second set, then a flush with both queued
+    @(negedge clk);
+    compute = command(6);
+    @(negedge clk);
+    compute = '0;
+    set_end = 1'b1;
+    @(negedge clk);
+    set_end = 1'b0;
+    wait_done(done);
+    check(done, "empty set written");
+    check(set_header.contributions == 12'd0, "empty set has no contributions");
+    @(negedge clk);
+    check(setq_count == 4'd2, $sformatf("two sets queued, seen %0d", setq_count));
+    flush = 1'b1;
+    setq_pop = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    setq_pop = 1'b0;
+    check(setq_count == 4'd0 && !setq_valid, "flush empties the queue and wins over the pop");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
