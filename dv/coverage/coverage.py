@@ -111,13 +111,13 @@ def cover_sources():
     return sorted(str(p) for p in COVERAGE_DIR.glob("prt_*_cover.sv"))
 
 
-def logged(command, log, cwd, timeout=None):
+def logged(command, log, cwd, timeout=None, env=None):
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(str(c)) for c in command) + "\n")
         handle.flush()
         try:
             result = subprocess.run([str(c) for c in command], cwd=cwd, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+                                    stderr=subprocess.STDOUT, timeout=timeout, env=env)
         except subprocess.TimeoutExpired:
             handle.write(f"timeout after {timeout} s\n")
             return 124
@@ -172,15 +172,15 @@ def run_unit(bench, binary, build_dir):
 
 def run_test_list(build_dir, jobs):
     """Top-level and coarse tests through the runner, with the hook bound into prt_top."""
-    command = ["verilator", f"+define+PRT_COV_TOP=prt_top"] + cover_sources()
+    command = ["verilator", "+define+PRT_COV_TOP=prt_top"] + cover_sources()
     command += [str(COVERAGE_DIR / "prt_cov_hook.sv"), str(COVERAGE_DIR / "prt_cov_hook.cpp")]
-    # The harness coverage write does not build under this Verilator, so the
-    # hook writes the data and the macro is cleared for the harness sources.
-    command += ["-CFLAGS", "-UVM_COVERAGE"]
+    # The harness writes its own data where its coverage code builds, and the
+    # hook writes the same file otherwise, so both may run.
     env = dict(os.environ, VERILATOR_CMD=" ".join(shlex.quote(c) for c in command))
     log = build_dir / "tests.log"
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
-                     "--sim", "verilator", "--coverage", "--jobs", str(jobs)], log, ROOT)
+                     "--sim", "verilator", "--coverage", "--jobs", str(jobs)], log, ROOT,
+                    env=env)
     return status, log
 
 
