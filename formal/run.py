@@ -19,6 +19,16 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
+RUNNING = set()
+
+
+def stop_all(signum, frame):
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(1)
 
 
 def job_tasks(sby_file):
@@ -42,12 +52,15 @@ def run_task(job, task, build_dir, timeout):
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        RUNNING.add(process.pid)
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return job, task, "TIMEOUT", time.monotonic() - start, log_path
+        finally:
+            RUNNING.discard(process.pid)
     status_file = workdir / "status"
     status = "ERROR"
     if status_file.exists():
@@ -67,6 +80,8 @@ def main():
                         help="seconds per task before it counts as failed")
     parser.add_argument("only", nargs="*", help="job names to run, all by default")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
 
     build_dir = (ROOT / args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)

@@ -1,0 +1,110 @@
+// =============================================================================
+// fv_group.sv : proof harness for the delay grouper
+// =============================================================================
+
+module fv_group
+  import prt_pkg::*;
+#(
+    parameter int STIM_W = 512
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [STIM_W-1:0] i_stim
+);
+
+  // ===========================================================================
+  // Start in reset
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // Scene path and taps as they drive the grouper
+  // ===========================================================================
+
+  localparam int ST_COLLECT = 1;
+
+  // The slot proof draws delays from 16 values, so hits and forwarding are
+  // frequent and the bound is reached in time
+  localparam int NARROW_DELAY_W = 4;
+
+  pulse_cmd_t                    compute;
+  contrib_t    [            1:0] contrib;
+  logic                          set_end;
+  logic                          flush;
+  logic                          busy;
+  logic                          collecting;
+  logic                          setq_valid;
+  set_header_t                   setq_header;
+  logic                          setq_rd_en;
+  logic        [TAP_INDEX_W-1:0] setq_rd_slot;
+  slot_t                         setq_rd_data;
+  logic                          setq_pop;
+  logic        [            3:0] setq_count;
+  logic                          set_done;
+  set_header_t                   set_header;
+  count_evt_t                    count;
+
+  // Contributions and the set end come only while a set is collected
+  assign collecting = (int'(u_group.state_r) == ST_COLLECT);
+
+  always_comb begin
+    compute = '0;
+    compute.valid = i_stim[0] && !busy;
+    compute.info = pulse_info_t'(i_stim[8+:$bits(pulse_info_t)]);
+    for (int lane = 0; lane < 2; lane++) begin
+      contrib[lane] = '0;
+      contrib[lane].valid = i_stim[1+lane] && collecting;
+      contrib[lane].out_of_window = i_stim[3+lane] && i_stim[5+lane];
+`ifdef NARROW_DELAYS
+      contrib[lane].delay_int = DELAY_INT_W'(i_stim[64+lane*DELAY_INT_W+:NARROW_DELAY_W]);
+`else
+      contrib[lane].delay_int = i_stim[64+lane*DELAY_INT_W+:DELAY_INT_W];
+`endif
+      contrib[lane].delay_frac = i_stim[112+lane*DELAY_FRAC_W+:DELAY_FRAC_W];
+      contrib[lane].re[0] = i_stim[160+lane*CONTRIB_W+:CONTRIB_W];
+      contrib[lane].im[0] = i_stim[200+lane*CONTRIB_W+:CONTRIB_W];
+    end
+  end
+
+  assign set_end = i_stim[7] && i_stim[240] && collecting;
+  assign flush = (&i_stim[244:241]) && !busy;
+  assign setq_rd_en = i_stim[245] && setq_valid;
+  assign setq_pop = i_stim[246] && i_stim[247] && setq_valid;
+  assign setq_rd_slot = i_stim[248+:TAP_INDEX_W];
+
+  prt_group #(
+      .BUILD(BUILD_W)
+  ) u_group (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_compute     (compute),
+      .i_contrib     (contrib),
+      .i_set_end     (set_end),
+      .i_flush       (flush),
+      .o_busy        (busy),
+      .o_setq_valid  (setq_valid),
+      .o_setq_header (setq_header),
+      .i_setq_rd_en  (setq_rd_en),
+      .i_setq_rd_slot(setq_rd_slot),
+      .o_setq_rd_data(setq_rd_data),
+      .i_setq_pop    (setq_pop),
+      .o_setq_count  (setq_count),
+      .o_set_done    (set_done),
+      .o_set_header  (set_header),
+      .o_count       (count)
+  );
+
+endmodule

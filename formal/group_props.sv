@@ -1,0 +1,167 @@
+// =============================================================================
+// group_props.sv : grouper conservation and set queue use properties
+// =============================================================================
+
+module prt_group_props
+  import prt_pkg::*;
+#(
+    parameter int LANES_IN = 2
+) (
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic                                 i_setq_rd_en,
+    input logic                                 clear,
+    input logic                                 drain_done,
+    input logic                                 write_en,
+    input logic                                 commit,
+    input logic                                 queue_full,
+    input logic [LANES_IN-1:0]                  in_valid_r,
+    input logic [LANES_IN-1:0][DELAY_INT_W-1:0] in_delay_r,
+    input logic [LANES_IN-1:0]                  match_enable,
+    input logic [LANES_IN-1:0][TAP_INDEX_W-1:0] match_slot,
+    input logic [LANES_IN-1:0]                  match_drop,
+    input logic [    TAPS-1:0]                  tag_valid,
+    input logic [    TAPS-1:0][TAP_DELAY_W-1:0] tag,
+    input logic [        11:0]                  contributions_r,
+    input logic [        11:0]                  dropped_r
+);
+
+  function automatic logic [11:0] add_saturate(input logic [11:0] count,
+                                               input logic [1:0] increment);
+    logic [12:0] sum;
+    sum = 13'(count) + 13'(increment);
+    return sum[12] ? '1 : sum[11:0];
+  endfunction
+
+  // ===========================================================================
+  // Contributions in flight and totals since the set began
+  // ===========================================================================
+
+  // The match result is registered twice after the input register
+  logic [LANES_IN-1:0]                  valid1_r;
+  logic [LANES_IN-1:0]                  valid2_r;
+  logic [LANES_IN-1:0][TAP_DELAY_W-1:0] delay1_r;
+  logic [LANES_IN-1:0][TAP_DELAY_W-1:0] delay2_r;
+  logic [        11:0]                  received_r;
+  logic [        11:0]                  accumulated_r;
+  logic [        11:0]                  dropped_total_r;
+  logic [        11:0]                  received_count_r;
+  logic [        11:0]                  dropped_count_r;
+  logic [LANES_IN-1:0]                  one_outcome;
+  logic [LANES_IN-1:0]                  right_slot;
+  logic                                 tags_unique;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= '0;
+      valid2_r <= '0;
+    end else begin
+      valid1_r <= in_valid_r;
+      valid2_r <= valid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      delay1_r[lane] <= in_delay_r[lane][TAP_DELAY_W-1:0];
+    end
+    delay2_r <= delay1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      received_r      <= '0;
+      accumulated_r   <= '0;
+      dropped_total_r <= '0;
+    end else begin
+      received_r      <= received_r + 12'(in_valid_r[0]) + 12'(in_valid_r[1]);
+      accumulated_r   <= accumulated_r + 12'(match_enable[0]) + 12'(match_enable[1]);
+      dropped_total_r <= dropped_total_r + 12'(match_drop[0]) + 12'(match_drop[1]);
+    end
+  end
+
+  // Header counts saturate, as every count of the block does
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      received_count_r <= '0;
+      dropped_count_r  <= '0;
+    end else begin
+      received_count_r <= add_saturate(received_count_r, 2'(in_valid_r[0]) + 2'(in_valid_r[1]));
+      dropped_count_r  <= add_saturate(dropped_count_r, 2'(match_drop[0]) + 2'(match_drop[1]));
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      one_outcome[lane] = ((match_enable[lane] || match_drop[lane]) == valid2_r[lane])
+                          && !(match_enable[lane] && match_drop[lane]);
+      right_slot[lane] = !match_enable[lane]
+                         || (tag_valid[match_slot[lane]] && (tag[match_slot[lane]] == delay2_r[lane]));
+    end
+    tags_unique = 1'b1;
+    for (int first = 0; first < TAPS; first++) begin
+      for (int second = first + 1; second < TAPS; second++) begin
+        if (tag_valid[first] && tag_valid[second] && (tag[first] == tag[second])) begin
+          tags_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+`ifdef FORMAL
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+`ifdef GROUP_COUNTS
+      a_one_outcome : assert (&one_outcome);
+      a_conserved : assert (!drain_done || (received_r == accumulated_r + dropped_total_r));
+      a_drops_counted : assert (dropped_r == dropped_count_r);
+      a_received_counted : assert (contributions_r == received_count_r);
+`endif
+`ifdef GROUP_SLOTS
+      a_right_slot : assert (&right_slot);
+      a_tags_unique : assert (tags_unique);
+`endif
+`ifdef GROUP_QUEUE
+      a_port_exclusive : assert (!(write_en && i_setq_rd_en));
+      a_no_overflow : assert (!write_en || !queue_full);
+`endif
+      c_slots_full_drop : cover (match_drop[0] && (&tag_valid) && !clear);
+    end
+  end
+`else
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &one_outcome);
+
+  a_right_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &right_slot);
+
+  a_tags_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tags_unique);
+
+  a_conserved :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    drain_done |-> received_r == accumulated_r + dropped_total_r
+  );
+
+  a_drops_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dropped_r == dropped_count_r);
+
+  a_received_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) contributions_r == received_count_r);
+
+  a_port_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_en && i_setq_rd_en));
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |-> !queue_full);
+
+  c_slots_full_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) match_drop[0] && (&tag_valid));
+`endif
+
+endmodule
