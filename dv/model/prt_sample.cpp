@@ -61,6 +61,41 @@ std::complex<int64_t> tap_tree(const CoefSet& set, int channel, const std::vecto
 }
 
 // =============================================================================
+// Automatic gain
+// =============================================================================
+
+namespace {
+
+int leading_one(uint64_t value) { return 63 - __builtin_clzll(value); }
+
+}  // namespace
+
+Gain agc_update(uint64_t peak, uint32_t target, const Gain& current) {
+  if (peak == 0 || target == 0) return current;
+  const int k = leading_one(peak);
+  const uint64_t m = k <= 15 ? peak << (15 - k) : peak >> (k - 15);
+  const uint64_t i = (m >> 9) & 63u;
+  const uint64_t y0 = (uint64_t(1) << 31) / ((uint64_t(1) << 15) + 512u * i + 256u);
+  const uint64_t d = (uint64_t(1) << 32) - m * y0;
+  const uint64_t r = (y0 * d) >> 31;
+  const uint64_t q_value = uint64_t(target) * r;
+  const int q = leading_one(q_value);
+  const int raw = 16 + k - q;
+  Gain gain;
+  if (raw < 0) {
+    gain.shift = 0;
+    gain.fine = 65535;
+  } else if (raw > 40) {
+    gain.shift = 40;
+    gain.fine = uint32_t(q_value >> (q - 14));
+  } else {
+    gain.shift = raw;
+    gain.fine = uint32_t(q_value >> (q - 15));
+  }
+  return gain;
+}
+
+// =============================================================================
 // Sample path
 // =============================================================================
 
@@ -122,6 +157,13 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   size_t active = 0;
   bool have_active = false;
   Gain gain = config.initial_gain;
+  result.pulse_gains.assign(pulses.size(), gain);
+
+  // Peak of |s| per output clock, and the output clock of the last CPI-first
+  // marker; the 14 clocks before a CPI-first marker are not counted
+  const bool automatic = config.agc_automatic && config.mode == Mode::BitTrue;
+  std::vector<uint64_t> clock_peak(size_t(out_clocks), 0);
+  int64_t cpi_start = 0;
   for (int64_t m = 0; m < out_clocks; ++m) {
     DacGroup& out = result.out[size_t(m)];
     out.valid = 0xF;
@@ -134,7 +176,16 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         out.pulse_marker = true;
         out.cpi_marker = pulses[next].cpi_first;
       }
-      if (pulses[next].cpi_first) gain = pulses[next].gain;
+      if (pulses[next].cpi_first && automatic) {
+        uint64_t peak = 0;
+        for (int64_t j = cpi_start; j <= m - 15; ++j) peak = std::max(peak, clock_peak[size_t(j)]);
+        gain = pulses[next].scene_first ? pulses[next].scene_gain : agc_update(peak, config.agc_target, gain);
+        result.cpi_peaks.push_back(peak);
+        cpi_start = m;
+      } else if (pulses[next].cpi_first) {
+        gain = pulses[next].gain;
+      }
+      result.pulse_gains[next] = gain;
     }
     int64_t t = m - kLatencyClocks;
     if (!have_active || t < 0) continue;
@@ -146,6 +197,8 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       int64_t sample = config.build == Build::W ? 4 * t + l : t;
       if (config.mode == Mode::BitTrue) {
         std::complex<int64_t> tree = tap_tree(p.set, channel, coarse[channel], sample);
+        uint64_t magnitude = uint64_t(std::max(std::llabs(tree.real()), std::llabs(tree.imag())));
+        clock_peak[size_t(m)] = std::max(clock_peak[size_t(m)], magnitude);
         bool sat_re = false;
         bool sat_im = false;
         out.lane[l].re = agc_output(tree.real(), gain, &sat_re);

@@ -26,6 +26,8 @@ struct PulsePlay {
   int coarse = 0;
   CoefSet set;
   std::vector<Contribution> contributions;
+  // Initial gain of the pulse's scene, for the automatic AGC
+  Gain scene_gain;
   // Gain taken at this pulse's marker when it is CPI-first
   Gain gain;
 };
@@ -36,6 +38,11 @@ struct SamplePathConfig {
   Gain initial_gain;
   // A partly valid W group is zeroed whole and counts four gaps
   bool zero_partial_group = true;
+  // Automatic AGC (bit-true mode only): each CPI-first pulse takes its
+  // scene's initial gain when scene_first, and otherwise the update from the
+  // peak of the CPI before, towards agc_target
+  bool agc_automatic = false;
+  uint32_t agc_target = 0x4000;
 };
 
 struct PulseCounts {
@@ -52,10 +59,18 @@ struct SamplePathResult {
   std::map<uint32_t, int64_t> cpi_out_saturations;
   int64_t saturated_clocks = 0;
   std::vector<int64_t> marker_clocks;
+  // Gain applied at each pulse's marker, and the peak |s| of each CPI that
+  // ended at a CPI-first marker, in pulse order
+  std::vector<Gain> pulse_gains;
+  std::vector<uint64_t> cpi_peaks;
 };
 
 SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,
                                  const SamplePathConfig& config);
+
+// Automatic gain update from the peak P of a CPI and the target T, as the
+// AGC specification gives it with a table reciprocal and one Newton step
+Gain agc_update(uint64_t peak, uint32_t target, const Gain& current);
 
 // AGC output rounding and saturation of one real component
 int16_t agc_output(int64_t tree, const Gain& gain, bool* saturated);

@@ -9,6 +9,7 @@
 #include <cstdio>
 
 #include "Vprt_top.h"
+#include "Vprt_top___024root.h"
 #include "prt_scene_bt.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -258,6 +259,7 @@ void Env::tick() {
 
   // Inputs of this cycle
   AdcGroup g = converter.next();
+  if (stimulus && !in_reset_) stimulus(rel, g);
   top->i_adc_valid = g.valid;
   top->i_adc_ovr = g.ovr;
   for (int l = 0; l < kLanes; ++l) top->i_adc_data[l] = uint32_t(uint16_t(g.lane[l].re)) | (uint32_t(uint16_t(g.lane[l].im)) << 16);
@@ -297,6 +299,11 @@ void Env::tick() {
       for (int w = 0; w < 8; ++w) r.words[w] = top->o_record[w];
       records.push_back(r);
     }
+    // Internal scene path events, read through the model's root members
+    const Vprt_top___024root* root = top->rootp;
+    if (root->prt_top__DOT__count_timing & 1u) strobe_clocks.push_back(rel - 1);
+    if ((root->prt_top__DOT__compute_cmd >> 35) & 1u) compute_clocks.push_back(rel);
+    if (root->prt_top__DOT__set_done) set_done_clocks.push_back(rel);
     if (rel > 0 && top->o_dac_valid != 0xF) faults.push_back("o_dac_valid not all ones after reset");
   } else if (cycle_ > 0) {
     // Nothing is accepted or issued while in reset
@@ -350,6 +357,9 @@ void Env::reset(int cycles) {
   output.clear();
   records.clear();
   trigger.clear();
+  strobe_clocks.clear();
+  compute_clocks.clear();
+  set_done_clocks.clear();
 }
 
 uint32_t Env::read(uint32_t address, int* resp) {
@@ -526,7 +536,7 @@ std::vector<Contribution> scene_contributions(const Scene& scene, int64_t pulse_
 }
 
 SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::vector<PlanPulse>& pulses, Mode mode,
-                                 const Gain& gain) {
+                                 const Gain& gain, const AgcSetting& agc) {
   std::vector<PulsePlay> plays;
   SceneBitTrue scene_path(kBuild);
   for (const PlanPulse& p : pulses) {
@@ -538,6 +548,8 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
     play.gate_width = p.envelope ? p.gate_width : int(p.scene->gate_width);
     play.coarse = int(p.scene->coarse_delay);
     play.gain = p.gain;
+    play.scene_first = p.scene_index == 0;
+    play.scene_gain = {int(p.scene->agc_init_shift), p.scene->agc_init_fine};
     play.set.present = true;
     if (mode == Mode::BitTrue) {
       PulseCommand command;
@@ -554,6 +566,8 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
   config.build = kBuild;
   config.mode = mode;
   config.initial_gain = gain;
+  config.agc_automatic = agc.automatic;
+  config.agc_target = agc.target;
   return run_sample_path(input, plays, config);
 }
 

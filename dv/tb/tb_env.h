@@ -219,6 +219,15 @@ class Env {
   std::vector<OutputClock> output;
   std::vector<Record> records;
 
+  // Scene path events inside prt_top, on the same clock count: the pulse
+  // strobe (the clock before CNT_PULSES), compute commands and finished sets
+  std::vector<int64_t> strobe_clocks;
+  std::vector<int64_t> compute_clocks;
+  std::vector<int64_t> set_done_clocks;
+
+  // Converter override, given the clock since reset release and the group
+  std::function<void(int64_t, prt::AdcGroup&)> stimulus;
+
   // Reset release origin, on the free-running cycle count
   int64_t origin() const { return origin_; }
 
@@ -255,8 +264,15 @@ struct PlanPulse {
   prt::Gain gain{17, 0x8000};
 };
 
+// Automatic AGC towards target when automatic is set; a double-mode run
+// takes the gains of the bit-true run through PlanPulse::gain
+struct AgcSetting {
+  bool automatic = false;
+  uint32_t target = 0x4000;
+};
+
 prt::SamplePathResult expected_output(const std::vector<prt::AdcGroup>& input, const std::vector<PlanPulse>& pulses,
-                                      prt::Mode mode, const prt::Gain& gain);
+                                      prt::Mode mode, const prt::Gain& gain, const AgcSetting& agc = AgcSetting());
 
 using TestFunction = std::function<void(Env&)>;
 std::map<std::string, TestFunction>& registry();

@@ -5,7 +5,10 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <set>
 
+#include "prt_scene_double.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -1097,6 +1100,437 @@ void test_random_scenes(Env& env) { random_scenes(env, 12); }
 void test_nrmse_200(Env& env) { random_scenes(env, 200); }
 
 // =============================================================================
+// Update time
+// =============================================================================
+
+// A full scene of 64 targets of 4 scatterers of 8 paths, all in the window
+Scene full_scene(uint32_t id, std::mt19937& rng) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
+  Scene s = quiet_scene(id);
+  s.cpi_len = 8;
+  s.gate_width = 256;
+  for (int t = 0; t < kMaxTargets; ++t) {
+    add_echo(s, 100.0 + unit(rng) * (tap_delay_max(kBuild) - 400), 0.002);
+    s.target[t].vy = pick(-(1 << 20), 1 << 20);
+    s.target[t].priority = uint32_t(pick(0, 3));
+    s.target[t].scatterers = kMaxScatterers;
+    for (int k = 0; k < kMaxScatterers; ++k) {
+      ScatRec& r = s.scat[t * kMaxScatterers + k];
+      r.offset_x = pick(-(1 << 21), 1 << 21);
+      r.offset_y = pick(-(1 << 21), 1 << 21);
+      r.rcs_amp = uint32_t(pick(20000, 65535));
+      r.paths = kMaxPaths;
+      for (int p = 1; p < kMaxPaths; ++p) {
+        s.path_extra[(t * kMaxScatterers + k) * kMaxPaths + p] = uint32_t(pick(0, 8 << 20));
+      }
+    }
+  }
+  return s;
+}
+
+void test_update_time(Env& env) {
+  std::mt19937 rng(env.seed);
+  Scene s = full_scene(0x91, rng);
+  env.expect_eq("contributions in the scene", 2048, uint64_t(s.contribution_count()));
+  const int pulses = 10;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, pulses, int(s.pri), 0, rng);
+  env.run(first + int64_t(pulses) * s.pri + 3000 - int64_t(env.input.size()));
+
+  // The probe agrees with the timing specification: strobe at n_ref + 10
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  for (const PulseEvent& e : triggers.pulses) {
+    if (!e.triggered) continue;
+    int64_t want = e.ref + 10;
+    if (std::find(env.strobe_clocks.begin(), env.strobe_clocks.end(), want) == env.strobe_clocks.end()) {
+      env.error("no pulse strobe at clock " + std::to_string(want) + " for pulse " + std::to_string(e.pulse));
+    }
+  }
+
+  // Sets finish in command order, and each strobe's set is the next command
+  const auto& computes = env.compute_clocks;
+  const auto& done = env.set_done_clocks;
+  if (done.size() > computes.size()) env.error("more finished sets than compute commands");
+  int64_t worst = 0;
+  int64_t worst_compute = 0;
+  int measured = 0;
+  size_t next = 0;
+  for (int64_t strobe : env.strobe_clocks) {
+    while (next < computes.size() && computes[next] <= strobe) ++next;
+    if (next >= computes.size() || next >= done.size()) break;
+    if (done[next] < computes[next]) env.error("set done before its compute command");
+    worst = std::max(worst, done[next] - strobe);
+    worst_compute = std::max(worst_compute, done[next] - computes[next]);
+    ++measured;
+    ++next;
+  }
+  std::printf("update time: %d sets of %d contributions, worst %lld clocks from the pulse strobe, %lld from the "
+              "compute command (target at most %d)\n",
+              measured, s.contribution_count(), (long long)worst, (long long)worst_compute, kUpdateTargetClocks);
+  if (measured < pulses - 1) env.error("only " + std::to_string(measured) + " sets measured");
+  if (worst > kUpdateTargetClocks) env.error("update time above 2,600 clocks");
+  env.expect_eq("SET_LATE counter", 0, counter(env, 10));
+  env.expect_eq("SET_STALE counter", 0, counter(env, 11));
+}
+
+// =============================================================================
+// Carrier phase at 10 GHz
+// =============================================================================
+
+constexpr double kCarrierHz = 10e9;
+
+uint64_t k_phase_of(double carrier) {
+  return uint64_t(std::llround(2.0 * carrier / kLightSpeed * std::ldexp(1.0, 32)));
+}
+
+// One moving scatterer at range metres, placed in the window with the
+// coarse delay
+Scene phase_scene(uint32_t id, double range, std::mt19937& rng) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const int spc = samples_per_clock(kBuild);
+  Scene s = quiet_scene(id);
+  s.cpi_len = 8;
+  s.gate_width = 256;
+  s.k_phase = k_phase_of(kCarrierHz);
+  double programmed = range * samples_per_metre() - spc * kLatencyClocks;
+  double offset = 50.0 + unit(rng) * (tap_delay_max(kBuild) - 400);
+  int coarse = int(std::floor((programmed - offset) / spc));
+  s.coarse_delay = uint32_t(std::max(0, std::min(kCoarseMax, coarse)));
+  s.pri = uint32_t(std::max(3840, int(s.coarse_delay) + 4000));
+  add_echo(s, programmed, 0.3);
+  s.target[0].x = std::llround((unit(rng) - 0.5) * 0.2 * range * std::ldexp(1.0, 20));
+  s.target[0].vy = int32_t((unit(rng) - 0.5) * std::ldexp(1.0, 22));
+  s.target[0].vx = int32_t((unit(rng) - 0.5) * std::ldexp(1.0, 20));
+  if (kBuild == Build::M) {
+    for (int c = 0; c < kMaxChannels; ++c) s.chan_phase[c] = int32_t((unit(rng) - 0.5) * 65536.0);
+  }
+  return s;
+}
+
+void test_phase_error(Env& env) {
+  const int count = 10;
+  const int pulses = 5;
+  std::mt19937 rng(env.seed * 131 + 3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  env.converter.config.amplitude = 20000;
+  bring_up(env);
+  std::vector<Scene> scenes;
+  scenes.reserve(count);
+  std::vector<std::pair<int64_t, int64_t>> segments;
+  std::vector<int64_t> firsts;
+  for (int k = 0; k < count; ++k) {
+    double range = k == 0 ? 6400.0 : 100.0 + unit(rng) * 6300.0;
+    scenes.push_back(phase_scene(0x2000 + uint32_t(k), range, rng));
+    const Scene& s = scenes.back();
+    env.expect_eq("phase scene " + std::to_string(k), REASON_OK, env.load_scene(s, k % 2 ? kDescB : kDescA));
+    int64_t start = enable(env);
+    int64_t first = start + 4000;
+    for (int p = 0; p < pulses; ++p) env.trigger.at_cycle(first + int64_t(p) * s.pri, 700.0, 6);
+    env.run(first + int64_t(pulses) * s.pri + 2000 - int64_t(env.input.size()));
+    env.write(PRT_REG_CTRL, kManual);
+    int64_t end = int64_t(env.input.size());
+    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 40000)) {
+      env.error("block not idle after the disable");
+    }
+    segments.push_back({start, end});
+    firsts.push_back(first);
+  }
+  env.run(200);
+
+  std::vector<PlanPulse> plan;
+  uint32_t next_pulse = 0;
+  uint32_t next_cpi = 0;
+  for (int k = 0; k < count; ++k) {
+    std::vector<uint8_t> levels(size_t(segments[size_t(k)].second), 0);
+    for (int64_t n = segments[size_t(k)].first; n < segments[size_t(k)].second; ++n) {
+      levels[size_t(n)] = env.trigger_levels[size_t(n)];
+    }
+    TriggerConfig c = trigger_config(scenes[size_t(k)], firsts[size_t(k)]);
+    c.first_pulse = next_pulse;
+    c.first_cpi = next_cpi;
+    TriggerResult r = decide_triggers(levels, c);
+    for (const PulseEvent& e : r.pulses) {
+      PlanPulse p;
+      p.event = e;
+      p.scene = &scenes[size_t(k)];
+      p.scene_index = int64_t(e.pulse - next_pulse);
+      plan.push_back(p);
+    }
+    if (!r.pulses.empty()) {
+      next_pulse = r.pulses.back().pulse + 1;
+      next_cpi = r.pulses.back().cpi + 1;
+    }
+  }
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+
+  // Phase of each contribution: the angle between the output and the
+  // double-precision echo over the pulse, per channel
+  const int chans = channels(kBuild);
+  double sum_square = 0.0;
+  double worst = 0.0;
+  int measured = 0;
+  for (size_t i = 0; i < dbl.marker_clocks.size(); ++i) {
+    int64_t from = dbl.marker_clocks[i];
+    int64_t to = i + 1 < dbl.marker_clocks.size() ? dbl.marker_clocks[i + 1] : int64_t(env.output.size());
+    to = std::min<int64_t>({to, int64_t(env.output.size()), int64_t(dbl.out_double.size())});
+    for (int c = 0; c < chans; ++c) {
+      std::complex<double> cross = 0.0;
+      double power = 0.0;
+      for (int64_t m = from; m < to; ++m) {
+        for (int l = 0; l < kLanes; ++l) {
+          if (chans > 1 && l != c) continue;
+          std::complex<double> want = dbl.out_double[size_t(m)][l];
+          const Cplx16& seen = env.output[size_t(m)].dac.lane[l];
+          cross += std::complex<double>(seen.re, seen.im) * std::conj(want);
+          power += std::norm(want);
+        }
+      }
+      if (power < 1e6) {
+        env.error("pulse " + std::to_string(plan[i].event.pulse) + " has no echo to measure");
+        continue;
+      }
+      double degrees = std::arg(cross) * 180.0 / M_PI;
+      sum_square += degrees * degrees;
+      worst = std::max(worst, std::fabs(degrees));
+      ++measured;
+    }
+  }
+  double rms = measured ? std::sqrt(sum_square / measured) : 0.0;
+  std::printf("carrier phase at 10 GHz: %d contributions of %d scenes up to 6.4 km, error %.5f deg RMS, %.5f deg "
+              "worst (target at most 0.05 deg RMS)\n",
+              measured, count, rms, worst);
+  if (measured < count * pulses * chans) env.error("fewer contributions measured than issued");
+  if (rms > 0.05) env.error("carrier phase error above 0.05 deg RMS");
+}
+
+// =============================================================================
+// Range and Doppler of a captured CPI
+// =============================================================================
+
+std::string script_path(const char* name) {
+  std::string here = __FILE__;
+  size_t slash = here.rfind('/');
+  std::string folder = slash == std::string::npos ? std::string(".") : here.substr(0, slash);
+  return folder + "/../tests/" + name;
+}
+
+void write_iq(const std::string& path, const std::vector<std::complex<double>>& data) {
+  std::vector<int16_t> words;
+  words.reserve(2 * data.size());
+  for (const auto& v : data) {
+    words.push_back(int16_t(std::max(-32768.0, std::min(32767.0, std::round(v.real())))));
+    words.push_back(int16_t(std::max(-32768.0, std::min(32767.0, std::round(v.imag())))));
+  }
+  FILE* f = std::fopen(path.c_str(), "wb");
+  if (!f) return;
+  std::fwrite(words.data(), sizeof(int16_t), words.size(), f);
+  std::fclose(f);
+}
+
+void test_range_doppler(Env& env) {
+  const int spc = samples_per_clock(kBuild);
+  const double sample_rate = kClockHz * spc;
+  const double bandwidth = kBuild == Build::W ? 300e6 : 150e6;
+  const int chirp_clocks = 128;
+  const int chirp_samples = chirp_clocks * spc;
+  const int pulses = 32;
+  const int samples = kBuild == Build::W ? 4096 : 2048;
+  const double lambda = kLightSpeed / kCarrierHz;
+
+  Scene s = quiet_scene(0x92);
+  s.cpi_len = pulses;
+  s.gate_width = chirp_clocks + 40;
+  s.k_phase = k_phase_of(kCarrierHz);
+  const double pri_s = s.pri / kClockHz;
+  const double velocity_cell = lambda / (2.0 * pri_s * pulses);
+
+  // Three targets apart in range and Doppler, the farthest first so that it
+  // sets the amplitude scale, and the others brought to its level
+  const double delays[3] = {0.70 * samples, 0.45 * samples + 0.37, 0.15 * samples + 0.81};
+  const double bins[3] = {-7.3, 3.6, 11.2};
+  double far = 0.0;
+  std::vector<std::pair<double, double>> truth;
+  for (int t = 0; t < 3; ++t) {
+    add_echo(s, delays[t], 0.25);
+    double range = double(s.target[t].y) / std::ldexp(1.0, 20);
+    if (t == 0) far = range;
+    s.target[t].rcs_amp = uint32_t(std::round(65535.0 * (range / far) * (range / far)));
+    double velocity = -bins[t] * velocity_cell;
+    s.target[t].vy = int32_t(std::llround(velocity / kClockHz * std::ldexp(1.0, 40)));
+    truth.push_back({range, double(s.target[t].vy) * kClockHz * std::ldexp(1.0, -40)});
+  }
+
+  // LFM chirp of every pulse, placed inside the gate
+  std::vector<std::complex<double>> chirp(static_cast<size_t>(chirp_samples));
+  for (int n = 0; n < chirp_samples; ++n) {
+    double t = (n - chirp_samples / 2.0) / sample_rate;
+    double rate = bandwidth / (chirp_samples / sample_rate);
+    chirp[size_t(n)] = 8000.0 * std::polar(1.0, M_PI * rate * t * t);
+  }
+  std::mt19937 rng(env.seed);
+  env.converter.config.amplitude = 0;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  std::vector<int64_t> starts;
+  for (int p = 0; p < pulses; ++p) {
+    env.trigger.at_cycle(first + int64_t(p) * s.pri, 600.0, 6);
+    starts.push_back(first + int64_t(p) * s.pri + s.gate_delay + 16);
+  }
+  env.stimulus = [&](int64_t clock, AdcGroup& g) {
+    for (int64_t start : starts) {
+      if (clock < start || clock >= start + chirp_clocks) continue;
+      for (int l = 0; l < kLanes; ++l) {
+        int n = int(clock - start) * spc + (spc > 1 ? l : 0);
+        std::complex<double> v = chirp[size_t(n)];
+        g.lane[size_t(l)] = {int16_t(std::lround(v.real())), int16_t(std::lround(v.imag()))};
+      }
+    }
+  };
+  env.run(first + int64_t(pulses) * s.pri + 3000 - int64_t(env.input.size()));
+  env.stimulus = nullptr;
+
+  // The echo must also match the models
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "LFM echo");
+
+  // Reference: the gated input of the first pulse, which must hold the chirp
+  std::vector<std::complex<double>> reference;
+  if (plan.empty()) {
+    env.error("no pulse issued");
+    return;
+  }
+  int64_t gate = plan[0].event.ref + s.gate_delay;
+  double energy = 0.0;
+  for (int64_t n = gate; n < gate + int64_t(s.gate_width); ++n) {
+    for (int l = 0; l < spc; ++l) {
+      const Cplx16& v = env.input[size_t(n)].lane[size_t(l)];
+      reference.push_back({double(v.re), double(v.im)});
+      energy += std::norm(reference.back());
+    }
+  }
+  if (energy < 0.99 * 64e6 * chirp_samples) env.error("chirp not inside the gate");
+
+  // Capture from each output marker, channel-major per sample
+  const int chans = channels(kBuild);
+  std::vector<int64_t> markers;
+  for (size_t m = 0; m < env.output.size(); ++m) {
+    if (env.output[m].dac.pulse_marker) markers.push_back(int64_t(m));
+  }
+  if (int(markers.size()) < pulses) {
+    env.error("only " + std::to_string(markers.size()) + " pulses at the output");
+    return;
+  }
+  std::vector<std::complex<double>> capture;
+  for (int p = 0; p < pulses; ++p) {
+    for (int n = 0; n < samples; ++n) {
+      int64_t m = markers[size_t(p)] + n / spc;
+      for (int c = 0; c < chans; ++c) {
+        int lane = spc > 1 ? n % spc : c;
+        const Cplx16& v = env.output[size_t(m)].dac.lane[size_t(lane)];
+        capture.push_back({double(v.re), double(v.im)});
+      }
+    }
+  }
+
+  std::string folder = "range_doppler_" + std::string(kBuild == Build::W ? "w" : "m");
+  if (std::system(("mkdir -p " + folder).c_str()) != 0) env.error("cannot make " + folder);
+  write_iq(folder + "/capture.bin", capture);
+  write_iq(folder + "/reference.bin", reference);
+  FILE* meta = std::fopen((folder + "/capture.json").c_str(), "w");
+  if (!meta) {
+    env.error("cannot write the capture description");
+    return;
+  }
+  std::fprintf(meta,
+               "{\"sample_rate_hz\": %.6f, \"carrier_hz\": %.6f, \"bandwidth_hz\": %.6f, \"pri_s\": %.12e,\n"
+               " \"pulses\": %d, \"samples\": %d, \"channels\": %d, \"delay_offset_samples\": %d,\n"
+               " \"data\": \"capture.bin\", \"reference\": \"reference.bin\", \"reference_samples\": %zu,\n"
+               " \"targets\": [",
+               sample_rate, kCarrierHz, bandwidth, pri_s, pulses, samples, chans,
+               spc * (kLatencyClocks + int(s.coarse_delay)), reference.size());
+  for (size_t t = 0; t < truth.size(); ++t) {
+    std::fprintf(meta, "%s{\"range_m\": %.6f, \"velocity_mps\": %.6f}", t ? ", " : "", truth[t].first,
+                 truth[t].second);
+  }
+  std::fprintf(meta, "]}\n");
+  std::fclose(meta);
+
+  std::fflush(stdout);
+  std::string command = "python3 " + script_path("range_doppler.py") + " " + folder + "/capture.json";
+  int status = std::system(command.c_str());
+  if (status != 0) env.error("range and Doppler check failed (" + command + ")");
+}
+
+// =============================================================================
+// Automatic AGC
+// =============================================================================
+
+void test_agc_auto(Env& env) {
+  Scene s = quiet_scene(0x93);
+  s.cpi_len = 2;
+  s.gate_width = 600;
+  s.agc_init_shift = 16;
+  s.agc_init_fine = 0x6000;
+  add_echo(s, 300.25, 0.2);
+  add_echo(s, 1100.5, 0.1);
+  const uint32_t target = 0x3000;
+  const int pulses = 10;
+  std::mt19937 rng(env.seed);
+  env.converter.config.amplitude = 3000;
+  bring_up(env);
+  env.write(PRT_REG_AGC_TARGET, target);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  env.write(PRT_REG_CTRL, (PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT) | PRT_CTRL_ENABLE);
+  int64_t first = int64_t(env.input.size()) + kFirstTriggerDelay;
+  periodic(env, first, pulses, int(s.pri), 0, rng);
+
+  // Input steps up in CPI 2 and down in CPI 4, in the gap before each
+  env.run(first + 4 * int64_t(s.pri) - 100 - int64_t(env.input.size()));
+  env.converter.config.amplitude = 24000;
+  env.run(first + 8 * int64_t(s.pri) - 100 - int64_t(env.input.size()));
+  env.converter.config.amplitude = 9000;
+  env.run(first + int64_t(pulses) * s.pri + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  AgcSetting agc;
+  agc.automatic = true;
+  agc.target = target;
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, agc);
+  env.compare(bit, 0, int64_t(env.output.size()), "automatic AGC, bit-true");
+  for (size_t i = 0; i < plan.size(); ++i) plan[i].gain = bit.pulse_gains[i];
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "automatic AGC");
+
+  // Gain of every CPI in its record
+  std::set<std::pair<int, uint32_t>> gains;
+  for (size_t i = 0; i < plan.size(); ++i) {
+    if (!plan[i].event.cpi_first) continue;
+    const Gain& g = bit.pulse_gains[i];
+    gains.insert({g.shift, g.fine});
+    std::printf("CPI %u: gain shift %d fine 0x%04x\n", plan[i].event.cpi, g.shift, g.fine);
+    for (const Record& rec : env.records) {
+      RecordFields f = fields(rec);
+      if (f.cpi != plan[i].event.cpi) continue;
+      env.expect_eq("record gain_shift of CPI " + std::to_string(f.cpi), uint64_t(g.shift), f.gain_shift);
+      env.expect_eq("record gain_fine of CPI " + std::to_string(f.cpi), g.fine, f.gain_fine);
+    }
+  }
+  if (gains.size() < 3) env.error("stimulus does not step the gain");
+  if (bit.pulse_gains.empty() || bit.pulse_gains[0].shift != 16 || bit.pulse_gains[0].fine != 0x6000) {
+    env.error("first CPI does not take the scene's initial gain in the model");
+  }
+}
+
+// =============================================================================
 // Registry
 // =============================================================================
 
@@ -1127,6 +1561,10 @@ Register r24("reset_output_quiet", test_reset_output_quiet);
 Register r25("group_corners", test_group_corners);
 Register r26("random_scenes", test_random_scenes);
 Register r27("nrmse_200", test_nrmse_200);
+Register r28("update_time", test_update_time);
+Register r29("phase_error", test_phase_error);
+Register r30("range_doppler", test_range_doppler);
+Register r31("agc_auto", test_agc_auto);
 
 }  // namespace
 }  // namespace tb
