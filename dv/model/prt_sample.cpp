@@ -107,13 +107,55 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   const int64_t samples = clocks * spc;
   SamplePathResult result;
 
+  // DC tracker per lane and component, updated outside the gates by good
+  // samples; group m subtracts the estimate after the update by group m - 3
+  std::vector<AdcGroup> corrected;
+  if (config.dc_enable) {
+    std::vector<uint8_t> in_gate(size_t(clocks), 0);
+    for (const PulsePlay& p : pulses) {
+      for (int64_t n = std::max<int64_t>(0, p.gate_start); n < p.gate_start + p.gate_width && n < clocks; ++n) {
+        in_gate[size_t(n)] = 1;
+      }
+    }
+    const int shift = config.dc_shift;
+    auto estimate = [&](int64_t a) {
+      int64_t rounded = shift >= 1 ? (a + (int64_t(1) << (shift - 1))) >> shift : a;
+      return sat_signed(rounded, kSampleW);
+    };
+    corrected = input;
+    std::array<int64_t, 2 * kLanes> acc{};
+    std::vector<std::array<int64_t, 2 * kLanes>> history(static_cast<size_t>(clocks));
+    for (int64_t m = 0; m < clocks; ++m) {
+      const AdcGroup& g = input[size_t(m)];
+      for (int l = 0; l < kLanes; ++l) {
+        bool good = config.build == Build::W ? g.valid == 0xF : ((g.valid >> l) & 1u) != 0;
+        for (int part = 0; part < 2; ++part) {
+          const int index = 2 * l + part;
+          int64_t x = part ? g.lane[l].im : g.lane[l].re;
+          int64_t dc = m >= 3 ? estimate(history[size_t(m - 3)][size_t(index)]) : 0;
+          int16_t y = int16_t(sat_signed(x - dc, kSampleW));
+          if (part) {
+            corrected[size_t(m)].lane[l].im = y;
+          } else {
+            corrected[size_t(m)].lane[l].re = y;
+          }
+          if (good && !in_gate[size_t(m)] && m >= config.dc_from) {
+            acc[size_t(index)] = acc[size_t(index)] - (acc[size_t(index)] >> shift) + x;
+          }
+        }
+      }
+      history[size_t(m)] = acc;
+    }
+  }
+  const std::vector<AdcGroup>& source = config.dc_enable ? corrected : input;
+
   // Gate, valid and overrange checks
   std::vector<std::vector<std::complex<int64_t>>> gated(chans, std::vector<std::complex<int64_t>>(samples));
   for (const PulsePlay& p : pulses) {
     PulseCounts& counts = result.pulse_counts[p.pulse];
     for (int64_t n = p.gate_start; n < p.gate_start + p.gate_width && n < clocks; ++n) {
       if (n < 0) continue;
-      const AdcGroup& g = input[size_t(n)];
+      const AdcGroup& g = source[size_t(n)];
       bool partial = config.build == Build::W && g.valid != 0 && g.valid != 0xF;
       if (partial) ++counts.lane_mismatch;
       for (int l = 0; l < kLanes; ++l) {

@@ -43,6 +43,10 @@ struct SamplePathConfig {
   // peak of the CPI before, towards agc_target
   bool agc_automatic = false;
   uint32_t agc_target = 0x4000;
+  // DC tracker with its shift, updated by groups from dc_from on
+  bool dc_enable = false;
+  int dc_shift = 0;
+  int64_t dc_from = 0;
 };
 
 struct PulseCounts {

@@ -536,7 +536,7 @@ std::vector<Contribution> scene_contributions(const Scene& scene, int64_t pulse_
 }
 
 SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::vector<PlanPulse>& pulses, Mode mode,
-                                 const Gain& gain, const AgcSetting& agc) {
+                                 const Gain& gain, const PathSetting& setting) {
   std::vector<PulsePlay> plays;
   SceneBitTrue scene_path(kBuild);
   for (const PlanPulse& p : pulses) {
@@ -566,8 +566,11 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
   config.build = kBuild;
   config.mode = mode;
   config.initial_gain = gain;
-  config.agc_automatic = agc.automatic;
-  config.agc_target = agc.target;
+  config.agc_automatic = setting.agc_automatic;
+  config.agc_target = setting.agc_target;
+  config.dc_enable = setting.dc_enable;
+  config.dc_shift = setting.dc_shift;
+  config.dc_from = setting.dc_from;
   return run_sample_path(input, plays, config);
 }
 

@@ -264,15 +264,19 @@ struct PlanPulse {
   prt::Gain gain{17, 0x8000};
 };
 
-// Automatic AGC towards target when automatic is set; a double-mode run
-// takes the gains of the bit-true run through PlanPulse::gain
-struct AgcSetting {
-  bool automatic = false;
-  uint32_t target = 0x4000;
+// Automatic AGC towards agc_target, and the DC tracker from input clock
+// dc_from on; a double-mode run takes the gains of the bit-true run through
+// PlanPulse::gain
+struct PathSetting {
+  bool agc_automatic = false;
+  uint32_t agc_target = 0x4000;
+  bool dc_enable = false;
+  int dc_shift = 0;
+  int64_t dc_from = 0;
 };
 
 prt::SamplePathResult expected_output(const std::vector<prt::AdcGroup>& input, const std::vector<PlanPulse>& pulses,
-                                      prt::Mode mode, const prt::Gain& gain, const AgcSetting& agc = AgcSetting());
+                                      prt::Mode mode, const prt::Gain& gain, const PathSetting& setting = PathSetting());
 
 using TestFunction = std::function<void(Env&)>;
 std::map<std::string, TestFunction>& registry();

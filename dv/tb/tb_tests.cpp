@@ -1501,9 +1501,9 @@ void test_agc_auto(Env& env) {
   TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
   const Scene* sp = &s;
   auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
-  AgcSetting agc;
-  agc.automatic = true;
-  agc.target = target;
+  PathSetting agc;
+  agc.agc_automatic = true;
+  agc.agc_target = target;
   SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, agc);
   env.compare(bit, 0, int64_t(env.output.size()), "automatic AGC, bit-true");
   for (size_t i = 0; i < plan.size(); ++i) plan[i].gain = bit.pulse_gains[i];
@@ -1528,6 +1528,58 @@ void test_agc_auto(Env& env) {
   if (bit.pulse_gains.empty() || bit.pulse_gains[0].shift != 16 || bit.pulse_gains[0].fine != 0x6000) {
     env.error("first CPI does not take the scene's initial gain in the model");
   }
+}
+
+// =============================================================================
+// DC tracker
+// =============================================================================
+
+void test_dc_offset(Env& env) {
+  Scene s = quiet_scene(0x94);
+  s.cpi_len = 4;
+  s.gate_width = 500;
+  add_echo(s, 200.5, 0.2);
+  add_echo(s, 900.25, 0.1);
+  const int shift = 7;
+  const int pulses = 8;
+  std::mt19937 rng(env.seed);
+  env.converter.config.amplitude = 0;
+  env.converter.config.gap_rate = 0.002;
+  env.converter.config.partial_rate = 0.002;
+  bring_up(env);
+  env.write(PRT_REG_DC_CFG, shift);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t enabled = enable(env, PRT_CTRL_DC_ENABLE);
+  int64_t first = enabled + kFirstTriggerDelay;
+  periodic(env, first, pulses, int(s.pri), 0, rng);
+
+  // Offsets per lane and component start from a zero input, so that the
+  // first tracked group needs no exact clock
+  const int64_t on = enabled + 200;
+  env.stimulus = [&](int64_t clock, AdcGroup& g) {
+    if (clock < on) return;
+    for (int l = 0; l < kLanes; ++l) {
+      g.lane[size_t(l)].re = int16_t(g.lane[size_t(l)].re + 2500 + 300 * l);
+      g.lane[size_t(l)].im = int16_t(g.lane[size_t(l)].im - 1800 + 250 * l);
+    }
+  };
+  env.run(on - int64_t(env.input.size()));
+  env.converter.config.amplitude = 3000;
+  env.run(first + int64_t(pulses) * s.pri + 3000 - int64_t(env.input.size()));
+  env.stimulus = nullptr;
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  PathSetting dc;
+  dc.dc_enable = true;
+  dc.dc_shift = shift;
+  dc.dc_from = enabled;
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, dc);
+  env.compare(bit, 0, int64_t(env.output.size()), "DC offset removed, bit-true");
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity, dc);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "DC offset removed");
+  check_log(env, expected_log(triggers, dbl));
 }
 
 // =============================================================================
@@ -1565,6 +1617,7 @@ Register r28("update_time", test_update_time);
 Register r29("phase_error", test_phase_error);
 Register r30("range_doppler", test_range_doppler);
 Register r31("agc_auto", test_agc_auto);
+Register r32("dc_offset", test_dc_offset);
 
 }  // namespace
 }  // namespace tb
