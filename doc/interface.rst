@@ -399,11 +399,15 @@ CRC (1)    The CRC beat does not match
 RANGE (5)  ``magic`` differs, or any field is outside the range in 4.2 to 4.4
 BUDGET (2) 256 + max(scatterers, ceil(contributions / 2)) > PRI_min
 WINDOW (3) gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
-STEP (4)   With a scene A active: PRI_min(A) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A) − D(new)
+STEP (4)   With a scene A active: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
 =========  =======================================================================
 
 PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
 (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
+compares the last pulse of the active scene with the first pulse of the new
+one, which follows it by the new scene's PRI_min because the flywheel takes
+the new PRI from the first pulse of the new scene. Its second term keeps the
+two gates apart at the ingress. STEP
 is skipped when the new scene becomes active at once. BUSY leaves a running
 fetch untouched; its result replaces the BUSY result when it finishes. Within
 the ranges of 4.2 the BUDGET rule cannot fail (at most 1,280 clocks against a

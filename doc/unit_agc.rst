@@ -186,6 +186,7 @@ Port                    Dir    Type                   Description
 ``i_gain_shift``        in     6 bits                 Gain of the output group
 ``i_gain_fine``         in     16 bits                Gain of the output group
 ``i_idle``              in     logic                  Timing idle, nothing in flight
+``i_flush``             in     logic                  Flush after a drain
 ``o_record_valid``      out    logic                  Record strobe, one clock
 ``o_record``            out    ``status_rec_t``       Record of the CPI that ended
 ======================  =====  =====================  ==========================================
@@ -236,11 +237,13 @@ clock.
 
 A record is emitted when an open CPI is closed, with ``o_record_valid`` high
 for one clock. A CPI closes when the next one opens (the record is valid in
-the clock after that marker) or when ``i_idle`` has been high for 2,084
+the clock after that marker) or when the unit has been idle for 2,084
 consecutive clocks (``WINDOW_CLOCKS`` + ``LAT_TAPS`` + ``LAT_AGC``, the
 longest time the last window takes to leave the output after the pulses
 stop), in which case the record is valid in the clock after the last of
-them. ``broken`` is set when a lock loss was reported for the CPI or when
+them. The unit is idle while ``i_idle`` is high, and also from an
+``i_flush`` until the next marker leaves the output, because a loss of lock
+drains and flushes while the block stays enabled. ``broken`` is set when a lock loss was reported for the CPI or when
 ``pulses`` differs from the ``cpi_len`` of the CPI's scene, sampled at its
 first marker. ``o_record`` holds its value until the next record.
 

@@ -264,7 +264,7 @@ CRC         Inverted CRC register differs from beat 1,576 bits 31:0
 RANGE       Any condition of 5.2
 BUDGET      ``UPDATE_OVERHEAD_CLOCKS`` + max(S, ceil(C / 2)) + ``early`` > ``pri``
 WINDOW      ``gate_delay`` + ``arm_window`` + ``gate_width`` + 2,048 + G + ``early`` > ``pri``
-STEP        ``pri``\ (A) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (A)
+STEP        ``pri``\ (new) + ``gate_delay``\ (new) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (new), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + ``early``\ (new)
 ==========  ==============================================================================================
 
 S is the number of used scatterers and C the number of contributions. Target

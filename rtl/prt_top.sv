@@ -482,6 +482,7 @@ module prt_top
     .i_gain_shift       (gain_shift),
     .i_gain_fine        (gain_fine),
     .i_idle             (timing_idle),
+    .i_flush            (flush),
     .o_record_valid     (record_valid),
     .o_record           (record)
   );

@@ -257,10 +257,15 @@ int check_fields(const Scene& s, const CheckContext& context) {
 
   // Step against the active scene, unless the new one activates at once
   if (context.scene_active && !context.activates_at_once) {
+    // The new scene's first pulse follows the active scene's last by the
+    // new PRI_min (Interface specification, section 4.5)
     const Scene& a = context.active;
-    long need = long(a.gate_delay) + a.arm_window + a.gate_width + kWindowClocks + kGuardClocks +
-                long(a.coarse_delay) - long(s.coarse_delay);
-    if (long(a.pri_min()) < need) return REASON_STEP;
+    long tail = long(a.gate_delay) + a.arm_window + a.gate_width;
+    long lead = long(s.pri_min()) + s.gate_delay;
+    if (lead + long(s.coarse_delay) < tail + kWindowClocks + kGuardClocks + long(a.coarse_delay)) {
+      return REASON_STEP;
+    }
+    if (lead < tail) return REASON_STEP;
   }
   return REASON_OK;
 }

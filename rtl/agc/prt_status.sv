@@ -21,6 +21,7 @@ module prt_status
     input logic            [GAIN_SHIFT_W-1:0] i_gain_shift,
     input logic            [ GAIN_FINE_W-1:0] i_gain_fine,
     input logic                               i_idle,
+    input logic                               i_flush,
 
     output logic        o_record_valid,
     output status_rec_t o_record
@@ -219,6 +220,8 @@ module prt_status
   logic [GAIN_SHIFT_W-1:0] open_gain_shift_r;
   logic [ GAIN_FINE_W-1:0] open_gain_fine_r;
   logic [     DRAIN_W-1:0] idle_count_r;
+  logic                    drained_r;
+  logic                    idle;
   logic                    drain_done;
   logic                    opens;
   logic                    closes;
@@ -227,13 +230,27 @@ module prt_status
   assign open_bank = i_out_marker.info.bank;
   assign opens = i_out_marker.valid
                && (i_out_marker.info.cpi_first || !open_r || (i_out_marker.info.cpi != open_cpi_r));
-  assign drain_done = i_idle && (idle_count_r == DRAIN_W'(DRAIN_CLOCKS - 1));
+  assign drain_done = idle && (idle_count_r == DRAIN_W'(DRAIN_CLOCKS - 1));
   assign closes = open_r && (opens || drain_done);
+
+  // A loss of lock drains and flushes while the block stays enabled, so the
+  // flush also counts as idle until the next pulse leaves the output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_r <= 1'b0;
+    end else if (i_out_marker.valid) begin
+      drained_r <= 1'b0;
+    end else if (i_flush) begin
+      drained_r <= 1'b1;
+    end
+  end
+
+  assign idle = i_idle || drained_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_count_r <= '0;
-    end else if (!i_idle) begin
+    end else if (!idle) begin
       idle_count_r <= '0;
     end else if (idle_count_r != DRAIN_W'(DRAIN_CLOCKS)) begin
       idle_count_r <= idle_count_r + 1'b1;

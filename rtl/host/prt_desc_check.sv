@@ -139,6 +139,9 @@ module prt_desc_check
   logic [          SUM_W-1:0] budget_need_r;
   logic [          SUM_W-1:0] step_partial_r;
   logic [          SUM_W-1:0] step_need_r;
+  logic [          SUM_W-1:0] gate_second_r;
+  logic [          SUM_W-1:0] gate_left_r;
+  logic [          SUM_W-1:0] gate_need_r;
   logic                       window_ok_r;
   logic                       budget_ok_r;
   logic                       step_ok_r;
@@ -173,10 +176,15 @@ module prt_desc_check
           + SUM_W'(WINDOW_FIXED);
       budget_load_r <= (CONTRIB_TOTAL_W'(scat_total_r) > half_contrib)
                        ? CONTRIB_TOTAL_W'(scat_total_r) : half_contrib;
+      // The first pulse of the new scene follows the last of the active one
+      // by the new scene's PRI less its early window
       step_first_r <= SUM_W'(i_scene_active.gate_delay) + SUM_W'(i_scene_active.arm_window);
-      step_second_r <= SUM_W'(i_scene_active.gate_width) + SUM_W'(i_scene_active.early)
+      step_second_r <= SUM_W'(i_scene_active.gate_width) + SUM_W'(i_scene_new.early)
           + SUM_W'(WINDOW_FIXED);
-      step_left_r <= SUM_W'(i_scene_active.pri) + SUM_W'(i_scene_new.coarse_delay);
+      step_left_r <= SUM_W'(i_scene_new.pri) + SUM_W'(i_scene_new.gate_delay)
+          + SUM_W'(i_scene_new.coarse_delay);
+      gate_second_r <= SUM_W'(i_scene_active.gate_width) + SUM_W'(i_scene_new.early);
+      gate_left_r <= SUM_W'(i_scene_new.pri) + SUM_W'(i_scene_new.gate_delay);
     end
   end
 
@@ -187,6 +195,7 @@ module prt_desc_check
       budget_need_r <= SUM_W'(budget_load_r) + SUM_W'(i_scene_new.early)
           + SUM_W'(UPDATE_OVERHEAD_CLOCKS);
       step_partial_r <= step_first_r + step_second_r;
+      gate_need_r <= step_first_r + gate_second_r;
     end
   end
 
@@ -202,7 +211,7 @@ module prt_desc_check
   // Stage 4: step rule against the active scene
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
-      step_ok_r <= (step_left_r >= step_need_r);
+      step_ok_r <= (step_left_r >= step_need_r) && (gate_left_r >= gate_need_r);
     end
   end
 

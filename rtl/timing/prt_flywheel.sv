@@ -88,6 +88,7 @@ module prt_flywheel
   logic                          compute_req_nxt;
   number_t                       compute_num_r;
   logic                          activated_r;
+  logic                          unissued_first_r;
 
   logic        [GATE_WAIT_W-1:0] gate_wait_r;
   logic        [GATE_WAIT_W-1:0] gate_wait_nxt;
@@ -331,23 +332,33 @@ module prt_flywheel
     if (!i_rst_n) begin
       compute_req_r <= 1'b0;
       compute_num_r <= '0;
-      activated_r   <= 1'b0;
-      next_info_r   <= '0;
-      next_index_r  <= '0;
-      last_info_r   <= '0;
-      any_issued_r  <= 1'b0;
+      activated_r <= 1'b0;
+      unissued_first_r <= 1'b0;
+      next_info_r <= '0;
+      next_index_r <= '0;
+      last_info_r <= '0;
+      any_issued_r <= 1'b0;
       o_compute_cmd <= '0;
-      o_scene_swap  <= 1'b0;
+      o_scene_swap <= 1'b0;
     end else begin
       compute_req_r <= compute_req_nxt;
       if (start || strobe) begin
         compute_num_r <= request_num;
       end
 
+      // A flushed scene-first set that was never played hands its flag to the
+      // prime after the drain, so the new scene still starts from its own
+      // gain, clutter and noise state
       if (compute_fire) begin
         activated_r <= 1'b0;
-      end else if (i_scene_activated) begin
+      end else if (i_scene_activated || (drain_done && unissued_first_r)) begin
         activated_r <= 1'b1;
+      end
+
+      if (compute_fire) begin
+        unissued_first_r <= compute_info.scene_first;
+      end else if (strobe) begin
+        unissued_first_r <= 1'b0;
       end
 
       if (compute_fire) begin

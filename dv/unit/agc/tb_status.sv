@@ -41,6 +41,7 @@ module tb_status;
       .i_gain_shift     (gain_shift),
       .i_gain_fine      (gain_fine),
       .i_idle           (idle),
+      .i_flush          (1'b0),
       .o_record_valid   (record_valid),
       .o_record         (record)
   );
