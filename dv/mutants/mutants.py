@@ -182,9 +182,13 @@ def run_one(args, row):
     path = os.path.join(work, "rtl", row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
+    # A line that moved since the draw is found by its text, if it is unique
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return row, "line-gone"
+        matches = [i for i, text in enumerate(lines) if row["old"] in text]
+        if len(matches) != 1:
+            return row, "line-gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
