@@ -309,3 +309,41 @@ section 4.2, because RANGE is reported first and the largest update time
 (1,280 clocks) is below the smallest PRI_min (3,456 clocks). Both stay in the
 RTL as the specification asks, and both are listed in the exclusion file
 with this reason. The count of the cover point is still printed.
+
+7 Results
+=========
+
+The figures below were measured with ``dv/coverage/coverage.py`` on both
+builds. The top-level test list is not part of them, because its coverage
+build at ``-O1`` did not finish within the run (one generated file of
+``prt_top`` compiled for more than 24 minutes on a loaded machine). The
+first row counts the unit testbenches and coarse delay tests that existed
+before the coverage testbenches, and the second adds the tables and grouper
+coverage testbenches. Both use the same exclusions.
+
+The following table gives the totals.
+
+=============================================  ===========  ===========
+Run                                            Lines        Branches
+=============================================  ===========  ===========
+Unit testbenches and coarse delay tests        82.5 %       80.3 %
+The same with the coverage testbenches         98.1 %       97.9 %
+=============================================  ===========  ===========
+
+The following table gives the units below 95 % in the second run, with the
+parts left uncovered.
+
+=========  ======  ========  ==========================================================
+Unit       Lines   Branches  Uncovered
+=========  ======  ========  ==========================================================
+timing     84.8 %  86.3 %    Flywheel and glitch filter arms reached only by the
+                             top-level trigger tests
+host       93.9 %  91.4 %    Register read and write arms of most registers, path
+                             count above 8 (RANGE), BUDGET on the scatterer count
+ingress    94.4 %  89.6 %    DC estimate saturation, DC tracking disabled, gate
+                             commands that overlap a running gate
+=========  ======  ========  ==========================================================
+
+Cover points not hit by the unit testbenches are ``agc_cpi_frozen``,
+``host_record`` and ``log_push_and_pop``. Their stimulus is in the top-level
+test list (frozen gain mode, status records and log reads during traffic).
