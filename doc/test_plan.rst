@@ -51,6 +51,7 @@ AGC sum                ``tb_agc_sum``      W       One run
 Status record          ``tb_status``       W       One run
 Tables and rotation    ``tb_tables_cov``   W       One run
 Grouper coverage       ``tb_group_cov``    W, M    One run
+AGC coverage           ``tb_agc_cov``      W       One run
 =====================  ==================  ======  ==========================================
 
 A folder ``dv/unit/<unit>_cov/`` holds a testbench added for coverage. Its
@@ -153,7 +154,8 @@ Flush after disable or loss of lock                    ``coarse_flush``, tap ban
 Tap at the largest d at the WINDOW limit               ``top_window_limit``
 Latency Λ at zero programmed delay                     ``top_latency``, tap bank ``case_latency``
 Output saturation counted                              AGC testbench; ``agc_saturation``
-Gain modes at CPI-first markers                        ``top_gain_step``, AGC testbench; ``agc_cpi_auto``,
+Gain modes at CPI-first markers, frozen mode keeps     ``top_gain_step``, AGC testbench, AGC coverage
+the gain                                               testbench; ``agc_cpi_auto``,
                                                        ``agc_cpi_manual``, ``agc_cpi_frozen``,
                                                        ``agc_scene_first``
 Clutter AR(2) cells, profile and M mixing              Clutter testbench
@@ -345,5 +347,7 @@ ingress    94.4 %  89.6 %    DC estimate saturation, DC tracking disabled, gate
 =========  ======  ========  ==========================================================
 
 Cover points not hit by the unit testbenches are ``agc_cpi_frozen``,
-``host_record`` and ``log_push_and_pop``. Their stimulus is in the top-level
-test list (frozen gain mode, status records and log reads during traffic).
+``host_record`` and ``log_push_and_pop``. The AGC coverage testbench, added
+after that run, drives frozen mode. Status records reach the host and log
+reads meet new entries only at the top level, so the other two wait for a
+top-level coverage run.
