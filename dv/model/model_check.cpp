@@ -2,10 +2,14 @@
 // model_check.cpp : hand-worked cases for the reference model
 // =============================================================================
 
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <random>
 #include <string>
 
+#include "prt_clutter.h"
 #include "prt_desc.h"
 #include "prt_sample.h"
 #include "prt_scene.h"
@@ -281,6 +285,69 @@ void check_grouping() {
   expect(set.slot[0].w0[0].re == 131071 && counts.coef_saturations == 1, "coefficient saturation");
 }
 
+// =============================================================================
+// Automatic gain
+// =============================================================================
+
+void check_agc_update() {
+  // P = 2^20: k = 20, i = 0, Y0 = 65,027, R = 65,532, Q = 2^14 R, q = 29
+  Gain g = agc_update(uint64_t(1) << 20, 0x4000, Gain{17, 0x8000});
+  expect(g.shift == 7 && g.fine == 65532, "gain update of P = 2^20");
+  g = agc_update(0, 0x4000, Gain{9, 0x1234});
+  expect(g.shift == 9 && g.fine == 0x1234, "P = 0 keeps the gain");
+  g = agc_update(1, 0x7FFF, Gain{});
+  expect(g.shift == 0 && g.fine == 65535, "largest gain below shift 0");
+
+  // Outside the clamps the peak lands just below the target
+  std::mt19937_64 rng(5);
+  int misses = 0;
+  for (int n = 0; n < 20000; ++n) {
+    int bits = int(rng() % 40) + 1;
+    uint64_t peak = (rng() & ((uint64_t(1) << bits) - 1)) | (uint64_t(1) << (bits - 1));
+    uint32_t target = uint32_t(rng() % 0x7FFF) + 1;
+    g = agc_update(peak, target, Gain{});
+    if (g.shift == 0 || g.shift == 40) continue;
+    unsigned __int128 y = ((unsigned __int128)peak * g.fine) >> (15 + g.shift);
+    if (y > target || double(y) < target * (1.0 - 1.0 / 4096.0) - 1.0) ++misses;
+  }
+  expect(misses == 0, "automatic gain puts the peak just below the target");
+}
+
+// =============================================================================
+// Gaussian source
+// =============================================================================
+
+void check_gauss() {
+  const auto& radius = gauss_radius_table();
+  const auto& cosine = gauss_cos_table();
+  expect(radius[512] == 39769, "RADIUS[512]");
+  expect(cosine[0] == 32768, "COS[0]");
+  double second = 0.0;
+  for (uint32_t u = 0; u < 65536u; ++u) {
+    int zeros = 0;
+    while (zeros < 16 && !((u << zeros) & 0x8000u)) ++zeros;
+    int index = 32 * zeros + int((((u << zeros) & 0xFFFFu) >> 10) & 31u);
+    second += double(radius[size_t(index)]) * radius[size_t(index)];
+  }
+  second /= 65536.0 * 67108864.0;
+  expect(std::fabs(second - 1.99998) < 5e-6, "mean of R^2");
+
+  // Draws of one seed: unit variance in 2^-12 and within 19,885
+  GaussSource source;
+  source.load(0x1234, GAUSS_NOISE_0);
+  double power = 0.0;
+  int32_t peak = 0;
+  const int draws = 100000;
+  for (int n = 0; n < draws; ++n) {
+    std::complex<int32_t> v = source.draw();
+    power += double(v.real()) * v.real() + double(v.imag()) * v.imag();
+    peak = std::max({peak, std::abs(v.real()), std::abs(v.imag())});
+  }
+  power /= 2.0 * draws * 4096.0 * 4096.0;
+  expect(std::fabs(power - 1.0) < 0.02, "Gaussian draw variance");
+  expect(peak <= 19885, "Gaussian draw bound");
+}
+
 }  // namespace
 
 int main() {
@@ -289,6 +356,8 @@ int main() {
   check_descriptor();
   check_triggers();
   check_agc();
+  check_agc_update();
+  check_gauss();
   check_sample_path(Build::W);
   check_sample_path(Build::M);
   std::printf("%s model_check, %d failures\n", failures ? "FAIL" : "PASS", failures);

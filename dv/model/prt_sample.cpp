@@ -8,6 +8,8 @@
 #include <cmath>
 #include <stdexcept>
 
+#include "prt_clutter.h"
+
 namespace prt {
 
 // =============================================================================
@@ -206,6 +208,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   const bool automatic = config.agc_automatic && config.mode == Mode::BitTrue;
   std::vector<uint64_t> clock_peak(size_t(out_clocks), 0);
   int64_t cpi_start = 0;
+  const bool extra = config.clutter_enable || config.noise_enable;
+  ClutterNoise clutter_noise(config.build, config.clutter_enable, config.noise_enable);
+  if (extra) result.clutter.resize(size_t(out_clocks));
   for (int64_t m = 0; m < out_clocks; ++m) {
     DacGroup& out = result.out[size_t(m)];
     out.valid = 0xF;
@@ -217,6 +222,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       if (result.marker_clocks[next] == m) {
         out.pulse_marker = true;
         out.cpi_marker = pulses[next].cpi_first;
+        if (extra && pulses[next].scene) {
+          clutter_noise.marker(*pulses[next].scene, pulses[next].cpi_first, pulses[next].scene_first);
+        }
       }
       if (pulses[next].cpi_first && automatic) {
         uint64_t peak = 0;
@@ -229,6 +237,11 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       }
       result.pulse_gains[next] = gain;
     }
+    std::array<std::complex<int64_t>, kLanes> added{};
+    if (extra) {
+      added = clutter_noise.value();
+      result.clutter[size_t(m)] = clutter_noise.last_clutter();
+    }
     int64_t t = m - kLatencyClocks;
     if (!have_active || t < 0) continue;
     const PulsePlay& p = pulses[active];
@@ -238,7 +251,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       int channel = config.build == Build::W ? 0 : l;
       int64_t sample = config.build == Build::W ? 4 * t + l : t;
       if (config.mode == Mode::BitTrue) {
-        std::complex<int64_t> tree = tap_tree(p.set, channel, coarse[channel], sample);
+        std::complex<int64_t> tree = tap_tree(p.set, channel, coarse[channel], sample) + added[size_t(l)];
         uint64_t magnitude = uint64_t(std::max(std::llabs(tree.real()), std::llabs(tree.imag())));
         clock_peak[size_t(m)] = std::max(clock_peak[size_t(m)], magnitude);
         bool sat_re = false;
@@ -265,6 +278,8 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
           int64_t d = int64_t(whole);
           y += c.amp[channel] * ((1.0 - fraction) * at(sample - d) + fraction * at(sample - d - 1));
         }
+        y += std::complex<double>(double(added[size_t(l)].real()), double(added[size_t(l)].imag())) *
+             std::ldexp(1.0, -17);
         result.out_double[size_t(m)][l] = y * std::ldexp(double(gain.fine), 17 - 15 - gain.shift);
       }
     }

@@ -9,6 +9,7 @@
 #include <map>
 #include <vector>
 
+#include "prt_desc.h"
 #include "prt_model.h"
 
 namespace prt {
@@ -28,6 +29,8 @@ struct PulsePlay {
   std::vector<Contribution> contributions;
   // Initial gain of the pulse's scene, for the automatic AGC
   Gain scene_gain;
+  // Scene of the pulse's bank, for clutter and noise
+  const Scene* scene = nullptr;
   // Gain taken at this pulse's marker when it is CPI-first
   Gain gain;
 };
@@ -47,6 +50,9 @@ struct SamplePathConfig {
   bool dc_enable = false;
   int dc_shift = 0;
   int64_t dc_from = 0;
+  // Clutter and noise enables, taken at every CPI-first marker
+  bool clutter_enable = false;
+  bool noise_enable = false;
 };
 
 struct PulseCounts {
@@ -67,6 +73,8 @@ struct SamplePathResult {
   // ended at a CPI-first marker, in pulse order
   std::vector<Gain> pulse_gains;
   std::vector<uint64_t> cpi_peaks;
+  // Clutter of every output clock and lane, when clutter or noise is on
+  std::vector<std::array<std::complex<int64_t>, kLanes>> clutter;
 };
 
 SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,

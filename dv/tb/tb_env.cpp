@@ -550,6 +550,7 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
     play.gain = p.gain;
     play.scene_first = p.scene_index == 0;
     play.scene_gain = {int(p.scene->agc_init_shift), p.scene->agc_init_fine};
+    play.scene = p.scene;
     play.set.present = true;
     if (mode == Mode::BitTrue) {
       PulseCommand command;
@@ -571,6 +572,8 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
   config.dc_enable = setting.dc_enable;
   config.dc_shift = setting.dc_shift;
   config.dc_from = setting.dc_from;
+  config.clutter_enable = setting.clutter_enable;
+  config.noise_enable = setting.noise_enable;
   return run_sample_path(input, plays, config);
 }
 

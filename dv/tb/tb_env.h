@@ -273,6 +273,8 @@ struct PathSetting {
   bool dc_enable = false;
   int dc_shift = 0;
   int64_t dc_from = 0;
+  bool clutter_enable = false;
+  bool noise_enable = false;
 };
 
 prt::SamplePathResult expected_output(const std::vector<prt::AdcGroup>& input, const std::vector<PlanPulse>& pulses,

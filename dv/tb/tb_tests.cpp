@@ -1583,6 +1583,141 @@ void test_dc_offset(Env& env) {
 }
 
 // =============================================================================
+// Clutter and noise
+// =============================================================================
+
+constexpr uint32_t kClutterNoise = PRT_CTRL_CLUTTER_ENABLE | PRT_CTRL_NOISE_ENABLE;
+
+// AR(2) clutter of a1 = 1.2 and a2 = -0.5 over a ramp profile, and noise
+void add_clutter(Scene& s, uint32_t seed, uint32_t drive, uint32_t noise_power) {
+  s.clutter_a1 = 19661;
+  s.clutter_a2 = -8192;
+  s.clutter_drive = drive;
+  s.clutter_seed = seed;
+  s.noise_seed = seed * 7 + 1;
+  s.noise_power = noise_power;
+  for (int c = 0; c < kClutterCells; ++c) s.clutter_profile[size_t(c)] = uint16_t(4000 + 30 * c);
+}
+
+// Bit-true comparison pulse by pulse, from each marker to the next
+void compare_per_pulse(Env& env, const SamplePathResult& bit, const std::vector<PlanPulse>& plan,
+                       const std::string& what) {
+  int failed = 0;
+  for (size_t i = 0; i < bit.marker_clocks.size(); ++i) {
+    int64_t from = i == 0 ? 0 : bit.marker_clocks[i];
+    int64_t to = i + 1 < bit.marker_clocks.size() ? bit.marker_clocks[i + 1] : int64_t(env.output.size());
+    if (env.compare(bit, from, to, what + ", pulse " + std::to_string(plan[i].event.pulse))) ++failed;
+  }
+  std::printf("%s: %zu pulses compared bit-exactly, %d differ\n", what.c_str(), bit.marker_clocks.size(), failed);
+}
+
+void test_scene_change_clutter(Env& env) {
+  const int spc = samples_per_clock(kBuild);
+  Scene a = quiet_scene(0xA5);
+  a.cpi_len = 4;
+  a.coarse_delay = 16384;
+  a.gate_width = 256;
+  add_echo(a, spc * 16384.0 + tap_delay_max(kBuild) - 600.5, 0.2);
+  add_clutter(a, 0x1111, 12000, 64);
+  a.clutter_indep = 16384;
+  a.clutter_phase = {0, 5000, 20000, 41000};
+  Scene b = quiet_scene(0xB5);
+  b.cpi_len = 4;
+  b.coarse_delay = 16384;
+  b.gate_delay = 40;
+  b.gate_width = 300;
+  add_echo(b, spc * 16384.0 + 0.25, 0.2);
+  add_clutter(b, 0x2222, 30000, 200);
+  b.clutter_a1 = 8000;
+  b.clutter_a2 = 3000;
+  b.clutter_indep = 40000;
+  b.clutter_phase = {1000, 30000, 50000, 7000};
+  for (int c = 0; c < kClutterCells; ++c) b.clutter_profile[size_t(c)] = uint16_t(30000 - 20 * c);
+
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  int64_t first = enable(env, kClutterNoise) + kFirstTriggerDelay;
+  const int pulses = 12;
+  periodic(env, first, pulses, int(a.pri), 0, rng);
+
+  // B becomes pending in CPI 0 and swaps in at the compute of pulse 4
+  env.run(first + int64_t(a.pri) + 200 - int64_t(env.input.size()));
+  env.expect_eq("scene B", REASON_OK, env.load_scene(b, kDescB));
+  env.run(first + int64_t(pulses) * a.pri + 16384 + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a, first));
+  auto plan = plan_of(
+      triggers, [&](uint32_t p) { return p < 4 ? &a : &b; },
+      [&](uint32_t p) { return p < 4 ? int64_t(p) : int64_t(p) - 4; });
+  PathSetting setting;
+  setting.clutter_enable = true;
+  setting.noise_enable = true;
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, setting);
+  compare_per_pulse(env, bit, plan, "scene change at D = 16,384 with clutter and noise");
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity, setting);
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "scene change with clutter and noise, double");
+}
+
+void test_clutter_correlation(Env& env) {
+  Scene s = quiet_scene(0x95);
+  const int pulses = 40;
+  const int settle = 8;
+  s.cpi_len = pulses;
+  add_clutter(s, 0x3333, 16384, 0);
+  s.clutter_indep = 16384;
+  s.clutter_phase = {0, 4096, 20000, 50000};
+  for (int c = 0; c < kClutterCells; ++c) s.clutter_profile[size_t(c)] = 40000;
+  std::mt19937 rng(env.seed);
+  env.converter.config.amplitude = 0;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env, PRT_CTRL_CLUTTER_ENABLE) + kFirstTriggerDelay;
+  periodic(env, first, pulses, int(s.pri), 0, rng);
+  env.run(first + int64_t(pulses) * s.pri + 3000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  PathSetting setting;
+  setting.clutter_enable = true;
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, setting);
+  env.compare(bit, 0, int64_t(env.output.size()), "clutter alone, bit-true");
+
+  // Correlation of channel 0 with the others, from the output ports
+  const double expected = 1.0 - s.clutter_indep / 65536.0;
+  std::array<std::complex<double>, kLanes> cross{};
+  std::array<double, kLanes> power{};
+  int windows = 0;
+  for (size_t i = settle; i < bit.marker_clocks.size(); ++i) {
+    ++windows;
+    for (int64_t j = 0; j < 2 * kClutterCells; ++j) {
+      size_t m = size_t(bit.marker_clocks[i] + j);
+      if (m >= env.output.size()) break;
+      const auto& lane = env.output[m].dac.lane;
+      std::complex<double> x0(lane[0].re, lane[0].im);
+      for (int k = 0; k < kLanes; ++k) {
+        std::complex<double> xk(lane[size_t(k)].re, lane[size_t(k)].im);
+        cross[size_t(k)] += x0 * std::conj(xk);
+        power[size_t(k)] += std::norm(xk);
+      }
+    }
+  }
+  if (windows < pulses - settle) env.error("fewer windows than pulses");
+  for (int k = 1; k < kLanes; ++k) {
+    std::complex<double> rho = cross[size_t(k)] / std::sqrt(power[0] * power[size_t(k)]);
+    double turns = std::arg(rho) / (2.0 * M_PI);
+    double want = (double(s.clutter_phase[0]) - double(s.clutter_phase[size_t(k)])) / 65536.0;
+    double phase_error = turns - want - std::round(turns - want);
+    std::printf("clutter correlation of channels 0 and %d over %d windows: %.4f (1 - clutter_indep = %.4f), "
+                "phase %+.4f turn (expected %+.4f)\n",
+                k, windows, std::abs(rho), expected, turns, want - std::round(want));
+    if (std::fabs(std::abs(rho) - expected) > 0.02) env.error("clutter correlation outside 1 - clutter_indep +- 0.02");
+    if (std::fabs(phase_error) > 0.01) env.error("clutter correlation phase off by more than 0.01 turn");
+  }
+}
+
+// =============================================================================
 // Registry
 // =============================================================================
 
@@ -1618,6 +1753,8 @@ Register r29("phase_error", test_phase_error);
 Register r30("range_doppler", test_range_doppler);
 Register r31("agc_auto", test_agc_auto);
 Register r32("dc_offset", test_dc_offset);
+Register r33("scene_change_clutter", test_scene_change_clutter);
+Register r34("clutter_correlation", test_clutter_correlation);
 
 }  // namespace
 }  // namespace tb
