@@ -1469,10 +1469,28 @@ void test_range_doppler(Env& env) {
 }
 
 // =============================================================================
+// Clutter and noise settings
+// =============================================================================
+
+constexpr uint32_t kClutterNoise = PRT_CTRL_CLUTTER_ENABLE | PRT_CTRL_NOISE_ENABLE;
+
+// AR(2) clutter of a1 = 1.2 and a2 = -0.5 over a ramp profile, and noise
+void add_clutter(Scene& s, uint32_t seed, uint32_t drive, uint32_t noise_power) {
+  s.clutter_a1 = 19661;
+  s.clutter_a2 = -8192;
+  s.clutter_drive = drive;
+  s.clutter_seed = seed;
+  s.noise_seed = seed * 7 + 1;
+  s.noise_power = noise_power;
+  for (int c = 0; c < kClutterCells; ++c) s.clutter_profile[size_t(c)] = uint16_t(4000 + 30 * c);
+}
+
+// =============================================================================
 // Automatic AGC
 // =============================================================================
 
-void test_agc_auto(Env& env) {
+// With clutter and noise on, the peak is that of their sum with the echo
+void agc_auto(Env& env, bool clutter_noise) {
   Scene s = quiet_scene(0x93);
   s.cpi_len = 2;
   s.gate_width = 600;
@@ -1480,6 +1498,7 @@ void test_agc_auto(Env& env) {
   s.agc_init_fine = 0x6000;
   add_echo(s, 300.25, 0.2);
   add_echo(s, 1100.5, 0.1);
+  if (clutter_noise) add_clutter(s, 0x4444, 20000, 400);
   const uint32_t target = 0x3000;
   const int pulses = 10;
   std::mt19937 rng(env.seed);
@@ -1487,7 +1506,8 @@ void test_agc_auto(Env& env) {
   bring_up(env);
   env.write(PRT_REG_AGC_TARGET, target);
   env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
-  env.write(PRT_REG_CTRL, (PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT) | PRT_CTRL_ENABLE);
+  env.write(PRT_REG_CTRL,
+            (PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT) | PRT_CTRL_ENABLE | (clutter_noise ? kClutterNoise : 0));
   int64_t first = int64_t(env.input.size()) + kFirstTriggerDelay;
   periodic(env, first, pulses, int(s.pri), 0, rng);
 
@@ -1504,10 +1524,15 @@ void test_agc_auto(Env& env) {
   PathSetting agc;
   agc.agc_automatic = true;
   agc.agc_target = target;
+  agc.clutter_enable = clutter_noise;
+  agc.noise_enable = clutter_noise;
   SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, agc);
   env.compare(bit, 0, int64_t(env.output.size()), "automatic AGC, bit-true");
   for (size_t i = 0; i < plan.size(); ++i) plan[i].gain = bit.pulse_gains[i];
-  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  PathSetting extra;
+  extra.clutter_enable = clutter_noise;
+  extra.noise_enable = clutter_noise;
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity, extra);
   env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "automatic AGC");
 
   // Gain of every CPI in its record
@@ -1517,11 +1542,16 @@ void test_agc_auto(Env& env) {
     const Gain& g = bit.pulse_gains[i];
     gains.insert({g.shift, g.fine});
     std::printf("CPI %u: gain shift %d fine 0x%04x\n", plan[i].event.cpi, g.shift, g.fine);
+    bool found = false;
     for (const Record& rec : env.records) {
       RecordFields f = fields(rec);
       if (f.cpi != plan[i].event.cpi) continue;
+      found = true;
       env.expect_eq("record gain_shift of CPI " + std::to_string(f.cpi), uint64_t(g.shift), f.gain_shift);
       env.expect_eq("record gain_fine of CPI " + std::to_string(f.cpi), g.fine, f.gain_fine);
+    }
+    if (!found && plan[i].event.pulse + s.cpi_len <= uint32_t(pulses)) {
+      env.error("no status record for CPI " + std::to_string(plan[i].event.cpi));
     }
   }
   if (gains.size() < 3) env.error("stimulus does not step the gain");
@@ -1529,6 +1559,9 @@ void test_agc_auto(Env& env) {
     env.error("first CPI does not take the scene's initial gain in the model");
   }
 }
+
+void test_agc_auto(Env& env) { agc_auto(env, false); }
+void test_agc_auto_clutter(Env& env) { agc_auto(env, true); }
 
 // =============================================================================
 // DC tracker
@@ -1585,19 +1618,6 @@ void test_dc_offset(Env& env) {
 // =============================================================================
 // Clutter and noise
 // =============================================================================
-
-constexpr uint32_t kClutterNoise = PRT_CTRL_CLUTTER_ENABLE | PRT_CTRL_NOISE_ENABLE;
-
-// AR(2) clutter of a1 = 1.2 and a2 = -0.5 over a ramp profile, and noise
-void add_clutter(Scene& s, uint32_t seed, uint32_t drive, uint32_t noise_power) {
-  s.clutter_a1 = 19661;
-  s.clutter_a2 = -8192;
-  s.clutter_drive = drive;
-  s.clutter_seed = seed;
-  s.noise_seed = seed * 7 + 1;
-  s.noise_power = noise_power;
-  for (int c = 0; c < kClutterCells; ++c) s.clutter_profile[size_t(c)] = uint16_t(4000 + 30 * c);
-}
 
 // Bit-true comparison pulse by pulse, from each marker to the next
 void compare_per_pulse(Env& env, const SamplePathResult& bit, const std::vector<PlanPulse>& plan,
@@ -1755,6 +1775,7 @@ Register r31("agc_auto", test_agc_auto);
 Register r32("dc_offset", test_dc_offset);
 Register r33("scene_change_clutter", test_scene_change_clutter);
 Register r34("clutter_correlation", test_clutter_correlation);
+Register r35("agc_auto_clutter", test_agc_auto_clutter);
 
 }  // namespace
 }  // namespace tb
