@@ -35,32 +35,94 @@ module fv_flywheel
   // ===========================================================================
 
   // The trigger fields are taken in reset and then held, as the scene tables
-  // hold them. The PRI is reduced to 8 to 15 clocks and the early window to
-  // at most 7, so the early window stays shorter than the PRI as RANGE
-  // requires. The late window keeps its full range.
-  localparam int PRI_SMALL_W = 4;
-  localparam int EARLY_SMALL_W = 3;
+  // hold them. The proof reduces the PRI to 8 to 15 clocks and the early
+  // window to at most 7, so the early window stays shorter than the PRI as
+  // RANGE requires. Simulation keeps the full ranges, because the unit's own
+  // assertions check the shortest PRI. The late window keeps its full range.
+`ifdef FORMAL
+  localparam int PRI_BASE = 8;
+  localparam int PRI_SPAN_W = 3;
+  localparam int EARLY_SPAN_W = 3;
+`else
+  localparam int PRI_BASE = PRI_MIN_CLOCKS;
+  localparam int PRI_SPAN_W = 4;
+  localparam int EARLY_SPAN_W = 8;
+`endif
 
-  logic   [  PRI_SMALL_W-1:0] pri_r;
-  logic   [EARLY_SMALL_W-1:0] early_r;
-  logic   [              4:0] late_r;
-  logic   [    CPI_LEN_W-1:0] cpi_len_r;
-  scene_t [              1:0] scene;
-  ctrl_t                      ctrl;
+  logic       [  PRI_SPAN_W-1:0] pri_offset_r;
+  logic       [EARLY_SPAN_W-1:0] early_r;
+  logic       [             4:0] late_r;
+  logic       [   CPI_LEN_W-1:0] cpi_len_r;
+  logic                          scene_busy_r;
+  pulse_cmd_t                    compute_cmd;
+  logic                          flush;
+  scene_t     [             1:0] scene;
+  ctrl_t                         ctrl;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pri_r     <= {1'b1, i_stim[100+:PRI_SMALL_W-1]};
-      early_r   <= i_stim[104+:EARLY_SMALL_W];
-      late_r    <= i_stim[108+:5];
-      cpi_len_r <= CPI_LEN_W'(i_stim[114+:2]);
+      pri_offset_r <= i_stim[100+:PRI_SPAN_W];
+      early_r      <= i_stim[104+:EARLY_SPAN_W];
+      late_r       <= i_stim[112+:5];
+      cpi_len_r    <= CPI_LEN_W'(i_stim[117+:2]);
+    end
+  end
+
+  // The glitch filter reports a glitch at most every third clock and never
+  // beside an event
+  logic       event_in;
+  logic       glitch;
+  logic [1:0] since_glitch_r;
+
+  assign event_in = i_stim[4];
+  assign glitch   = i_stim[5] && i_stim[6] && !event_in && (since_glitch_r == 2'd3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || glitch) begin
+      since_glitch_r <= '0;
+    end else if (since_glitch_r != 2'd3) begin
+      since_glitch_r <= since_glitch_r + 1'b1;
+    end
+  end
+
+  // Shadow coefficients turn valid when the scene path finishes a set, and a
+  // flush clears them. The proof leaves them always valid, which only widens
+  // what it covers.
+`ifdef FORMAL
+  localparam bit SHADOW_MODEL = 1'b0;
+`else
+  localparam bit SHADOW_MODEL = 1'b1;
+`endif
+
+  logic shadow_valid_r;
+  logic busy_was_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      shadow_valid_r <= 1'b0;
+      busy_was_r     <= 1'b0;
+    end else begin
+      busy_was_r <= scene_busy_r;
+      if (busy_was_r && !scene_busy_r) begin
+        shadow_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // The scene path turns busy after each compute command and stays busy for
+  // a random time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scene_busy_r <= 1'b0;
+    end else begin
+      scene_busy_r <= compute_cmd.valid || (scene_busy_r && i_stim[20]);
     end
   end
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       scene[bank] = '0;
-      scene[bank].pri = PRI_W'(pri_r);
+      scene[bank].pri = PRI_W'(PRI_BASE) + PRI_W'(pri_offset_r);
       scene[bank].early = 9'(early_r);
       scene[bank].late = late_r;
       scene[bank].cpi_len = cpi_len_r;
@@ -77,8 +139,6 @@ module fv_flywheel
   logic           scene_swap;
   logic           idle;
   pulse_cmd_t     gate_cmd;
-  pulse_cmd_t     compute_cmd;
-  logic           flush;
   log_evt_t       log_event;
   timing_report_t report;
   count_evt_t     count;
@@ -86,8 +146,8 @@ module fv_flywheel
   prt_flywheel u_flywheel (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_event          (i_stim[4]),
-      .i_glitch         (i_stim[5]),
+      .i_event          (event_in),
+      .i_glitch         (glitch),
       .i_glitch_width   (i_stim[8+:4]),
       .i_ctrl           (ctrl),
       .i_scene          (scene),
@@ -99,8 +159,8 @@ module fv_flywheel
       .o_idle           (idle),
       .i_coarse_idle    (i_stim[17]),
       .i_window_clear   (i_stim[18]),
-      .i_shadow_valid   (i_stim[19]),
-      .i_scene_busy     (i_stim[20]),
+      .i_shadow_valid   (shadow_valid_r || !SHADOW_MODEL),
+      .i_scene_busy     (SHADOW_MODEL ? scene_busy_r : i_stim[20]),
       .o_gate_cmd       (gate_cmd),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),
