@@ -1,3 +1,6 @@
-// Build M: four channels, one sample per clock each
+// =============================================================================
+// prt_m.f : file list of build M
+// =============================================================================
+
 -GBUILD=1
 -F prt_w.f

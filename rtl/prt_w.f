@@ -1,4 +1,7 @@
-// Build W: one channel, four samples per clock
+// =============================================================================
+// prt_w.f : file list of build W
+// =============================================================================
+
 common/prt_pkg.sv
 taps/prt_taps_pkg.sv
 macros/fakeram7_256x256.sv

@@ -3,23 +3,23 @@
 // =============================================================================
 
 module prt_fifo #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 4,
-  parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter int WIDTH   = 32,
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_flush,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
 
-  input  logic               i_push_valid,
-  output logic               o_push_ready,
-  input  logic [WIDTH-1:0]   i_push_data,
+    input  logic             i_push_valid,
+    output logic             o_push_ready,
+    input  logic [WIDTH-1:0] i_push_data,
 
-  output logic               o_pop_valid,
-  input  logic               i_pop_ready,
-  output logic [WIDTH-1:0]   o_pop_data,
+    output logic             o_pop_valid,
+    input  logic             i_pop_ready,
+    output logic [WIDTH-1:0] o_pop_data,
 
-  output logic [COUNT_W-1:0] o_count
+    output logic [COUNT_W-1:0] o_count
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -28,11 +28,11 @@ module prt_fifo #(
   // Storage and pointers
   // ===========================================================================
 
-  logic [WIDTH-1:0]   mem_r [DEPTH];
-  logic [PTR_W-1:0]   wr_ptr_r;
-  logic [PTR_W-1:0]   wr_ptr_nxt;
-  logic [PTR_W-1:0]   rd_ptr_r;
-  logic [PTR_W-1:0]   rd_ptr_nxt;
+  logic [  WIDTH-1:0] mem_r      [DEPTH];
+  logic [  PTR_W-1:0] wr_ptr_r;
+  logic [  PTR_W-1:0] wr_ptr_nxt;
+  logic [  PTR_W-1:0] rd_ptr_r;
+  logic [  PTR_W-1:0] rd_ptr_nxt;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
   logic               push;
@@ -49,7 +49,7 @@ module prt_fifo #(
   always_comb begin
     wr_ptr_nxt = wr_ptr_r;
     rd_ptr_nxt = rd_ptr_r;
-    count_nxt = count_r;
+    count_nxt  = count_r;
 
     if (push) begin
       wr_ptr_nxt = (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
@@ -68,7 +68,7 @@ module prt_fifo #(
     if (i_flush) begin
       wr_ptr_nxt = '0;
       rd_ptr_nxt = '0;
-      count_nxt = '0;
+      count_nxt  = '0;
     end
   end
 
@@ -76,11 +76,11 @@ module prt_fifo #(
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r <= '0;
+      count_r  <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_nxt;
       rd_ptr_r <= rd_ptr_nxt;
-      count_r <= count_nxt;
+      count_r  <= count_nxt;
     end
   end
 
@@ -95,15 +95,15 @@ module prt_fifo #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_count_range : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= COUNT_W'(DEPTH)
-  );
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
 
-  a_data_stable : assert property (
+  a_data_stable :
+  assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_pop_valid && !i_pop_ready && !i_flush |=> o_pop_valid && $stable(o_pop_data)
-  );
+    o_pop_valid && !i_pop_ready && !i_flush |=> o_pop_valid && $stable(
+      o_pop_data
+  ));
 `endif
 
 endmodule

@@ -163,8 +163,8 @@ package prt_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                   valid;
-    logic [TAP_DELAY_W-1:0] delay;
+    logic                     valid;
+    logic [TAP_DELAY_W-1:0]   delay;
     coef_t [MAX_CHANNELS-1:0] w1;
     coef_t [MAX_CHANNELS-1:0] w0;
   } slot_t;
@@ -196,10 +196,10 @@ package prt_pkg;
   } scat_rec_t;
 
   typedef struct packed {
-    logic                               valid;
-    logic                               out_of_window;
-    logic [DELAY_INT_W-1:0]             delay_int;
-    logic [DELAY_FRAC_W-1:0]            delay_frac;
+    logic                                   valid;
+    logic                                   out_of_window;
+    logic [DELAY_INT_W-1:0]                 delay_int;
+    logic [DELAY_FRAC_W-1:0]                delay_frac;
     logic [MAX_CHANNELS-1:0][CONTRIB_W-1:0] re;
     logic [MAX_CHANNELS-1:0][CONTRIB_W-1:0] im;
   } contrib_t;
@@ -209,36 +209,36 @@ package prt_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [31:0]                 scene_id;
-    logic [6:0]                  targets;
-    logic [PRI_W-1:0]            pri;
-    logic [CPI_LEN_W-1:0]        cpi_len;
-    logic [8:0]                  early;
-    logic [4:0]                  late;
-    logic [COARSE_W-1:0]         coarse_delay;
-    logic [GATE_W-1:0]           gate_delay;
-    logic [GATE_W-1:0]           gate_width;
-    logic [GATE_W-1:0]           arm_window;
-    logic [KPHASE_W-1:0]         k_phase;
-    logic [KDELAY_W-1:0]         k_delay;
-    logic [15:0]                 amp_scale;
-    logic [15:0]                 path_ratio;
-    logic [GAIN_SHIFT_W-1:0]     agc_init_shift;
-    logic [GAIN_FINE_W-1:0]      agc_init_fine;
-    logic [15:0]                 noise_power;
+    logic [31:0]                   scene_id;
+    logic [6:0]                    targets;
+    logic [PRI_W-1:0]              pri;
+    logic [CPI_LEN_W-1:0]          cpi_len;
+    logic [8:0]                    early;
+    logic [4:0]                    late;
+    logic [COARSE_W-1:0]           coarse_delay;
+    logic [GATE_W-1:0]             gate_delay;
+    logic [GATE_W-1:0]             gate_width;
+    logic [GATE_W-1:0]             arm_window;
+    logic [KPHASE_W-1:0]           k_phase;
+    logic [KDELAY_W-1:0]           k_delay;
+    logic [15:0]                   amp_scale;
+    logic [15:0]                   path_ratio;
+    logic [GAIN_SHIFT_W-1:0]       agc_init_shift;
+    logic [GAIN_FINE_W-1:0]        agc_init_fine;
+    logic [15:0]                   noise_power;
     logic [MAX_CHANNELS-1:0][15:0] chan_phase;
-    logic [31:0]                 swerling_seed;
-    logic signed [POS_W-1:0]     platform_x;
-    logic signed [POS_W-1:0]     platform_y;
-    logic signed [VEL_W-1:0]     platform_vx;
-    logic signed [VEL_W-1:0]     platform_vy;
-    logic signed [15:0]          clutter_a1;
-    logic signed [15:0]          clutter_a2;
-    logic [15:0]                 clutter_drive;
-    logic [15:0]                 clutter_indep;
+    logic [31:0]                   swerling_seed;
+    logic signed [POS_W-1:0]       platform_x;
+    logic signed [POS_W-1:0]       platform_y;
+    logic signed [VEL_W-1:0]       platform_vx;
+    logic signed [VEL_W-1:0]       platform_vy;
+    logic signed [15:0]            clutter_a1;
+    logic signed [15:0]            clutter_a2;
+    logic [15:0]                   clutter_drive;
+    logic [15:0]                   clutter_indep;
     logic [MAX_CHANNELS-1:0][15:0] clutter_phase;
-    logic [31:0]                 noise_seed;
-    logic [31:0]                 clutter_seed;
+    logic [31:0]                   noise_seed;
+    logic [31:0]                   clutter_seed;
   } scene_t;
 
   // ===========================================================================
@@ -274,19 +274,19 @@ package prt_pkg;
   // ===========================================================================
 
   typedef enum logic [4:0] {
-    LOG_NONE           = 5'd0,
-    LOG_GLITCH         = 5'd1,
-    LOG_EARLY          = 5'd2,
-    LOG_MISSING        = 5'd3,
-    LOG_LATE           = 5'd4,
-    LOG_LOCK_LOST      = 5'd5,
-    LOG_OVERRANGE      = 5'd6,
-    LOG_GAP            = 5'd7,
-    LOG_ENVELOPE_MISS  = 5'd8,
-    LOG_SET_LATE       = 5'd9,
-    LOG_SET_STALE      = 5'd10,
-    LOG_DESC_REJECT    = 5'd11,
-    LOG_LANE_MISMATCH  = 5'd12
+    LOG_NONE          = 5'd0,
+    LOG_GLITCH        = 5'd1,
+    LOG_EARLY         = 5'd2,
+    LOG_MISSING       = 5'd3,
+    LOG_LATE          = 5'd4,
+    LOG_LOCK_LOST     = 5'd5,
+    LOG_OVERRANGE     = 5'd6,
+    LOG_GAP           = 5'd7,
+    LOG_ENVELOPE_MISS = 5'd8,
+    LOG_SET_LATE      = 5'd9,
+    LOG_SET_STALE     = 5'd10,
+    LOG_DESC_REJECT   = 5'd11,
+    LOG_LANE_MISMATCH = 5'd12
   } log_code_e;
 
   typedef struct packed {
@@ -374,30 +374,30 @@ package prt_pkg;
   localparam int AXI_DATA_W = 128;
   localparam int AXI_ID_W = 4;
 
-  localparam logic [AXIL_ADDR_W-1:0] REG_ID            = 12'h000;
-  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION       = 12'h004;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL          = 12'h008;
-  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS        = 12'h00C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_ADDR_LO  = 12'h010;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_ADDR_HI  = 12'h014;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DOORBELL      = 12'h018;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_RESULT   = 12'h01C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_SCENE_ACTIVE  = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_ADDR_LO = 12'h010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_ADDR_HI = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DOORBELL = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DESC_RESULT = 12'h01C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCENE_ACTIVE = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCENE_PENDING = 12'h024;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS    = 12'h028;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE    = 12'h02C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_TRIG_CFG      = 12'h030;
-  localparam logic [AXIL_ADDR_W-1:0] REG_ENV_HIGH      = 12'h034;
-  localparam logic [AXIL_ADDR_W-1:0] REG_ENV_LOW       = 12'h038;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h028;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h02C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_TRIG_CFG = 12'h030;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENV_HIGH = 12'h034;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENV_LOW = 12'h038;
   localparam logic [AXIL_ADDR_W-1:0] REG_ENV_MIN_WIDTH = 12'h03C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DC_CFG        = 12'h040;
-  localparam logic [AXIL_ADDR_W-1:0] REG_AGC_TARGET    = 12'h044;
-  localparam logic [AXIL_ADDR_W-1:0] REG_AGC_MANUAL    = 12'h048;
-  localparam logic [AXIL_ADDR_W-1:0] REG_COUNTER_BASE  = 12'h080;
-  localparam logic [AXIL_ADDR_W-1:0] REG_RECORD_BASE   = 12'h100;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LOG_STATUS    = 12'h180;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LOG_DATA_LO   = 12'h184;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LOG_DATA_HI   = 12'h188;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DC_CFG = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_AGC_TARGET = 12'h044;
+  localparam logic [AXIL_ADDR_W-1:0] REG_AGC_MANUAL = 12'h048;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COUNTER_BASE = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RECORD_BASE = 12'h100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LOG_STATUS = 12'h180;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LOG_DATA_LO = 12'h184;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LOG_DATA_HI = 12'h188;
 
   localparam logic [31:0] ID_VALUE = 32'h5052_5453;  // "PRTS"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module prt_ram_sp #(
-  parameter int DEPTH = 256,
-  parameter int WIDTH = 32,
-  parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32,
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // ===========================================================================
@@ -35,7 +35,7 @@ module prt_ram_sp #(
     // Small arrays in flops
     // =========================================================================
 
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
@@ -58,8 +58,8 @@ module prt_ram_sp #(
 
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [COLS*MACRO_WIDTH-1:0] rdata_rows [2**ROW_W];
-    logic [MACRO_ADDR_W-1:0]     macro_addr;
-    logic [ROW_W-1:0]            row;
+    logic [    MACRO_ADDR_W-1:0] macro_addr;
+    logic [           ROW_W-1:0] row;
 
     assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
 
@@ -94,21 +94,21 @@ module prt_ram_sp #(
       for (genvar c = 0; c < COLS; c++) begin : g_cols
         if (SHALLOW) begin : g_shallow
           fakeram7_64x256 u_macro (
-            .clk     (i_clk),
-            .ce_in   (i_en && (row == ROW_W'(r))),
-            .we_in   (i_we),
-            .addr_in (macro_addr),
-            .wd_in   (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out  (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+              .clk    (i_clk),
+              .ce_in  (i_en && (row == ROW_W'(r))),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_deep
           fakeram7_256x256 u_macro (
-            .clk     (i_clk),
-            .ce_in   (i_en && (row == ROW_W'(r))),
-            .we_in   (i_we),
-            .addr_in (macro_addr),
-            .wd_in   (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out  (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+              .clk    (i_clk),
+              .ce_in  (i_en && (row == ROW_W'(r))),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end
@@ -121,9 +121,8 @@ module prt_ram_sp #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_addr_range : assert property (
-    @(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH)
-  );
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH));
 `endif
 
 endmodule

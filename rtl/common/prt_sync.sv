@@ -3,12 +3,12 @@
 // =============================================================================
 
 module prt_sync #(
-  parameter int STAGES = 3
+    parameter int STAGES = 3
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_async,
-  output logic o_sync
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_async,
+    output logic o_sync
 );
 
   // ===========================================================================

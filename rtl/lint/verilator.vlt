@@ -1,5 +1,5 @@
 // =============================================================================
-// Lint waivers, each with its reason
+// lint/verilator.vlt : lint waivers, each with its reason
 // =============================================================================
 
 `verilator_config

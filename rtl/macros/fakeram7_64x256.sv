@@ -6,15 +6,15 @@
 // simulation and lint only. Read data changes only on a read, as the macro's
 // timing view describes.
 module fakeram7_64x256 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [5:0]   addr_in,
-  input  logic [255:0] wd_in,
-  output logic [255:0] rd_out
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [64];
+  logic [255:0] mem[64];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
