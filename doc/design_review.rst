@@ -12,33 +12,34 @@ Potto-RTS Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added five cases
 (S1 to S5). Every finding below was taken into the design. The last column
-names the test of the top-level or unit testbench that covers it, as listed
-in the test plan, and the status that ``make test`` last reported.
+names the test of the top-level or unit testbench that covers it. A test
+name without a build suffix runs in both builds (``_w`` and ``_m``). Every
+test named here passed in the last ``make test``.
 
 The following table gives the first review's findings.
 
 ====  ========  =================================================  ====================================================  ==========================
 ID    Severity  Failing case                                       Fix                                                   Test
 ====  ========  =================================================  ====================================================  ==========================
-R1    High      Scene swap at strobe 63 with D = 16,384 gives      Set header and marker carry bank and scene-first;     ``scene_change_far``
-                pulses 59 to 63 the new scene's gate and gain,     sample-side units read the pulse's own bank;
+R1    High      Scene swap at strobe 63 with D = 16,384 gives      Set header and marker carry bank and scene-first;     ``top_scene_change``,
+                pulses 59 to 63 the new scene's gate and gain,     sample-side units read the pulse's own bank;          ``top_scene_change_clutter``
                 and a doorbell may overwrite their bank            doorbell BUSY until the old bank has left the output
-R2    High      No first scene after reset; a short-PRI scene      Activation at once with no active scene or a          ``first_scene``,
-                passes WINDOW against the old scene's PRI          disabled idle block; BUDGET and WINDOW on the new     ``reject_window``,
-                                                                   scene's own PRI, STEP alone against the active one    ``load_disabled_step``
-R3    High      Taps and AGC switch at release while the last      Marker travels with the samples; taps and AGC         ``window_limit``,
-                echoes of the previous pulse are still playing     switch when it reaches them; guard G in WINDOW and    ``gain_step``
+R2    High      No first scene after reset; a short-PRI scene      Activation at once with no active scene or a          ``top_first_scene``,
+                passes WINDOW against the old scene's PRI          disabled idle block; BUDGET and WINDOW on the new     ``top_desc_rejects``,
+                                                                   scene's own PRI, STEP alone against the active one    ``top_disable_new_scene``
+R3    High      Taps and AGC switch at release while the last      Marker travels with the samples; taps and AGC         ``top_window_limit``,
+                echoes of the previous pulse are still playing     switch when it reaches them; guard G in WINDOW and    ``top_gain_step``
                                                                    STEP
-R4    High      8,192 words of 256 bits hold 16,384 groups, so     Storage for 16,384 groups plus pipeline plus two      ``coarse_unit``,
-                D = 16,383 and 16,384 read overwritten data                                                              ``coarse_extremes``
-R5    High      R = 13,000 m wraps a 17-bit delay to a false       18 integer delay bits; ranges past the window are     ``far_scatterer``
+R4    High      8,192 words of 256 bits hold 16,384 groups, so     Storage for 16,384 groups plus pipeline plus two      ``coarse_d16383``,
+                D = 16,383 and 16,384 read overwritten data                                                              ``top_coarse_d16384``
+R5    High      R = 13,000 m wraps a 17-bit delay to a false       18 integer delay bits; ranges past the window are     ``top_group_corners``
                 echo at 209 m                                      marked out of window before the delay is formed
-R6    Medium    PRI of 4,740.48 clocks logs half the triggers      Accept window from early to late; flywheel fires at   ``trigger_jitter``,
-                twice                                              its end with the gate at the predicted time           ``trigger_faults``
-R7    Medium    Early window of 1,600 clocks puts nine sets in     Early window at most 384 clocks under RANGE; at most  ``shortest_pri``
+R6    Medium    PRI of 4,740.48 clocks logs half the triggers      Accept window from early to late; flywheel fires at   ``top_jitter_quiet``,
+                twice                                              its end with the gate at the predicted time           ``top_trigger_faults``
+R7    Medium    Early window of 1,600 clocks puts nine sets in     Early window at most 384 clocks under RANGE; at most  ``top_shortest_pri``
                 an 8-entry queue                                   seven sets in flight, asserted
-R8    Medium    M independent clutter has no Gaussian source       Independent generators per channel and cell           Not built, see the known issues
-R9    Medium    Reset in mid-pulse, reload and trigger: a tap at   Written bit per window word cleared by reset; first   ``reset_mid_pulse``
+R8    Medium    M independent clutter has no Gaussian source       Independent generators per channel and cell           ``top_clutter_correlation_m``
+R9    Medium    Reset in mid-pulse, reload and trigger: a tap at   Written bit per window word cleared by reset; first   ``top_reset_mid_pulse``
                 d = 6,000 reads words from before the reset        trigger after enable waits for a window of zeros
 ====  ========  =================================================  ====================================================  ==========================
 
@@ -47,15 +48,15 @@ The following table gives the cases of the second reading.
 ====  ========  =================================================  ====================================================  ==========================
 ID    Severity  Failing case                                       Fix                                                   Test
 ====  ========  =================================================  ====================================================  ==========================
-S1    High      A trigger 100 clocks after enable is released      The first trigger after enable is accepted only       ``early_first_trigger``
+S1    High      A trigger 100 clocks after enable is released      The first trigger after enable is accepted only       ``top_early_after_enable``
                 before the first set exists, so the scene's        when the first set is in the tap shadow registers
                 flags are lost with the missing header
-S2    High      A look-ahead set survives a disable and is used    Disable drains, then flushes set queue, tag FIFO      ``reenable_new_scene``
+S2    High      A look-ahead set survives a disable and is used    Disable drains, then flushes set queue, tag FIFO      ``top_disable_new_scene``
                 for the first pulse of the next run                and shadow before the next first set is computed
-S3    Medium    After loss of lock a stopped flywheel locks to a   Loss of lock drains, flushes, primes a CPI-first set  ``lock_loss_rearm``
+S3    Medium    After loss of lock a stopped flywheel locks to a   Loss of lock drains, flushes, primes a CPI-first set  ``top_lock_lost_rearm``
                 trigger 4 clocks after its last pulse              and re-arms by itself; the broken CPI is recorded
-S4    Medium    A tap going from d = 4,000 to d = 0 restarts its   Prefetch pointers restart at the window write point,  ``delay_jump``
+S4    Medium    A tap going from d = 4,000 to d = 0 restarts its   Prefetch pointers restart at the window write point,  ``unit_taps_w`` (large_delay_to_zero)
                 prefetch after the pulse's first word has gone     coefficients switch at the read point
-S5    Medium    An envelope gate 300 clocks late shortens the      Arming window is a descriptor field and is added to   ``envelope_late``
+S5    Medium    An envelope gate 300 clocks late shortens the      Arming window is a descriptor field and is added to   ``top_envelope_late_burst``
                 quiet gap below zero                               the gate delay in WINDOW and STEP
 ====  ========  =================================================  ====================================================  ==========================
