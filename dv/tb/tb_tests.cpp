@@ -1738,6 +1738,295 @@ void test_clutter_correlation(Env& env) {
 }
 
 // =============================================================================
+// Drains, STEP and records after a loss of lock
+// =============================================================================
+
+constexpr uint32_t kAutomatic = PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT;
+
+Scene agc_scene(uint32_t id, int shift, uint32_t fine, double programmed) {
+  Scene s = quiet_scene(id);
+  s.cpi_len = 4;
+  s.gate_width = 600;
+  s.agc_init_shift = uint32_t(shift);
+  s.agc_init_fine = fine;
+  add_echo(s, programmed, 0.2);
+  return s;
+}
+
+// Index in the plan of the first pulse numbered pulse, or -1
+int plan_index(const std::vector<PlanPulse>& plan, uint32_t pulse) {
+  for (size_t i = 0; i < plan.size(); ++i) {
+    if (plan[i].event.pulse == pulse) return int(i);
+  }
+  return -1;
+}
+
+const Record* record_of(Env& env, uint64_t cpi) {
+  const Record* found = nullptr;
+  for (const Record& rec : env.records) {
+    if (fields(rec).cpi == cpi && !found) found = &rec;
+  }
+  return found;
+}
+
+// Record of the CPI that starts at plan index i, against the model's gain
+void check_cpi_record(Env& env, const std::vector<PlanPulse>& plan, const SamplePathResult& bit, int i,
+                      const Scene& scene) {
+  const uint32_t cpi = plan[size_t(i)].event.cpi;
+  const std::string what = "record of CPI " + std::to_string(cpi);
+  const Record* rec = record_of(env, cpi);
+  if (!rec) {
+    env.error("no status record for CPI " + std::to_string(cpi));
+    return;
+  }
+  RecordFields f = fields(*rec);
+  const Gain& g = bit.pulse_gains[size_t(i)];
+  env.expect_eq(what + " scene_id", scene.scene_id, f.scene_id);
+  env.expect_eq(what + " gain_shift", uint64_t(g.shift), f.gain_shift);
+  env.expect_eq(what + " gain_fine", g.fine, f.gain_fine);
+  env.expect_eq(what + " pulses", scene.cpi_len, f.pulses);
+}
+
+// Scene B swaps in at the compute command of pulse 4, the first pulse of
+// CPI 1. A disable, or a loss of lock, then flushes that set before the
+// pulse is issued, and B's first played pulse must still be scene-first.
+void scene_first_after_drain(Env& env, bool lock_loss) {
+  Scene a = agc_scene(0xA4, 16, 0x6000, 300.25);
+  Scene b = agc_scene(0xB4, 15, 0x5000, 700.5);
+  const uint32_t target = 0x3000;
+  const int b_pulses = 9;
+  std::mt19937 rng(env.seed);
+  env.converter.config.amplitude = 3000;
+  bring_up(env);
+  env.write(PRT_REG_AGC_TARGET, target);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  env.write(PRT_REG_CTRL, kAutomatic | PRT_CTRL_ENABLE);
+  int64_t first = int64_t(env.input.size()) + kFirstTriggerDelay;
+
+  // Loss of lock: pulses 2 and 3 are flywheel pulses, and the third missing
+  // trigger, that of pulse 4, loses lock
+  periodic(env, first, lock_loss ? 2 : 4, int(a.pri), 0, rng);
+  env.run(first + 200 - int64_t(env.input.size()));
+  env.expect_eq("scene B", REASON_OK, env.load_scene(b, kDescB));
+  env.expect_eq("STATUS.PENDING", PRT_STATUS_PENDING, env.read(PRT_REG_STATUS) & PRT_STATUS_PENDING);
+
+  // Swap at the strobe of pulse 3
+  env.run(first + 3 * int64_t(a.pri) + int64_t(a.pri) / 2 - int64_t(env.input.size()));
+  env.expect_eq("SCENE_ACTIVE after the swap", 0xB4, env.read(PRT_REG_SCENE_ACTIVE));
+  env.expect_eq("pulse strobes before the drain", 4, env.strobe_clocks.size());
+  if (env.strobe_clocks.size() == 4 &&
+      (env.compute_clocks.empty() || env.compute_clocks.back() <= env.strobe_clocks.back())) {
+    env.error("no compute command after the strobe of pulse 3");
+  }
+
+  int64_t disabled = int64_t(env.input.size());
+  int64_t resume = first + 4 * int64_t(a.pri) + kFirstTriggerDelay;
+  if (!lock_loss) {
+    env.write(PRT_REG_CTRL, kAutomatic);
+    disabled = int64_t(env.input.size());
+    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 40000)) {
+      env.error("block not idle after the disable");
+    }
+    env.write(PRT_REG_CTRL, kAutomatic | PRT_CTRL_ENABLE);
+    resume = int64_t(env.input.size()) + kFirstTriggerDelay;
+  }
+  periodic(env, resume, b_pulses, int(b.pri), 0, rng);
+  env.run(resume + int64_t(b_pulses) * b.pri + 3000 - int64_t(env.input.size()));
+
+  // Trigger decisions, in two parts around a disable
+  TriggerResult all;
+  if (lock_loss) {
+    TriggerConfig c = trigger_config(a, first);
+    c.rearm_clocks = kFirstTriggerDelay - 2 * int64_t(a.pri);
+    all = decide_triggers(env.trigger_levels, c);
+    env.expect_eq("lock lost", 1, uint64_t(all.lock_lost));
+  } else {
+    std::vector<uint8_t> before(env.trigger_levels.begin(), env.trigger_levels.begin() + disabled);
+    all = decide_triggers(before, trigger_config(a, first));
+    TriggerConfig c = trigger_config(b, resume);
+    c.first_pulse = all.pulses.back().pulse + 1;
+    c.first_cpi = all.pulses.back().cpi + 1;
+    TriggerResult two = decide_triggers(env.trigger_levels, c);
+    all.pulses.insert(all.pulses.end(), two.pulses.begin(), two.pulses.end());
+    all.faults.insert(all.faults.end(), two.faults.begin(), two.faults.end());
+    all.triggers += two.triggers;
+  }
+  const uint32_t b_first = 4;
+  auto plan = plan_of(
+      all, [&](uint32_t p) { return p < b_first ? &a : &b; },
+      [&](uint32_t p) { return p < b_first ? int64_t(p) : int64_t(p - b_first); });
+  PathSetting agc;
+  agc.agc_automatic = true;
+  agc.agc_target = target;
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, agc);
+  env.compare(bit, 0, int64_t(env.output.size()), "scene-first after a drain, bit-true");
+
+  // B's first CPI takes agc_init, the next one the update from its peak
+  int i = plan_index(plan, b_first);
+  int next = plan_index(plan, b_first + b.cpi_len);
+  if (i < 0 || next < 0 || !plan[size_t(i)].event.cpi_first || !plan[size_t(next)].event.cpi_first) {
+    env.error("plan has no CPI-first pulses 4 and 8");
+    return;
+  }
+  for (int k : {0, i, next}) {
+    const Gain& g = bit.pulse_gains[size_t(k)];
+    std::printf("pulse %u, CPI %u: gain shift %d fine 0x%04x\n", plan[size_t(k)].event.pulse,
+                plan[size_t(k)].event.cpi, g.shift, g.fine);
+  }
+  const Gain& g = bit.pulse_gains[size_t(i)];
+  if (g.shift != int(b.agc_init_shift) || g.fine != b.agc_init_fine) {
+    env.error("model does not take B's initial gain in B's first CPI");
+  }
+  const Gain& h = bit.pulse_gains[size_t(next)];
+  if (h.shift == g.shift && h.fine == g.fine) env.error("stimulus leaves the gain of B's second CPI unchanged");
+  check_cpi_record(env, plan, bit, 0, a);
+  check_cpi_record(env, plan, bit, i, b);
+  check_log(env, expected_log(all, bit));
+  env.expect_eq("TRIGGERS counter", uint64_t(all.triggers), counter(env, 1));
+  if (lock_loss) check_trigger_counters(env, all);
+}
+
+void test_scene_first_after_drain(Env& env) { scene_first_after_drain(env, false); }
+void test_scene_first_after_lock_loss(Env& env) { scene_first_after_drain(env, true); }
+
+// A long-gate scene A and short-PRI descriptors that only STEP rejects
+void test_step_new_pri(Env& env) {
+  Scene a = quiet_scene(0xA5);
+  a.pri = 38400;
+  a.cpi_len = 2;
+  a.gate_delay = 20000;
+  a.gate_width = 10000;
+  add_echo(a, 500.25, 0.2);
+
+  // B fails the first term, and E only the second, which keeps the gates apart
+  Scene b = quiet_scene(0xB5);
+  b.gate_width = 1000;
+  Scene e = quiet_scene(0xE5);
+  e.pri = 20000;
+  e.gate_width = 1000;
+  e.coarse_delay = 16384;
+
+  // C meets the first term with equality
+  Scene c = quiet_scene(0xC5);
+  c.cpi_len = 2;
+  c.gate_width = 1000;
+  c.pri = a.gate_delay + a.arm_window + a.gate_width + kWindowClocks + kGuardClocks + a.coarse_delay + c.early -
+          c.gate_delay - c.coarse_delay;
+  add_echo(c, 800.75, 0.2);
+
+  CheckContext alone;
+  CheckContext running;
+  running.scene_active = true;
+  running.active = a;
+  for (const Scene* s : {&b, &e, &c}) {
+    if (check(encode(*s), alone) != REASON_OK) env.error("model rejects a descriptor without an active scene");
+  }
+  env.expect_eq("model, B against A", REASON_STEP, uint64_t(check(encode(b), running)));
+  env.expect_eq("model, E against A", REASON_STEP, uint64_t(check(encode(e), running)));
+  env.expect_eq("model, C against A", REASON_OK, uint64_t(check(encode(c), running)));
+
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  env.trigger.at_cycle(first, 400.0, 6);
+  env.trigger.at_cycle(first + a.pri, 400.0, 6);
+  const int c_pulses = 3;
+  int64_t c_first = first + int64_t(a.pri) + c.pri;
+  periodic(env, c_first, c_pulses, int(c.pri), 0, rng);
+
+  // Rejects while A runs, then C pending for the CPI-first pulse 2
+  env.run(first + 200 - int64_t(env.input.size()));
+  expect_reject(env, "STEP, new PRI", REASON_STEP, env.load_scene(b, kDescB), 0xA5);
+  expect_reject(env, "STEP, gates apart", REASON_STEP, env.load_scene(e, kDescB), 0xA5);
+  env.expect_eq("STATUS.PENDING after the rejects", 0, env.read(PRT_REG_STATUS) & PRT_STATUS_PENDING);
+  env.expect_eq("scene C", REASON_OK, env.load_scene(c, kDescC));
+  env.expect_eq("STATUS.PENDING", PRT_STATUS_PENDING, env.read(PRT_REG_STATUS) & PRT_STATUS_PENDING);
+  env.run(c_first + int64_t(c_pulses) * c.pri + 3000 - int64_t(env.input.size()));
+  env.expect_eq("SCENE_ACTIVE", 0xC5, env.read(PRT_REG_SCENE_ACTIVE));
+
+  // The window of pulse 2 follows C's PRI, so decide it in two parts
+  int64_t split = first + int64_t(a.pri) + 1000;
+  std::vector<uint8_t> before(env.trigger_levels.begin(), env.trigger_levels.begin() + split);
+  TriggerResult all = decide_triggers(before, trigger_config(a, first));
+  TriggerConfig config = trigger_config(c, split);
+  config.first_pulse = 2;
+  config.first_cpi = 1;
+  TriggerResult two = decide_triggers(env.trigger_levels, config);
+  all.pulses.insert(all.pulses.end(), two.pulses.begin(), two.pulses.end());
+  all.faults.insert(all.faults.end(), two.faults.begin(), two.faults.end());
+  all.triggers += two.triggers;
+  if (all.pulses.size() < 2 || all.pulses[1].pulse != 1 || two.pulses.empty() || two.pulses[0].ref != c_first) {
+    env.error("trigger plan does not give pulses 0 and 1 of A and pulse 2 of C on its trigger");
+  }
+  auto plan = plan_of(
+      all, [&](uint32_t p) { return p < 2 ? &a : &c; },
+      [&](uint32_t p) { return p < 2 ? int64_t(p) : int64_t(p) - 2; });
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
+  compare_bit_true(env, plan, "STEP rejects and a scene at the STEP limit");
+  env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "STEP rejects and a scene at the STEP limit");
+
+  std::vector<LogEntry> log = expected_log(all, dbl);
+  log.push_back({LOG_DESC_REJECT, 0, REASON_STEP});
+  log.push_back({LOG_DESC_REJECT, 0, REASON_STEP});
+  check_log(env, log);
+  env.expect_eq("DESC_REJECTED", 2, counter(env, 13));
+  env.expect_eq("TRIGGERS counter", uint64_t(all.triggers), counter(env, 1));
+}
+
+// Triggers stop for good while enabled: the broken CPI still gets its record
+void test_record_after_lock_loss(Env& env) {
+  Scene s = quiet_scene(0x57);
+  s.cpi_len = 8;
+  add_echo(s, 200.5, 0.2);
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  env.write(PRT_REG_IRQ_STATUS, PRT_IRQ_ALL);
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, 3, int(s.pri), 0, rng);
+
+  // Pulses 3 and 4 are flywheel pulses, and lock is lost at the window of 5
+  int64_t lost = first + 5 * int64_t(s.pri) + s.late;
+  env.run(lost + 30000 - int64_t(env.input.size()));
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  env.expect_eq("lock lost", 1, uint64_t(triggers.lock_lost));
+  env.expect_eq("pulses issued", 5, triggers.pulses.size());
+  const Scene* sp = &s;
+  auto plan = plan_of(triggers, [&](uint32_t) { return sp; }, [&](uint32_t p) { return int64_t(p); });
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, 0, int64_t(env.output.size()), "record after loss of lock, bit-true");
+  check_log(env, expected_log(triggers, bit));
+  check_trigger_counters(env, triggers);
+
+  uint64_t faults = 0;
+  for (const TriggerFault& f : triggers.faults) {
+    if (f.entry.code == LOG_GLITCH || f.entry.code == LOG_EARLY || f.entry.code == LOG_MISSING ||
+        f.entry.code == LOG_LATE) {
+      ++faults;
+    }
+  }
+  env.expect_eq("records written", 1, env.records.size());
+  env.expect_eq("CNT_CPIS", 1, counter(env, 15));
+  env.expect_eq("IRQ_STATUS.RECORD", PRT_IRQ_RECORD, env.read(PRT_REG_IRQ_STATUS) & PRT_IRQ_RECORD);
+  env.expect_eq("STATUS.LOCK_LOST", PRT_STATUS_LOCK_LOST, env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST);
+  if (env.records.empty()) return;
+  const Record& rec = env.records.front();
+  RecordFields f = fields(rec);
+  std::printf("record of CPI %llu in clock %lld, lock lost in clock %lld\n", (unsigned long long)f.cpi,
+              (long long)rec.cycle, (long long)lost);
+  env.expect_eq("record cpi", 0, f.cpi);
+  env.expect_eq("record scene_id", s.scene_id, f.scene_id);
+  env.expect_eq("record pulses", triggers.pulses.size(), f.pulses);
+  env.expect_eq("record broken", 1, f.broken);
+  env.expect_eq("record trigger_faults", faults, f.trigger_faults);
+  env.expect_eq("record gain_shift", 17, f.gain_shift);
+  env.expect_eq("record gain_fine", 0x8000, f.gain_fine);
+  if (rec.cycle < lost + 2084) env.error("record before the unit can have been idle for 2,084 clocks");
+}
+
+// =============================================================================
 // Registry
 // =============================================================================
 
@@ -1776,6 +2065,10 @@ Register r32("dc_offset", test_dc_offset);
 Register r33("scene_change_clutter", test_scene_change_clutter);
 Register r34("clutter_correlation", test_clutter_correlation);
 Register r35("agc_auto_clutter", test_agc_auto_clutter);
+Register r36("scene_first_after_drain", test_scene_first_after_drain);
+Register r37("scene_first_after_lock_loss", test_scene_first_after_lock_loss);
+Register r38("step_new_pri", test_step_new_pri);
+Register r39("record_after_lock_loss", test_record_after_lock_loss);
 
 }  // namespace
 }  // namespace tb
