@@ -1,0 +1,117 @@
+.. ============================================================================
+.. formal.rst : formal proofs of ordering, ownership and progress
+.. ============================================================================
+
+==============
+Formal Proofs
+==============
+
+1 Method
+========
+
+The formal jobs prove the properties that random simulation reaches least
+often: queue order, exclusive use of a single RAM port, nothing lost or
+duplicated, and progress within a bound. Each job is a SymbiYosys file in
+``formal/`` that reads the RTL through Yosys's ``read_slang`` with
+``SYNTHESIS`` and ``FORMAL`` defined, so the units' own assertions are left
+out of the proof and the properties come from ``formal/``.
+
+Every job has three parts. A harness (``fv_<job>.sv``) instantiates the unit
+and drives it from one free stimulus word, shaped so that every input follows
+the rules that the unit's neighbours keep (an AXI request is held until
+ready, a contribution arrives only while a set is collected, a tag FIFO is
+never pushed when full). A property module (``<job>_props.sv``) is bound into
+the unit by ``<job>_bind.sv`` and holds the trackers and the properties. In
+the proof each property is an immediate assertion of one expression, checked
+in every clock out of reset. In simulation the same property is a concurrent
+SVA assertion.
+
+Order is proved with a tracked item. A free ``arm`` input picks one push,
+the tracker records its value and the number of items ahead of it, and the
+property requires the item to be at the head, unchanged, when that number
+reaches zero. Because the choice is free, the proof covers every item, so no
+item is lost, duplicated or reordered. The set queue RAM is replaced in the
+proof by an abstraction that keeps one word at a free address and returns a
+free value for every other address (``fv_ram_sp.sv``). A property about a
+read of the kept word therefore holds at every address of the real RAM.
+
+The harnesses start in reset and may reset again in any clock. A task passes
+only when the engine ends with PASS. A failure, an error, a timeout or an
+undecided result fails it. The unbounded proofs use ABC's PDR engine. The
+bounded ones use ABC's BMC3 engine and check every clock up to the stated
+depth from reset. Each job also has a cover task that reaches the deepest
+case of its properties, to show that they are not vacuous.
+
+2 Results
+=========
+
+The following table lists the jobs, their properties, methods and results as
+run on two cores. A depth is given for bounded proofs only.
+
+=========  =====================================================  ===========  =====  ======  ======================================
+Job        Property                                               Method       Depth  Result  Reductions
+=========  =====================================================  ===========  =====  ======  ======================================
+fifo       Tracked word leaves once, in order, unchanged. Count   prove (PDR)  --     Pass    ``DEPTH`` 3 and 4, ``WIDTH`` 4
+           equals pushes less pops and agrees with the pointers
+set_queue  Headers leave in commit order. A slot read of the      prove (PDR)  --     Pass    ``DEPTH`` 2 and 4, RAM abstraction
+           oldest set returns the last word written to that
+           slot for that set. No write in a read clock, count
+           within the depth
+log        Tracked entry leaves in source and arrival order.      prove (PDR)  --     Pass    ``DEPTH`` 4
+           Entries kept equal the lesser of arrivals and room,
+           and every other arrival is in ``o_dropped``
+axil       No ready in reset. BVALID and RVALID held with         prove (PDR)  --     Pass    None
+           their payload until ready. A response only for an
+           accepted request, at most two writes and one read
+           open. A write response is valid in the second clock
+           after its address and data are both in, unless an
+           earlier response still waits for BREADY
+group      Each accepted contribution is accumulated or dropped,  BMC3         18     Pass    None
+           never both. Accepted equals accumulated plus dropped
+           at the end of the set. Header counts match
+group      An accumulated contribution goes to the one slot       BMC3         10     Pass    Delays from 16 values
+           whose tag is its delay. Slot tags are unique
+group      The set write never takes a clock with a queue read    prove (PDR)  --     Pass    RAM abstraction
+           and never writes into a full queue
+coarse     Releases in tag order, one marker per release in       BMC3         40     Pass    Coarse delay 0 to 15 clocks, tags 12
+           order within six clocks, tags kept until released                                  clocks apart, RAM abstraction
+flywheel   While locked and enabled, a pulse strobe within        prove (PDR)  --     Pass    PRI 8 to 15 clocks, early window up
+           PRI plus the late window (clamped to 16) of the                                    to 7
+           last strobe
+=========  =====================================================  ===========  =====  ======  ======================================
+
+The whole run (``formal/run.py``, 18 tasks) took about two minutes on two
+cores.
+
+3 Limits
+========
+
+The grouper has no parameter for its slot count, so its conservation and
+slot proofs are bounded. The slots fill after 22 clocks from reset, which is
+past the depth of the conservation proof, so a drop on slot overflow is
+reached only by the cover task and by simulation. The slot proof draws every
+delay from 16 values to reach its depth in time, which makes hits, equal
+pairs and forwarding frequent but never fills the slots.
+
+The error log places the entries of one clock at ``count + offset``, which
+must not wrap in ``COUNT_W`` bits. This holds for ``DEPTH`` 4 and above with
+four sources, and for the shipped depth of 64. The pointers also wrap at a
+power of two, so ``DEPTH`` must be a power of two.
+
+The flywheel proof covers the flywheel alone. The glitch filter and the
+trigger synchronizer add a fixed delay to every event, which leaves the
+spacing of strobes unchanged.
+
+4 Simulation
+============
+
+Every harness also runs in the simulator with a testbench
+(``formal/tb_formal.sv``) that drives the stimulus word at random for 50,000
+clocks, with a reset in about one clock in 20,000. The bound property modules
+check the concurrent form of each property, and the units' own assertions
+are on. The coefficient set queue and the coarse delay use the real RAM
+wrapper and macro models in simulation. The flywheel harness keeps the full
+PRI and early ranges in simulation and models the shadow coefficients and
+the scene path's busy flag, because the unit's own assertions check the
+shortest PRI and the compute handshake. All seven harnesses ran to the end
+with no assertion failure on seed 1.
