@@ -132,16 +132,16 @@ Offset  Name                  Access  Reset        Fields
 
 The following table gives the fields of ``CTRL``.
 
-=====  =================  ======================================================
-Bits   Field              Meaning
-=====  =================  ======================================================
-0      ``ENABLE``         Run the emulator; clearing it drains and stops
-1      ``GATE_ENVELOPE``  0 gate from trigger and width, 1 gate from envelope
-2      ``DC_ENABLE``      Track and subtract the input DC offset
-9:8    ``AGC_MODE``       0 automatic, 1 manual (``AGC_MANUAL``), 2 frozen, 3 as 0
-10     ``NOISE_ENABLE``   Receiver noise on
-11     ``CLUTTER_ENABLE`` Clutter on
-=====  =================  ======================================================
+=====  ==================  ======================================================
+Bits   Field               Meaning
+=====  ==================  ======================================================
+0      ``ENABLE``          Run the emulator; clearing it drains and stops
+1      ``GATE_ENVELOPE``   0 gate from trigger and width, 1 gate from envelope
+2      ``DC_ENABLE``       Track and subtract the input DC offset
+9:8    ``AGC_MODE``        0 automatic, 1 manual (``AGC_MANUAL``), 2 frozen, 3 as 0
+10     ``NOISE_ENABLE``    Receiver noise on
+11     ``CLUTTER_ENABLE``  Clutter on
+=====  ==================  ======================================================
 
 ``AGC_MODE``, ``NOISE_ENABLE`` and ``CLUTTER_ENABLE`` are shadowed and take
 effect when the next CPI-first marker reaches the output side. The other
@@ -390,17 +390,17 @@ A descriptor is fetched into the inactive bank, checked, and either becomes
 pending or is rejected with a reason; a rejected descriptor changes nothing
 else. When several checks fail the first in this table is reported.
 
-=========  =======================================================================
-Reason     Rejected when
-=========  =======================================================================
-BUSY (7)   A doorbell arrives while a fetch runs, a scene is pending, or the old bank is still in use
-BUS (6)    The address is not 16-byte aligned, or a read returns SLVERR or DECERR
-CRC (1)    The CRC beat does not match
-RANGE (5)  ``magic`` differs, or any field is outside the range in 4.2 to 4.4
-BUDGET (2) 256 + max(scatterers, ceil(contributions / 2)) > PRI_min
-WINDOW (3) gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
-STEP (4)   With a scene A active: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
-=========  =======================================================================
+==========  =======================================================================
+Reason      Rejected when
+==========  =======================================================================
+BUSY (7)    A doorbell arrives while a fetch runs, a scene is pending, or the old bank is still in use
+BUS (6)     The address is not 16-byte aligned, or a read returns SLVERR or DECERR
+CRC (1)     The CRC beat does not match
+RANGE (5)   ``magic`` differs, or any field is outside the range in 4.2 to 4.4
+BUDGET (2)  256 + max(scatterers, ceil(contributions / 2)) > PRI_min
+WINDOW (3)  gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
+STEP (4)    With a scene A active: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
+==========  =======================================================================
 
 PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
 (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP

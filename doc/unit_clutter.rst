@@ -135,7 +135,7 @@ LSB. The update runs in every window whether or not the clutter is enabled.
 -----------
 
 P = profile entry c of bank b, unsigned 16 bits. The cell value is the exact
-product S[c] = C0·P per component (34 bits signed, |S| ≤ 2^33), in AGC input
+product S[c] = C0·P per component (34 bits signed, abs(S) ≤ 2^33), in AGC input
 LSB. For the last cell, S[1024] = S[1023].
 
 5.2 Interpolation
@@ -207,7 +207,7 @@ scaled cell value S_k[c] are, with arithmetic shifts,
   S_k[c] = M_k·P, per component
 
 with P as in section 5.1. R_k fits 19 bits signed, M_k 19 bits and S_k 35
-bits (|S_k| < 2^34). S_k[1024] = S_k[1023].
+bits (abs(S_k) < 2^34). S_k[1024] = S_k[1023].
 
 The common and independent parts have the same stationary power, so the
 correlation between channels k and l is 1 − ρ in magnitude, with the phase
@@ -234,7 +234,7 @@ It is sampled in every clock with a marker that has ``cpi_first`` on
 group. E is 0 after reset.
 
 ``o_clutter`` holds x sign-extended to 41 bits on every lane inside a window
-while E is 1, and exact zeros otherwise. With |x| < 2^34, the tree bound of
+while E is 1, and exact zeros otherwise. With abs(x) < 2^34, the tree bound of
 2^39 and the noise bound of 2^31, the AGC sum stays below 2^40 and fits its
 41 bits.
 

@@ -155,8 +155,8 @@ command. The tag is valid with group r + d on ``o_data``.
 -----------------
 
 With ``gate_envelope`` high in clock r + 27 the gate follows the envelope.
-The envelope of a group is the largest of |I| and |Q| over its four lanes
-after correction and zeroing, 17 bits unsigned (|−32,768| is 32,768). Let a
+The envelope of a group is the largest of abs(I) and abs(Q) over its four lanes
+after correction and zeroing, 17 bits unsigned (abs(−32,768) is 32,768). Let a
 be max(``arm_window``, 1). The gate is armed from group r + d until it opens
 or group r + d + a − 1 has passed. It opens on the first armed group g0 whose
 envelope is above ``env_high``, and that group is the first gated group.

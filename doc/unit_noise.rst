@@ -155,7 +155,7 @@ part alike,
 where G is the draw of section 4.1 and P = ``i_scene[b].noise_power`` is
 unsigned. b is the bank of the latest marker at or before clock t (0 before
 the first marker after reset). The product is exact, signed, at most 31 bits
-plus sign (|n| ≤ 19,885 · 65,535), and in units of the AGC input LSB (the
+plus sign (abs(n) ≤ 19,885 · 65,535), and in units of the AGC input LSB (the
 tree LSB, 2^-17 of a converter LSB at unity coefficient). The standard
 deviation is therefore 4,096·P tree LSB, or P/32 converter LSB at unity
 gain. In build M lane k is channel k, and in build W lane k is sample 4n + k.

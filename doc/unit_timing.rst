@@ -29,29 +29,29 @@ The unit is split into ``prt_glitch_filter`` (synchronizer and filter) and
 
 The following table lists the ports. Types are those of ``prt_pkg``.
 
-=====================  =====  =================  ==============================================
-Port                   Dir    Type               Meaning
-=====================  =====  =================  ==============================================
-``i_trigger``          in     logic              Transmit trigger, asynchronous, active high
-``i_ctrl``             in     ``ctrl_t``         ``enable``, ``glitch_len``, ``missing_limit``
-``i_scene``            in     ``scene_t [1:0]``  Both scene banks
-``i_scene_valid``      in     logic              A scene is active
-``i_scene_bank``       in     logic              Bank of the active scene
-``i_scene_pending``    in     logic              A validated scene waits for a CPI boundary
-``i_scene_activated``  in     logic              One-clock strobe, a scene became active at once
-``o_scene_swap``       out    logic              One-clock strobe, make the pending scene active
-``o_idle``             out    logic              Disabled or not started, nothing in flight
-``i_coarse_idle``      in     logic              No tag waiting and no pulse being read
-``i_window_clear``     in     logic              The window memory holds only zeros
-``i_shadow_valid``     in     logic              The taps hold a set in their shadow registers
-``i_scene_busy``       in     logic              The scene path is computing a set
-``o_gate_cmd``         out    ``pulse_cmd_t``    Gate command, one clock
-``o_compute_cmd``      out    ``pulse_cmd_t``    Compute command, one clock
-``o_flush``            out    logic              Flush strobe, one clock
-``o_log``              out    ``log_evt_t``      Error log entry, one clock
-``o_report``           out    ``timing_report_t`` Trigger fault report, one clock
-``o_count``            out    ``count_evt_t``    Counter strobes, bits 0 to 6 only
-=====================  =====  =================  ==============================================
+=====================  =====  ===================  ==============================================
+Port                   Dir    Type                 Meaning
+=====================  =====  ===================  ==============================================
+``i_trigger``          in     logic                Transmit trigger, asynchronous, active high
+``i_ctrl``             in     ``ctrl_t``           ``enable``, ``glitch_len``, ``missing_limit``
+``i_scene``            in     ``scene_t [1:0]``    Both scene banks
+``i_scene_valid``      in     logic                A scene is active
+``i_scene_bank``       in     logic                Bank of the active scene
+``i_scene_pending``    in     logic                A validated scene waits for a CPI boundary
+``i_scene_activated``  in     logic                One-clock strobe, a scene became active at once
+``o_scene_swap``       out    logic                One-clock strobe, make the pending scene active
+``o_idle``             out    logic                Disabled or not started, nothing in flight
+``i_coarse_idle``      in     logic                No tag waiting and no pulse being read
+``i_window_clear``     in     logic                The window memory holds only zeros
+``i_shadow_valid``     in     logic                The taps hold a set in their shadow registers
+``i_scene_busy``       in     logic                The scene path is computing a set
+``o_gate_cmd``         out    ``pulse_cmd_t``      Gate command, one clock
+``o_compute_cmd``      out    ``pulse_cmd_t``      Compute command, one clock
+``o_flush``            out    logic                Flush strobe, one clock
+``o_log``              out    ``log_evt_t``        Error log entry, one clock
+``o_report``           out    ``timing_report_t``  Trigger fault report, one clock
+``o_count``            out    ``count_evt_t``      Counter strobes, bits 0 to 6 only
+=====================  =====  ===================  ==============================================
 
 Every output is driven from a register.
 
@@ -100,13 +100,13 @@ bank was fixed by its compute command, see section 6). The offset of a
 trigger is n_ref − R in clocks. The following table gives the outcome of an
 event in the running state.
 
-==============================================  ============  ===========================================
-Offset of the event                             Outcome       Info word
-==============================================  ============  ===========================================
-``pri − early`` to ``pri + late``               Pulse         None
-Below ``pri − early``, last pulse triggered     EARLY         ``pri − early`` − offset
-Below ``pri − early``, last pulse from flywheel LATE          offset − ``late`` of the missed pulse
-==============================================  ============  ===========================================
+================================================  ============  ===========================================
+Offset of the event                               Outcome       Info word
+================================================  ============  ===========================================
+``pri − early`` to ``pri + late``                 Pulse         None
+Below ``pri − early``, last pulse triggered       EARLY         ``pri − early`` − offset
+Below ``pri − early``, last pulse from flywheel   LATE          offset − ``late`` of the missed pulse
+================================================  ============  ===========================================
 
 An early or late trigger is ignored otherwise. An offset above ``pri +
 late`` cannot occur, because the flywheel acts at that offset. A ``late``
@@ -175,12 +175,16 @@ Condition                                            ``bank``                  S
 ===================================================  ========================  ==========  ===============
 CPI-first and ``i_scene_pending``                    not ``i_scene_bank``      yes         1
 ``i_scene_activated`` since the last command         ``i_scene_bank``          no          1
+Prime after a flush of an unplayed scene-first set   ``i_scene_bank``          no          1
 Otherwise                                            ``i_scene_bank``          no          0
 ===================================================  ========================  ==========  ===============
 
 ``i_scene_activated`` counts from the clock in which it is high, so a
 priming command in that same clock already carries ``scene_first``. The host
-must raise it no later than ``i_scene_valid``.
+must raise it no later than ``i_scene_valid``. A scene-first command whose
+pulse was never issued before a drain (a disable or a loss of lock right after
+the swap) passes its flag to the priming command after the flush, so the new
+scene still starts from its own gain, clutter and noise state.
 
 ``o_scene_swap`` is high in the clock in which the swapping command is valid
 on ``o_compute_cmd``. The gate command of a pulse
