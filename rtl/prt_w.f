@@ -45,6 +45,8 @@ clutter/prt_clutter.sv
 noise/prt_noise.sv
 agc/prt_agc.sv
 agc/prt_status.sv
+geom/prt_geom_queue.sv
+geom/prt_geom_scatter.sv
 geom/prt_geom.sv
 amp/prt_amp_cos_rom.sv
 amp/prt_amp_swerling_rom.sv
