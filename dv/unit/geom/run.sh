@@ -10,10 +10,13 @@ verilator --cc --exe --build --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O2 -std=c++17" \
   "$ROOT/rtl/common/prt_pkg.sv" \
   "$ROOT/rtl/macros/fakeram7_256x256.sv" \
+  "$ROOT/rtl/macros/fakeram7_64x256.sv" \
   "$ROOT/rtl/common/prt_ram_sp.sv" \
   "$ROOT/rtl/common/prt_fifo.sv" \
   "$ROOT/rtl/common/prt_sqrt.sv" \
   "$ROOT/rtl/common/prt_cordic_vec.sv" \
+  "$ROOT/rtl/geom/prt_geom_queue.sv" \
+  "$ROOT/rtl/geom/prt_geom_scatter.sv" \
   "$ROOT/rtl/geom/prt_geom.sv" \
   "$ROOT/dv/unit/geom/tb_geom.sv" \
   "$ROOT/dv/unit/geom/tb_geom.cpp" > "$OUT/build.log" 2>&1 \
