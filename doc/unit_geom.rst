@@ -23,14 +23,18 @@ Radar Channel Emulator for Real-Time HIL Testing of SAR/GMTI Systems",
 section 4 (slant range, equation 6, without the range offset and extra path
 length, and look angle, equation 7).
 
-The unit uses three arithmetic primitives of ``rtl/common``.
+The unit is built from the following modules. ``prt_geom`` holds the set
+walk, the motion stages and the credit counter.
 
 ======================  ======================================================
 Module                  Function
 ======================  ======================================================
+``prt_geom_scatter``    Scatterer read, relative position, range and angle
+``prt_geom_queue``      Output queue of 64 records on a single-port RAM
 ``prt_sqrt``            Pipelined integer square root, floor, one bit a stage
 ``prt_cordic_vec``      Pipelined vectoring CORDIC, atan2 in turns, sin and cos
-``prt_fifo``            Target queue and output queue
+``prt_fifo``            Target queue
+``prt_ram_sp``          Motion state RAM and output queue RAM
 ======================  ======================================================
 
 2 Ports
@@ -97,6 +101,19 @@ only read when an entry is free, so the pipeline never stalls. The credit
 loop to ``prt_amp`` then spans only the output register and its queue, and
 16 credits sustain one record per clock, whereas a credit taken at the
 scatterer read would have to cover the whole 47-clock pipeline.
+
+The output queue behaves at its ports as a flop FIFO with a registered
+count. A record pushed in one clock can be driven on ``o_scat`` from the
+next clock on, and one push and one pop are accepted in every clock.
+The records are stored in three parts, in order from oldest to newest:
+a head of eight flop entries, a RAM of 32 words of two records, and a
+staging buffer of four flop entries. The RAM is written in alternate clocks
+and read in the others, each access moving a pair of records, so its single
+port carries one push and one pop per clock. A record goes straight into the
+head while the RAM and the staging buffer are empty. The RAM is read only
+while the head has room for a pair, and eight head entries are enough to
+cover the read latency and the wait for a read clock, so the oldest record
+is always in the head when a credit allows a pop.
 
 3.3 Timing
 ----------
@@ -310,6 +327,10 @@ First after reset           The first compute after reset carries ``scene_first`
 Pipeline alignment          Square root and CORDIC outputs leave in the same clock
 Target queue                Fetches in flight never exceed the free entries
 Output queue                Reserved entries never exceed the free entries
+Queue overflow              No record is pushed into a full output queue
+Queue underflow             No record is popped from an empty output queue
+Queue head                  The head holds a record whenever the queue does
+Queue port                  The queue RAM is never read and written in one clock
 ==========================  ======================================================
 
 8 Accuracy
@@ -377,5 +398,7 @@ Slack                  +66 ps, from ``i_scene`` (PRI) through the step multiply
 Motion RAM             Two 64 × 136 arrays, each on one 256 × 256 macro
 =====================  =====================================================
 
-The output queue holds 64 records as two queues of 50 bits side by side,
-because a flop memory may hold at most 4,096 bits.
+These figures were taken with the output queue in flops and have not been
+repeated since it moved to the RAM. The queue RAM is 32 × 200 bits, placed
+on one 64 × 256 macro by the RAM wrapper, and the queue keeps 12 records
+in flops.
