@@ -74,6 +74,7 @@ golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQ_BUDGET:-900}
