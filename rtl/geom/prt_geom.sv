@@ -44,6 +44,7 @@ module prt_geom
   localparam int ACC_W = POS_W + POS_FRAC_W;
   localparam int STEP_W = VEL_W + PRI_W + 1;
   localparam int MOTION_W = PULSE_W + 2 * ACC_W;
+  localparam int MOTION_COPIES = 2;
   localparam int COUNT_W = TARGET_INDEX_W + 1;
   localparam int SCAT_W = $clog2(MAX_SCATTERERS);
   localparam int SCAT_COUNT_W = SCAT_W + 1;
@@ -184,7 +185,7 @@ module prt_geom
   logic signed [         ACC_W-1:0] moved_x_r;
   logic signed [         ACC_W-1:0] moved_y_r;
 
-  logic        [      MOTION_W-1:0] motion_rdata        [2];
+  logic        [      MOTION_W-1:0] motion_rdata        [MOTION_COPIES];
   logic        [      MOTION_W-1:0] motion_word;
 
   logic                             queue_push_ready;
@@ -261,7 +262,7 @@ module prt_geom
   assign o_target_rd_addr = target_addr_r;
 
   // Two copies of the state: a pulse reads one and writes the other
-  for (genvar c = 0; c < 2; c++) begin : g_motion_copy
+  for (genvar c = 0; c < MOTION_COPIES; c++) begin : g_motion_copy
     logic read;
     logic write;
 

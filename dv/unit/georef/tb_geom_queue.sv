@@ -18,7 +18,7 @@ module tb_geom_queue;
   logic [  WIDTH-1:0] pop_data;
   logic [COUNT_W-1:0] count;
 
-  logic [  WIDTH-1:0] model         [$];
+  logic [  WIDTH-1:0] model        [$];
   int                 passed;
   int                 failed;
   int                 serial;
