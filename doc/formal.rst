@@ -66,10 +66,10 @@ axil       No ready in reset. BVALID and RVALID held with         prove (PDR)  -
            open. A write response is valid in the second clock
            after its address and data are both in, unless an
            earlier response still waits for BREADY
-group      Each accepted contribution is accumulated or dropped,  BMC3         18     Pass    None
+group      Each accepted contribution is accumulated or dropped,  BMC3         24     Pass    None
            never both. Accepted equals accumulated plus dropped
            at the end of the set. Header counts match
-group      An accumulated contribution goes to the one slot       BMC3         10     Pass    Delays from 16 values
+group      An accumulated contribution goes to the one slot       BMC3         14     Pass    Delays from 16 values
            whose tag is its delay. Slot tags are unique
 group      The set write never takes a clock with a queue read    prove (PDR)  --     Pass    RAM abstraction
            and never writes into a full queue
@@ -80,18 +80,18 @@ flywheel   While locked and enabled, a pulse strobe within        prove (PDR)  -
            last strobe
 =========  =====================================================  ===========  =====  ======  ======================================
 
-The whole run (``formal/run.py``, 18 tasks) took about two minutes on two
+The whole run (``formal/run.py``, 18 tasks) took about six and a half minutes on two
 cores.
 
 3 Limits
 ========
 
 The grouper has no parameter for its slot count, so its conservation and
-slot proofs are bounded. The slots fill after 22 clocks from reset, which is
-past the depth of the conservation proof, so a drop on slot overflow is
-reached only by the cover task and by simulation. The slot proof draws every
-delay from 16 values to reach its depth in time, which makes hits, equal
-pairs and forwarding frequent but never fills the slots.
+slot proofs are bounded. The slots can fill 22 clocks after reset, so the
+conservation proof reaches drops on slot overflow as well as drops of
+out-of-window delays. The slot proof draws every delay from 16 values to
+reach its depth in time, which makes hits, equal pairs and forwarding
+frequent but never fills the slots.
 
 The error log places the entries of one clock at ``count + offset``, which
 must not wrap in ``COUNT_W`` bits. This holds for ``DEPTH`` 4 and above with

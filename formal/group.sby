@@ -10,8 +10,8 @@ cover bmc_cover counts
 
 [options]
 bmc: mode bmc
-counts: depth 18
-slots: depth 10
+counts: depth 24
+slots: depth 14
 prove: mode prove
 bmc_cover: mode cover
 bmc_cover: depth 24

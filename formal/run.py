@@ -76,7 +76,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=float, default=300.0,
+    parser.add_argument("--timeout", type=float, default=480.0,
                         help="seconds per task before it counts as failed")
     parser.add_argument("only", nargs="*", help="job names to run, all by default")
     args = parser.parse_args()
