@@ -80,8 +80,8 @@ flywheel   While locked and enabled, a pulse strobe within        prove (PDR)  -
            last strobe
 =========  =====================================================  ===========  =====  ======  ======================================
 
-The whole run (``formal/run.py``, 18 tasks) took about six and a half minutes on two
-cores.
+The whole run (``formal/run.py``, 18 tasks) took about six and a half
+minutes on two cores.
 
 3 Limits
 ========
