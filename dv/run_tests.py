@@ -128,6 +128,7 @@ UNIT_BENCHES = {
     "group_smoke": dict(top="tb_group_smoke", tb=["group_smoke/tb_group_smoke.sv"],
                         build_param="BUILD", seed_param="SEED"),
     "geom":        dict(top="tb_geom", tb=["geom/tb_geom.sv", "geom/tb_geom.cpp"]),
+    "geom_queue":  dict(top="tb_geom_queue", tb=["geom_queue/tb_geom_queue.sv"]),
     "amp":         dict(top="tb_amp", tb=["amp/tb_amp.sv", "amp/tb_amp.cpp"],
                         build_param="BUILD_SEL", cflags="-I{tb}/amp -DBUILD_M={build}"),
     "host":        dict(top="prt_host", tb=["host/tb_host.cpp"]),
