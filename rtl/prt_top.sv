@@ -86,7 +86,8 @@ module prt_top
   logic                                 timing_idle;
 
   pulse_cmd_t                           gate_cmd;
-  pulse_cmd_t                           compute_cmd;
+  // Read by the testbench to measure the update time, so kept by the simulators
+  pulse_cmd_t                           compute_cmd  /* verilator public_flat_rd */;
   logic                                 flush;
 
   group_t                               ingress_data;
@@ -111,7 +112,7 @@ module prt_top
   slot_t                                setq_rd_data;
   logic                                 setq_pop;
   logic            [               3:0] setq_count;
-  logic                                 set_done;
+  logic                                 set_done  /* verilator public_flat_rd */;
   set_header_t                          set_header;
   logic                                 scene_busy;
 
@@ -152,7 +153,7 @@ module prt_top
   logic            [               2:0] out_saturations;
 
   log_evt_t        [   LOG_SOURCES-1:0] log_evt;
-  count_evt_t                           count_timing;
+  count_evt_t                           count_timing  /* verilator public_flat_rd */;
   count_evt_t                           count_ingress;
   count_evt_t                           count_taps;
   count_evt_t                           count_group;
