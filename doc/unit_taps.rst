@@ -160,11 +160,12 @@ The following table gives the pipeline of group n.
 Clock    Step
 =======  ==========================================================
 n        Group on ``i_data``, marker decision
-n + 16   Read point: buffer word and group select, pulse mask
-n + 17   Lane select (W offset d mod 4, M pass-through)
-n + 18   Sixteen real products per tap
-n + 19   Real and imaginary part per complex product
-n + 20   Tap sum per lane
+n + 15   Read point: buffer word and group select, pulse mask
+n + 16   Lane select (W offset d mod 4, M pass-through)
+n + 17   Sixteen real products per tap
+n + 18   Real and imaginary part per complex product
+n + 19   Tap sum per lane
+n + 20   Tap sums registered at the tree input
 n + 21   Tree levels 1 to 5, one per clock
 n + 26   ``o_tree``
 =======  ==========================================================
@@ -277,9 +278,9 @@ need (its delay is served by the broadcast) is not issued.
 ------------
 
 A tap with group delay g (⌊d/4⌋ in W, d in M) needs word w from read clock
-8w + g + 16 to 8w + g + 23. A tap with g ≤ 9 takes every word from the
-broadcast. A tap with g ≥ 10 reads word w in its slot of clock
-8w + 10 + t + 16j, with lag j = ⌊(g + 3 − t)/16⌋, which is the newest word of
+8w + g + 15 to 8w + g + 22. A tap with g ≤ 10 takes every word from the
+broadcast. A tap with g ≥ 11 reads word w in its slot of clock
+8w + 10 + t + 16j, with lag j = ⌊(g + 2 − t)/16⌋, which is the newest word of
 that parity less 2j. The read data is registered once and reaches the buffer
 four clocks after the slot's address is formed, never later than the word is
 needed. A word therefore stays in the buffer for at most 23 clocks, so three

@@ -24,11 +24,22 @@ module prt_tap_tree
   localparam int RE = 0;
   localparam int IM = 1;
 
-  logic signed [L1_W-1:0] l1_r[ TAPS/2][LANES] [PARTS];
-  logic signed [L2_W-1:0] l2_r[ TAPS/4][LANES] [PARTS];
-  logic signed [L3_W-1:0] l3_r[ TAPS/8][LANES] [PARTS];
-  logic signed [L4_W-1:0] l4_r[TAPS/16][LANES] [PARTS];
-  logic signed [L5_W-1:0] l5_r[  LANES][PARTS];
+  tap_lanes_t [TAPS-1:0] taps_r;
+  logic signed [L1_W-1:0] l1_r[TAPS/2][LANES][PARTS];
+  logic signed [L2_W-1:0] l2_r[TAPS/4][LANES][PARTS];
+  logic signed [L3_W-1:0] l3_r[TAPS/8][LANES][PARTS];
+  logic signed [L4_W-1:0] l4_r[TAPS/16][LANES][PARTS];
+  logic signed [L5_W-1:0] l5_r[LANES][PARTS];
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  // The tap sums cross the whole tap bank, so they get a clock of their own
+  // before the first add
+  always_ff @(posedge i_clk) begin
+    taps_r <= i_taps;
+  end
 
   // ===========================================================================
   // Levels
@@ -37,8 +48,8 @@ module prt_tap_tree
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int node = 0; node < TAPS / 2; node++) begin
-        l1_r[node][lane][RE] <= L1_W'(i_taps[2*node][lane].re) + L1_W'(i_taps[2*node+1][lane].re);
-        l1_r[node][lane][IM] <= L1_W'(i_taps[2*node][lane].im) + L1_W'(i_taps[2*node+1][lane].im);
+        l1_r[node][lane][RE] <= L1_W'(taps_r[2*node][lane].re) + L1_W'(taps_r[2*node+1][lane].re);
+        l1_r[node][lane][IM] <= L1_W'(taps_r[2*node][lane].im) + L1_W'(taps_r[2*node+1][lane].im);
       end
 
       for (int part = 0; part < PARTS; part++) begin

@@ -128,6 +128,7 @@ module prt_taps
 
   // Masked from the restart until the marker's group reaches the read point
   logic                    pending_r;
+  logic                    read_mask;
   logic [       AGE_W-1:0] age_r;
   logic [WORD_INDEX_W-1:0] first_word_r;
 
@@ -153,6 +154,11 @@ module prt_taps
     end
   end
 
+  // The group read in the restart clock is masked as well, which keeps the
+  // zero run before each marker at 14 groups now that the read point is one
+  // clock earlier
+  assign read_mask = pending_r || restart;
+
   // ===========================================================================
   // Shadow set
   // ===========================================================================
@@ -169,7 +175,7 @@ module prt_taps
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_marker      (i_marker),
-      .i_switch      (marker_q[SWITCH_STAGE].valid),
+      .i_switch      (marker_q[RELEASE_STAGE].valid),
       .i_flush       (i_flush),
       .i_setq_valid  (i_setq_valid),
       .i_setq_header (i_setq_header),
@@ -250,7 +256,7 @@ module prt_taps
           .o_broadcast  (broadcast[TAP]),
           .i_read_group (read_group_r),
           .i_age        (age_r),
-          .i_pending    (pending_r),
+          .i_pending    (read_mask),
           .o_x0         (x0[TAP]),
           .o_x1         (x1[TAP])
       );
