@@ -30,3 +30,6 @@ PNR_FLOW   = status=0; \
 GATE_SIM := bash tools/synth.sh $(BUILD_DIR)/gate_synth prt_timing && \
   bash tools/gate_sim.sh $(BUILD_DIR)/gate \
   $(BUILD_DIR)/gate_synth/wm/prt_timing/prt_timing.v
+
+# Proof properties as concurrent assertions in the simulator
+FORMAL_SIM := bash tools/formal_sim.sh $(BUILD_DIR)/formal/sim
