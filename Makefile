@@ -16,7 +16,7 @@ WAIVERS   := $(RTL_DIR)/lint/verilator.vlt
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants mutants-draw coverage synth pnr clean
+.PHONY: all ci lint test elab mutants mutants-draw coverage formal synth pnr clean
 
 all: lint test elab
 
@@ -44,6 +44,14 @@ test:
 coverage:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/cov --sim verilator \
 	  --coverage --jobs $(JOBS)
+
+# =============================================================================
+# Formal proofs, and the same properties as assertions in simulation
+# =============================================================================
+
+formal:
+	$(PYTHON) formal/run.py --build-dir $(BUILD_DIR)/formal --jobs $(JOBS)
+	$(FORMAL_SIM)
 
 # =============================================================================
 # Elaboration check
