@@ -138,7 +138,8 @@ module prt_group_slots
 
   logic signed [ROUND_W-1:0] s4_single_r[LANES_IN][CHANNELS][WEIGHTS][PARTS];
   logic signed [PAIR_W-1:0] s4_pair_r[CHANNELS][WEIGHTS][PARTS];
-  logic [LANES_IN-1:0][TAPS-1:0] s4_select_r;
+  logic [LANES_IN-1:0][TAPS-1:0] s3_select;
+  logic [LANES_IN-1:0][TAPS-1:0] s4_select[CHANNELS][WEIGHTS];
   logic [DROPPED_POWER_W-1:0] dropped_power_r;
   logic [DROPPED_POWER_W:0] dropped_power_sum;
 
@@ -157,14 +158,35 @@ module prt_group_slots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_enable_r <= '0;
-      s4_select_r <= '0;
     end else begin
       s3_enable_r <= i_enable;
-      for (int lane = 0; lane < LANES_IN; lane++) begin
-        for (int slot = 0; slot < TAPS; slot++) begin
-          s4_select_r[lane][slot] <= s3_enable_r[lane] && (s3_slot_r[lane] == TAP_INDEX_W'(slot));
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      for (int slot = 0; slot < TAPS; slot++) begin
+        s3_select[lane][slot] = s3_enable_r[lane] && (s3_slot_r[lane] == TAP_INDEX_W'(slot));
+      end
+    end
+  end
+
+  // One copy of the select per channel and weight keeps the fan-out into the
+  // accumulators local. The copies are kept apart, because synthesis would
+  // otherwise join equal registers and restore the long nets.
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_select
+    for (genvar weight = 0; weight < WEIGHTS; weight++) begin : g_copy
+      (* keep *) logic [LANES_IN-1:0][TAPS-1:0] select_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          select_r <= '0;
+        end else begin
+          select_r <= s3_select;
         end
       end
+
+      assign s4_select[ch][weight] = select_r;
     end
   end
 
@@ -199,7 +221,7 @@ module prt_group_slots
 
           always_comb begin
             unique case ({
-              s4_select_r[1][slot], s4_select_r[0][slot]
+              s4_select[ch][weight][1][slot], s4_select[ch][weight][0][slot]
             })
               2'b11:   addend = ACC_W'(s4_pair_r[ch][weight][part]);
               2'b10:   addend = ACC_W'(s4_single_r[1][ch][weight][part]);
@@ -211,7 +233,7 @@ module prt_group_slots
           always_ff @(posedge i_clk) begin
             if (i_clear) begin
               acc_r[slot][ch][weight][part] <= '0;
-            end else if (s4_select_r[0][slot] || s4_select_r[1][slot]) begin
+            end else if (s4_select[ch][weight][0][slot] || s4_select[ch][weight][1][slot]) begin
               acc_r[slot][ch][weight][part] <= acc_r[slot][ch][weight][part] + addend;
             end
           end
@@ -229,7 +251,14 @@ module prt_group_slots
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < LANES_IN; lane++) begin : g_lane_checks
     a_slot_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s4_select_r[lane]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s4_select[0][0][lane]));
+  end
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_copy_checks
+    for (genvar weight = 0; weight < WEIGHTS; weight++) begin : g_weight
+      a_select_copy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_select[ch][weight] == s4_select[0][0]);
+    end
   end
 
   a_enable_drop_exclusive :
@@ -238,7 +267,7 @@ module prt_group_slots
   a_clear_idle :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |-> (i_enable == '0) && (s3_enable_r == '0) && (s4_select_r == '0)
+    i_clear |-> (i_enable == '0) && (s3_enable_r == '0) && (s4_select[0][0] == '0)
   );
 `endif
 
