@@ -316,38 +316,42 @@ with this reason. The count of the cover point is still printed.
 =========
 
 The figures below were measured with ``dv/coverage/coverage.py`` on both
-builds. The top-level test list is not part of them, because its coverage
-build at ``-O1`` did not finish within the run (one generated file of
-``prt_top`` compiled for more than 24 minutes on a loaded machine). The
-first row counts the unit testbenches and coarse delay tests that existed
-before the coverage testbenches, and the second adds the tables and grouper
-coverage testbenches. Both use the same exclusions.
+builds, with the same exclusions in every row. The first row counts the unit
+testbenches and coarse delay tests that existed before the coverage
+testbenches, and the second adds the tables, grouper and AGC coverage
+testbenches. The third adds the top-level test list of both builds. Its
+harness was built by hand with the runner's options except ``-O1``, because
+the runner's coverage build at ``-O1`` did not finish within the run (one
+generated file of ``prt_top`` compiled for more than 24 minutes). Every
+top-level test of that run passed.
 
 The following table gives the totals.
 
-=============================================  ===========  ===========
-Run                                            Lines        Branches
-=============================================  ===========  ===========
-Unit testbenches and coarse delay tests        82.5 %       80.3 %
-The same with the coverage testbenches         98.1 %       97.9 %
-=============================================  ===========  ===========
+=================================================  ===========  ===========
+Run                                                Lines        Branches
+=================================================  ===========  ===========
+Unit testbenches and coarse delay tests            82.5 %       80.3 %
+The same with the coverage testbenches             98.1 %       97.9 %
+All of the above and the top-level test list       98.8 %       98.3 %
+=================================================  ===========  ===========
 
-The following table gives the units below 95 % in the second run, with the
+The following table gives the units below 98 % in the last run, with the
 parts left uncovered.
 
 =========  ======  ========  ==========================================================
 Unit       Lines   Branches  Uncovered
 =========  ======  ========  ==========================================================
-timing     84.8 %  86.3 %    Flywheel and glitch filter arms reached only by the
-                             top-level trigger tests
-host       93.9 %  91.4 %    Register read and write arms of most registers, path
-                             count above 8 (RANGE), BUDGET on the scatterer count
-ingress    94.4 %  89.6 %    DC estimate saturation, DC tracking disabled, gate
-                             commands that overlap a running gate
+timing     87.9 %  89.8 %    Flywheel clamps of the late and early windows that RANGE
+                             keeps out, saturation of the elapsed and missing
+                             counters, and the default state arm
+ingress    96.0 %  92.7 %    DC estimate saturation, and gate commands that overlap a
+                             running gate
+host       97.7 %  96.5 %    Register arms of a few addresses, a path count above 8
+                             (RANGE), and BUDGET taken from the scatterer count
+taps       97.1 %  100.0 %   The local-variable block of one assertion property,
+                             which the simulator reports as code
 =========  ======  ========  ==========================================================
 
-Cover points not hit by the unit testbenches are ``agc_cpi_frozen``,
-``host_record`` and ``log_push_and_pop``. The AGC coverage testbench, added
-after that run, drives frozen mode. Status records reach the host and log
-reads meet new entries only at the top level, so the other two wait for a
-top-level coverage run.
+Every cover point was hit in the last run except ``log_push_and_pop``, an
+error log entry that arrives in the clock of a log read. No test reads the
+log while new entries arrive, so the coverage run fails on it until one does.
