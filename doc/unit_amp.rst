@@ -123,9 +123,9 @@ last path word of the set. For a set whose last record has no path (a record
 with ``valid`` low and ``last`` high, or ``paths`` = 0), it is high in the
 clock where a path word of that record would have left plus one. The latency
 from the clock in which a path word's table read is presented to its output
-clock is 30 clocks, and from the clock in which a record is presented on
-``i_scat`` to the first output clock of its contributions it is at least 32
-clocks. Records with eight paths keep both lanes busy, so 2,048
+clock is 31 clocks, and from the clock in which a record is presented on
+``i_scat`` to the first output clock of its contributions it is at least 33
+clocks. The path read data is registered before its first use. Records with eight paths keep both lanes busy, so 2,048
 contributions leave in 1,024 consecutive clocks.
 
 4 Arithmetic

@@ -44,8 +44,8 @@ module prt_amp
   localparam int EXTRA_W = 32;
   localparam int PATH_REC_W = 64;
   // Stages after word issue
-  localparam int LANE_OUT_STAGE = 29;
-  localparam int WORD_FACTOR_STAGE = 5;
+  localparam int LANE_OUT_STAGE = 30;
+  localparam int WORD_FACTOR_STAGE = 6;
 
   // ===========================================================================
   // Set control and scene constants
@@ -318,10 +318,39 @@ module prt_amp
   end
 
   // ===========================================================================
+  // Stage 2: path records registered
+  // ===========================================================================
+
+  // The read data comes unregistered through the table row mux, so it is
+  // registered before the range sum. Each lane stage is therefore one clock
+  // later than the stage number in prt_amp_lane.
+  logic [LANES_PER_WORD-1:0]              lanes2_r;
+  logic [       RANGE_W-1:0]              range2_r;
+  logic                                   out_of_range2_r;
+  logic [LANES_PER_WORD-1:0][EXTRA_W-1:0] extra2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lanes2_r <= '0;
+    end else begin
+      lanes2_r <= lanes1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    range2_r        <= range1_r;
+    out_of_range2_r <= out_of_range1_r;
+    for (int l = 0; l < LANES_PER_WORD; l++) begin
+      extra2_r[l] <= i_path_rd_data[l*PATH_REC_W+:EXTRA_W];
+    end
+  end
+
+  // ===========================================================================
   // Word factors
   // ===========================================================================
 
   logic [17:0] scale5;
+  logic [17:0] scale6_r;
 
   prt_amp_gain u_gain (
       .i_clk     (i_clk),
@@ -336,27 +365,31 @@ module prt_amp
       .o_scale   (scale5)
   );
 
+  always_ff @(posedge i_clk) begin
+    scale6_r <= scale5;
+  end
+
   // Attenuation power of each lane's path index
-  logic [        WORD_W-1:0]              word4;
-  logic [LANES_PER_WORD-1:0][POWER_W-1:0] power5_r;
+  logic [        WORD_W-1:0]              word5;
+  logic [LANES_PER_WORD-1:0][POWER_W-1:0] power6_r;
 
   prt_amp_delay #(
       .WIDTH(WORD_W),
       .DEPTH(WORD_FACTOR_STAGE - 1)
-  ) u_word4 (
+  ) u_word5 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_data (slot_word_r),
-      .o_data (word4)
+      .o_data (word5)
   );
 
   always_ff @(posedge i_clk) begin
-    power5_r[0] <= power_r[{word4, 1'b0}];
-    power5_r[1] <= power_r[{word4, 1'b1}];
+    power6_r[0] <= power_r[{word5, 1'b0}];
+    power6_r[1] <= power_r[{word5, 1'b1}];
   end
 
   // Channel phase offsets
-  logic [CHANNELS-1:0][PHASE_W-1:0] chan_offset5;
+  logic [CHANNELS-1:0][PHASE_W-1:0] chan_offset6;
 
   if (CHANNELS > 1) begin : g_chan_offset
     logic signed [CHANNELS-1:0][33:0] product1_r;
@@ -372,14 +405,14 @@ module prt_amp
     prt_amp_delay #(
         .WIDTH(CHANNELS * PHASE_W),
         .DEPTH(WORD_FACTOR_STAGE - 2)
-    ) u_offset5 (
+    ) u_offset6 (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_data (offset2_r),
-        .o_data (chan_offset5)
+        .o_data (chan_offset6)
     );
   end else begin : g_no_chan_offset
-    assign chan_offset5 = '0;
+    assign chan_offset6 = '0;
   end
 
   // ===========================================================================
@@ -401,17 +434,17 @@ module prt_amp
     ) u_lane (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_valid        (lanes1_r[l]),
-        .i_range        (range1_r),
-        .i_extra        (i_path_rd_data[l*PATH_REC_W+:EXTRA_W]),
-        .i_out_of_range (out_of_range1_r),
+        .i_valid        (lanes2_r[l]),
+        .i_range        (range2_r),
+        .i_extra        (extra2_r[l]),
+        .i_out_of_range (out_of_range2_r),
         .i_k_delay      (k_delay_r),
         .i_k_phase      (k_phase_r),
         .i_offset       (offset_r),
         .i_amp_scale    (amp_scale_r),
-        .i_scale        (scale5),
-        .i_power        (power5_r[l]),
-        .i_chan_offset  (chan_offset5),
+        .i_scale        (scale6_r),
+        .i_power        (power6_r[l]),
+        .i_chan_offset  (chan_offset6),
         .o_valid        (lane_valid[l]),
         .o_out_of_window(lane_out_of_window[l]),
         .o_delay_int    (lane_delay_int[l]),
