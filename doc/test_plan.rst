@@ -294,8 +294,9 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
 reason, and name the excluded lines by their text so that they follow edits
 of the RTL. They cover the RAM macro simulation models, a constant function
 that runs only at elaboration, default arms of fully decoded cases, the set
-discard on a full queue that an assertion rules out, and the unreachable
-BUDGET check of section 6. The run stops when an exclusion has no reason or
+discard on a full queue that an assertion rules out, the failure action of
+an assertion that the simulator counts as lines, and the unreachable BUDGET
+check of section 6. The run stops when an exclusion has no reason or
 its text is no longer found.
 
 The report is printed per unit (the folder under ``rtl/``) and in total, and
@@ -330,9 +331,9 @@ The following table gives the totals.
 =================================================  ===========  ===========
 Run                                                Lines        Branches
 =================================================  ===========  ===========
-Unit testbenches and coarse delay tests            82.5 %       80.3 %
-The same with the coverage testbenches             98.1 %       97.9 %
-All of the above and the top-level test list       98.8 %       98.3 %
+Unit testbenches and coarse delay tests            82.6 %       80.3 %
+The same with the coverage testbenches             98.4 %       97.9 %
+All of the above and the top-level test list       99.0 %       98.3 %
 =================================================  ===========  ===========
 
 The following table gives the units below 98 % in the last run, with the
@@ -348,8 +349,6 @@ ingress    96.0 %  92.7 %    DC estimate saturation, and gate commands that over
                              running gate
 host       97.7 %  96.5 %    Register arms of a few addresses, a path count above 8
                              (RANGE), and BUDGET taken from the scatterer count
-taps       97.1 %  100.0 %   The local-variable block of one assertion property,
-                             which the simulator reports as code
 =========  ======  ========  ==========================================================
 
 Every cover point was hit in the last run except ``log_push_and_pop``, an
