@@ -42,8 +42,8 @@ test:
 	  --jobs $(JOBS)
 
 coverage:
-	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/cov --sim verilator \
-	  --coverage --jobs $(JOBS)
+	$(PYTHON) dv/coverage/coverage.py --build-dir $(BUILD_DIR)/cov \
+	  --rtl-dir $(RTL_DIR) --jobs $(JOBS)
 
 # =============================================================================
 # Formal proofs, and the same properties as assertions in simulation

@@ -107,7 +107,7 @@ def verilate(build_dir, name, sim, coverage, jobs, sources, top, extra):
     flags = kind + ["-j", str(jobs), "--assert", "--x-initial", "unique",
              "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--top-module", top, "--Mdir", str(work / "obj"), "-o", "sim",
-             "-CFLAGS", "-std=c++17 -O1", "-MAKEFLAGS", f"-j{jobs}"]
+             "-CFLAGS", "-std=c++17", "-MAKEFLAGS", f"-j{jobs} OPT_FAST=-O1"]
     if coverage:
         flags += ["--coverage-line", "--coverage-user"]
     ok = run_logged(command + flags + extra + sources, work / "build.log", ROOT)
