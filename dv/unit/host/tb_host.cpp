@@ -350,6 +350,9 @@ class Harness {
       }
     }
     bursts.clear();
+
+    // Strobes seen before the first reset edge come from the random start state
+    activations = 0;
     top->i_rst_n = 1;
     top->eval();
   }

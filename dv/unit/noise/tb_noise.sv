@@ -40,10 +40,17 @@ module tb_noise;
 
   marker_t marker_line[LAT_TAPS];
 
+  // The tap bank's marker line is reset, so this model of it is reset too
   always_ff @(posedge clk) begin
-    marker_line[0] <= release_marker;
-    for (int i = 1; i < LAT_TAPS; i++) begin
-      marker_line[i] <= marker_line[i-1];
+    if (!rst_n) begin
+      for (int i = 0; i < LAT_TAPS; i++) begin
+        marker_line[i] <= '0;
+      end
+    end else begin
+      marker_line[0] <= release_marker;
+      for (int i = 1; i < LAT_TAPS; i++) begin
+        marker_line[i] <= marker_line[i-1];
+      end
     end
   end
 
