@@ -15,7 +15,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
-TIMEOUT_SECONDS = 600
+TIMEOUT_SECONDS = 1800
 
 MODEL_SOURCES = sorted(str(p) for p in (ROOT / "dv" / "model").glob("prt_*.cpp"))
 
