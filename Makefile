@@ -10,7 +10,7 @@ PYTHON    ?= python3
 BUILDS    := w m
 
 # Units whose own tests pass, so their mutant rows run in CI
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= host timing ingress coarse taps agc geom amp group clutter noise
 TOP       := prt_top
 WAIVERS   := $(RTL_DIR)/lint/verilator.vlt
 
@@ -20,7 +20,7 @@ include tools/tools.mk
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint elab test coverage formal mutants
 
 # =============================================================================
 # Lint
