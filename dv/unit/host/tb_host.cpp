@@ -788,6 +788,28 @@ int main(int argc, char** argv) {
   check_equal(tb.read(kRegLogStatus), 0, "log drained");
   check_equal(tb.read(kRegLogDataHi), 0, "empty log reads zero");
 
+  // A pop and a push in one clock: the head is read and removed, and the new
+  // entry stays behind it (Interface specification, section 3.7)
+  push_log(0, 3, 200, 0);
+  tb.tick();
+  clear_log();
+  push_log(1, 8, 201, 0);
+  tb.top->i_axil_arvalid = 1;
+  tb.top->i_axil_araddr = kRegLogDataHi;
+  tb.top->i_axil_rready = 1;
+  tb.top->eval();
+  check_equal(tb.top->o_axil_arready, 1, "log read accepted with a push");
+  tb.tick();
+  clear_log();
+  tb.top->i_axil_arvalid = 0;
+  uint32_t popped = 0;
+  for (int guard = 0; guard < 8 && !tb.top->o_axil_rvalid; ++guard) tb.tick();
+  popped = tb.top->o_axil_rdata;
+  tb.tick();
+  check_equal(popped, 0x80000000u | (3u << 16) | 200u, "pop in the push clock reads the old head");
+  check_equal(tb.read(kRegLogStatus), 1, "pushed entry kept");
+  check_equal(tb.read(kRegLogDataHi), 0x80000000u | (8u << 16) | 201u, "pushed entry behind the head");
+
   // ===========================================================================
   // Reset in mid-fetch, then a reload
   // ===========================================================================
