@@ -140,6 +140,8 @@ UNIT_BENCHES = {
     "noise":       dict(top="tb_noise", tb=["noise/tb_noise.sv"]),
     "agc_sum":     dict(top="tb_agc_sum", tb=["clutter/tb_agc_sum.sv"]),
     "tables":      dict(top="tb_tables_cov", tb=["tables_cov/tb_tables_cov.sv"]),
+    "agc_modes":   dict(top="tb_agc_cov", tb=["agc_cov/tb_agc_cov.sv"]),
+    "group_cases": dict(top="tb_group_cov", tb=["group_cov/tb_group_cov.sv"], build_param="BUILD"),
 }
 
 RTL_PACKAGES = ["common/prt_pkg.sv", "taps/prt_taps_pkg.sv"]
