@@ -119,7 +119,13 @@ struct Bench {
     }
   }
 
+  // Settle the inputs set since the falling edge and advance time before the
+  // rising edge. A four-state simulator samples an input changed in the same
+  // evaluation as the edge at its old value, so assertions see it a clock late.
   void tick() {
+    top->eval();
+    Verilated::threadContextp()->timeInc(1);
+
     // Sample requests and strobes of this clock
     bool prd = top->o_path_rd_en, ard = top->o_antenna_rd_en;
     int pb = top->o_path_rd_bank, pa = top->o_path_rd_addr;
@@ -145,6 +151,7 @@ struct Bench {
 
     top->i_clk = 1;
     top->eval();
+    Verilated::threadContextp()->timeInc(1);
     cycle++;
 
     // Host tables answer one clock after the request
@@ -160,6 +167,7 @@ struct Bench {
 
     top->i_clk = 0;
     top->eval();
+    Verilated::threadContextp()->timeInc(1);
   }
 
   void write_scene(int bank, const Scene& s) {
@@ -333,10 +341,21 @@ int main(int argc, char** argv) {
   // Every input is driven before the first edge, so a random start state
   // never reaches the unit through an undriven port
   top->i_compute_valid = 0;
+  top->i_compute_bank = 0;
   top->i_cpi_first = 0;
   top->i_scene_first = 0;
   top->i_scene_wr = 0;
+  top->i_scene_wr_bank = 0;
+  top->i_k_phase = 0;
+  top->i_k_delay = 0;
+  top->i_amp_scale = 0;
+  top->i_path_ratio = 0;
+  top->i_chan_phase = 0;
+  top->i_swerling_seed = 0;
+  top->i_coarse_delay = 0;
   pack_record(top->i_scat, Record(), false);
+  for (int i = 0; i < 4; i++) top->i_path_rd_data[i] = 0;
+  top->i_antenna_rd_data = 0;
   top->eval();
 
   Build b;
