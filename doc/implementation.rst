@@ -172,7 +172,12 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ===============  =======  =====  ========  =========  =========  =========  =========
 ``prt_ingress``   32,274      0         0     +107.3      +71.4     +920.1      +16.8
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
+``prt_amp``      118,533      0         0       -7.3      +80.5     +858.7      +12.8
 ===============  =======  =====  ========  =========  =========  =========  =========
+
+Build M of ``prt_amp`` misses setup at WC by 7.3 ps, on the range sum
+registers (``g_lane[0].u_lane.range2_r[30]``) that end the path of
+section 4. Its equivalence was not run.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -222,7 +227,7 @@ all 77 checks of the smoke test with no assertion failure.
 The following were not run, and each stands as an open item:
 
 - layout and equivalence of build M for the units that are not in the
-  build M table of section 5;
+  build M table of section 5, and equivalence of ``prt_amp`` build M;
 - layout of ``prt_taps``, whose 1.1 million cells are far past what a
   unit run takes in minutes, and of the whole top;
 - the gate-level test at the top.
