@@ -16,7 +16,7 @@ WAIVERS   := $(RTL_DIR)/lint/verilator.vlt
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants mutants-draw coverage formal synth pnr clean
+.PHONY: all ci lint test elab mutants mutants-draw coverage formal synth pnr gate clean
 
 all: lint test elab
 
@@ -87,6 +87,9 @@ synth:
 
 pnr:
 	$(PNR_FLOW)
+
+gate:
+	$(GATE_SIM)
 
 clean:
 	rm -rf $(BUILD_DIR)
