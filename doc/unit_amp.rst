@@ -433,6 +433,6 @@ small by construction. The following table gives the sizes.
 =====  ==========  ==========  ================
 Build  Cells       Registers   Slack estimate
 =====  ==========  ==========  ================
-W      45,015      9,170       16 ps
-M      75,132      17,914      15 ps
+W      45,567      9,292       6 ps
+M      75,845      18,132      5 ps
 =====  ==========  ==========  ================
