@@ -343,10 +343,10 @@ Case           Contents                                                         
                first clock after it
 =============  ===============================================================  =======
 
-Synthesis of the unit alone at full size, at the slow corner with the
-2,604 ps clock, met timing by the synthesis estimate in both builds (16 ps
-to spare in W, 1 ps in M), with the adder tree levels as the latest paths.
-Earlier runs on nearly the same RTL left between 11 and 124 ps. No layout
-has been run. The
-unit testbench written from this specification (``dv/unit/taps``) passed all
+Synthesis of ``prt_top`` at full size, at the slow corner with the 2,604 ps
+clock, met timing by the synthesis estimate in both builds with the tap sums
+registered at the tree input (17 ps to spare in W, 66 ps in M), with adder
+tree levels as the latest paths. The unit alone was last synthesized before
+that register was added, and met by 16 ps in W and 1 ps in M. No layout has
+been run. The unit testbench written from this specification (``dv/unit/taps``) passed all
 its cases in both builds with seeds 1 and 2.
