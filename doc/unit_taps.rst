@@ -348,5 +348,5 @@ clock, met timing by the synthesis estimate in both builds with the tap sums
 registered at the tree input (17 ps to spare in W, 66 ps in M), with adder
 tree levels as the latest paths. The unit alone was last synthesized before
 that register was added, and met by 16 ps in W and 1 ps in M. No layout has
-been run. The unit testbench written from this specification (``dv/unit/taps``) passed all
-its cases in both builds with seeds 1 and 2.
+been run. The unit testbench written from this specification
+(``dv/unit/taps``) passed all its cases in both builds with seeds 1 and 2.
