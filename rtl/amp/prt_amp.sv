@@ -521,8 +521,6 @@ module prt_amp
       fifo_count
   )'(SCAT_CREDITS));
 
-  // Assertion operands are plain signals: Verilator 5.052 was seen to sample a
-  // struct member of an input port one clock late in an implication
   a_compute_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) compute_valid |-> !busy_r);
 
