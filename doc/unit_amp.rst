@@ -390,8 +390,8 @@ amplitude (step 9) and of the rotation output is not counted.
 8 Verification
 ==============
 
-The unit smoke test in ``dv/unit/amp`` (``run.sh``) runs the unit under
-Verilator with assertions on, in both builds, with a table model of the host
+The unit smoke test in ``dv/unit/amp`` (tests ``unit_amp_w`` and
+``unit_amp_m`` of the test list) runs the unit with assertions on, in both builds, with a table model of the host
 and a credit-driven record source that leaves random gaps. Every contribution
 is compared bit for bit with a C++ model written from this specification, and
 the amplitude and phase are compared with the double-precision formula of
@@ -400,7 +400,7 @@ contributions, a new CPI, a second bank with a zero seed, an empty set, a set
 of records without paths, a saturating set with path ranges from 0 to the
 largest value and look angles on the quarter turns, and a reset in the middle
 of a set followed by a set start in the first clock after reset. The seed of
-the stimulus is the second argument of ``run.sh``.
+the stimulus is the seed of its row in the test list.
 
 The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the

@@ -267,9 +267,8 @@ a window and while E is 0.
 
 ``dv/unit/clutter/tb_clutter.sv`` checks the unit in both builds against a
 model written from this specification, including the Gaussian source, the
-CORDIC and the square roots. ``run.sh w`` and ``run.sh m`` build and run it
-in Verilator with assertions on, with ``RTL_DIR`` naming the RTL root
-(``rtl`` by default). The following table gives the checks.
+CORDIC and the square roots. The test list runs it as ``unit_clutter_w`` and
+``unit_clutter_m``, with assertions on. The following table gives the checks.
 
 ==========================================  =================================================
 Check                                       Pass condition
@@ -289,7 +288,7 @@ M, same AR(2), ρ = 0.25, 40 windows         Correlation of channel 0 with 1, 2 
 ==========================================  =================================================
 
 In the last run build W passed 20 checks and build M 21, with none failing.
-``run_agc_sum.sh`` checks that the AGC output is the scaled sum of tree,
+The bench ``unit_agc_sum`` checks that the AGC output is the scaled sum of tree,
 clutter and noise for 20,000 random groups and for the extremes of the three
 bounds, and it passed.
 

@@ -365,8 +365,8 @@ The testbench (``dv/unit/geom``) drives the unit with scene tables of one
 clock of read latency and a model of the ``prt_amp`` input queue that frees
 entries at a random rate. The following table lists its cases. Every case
 compares each record with the bit-true model and counts a queue overflow as
-a failure. ``run.sh SEED`` builds and runs it and ends with one line of
-passed and failed checks.
+a failure. The test list runs it as ``unit_geom`` and ``unit_geom_seed2``, and it
+ends with one line of passed and failed checks.
 
 ==========================  ===================================================
 Case                        Stimulus

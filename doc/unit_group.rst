@@ -323,7 +323,7 @@ Property                    Meaning
 A short self-checking testbench (``dv/unit/group_smoke``) drives the unit
 against its own model of sections 3.2 to 3.6 and checks every header, every
 slot read back from the queue, the strobes and the ``o_set_done`` clock of
-section 4. It is run with ``run.sh w`` and ``run.sh m``, and with the
+section 4. The test list runs it as ``unit_group_w`` and ``unit_group_m``, with the
 assertions of section 7 enabled. The following table lists its cases.
 
 ========================  ======================================================

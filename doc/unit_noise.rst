@@ -192,9 +192,8 @@ is zero while E is 0. ``prt_gauss`` asserts that its outputs stay within
 ==============
 
 ``dv/unit/noise/tb_noise.sv`` checks the unit against a model of sections 3
-and 4 written from this specification. ``run.sh`` builds and runs it in
-Verilator with assertions on, with ``RTL_DIR`` naming the RTL root (``rtl``
-by default). The following table gives the checks.
+and 4 written from this specification. The test list runs it as ``unit_noise``, with
+assertions on. The following table gives the checks.
 
 ==========================================  =================================================
 Check                                       Pass condition
