@@ -21,7 +21,7 @@ proved equivalent to its RTL.
 The full design is far past 40,000 cells, so layout is done unit by unit.
 Every unit is taken whole from one configuration (``syn/config.mk``) and
 one unit constraint file (``syn/prt_unit.sdc``). The commands behind each
-step are listed in ``tools/README.rst``.
+step are listed in the tool notes in ``tools/``.
 
 The following table gives the make targets and what each one measures.
 
@@ -88,44 +88,37 @@ Top              Build  Cells      Area (um2)   Slack (ps)
 ``prt_status``   W/M       11,321      1,653.9            0
 ``prt_geom``     W         58,376     12,038.9          +60
 ``prt_geom``     M         58,376     12,038.9          +60
-``prt_amp``      W         45,418      6,792.7           +1
-``prt_amp``      M         75,456     11,810.0         -200
+``prt_amp``      W         45,418      6,792.7           +6
+``prt_amp``      M         75,456     11,810.0           +5
 ``prt_group``    W         39,193      8,637.5          +14
-``prt_group``    M        131,833     25,381.3          +21
+``prt_group``    M        132,281     25,381.3          +11
 ``prt_host``     W         68,048     46,019.3          +22
 ``prt_host``     M         67,903     46,016.6           +7
-``prt_top``      W      1,436,744    447,709.9          +34
-``prt_top``      M      1,654,623    483,452.0          -44
+``prt_top``      W      1,443,601    450,777.0          +17
+``prt_top``      M      1,647,624    484,845.9          +66
 ===============  =====  =========  ===========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``). The tap bank holds
 about 80% of the cells and 200,000 of the 269,000 registers of build W.
 
-4 Paths that miss the clock
-===========================
+4 Paths that missed the clock
+=============================
 
-Two paths miss the clock in the synthesis estimate. They must be shortened
-in the RTL, because the clock is the requirement.
+Three paths missed the clock in earlier runs of ``make synth`` and were
+shortened in the RTL. The figures for ``prt_geom``, ``prt_amp`` W and the
+units not named below come from the run before those changes, and
+``prt_top`` of both builds and the units named below from the run after.
 
-The following table lists them, from ``make synth``.
+The following table lists the paths and the slack before and after.
 
-=========  =====  ==========================================  ==========================================  ==========
-Top        Build  Start                                       End                                         Slack (ps)
-=========  =====  ==========================================  ==========================================  ==========
-prt_top    M      ``u_group.u_slots.s4_select_r[14]``         ``u_group.u_slots.acc_r[14][0][1][1][33]``  -44
-prt_amp    M      port ``i_path_rd_data[64]``                 ``g_lane[1].u_lane.range2_r[33]``           -200
-=========  =====  ==========================================  ==========================================  ==========
-
-The grouper path fans ``s4_select_r`` out to some 150 loads before a
-34-bit ripple add into the accumulator. It meets the clock in the unit
-alone (+21 ps) and misses at the top, where wires are longer. The
-amplitude path adds the path RAM read data straight into the 34-bit range
-sum, with the unit port budget of 900 ps in front of it.
-
-The tap bank meets the clock at the top of build W by 34 ps, and its
-path from the MAC sums to the first tree level (``u_taps.u_tree.l1_r``)
-was the latest there in earlier runs. It is the path to watch when the
-tap bank grows.
+=========  =====  ==========================================  ==========  ==========  ==============================================
+Top        Build  Path                                        Before      After       Change
+=========  =====  ==========================================  ==========  ==========  ==============================================
+prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     +17 ps      Register at the tree input, read point one
+                                                                                      clock earlier, same ``LAT_TAPS``
+prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +66 ps      One select copy per channel and weight
+prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +5 ps       Path read data registered first
+=========  =====  ==========================================  ==========  ==========  ==============================================
 
 Before layout the synthesis timer also reports paths with unbuffered nets
 (``failing.txt`` of ``make synth``). Their slack is pessimistic where
