@@ -125,10 +125,15 @@ def shuf(items, count, seed):
 def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+
+    # Lines of rows that left the table are never drawn again
+    removed = read_table(os.path.join(os.path.dirname(args.table), "removed.tsv"))
+    gone = {(row["file"], row["old"]) for row in removed}
     tests = dict(item.split("=", 1) for item in args.tests.split()) if args.tests else {}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for unit in args.units.split():
-        pool = [c for c in candidates(args.rtl_dir, unit) if (c[1], str(c[2])) not in taken]
+        pool = [c for c in candidates(args.rtl_dir, unit)
+                if (c[1], str(c[2])) not in taken and (c[1], c[4].strip()) not in gone]
         control = [c for c in pool if c[3] == "control"]
         data = [c for c in pool if c[3] == "data"]
         want_control = args.control if args.control is not None else args.count // 2
