@@ -64,12 +64,32 @@ module tb_agc;
     return position;
   endfunction
 
+  function automatic longint scale_raw(longint s, int shift, int fine);
+    return (s * longint'(fine) + (longint'(1) <<< (14 + shift))) >>> (15 + shift);
+  endfunction
+
   function automatic int scale(longint s, int shift, int fine);
     longint y;
-    y = (s * longint'(fine) + (longint'(1) <<< (14 + shift))) >>> (15 + shift);
+    y = scale_raw(s, shift, fine);
     if (y > 32767) y = 32767;
     if (y < -32768) y = -32768;
     return int'(y);
+  endfunction
+
+  // A lane saturates only when a value is clamped, not when it rounds to full scale
+  function automatic logic clamped(longint s, int shift, int fine);
+    longint y;
+    y = scale_raw(s, shift, fine);
+    return (y > 32767) || (y < -32768);
+  endfunction
+
+  // Smallest input whose output reaches y at this gain
+  function automatic longint input_for(longint y, int shift, int fine);
+    longint s;
+    s = ((y <<< (15 + shift)) - (longint'(1) <<< (14 + shift))) / longint'(fine);
+    while (scale_raw(s, shift, fine) < y) s++;
+    while (scale_raw(s - 1, shift, fine) >= y) s--;
+    return s;
   endfunction
 
   // Steps 1 to 9 of the automatic update
@@ -172,6 +192,13 @@ module tb_agc;
         history[t].value[c] = quiet(t) ? 0 : draw(t);
       end
     end
+
+    // Outputs exactly at full scale, and one step past it, at the manual gain
+    history[200].value[0] = input_for(32767, 14, 'h9000);
+    history[201].value[1] = input_for(32768, 14, 'h9000) - 1;
+    history[202].value[2] = input_for(-32768, 14, 'h9000);
+    history[203].value[3] = input_for(32768, 14, 'h9000);
+    history[204].value[4] = input_for(-32768, 14, 'h9000) - 1;
 
     // Spikes on both sides of the peak cutoff
     history[2200-PEAK_CUTOFF+1].value[3] = longint'(1) <<< 37;
@@ -278,8 +305,8 @@ module tb_agc;
           logic clipped;
           want_re = scale(history[src].value[2*lane], model_shift[src], model_fine[src]);
           want_im = scale(history[src].value[2*lane+1], model_shift[src], model_fine[src]);
-          clipped = (want_re == 32767 || want_re == -32768 || want_im == 32767
-                     || want_im == -32768);
+          clipped = clamped(history[src].value[2*lane], model_shift[src], model_fine[src])
+                    || clamped(history[src].value[2*lane+1], model_shift[src], model_fine[src]);
           check("re", want_re, dac_data[lane].re, t);
           check("im", want_im, dac_data[lane].im, t);
           check("ovr", clipped, dac_ovr[lane], t);
