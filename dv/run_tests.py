@@ -222,6 +222,8 @@ def main():
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--only", action="append", default=[],
                         help="run only this test, or a comma list; may repeat")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="leave out this test, or a comma list; may repeat")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -241,6 +243,8 @@ def main():
         if unknown:
             sys.exit("unknown test: " + ", ".join(sorted(unknown)))
         tests = [t for t in tests if t.name in only]
+    skip = {n for item in args.skip for n in item.split(",") if n}
+    tests = [t for t in tests if t.name not in skip]
 
     # Build each bench that a selected test uses, two compile jobs a build
     def build(target, test):

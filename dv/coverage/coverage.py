@@ -178,8 +178,11 @@ def run_test_list(build_dir, jobs):
     # hook writes the same file otherwise, so both may run.
     env = dict(os.environ, VERILATOR_CMD=" ".join(shlex.quote(c) for c in command))
     log = build_dir / "tests.log"
+    # The 200-scene run repeats the random-scene test on more seeds and adds
+    # no coverage, so it is left to the test target
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
-                     "--sim", "verilator", "--coverage", "--jobs", str(jobs)], log, ROOT,
+                     "--sim", "verilator", "--coverage", "--jobs", str(jobs),
+                     "--skip", "top_nrmse_200_w"], log, ROOT,
                     env=env)
     return status, log
 
