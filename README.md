@@ -68,8 +68,33 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 
 ## Measured results
 
-Results are filled in from the named make target only.
+The following table gives the requirement targets and what the named make
+target measured on the current RTL.
+
+| Target | Requirement | Measured | Make target (test) |
+|---|---|---|---|
+| Latency at zero programmed delay | at most 80 clocks | 72 clocks in W and M, equal to the package constant | `make test` (`top_latency_w`, `top_latency_m`) |
+| NRMSE against the double-precision model | at most 0.25 % over 200 random scenes | 0.026 % mean, 0.061 % worst over 200 W scenes; 0.048 % worst over 12 M scenes | `make test` (`top_nrmse_200_w`, `top_random_scenes_m`) |
+| Carrier phase error at 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M) | `make test` (`top_phase_error_w`, `top_phase_error_m`) |
+| Update time of 2,048 contributions | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_w`, `top_update_time_m`) |
+| Range and Doppler of isolated targets | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M) | `make test` (`top_range_doppler_w`, `top_range_doppler_m`) |
+| M clutter cross-channel correlation | 1 - independent fraction | 0.752 against 0.750 | `make test` (`top_clutter_correlation_m`) |
+
+Synthesis, layout and equivalence results are in the Implementation report
+(`doc/`), and coverage, formal and mutant results below.
+
+The following table gives the verification and implementation figures.
+
+| Check | Measured | Make target |
+|---|---|---|
+| Tests, both builds, in the simulator | 119 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL | 99.2 % lines, 99.0 % branches, 57 of 58 cover points (one excluded with its reason) | `make coverage` |
+| Formal proofs at reduced sizes | 18 of 18 proof and cover tasks, and their 7 properties in simulation | `make formal` |
+| Mutants | 28 killed, 1 proved equivalent, 2 waived, of 31 rows | `make mutants` |
+| Synthesis at the slow corner, 2,604 ps | W 1.44 million cells, met by 17 ps; M 1.65 million cells, met by 66 ps (estimate of the layout) | `make synth` |
+| Layout, unit by unit | 11 units of W and 2 of M routed with no DRC and no negative slack at WC and BC; see the Implementation report for what was not run | `make pnr` |
 
 ## Known issues
 
-See the list in `doc/known_issues.rst`.
+The open items, each with its reason, are listed in the Known Issues
+document in `doc/`.
