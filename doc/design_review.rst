@@ -51,10 +51,10 @@ ID    Severity  Failing case                                       Fix          
 S1    High      A trigger 100 clocks after enable is released      The first trigger after enable is accepted only       ``top_early_after_enable``
                 before the first set exists, so the scene's        when the first set is in the tap shadow registers
                 flags are lost with the missing header
-S2    High      A look-ahead set survives a disable and is used    Disable drains, then flushes set queue, tag FIFO      ``top_disable_new_scene``
-                for the first pulse of the next run                and shadow before the next first set is computed
-S3    Medium    After loss of lock a stopped flywheel locks to a   Loss of lock drains, flushes, primes a CPI-first set  ``top_lock_lost_rearm``
-                trigger 4 clocks after its last pulse              and re-arms by itself; the broken CPI is recorded
+S2    High      A look-ahead set survives a disable and is used    Disable drains, then flushes set queue, tag FIFO      ``top_disable_new_scene``,
+                for the first pulse of the next run                and shadow before the next first set is computed      ``top_scene_first_after_drain``
+S3    Medium    After loss of lock a stopped flywheel locks to a   Loss of lock drains, flushes, primes a CPI-first set  ``top_lock_lost_rearm``,
+                trigger 4 clocks after its last pulse              and re-arms by itself; the broken CPI is recorded     ``top_record_after_lock_loss``
 S4    Medium    A tap going from d = 4,000 to d = 0 restarts its   Prefetch pointers restart at the window write point,  ``unit_taps_w`` (large_delay_to_zero)
                 prefetch after the pulse's first word has gone     coefficients switch at the read point
 S5    Medium    An envelope gate 300 clocks late shortens the      Arming window is a descriptor field and is added to   ``top_envelope_late_burst``
