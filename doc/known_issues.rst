@@ -42,7 +42,7 @@ No.   Item                                                            Reason or 
                                                                       flight
 12    The top-level update-time test reads three signals inside the   A metacomment keeps them visible to every simulator
       top
-13    The full CI takes about an hour on 8 cores                      Coverage builds the top level twice with coverage and
+13    The full CI took 42 minutes on 8 cores (``bash .ci/run``)       Coverage builds the top level twice with coverage and
                                                                       reruns every test; on a 2-core machine the run would
                                                                       pass the two-hour CI limit
 14    The flywheel may issue two compute commands in a row if the     Formal run with an unconstrained shadow flag; the tap
