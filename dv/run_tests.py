@@ -169,7 +169,7 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
 
 def build_top(build_dir, rtl_dir, build, sim, coverage, jobs):
     tb = ROOT / "dv" / "tb"
-    sources = [str(tb / "tb_main.cpp"), str(tb / "tb_env.cpp"), str(tb / "tb_tests.cpp")] + MODEL_SOURCES
+    sources = sorted(str(p) for p in tb.glob("tb_*.cpp")) + MODEL_SOURCES
     extra = ["-F", str(rtl_dir / f"prt_{build}.f"),
              "-CFLAGS", f"-I{ROOT / 'dv' / 'model'} -I{ROOT / 'sw'} -DPRT_BUILD={1 if build == 'm' else 0}"]
     return verilate(build_dir, "top_" + build, sim, coverage, jobs, sources, "prt_top", extra)
