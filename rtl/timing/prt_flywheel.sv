@@ -56,6 +56,14 @@ module prt_flywheel
     ST_DRAIN = 2'd3
   } state_e;
 
+  // Compute command of the pulse being waited for
+  typedef enum logic [1:0] {
+    CMD_IDLE   = 2'd0,
+    CMD_WAIT   = 2'd1,
+    CMD_ISSUED = 2'd2,
+    CMD_SENT   = 2'd3
+  } cmd_state_e;
+
   // Pulse number, CPI number and position in the CPI
   typedef struct packed {
     logic [CPI_W-1:0]   cpi;
@@ -84,8 +92,8 @@ module prt_flywheel
   pulse_info_t                   last_info_r;
   logic                          any_issued_r;
 
-  logic                          compute_req_r;
-  logic                          compute_req_nxt;
+  cmd_state_e                    cmd_state_r;
+  cmd_state_e                    cmd_state_nxt;
   number_t                       compute_num_r;
   logic                          activated_r;
   logic                          unissued_first_r;
@@ -153,9 +161,14 @@ module prt_flywheel
   logic drain_done;
   logic at_window_end;
   logic missing_at_limit;
+  logic set_sent;
 
+  // A pulse is decided only once its compute command has left in an earlier
+  // clock. The first trigger also waits for the scene path to finish the
+  // priming set, so a shadow flag left over from before cannot let it in.
+  assign set_sent = (cmd_state_r == CMD_SENT);
   assign enabled = i_ctrl.enable && i_scene_valid;
-  assign ready = i_shadow_valid && i_coarse_idle && i_window_clear && !compute_req_r;
+  assign ready = i_shadow_valid && i_coarse_idle && i_window_clear && set_sent && !i_scene_busy;
   assign at_window_end = (elapsed_r >= window_hi_r);
   assign missing_at_limit = (i_ctrl.missing_limit != '0) &&
                             ({1'b0, missing_r} + 1'b1 >= {1'b0, i_ctrl.missing_limit});
@@ -176,7 +189,7 @@ module prt_flywheel
     if ((state_r == ST_RUN) && i_ctrl.enable) begin
       if (i_event) begin
         if (elapsed_r >= window_lo_r) begin
-          accept = 1'b1;
+          accept = set_sent;
         end else if (flywheel_last_r) begin
           late = 1'b1;
         end else begin
@@ -186,7 +199,7 @@ module prt_flywheel
         if (missing_at_limit) begin
           lock_lost = 1'b1;
         end else begin
-          flywheel = 1'b1;
+          flywheel = set_sent;
         end
       end
     end
@@ -275,6 +288,7 @@ module prt_flywheel
   number_t                   request_num;
   logic        [INDEX_W-1:0] cpi_len;
   logic        [  INDEX_W:0] index_plus;
+  logic                      compute_request;
   logic                      compute_fire;
   logic                      cancel;
   logic                      swap;
@@ -316,9 +330,22 @@ module prt_flywheel
     end
   end
 
-  assign compute_fire = (start || strobe || compute_req_r) && !i_scene_busy && !cancel;
-  assign compute_req_nxt = (start || strobe || compute_req_r) && i_scene_busy && !cancel;
+  assign compute_request = start || strobe || (cmd_state_r == CMD_WAIT);
+  assign compute_fire = compute_request && !i_scene_busy && !cancel;
   assign swap = compute_fire && request_num.cpi_first && i_scene_pending;
+
+  always_comb begin
+    cmd_state_nxt = cmd_state_r;
+    if (cancel) begin
+      cmd_state_nxt = CMD_IDLE;
+    end else if (compute_fire) begin
+      cmd_state_nxt = CMD_ISSUED;
+    end else if (compute_request) begin
+      cmd_state_nxt = CMD_WAIT;
+    end else if (cmd_state_r == CMD_ISSUED) begin
+      cmd_state_nxt = CMD_SENT;
+    end
+  end
 
   always_comb begin
     compute_info.cpi = request_num.cpi;
@@ -330,7 +357,7 @@ module prt_flywheel
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      compute_req_r <= 1'b0;
+      cmd_state_r <= CMD_IDLE;
       compute_num_r <= '0;
       activated_r <= 1'b0;
       unissued_first_r <= 1'b0;
@@ -341,7 +368,7 @@ module prt_flywheel
       o_compute_cmd <= '0;
       o_scene_swap <= 1'b0;
     end else begin
-      compute_req_r <= compute_req_nxt;
+      cmd_state_r <= cmd_state_nxt;
       if (start || strobe) begin
         compute_num_r <= request_num;
       end
@@ -575,6 +602,23 @@ module prt_flywheel
   logic [ELAPSED_W-1:0] since_strobe_r;
   logic                 gate_seen_r;
   logic                 strobe_seen_r;
+  logic [          1:0] commands_base;
+  logic [          1:0] commands_r;
+
+  // Compute commands on the port from the clock of the last strobe on. A
+  // command that leaves in the strobe clock counts against the new pulse,
+  // because its set cannot be ready for the pulse just decided.
+  assign commands_base = (strobe || o_flush) ? 2'd0 : commands_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commands_r <= '0;
+    end else if (commands_base != 2'd3) begin
+      commands_r <= commands_base + 2'(o_compute_cmd.valid);
+    end else begin
+      commands_r <= commands_base;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || o_flush) begin
@@ -608,7 +652,10 @@ module prt_flywheel
   );
 
   a_strobe_computed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |-> !compute_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |-> set_sent);
+
+  a_one_command_per_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commands_r <= 2'd1);
 
   a_flush_alone :
   assert property (
