@@ -230,6 +230,7 @@ module tb_timing
   int decide;
   int disable_at;
   int flush_at;
+  int enable_at;
 
   initial begin
     rst_n = 1'b0;
@@ -377,7 +378,23 @@ module tb_timing
 
     // Triggers while disabled are ignored
     pulse_trigger(reference + PRI, WIDTH);
-    wait_clock(reference + 2 * PRI);
+
+    // Enable with the shadow flag left set. The trigger decided in the clock
+    // after the priming command and the one while its set is computed are
+    // both ignored, and the first pulse waits for the set.
+    enable_at = reference + 2 * PRI;
+    shadow_valid = 1'b1;
+    pulse_trigger(enable_at + 1 - DECIDE_AFTER, WIDTH);
+    wait_clock(enable_at);
+    ctrl.enable = 1'b1;
+    expect_compute(enable_at + 1, 10, 4, F_BANK1 | F_FIRST);
+    pulse_trigger(enable_at + 50, WIDTH);
+
+    reference = enable_at + BUSY_CLOCKS + 100;
+    pulse_trigger(reference, WIDTH);
+    expect_gate(reference, 10, 4, F_BANK1 | F_FIRST);
+    expect_compute(reference + DECIDE_AFTER + 1, 11, 4, F_BANK1);
+    wait_clock(reference + 200);
 
     // =========================================================================
     // Compare
@@ -420,8 +437,8 @@ module tb_timing
             ));
     end
 
-    check(counts[CNT_PULSES] == 10, $sformatf("pulses %0d", counts[CNT_PULSES]));
-    check(counts[CNT_TRIGGERS] == 7, $sformatf("triggers %0d", counts[CNT_TRIGGERS]));
+    check(counts[CNT_PULSES] == 11, $sformatf("pulses %0d", counts[CNT_PULSES]));
+    check(counts[CNT_TRIGGERS] == 8, $sformatf("triggers %0d", counts[CNT_TRIGGERS]));
     check(counts[CNT_GLITCHES] == int'(GLITCH_LEN > GLITCH_WIDTH), $sformatf(
           "glitches %0d", counts[CNT_GLITCHES]));
     check(counts[CNT_EARLY] == 1, $sformatf("early %0d", counts[CNT_EARLY]));
