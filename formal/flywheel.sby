@@ -1,22 +1,27 @@
 # =============================================================================
-# flywheel.sby : pulse strobe within PRI plus late window, unbounded proof
+# flywheel.sby : strobe progress and one compute command per pulse, unbounded
 # =============================================================================
 
 [tasks]
 prove
+single
 cover
 
 [options]
 prove: mode prove
+single: mode prove
 cover: mode cover
 cover: depth 40
 
 [engines]
 prove: abc pdr
+single: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
+prove: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
+single: read_slang -D SYNTHESIS -D FORMAL --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
 setundef -undriven -anyseq
 prep -top fv_flywheel
 

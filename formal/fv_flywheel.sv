@@ -86,8 +86,8 @@ module fv_flywheel
   end
 
   // Shadow coefficients turn valid when the scene path finishes a set, and a
-  // flush clears them. The proof leaves them always valid, which only widens
-  // what it covers.
+  // flush clears them. The proof leaves the flag free in every clock, as a
+  // tap bank that never clears it would drive it.
 `ifdef FORMAL
   localparam bit SHADOW_MODEL = 1'b0;
 `else
@@ -116,6 +116,28 @@ module fv_flywheel
       scene_busy_r <= 1'b0;
     end else begin
       scene_busy_r <= compute_cmd.valid || (scene_busy_r && i_stim[20]);
+    end
+  end
+
+  // The proof leaves the busy flag free. Progress needs the set of each pulse
+  // in time, so its task holds busy for at most BUSY_RUN_MAX clocks in a row,
+  // well inside the shortest PRI of the proof.
+  localparam int BUSY_RUN_MAX = 3;
+
+  logic       busy_free;
+  logic [1:0] busy_run_r;
+
+`ifdef FV_PROGRESS
+  assign busy_free = i_stim[20] && (busy_run_r < 2'(BUSY_RUN_MAX));
+`else
+  assign busy_free = i_stim[20];
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_free) begin
+      busy_run_r <= '0;
+    end else if (busy_run_r != '1) begin
+      busy_run_r <= busy_run_r + 1'b1;
     end
   end
 
@@ -159,8 +181,8 @@ module fv_flywheel
       .o_idle           (idle),
       .i_coarse_idle    (i_stim[17]),
       .i_window_clear   (i_stim[18]),
-      .i_shadow_valid   (shadow_valid_r || !SHADOW_MODEL),
-      .i_scene_busy     (SHADOW_MODEL ? scene_busy_r : i_stim[20]),
+      .i_shadow_valid   (SHADOW_MODEL ? shadow_valid_r : i_stim[21]),
+      .i_scene_busy     (SHADOW_MODEL ? scene_busy_r : busy_free),
       .o_gate_cmd       (gate_cmd),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),
