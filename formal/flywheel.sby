@@ -21,7 +21,7 @@ cover: smtbmc yices
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
-single: read_slang -D SYNTHESIS -D FORMAL --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
+single: read_slang -D SYNTHESIS -D FORMAL -D FV_FREE_SCENE --top fv_flywheel prt_pkg.sv prt_flywheel.sv flywheel_props.sv flywheel_bind.sv fv_flywheel.sv
 setundef -undriven -anyseq
 prep -top fv_flywheel
 

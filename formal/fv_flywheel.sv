@@ -141,13 +141,27 @@ module fv_flywheel
     end
   end
 
+  // The compute command proof takes every trigger field of both banks free in
+  // every clock, wider than any scene the host accepts
+  localparam int BANK_STIM = 200;
+  localparam int BANK_STIM_W = 64;
+
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       scene[bank] = '0;
+`ifdef FV_FREE_SCENE
+      scene[bank].pri = i_stim[BANK_STIM+bank*BANK_STIM_W+:PRI_W];
+      scene[bank].cpi_len = i_stim[BANK_STIM+bank*BANK_STIM_W+16+:CPI_LEN_W];
+      scene[bank].early = i_stim[BANK_STIM+bank*BANK_STIM_W+27+:9];
+      scene[bank].late = i_stim[BANK_STIM+bank*BANK_STIM_W+36+:5];
+      scene[bank].gate_delay = GATE_W'(i_stim[BANK_STIM+bank*BANK_STIM_W+41+:8]);
+      scene[bank].arm_window = GATE_W'(i_stim[BANK_STIM+bank*BANK_STIM_W+49+:8]);
+`else
       scene[bank].pri = PRI_W'(PRI_BASE) + PRI_W'(pri_offset_r);
       scene[bank].early = 9'(early_r);
       scene[bank].late = late_r;
       scene[bank].cpi_len = cpi_len_r;
+`endif
     end
     ctrl = '0;
     ctrl.enable = !(&i_stim[3:0]);
