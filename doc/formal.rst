@@ -76,8 +76,11 @@ group      The set write never takes a clock with a queue read    prove (PDR)  -
 coarse     Releases in tag order, one marker per release in       BMC3         40     Pass    Coarse delay 0 to 15 clocks, tags 12
            order within six clocks, tags kept until released                                  clocks apart, RAM abstraction
 flywheel   While locked and enabled, a pulse strobe within        prove (PDR)  --     Pass    PRI 8 to 15 clocks, early window up
-           PRI plus the late window (clamped to 16) of the                                    to 7
-           last strobe
+           PRI plus the late window (clamped to 16) of the                                    to 7, scene path busy for at most 3
+           last strobe                                                                        clocks in a row
+flywheel   At most one compute command per pulse: from the        prove (PDR)  --     Pass    None
+           clock of a pulse strobe to the next strobe or
+           flush, at most one command on ``o_compute_cmd``
 =========  =====================================================  ===========  =====  ======  ======================================
 
 The whole run (``formal/run.py``, 18 tasks) took about six and a half
@@ -98,9 +101,24 @@ must not wrap in ``COUNT_W`` bits. This holds for ``DEPTH`` 4 and above with
 four sources, and for the shipped depth of 64. The pointers also wrap at a
 power of two, so ``DEPTH`` must be a power of two.
 
-The flywheel proof covers the flywheel alone. The glitch filter and the
+The flywheel proofs cover the flywheel alone. The glitch filter and the
 trigger synchronizer add a fixed delay to every event, which leaves the
 spacing of strobes unchanged.
+
+The compute command proof (task ``single``) leaves the tap shadow flag, the
+scene path's busy flag and the trigger fields of both scene banks free in
+every clock, so it holds whatever the tap bank, the scene path and the host
+do, including a shadow flag that a flush never cleared. The property module counts the commands on ``o_compute_cmd`` from
+the clock of each pulse strobe on, clears the count at a flush, and asserts
+that it is at most one. A command in the strobe clock counts against the new
+pulse, because it was issued too late to compute that pulse's set.
+
+A pulse is decided only once its compute command has been sent, so strobe
+progress depends on the scene path finishing its set in time. The progress
+proof (task ``prove``) therefore holds the busy flag high for at most three
+clocks in a row, which ends every set well inside the shortest PRI of the
+proof, as the BUDGET rule does for the real PRI. The shadow flag is free in
+that task as well.
 
 4 Simulation
 ============

@@ -119,7 +119,9 @@ each                                                   ``timing_glitch``, ``timi
                                                        ``timing_missing``, ``timing_late``
 Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; ``timing_lock_lost``,
                                                        ``timing_flush``
-First trigger after enable waits for the first set     ``top_early_after_enable``
+First trigger after enable waits for the first set     ``top_early_after_enable``, timing testbench
+At most one compute command per pulse, also with the   Timing testbench, flywheel proof; assertion
+shadow flag left set                                   ``a_one_command_per_pulse``
 Pulse and CPI numbering, CPI-first compute command     Timing testbench; ``timing_pulse``,
                                                        ``timing_cpi_first``
 =====================================================  ======================================================

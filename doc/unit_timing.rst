@@ -167,6 +167,28 @@ issued in the first clock from the request on in which ``i_scene_busy`` is
 low, and is valid on ``o_compute_cmd`` in the clock after that. A pending
 request is cancelled by a disable or a loss of lock.
 
+The command of the pulse being waited for is tracked in four states, given
+in the following table.
+
+==============  ===========================================================
+State           Meaning
+==============  ===========================================================
+``CMD_IDLE``    No command requested (off, draining, or after reset)
+``CMD_WAIT``    Requested, waiting for ``i_scene_busy`` to fall
+``CMD_ISSUED``  Valid on ``o_compute_cmd`` in this clock
+``CMD_SENT``    Valid on ``o_compute_cmd`` in an earlier clock
+==============  ===========================================================
+
+A pulse strobe is only decided in the ``CMD_SENT`` state, so the flywheel
+issues at most one compute command per pulse whatever its inputs do. A
+command that is valid on ``o_compute_cmd`` in the clock of a strobe would
+belong to the pulse just decided, and would come too late for it. Within the
+scene rules a set takes far less than the shortest spacing of pulse strobes
+(section 5.3), so the rule delays no pulse. Outside them, an event that would
+be accepted while the state is not ``CMD_SENT`` is ignored and not logged,
+and a flywheel pulse waits at the end of its window until the command has
+been sent.
+
 The bank and flags of the command are decided from the inputs in the clock in
 which it is issued.
 
@@ -208,10 +230,13 @@ which the unit is off and ``enable`` and ``i_scene_valid`` are not both high.
 When both are high the unit leaves the off state and requests the priming
 compute command. It then waits in the armed state and accepts the first
 trigger event only in a clock in which ``i_shadow_valid``, ``i_coarse_idle``
-and ``i_window_clear`` are all high and the priming command has been issued.
-That first event is a pulse whatever its time. Events, glitches and early
-triggers before that clock are ignored and not logged. Glitches are logged
-only in the armed-and-ready and running states.
+and ``i_window_clear`` are all high, ``i_scene_busy`` is low, and the priming
+command was valid on ``o_compute_cmd`` in an earlier clock. Because the scene
+path is busy from the clock after a command until its set is written, the
+first trigger waits for the priming set even if ``i_shadow_valid`` is still
+high from an earlier run. That first event is a pulse whatever its time.
+Events, glitches and early triggers before that clock are ignored and not
+logged. Glitches are logged only in the armed-and-ready and running states.
 
 7.2 Drain
 ---------
@@ -274,7 +299,11 @@ The unit asserts that no compute command is issued while ``i_scene_busy`` is
 high, that consecutive gate commands are at least ``PRI_MIN_CLOCKS −
 EARLY_MAX_CLOCKS`` apart, that consecutive pulse strobes are at least
 ``PRI_MIN_CLOCKS − EARLY_MAX_CLOCKS − LATE_MAX_CLOCKS`` apart, that a strobe
-never finds its compute request still waiting, that ``o_flush`` comes with
-neither a gate nor a compute command, and that ``o_scene_swap`` comes only
-with a CPI-first compute command. The spacing checks restart after every
-flush.
+comes only in the ``CMD_SENT`` state, that ``o_flush`` comes with neither a
+gate nor a compute command, and that ``o_scene_swap`` comes only with a
+CPI-first compute command. The spacing checks restart after every flush.
+
+It also counts the compute commands on ``o_compute_cmd`` from the clock of
+each pulse strobe on, and asserts that the count never exceeds one
+(``a_one_command_per_pulse``). A command in the strobe clock itself counts
+against the new pulse. A flush clears the count.
