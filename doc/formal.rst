@@ -83,7 +83,7 @@ flywheel   At most one compute command per pulse: from the        prove (PDR)  -
            flush, at most one command on ``o_compute_cmd``
 =========  =====================================================  ===========  =====  ======  ======================================
 
-The whole run (``formal/run.py``, 18 tasks) took about six and a half
+The whole run (``formal/run.py``, 19 tasks) took about five and a half
 minutes on two cores.
 
 3 Limits
