@@ -86,8 +86,8 @@ module fv_flywheel
   end
 
   // Shadow coefficients turn valid when the scene path finishes a set, and a
-  // flush clears them. The proof leaves them always valid, which only widens
-  // what it covers.
+  // flush clears them. The proof leaves the flag free in every clock, as a
+  // tap bank that never clears it would drive it.
 `ifdef FORMAL
   localparam bit SHADOW_MODEL = 1'b0;
 `else
@@ -119,13 +119,49 @@ module fv_flywheel
     end
   end
 
+  // The proof leaves the busy flag free. Progress needs the set of each pulse
+  // in time, so its task holds busy for at most BUSY_RUN_MAX clocks in a row,
+  // well inside the shortest PRI of the proof.
+  localparam int BUSY_RUN_MAX = 3;
+
+  logic       busy_free;
+  logic [1:0] busy_run_r;
+
+`ifdef FV_PROGRESS
+  assign busy_free = i_stim[20] && (busy_run_r < 2'(BUSY_RUN_MAX));
+`else
+  assign busy_free = i_stim[20];
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_free) begin
+      busy_run_r <= '0;
+    end else if (busy_run_r != '1) begin
+      busy_run_r <= busy_run_r + 1'b1;
+    end
+  end
+
+  // The compute command proof takes every trigger field of both banks free in
+  // every clock, wider than any scene the host accepts
+  localparam int BANK_STIM = 200;
+  localparam int BANK_STIM_W = 64;
+
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       scene[bank] = '0;
+`ifdef FV_FREE_SCENE
+      scene[bank].pri = i_stim[BANK_STIM+bank*BANK_STIM_W+:PRI_W];
+      scene[bank].cpi_len = i_stim[BANK_STIM+bank*BANK_STIM_W+16+:CPI_LEN_W];
+      scene[bank].early = i_stim[BANK_STIM+bank*BANK_STIM_W+27+:9];
+      scene[bank].late = i_stim[BANK_STIM+bank*BANK_STIM_W+36+:5];
+      scene[bank].gate_delay = GATE_W'(i_stim[BANK_STIM+bank*BANK_STIM_W+41+:8]);
+      scene[bank].arm_window = GATE_W'(i_stim[BANK_STIM+bank*BANK_STIM_W+49+:8]);
+`else
       scene[bank].pri = PRI_W'(PRI_BASE) + PRI_W'(pri_offset_r);
       scene[bank].early = 9'(early_r);
       scene[bank].late = late_r;
       scene[bank].cpi_len = cpi_len_r;
+`endif
     end
     ctrl = '0;
     ctrl.enable = !(&i_stim[3:0]);
@@ -159,8 +195,8 @@ module fv_flywheel
       .o_idle           (idle),
       .i_coarse_idle    (i_stim[17]),
       .i_window_clear   (i_stim[18]),
-      .i_shadow_valid   (shadow_valid_r || !SHADOW_MODEL),
-      .i_scene_busy     (SHADOW_MODEL ? scene_busy_r : i_stim[20]),
+      .i_shadow_valid   (SHADOW_MODEL ? shadow_valid_r : i_stim[21]),
+      .i_scene_busy     (SHADOW_MODEL ? scene_busy_r : busy_free),
       .o_gate_cmd       (gate_cmd),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),
