@@ -192,6 +192,19 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     }
   }
 
+  // Running count of nonzero window samples, so the double mode can skip
+  // clocks whose taps all read zero
+  std::vector<std::vector<int64_t>> nonzero;
+  if (config.mode == Mode::Double) {
+    nonzero.assign(chans, std::vector<int64_t>(size_t(samples) + 1, 0));
+    for (int c = 0; c < chans; ++c) {
+      for (int64_t i = 0; i < samples; ++i) {
+        const auto& v = coarse[c][size_t(i)];
+        nonzero[c][size_t(i) + 1] = nonzero[c][size_t(i)] + (v.real() != 0 || v.imag() != 0);
+      }
+    }
+  }
+
   // Taps and AGC, per output clock
   const int64_t out_clocks = clocks + kLatencyClocks;
   result.out.resize(size_t(out_clocks));
@@ -265,7 +278,11 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         }
       } else {
         std::complex<double> y = 0.0;
-        for (const Contribution& c : p.contributions) {
+        int64_t low = std::max<int64_t>(0, sample - tap_delay_max(config.build) - 1);
+        int64_t high = std::min<int64_t>(samples - 1, sample);
+        bool quiet = low > high || nonzero[channel][size_t(high) + 1] == nonzero[channel][size_t(low)];
+        static const std::vector<Contribution> kNone;
+        for (const Contribution& c : quiet ? kNone : p.contributions) {
           double programmed = c.delay - double(spc) * p.coarse;
           double whole = std::floor(programmed);
           double fraction = programmed - whole;

@@ -154,7 +154,8 @@ GroupResult group_contributions(const std::vector<PathContribution>& paths, Buil
 // Bit-true grouping
 // =============================================================================
 
-CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts) {
+CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts,
+                    std::vector<uint8_t>* kept) {
   const int chans = channels(build);
   const uint32_t dmax = uint32_t(tap_delay_max(build));
   SetHeaderCounts local;
@@ -173,7 +174,9 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
     return p >> 12;
   };
 
-  for (const ContribWord& w : words) {
+  if (kept) kept->assign(words.size(), 0);
+  for (size_t k = 0; k < words.size(); ++k) {
+    const ContribWord& w = words[k];
     c.contributions = std::min(c.contributions + 1, 4095);
     int slot = -1;
     if (!w.out_of_window && w.delay_int <= dmax) {
@@ -191,6 +194,7 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
       c.dropped_power = std::min<uint64_t>(c.dropped_power + power, 0xFFFFFFFFull);
       continue;
     }
+    if (kept) (*kept)[k] = 1;
     int64_t w1 = w.delay_frac & 0xFFFF;
     int64_t w0 = 65536 - w1;
     for (int ch = 0; ch < chans; ++ch) {

@@ -84,7 +84,8 @@ std::vector<PathContribution> scene_paths(const Scene& scene, Build build,
 GroupResult group_contributions(const std::vector<PathContribution>& paths, Build build, int coarse_delay);
 
 // Bit-true grouping of contribution words in arrival order, with the header
-// counts of the set
-CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts);
+// counts of the set and, when kept is given, a flag per word that found a slot
+CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts,
+                    std::vector<uint8_t>* kept = nullptr);
 
 }  // namespace prt

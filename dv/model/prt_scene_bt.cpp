@@ -377,7 +377,7 @@ BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
   std::vector<ContribWord> words;
   words.reserve(result.contributions.size());
   for (const BtContribution& b : result.contributions) words.push_back(b.word);
-  result.set = group_words(words, build_, &result.counts);
+  result.set = group_words(words, build_, &result.counts, &result.kept);
   return result;
 }
 

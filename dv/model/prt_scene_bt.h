@@ -53,6 +53,8 @@ struct BtSet {
   std::vector<BtContribution> contributions;
   CoefSet set;
   SetHeaderCounts counts;
+  // One flag per contribution that found a slot
+  std::vector<uint8_t> kept;
 };
 
 // =============================================================================

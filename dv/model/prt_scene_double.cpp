@@ -124,6 +124,36 @@ std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths)
   return out;
 }
 
+int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, const BtSet& set,
+                       const SwerlingRoots& roots, std::vector<Contribution>* contributions,
+                       std::vector<DoublePath>* paths) {
+  const double shift = double(samples_per_clock(build)) * scene.coarse_delay;
+  std::vector<DoublePath> all = scene_paths_double(scene, build, pulse_index, roots);
+  int misaligned = all.size() == set.contributions.size() ? 0 : 1;
+  contributions->clear();
+  if (paths) paths->clear();
+  size_t n = std::min(all.size(), set.contributions.size());
+  for (size_t i = 0; i < n; ++i) {
+    if (i >= set.kept.size() || !set.kept[i]) continue;
+    const BtContribution& b = set.contributions[i];
+    const DoublePath& d = all[i];
+    if (b.target != d.path.target || b.scatterer != d.path.scatterer || b.path != d.path.path) {
+      ++misaligned;
+      continue;
+    }
+
+    // Slot of the bit-true word
+    double low = double(b.word.delay_int);
+    double programmed = std::min(std::max(d.path.delay - shift, low), low + 1.0 - 1e-9);
+    Contribution c;
+    c.delay = programmed + shift;
+    c.amp = d.path.amp;
+    contributions->push_back(c);
+    if (paths) paths->push_back(d);
+  }
+  return misaligned;
+}
+
 std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& contributions, Build build,
                                               int coarse_delay, int channel,
                                               const std::vector<std::complex<double>>& input, size_t length) {
