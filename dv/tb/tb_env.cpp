@@ -11,6 +11,7 @@
 #include "Vprt_top.h"
 #include "Vprt_top___024root.h"
 #include "prt_scene_bt.h"
+#include "prt_scene_double.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -558,6 +559,14 @@ SamplePathResult expected_output(const std::vector<AdcGroup>& input, const std::
       command.cpi_first = p.event.cpi_first;
       command.scene_first = p.scene_index == 0;
       play.set = scene_path.compute(*p.scene, command).set;
+    } else if (setting.kept_from_bit_true) {
+      PulseCommand command;
+      command.pulse = p.event.pulse & 0xFFFF;
+      command.cpi_first = p.event.cpi_first;
+      command.scene_first = p.scene_index == 0;
+      BtSet set = scene_path.compute(*p.scene, command);
+      kept_contributions(*p.scene, kBuild, p.scene_index, set, swerling_roots(*p.scene, scene_path),
+                         &play.contributions);
     } else if (p.scene->targets > 0) {
       play.contributions = scene_contributions(*p.scene, p.scene_index);
     }

@@ -275,6 +275,9 @@ struct PathSetting {
   int64_t dc_from = 0;
   bool clutter_enable = false;
   bool noise_enable = false;
+  // Double mode: take the contributions and slots that the bit-true set
+  // kept, with the bit-true Swerling draws, instead of grouping in double
+  bool kept_from_bit_true = false;
 };
 
 prt::SamplePathResult expected_output(const std::vector<prt::AdcGroup>& input, const std::vector<PlanPulse>& pulses,

@@ -1,0 +1,463 @@
+// =============================================================================
+// tb_full_scenes.cpp : random scenes over the full parameter ranges
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <limits>
+#include <random>
+
+#include "prt_scene_double.h"
+#include "tb_env.h"
+
+namespace tb {
+namespace {
+
+using namespace prt;
+
+// =============================================================================
+// Ranges of the draw
+// =============================================================================
+
+constexpr uint64_t kDescA = 0x0010000;
+constexpr uint64_t kDescB = 0x0040000;
+constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
+const Gain kUnity{17, 0x8000};
+
+constexpr double kMetre          = 1048576.0;
+constexpr double kFullScale      = 131072.0;
+constexpr double kPlatformLow    = 50.0;
+constexpr double kPlatformHigh   = 1000.0;
+constexpr double kPlatformSpeed  = 250.0;
+constexpr double kTargetSpeed    = 50.0;
+constexpr double kRangeOffset    = 1.0;
+constexpr double kExtraMax       = 25.0;
+constexpr double kScatterOffset  = 7.0;
+constexpr double kNearest        = 100.0;
+constexpr double kFill           = 0.8;
+constexpr double kFillLeast      = 0.2;
+constexpr int    kInputAmplitude = 24000;
+constexpr int    kScenesPerLine  = 25;
+constexpr int    kFullEvery      = 6;
+constexpr int    kCpiPulses      = 64;
+constexpr int    kMarginSamples  = 16;
+constexpr int    kArmMargin      = 1200;
+constexpr int    kDisableAfter   = 200;
+constexpr int    kAttempts       = 400;
+constexpr uint32_t kRotateLimit  = 79593;
+constexpr double kPhaseTarget    = 0.05;
+constexpr double kNrmseTarget    = 0.0025;
+
+struct Draw {
+  Scene scene;
+  int pulses = 0;
+  double carrier = 0.0;
+};
+
+PulseCommand command_of(const Scene& s, int k) {
+  PulseCommand c;
+  c.pulse = uint32_t(k);
+  c.cpi_first = k % int(std::max<uint32_t>(s.cpi_len, 1)) == 0;
+  c.scene_first = k == 0;
+  return c;
+}
+
+double turns_between(double a, double b) {
+  double d = a - b;
+  return d - std::floor(d + 0.5);
+}
+
+// =============================================================================
+// Coarse delay and amplitude scale
+// =============================================================================
+
+// Places the nearest path of the run a margin inside the window, and scales
+// the amplitude so that the kept contributions of every pulse sum to at most
+// kFill of full scale. Fails when the scene does not fit the window or cannot
+// reach kFillLeast of full scale.
+bool place(Scene& s, int pulses, bool* too_wide) {
+  const int spc = samples_per_clock(kBuild);
+  *too_wide = false;
+  s.amp_scale = 1;
+  s.coarse_delay = 0;
+
+  // Delay span over the run
+  SwerlingRoots unit;
+  unit.fill(1.0);
+  double nearest = std::numeric_limits<double>::infinity();
+  double farthest = -nearest;
+  for (int k : {0, pulses - 1}) {
+    for (const DoublePath& d : scene_paths_double(s, kBuild, k, unit)) {
+      nearest = std::min(nearest, d.path.delay);
+      farthest = std::max(farthest, d.path.delay);
+    }
+  }
+  int64_t coarse = int64_t(std::floor((nearest - kMarginSamples) / spc));
+  if (coarse < 0 || coarse > kCoarseMax) return false;
+  if (farthest - double(spc) * coarse > tap_delay_max(kBuild) - kMarginSamples) {
+    *too_wide = true;
+    return false;
+  }
+  s.coarse_delay = uint32_t(coarse);
+
+  // Largest kept sum and largest single magnitude at a scale of one
+  SceneBitTrue model(kBuild);
+  double kept_sum = 0.0;
+  double single = 0.0;
+  for (int k = 0; k < pulses; ++k) {
+    PulseCommand command = command_of(s, k);
+    BtSet set = model.compute(s, command);
+    if (k != 0 && k != pulses - 1 && !command.cpi_first) continue;
+    std::vector<Contribution> kept;
+    std::vector<DoublePath> paths;
+    SwerlingRoots roots = swerling_roots(s, model);
+    kept_contributions(s, kBuild, k, set, roots, &kept, &paths);
+    double sum = 0.0;
+    for (const DoublePath& d : paths) sum += d.magnitude;
+    kept_sum = std::max(kept_sum, sum);
+    for (const DoublePath& d : scene_paths_double(s, kBuild, k, roots)) single = std::max(single, d.magnitude);
+  }
+  if (kept_sum <= 0.0) return false;
+  double scale = std::min(kFill * kFullScale / kept_sum, kFill * kFullScale / single);
+  scale = std::min(std::floor(scale), 65535.0);
+  if (scale < 1.0 || scale * kept_sum < kFillLeast * kFullScale) return false;
+  s.amp_scale = uint32_t(scale);
+  return true;
+}
+
+// =============================================================================
+// Scene draw
+// =============================================================================
+
+Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi) {
+  auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); };
+  auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
+
+  const double samples_per_metre = 2.0 * samples_per_clock(kBuild) * kClockHz / kLightSpeed;
+  const double window_metres = tap_delay_max(kBuild) / samples_per_metre;
+  const double velocity_lsb = std::ldexp(1.0, 40) / kClockHz;
+  double half = 0.45 * window_metres;
+
+  for (int attempt = 0; attempt < kAttempts; ++attempt) {
+    Draw d;
+    Scene& s = d.scene;
+    s.scene_id = id;
+
+    // Radar
+    d.carrier = uniform(1e9, 10e9);
+    s.k_delay = uint64_t(std::llround(samples_per_metre * std::ldexp(1.0, 36)));
+    s.k_phase = uint64_t(std::llround(2.0 * d.carrier / kLightSpeed * std::ldexp(1.0, 32)));
+    if (whole_cpi) {
+      s.pri = uint32_t(pick(kPriMin, kPriMin + 360));
+      s.cpi_len = kCpiPulses;
+      d.pulses = kCpiPulses + 1;
+    } else {
+      s.pri = uint32_t(std::llround(kPriMin * std::pow(double(kPriMax) / kPriMin, uniform(0.0, 1.0))));
+      s.cpi_len = uint32_t(pick(0, 3) == 0 ? pick(1, 2) : pick(128, kCpiMax));
+      d.pulses = s.pri < 8000 ? pick(2, 4) : 2;
+    }
+    s.early = uint32_t(pick(0, 64));
+    s.late = uint32_t(pick(0, 8));
+    s.gate_delay = uint32_t(pick(0, 64));
+    int widest = int(s.pri - s.early - s.gate_delay) - kWindowClocks - kGuardClocks;
+    s.gate_width = uint32_t(pick(64, std::min(1024, widest)));
+    s.path_ratio = pick(0, 1) ? 39322u : uint32_t(pick(0, 65535));
+    s.swerling_seed = uint32_t(rng());
+    s.agc_init_shift = 17;
+    s.agc_init_fine = 0x8000;
+    for (int c = 0; c < kMaxChannels; ++c) s.chan_phase[size_t(c)] = pick(-32767, 32767);
+
+    // Smooth antenna pattern over the whole turn
+    std::array<double, 4> weight{}, offset{};
+    for (int h = 0; h < 4; ++h) {
+      weight[size_t(h)] = uniform(0.0, 1.0) / (h + 1);
+      offset[size_t(h)] = uniform(0.0, 2.0 * M_PI);
+    }
+    std::array<double, kAntennaEntries> pattern{};
+    for (int a = 0; a < kAntennaEntries; ++a) {
+      double angle = 2.0 * M_PI * a / kAntennaEntries;
+      for (int h = 0; h < 4; ++h) pattern[size_t(a)] += weight[size_t(h)] * std::cos((h + 1) * angle + offset[size_t(h)]);
+    }
+    double low = *std::min_element(pattern.begin(), pattern.end());
+    double high = *std::max_element(pattern.begin(), pattern.end());
+    double floor_gain = uniform(0.05, 0.5);
+    for (int a = 0; a < kAntennaEntries; ++a) {
+      double g = floor_gain + (1.0 - floor_gain) * (pattern[size_t(a)] - low) / std::max(high - low, 1e-9);
+      s.antenna[size_t(a)] = uint16_t(std::llround(65535.0 * g));
+    }
+
+    // Platform
+    double platform_x = uniform(kPlatformLow, kPlatformHigh);
+    double platform_y = uniform(kPlatformLow, kPlatformHigh);
+    s.platform_x = std::llround(platform_x * kMetre);
+    s.platform_y = std::llround(platform_y * kMetre);
+    s.platform_vx = int32_t(std::llround(uniform(-kPlatformSpeed, kPlatformSpeed) * velocity_lsb));
+    s.platform_vy = int32_t(std::llround(uniform(-kPlatformSpeed, kPlatformSpeed) * velocity_lsb));
+
+    // Targets, scatterers and paths
+    s.targets = uint32_t(full ? kMaxTargets : pick(1, kMaxTargets));
+    for (uint32_t t = 0; t < s.targets; ++t) {
+      TargetRec& target = s.target[t];
+      double x = 0.0, y = 0.0;
+      do {
+        x = uniform(-half, half);
+        y = uniform(-half, half);
+      } while (std::hypot(x - platform_x, y - platform_y) < kNearest + 2.0 * kScatterOffset);
+      target.x = std::llround(x * kMetre);
+      target.y = std::llround(y * kMetre);
+      target.vx = int32_t(std::llround(uniform(-kTargetSpeed, kTargetSpeed) * velocity_lsb));
+      target.vy = int32_t(std::llround(uniform(-kTargetSpeed, kTargetSpeed) * velocity_lsb));
+      target.priority = uint32_t(pick(0, 255));
+      target.scatterers = uint32_t(full ? kMaxScatterers : pick(1, kMaxScatterers));
+      target.swerling = true;
+      target.rcs_amp = uint32_t(pick(16384, 65535));
+
+      // The range offset rides on every path of the target, on a 1 m base
+      // because the extra length is unsigned
+      double range_offset = uniform(-kRangeOffset, kRangeOffset);
+      for (uint32_t k = 0; k < target.scatterers; ++k) {
+        ScatRec& scat = s.scat[t * kMaxScatterers + k];
+        scat.offset_x = int32_t(std::llround(uniform(-kScatterOffset, kScatterOffset) * kMetre));
+        scat.offset_y = int32_t(std::llround(uniform(-kScatterOffset, kScatterOffset) * kMetre));
+        scat.rcs_amp = uint32_t(pick(16384, 65535));
+        scat.paths = uint32_t(full ? kMaxPaths : pick(1, kMaxPaths));
+        for (uint32_t p = 0; p < scat.paths; ++p) {
+          double extra = kRangeOffset + range_offset + (p ? uniform(0.0, kExtraMax) : 0.0);
+          s.path_extra[(t * kMaxScatterers + k) * kMaxPaths + p] = uint32_t(std::llround(extra * kMetre));
+        }
+      }
+    }
+
+    bool too_wide = false;
+    if (place(s, d.pulses, &too_wide)) return d;
+    if (too_wide) half *= 0.9;
+  }
+  return Draw();
+}
+
+// =============================================================================
+// Run and measures
+// =============================================================================
+
+struct Totals {
+  int scenes = 0;
+  int pulses = 0;
+  int64_t contributions = 0;
+  int64_t kept = 0;
+  int full = 0;
+  double nrmse_sum = 0.0;
+  double nrmse_worst = 0.0;
+  int64_t carrier_count = 0;
+  double carrier_square = 0.0;
+  double carrier_worst = 0.0;
+  int64_t angle_count = 0;
+  double angle_square = 0.0;
+  double angle_worst = 0.0;
+};
+
+void full_scenes(Env& env, bool whole_cpi) {
+  std::mt19937_64 rng(uint64_t(env.seed) * 0x9E3779B97F4A7C15ull + 17);
+  env.converter.config.amplitude = kInputAmplitude;
+  env.memory.config.ar_ready_rate = 1.0;
+  env.memory.config.r_valid_rate = 0.95;
+  env.reset(8);
+  env.write(PRT_REG_TRIG_CFG, 0x304);
+  env.write(PRT_REG_CTRL, kManual);
+
+  // Scenes, each a segment of its own that ends idle
+  std::vector<Draw> draws;
+  draws.reserve(kScenesPerLine);
+  std::vector<std::pair<int64_t, int64_t>> segments;
+  std::vector<int64_t> firsts;
+  Totals totals;
+  for (int k = 0; k < kScenesPerLine; ++k) {
+    bool cpi = whole_cpi && k == 0;
+    bool full = !cpi && k % kFullEvery == 1;
+    draws.push_back(draw_scene(rng, 0x5000 + uint32_t(k), full, cpi));
+    const Draw& d = draws.back();
+    const Scene& s = d.scene;
+    if (d.pulses == 0) {
+      env.error("scene " + std::to_string(k) + " found no draw that fits the window");
+      return;
+    }
+    totals.full += s.contribution_count() == kMaxTargets * kMaxScatterers * kMaxPaths;
+    env.expect_eq("scene " + std::to_string(k), REASON_OK, env.load_scene(s, k % 2 ? kDescB : kDescA));
+    env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+    int64_t start = int64_t(env.input.size());
+    int64_t first = start + update_budget(s) + kArmMargin;
+    for (int p = 0; p < d.pulses; ++p) env.trigger.at_cycle(first + int64_t(p) * s.pri, 800.0, 6);
+    env.run(first + int64_t(d.pulses - 1) * s.pri + kDisableAfter - int64_t(env.input.size()));
+    env.write(PRT_REG_CTRL, kManual);
+    int64_t end = int64_t(env.input.size());
+    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 40000)) {
+      env.error("block not idle after the disable");
+    }
+    segments.push_back({start, end});
+    firsts.push_back(first);
+  }
+  env.run(200);
+
+  // Plan, with pulse and CPI numbers carried across the scenes
+  std::vector<PlanPulse> plan;
+  std::vector<int> scene_of;
+  uint32_t next_pulse = 0;
+  uint32_t next_cpi = 0;
+  for (int k = 0; k < kScenesPerLine; ++k) {
+    const Scene& s = draws[size_t(k)].scene;
+    std::vector<uint8_t> levels(size_t(segments[size_t(k)].second), 0);
+    for (int64_t n = segments[size_t(k)].first; n < segments[size_t(k)].second; ++n) {
+      levels[size_t(n)] = env.trigger_levels[size_t(n)];
+    }
+    TriggerConfig c;
+    c.pri = int(s.pri);
+    c.early = int(s.early);
+    c.late = int(s.late);
+    c.cpi_len = int(s.cpi_len);
+    c.glitch_len = 4;
+    c.missing_limit = 3;
+    c.arm_clock = firsts[size_t(k)];
+    c.first_pulse = next_pulse;
+    c.first_cpi = next_cpi;
+    TriggerResult r = decide_triggers(levels, c);
+    if (r.pulses.size() != size_t(draws[size_t(k)].pulses)) {
+      env.error("scene " + std::to_string(k) + " plan has the wrong pulse count");
+    }
+    for (const PulseEvent& e : r.pulses) {
+      PlanPulse p;
+      p.event = e;
+      p.scene = &s;
+      p.scene_index = int64_t(e.pulse - next_pulse);
+      plan.push_back(p);
+      scene_of.push_back(k);
+    }
+    if (!r.pulses.empty()) {
+      next_pulse = r.pulses.back().pulse + 1;
+      next_cpi = r.pulses.back().cpi + 1;
+    }
+  }
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  PathSetting setting;
+  setting.kept_from_bit_true = true;
+  SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity, setting);
+  if (bit.saturated_clocks != 0) env.error("bit-true model saturates the output");
+
+  // Scene path per pulse: saturation, alignment and phase of kept paths
+  SceneBitTrue model(kBuild);
+  for (size_t i = 0; i < plan.size(); ++i) {
+    const PlanPulse& p = plan[i];
+    const Scene& s = *p.scene;
+    PulseCommand command;
+    command.pulse = p.event.pulse & 0xFFFF;
+    command.cpi_first = p.event.cpi_first;
+    command.scene_first = p.scene_index == 0;
+    BtSet set = model.compute(s, command);
+    std::string where = "scene " + std::to_string(scene_of[i]) + " pulse " + std::to_string(p.event.pulse);
+    if (set.counts.coef_saturations) env.error(where + ": coefficients saturate");
+    for (const BtContribution& b : set.contributions) {
+      if (b.amplitude >= kRotateLimit) {
+        env.error(where + ": a contribution saturates");
+        break;
+      }
+    }
+    std::vector<Contribution> kept;
+    std::vector<DoublePath> paths;
+    if (kept_contributions(s, kBuild, p.scene_index, set, swerling_roots(s, model), &kept, &paths)) {
+      env.error(where + ": double and bit-true contributions do not line up");
+    }
+    std::vector<BtContribution> kept_words;
+    for (size_t j = 0; j < set.contributions.size(); ++j) {
+      if (set.kept[j]) kept_words.push_back(set.contributions[j]);
+    }
+    totals.contributions += int64_t(set.contributions.size());
+    totals.kept += int64_t(kept_words.size());
+    ++totals.pulses;
+
+    // Carrier phase word of every kept path
+    for (size_t j = 0; j < kept_words.size() && j < paths.size(); ++j) {
+      double degrees = 360.0 * turns_between(std::ldexp(double(kept_words[j].phase), -24), paths[j].path.phase);
+      totals.carrier_square += degrees * degrees;
+      totals.carrier_worst = std::max(totals.carrier_worst, std::fabs(degrees));
+      ++totals.carrier_count;
+    }
+
+    // Angle of the rotated contribution, over those of at least 1,024 LSB
+    PhaseError e = phase_error(kept_words, paths, kBuild);
+    totals.angle_square += e.rms_degrees * e.rms_degrees * e.count;
+    totals.angle_worst = std::max(totals.angle_worst, e.max_degrees);
+    totals.angle_count += e.count;
+  }
+
+  // Output against both models, scene by scene
+  for (int k = 0; k < kScenesPerLine; ++k) {
+    std::string what = "full-range scene " + std::to_string(k);
+    int64_t from = segments[size_t(k)].first;
+    int64_t to = k + 1 < kScenesPerLine ? segments[size_t(k) + 1].first : int64_t(env.output.size());
+    env.compare(bit, from, to, what + ", bit-true");
+
+    std::vector<std::complex<double>> reference;
+    std::vector<std::complex<double>> seen;
+    to = std::min<int64_t>({to, int64_t(env.output.size()), int64_t(dbl.out_double.size())});
+    for (int64_t m = from; m < to; ++m) {
+      for (int l = 0; l < kLanes; ++l) {
+        reference.push_back(dbl.out_double[size_t(m)][l]);
+        const Cplx16& y = env.output[size_t(m)].dac.lane[l];
+        seen.push_back({double(y.re), double(y.im)});
+      }
+    }
+    double peak = 0.0;
+    for (const auto& v : reference) peak = std::max({peak, std::fabs(v.real()), std::fabs(v.imag())});
+    if (peak == 0.0) {
+      env.error(what + " has no echo to measure");
+      continue;
+    }
+    if (peak > 32767.0) env.error(what + ": double-precision output exceeds 16 bits");
+    double value = nrmse(reference, seen);
+    if (!(value <= kNrmseTarget)) {
+      std::printf("ERROR %s: NRMSE %.4f%%, above 0.25%%\n", what.c_str(), 100.0 * value);
+      env.error(what + ": NRMSE above 0.25 %");
+    }
+    totals.nrmse_sum += value;
+    totals.nrmse_worst = std::max(totals.nrmse_worst, value);
+    ++totals.scenes;
+  }
+
+  // Status records
+  int records = 0;
+  for (const Record& r : env.records) {
+    uint64_t out_saturations = 0;
+    uint64_t coef_saturations = 0;
+    for (int b = 0; b < 32; ++b) out_saturations |= uint64_t((r.words[size_t((48 + b) / 32)] >> ((48 + b) % 32)) & 1u) << b;
+    for (int b = 0; b < 16; ++b) coef_saturations |= uint64_t((r.words[size_t((80 + b) / 32)] >> ((80 + b) % 32)) & 1u) << b;
+    if (out_saturations || coef_saturations) env.error("a status record shows saturation");
+    ++records;
+  }
+  if (records == 0) env.error("no status record to check");
+
+  double carrier_rms = totals.carrier_count ? std::sqrt(totals.carrier_square / double(totals.carrier_count)) : 0.0;
+  double angle_rms = totals.angle_count ? std::sqrt(totals.angle_square / double(totals.angle_count)) : 0.0;
+  std::printf("full-range scenes: %d scenes (%d at 2,048 contributions), %d pulses, %lld of %lld contributions kept, "
+              "%d records\n",
+              totals.scenes, totals.full, totals.pulses, (long long)totals.kept, (long long)totals.contributions,
+              records);
+  std::printf("full-range NRMSE: mean %.5f%%, worst %.5f%% over %d scenes (target at most 0.25%%)\n",
+              totals.scenes ? 100.0 * totals.nrmse_sum / totals.scenes : 0.0, 100.0 * totals.nrmse_worst,
+              totals.scenes);
+  std::printf("full-range carrier phase: %lld kept contributions, %.5f deg RMS, %.5f deg worst\n",
+              (long long)totals.carrier_count, carrier_rms, totals.carrier_worst);
+  std::printf("full-range contribution angle: %lld of at least 1,024 LSB, %.5f deg RMS, %.5f deg worst (target at "
+              "most 0.05 deg RMS)\n",
+              (long long)totals.angle_count, angle_rms, totals.angle_worst);
+  if (totals.carrier_count == 0 || totals.angle_count == 0) env.error("no contribution to measure the phase on");
+  if (carrier_rms > kPhaseTarget) env.error("carrier phase error above 0.05 deg RMS");
+  if (angle_rms > kPhaseTarget) env.error("contribution angle error above 0.05 deg RMS");
+}
+
+void test_full_scenes(Env& env) { full_scenes(env, false); }
+void test_full_scenes_cpi(Env& env) { full_scenes(env, true); }
+
+Register r_full("full_scenes", test_full_scenes);
+Register r_full_cpi("full_scenes_cpi", test_full_scenes_cpi);
+
+}  // namespace
+}  // namespace tb
