@@ -201,12 +201,136 @@ The following table maps the targets of the requirements to tests.
 =====================================================  ======================================================
 Target                                                 Test
 =====================================================  ======================================================
-NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w``
+NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w``, and over the full ranges
+                                                       ``top_full_scenes_w_*`` and ``top_full_scenes_m_*``
+                                                       (section 3.7)
+Carrier phase error at most 0.05° RMS                  ``top_phase_error_*``, ``top_full_scenes_*``
 Bit-exact output against the bit-true model            ``top_random_scenes``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
 Latency at most 80 clocks                              ``top_latency``
 Pulses bit-identical with all velocities zero          ``top_zero_velocity``
 =====================================================  ======================================================
+
+3.7 Scenes over the full ranges
+-------------------------------
+
+The lines ``top_full_scenes_w_0`` to ``top_full_scenes_w_7`` and
+``top_full_scenes_m_0`` to ``top_full_scenes_m_7`` run 25 random scenes each,
+200 per build. The scenes are drawn from the radar and scene parameters of "A
+Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
+Testing of SAR/GMTI Systems", section 3 (Table 2), and from the block's own
+sizes. Each scene is loaded and enabled, triggered at its PRI and disabled
+after its last trigger. The next scene is loaded once the block is idle, so a
+scene ends when its last window has left the output. Lines 0 and 1 (case
+``full_scenes_cpi``) start with a whole CPI, and lines 2 to 7 (case
+``full_scenes``) have short scenes only.
+
+The following table gives the draw. Ranges are uniform unless stated.
+
+==============================  ===============================================================
+Quantity                        Draw
+==============================  ===============================================================
+Platform position               50 to 1,000 m on each axis
+Platform velocity               ±250 m/s on each axis
+Target position                 ± half the scene width on each axis, with the width starting
+                                at 0.9 of the window (799 m) and shrinking by 10 % until every
+                                path of the run fits the window
+Target velocity                 ±50 m/s on each axis
+Range offset                    ±1 m per target, on a 1 m base in the extra length of each of
+                                its paths, because that field is unsigned
+Targets, scatterers, paths      1 to 64, 1 to 4 and 1 to 8, and 64, 4 and 8 in every sixth
+                                scene (2,048 contributions)
+Scatterer offset                ±7 m on each axis
+Extra path length               0 for path 0, 0 to 25 m for the others
+Path attenuation                0.6 in half of the scenes, 0 to 1 in the others
+Amplitude factors               0.25 to 1 for each target and scatterer, Swerling-I on every
+                                target, priority 0 to 255
+Antenna table                   Four random harmonics over the whole turn, scaled between a
+                                floor of 0.05 to 0.5 and 1
+Carrier                         1 to 10 GHz
+PRI                             3,840 to 38,400 clocks, uniform in its logarithm
+Pulses and CPI length           2 pulses, or 2 to 4 below a PRI of 8,000 clocks, with a CPI
+                                length of 1 or 2 in a quarter of the scenes and 128 to 1,024
+                                in the others
+Whole CPI (first scene of       65 pulses at a PRI of 3,840 to 4,200 clocks and a CPI length
+lines 0 and 1)                  of 64, so pulse 64 takes a new Swerling draw
+Gate and accept window          Gate delay 0 to 64 clocks, width 64 to 1,024 clocks within the
+                                WINDOW rule, early 0 to 64, late 0 to 8
+M channel phase                 ±1 turn per channel
+==============================  ===============================================================
+
+Scatterers nearer than 100 m are drawn again, because at an amplitude scale
+of one such an echo alone comes close to full scale. The coarse delay places
+the nearest path of the run 16 samples inside the window. The amplitude scale
+puts the largest sum of kept magnitudes over the pulses, and every single
+contribution, at no more than 0.8 of full scale. With the input at ±24,000
+per component and the AGC at unity, neither the coefficients nor the output
+can then saturate. A scene that cannot reach 0.2 of full scale is drawn
+again. The test fails when the bit-true model counts a coefficient
+saturation, when a rotation input reaches its limit of 79,593, when the model
+output saturates or exceeds 16 bits, or when a status record shows a
+saturation.
+
+The output ports are compared bit for bit with the bit-true model over the
+whole run. The NRMSE of the same paper, section 5.4 (equation 33), is taken
+per scene over all lanes from the scene's enable to the next scene's. For
+this test the double-precision model takes from the bit-true set of each
+pulse the contributions that found a slot, with the bit-true Swerling draws,
+and computes their values in double precision (``kept_contributions`` in the
+model and ``PathSetting::kept_from_bit_true`` in the harness). Each keeps the
+integer delay of its bit-true slot, and where rounding moves the double delay
+across an integer its fraction is held at that end of the slot. Drops by the
+priority rule in a scene with more than 32 integer delays are a discrete
+decision, so the NRMSE measures arithmetic error only. The other tests keep
+the double mode that groups in double precision.
+
+The carrier phase is measured on the scene path of the bit-true model, which
+the bit-exact port comparison ties to the RTL. For every kept contribution of
+every pulse, the 24-bit phase word is compared with the double-precision
+phase of the same path, and the angle of the rotated contribution with the
+double-precision amplitude is taken per channel for contributions of at least
+1,024 LSB, as in the Amplitude unit specification, section 8. Both are held
+to 0.05° RMS. The port-level test ``top_phase_error_*`` is unchanged.
+
+The figures below were measured with the runner on the sixteen lines of
+``make test`` (``dv/run_tests.py --sim simulator --only top_full_scenes_...``),
+and the totals combine the eight lines of each build. Every line prints its own
+figures. The NRMSE mean is taken over scenes, and the phase figures over
+contributions. The following table gives the results.
+
+========================================  ====================  ====================  ========
+Quantity                                  W                     M                     Target
+========================================  ====================  ====================  ========
+Scenes, of them at 2,048 contributions    200, 32               200, 32               200
+Pulses                                    608                   579                   --
+Contributions kept, of those computed     21,414 of 351,122     26,356 of 316,141     --
+Output clocks differing from bit-true     0                     0                     0
+NRMSE, mean over scenes                   0.0114 %              0.0095 %              --
+NRMSE, worst scene                        0.258 %               0.199 %               0.25 %
+Scenes above 0.25 %                       1                     0                     0
+Carrier phase word, RMS                   0.0067°               0.0058°               0.05°
+Carrier phase word, worst                 0.031°                0.036°                --
+Angles of at least 1,024 LSB measured     10,504                48,736                --
+Contribution angle, RMS                   0.0106°               0.0105°               0.05°
+Contribution angle, worst                 0.046°                0.059°                --
+Clocks simulated                          5,256,395             5,553,499             --
+========================================  ====================  ====================  ========
+
+No model, output or record saturation was seen. The W scene above the
+target is scene 10 of ``top_full_scenes_w_5``, which is listed as known in
+the test list. Its output is bit-exact with the bit-true model, so the error
+is arithmetic. Steps 3 to 7 of the amplitude computation (Amplitude unit
+specification, section 4.4) round every product to a fixed LSB before
+``amp_scale`` is applied. When the antenna, aspect, RCS, Swerling and path
+factors multiply to a small value, m5 keeps only a few significant bits. In
+that scene the rotation input moves in steps of 178 LSB, and one path is
+12 % low against the double value. The M worst scene (0.199 %) comes from
+the same steps.
+
+The sixteen lines take about 26 CPU-minutes in the simulator (739 s for W and
+833 s for M). These figures are scaled from the user time of
+``top_full_scenes_w_7`` and ``top_full_scenes_m_0``, each timed alone on a
+shared machine, at 7,100 and 6,700 clocks per second.
 
 4 Cover points
 ==============
