@@ -63,6 +63,16 @@ PulseCommand command_of(const Scene& s, int k) {
   return c;
 }
 
+// Record field of width bits from bit lsb (out_saturations at 48, coef_saturations at 80)
+uint64_t record_bits(const Record& r, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    value |= uint64_t((r.words[size_t(bit / 32)] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
 double turns_between(double a, double b) {
   double d = a - b;
   return d - std::floor(d + 0.5);
@@ -177,7 +187,9 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi) {
     std::array<double, kAntennaEntries> pattern{};
     for (int a = 0; a < kAntennaEntries; ++a) {
       double angle = 2.0 * M_PI * a / kAntennaEntries;
-      for (int h = 0; h < 4; ++h) pattern[size_t(a)] += weight[size_t(h)] * std::cos((h + 1) * angle + offset[size_t(h)]);
+      for (int h = 0; h < 4; ++h) {
+        pattern[size_t(a)] += weight[size_t(h)] * std::cos((h + 1) * angle + offset[size_t(h)]);
+      }
     }
     double low = *std::min_element(pattern.begin(), pattern.end());
     double high = *std::max_element(pattern.begin(), pattern.end());
@@ -425,11 +437,7 @@ void full_scenes(Env& env, bool whole_cpi) {
   // Status records
   int records = 0;
   for (const Record& r : env.records) {
-    uint64_t out_saturations = 0;
-    uint64_t coef_saturations = 0;
-    for (int b = 0; b < 32; ++b) out_saturations |= uint64_t((r.words[size_t((48 + b) / 32)] >> ((48 + b) % 32)) & 1u) << b;
-    for (int b = 0; b < 16; ++b) coef_saturations |= uint64_t((r.words[size_t((80 + b) / 32)] >> ((80 + b) % 32)) & 1u) << b;
-    if (out_saturations || coef_saturations) env.error("a status record shows saturation");
+    if (record_bits(r, 48, 32) || record_bits(r, 80, 16)) env.error("a status record shows saturation");
     ++records;
   }
   if (records == 0) env.error("no status record to check");
