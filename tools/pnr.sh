@@ -66,6 +66,11 @@ for unit in "${units[@]}"; do
     "$drc" "${open_nets:-?}" "${wc_setup:-?}" "${wc_hold:-?}" "${bc_setup:-?}" \
     "${bc_hold:-?}" >> "$summary"
 
+  # Stage databases take up to 3 GB a unit, and those of both builds
+  # filled the disk, so only the final views are kept.
+  find "$work/results" \( -name '*.odb' -o -name '6_1_merged.gds' \
+    -o -name route.guide \) -delete
+
   if [ "$drc" != 0 ] || [ "${open_nets:-x}" != 0 ] || ! awk \
     -v a="${wc_setup:-x}" -v b="${wc_hold:-x}" -v c="${bc_setup:-x}" \
     -v d="${bc_hold:-x}" \
