@@ -56,7 +56,14 @@ Input delay, max / min     900 / 100 ps   Every input but the clock
 Output delay, max / min    900 / 100 ps   Every output
 False path                 from port      ``i_trigger`` (asynchronous, enters
                                           the synchronizer wrapper only)
+False path                 from port      ``i_rst_n``, synthesis only (the
+                                          reset is unbuffered before
+                                          placement)
 =========================  =============  ====================================
+
+The constraints that layout writes with each routed unit were checked port
+by port. Every input but the clock and every output of the 20 layouts of
+section 5 carries both a minimum and a maximum delay.
 
 3 Synthesis
 ===========
@@ -67,63 +74,71 @@ below is the synthesis estimate of the layout, which counts wires, the
 clock tree and the buffers that layout will add. A unit with no ``BUILD``
 parameter is built once (W/M).
 
-The following table gives the results of ``make synth``.
+The following table gives the results of one ``make synth`` run on the
+RTL of this report.
 
-===============  =====  =========  ===========  ===========
-Top              Build  Cells      Area (um2)   Slack (ps)
-===============  =====  =========  ===========  ===========
-``prt_timing``   W/M        1,941        261.5          +54
-``prt_ingress``  W         16,192      2,466.6           +4
-``prt_ingress``  M         16,036      2,443.3           +1
-``prt_coarse``   W         10,646     92,300.0         +307
-``prt_coarse``   M         10,646     92,300.0         +307
-``prt_taps``     W      1,138,807    259,894.3           +2
-``prt_taps``     M      1,176,482    265,150.7         +130
-``prt_agc``      W         28,425      4,201.8          +16
-``prt_agc``      M         28,425      4,201.8          +16
-``prt_clutter``  W         12,059     12,707.1          +15
-``prt_clutter``  M         61,217     19,962.3          +27
-``prt_noise``    W         17,114      2,220.8           +1
-``prt_noise``    M         17,114      2,220.8           +1
-``prt_status``   W/M       11,321      1,653.9            0
-``prt_geom``     W         58,376     12,038.9          +60
-``prt_geom``     M         58,376     12,038.9          +60
-``prt_amp``      W         45,418      6,792.7           +6
-``prt_amp``      M         75,456     11,810.0           +5
-``prt_group``    W         39,193      8,637.5          +14
-``prt_group``    M        132,281     25,381.3          +11
-``prt_host``     W         68,048     46,019.3          +22
-``prt_host``     M         67,903     46,016.6           +7
-``prt_top``      W      1,443,601    450,777.0          +17
-``prt_top``      M      1,647,624    484,845.9          +66
-===============  =====  =========  ===========  ===========
+===============  =====  =========  ===========  ==========  ===========
+Top              Build  Cells      Area (um2)   Registers   Slack (ps)
+===============  =====  =========  ===========  ==========  ===========
+``prt_timing``   W/M        1,952        263.2         411           +5
+``prt_ingress``  W         16,192      2,466.6       5,069           +4
+``prt_ingress``  M         16,036      2,443.3       5,040           +1
+``prt_coarse``   W         10,646     92,300.0       1,710         +307
+``prt_coarse``   M         10,646     92,300.0       1,710         +307
+``prt_taps``     W      1,159,019    263,566.9     211,201           -1
+``prt_taps``     M      1,185,637    267,811.7     227,905          +99
+``prt_agc``      W         28,425      4,201.8       5,433          +16
+``prt_agc``      M         28,425      4,201.8       5,433          +16
+``prt_clutter``  W         12,059     12,707.1       1,860          +15
+``prt_clutter``  M         61,217     19,962.3       8,416          +27
+``prt_noise``    W         17,114      2,220.8       1,701           +1
+``prt_noise``    M         17,114      2,220.8       1,701           +1
+``prt_status``   W/M       11,301      1,655.9       2,821           +1
+``prt_geom``     W         40,453     10,888.4      11,482          +48
+``prt_geom``     M         40,453     10,888.4      11,482          +48
+``prt_amp``      W         45,567      6,828.9       9,292           +6
+``prt_amp``      M         75,845     11,877.3      18,132           +5
+``prt_group``    W         39,182      8,645.7       7,576           +3
+``prt_group``    M        130,809     25,091.5      24,402          +11
+``prt_host``     W         68,181     46,042.9      16,874          +17
+``prt_host``     M         68,101     46,046.1      16,874          +13
+``prt_top``      W      1,432,861    449,697.7     273,168         +116
+``prt_top``      M      1,646,912    484,655.2     322,554          +63
+===============  =====  =========  ===========  ==========  ===========
 
-Area includes the macros (33 tiles in ``prt_coarse``). The tap bank holds
-about 80% of the cells and 200,000 of the 269,000 registers of build W.
+Area includes the macros (33 tiles in ``prt_coarse``).
+The tap bank holds 81% of the cells and 211,201 of the 273,168 registers of
+build W.
 
 4 Paths that missed the clock
 =============================
 
 Three paths missed the clock in earlier runs of ``make synth`` and were
-shortened in the RTL. The figures for ``prt_geom``, ``prt_amp`` W and the
-units not named below come from the run before those changes, and
-``prt_top`` of both builds and the units named below from the run after.
+shortened in the RTL. The slack after the change is the estimate of the
+whole top or unit in section 3.
 
 The following table lists the paths and the slack before and after.
 
 =========  =====  ==========================================  ==========  ==========  ==============================================
 Top        Build  Path                                        Before      After       Change
 =========  =====  ==========================================  ==========  ==========  ==============================================
-prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     +17 ps      Register at the tree input, read point one
+prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     +116 ps     Register at the tree input, read point one
                                                                                       clock earlier, same ``LAT_TAPS``
-prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +66 ps      One select copy per channel and weight
+prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +63 ps      One select copy per channel and weight
 prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +5 ps       Path read data registered first
 =========  =====  ==========================================  ==========  ==========  ==============================================
+
+Build M of ``prt_amp`` also missed setup at WC by 7.3 ps in layout before
+that change. Laid out again, it closes at +181.4 ps. No other path missed
+in layout, and no RTL was changed for timing in the runs of section 5.
+The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
+builds) and the smallest hold slack at BC that of ``prt_clutter`` W
+(+7.4 ps).
 
 Before layout the synthesis timer also reports paths with unbuffered nets
 (``failing.txt`` of ``make synth``). Their slack is pessimistic where
 layout buffers a large fan-out (``prt_coarse`` reads -446 ps there and
-closes at +12 ps after layout), so they are not listed as failures.
+closes at +12.5 ps after layout), so they are not listed as failures.
 
 5 Layout
 ========
@@ -131,46 +146,60 @@ closes at +12 ps after layout), so they are not listed as failures.
 Each unit is laid out at 40% core utilization (30% for ``prt_coarse``),
 with the macros behind a 2 um halo. Unit ports outnumber what one pair of
 layers holds on so small a die, so pins are placed on M4 to M7 at every
-track. Hold is repaired at
-both corners, with a second repair after clock tree synthesis
-(``syn/hold_repair.tcl``) because the flow caps hold buffers at a share
-that long shift registers exceed.
+track. Hold is repaired at both corners, with a second repair after clock
+tree synthesis (``syn/hold_repair.tcl``) because the flow caps hold buffers
+at a share that long shift registers exceed.
 
-The following table gives the results of ``make pnr`` for build W. Cells
-are standard cells after layout, without fill and tap cells, and slack is
-in ps from the routed layout with extracted parasitics
-(``syn/signoff.tcl``).
+Every unit but the tap bank was laid out in both builds from the RTL of
+this report, with the layout and equivalence scripts that ``make pnr``
+calls, one unit and build at a time and two runs at once on three cores.
+The largest run (``prt_host`` W) took 17 minutes, and no run needed more
+than 2.5 GB of memory. The stage databases of a unit take up to 4 GB of
+disk, so the layout script keeps only the final views.
+
+The following table gives the layout results for build W. Cells are
+standard cells after layout, tap cells included and fill cells left out,
+and slack is in ps from the routed layout with extracted parasitics
+(``syn/signoff.tcl``). DRC is the count of the detailed router.
 
 ===============  =======  =====  ========  =========  =========  =========  =========
 Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC hold
 ===============  =======  =====  ========  =========  =========  =========  =========
-``prt_timing``     2,909      0         0     +404.2      +30.5    +1054.5      +18.2
+``prt_timing``     2,945      0         0     +444.4      +31.0    +1074.4      +19.2
 ``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
 ``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_status``    18,842      0         0     +291.8      +40.0    +1023.4      +18.5
+``prt_taps``          --     --        --         --         --         --         --
+``prt_status``    18,663      0         0     +241.5      +42.8     +994.4      +18.8
 ``prt_ingress``   32,358      0         0     +150.3      +48.9     +937.9      +12.3
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
-``prt_group``     56,915      0         0     +254.7      +83.6    +1121.6      +12.7
-``prt_amp``       70,364      0         0      +21.1      +78.4     +870.3      +15.8
-``prt_geom``     104,740      0         0      +91.9      +76.4     +897.1      +14.0
-``prt_host``     164,873      0         0      +12.8      +92.7     +444.0      +16.0
+``prt_group``     60,810      0         0     +209.9      +82.4    +1045.8      +15.3
+``prt_amp``       70,890      0         0     +223.6      +84.7     +987.4      +17.5
+``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
+``prt_host``     159,067      0         0      +27.8      +93.2     +481.2      +15.8
 ===============  =======  =====  ========  =========  =========  =========  =========
 
-The following table gives the results of ``make pnr`` for build M, for the
-units that differ between the builds and were laid out.
+The following table gives the layout results for build M. A unit with no
+``BUILD`` parameter (``prt_timing``, ``prt_status``) appears in the build W
+table only.
 
 ===============  =======  =====  ========  =========  =========  =========  =========
 Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC hold
 ===============  =======  =====  ========  =========  =========  =========  =========
+``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
+``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
+``prt_taps``          --     --        --         --         --         --         --
 ``prt_ingress``   32,274      0         0     +107.3      +71.4     +920.1      +16.8
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
-``prt_amp``      118,533      0         0       -7.3      +80.5     +858.7      +12.8
+``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
+``prt_group``    189,688      0         0     +242.4      +80.6    +1015.2      +15.8
+``prt_amp``      122,254      0         0     +181.4      +82.6     +977.5      +14.8
+``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
+``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
 ===============  =======  =====  ========  =========  =========  =========  =========
 
-Build M of ``prt_amp`` misses setup at WC by 7.3 ps, on the range sum
-registers (``g_lane[0].u_lane.range2_r[30]``) that end the path of
-section 4. Its equivalence was not run.
+The rows of ``prt_taps`` are left for its own layout run, which is not
+part of this report.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -182,9 +211,10 @@ logic between them.
 
 Each routed netlist is compared with a reference elaborated from the RTL
 of its unit. Both start from two clocks of reset, and synthesis may merge
-or move registers.
+or move registers. Only a proof counts as equivalent.
 
-The following table gives the results of ``make pnr``.
+The following table gives the equivalence results of the layouts of
+section 5.
 
 ===============  =====  ==============
 Unit             Build  Result
@@ -192,6 +222,7 @@ Unit             Build  Result
 ``prt_timing``   W/M    Equivalent
 ``prt_agc``      W      Equivalent
 ``prt_coarse``   W      Equivalent
+``prt_taps``     W      --
 ``prt_status``   W/M    Equivalent
 ``prt_ingress``  W      Equivalent
 ``prt_clutter``  W      Equivalent
@@ -200,8 +231,16 @@ Unit             Build  Result
 ``prt_amp``      W      Equivalent
 ``prt_geom``     W      Equivalent
 ``prt_host``     W      Equivalent
+``prt_agc``      M      Equivalent
+``prt_coarse``   M      Equivalent
+``prt_taps``     M      --
 ``prt_ingress``  M      Equivalent
 ``prt_clutter``  M      Equivalent
+``prt_noise``    M      Equivalent
+``prt_group``    M      Equivalent
+``prt_amp``      M      Equivalent
+``prt_geom``     M      Equivalent
+``prt_host``     M      Equivalent
 ===============  =====  ==============
 
 7 Gate-level check
@@ -211,16 +250,17 @@ The synthesized netlist of ``prt_timing`` runs the unit smoke test
 (``dv/unit/timing/tb_timing.sv``) in the simulator with the ASAP7 cell
 models, without specify blocks, and every register starting at X. A bound
 checker (``dv/gate/prt_timing_xcheck.sv``) asserts that every control
-output is known from the first clock after reset. ``make gate`` passed
-all 77 checks of the smoke test with no assertion failure.
+output is known from the first clock after reset.
+``make gate`` passed all 85 checks of the smoke test with no assertion
+failure.
 
 8 Not run
 =========
 
 The following were not run, and each stands as an open item:
 
-- layout and equivalence of build M for the units that are not in the
-  build M table of section 5, and equivalence of ``prt_amp`` build M;
-- layout of ``prt_taps``, whose 1.1 million cells are far past what a
-  unit run takes in minutes, and of the whole top;
+- ``make pnr`` as one call (section 5 lists how the same scripts were run);
+- layout and equivalence of ``prt_taps``, which this report leaves open,
+  and layout of the whole top;
+- any DRC other than the router's own count, and LVS;
 - the gate-level test at the top.
