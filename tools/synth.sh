@@ -35,7 +35,14 @@ for top in "${tops[@]}"; do
   source_file="$(grep -l -E "^module $top\b" rtl/*.sv rtl/*/*.sv | head -1)"
   builds=(-)
   if grep -q 'build_e BUILD' "$source_file"; then
-    builds=(0 1)
+    builds=()
+    for name in ${SYNTH_BUILDS:-w m}; do
+      case "$name" in
+        w) builds+=(0) ;;
+        m) builds+=(1) ;;
+        *) echo "unknown build $name in SYNTH_BUILDS"; exit 1 ;;
+      esac
+    done
   fi
 
   for build in "${builds[@]}"; do
