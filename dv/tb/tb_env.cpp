@@ -9,7 +9,9 @@
 #include <cstdio>
 
 #include "Vprt_top.h"
+#ifndef PRT_GATE
 #include "Vprt_top___024root.h"
+#endif
 #include "prt_scene_bt.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -244,6 +246,12 @@ void Env::error(const std::string& text) {
   ++errors_;
 }
 
+bool Env::need_probes() {
+  if (kInternalProbes) return true;
+  error("test refused: it reads internal signals, which the netlist build does not have");
+  return false;
+}
+
 void Env::expect_eq(const std::string& what, uint64_t expected, uint64_t seen) {
   if (expected != seen) {
     char text[256];
@@ -299,11 +307,13 @@ void Env::tick() {
       for (int w = 0; w < 8; ++w) r.words[w] = top->o_record[w];
       records.push_back(r);
     }
+#ifndef PRT_GATE
     // Internal scene path events, read through the model's root members
     const Vprt_top___024root* root = top->rootp;
     if (root->prt_top__DOT__count_timing & 1u) strobe_clocks.push_back(rel - 1);
     if ((root->prt_top__DOT__compute_cmd >> 35) & 1u) compute_clocks.push_back(rel);
     if (root->prt_top__DOT__set_done) set_done_clocks.push_back(rel);
+#endif
     if (rel > 0 && top->o_dac_valid != 0xF) faults.push_back("o_dac_valid not all ones after reset");
   } else if (cycle_ > 0) {
     // Nothing is accepted or issued while in reset

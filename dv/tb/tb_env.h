@@ -30,6 +30,14 @@ namespace tb {
 #endif
 
 constexpr prt::Build kBuild = PRT_BUILD ? prt::Build::M : prt::Build::W;
+
+// A netlist has no internal signals, so its build (PRT_GATE) leaves the scene
+// path probes empty and refuses every test that needs them
+#ifdef PRT_GATE
+constexpr bool kInternalProbes = false;
+#else
+constexpr bool kInternalProbes = true;
+#endif
 constexpr double kClockPs = 1e12 / prt::kClockHz;
 
 // =============================================================================
@@ -201,6 +209,8 @@ class Env {
   void error(const std::string& text);
   void expect_eq(const std::string& what, uint64_t expected, uint64_t seen);
   int errors() const { return errors_; }
+  // False, with an error, where the build has no internal probes
+  bool need_probes();
   int compare(const prt::SamplePathResult& expected, int64_t from, int64_t to, const std::string& what);
   // Markers exact, zero exactly where the double model is zero, and
   // elsewhere within tolerance; returns the NRMSE over the echo clocks
@@ -220,7 +230,8 @@ class Env {
   std::vector<Record> records;
 
   // Scene path events inside prt_top, on the same clock count: the pulse
-  // strobe (the clock before CNT_PULSES), compute commands and finished sets
+  // strobe (the clock before CNT_PULSES), compute commands and finished sets.
+  // A netlist build leaves them empty.
   std::vector<int64_t> strobe_clocks;
   std::vector<int64_t> compute_clocks;
   std::vector<int64_t> set_done_clocks;

@@ -1130,6 +1130,7 @@ Scene full_scene(uint32_t id, std::mt19937& rng) {
 }
 
 void test_update_time(Env& env) {
+  if (!env.need_probes()) return;
   std::mt19937 rng(env.seed);
   Scene s = full_scene(0x91, rng);
   env.expect_eq("contributions in the scene", 2048, uint64_t(s.contribution_count()));
@@ -1791,6 +1792,7 @@ void check_cpi_record(Env& env, const std::vector<PlanPulse>& plan, const Sample
 // CPI 1. A disable, or a loss of lock, then flushes that set before the
 // pulse is issued, and B's first played pulse must still be scene-first.
 void scene_first_after_drain(Env& env, bool lock_loss) {
+  if (!env.need_probes()) return;
   Scene a = agc_scene(0xA4, 16, 0x6000, 300.25);
   Scene b = agc_scene(0xB4, 15, 0x5000, 700.5);
   const uint32_t target = 0x3000;
