@@ -16,6 +16,22 @@ samples per clock) or M (four channels, one sample per clock each). All widths
 and codes quoted here are constants of ``prt_pkg``, and the C register header
 ``sw/prt_regs.h`` repeats the register map for software.
 
+The following table gives the parameters of ``prt_top``.
+
+==============  =======  =====================================================
+Parameter       Default  Meaning
+==============  =======  =====================================================
+``BUILD``       0        0 builds W, 1 builds M
+``TAP_COPIES``  4        Window copies built in the tap bank, 1 to 4, each
+                         with eight taps
+==============  =======  =====================================================
+
+The product ships with ``TAP_COPIES`` at 4 in both builds. A smaller value
+builds only taps 0 to 8 × ``TAP_COPIES`` − 1. It exists for layout at
+reduced size and for gate-level simulation, and the output is then the
+product's output only for scenes whose coefficient sets occupy no other tap
+slot (see "prt_taps Tap Bank", section 1.1).
+
 2 Ports
 =======
 

@@ -46,8 +46,28 @@ Module                  Contents
 ``prt_tap_prefetch``    One tap: delay state, three-word buffer, sample
                         selection
 ``prt_tap_mac``         One tap: active coefficients, complex products, tap sum
-``prt_tap_tree``        Adder tree over 32 taps
+``prt_tap_tree``        Adder tree over the built taps
 ======================  ======================================================
+
+1.1 Parameters
+--------------
+
+The following table gives the parameters of ``prt_taps``.
+
+==========  =======  =========================================================
+Parameter   Default  Meaning
+==========  =======  =========================================================
+``BUILD``   W        Build, W or M
+``COPIES``  4        Window copies built, 1 to 4
+==========  =======  =========================================================
+
+Copy c serves taps 8c to 8c + 7, and taps of index 8 × ``COPIES`` and above
+are not built. The shadow still loads all 32 slots of a set with the same
+handshake, and the slots of absent taps are ignored. The adder tree keeps its
+five levels and sums only the built taps, so the latency is 26 clocks at every
+size. For a set whose valid slots all lie below 8 × ``COPIES``, ``o_tree`` is
+bit-identical to that of the full bank. The product builds 4 copies, and the
+smaller sizes exist for layout (section 10) and gate-level simulation.
 
 2 Ports
 =======

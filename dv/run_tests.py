@@ -121,6 +121,8 @@ UNIT_BENCHES = {
     "coarse":      dict(top="tb_coarse", tb=["coarse/tb_coarse.sv", "coarse/tb_coarse.cpp"]),
     "taps":        dict(top="prt_taps", tb=["taps/tb_taps.cpp"], build_param="BUILD",
                         cflags="-DTAPS_BUILD_M={build}"),
+    "taps_c1":     dict(top="prt_taps", tb=["taps/tb_taps.cpp"], build_param="BUILD",
+                        params=["-GCOPIES=1"], cflags="-DTAPS_BUILD_M={build} -DTAPS_COPIES=1"),
     "taps_smoke":  dict(top="prt_taps", tb=["taps_smoke/tb_taps_smoke.cpp"], build_param="BUILD",
                         cflags="-DTAPS_BUILD_M={build}"),
     "group":       dict(top="prt_group", tb=["group/tb_group.cpp"], build_param="BUILD",
@@ -159,6 +161,7 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
         extra += ["-y", str(rtl_dir / folder)]
     if spec.get("build_param") and build in ("w", "m"):
         extra += [f"-G{spec['build_param']}={build_value}"]
+    extra += spec.get("params", [])
     if not any(f.endswith(".cpp") for f in spec["tb"]):
         extra += ["--binary", "--timing"]
     if spec.get("cflags"):

@@ -5,7 +5,8 @@
 module prt_top
   import prt_pkg::*;
 #(
-    parameter int BUILD = 0
+    parameter int BUILD      = 0,
+    parameter int TAP_COPIES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -319,7 +320,8 @@ module prt_top
   );
 
   prt_taps #(
-      .BUILD(BUILD_KIND)
+      .BUILD (BUILD_KIND),
+      .COPIES(TAP_COPIES)
   ) u_taps (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

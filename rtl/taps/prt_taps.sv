@@ -6,7 +6,8 @@ module prt_taps
   import prt_pkg::*;
   import prt_taps_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_W
+    parameter build_e BUILD  = BUILD_W,
+    parameter int     COPIES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -198,11 +199,15 @@ module prt_taps
   // Window copies and taps
   // ===========================================================================
 
-  logic       [TAPS-1:0][LAG_W-1:0] lag;
-  logic       [TAPS-1:0]            broadcast;
-  lanes_t     [TAPS-1:0]            x0;
-  lanes_t     [TAPS-1:0]            x1;
-  tap_lanes_t [TAPS-1:0]            tap_sum;
+  // Taps of index BUILT_TAPS and above are not built, and their shadow
+  // slots are loaded but never read
+  localparam int BUILT_TAPS = COPIES * COPY_TAPS;
+
+  logic       [BUILT_TAPS-1:0][LAG_W-1:0] lag;
+  logic       [BUILT_TAPS-1:0]            broadcast;
+  lanes_t     [BUILT_TAPS-1:0]            x0;
+  lanes_t     [BUILT_TAPS-1:0]            x1;
+  tap_lanes_t [BUILT_TAPS-1:0]            tap_sum;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     word_t                    bcast_word;
@@ -285,11 +290,21 @@ module prt_taps
 
   tree_group_t tree;
 
-  prt_tap_tree u_tree (
+  prt_tap_tree #(
+      .INPUTS(BUILT_TAPS)
+  ) u_tree (
       .i_clk (i_clk),
       .i_taps(tap_sum),
       .o_tree(tree)
   );
+
+  if (BUILT_TAPS < TAPS) begin : g_absent
+    logic unused_slots;
+    assign unused_slots = ^{slot_valid[TAPS-1:BUILT_TAPS],
+                            slot_delay[TAPS-1:BUILT_TAPS],
+                            slot_w0[TAPS-1:BUILT_TAPS],
+                            slot_w1[TAPS-1:BUILT_TAPS]};
+  end
 
   // The MAC and tree registers are not reset, so the output is held at zero
   // until a group that entered after reset can have reached it
@@ -348,6 +363,8 @@ module prt_taps
   // The read point must see a word broadcast at d = 0, and the largest lag
   // must fit the banks
   initial begin
+    assert (COPIES >= 1 && COPIES <= MAX_COPIES)
+    else $fatal(1, "window copies out of range");
     assert (READ_STAGE >= BROADCAST_READY)
     else $fatal(1, "read point ahead of the broadcast");
     assert (((2 ** GROUP_DELAY_W - 1 + LAG_BIAS) >> FRAME_PHASE_W) < BANK_WORDS)

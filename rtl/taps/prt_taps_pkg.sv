@@ -12,8 +12,8 @@ package prt_taps_pkg;
 
   localparam int WORD_GROUPS = 8;
   localparam int WORD_SLOT_W = 3;
-  localparam int COPIES = 4;
-  localparam int COPY_TAPS = TAPS / COPIES;
+  localparam int COPY_TAPS = 8;
+  localparam int MAX_COPIES = TAPS / COPY_TAPS;
   localparam int COPY_TAP_W = 3;
   localparam int FRAME_CLOCKS = 16;
   localparam int FRAME_PHASE_W = $clog2(FRAME_CLOCKS);

@@ -20,12 +20,18 @@
 #define TAPS_BUILD_M 0
 #endif
 
+// Window copies built in the unit; sets occupy only the slots of built taps
+#ifndef TAPS_COPIES
+#define TAPS_COPIES 4
+#endif
+
 // =============================================================================
 // Constants of the tap bank specification
 // =============================================================================
 
 static const bool BUILD_M = TAPS_BUILD_M != 0;
 static const int TAPS = 32;
+static const int BUILT_TAPS = 8 * TAPS_COPIES;
 static const int LANES = 4;
 static const int LAT_TAPS = 26;
 static const int ZERO_BEFORE_MARKER = 14;
@@ -560,7 +566,7 @@ static Set random_set(std::mt19937_64& rng, uint32_t pulse, const std::vector<in
   set.header_rest = rng();
   for (size_t t = 0; t < TAPS; ++t) {
     Slot& s = set.slot[t];
-    if (t < delays.size()) {
+    if (t < delays.size() && t < size_t(BUILT_TAPS)) {
       s.valid = true;
       s.delay = delays[t];
       for (int ch = 0; ch < (BUILD_M ? 4 : 1); ++ch) {
@@ -757,8 +763,9 @@ static void case_full_scale(Bench& b) {
   PulsePlan plan;
   plan.pulse = g_pulse++;
   plan.set.pulse = plan.pulse;
-  for (Slot& s : plan.set.slot) {
-    s.valid = true;
+  for (size_t t = 0; t < TAPS; ++t) {
+    Slot& s = plan.set.slot[t];
+    s.valid = t < size_t(BUILT_TAPS);
     s.delay = 0;
     for (auto& c : s.w0) c = {-(1 << 17), -(1 << 17)};
     for (auto& c : s.w1) c = {-(1 << 17), -(1 << 17)};
