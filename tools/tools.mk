@@ -26,10 +26,19 @@ PNR_FLOW   = status=0; \
   done; \
   exit $$status
 
-# Timing unit smoke test on its synthesized netlist, started from X
-GATE_SIM := bash tools/synth.sh $(BUILD_DIR)/gate_synth prt_timing && \
-  bash tools/gate_sim.sh $(BUILD_DIR)/gate \
-  $(BUILD_DIR)/gate_synth/wm/prt_timing/prt_timing.v
+# Netlist checks from X: the timing unit smoke test, then one harness test
+# and the X check of the synthesized top of each build in GATE_BUILDS
+GATE_BUILDS ?= w m
+GATE_SIM = status=0; \
+  SYNTH_BUILDS="$(GATE_BUILDS)" bash tools/synth.sh $(BUILD_DIR)/gate_synth \
+    prt_timing prt_top || status=1; \
+  bash tools/gate_sim.sh timing $(BUILD_DIR)/gate/timing \
+    $(BUILD_DIR)/gate_synth/wm/prt_timing/prt_timing.v || status=1; \
+  for build in $(GATE_BUILDS); do \
+    bash tools/gate_sim.sh top $(BUILD_DIR)/gate/top_$$build \
+      $(BUILD_DIR)/gate_synth/$$build/prt_top/prt_top.v $$build || status=1; \
+  done; \
+  exit $$status
 
 # Proof properties as concurrent assertions in the simulator
 FORMAL_SIM := bash tools/formal_sim.sh $(BUILD_DIR)/formal/sim
