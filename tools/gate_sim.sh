@@ -60,7 +60,8 @@ seed="$(awk -v name="top_${test_case}_$build" '$1 == name { print $5 }' dv/tests
 {
   ls "$cells"/asap7sc7p5t_*_RVT_*.v
   echo "$cells/empty.v"
-  sed -n "s|^macros/|$root/rtl/macros/|p" "rtl/prt_$build.f"
+  # Both builds take their sources from the build W list
+  sed -n "s|^macros/|$root/rtl/macros/|p" rtl/prt_w.f
   echo "$netlist"
 } > "$out/netlist.f"
 
