@@ -57,13 +57,38 @@ def range_doppler(data, reference):
     return np.fft.fftshift(np.fft.fft(compressed * window, axis=0), axes=0)
 
 
-def isolated(targets, index, range_cell, doppler_cell):
-    own = targets[index]
-    for other_index, other in enumerate(targets):
+def expected_targets(meta):
+    """Range at the CPI centre and radial velocity of every target.
+
+    A target given as a range and a radial velocity moves along the line of
+    sight. A target given as a position and a velocity in the plane is
+    tracked from the platform, pulse by pulse, and its radial velocity is the
+    mean rate of range over the CPI."""
+    pri = meta["pri_s"]
+    pulses = meta["pulses"]
+    platform = meta.get("platform")
+    expected = []
+    for target in meta["targets"]:
+        if "position_m" not in target:
+            centre = target["range_m"] + target["velocity_mps"] * pri * (pulses - 1) / 2.0
+            expected.append((centre, target["velocity_mps"]))
+            continue
+        time = np.array([0.0, (pulses - 1) / 2.0, pulses - 1.0]) * pri
+        relative = np.asarray(target["position_m"]) - np.asarray(platform["position_m"])
+        velocity = np.asarray(target["velocity_mps"]) - np.asarray(platform["velocity_mps"])
+        ranges = np.hypot(relative[0] + velocity[0] * time, relative[1] + velocity[1] * time)
+        radial = (ranges[2] - ranges[0]) / time[2] if pulses > 1 else 0.0
+        expected.append((ranges[1], radial))
+    return expected
+
+
+def isolated(expected, index, range_cell, doppler_cell):
+    own_range, own_velocity = expected[index]
+    for other_index, (other_range, other_velocity) in enumerate(expected):
         if other_index == index:
             continue
-        near_range = abs(other["range_m"] - own["range_m"]) < 4 * range_cell
-        near_doppler = abs(other["velocity_mps"] - own["velocity_mps"]) < 4 * doppler_cell
+        near_range = abs(other_range - own_range) < 4 * range_cell
+        near_doppler = abs(other_velocity - own_velocity) < 4 * doppler_cell
         if near_range and near_doppler:
             return False
     return True
@@ -78,22 +103,22 @@ def check(meta, data, reference):
     metres_per_sample = LIGHT_SPEED / (2.0 * fs)
     first_range = meta["delay_offset_samples"] * metres_per_sample
     velocity_cell = wavelength / (2.0 * pri * pulses)
-    targets = meta["targets"]
+    expected = expected_targets(meta)
 
     passed = failed = 0
     for channel in range(data.shape[2]):
         image = np.abs(range_doppler(data[:, :, channel], reference))
         floor = np.median(image) + 1e-12
-        for index, target in enumerate(targets):
+        for index, (centre, radial) in enumerate(expected):
             name = f"target {index} channel {channel}"
-            if not isolated(targets, index, range_cell, velocity_cell):
-                print(f"SKIP {name}: not isolated")
+            if not isolated(expected, index, range_cell, velocity_cell):
+                print(f"FAIL {name}: not isolated in range and Doppler, so it cannot be checked")
+                failed += 1
                 continue
 
             # Expected cell: echo range over the CPI centre, Doppler -2v/lambda
-            centre = target["range_m"] + target["velocity_mps"] * pri * (pulses - 1) / 2.0
             range_index = (centre - first_range) / metres_per_sample
-            doppler = -2.0 * target["velocity_mps"] / wavelength
+            doppler = -2.0 * radial / wavelength
             doppler_bin = doppler * pri * pulses
             doppler_index = (np.round(doppler_bin) + pulses // 2) % pulses
 
