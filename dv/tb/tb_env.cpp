@@ -154,7 +154,8 @@ void AxiLite::start(const LiteOp& op) {
   op_ = op;
   op_.done = false;
   active_ = true;
-  std::uniform_int_distribution<int> wait(0, 3);
+  clock_ = 0;
+  std::uniform_int_distribution<int> wait(0, std::max(0, max_wait));
   aw_wait_ = wait(rng_);
   w_wait_ = wait(rng_);
   aw_done_ = w_done_ = ar_done_ = false;
@@ -190,22 +191,34 @@ void AxiLite::sample(Vprt_top* top) {
   --aw_wait_;
   --w_wait_;
   if (op_.write) {
-    if (top->i_axil_awvalid && top->o_axil_awready) aw_done_ = true;
-    if (top->i_axil_wvalid && top->o_axil_wready) w_done_ = true;
+    if (top->i_axil_awvalid && top->o_axil_awready) {
+      aw_done_ = true;
+      op_.aw_clock = clock_;
+    }
+    if (top->i_axil_wvalid && top->o_axil_wready) {
+      w_done_ = true;
+      op_.w_clock = clock_;
+    }
     if (top->o_axil_bvalid && b_ready_) {
       op_.resp = top->o_axil_bresp;
       op_.done = true;
+      op_.response_clock = clock_;
       active_ = false;
     }
   } else {
-    if (top->i_axil_arvalid && top->o_axil_arready) ar_done_ = true;
+    if (top->i_axil_arvalid && top->o_axil_arready) {
+      ar_done_ = true;
+      op_.ar_clock = clock_;
+    }
     if (top->o_axil_rvalid && r_ready_) {
       op_.data = top->o_axil_rdata;
       op_.resp = top->o_axil_rresp;
       op_.done = true;
+      op_.response_clock = clock_;
       active_ = false;
     }
   }
+  ++clock_;
 }
 
 // =============================================================================

@@ -134,6 +134,11 @@ struct LiteOp {
   uint8_t strobe = 0xF;
   int resp = 0;
   bool done = false;
+  // Clocks from the start of the operation to each handshake
+  int aw_clock = -1;
+  int w_clock = -1;
+  int ar_clock = -1;
+  int response_clock = -1;
 };
 
 class AxiLite {
@@ -146,11 +151,13 @@ class AxiLite {
   void sample(Vprt_top* top);
   void reset() { active_ = false; }
   double ready_rate = 0.7;
+  int max_wait = 3;  // largest random delay of awvalid and wvalid
 
  private:
   std::mt19937 rng_;
   LiteOp op_;
   bool active_ = false;
+  int clock_ = 0;
   int aw_wait_ = 0;
   int w_wait_ = 0;
   bool aw_done_ = false;
