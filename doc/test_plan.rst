@@ -73,6 +73,12 @@ Rule                                                   Tests
 No port active while ``i_rst_n`` is low, output zero   ``top_reset_output_quiet``, ``top_reset_mid_pulse``
 Every port accepts a transfer in the first clock       ``top_axil_after_reset``, host testbench (reset
 after reset                                            values), amplitude testbench (set start after reset)
+AXI4-Lite access in the first clock after a reset      ``top_axil_after_reset_mid_scene``
+of a running scene, every register at reset value
+Doorbell in the first clock after reset, fetch from    ``top_doorbell_after_reset``
+the reset address, scene runs bit-exact
+Reset in mid-fetch with the AXI4 memory stalling,      ``top_reset_mid_fetch``
+new fetch in the first clocks after it
 Reset in mid-pulse never replays old window words      ``top_reset_mid_pulse``, tap bank ``case_reset_mid_pulse``
 AXI4-Lite access rules, SLVERR outside the map,        Host testbench (write and read back, reset values)
 ``wstrb`` per byte, read-only writes ignored
@@ -101,6 +107,9 @@ First scene active at once after reset                 ``top_first_scene``; ``ti
 Pending scene swaps at the next CPI-first strobe       ``top_scene_change``; ``host_pending_swap``,
                                                        ``timing_scene_swap``
 A bad descriptor mid-CPI leaves the old scene          ``top_bad_desc_mid_cpi``
+Back-to-back doorbells refused with BUSY during a      ``top_doorbell_busy``
+fetch and with a scene pending, the fetch finishing
+with its own result
 Disabled, idle block takes a new scene at once         ``top_disable_new_scene``
 =====================================================  ======================================================
 
@@ -120,6 +129,10 @@ each                                                   ``timing_glitch``, ``timi
 Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; ``timing_lock_lost``,
                                                        ``timing_flush``
 First trigger after enable waits for the first set     ``top_early_after_enable``
+Enable, disable and enable again within 0 to 40        ``top_enable_toggle``
+clocks, also around the priming set's completion:
+one compute command per priming and per pulse, one
+set per pulse, records and counters, an empty log
 Pulse and CPI numbering, CPI-first compute command     Timing testbench; ``timing_pulse``,
                                                        ``timing_cpi_first``
 =====================================================  ======================================================
@@ -206,7 +219,30 @@ Bit-exact output against the bit-true model            ``top_random_scenes``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
 Latency at most 80 clocks                              ``top_latency``
 Pulses bit-identical with all velocities zero          ``top_zero_velocity``
+Isolated targets within c/2B in range and one          ``top_range_doppler``, ``top_moving_targets``
+Doppler bin
 =====================================================  ======================================================
+
+``top_moving_targets`` draws one scene per seed from the ranges of Table 2
+of "A Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time
+HIL Testing of SAR/GMTI Systems", section 3. The platform starts at 50 to
+1,000 m on each axis and moves at up to ±250 m/s on each. Eight targets start
+within half the scene width of the origin on each axis and move at up to
+±50 m/s on each. The scene width is 0.9 of the 800 m scene window, as in the
+paper's equation 2. The carrier is drawn from the quarter of the 1 to 10 GHz
+range that the seed modulo 4 selects, so the four lines of the test list,
+two per build, cover the whole range. The PRI is the shortest (10 µs), and
+the CPI has 128 pulses, doubled while a Doppler bin is wider than 60 m/s.
+The coarse delay centres the scene window on the range of the origin. A
+target is drawn again when its range leaves the scene window during the CPI,
+when it lies within 10 range cells of another target, or when its look angle
+is more than 69.5° from the y axis (|cos θ| below 0.35), where the aspect
+term nearly cancels the echo. Echo levels are made equal through the target
+amplitude. The input is an LFM chirp of 128 clocks (300 MHz in W, 150 MHz in
+M). The test compares the output with the double-precision model and then
+runs ``dv/tests/range_doppler.py``, which takes the expected range and radial
+velocity of every target from the scene geometry alone, and fails on any
+target that is not isolated in range and Doppler.
 
 4 Cover points
 ==============
