@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <tuple>
@@ -704,12 +705,153 @@ void log_read_while_filling(Env& env) {
   if (r.glitches != pulses - 1) env.error("stimulus does not give a glitch in every PRI");
 }
 
+// =============================================================================
+// Record snapshot read across a record strobe
+// =============================================================================
+
+// RECORD[0] is read at clocks around the strobe of each new record, then
+// RECORD[1..7]. The eight words must always come from one record, the old one
+// when the read is well before the strobe and the new one well after it.
+void record_snapshot(Env& env) {
+  Scene s = moving_scene(0x60, 2);
+  const int cpis = 9;
+  const int pulses = 2 * cpis;
+  const int offsets[cpis - 1] = {-8, -4, -3, -2, -1, 0, 1, 3};
+  env.converter.config.amplitude = 8000;
+  env.converter.config.ovr_rate = 0.002;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+  int64_t first = int64_t(env.input.size()) + kFirstTriggerDelay;
+  for (int p = 0; p < pulses; ++p) env.trigger.at_cycle(first + int64_t(p) * s.pri, 900.0, 6);
+  env.lite.ready_rate = 1.0;
+  env.lite.max_wait = 0;
+
+  struct Snapshot {
+    int64_t ar_clock;
+    std::array<uint32_t, 8> words;
+  };
+  std::vector<Snapshot> snapshots;
+  for (int j = 1; j < cpis; ++j) {
+    // Marker of the CPI's first pulse as the interface gives it; the record
+    // of the CPI before is due in the clock after it
+    int64_t marker = first + int64_t(2 * j) * s.pri + s.gate_delay + kLatencyClocks + s.coarse_delay;
+    int64_t start = marker + 1 + offsets[j - 1];
+    env.run(start - int64_t(env.input.size()));
+    Snapshot snap;
+    LiteOp op = access(env, false, PRT_REG_RECORD(0));
+    snap.ar_clock = start + op.ar_clock;
+    snap.words[0] = op.data;
+    for (int w = 1; w < 8; ++w) snap.words[size_t(w)] = env.read(PRT_REG_RECORD(w));
+    snapshots.push_back(snap);
+  }
+  std::vector<uint8_t> levels = finish_pulses(env, first, pulses, s);
+  if (!wait_idle(env)) env.error("block not idle after the disable");
+  env.run(2500);
+
+  TriggerResult r = decide_triggers(levels, trigger_config(s, first));
+  env.expect_eq("pulses", uint64_t(pulses), r.pulses.size());
+  env.expect_eq("records", uint64_t(cpis), env.records.size());
+  for (size_t i = 0; i < env.records.size(); ++i) {
+    RecordFields f = fields(env.records[i]);
+    env.expect_eq("record " + std::to_string(i) + " cpi", i, f.cpi);
+    env.expect_eq("record " + std::to_string(i) + " pulses", 2, f.pulses);
+  }
+  const std::array<uint32_t, 8> reset_words{};
+  for (size_t k = 0; k < snapshots.size() && k < env.records.size(); ++k) {
+    const Snapshot& snap = snapshots[k];
+    const std::array<uint32_t, 8>& old_words = k > 0 ? env.records[k - 1].words : reset_words;
+    const Record& new_record = env.records[k];
+    int64_t strobe = new_record.cycle;
+    bool is_old = snap.words == old_words;
+    bool is_new = snap.words == new_record.words;
+    std::printf("RECORD[0] read %+lld clocks from the strobe of the record of CPI %zu: %s\n",
+                (long long)(snap.ar_clock - strobe), k, is_new ? "new" : is_old ? "old" : "torn");
+    std::string what = "snapshot " + std::to_string(k);
+    if (!is_old && !is_new) env.error(what + " matches neither record");
+    if (snap.ar_clock <= strobe - 3 && !is_old) env.error(what + " read well before the strobe is not the old record");
+    if (snap.ar_clock >= strobe + 2 && !is_new) env.error(what + " read well after the strobe is not the new record");
+  }
+}
+
+// =============================================================================
+// Log overflow under traffic
+// =============================================================================
+
+// A glitch, an early trigger, overrange and gaps in every PRI, with no reads,
+// fill the log; the earliest 64 entries are kept and the rest counted
+void log_overflow(Env& env) {
+  Scene s = moving_scene(0x61, 4);
+  const int pulses = 20;
+  env.converter.config.amplitude = 8000;
+  env.converter.config.ovr_rate = 0.004;
+  env.converter.config.gap_rate = 0.004;
+  env.converter.config.partial_rate = 0.004;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  env.write(PRT_REG_IRQ_STATUS, PRT_IRQ_ALL);
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+  int64_t first = int64_t(env.input.size()) + kFirstTriggerDelay;
+  std::mt19937 rng(env.seed);
+  for (int p = 0; p < pulses; ++p) {
+    int64_t ref = first + int64_t(p) * s.pri;
+    env.trigger.at_cycle(ref, 900.0, 6);
+    if (p + 1 == pulses) continue;
+    env.trigger.at_cycle(ref + 700 + rng() % 1500, 500.0, 2);
+    env.trigger.at_cycle(ref + s.pri - s.early - 100 - rng() % 800, 400.0, 6);
+  }
+  std::vector<uint8_t> levels = finish_pulses(env, first, pulses, s);
+  if (!wait_idle(env)) env.error("block not idle after the disable");
+
+  TriggerResult r = decide_triggers(levels, trigger_config(s, first));
+  env.expect_eq("pulses", uint64_t(pulses), r.pulses.size());
+  std::vector<PlanPulse> plan = plan_of(r, &s);
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, 0, int64_t(env.output.size()), "log overflow, bit-true");
+  std::vector<LogEntry> expected = expected_entries(r, bit);
+  const uint64_t depth = PRT_LOG_DEPTH;
+  std::printf("%zu entries expected for a log of %llu\n", expected.size(), (unsigned long long)depth);
+  if (expected.size() <= depth + 8) env.error("stimulus does not overfill the log");
+
+  env.expect_eq("LOG_STATUS", depth, env.read(PRT_REG_LOG_STATUS) & PRT_LOG_COUNT_MASK);
+  env.expect_eq("LOG_OVERFLOW counter", expected.size() - depth, counter(env, PRT_CNT_LOG_OVERFLOW));
+  env.expect_eq("IRQ_STATUS.LOG_OVERFLOW", PRT_IRQ_LOG_OVERFLOW,
+                env.read(PRT_REG_IRQ_STATUS) & PRT_IRQ_LOG_OVERFLOW);
+  if (!env.output.back().irq) env.error("o_irq low with LOG_OVERFLOW pending and enabled");
+  std::vector<LogEntry> kept = env.drain_log();
+  env.expect_eq("entries read", depth, kept.size());
+  env.expect_eq("LOG_DATA_HI valid when empty", 0, env.read(PRT_REG_LOG_DATA_HI) & PRT_LOG_VALID);
+
+  // Kept entries come from the model's list, and every pulse but the last
+  // two kept ones is complete, because the log keeps the oldest
+  auto order = [](const LogEntry& a, const LogEntry& b) {
+    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
+  };
+  std::vector<LogEntry> rest = expected;
+  std::sort(rest.begin(), rest.end(), order);
+  uint32_t last = 0;
+  for (const LogEntry& e : kept) {
+    auto found = std::find(rest.begin(), rest.end(), e);
+    if (found == rest.end()) {
+      env.error("kept entry not predicted: " + to_string(e));
+      continue;
+    }
+    rest.erase(found);
+    last = std::max(last, e.pulse);
+  }
+  for (const LogEntry& e : rest) {
+    if (e.pulse + 2 <= last) env.error("older entry dropped: " + to_string(e));
+  }
+}
+
 Register r_enable_toggle("enable_toggle", enable_toggle);
 Register r_doorbell_after_reset("doorbell_after_reset", doorbell_after_reset);
 Register r_axil_after_reset_mid_scene("axil_after_reset_mid_scene", axil_after_reset_mid_scene);
 Register r_doorbell_busy("doorbell_busy", doorbell_busy);
 Register r_reset_mid_fetch("reset_mid_fetch", reset_mid_fetch);
 Register r_log_read_while_filling("log_read_while_filling", log_read_while_filling);
+Register r_record_snapshot("record_snapshot", record_snapshot);
+Register r_log_overflow("log_overflow", log_overflow);
 
 }  // namespace
 }  // namespace tb
