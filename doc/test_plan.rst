@@ -84,8 +84,12 @@ AXI4-Lite access rules, SLVERR outside the map,        Host testbench (write and
 ``wstrb`` per byte, read-only writes ignored
 Counters saturate and clear on write                   Grouper ``case_count_saturates``, host testbench
 Interrupt level and W1C status                         Host testbench, cover point ``host_irq``
-Error log order of sources and overflow                Host testbench (error log), cover points ``log_*``
-Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``
+Error log order of sources and overflow                Host testbench (error log), cover points ``log_*``,
+                                                       ``top_log_overflow``
+Log read while entries arrive, none lost or added      ``top_log_read_while_filling``
+Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``,
+                                                       ``top_record_snapshot`` (RECORD[0] read from 8
+                                                       clocks before to 3 after a record strobe)
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -388,5 +392,6 @@ host       97.7 %  96.5 %    Register arms of a few addresses, a path count abov
 =========  ======  ========  ==========================================================
 
 Every cover point was hit in the last run except ``log_push_and_pop``, an
-error log entry that arrives in the clock of a log read. No test reads the
-log while new entries arrive, so the coverage run fails on it until one does.
+error log entry that arrives in the clock of a log read. No test of that run
+read the log while new entries arrived. ``top_log_read_while_filling``, added
+since, does so, and the coverage run has not been repeated with it.
