@@ -158,8 +158,13 @@ void AxiLite::start(const LiteOp& op) {
   std::uniform_int_distribution<int> wait(0, std::max(0, max_wait));
   aw_wait_ = wait(rng_);
   w_wait_ = wait(rng_);
+  if (op.aw_delay >= 0) aw_wait_ = op.aw_delay;
+  if (op.w_delay >= 0) w_wait_ = op.w_delay;
+  ar_wait_ = std::max(0, op.ar_delay);
   aw_done_ = w_done_ = ar_done_ = false;
   b_ready_ = r_ready_ = false;
+  write_over_ = !op.write;
+  read_over_ = op.write && !op.read_too;
 }
 
 void AxiLite::drive(Vprt_top* top) {
@@ -174,15 +179,16 @@ void AxiLite::drive(Vprt_top* top) {
   top->i_axil_bready = b_ready_;
   top->i_axil_rready = r_ready_;
   if (!active_) return;
-  if (op_.write) {
+  if (!write_over_) {
     top->i_axil_awaddr = op_.address;
     top->i_axil_wdata = op_.data;
     top->i_axil_wstrb = op_.strobe;
     top->i_axil_awvalid = !aw_done_ && aw_wait_ <= 0;
     top->i_axil_wvalid = !w_done_ && w_wait_ <= 0;
-  } else {
-    top->i_axil_araddr = op_.address;
-    top->i_axil_arvalid = !ar_done_;
+  }
+  if (!read_over_) {
+    top->i_axil_araddr = op_.write ? op_.read_address : op_.address;
+    top->i_axil_arvalid = !ar_done_ && ar_wait_ <= 0;
   }
 }
 
@@ -190,7 +196,8 @@ void AxiLite::sample(Vprt_top* top) {
   if (!active_) return;
   --aw_wait_;
   --w_wait_;
-  if (op_.write) {
+  --ar_wait_;
+  if (!write_over_) {
     if (top->i_axil_awvalid && top->o_axil_awready) {
       aw_done_ = true;
       op_.aw_clock = clock_;
@@ -201,22 +208,30 @@ void AxiLite::sample(Vprt_top* top) {
     }
     if (top->o_axil_bvalid && b_ready_) {
       op_.resp = top->o_axil_bresp;
-      op_.done = true;
       op_.response_clock = clock_;
-      active_ = false;
+      write_over_ = true;
     }
-  } else {
+  }
+  if (!read_over_) {
     if (top->i_axil_arvalid && top->o_axil_arready) {
       ar_done_ = true;
       op_.ar_clock = clock_;
     }
     if (top->o_axil_rvalid && r_ready_) {
-      op_.data = top->o_axil_rdata;
-      op_.resp = top->o_axil_rresp;
-      op_.done = true;
+      if (op_.write) {
+        op_.read_data = top->o_axil_rdata;
+        op_.read_resp = top->o_axil_rresp;
+      } else {
+        op_.data = top->o_axil_rdata;
+        op_.resp = top->o_axil_rresp;
+      }
       op_.response_clock = clock_;
-      active_ = false;
+      read_over_ = true;
     }
+  }
+  if (write_over_ && read_over_) {
+    op_.done = true;
+    active_ = false;
   }
   ++clock_;
 }

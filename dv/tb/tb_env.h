@@ -139,6 +139,15 @@ struct LiteOp {
   int w_clock = -1;
   int ar_clock = -1;
   int response_clock = -1;
+  // A write may carry a read of read_address in parallel, and each valid may
+  // be held back a fixed number of clocks (-1 for the driver's own delay)
+  bool read_too = false;
+  uint32_t read_address = 0;
+  uint32_t read_data = 0;
+  int read_resp = 0;
+  int aw_delay = -1;
+  int w_delay = -1;
+  int ar_delay = -1;
 };
 
 class AxiLite {
@@ -160,11 +169,14 @@ class AxiLite {
   int clock_ = 0;
   int aw_wait_ = 0;
   int w_wait_ = 0;
+  int ar_wait_ = 0;
   bool aw_done_ = false;
   bool w_done_ = false;
   bool b_ready_ = false;
   bool ar_done_ = false;
   bool r_ready_ = false;
+  bool write_over_ = false;
+  bool read_over_ = false;
 };
 
 // =============================================================================
