@@ -844,6 +844,79 @@ void log_overflow(Env& env) {
   }
 }
 
+// =============================================================================
+// AXI4-Lite read against the acceptance of a write
+// =============================================================================
+
+// A read of the register being written returns the old value when its
+// address is accepted no later than the write, and the new value from the
+// second clock after the write is accepted
+void axil_same_clock(Env& env) {
+  struct Case {
+    uint32_t address;
+    uint32_t mask;
+    uint8_t strobe;
+    int aw_delay, w_delay, ar_delay;
+    bool after_reset;
+  };
+  const Case cases[] = {
+      {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xF, 0, 0, 0, true},  {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xF, 0, 0, 0, false},
+      {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0x5, 0, 4, 0, false}, {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xF, 0, 4, 4, false},
+      {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xA, 0, 4, 6, false}, {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xF, 4, 0, 4, false},
+      {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0x3, 4, 0, 6, false}, {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xF, 3, 3, 0, false},
+      {PRT_REG_DESC_ADDR_LO, 0xFFFFFFFF, 0xF, 0, 0, 2, false}, {PRT_REG_ENV_LOW, 0x0000FFFF, 0xF, 2, 1, 2, true},
+      {PRT_REG_ENV_LOW, 0x0000FFFF, 0x2, 1, 1, 1, false},      {PRT_REG_ENV_LOW, 0x0000FFFF, 0xF, 1, 1, 3, false},
+  };
+  std::mt19937 rng(env.seed);
+  env.reset(8);
+  env.lite.ready_rate = 1.0;
+  env.lite.max_wait = 0;
+  int same_clock = 0;
+  for (const Case& c : cases) {
+    uint32_t old_value = rng() & c.mask;
+    uint32_t new_value = rng();
+    if (c.after_reset) {
+      env.reset(3);
+      old_value = 0;
+    } else {
+      env.write(c.address, old_value);
+    }
+    uint32_t bytes = 0;
+    for (int b = 0; b < 4; ++b) bytes |= (c.strobe >> b & 1u) ? 0xFFu << (8 * b) : 0u;
+    uint32_t written = ((old_value & ~bytes) | (new_value & bytes)) & c.mask;
+
+    LiteOp op;
+    op.write = true;
+    op.address = c.address;
+    op.data = new_value;
+    op.strobe = c.strobe;
+    op.read_too = true;
+    op.read_address = c.address;
+    op.aw_delay = c.aw_delay;
+    op.w_delay = c.w_delay;
+    op.ar_delay = c.ar_delay;
+    env.lite.start(op);
+    if (!env.run_until([&] { return !env.lite.busy(); }, 200)) env.error("AXI4-Lite access timed out");
+    const LiteOp& r = env.lite.result();
+    int accepted = std::max(r.aw_clock, r.w_clock);
+    char text[200];
+    std::snprintf(text, sizeof(text), "0x%03x strobe %x: AW %d, W %d, AR %d", c.address, c.strobe, r.aw_clock,
+                  r.w_clock, r.ar_clock);
+    std::printf("%s, read 0x%08x (old 0x%08x, new 0x%08x)\n", text, r.read_data, old_value, written);
+    if (c.after_reset && c.aw_delay == 0 && c.w_delay == 0 && c.ar_delay == 0) {
+      expect_first_clock(env, r, text);
+      env.expect_eq(std::string(text) + ", AR accepted in the first clock", 0, uint64_t(int64_t(r.ar_clock)));
+    }
+    env.expect_eq(std::string(text) + ", write response", 0, r.resp);
+    env.expect_eq(std::string(text) + ", read response", 0, r.read_resp);
+    if (r.ar_clock == accepted) ++same_clock;
+    if (r.ar_clock <= accepted) env.expect_eq(std::string(text) + ", read before the write", old_value, r.read_data);
+    if (r.ar_clock >= accepted + 2) env.expect_eq(std::string(text) + ", read after the write", written, r.read_data);
+    env.expect_eq(std::string(text) + ", value after the write", written, env.read(c.address));
+  }
+  if (same_clock == 0) env.error("no read was accepted in the clock of its write");
+}
+
 Register r_enable_toggle("enable_toggle", enable_toggle);
 Register r_doorbell_after_reset("doorbell_after_reset", doorbell_after_reset);
 Register r_axil_after_reset_mid_scene("axil_after_reset_mid_scene", axil_after_reset_mid_scene);
@@ -852,6 +925,7 @@ Register r_reset_mid_fetch("reset_mid_fetch", reset_mid_fetch);
 Register r_log_read_while_filling("log_read_while_filling", log_read_while_filling);
 Register r_record_snapshot("record_snapshot", record_snapshot);
 Register r_log_overflow("log_overflow", log_overflow);
+Register r_axil_same_clock("axil_same_clock", axil_same_clock);
 
 }  // namespace
 }  // namespace tb
