@@ -82,6 +82,9 @@ new fetch in the first clocks after it
 Reset in mid-pulse never replays old window words      ``top_reset_mid_pulse``, tap bank ``case_reset_mid_pulse``
 AXI4-Lite access rules, SLVERR outside the map,        Host testbench (write and read back, reset values)
 ``wstrb`` per byte, read-only writes ignored
+A read accepted with or before its register's write    ``top_axil_same_clock``
+returns the old value, two clocks after it the new
+one, AW and W in either order
 Counters saturate and clear on write                   Grouper ``case_count_saturates``, host testbench
 Interrupt level and W1C status                         Host testbench, cover point ``host_irq``
 Error log order of sources and overflow                Host testbench (error log), cover points ``log_*``,
