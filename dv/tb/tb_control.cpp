@@ -917,6 +917,78 @@ void axil_same_clock(Env& env) {
   if (same_clock == 0) env.error("no read was accepted in the clock of its write");
 }
 
+// =============================================================================
+// Doorbell while the old bank is still in use
+// =============================================================================
+
+// B swaps in at pulse 4. Until B's first window reaches the output the old
+// bank holds A, so a doorbell is refused with BUSY and BANK_FREE is low;
+// after it C is fetched and swaps in at pulse 8
+void doorbell_bank_in_use(Env& env) {
+  Scene a = moving_scene(0xA8, 4);
+  Scene b = moving_scene(0xB8, 4);
+  Scene c = moving_scene(0xC8, 4);
+  b.target[0].vy = -b.target[0].vy;
+  c.target[1].vy = -c.target[1].vy;
+  const int pulses = 12;
+  env.memory.write(kDescB, encode(b));
+  env.memory.write(kDescC, encode(c));
+  env.converter.config.amplitude = 8000;
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+  int64_t first = int64_t(env.input.size()) + kFirstTriggerDelay;
+  for (int p = 0; p < pulses; ++p) env.trigger.at_cycle(first + int64_t(p) * a.pri, 900.0, 6);
+  env.run(first + 200 - int64_t(env.input.size()));
+  env.expect_eq("scene B", REASON_OK, env.load_scene(b, kDescB));
+  env.expect_eq("BANK_FREE with B pending", 0, env.read(PRT_REG_STATUS) & PRT_STATUS_BANK_FREE);
+
+  // After the swap at the strobe of pulse 3, before pulse 4's window leaves
+  env.run(first + 3 * int64_t(a.pri) + 600 - int64_t(env.input.size()));
+  env.expect_eq("SCENE_ACTIVE after the swap", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+  uint32_t status = env.read(PRT_REG_STATUS);
+  env.expect_eq("PENDING after the swap", 0, status & PRT_STATUS_PENDING);
+  env.expect_eq("BANK_FREE before B's first window", 0, status & PRT_STATUS_BANK_FREE);
+  env.write(PRT_REG_DESC_ADDR_LO, uint32_t(kDescC));
+  env.write(PRT_REG_DOORBELL, PRT_DOORBELL_RING);
+  env.expect_eq("DESC_RESULT with the old bank in use", PRT_DESC_RESULT_DONE | REASON_BUSY,
+                env.read(PRT_REG_DESC_RESULT));
+
+  // B's first marker leaves with output clock ref + gate_delay + latency + D
+  int64_t marker = first + 4 * int64_t(a.pri) + b.gate_delay + kLatencyClocks + b.coarse_delay;
+  env.run(marker + 20 - int64_t(env.input.size()));
+  env.expect_eq("BANK_FREE after B's first window", PRT_STATUS_BANK_FREE,
+                env.read(PRT_REG_STATUS) & PRT_STATUS_BANK_FREE);
+  env.write(PRT_REG_DOORBELL, PRT_DOORBELL_RING);
+  env.expect_eq("scene C", PRT_DESC_RESULT_DONE | REASON_OK, env.wait_result());
+  env.expect_eq("SCENE_PENDING", c.scene_id, env.read(PRT_REG_SCENE_PENDING));
+  std::vector<uint8_t> levels = finish_pulses(env, first, pulses, a);
+  env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+
+  TriggerResult r = decide_triggers(levels, trigger_config(a, first));
+  std::vector<PlanPulse> plan;
+  for (const PulseEvent& e : r.pulses) {
+    PlanPulse p;
+    p.event = e;
+    p.scene = e.pulse < 4 ? &a : e.pulse < 8 ? &b : &c;
+    p.scene_index = int64_t(e.pulse % 4);
+    plan.push_back(p);
+  }
+  env.expect_eq("pulses", uint64_t(pulses), plan.size());
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, 0, int64_t(env.output.size()), "scenes A, B and C, bit-true");
+  env.expect_eq("DESC_ACCEPTED", 3, counter(env, PRT_CNT_DESC_ACCEPTED));
+  env.expect_eq("DESC_REJECTED", 1, counter(env, PRT_CNT_DESC_REJECTED));
+  std::vector<LogEntry> log = env.drain_log();
+  env.expect_eq("log entries", 1, log.size());
+  if (!log.empty()) {
+    env.expect_eq("log code", LOG_DESC_REJECT, uint64_t(log[0].code));
+    env.expect_eq("log info", REASON_BUSY, log[0].info);
+    // The pulse of the last output marker, pulse 3's
+    env.expect_eq("log pulse", 3, log[0].pulse);
+  }
+}
+
 Register r_enable_toggle("enable_toggle", enable_toggle);
 Register r_doorbell_after_reset("doorbell_after_reset", doorbell_after_reset);
 Register r_axil_after_reset_mid_scene("axil_after_reset_mid_scene", axil_after_reset_mid_scene);
@@ -926,6 +998,7 @@ Register r_log_read_while_filling("log_read_while_filling", log_read_while_filli
 Register r_record_snapshot("record_snapshot", record_snapshot);
 Register r_log_overflow("log_overflow", log_overflow);
 Register r_axil_same_clock("axil_same_clock", axil_same_clock);
+Register r_doorbell_bank_in_use("doorbell_bank_in_use", doorbell_bank_in_use);
 
 }  // namespace
 }  // namespace tb
