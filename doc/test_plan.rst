@@ -117,6 +117,8 @@ A bad descriptor mid-CPI leaves the old scene          ``top_bad_desc_mid_cpi``
 Back-to-back doorbells refused with BUSY during a      ``top_doorbell_busy``
 fetch and with a scene pending, the fetch finishing
 with its own result
+BUSY and ``BANK_FREE`` low until the new scene's       ``top_doorbell_bank_in_use``
+first window leaves the output, a fetch after it
 Disabled, idle block takes a new scene at once         ``top_disable_new_scene``
 =====================================================  ======================================================
 
