@@ -989,6 +989,176 @@ void doorbell_bank_in_use(Env& env) {
   }
 }
 
+// =============================================================================
+// Trigger train across the re-arm after a drain
+// =============================================================================
+
+// The block is enabled again while it drains, so it primes in the clock
+// after its flush. A train of triggers, one every 8 clocks, is placed across
+// that clock, so that the first one it accepts meets the priming command and
+// the shadow flag as the flush leaves them. The accepted trigger is found
+// from the output marker; every pulse must still play its own set.
+void rearm_trigger_train(Env& env) {
+  Scene s = moving_scene(0x7B, 2);
+  const int pulses_per_run = 3;
+  const int trains = 6;
+  env.converter.config.amplitude = 8000;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  env.lite.ready_rate = 1.0;
+  env.lite.max_wait = 0;
+
+  struct TrainRun {
+    int64_t start = 0;
+    int64_t first = 0;
+    int64_t end = 0;
+    int primings = 1;
+  };
+  std::vector<TrainRun> runs;
+  const int64_t echo_offset = s.gate_delay + kLatencyClocks + s.coarse_delay;
+
+  // Pulses after the accepted first one, then a disable with the next set in
+  // the shadow and an enable in the next clocks
+  auto finish_run = [&](TrainRun& run) {
+    for (int p = 1; p < pulses_per_run; ++p) env.trigger.at_cycle(run.first + int64_t(p) * s.pri, 900.0, 6);
+    env.run(run.first + int64_t(pulses_per_run - 1) * s.pri + 1000 - int64_t(env.input.size()));
+    env.write(PRT_REG_CTRL, kManual);
+    run.end = int64_t(env.input.size());
+    env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+  };
+
+  // First run, and one drain with a plain trigger after it to measure the
+  // clock of the priming command from the disable
+  TrainRun run;
+  run.start = int64_t(env.input.size());
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+  run.first = int64_t(env.input.size()) + kToggleTriggerDelay;
+  env.trigger.at_cycle(run.first, 900.0, 6);
+  finish_run(run);
+  runs.push_back(run);
+  size_t before = env.compute_clocks.size();
+  int64_t disabled = run.end;
+  env.run_until([&] { return env.compute_clocks.size() > before; }, 20000);
+  int64_t prime_delay = env.compute_clocks.size() > before ? env.compute_clocks[before] - disabled : -1;
+  std::printf("priming %lld clocks after the disable response\n", (long long)prime_delay);
+  if (prime_delay <= 0) {
+    env.error("no priming command after the drain");
+    return;
+  }
+  run = TrainRun();
+  run.start = disabled;
+  run.first = int64_t(env.input.size()) + kToggleTriggerDelay;
+  env.trigger.at_cycle(run.first, 900.0, 6);
+  finish_run(run);
+  runs.push_back(run);
+
+  // Trains shifted by a few clocks each time across the priming clock
+  for (int k = 0; k < trains; ++k) {
+    TrainRun train;
+    train.start = runs.back().end;
+    int64_t prime = train.start + prime_delay;
+    int64_t from = prime - 12 + k * 3;
+    std::vector<int64_t> clocks;
+    size_t computes = env.compute_clocks.size();
+    size_t strobes = env.strobe_clocks.size();
+    int64_t look_from = int64_t(env.output.size());
+    env.run(std::max<int64_t>(0, from - 2 - int64_t(env.input.size())));
+
+    // Triggers until the first pulse strobe, so that few early ones follow
+    for (int i = 0; i < 80 && env.strobe_clocks.size() == strobes; ++i) {
+      clocks.push_back(from + 8 * i);
+      env.trigger.at_cycle(clocks.back(), 300.0 + 300.0 * (i % 7), 6);
+      env.run(clocks.back() + 6 - int64_t(env.input.size()));
+    }
+    bool marked = env.run_until(
+        [&] {
+          for (int64_t c = look_from; c < int64_t(env.output.size()); ++c) {
+            if (env.output[size_t(c)].dac.pulse_marker) return true;
+          }
+          return false;
+        },
+        2000);
+    int64_t marker = -1;
+    for (int64_t c = look_from; c < int64_t(env.output.size()) && marker < 0; ++c) {
+      if (env.output[size_t(c)].dac.pulse_marker) marker = c;
+    }
+    int64_t actual_prime = env.compute_clocks.size() > computes ? env.compute_clocks[computes] : -1;
+    if (!marked || marker < 0) {
+      env.error("train " + std::to_string(k) + " gives no pulse");
+      return;
+    }
+    train.first = marker - echo_offset;
+    std::printf("train %d: triggers from %+lld to %+lld of the priming command, pulse at %+lld\n", k,
+                (long long)(from - actual_prime), (long long)(clocks.back() - actual_prime),
+                (long long)(train.first - actual_prime));
+    if (std::find(clocks.begin(), clocks.end(), train.first) == clocks.end()) {
+      env.error("train " + std::to_string(k) + ": the pulse is not on a trigger of the train");
+    }
+    finish_run(train);
+    runs.push_back(train);
+  }
+  env.write(PRT_REG_CTRL, kManual);
+  if (!wait_idle(env)) env.error("block not idle after the disable");
+  env.run(3000);
+
+  // Decisions run by run, from the accepted trigger on
+  TriggerResult all;
+  uint32_t next_pulse = 0;
+  uint32_t next_cpi = 0;
+  std::vector<size_t> run_pulses;
+  for (const TrainRun& r : runs) {
+    std::vector<uint8_t> levels(size_t(r.end), 0);
+    for (int64_t n = r.start; n < r.end; ++n) levels[size_t(n)] = env.trigger_levels[size_t(n)];
+    TriggerConfig c = trigger_config(s, r.first);
+    c.first_pulse = next_pulse;
+    c.first_cpi = next_cpi;
+    TriggerResult d = decide_triggers(levels, c);
+    run_pulses.push_back(d.pulses.size());
+    if (d.pulses.size() != size_t(pulses_per_run)) env.error("trigger model gives a run without its pulses");
+    if (!d.pulses.empty()) {
+      next_pulse = d.pulses.back().pulse + 1;
+      next_cpi = d.pulses.back().cpi + 1;
+    }
+    all.pulses.insert(all.pulses.end(), d.pulses.begin(), d.pulses.end());
+    all.faults.insert(all.faults.end(), d.faults.begin(), d.faults.end());
+    all.triggers += d.triggers;
+    all.early += d.early;
+  }
+  std::vector<PlanPulse> plan = plan_of(all, &s);
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, 0, int64_t(env.output.size()), "trigger trains across the re-arm, bit-true");
+
+  for (size_t k = 0; k < runs.size(); ++k) {
+    int64_t from = runs[k].start;
+    int64_t to = k + 1 < runs.size() ? runs[k + 1].start : int64_t(env.output.size());
+    auto within = [&](const std::vector<int64_t>& clocks) {
+      return uint64_t(std::count_if(clocks.begin(), clocks.end(), [&](int64_t c) { return c >= from && c < to; }));
+    };
+    uint64_t strobes = within(env.strobe_clocks);
+    env.expect_eq("run " + std::to_string(k) + " pulse strobes", run_pulses[k], strobes);
+    env.expect_eq("run " + std::to_string(k) + " compute commands", uint64_t(runs[k].primings) + strobes,
+                  within(env.compute_clocks));
+  }
+  env.expect_eq("PULSES counter", all.pulses.size(), counter(env, PRT_CNT_PULSES));
+  env.expect_eq("TRIGGERS counter", uint64_t(all.triggers), counter(env, PRT_CNT_TRIGGERS));
+  env.expect_eq("EARLY counter", uint64_t(all.early), counter(env, PRT_CNT_EARLY));
+  env.expect_eq("SET_LATE counter", 0, counter(env, PRT_CNT_SET_LATE));
+  env.expect_eq("SET_STALE counter", 0, counter(env, PRT_CNT_SET_STALE));
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : all.faults) expected.push_back(f.entry);
+  std::vector<LogEntry> seen = env.drain_log();
+  auto order = [](const LogEntry& a, const LogEntry& b) {
+    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
+  };
+  std::sort(expected.begin(), expected.end(), order);
+  std::sort(seen.begin(), seen.end(), order);
+  if (seen != expected) {
+    env.error("log differs from the model");
+    for (const LogEntry& e : expected) std::printf("  expected %s\n", to_string(e).c_str());
+    for (const LogEntry& e : seen) std::printf("  seen     %s\n", to_string(e).c_str());
+  }
+}
+
 Register r_enable_toggle("enable_toggle", enable_toggle);
 Register r_doorbell_after_reset("doorbell_after_reset", doorbell_after_reset);
 Register r_axil_after_reset_mid_scene("axil_after_reset_mid_scene", axil_after_reset_mid_scene);
@@ -999,6 +1169,7 @@ Register r_record_snapshot("record_snapshot", record_snapshot);
 Register r_log_overflow("log_overflow", log_overflow);
 Register r_axil_same_clock("axil_same_clock", axil_same_clock);
 Register r_doorbell_bank_in_use("doorbell_bank_in_use", doorbell_bank_in_use);
+Register r_rearm_trigger_train("rearm_trigger_train", rearm_trigger_train);
 
 }  // namespace
 }  // namespace tb
