@@ -6,6 +6,7 @@
 #include <array>
 #include <cmath>
 #include <cstdio>
+#include <set>
 #include <tuple>
 
 #include "tb_env.h"
@@ -1159,6 +1160,194 @@ void rearm_trigger_train(Env& env) {
   }
 }
 
+// =============================================================================
+// Trigger train across the re-arm after a loss of lock
+// =============================================================================
+
+// Records of every CPI from the plan and the trigger faults: pulses, broken
+// on a lock loss or a short CPI, and the trigger faults of its pulses
+void check_cpi_records(Env& env, const TriggerResult& all, const Scene& s) {
+  std::map<uint32_t, uint32_t> cpi_of;
+  std::map<uint32_t, int> pulses;
+  std::map<uint32_t, int> faults;
+  std::set<uint32_t> lost;
+  for (const PulseEvent& e : all.pulses) {
+    cpi_of[e.pulse & 0xFFFF] = e.cpi;
+    ++pulses[e.cpi];
+  }
+  for (const TriggerFault& f : all.faults) {
+    auto found = cpi_of.find(f.entry.pulse);
+    if (found == cpi_of.end()) continue;
+    if (f.entry.code == LOG_LOCK_LOST) lost.insert(found->second);
+    if (f.entry.code != LOG_LOCK_LOST) ++faults[found->second];
+  }
+  env.expect_eq("records written", pulses.size(), env.records.size());
+  for (const Record& rec : env.records) {
+    RecordFields f = fields(rec);
+    std::string what = "record of CPI " + std::to_string(f.cpi);
+    auto found = pulses.find(uint32_t(f.cpi));
+    if (found == pulses.end()) {
+      env.error(what + " has no pulses in the plan");
+      continue;
+    }
+    bool broken = found->second != int(s.cpi_len) || lost.count(uint32_t(f.cpi));
+    env.expect_eq(what + " pulses", uint64_t(found->second), f.pulses);
+    env.expect_eq(what + " broken", broken, f.broken);
+    env.expect_eq(what + " trigger_faults", uint64_t(faults[uint32_t(f.cpi)]), f.trigger_faults);
+    env.expect_eq(what + " set_faults", 0, f.set_faults);
+  }
+}
+
+// Triggers stop after two pulses, two flywheel pulses follow and lock is
+// lost. The block drains and primes again at once, and a train of triggers
+// across that priming command re-arms it.
+void lock_loss_trigger_train(Env& env) {
+  Scene s = moving_scene(0x7C, 2);
+  const int losses = 5;
+  env.converter.config.amplitude = 8000;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  env.lite.ready_rate = 1.0;
+  env.lite.max_wait = 0;
+  const int64_t echo_offset = s.gate_delay + kLatencyClocks + s.coarse_delay;
+
+  struct Segment {
+    int64_t start = 0;
+    int64_t first = 0;
+    int64_t end = 0;
+  };
+  std::vector<Segment> segments;
+  Segment seg;
+  seg.start = int64_t(env.input.size());
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
+  seg.first = int64_t(env.input.size()) + kToggleTriggerDelay;
+  env.trigger.at_cycle(seg.first, 900.0, 6);
+  int64_t prime_delay = -1;
+  for (int k = 0; k <= losses; ++k) {
+    // Second triggered pulse, then two flywheel pulses and the loss
+    env.trigger.at_cycle(seg.first + s.pri, 900.0, 6);
+    auto issued = [&] {
+      return std::count_if(env.strobe_clocks.begin(), env.strobe_clocks.end(),
+                           [&](int64_t c) { return c >= seg.first - 1; });
+    };
+    if (!env.run_until([&] { return issued() >= 4; }, seg.first + 6 * int64_t(s.pri) - int64_t(env.input.size()))) {
+      env.error("no flywheel pulses after the triggers stopped");
+      return;
+    }
+    int64_t last_strobe = env.strobe_clocks.back();
+
+    if (k == 0) {
+      // Clock of the priming command from the last flywheel strobe
+      auto primed = [&] { return !env.compute_clocks.empty() && env.compute_clocks.back() > last_strobe + s.pri; };
+      if (!env.run_until(primed, 20000)) {
+        env.error("no priming command after the loss of lock");
+        return;
+      }
+      prime_delay = env.compute_clocks.back() - last_strobe;
+      std::printf("priming %lld clocks after the last flywheel strobe\n", (long long)prime_delay);
+      seg.end = int64_t(env.input.size());
+      segments.push_back(seg);
+      seg = Segment();
+      seg.start = int64_t(env.input.size());
+      seg.first = seg.start + kToggleTriggerDelay;
+      env.trigger.at_cycle(seg.first, 900.0, 6);
+      continue;
+    }
+
+    int64_t from = last_strobe + prime_delay - 12 + 2 * k;
+    seg.end = from - 1;
+    segments.push_back(seg);
+    seg = Segment();
+    seg.start = from - 1;
+    env.run(std::max<int64_t>(0, from - 2 - int64_t(env.input.size())));
+    std::vector<int64_t> clocks;
+    size_t before = env.strobe_clocks.size();
+    int64_t look_from = int64_t(env.output.size());
+    for (int i = 0; i < 80 && env.strobe_clocks.size() == before; ++i) {
+      clocks.push_back(from + 8 * i);
+      env.trigger.at_cycle(clocks.back(), 300.0 + 300.0 * (i % 7), 6);
+      env.run(clocks.back() + 6 - int64_t(env.input.size()));
+    }
+    env.run(300);
+    int64_t marker = -1;
+    for (int64_t c = look_from; c < int64_t(env.output.size()) && marker < 0; ++c) {
+      if (env.output[size_t(c)].dac.pulse_marker) marker = c;
+    }
+    if (marker < 0) {
+      env.error("train " + std::to_string(k) + " gives no pulse");
+      return;
+    }
+    seg.first = marker - echo_offset;
+    int64_t prime = -1;
+    for (int64_t c : env.compute_clocks) {
+      if (c <= seg.first) prime = c;
+    }
+    std::printf("train %d: triggers from %+lld to %+lld of the priming command, pulse at %+lld\n", k,
+                (long long)(from - prime), (long long)(clocks.back() - prime), (long long)(seg.first - prime));
+    if (std::find(clocks.begin(), clocks.end(), seg.first) == clocks.end()) {
+      env.error("train " + std::to_string(k) + ": the pulse is not on a trigger of the train");
+    }
+  }
+
+  // The last segment ends with a disable after its second pulse
+  env.trigger.at_cycle(seg.first + s.pri, 900.0, 6);
+  env.run(seg.first + s.pri + 1000 - int64_t(env.input.size()));
+  env.write(PRT_REG_CTRL, kManual);
+  seg.end = int64_t(env.input.size());
+  segments.push_back(seg);
+  if (!wait_idle(env)) env.error("block not idle after the disable");
+  env.run(3000);
+
+  TriggerResult all;
+  uint32_t next_pulse = 0;
+  uint32_t next_cpi = 0;
+  for (const Segment& g : segments) {
+    std::vector<uint8_t> levels(size_t(g.end), 0);
+    for (int64_t n = g.start; n < g.end; ++n) levels[size_t(n)] = env.trigger_levels[size_t(n)];
+    TriggerConfig c = trigger_config(s, g.first);
+    c.first_pulse = next_pulse;
+    c.first_cpi = next_cpi;
+    c.missing_limit = 3;
+    TriggerResult d = decide_triggers(levels, c);
+    if (!d.pulses.empty()) {
+      next_pulse = d.pulses.back().pulse + 1;
+      next_cpi = d.pulses.back().cpi + 1;
+    }
+    all.pulses.insert(all.pulses.end(), d.pulses.begin(), d.pulses.end());
+    all.faults.insert(all.faults.end(), d.faults.begin(), d.faults.end());
+    all.triggers += d.triggers;
+    all.missing += d.missing;
+    all.early += d.early;
+    all.lock_lost += d.lock_lost;
+  }
+  env.expect_eq("losses of lock in the model", uint64_t(losses + 1), uint64_t(all.lock_lost));
+  std::vector<PlanPulse> plan = plan_of(all, &s);
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, 0, int64_t(env.output.size()), "trigger trains after losses of lock, bit-true");
+
+  env.expect_eq("PULSES counter", all.pulses.size(), counter(env, PRT_CNT_PULSES));
+  env.expect_eq("TRIGGERS counter", uint64_t(all.triggers), counter(env, PRT_CNT_TRIGGERS));
+  env.expect_eq("MISSING counter", uint64_t(all.missing), counter(env, PRT_CNT_MISSING));
+  env.expect_eq("EARLY counter", uint64_t(all.early), counter(env, PRT_CNT_EARLY));
+  env.expect_eq("LOCK_LOST counter", uint64_t(all.lock_lost), counter(env, PRT_CNT_LOCK_LOST));
+  env.expect_eq("SET_LATE counter", 0, counter(env, PRT_CNT_SET_LATE));
+  env.expect_eq("SET_STALE counter", 0, counter(env, PRT_CNT_SET_STALE));
+  check_cpi_records(env, all, s);
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : all.faults) expected.push_back(f.entry);
+  std::vector<LogEntry> seen = env.drain_log();
+  auto order = [](const LogEntry& a, const LogEntry& b) {
+    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
+  };
+  std::sort(expected.begin(), expected.end(), order);
+  std::sort(seen.begin(), seen.end(), order);
+  if (seen != expected) {
+    env.error("log differs from the model");
+    for (const LogEntry& e : expected) std::printf("  expected %s\n", to_string(e).c_str());
+    for (const LogEntry& e : seen) std::printf("  seen     %s\n", to_string(e).c_str());
+  }
+}
+
 Register r_enable_toggle("enable_toggle", enable_toggle);
 Register r_doorbell_after_reset("doorbell_after_reset", doorbell_after_reset);
 Register r_axil_after_reset_mid_scene("axil_after_reset_mid_scene", axil_after_reset_mid_scene);
@@ -1170,6 +1359,7 @@ Register r_log_overflow("log_overflow", log_overflow);
 Register r_axil_same_clock("axil_same_clock", axil_same_clock);
 Register r_doorbell_bank_in_use("doorbell_bank_in_use", doorbell_bank_in_use);
 Register r_rearm_trigger_train("rearm_trigger_train", rearm_trigger_train);
+Register r_lock_loss_trigger_train("lock_loss_trigger_train", lock_loss_trigger_train);
 
 }  // namespace
 }  // namespace tb
