@@ -142,9 +142,10 @@ Enable, disable and enable again within 0 to 40        ``top_enable_toggle``
 clocks, also around the priming set's completion:
 one compute command per priming and per pulse, one
 set per pulse, records and counters, an empty log
-Triggers every 8 clocks from just before the priming   ``top_rearm_trigger_train``
-command after a drain: the first accepted one plays
-its own set, the later ones are early
+Triggers every 8 clocks from just before the priming   ``top_rearm_trigger_train``,
+command after a drain or a loss of lock: the first     ``top_lock_loss_trigger_train``
+accepted one plays its own set, the later ones are
+early, records and counters as the model gives them
 Pulse and CPI numbering, CPI-first compute command     Timing testbench; ``timing_pulse``,
                                                        ``timing_cpi_first``
 =====================================================  ======================================================
