@@ -73,13 +73,26 @@ Rule                                                   Tests
 No port active while ``i_rst_n`` is low, output zero   ``top_reset_output_quiet``, ``top_reset_mid_pulse``
 Every port accepts a transfer in the first clock       ``top_axil_after_reset``, host testbench (reset
 after reset                                            values), amplitude testbench (set start after reset)
+AXI4-Lite access in the first clock after a reset      ``top_axil_after_reset_mid_scene``
+of a running scene, every register at reset value
+Doorbell in the first clock after reset, fetch from    ``top_doorbell_after_reset``
+the reset address, scene runs bit-exact
+Reset in mid-fetch with the AXI4 memory stalling,      ``top_reset_mid_fetch``
+new fetch in the first clocks after it
 Reset in mid-pulse never replays old window words      ``top_reset_mid_pulse``, tap bank ``case_reset_mid_pulse``
 AXI4-Lite access rules, SLVERR outside the map,        Host testbench (write and read back, reset values)
 ``wstrb`` per byte, read-only writes ignored
+A read accepted with or before its register's write    ``top_axil_same_clock``
+returns the old value, two clocks after it the new
+one, AW and W in either order
 Counters saturate and clear on write                   Grouper ``case_count_saturates``, host testbench
 Interrupt level and W1C status                         Host testbench, cover point ``host_irq``
-Error log order of sources and overflow                Host testbench (error log), cover points ``log_*``
-Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``
+Error log order of sources and overflow                Host testbench (error log), cover points ``log_*``,
+                                                       ``top_log_overflow``
+Log read while entries arrive, none lost or added      ``top_log_read_while_filling``
+Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``,
+                                                       ``top_record_snapshot`` (RECORD[0] read from 8
+                                                       clocks before to 3 after a record strobe)
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -101,6 +114,11 @@ First scene active at once after reset                 ``top_first_scene``; ``ti
 Pending scene swaps at the next CPI-first strobe       ``top_scene_change``; ``host_pending_swap``,
                                                        ``timing_scene_swap``
 A bad descriptor mid-CPI leaves the old scene          ``top_bad_desc_mid_cpi``
+Back-to-back doorbells refused with BUSY during a      ``top_doorbell_busy``
+fetch and with a scene pending, the fetch finishing
+with its own result
+BUSY and ``BANK_FREE`` low until the new scene's       ``top_doorbell_bank_in_use``
+first window leaves the output, a fetch after it
 Disabled, idle block takes a new scene at once         ``top_disable_new_scene``
 =====================================================  ======================================================
 
@@ -122,6 +140,14 @@ Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; 
 First trigger after enable waits for the first set     ``top_early_after_enable``, timing testbench
 At most one compute command per pulse, also with the   Timing testbench, flywheel proof; assertion
 shadow flag left set                                   ``a_one_command_per_pulse``
+Enable, disable and enable again within 0 to 40        ``top_enable_toggle``
+clocks, also around the priming set's completion:
+one compute command per priming and per pulse, one
+set per pulse, records and counters, an empty log
+Triggers every 8 clocks from just before the priming   ``top_rearm_trigger_train``,
+command after a drain or a loss of lock: the first     ``top_lock_loss_trigger_train``
+accepted one plays its own set, the later ones are
+early, records and counters as the model gives them
 Pulse and CPI numbering, CPI-first compute command     Timing testbench; ``timing_pulse``,
                                                        ``timing_cpi_first``
 =====================================================  ======================================================
@@ -211,25 +237,10 @@ Bit-exact output against the bit-true model            ``top_random_scenes``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
 Latency at most 80 clocks                              ``top_latency``
 Pulses bit-identical with all velocities zero          ``top_zero_velocity``
+Isolated targets within c/2B in range and one          ``top_range_doppler``, ``top_moving_targets``
+Doppler bin
 =====================================================  ======================================================
 
-3.7 Scenes over the full ranges
--------------------------------
-
-The lines ``top_full_scenes_w_0`` to ``top_full_scenes_w_7`` and
-``top_full_scenes_m_0`` to ``top_full_scenes_m_7`` run 25 random scenes each,
-200 per build. The scenes are drawn from the radar and scene parameters of "A
-Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
-Testing of SAR/GMTI Systems", section 3 (Table 2), and from the block's own
-sizes. Each scene is loaded and enabled, triggered at its PRI and disabled
-after its last trigger. The next scene is loaded once the block is idle, so a
-scene ends when its last window has left the output. Lines 0 and 1 (case
-``full_scenes_cpi``) start with a whole CPI, and lines 2 to 7 (case
-``full_scenes``) have short scenes only.
-
-The following table gives the draw. Ranges are uniform unless stated.
-
-==============================  ===============================================================
 Quantity                        Draw
 ==============================  ===============================================================
 Platform position               50 to 1,000 m on each axis
@@ -333,7 +344,45 @@ The sixteen lines take about 26 CPU-minutes in the simulator (739 s for W and
 833 s for M). These figures are scaled from the user time of
 ``top_full_scenes_w_7`` and ``top_full_scenes_m_0``, each timed alone on a
 shared machine, at 7,100 and 6,700 clocks per second.
+=======
+``top_moving_targets`` draws one scene per seed from the ranges of Table 2
+of "A Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time
+HIL Testing of SAR/GMTI Systems", section 3. The platform starts at 50 to
+1,000 m on each axis and moves at up to ±250 m/s on each. Eight targets start
+within half the scene width of the origin on each axis and move at up to
+±50 m/s on each. The scene width is 0.9 of the 800 m scene window, as in the
+paper's equation 2. The carrier is drawn from the quarter of the 1 to 10 GHz
+range that the seed modulo 4 selects, so the four lines of the test list,
+two per build, cover the whole range. The PRI is the shortest (10 µs), and
+the CPI has 128 pulses, doubled while a Doppler bin is wider than 60 m/s.
+The coarse delay centres the scene window on the range of the origin. A
+target is drawn again when its range leaves the scene window during the CPI,
+when it lies within 10 range cells of another target, or when its look angle
+is more than 69.5° from the y axis (|cos θ| below 0.35), where the aspect
+term nearly cancels the echo. Echo levels are made equal through the target
+amplitude. The input is an LFM chirp of 128 clocks (300 MHz in W, 150 MHz in
+M). The test compares the output with the double-precision model and then
+runs ``dv/tests/range_doppler.py``, which takes the expected range and radial
+velocity of every target from the scene geometry alone, and fails on any
+target that is not isolated in range and Doppler.
 
+3.7 Scenes over the full ranges
+-------------------------------
+
+The lines ``top_full_scenes_w_0`` to ``top_full_scenes_w_7`` and
+``top_full_scenes_m_0`` to ``top_full_scenes_m_7`` run 25 random scenes each,
+200 per build. The scenes are drawn from the radar and scene parameters of "A
+Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
+Testing of SAR/GMTI Systems", section 3 (Table 2), and from the block's own
+sizes. Each scene is loaded and enabled, triggered at its PRI and disabled
+after its last trigger. The next scene is loaded once the block is idle, so a
+scene ends when its last window has left the output. Lines 0 and 1 (case
+``full_scenes_cpi``) start with a whole CPI, and lines 2 to 7 (case
+``full_scenes``) have short scenes only.
+
+The following table gives the draw. Ranges are uniform unless stated.
+
+==============================  ========================================================
 4 Cover points
 ==============
 
@@ -478,5 +527,6 @@ host       97.7 %  96.5 %    Register arms of a few addresses, a path count abov
 =========  ======  ========  ==========================================================
 
 Every cover point was hit in the last run except ``log_push_and_pop``, an
-error log entry that arrives in the clock of a log read. No test reads the
-log while new entries arrive, so the coverage run fails on it until one does.
+error log entry that arrives in the clock of a log read. No test of that run
+read the log while new entries arrived. ``top_log_read_while_filling``, added
+since, does so, and the coverage run has not been repeated with it.

@@ -142,6 +142,20 @@ struct LiteOp {
   uint8_t strobe = 0xF;
   int resp = 0;
   bool done = false;
+  // Clocks from the start of the operation to each handshake
+  int aw_clock = -1;
+  int w_clock = -1;
+  int ar_clock = -1;
+  int response_clock = -1;
+  // A write may carry a read of read_address in parallel, and each valid may
+  // be held back a fixed number of clocks (-1 for the driver's own delay)
+  bool read_too = false;
+  uint32_t read_address = 0;
+  uint32_t read_data = 0;
+  int read_resp = 0;
+  int aw_delay = -1;
+  int w_delay = -1;
+  int ar_delay = -1;
 };
 
 class AxiLite {
@@ -154,18 +168,23 @@ class AxiLite {
   void sample(Vprt_top* top);
   void reset() { active_ = false; }
   double ready_rate = 0.7;
+  int max_wait = 3;  // largest random delay of awvalid and wvalid
 
  private:
   std::mt19937 rng_;
   LiteOp op_;
   bool active_ = false;
+  int clock_ = 0;
   int aw_wait_ = 0;
   int w_wait_ = 0;
+  int ar_wait_ = 0;
   bool aw_done_ = false;
   bool w_done_ = false;
   bool b_ready_ = false;
   bool ar_done_ = false;
   bool r_ready_ = false;
+  bool write_over_ = false;
+  bool read_over_ = false;
 };
 
 // =============================================================================
