@@ -9,7 +9,9 @@
 #include <cstdio>
 
 #include "Vprt_top.h"
+#ifndef PRT_GATE
 #include "Vprt_top___024root.h"
+#endif
 #include "prt_scene_bt.h"
 #include "prt_scene_double.h"
 #include "verilated.h"
@@ -155,11 +157,17 @@ void AxiLite::start(const LiteOp& op) {
   op_ = op;
   op_.done = false;
   active_ = true;
-  std::uniform_int_distribution<int> wait(0, 3);
+  clock_ = 0;
+  std::uniform_int_distribution<int> wait(0, std::max(0, max_wait));
   aw_wait_ = wait(rng_);
   w_wait_ = wait(rng_);
+  if (op.aw_delay >= 0) aw_wait_ = op.aw_delay;
+  if (op.w_delay >= 0) w_wait_ = op.w_delay;
+  ar_wait_ = std::max(0, op.ar_delay);
   aw_done_ = w_done_ = ar_done_ = false;
   b_ready_ = r_ready_ = false;
+  write_over_ = !op.write;
+  read_over_ = op.write && !op.read_too;
 }
 
 void AxiLite::drive(Vprt_top* top) {
@@ -174,15 +182,16 @@ void AxiLite::drive(Vprt_top* top) {
   top->i_axil_bready = b_ready_;
   top->i_axil_rready = r_ready_;
   if (!active_) return;
-  if (op_.write) {
+  if (!write_over_) {
     top->i_axil_awaddr = op_.address;
     top->i_axil_wdata = op_.data;
     top->i_axil_wstrb = op_.strobe;
     top->i_axil_awvalid = !aw_done_ && aw_wait_ <= 0;
     top->i_axil_wvalid = !w_done_ && w_wait_ <= 0;
-  } else {
-    top->i_axil_araddr = op_.address;
-    top->i_axil_arvalid = !ar_done_;
+  }
+  if (!read_over_) {
+    top->i_axil_araddr = op_.write ? op_.read_address : op_.address;
+    top->i_axil_arvalid = !ar_done_ && ar_wait_ <= 0;
   }
 }
 
@@ -190,23 +199,44 @@ void AxiLite::sample(Vprt_top* top) {
   if (!active_) return;
   --aw_wait_;
   --w_wait_;
-  if (op_.write) {
-    if (top->i_axil_awvalid && top->o_axil_awready) aw_done_ = true;
-    if (top->i_axil_wvalid && top->o_axil_wready) w_done_ = true;
+  --ar_wait_;
+  if (!write_over_) {
+    if (top->i_axil_awvalid && top->o_axil_awready) {
+      aw_done_ = true;
+      op_.aw_clock = clock_;
+    }
+    if (top->i_axil_wvalid && top->o_axil_wready) {
+      w_done_ = true;
+      op_.w_clock = clock_;
+    }
     if (top->o_axil_bvalid && b_ready_) {
       op_.resp = top->o_axil_bresp;
-      op_.done = true;
-      active_ = false;
-    }
-  } else {
-    if (top->i_axil_arvalid && top->o_axil_arready) ar_done_ = true;
-    if (top->o_axil_rvalid && r_ready_) {
-      op_.data = top->o_axil_rdata;
-      op_.resp = top->o_axil_rresp;
-      op_.done = true;
-      active_ = false;
+      op_.response_clock = clock_;
+      write_over_ = true;
     }
   }
+  if (!read_over_) {
+    if (top->i_axil_arvalid && top->o_axil_arready) {
+      ar_done_ = true;
+      op_.ar_clock = clock_;
+    }
+    if (top->o_axil_rvalid && r_ready_) {
+      if (op_.write) {
+        op_.read_data = top->o_axil_rdata;
+        op_.read_resp = top->o_axil_rresp;
+      } else {
+        op_.data = top->o_axil_rdata;
+        op_.resp = top->o_axil_rresp;
+      }
+      op_.response_clock = clock_;
+      read_over_ = true;
+    }
+  }
+  if (write_over_ && read_over_) {
+    op_.done = true;
+    active_ = false;
+  }
+  ++clock_;
 }
 
 // =============================================================================
@@ -243,6 +273,12 @@ Env::~Env() {
 void Env::error(const std::string& text) {
   if (errors_ < 20) std::printf("ERROR cycle %lld: %s\n", (long long)(cycle_ - origin_), text.c_str());
   ++errors_;
+}
+
+bool Env::need_probes() {
+  if (kInternalProbes) return true;
+  error("test refused: it reads internal signals, which the netlist build does not have");
+  return false;
 }
 
 void Env::expect_eq(const std::string& what, uint64_t expected, uint64_t seen) {
@@ -300,11 +336,13 @@ void Env::tick() {
       for (int w = 0; w < 8; ++w) r.words[w] = top->o_record[w];
       records.push_back(r);
     }
+#ifndef PRT_GATE
     // Internal scene path events, read through the model's root members
     const Vprt_top___024root* root = top->rootp;
     if (root->prt_top__DOT__count_timing & 1u) strobe_clocks.push_back(rel - 1);
     if ((root->prt_top__DOT__compute_cmd >> 35) & 1u) compute_clocks.push_back(rel);
     if (root->prt_top__DOT__set_done) set_done_clocks.push_back(rel);
+#endif
     if (rel > 0 && top->o_dac_valid != 0xF) faults.push_back("o_dac_valid not all ones after reset");
   } else if (cycle_ > 0) {
     // Nothing is accepted or issued while in reset
