@@ -108,7 +108,10 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 
 Area includes the macros (33 tiles in ``prt_coarse``).
 The tap bank holds 81% of the cells and 211,201 of the 273,168 registers of
-build W.
+build W. Synthesized alone, ``prt_taps`` W misses the estimate by 1 ps on
+its adder tree (``u_tree.l3_r`` to ``u_tree.l4_r``), so this ``make synth``
+run fails. The same tree meets the estimate within ``prt_top`` W. The run
+took 12 minutes on six cores.
 
 4 Paths that missed the clock
 =============================
@@ -134,6 +137,9 @@ in layout, and no RTL was changed for timing in the runs of section 5.
 The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
 builds) and the smallest hold slack at BC that of ``prt_clutter`` W
 (+7.4 ps).
+
+The miss of ``prt_taps`` W synthesized alone (section 3) has not been
+fixed in the RTL.
 
 Before layout the synthesis timer also reports paths with unbuffered nets
 (``failing.txt`` of ``make synth``). Their slack is pessimistic where
@@ -250,9 +256,8 @@ The synthesized netlist of ``prt_timing`` runs the unit smoke test
 (``dv/unit/timing/tb_timing.sv``) in the simulator with the ASAP7 cell
 models, without specify blocks, and every register starting at X. A bound
 checker (``dv/gate/prt_timing_xcheck.sv``) asserts that every control
-output is known from the first clock after reset.
-``make gate`` passed all 85 checks of the smoke test with no assertion
-failure.
+output is known from the first clock after reset. ``make gate`` passed
+all 77 checks of the smoke test with no assertion failure.
 
 8 Not run
 =========
