@@ -81,7 +81,7 @@ Port                    Dir    Type                  Description
 
 A set starts with ``i_compute.valid``. The unit latches ``info.bank`` and
 takes every scene parameter of the set from ``i_scene[bank]``. In the
-following clocks it computes the path attenuation powers (section 4.6). When
+following clocks it computes the path attenuation pairs (section 4.6). When
 ``info.cpi_first`` or ``info.scene_first`` is set it also draws the 64
 Swerling values (section 4.7), and when ``info.scene_first`` is set the LFSR
 is first loaded from ``swerling_seed``. Records are taken from the FIFO only
@@ -201,27 +201,59 @@ The bit-true computation follows. The CORDIC gain K (section 4.9) is folded
 into the aspect table, so the amplitude a below is the rotation input and the
 rotation output has magnitude K·a.
 
-====  ==================================================  =================
-Step  Computation                                         Range
-====  ==================================================  =================
-1     G = antenna interpolation, section 4.5              0 to 65,535
-2     C = aspect interpolation, section 5.1               0 to 39,797
-3     m1 = (G·C + 2^15) >> 16                             0 to 39,796
-4     m2 = (m1·rcs_amp + 2^15) >> 16                      0 to 39,796
-5     m3 = (m2·W + 2^13) >> 14                            0 to 136,609
-6     m4 = (m3·Pp + 2^15) >> 16                           0 to 136,609
-7     m5 = (m4·Y2 + 2^16) >> 17                           0 to 136,609
-8     T = m5 · amp_scale                                  34 bits
-9     a = min(shift(T, 51 − 2L), 79,593)                  17 bits
-====  ==================================================  =================
+The factors are multiplied as floating-point pairs, so that a small factor
+costs no precision. A pair (m, e) stands for m·2^e, where the mantissa m is a
+24-bit integer with bit 23 set and the exponent e is a signed integer. A pair
+can also be zero. For an integer x > 0 with its leading one at bit λ(x),
 
-W is the Swerling factor of the record's target (section 4.7) when
-``swerling`` is set and 16,384 (1.0 in 2^-14) when it is not. Pp is the
-attenuation power of the path index p (section 4.6). Y2 and L come from the
-reciprocal of Rp (section 4.8). shift(T, e) is T·2^e for e ≥ 0 and (T +
-2^(−e−1)) >> (−e) for e < 0. The limit 79,593 is floor(131,071/K), so the
-rotated magnitude stays within the 18-bit word, and a larger value is
-saturated without a count.
+  N(x) = x·2^(23 − λ(x)) when λ(x) ≤ 23, and N(x) = x >> (λ(x) − 23) otherwise
+
+  ν(x) = λ(x) − 23
+
+so N(x) truncates x to 24 significant bits and N(x)·2^ν(x) ≤ x. The pair of
+an integer x in units of 2^-k is F(x, k) = (N(x), ν(x) − k), or zero when x is
+0. The product of two pairs is
+
+  (ma, ea) ⊗ (mb, eb) = (N(ma·mb), ea + eb + ν(ma·mb))
+
+where ma·mb is the exact 48-bit product, so ν(ma·mb) is 23 or 24. The product
+is zero when either pair is zero. Every rounding of the chain is this
+truncation, and the only rounding to nearest is in the last step.
+
+The following table gives the steps. A range of a pair is the range of its
+exponent. Every exponent fits a 9-bit signed word.
+
+====  ========================================================  ========  ===================
+Step  Computation                                               Word      Range
+====  ========================================================  ========  ===================
+1     G24 = g[a]·(256 − f) + g[a+1 mod 256]·f, section 4.5      24 bits   0 to 16,776,960
+2     C22 = TC[i]·(64 − ρ) + TC[i+1]·ρ, section 5.1             22 bits   0 to 2,547,008
+3     RW = rcs_amp · W                                          32 bits   0 to 3,685,819,470
+4     A = F(G24, 24) ⊗ F(C22, 22)                               pair      −69 to −24
+5     V = F(RW, 30) ⊗ Qp                                        pair      −165 to −6
+6     X = A ⊗ V                                                 pair      −211 to −6
+7     Y = F(y·y, 34)                                            pair      −25 to −23
+8     Z = X ⊗ Y                                                 pair      −213 to −5
+9     s = Ze + 67 − 2L                                          9 bits    −214 to 62
+10    a = min(shift(Zm, s), 79,593), and a = 0 when Z is zero   17 bits   0 to 79,593
+====  ========================================================  ========  ===================
+
+Steps 1 and 2 are the interpolation sums of sections 4.5 and 5.1 before their
+rounding, so neither loses a bit. W is the Swerling factor of the record's
+target (section 4.7) when ``swerling`` is set and 16,384 (1.0 in 2^-14) when
+it is not. Qp is the pair of ``amp_scale``·(``path_ratio``/2^16)^p formed at
+the set start (section 4.6) for the path index p. y and L come from the
+reciprocal of Rp (section 4.8), and y·y is exact, 2^32 to 2^34. Zm and Ze are
+the mantissa and exponent of Z. shift(T, s) is T·2^s for s ≥ 0 and (T +
+2^(−s−1)) >> (−s) for s < 0. For s ≥ −6 the result is at least 2^17, and for
+s ≤ −25 it is 0. The limit 79,593 is floor(131,071/K), so the rotated
+magnitude stays within the 18-bit word, and a larger value is saturated
+without a count.
+
+In exact arithmetic step 10 gives a0 = ``amp_scale``·(G24/2^24)·(C22/2^22)·
+(``rcs_amp``/2^16)·(W/2^14)·(``path_ratio``/2^16)^p·(y²/2^34)·2^(67 − 2L),
+which is the double-precision \|a\| above divided by K, with the factors as
+the tables give them. Section 6.1 bounds the difference.
 
 4.5 Antenna gain
 ----------------
@@ -235,12 +267,16 @@ two-way power pattern). With a = θ[15:8] and f = θ[7:0],
 4.6 Path attenuation
 --------------------
 
-At every set start the powers of ``path_ratio`` (r, 2^-16) are formed by
-repeated multiplication, each rounded to 2^-16.
+At every set start the unit forms the pair Qk of ``amp_scale``·(r/2^16)^k for
+the path indices k = 0 to 7, with r = ``path_ratio``, by repeated products of
+section 4.4, one per clock.
 
-  P0 = 65,536
+  Q0 = F(``amp_scale``, 0)
 
-  Pk = (Pk−1 · r + 2^15) >> 16 for k = 1 to 7
+  Qk = Qk−1 ⊗ F(r, 16) for k = 1 to 7
+
+Q0 is zero when ``amp_scale`` is 0, and Q1 to Q7 are zero when either
+``amp_scale`` or r is 0. The exponent of Qk lies in −135 to −8.
 
 4.7 Swerling-I draw
 -------------------
@@ -276,12 +312,10 @@ n[33:26] and ρ = n[25:16],
 
   y = TR[i] − (((TR[i] − TR[i+1])·ρ + 2^9) >> 10)
 
-  Y2 = (y·y + 2^16) >> 17
-
-where TR[k] = round(2^25/(256 + k)) for k = 0 to 256. y approximates 2^17/M
-and Y2 approximates 2^17/M², with M = Rp/2^L in [1, 2), so 1/Rm² =
-Y2·2^(23−2L). The table is computed at elaboration from this formula by an
-integer long division in a constant function.
+where TR[k] = round(2^25/(256 + k)) for k = 0 to 256. y lies in 2^16 to 2^17
+and approximates 2^17/M, with M = Rp/2^L in [1, 2), so 1/Rm² is close to
+(y²/2^34)·2^(40−2L). The table is computed at elaboration from this formula
+by an integer long division in a constant function.
 
 4.9 CORDIC rotation
 -------------------
@@ -351,11 +385,25 @@ interpolated W is within 2.8 LSB of 2^14·√(−ln u).
 
 The delay is exact to its truncation (2^-16 sample). The phase into the
 CORDIC is truncated to 2^-24 turn, and 16 iterations leave a residual angle
-below 2^-15 rad. The reciprocal is within 2 LSB of 2^17/M, the aspect
-interpolation within 1.4 LSB of 2^16·c(θ)/K and the draw within 2.8 LSB of
-2^14·√(−ln u), and every product of section 4.4 rounds to at least 16
-significant bits at full scale. The unit smoke test measures the amplitude
-and phase error against the double formula of section 4.4 (see section 8).
+below 2^-15 rad.
+
+The amplitude of a path passes at most 13 truncations to 24 significant bits,
+the six of steps 4 to 8 of section 4.4 and the seven of section 4.6, and each
+loses less than 2^-23 of its value. Before saturation, a therefore lies
+between round(a0·(1 − 13·2^-23)) and round(a0), with a0 the exact value of
+section 4.4, so it is within 0.5 + 1.6·10^-6·a0 LSB of a0 and within 0.63 LSB
+over the whole 17-bit range. This holds whatever the sizes of the factors, so
+a keeps at least 16 significant bits at full scale and is exact to its own
+LSB apart from the final rounding.
+
+The factors carry the errors of their own tables. The antenna interpolation
+and the path powers are exact. The reciprocal y is within 2 LSB of 2^17/M, so
+y² is within 0.0061 % of 2^34/M². The draw is within 2.8 LSB of
+2^14·√(−ln u). The aspect sum C22/64 is within 0.88 LSB of 2^16·c(θ)/K, an
+absolute error whose relative size grows towards the zero of cos 2πθ: it is
+at most 0.053 % where c(θ) ≥ 0.02 and 0.017 % where c(θ) ≥ 0.1. The unit smoke
+test measures the amplitude and phase error against the double formula of
+section 4.4 (see section 8).
 
 6.2 M channel phase
 -------------------
@@ -381,11 +429,11 @@ exact at f = 0, and the error scales with \|kc\|·B/fc.
 A reset empties the FIFO, stops the sequencer and clears every valid bit of
 the pipeline, so no contribution or ``o_set_end`` leaves after it and a set in
 progress is lost. The LFSR is reset to 1 and is loaded from the seed at the
-next ``scene_first`` set start. The Swerling RAM and the attenuation powers
+next ``scene_first`` set start. The Swerling RAM and the attenuation pairs
 are not reset, because they are written at every set start that uses them.
 
 The unit keeps no counts and writes no log entries. Saturation of the
-amplitude (step 9) and of the rotation output is not counted.
+amplitude (step 10) and of the rotation output is not counted.
 
 8 Verification
 ==============
@@ -405,7 +453,8 @@ the stimulus is the seed of its row in the test list.
 The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the
 rounding of smaller words to 18 bits dominates their angle. The following
-table gives the results of the last run.
+table gives the results of the last run, which was made before the amplitude
+chain of section 4.4 took its present form.
 
 ============================================  ==========  ==========  ========
 Quantity                                      W           M           Target
