@@ -51,6 +51,8 @@ geom/prt_geom.sv
 amp/prt_amp_cos_rom.sv
 amp/prt_amp_swerling_rom.sv
 amp/prt_amp_mul.sv
+amp/prt_amp_normalize.sv
+amp/prt_amp_pair_mul.sv
 amp/prt_amp_swerling.sv
 amp/prt_amp_gain.sv
 amp/prt_amp_delay.sv

@@ -36,8 +36,8 @@ module prt_amp
   localparam int TAP_MAX = tap_delay_max(BUILD);
   localparam int OFFSET_W = 17;
   localparam int POWERS = MAX_PATHS;
-  localparam int POWER_W = 17;
-  localparam logic [POWER_W-1:0] POWER_ONE = 17'd65536;
+  localparam int RATIO_W = 16;
+  localparam int RATIO_SCALE = 16;
   localparam int WORD_W = 2;
   localparam int REC_W = $bits(scat_rec_t);
   localparam int LANES_PER_WORD = 2;
@@ -45,7 +45,8 @@ module prt_amp
   localparam int PATH_REC_W = 64;
   // Stages after word issue
   localparam int LANE_OUT_STAGE = 30;
-  localparam int WORD_FACTOR_STAGE = 6;
+  localparam int PATH_SCALE_STAGE = 4;
+  localparam int CHAN_OFFSET_STAGE = 6;
 
   // ===========================================================================
   // Set control and scene constants
@@ -63,8 +64,6 @@ module prt_amp
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [    KDELAY_W-1:0]       k_delay_r;
   logic      [    KPHASE_W-1:0]       k_phase_r;
-  logic      [            15:0]       amp_scale_r;
-  logic      [            15:0]       path_ratio_r;
   // Channel phases and the sine of the look angle are read in M only
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [MAX_CHANNELS-1:0][15:0] chan_phase_r;
@@ -109,27 +108,61 @@ module prt_amp
   always_ff @(posedge i_clk) begin
     k_delay_r <= scene.k_delay;
     k_phase_r <= scene.k_phase;
-    amp_scale_r <= scene.amp_scale;
-    path_ratio_r <= scene.path_ratio;
     chan_phase_r <= scene.chan_phase;
     seed_r <= scene.swerling_seed;
     offset_r <= OFFSET_W'((OFFSET_W'(scene.coarse_delay) + OFFSET_W'(LATENCY_CLOCKS)) * OFFSET_W'(SAMPLES));
   end
 
   // ===========================================================================
-  // Path attenuation powers
+  // Path scales
   // ===========================================================================
 
-  logic [ POWER_W-1:0] power_r       [POWERS];
-  logic [ POWER_W-1:0] power_last_r;
-  logic [         2:0] power_count_r;
-  logic                power_busy_r;
-  // Rounded product: the bits below the rounding point are never read
+  amp_pair_t                   amp_scale_pair;
+  amp_pair_t                   ratio_pair;
+  amp_pair_t                   ratio_r;
+  amp_pair_t                   path_scale_r   [POWERS];
+  amp_pair_t                   scale_last_r;
+  amp_pair_t                   scale_next;
+  logic      [            2:0] power_count_r;
+  logic                        power_busy_r;
+  // The ratio mantissa has eight zero bits below its 16 significant bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [POWER_W+15:0] power_product;
+  logic      [AMP_MANT_W+15:0] scale_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign power_product = (POWER_W + 16)'(power_last_r * path_ratio_r) + (POWER_W + 16)'(1 << 15);
+  prt_amp_normalize #(
+      .IN_W (16),
+      .SCALE(0)
+  ) u_amp_scale_norm (
+      .i_x   (scene.amp_scale),
+      .o_pair(amp_scale_pair)
+  );
+
+  prt_amp_normalize #(
+      .IN_W (RATIO_W),
+      .SCALE(RATIO_SCALE)
+  ) u_ratio_norm (
+      .i_x   (scene.path_ratio),
+      .o_pair(ratio_pair)
+  );
+
+  always_ff @(posedge i_clk) begin
+    ratio_r <= ratio_pair;
+  end
+
+  // One product per clock, normalized by at most one bit
+  assign scale_product = scale_last_r.mantissa * ratio_r.mantissa[AMP_MANT_W-1-:RATIO_W];
+
+  always_comb begin
+    scale_next.zero = scale_last_r.zero || ratio_r.zero;
+    if (scale_product[AMP_MANT_W+15]) begin
+      scale_next.mantissa = scale_product[AMP_MANT_W+15-:AMP_MANT_W];
+      scale_next.exponent = scale_last_r.exponent + ratio_r.exponent + AMP_EXP_W'(AMP_MANT_W);
+    end else begin
+      scale_next.mantissa = scale_product[AMP_MANT_W+14-:AMP_MANT_W];
+      scale_next.exponent = scale_last_r.exponent + ratio_r.exponent + AMP_EXP_W'(AMP_MANT_W - 1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,11 +181,11 @@ module prt_amp
 
   always_ff @(posedge i_clk) begin
     if (i_compute.valid) begin
-      power_r[0]   <= POWER_ONE;
-      power_last_r <= POWER_ONE;
+      path_scale_r[0] <= amp_scale_pair;
+      scale_last_r    <= amp_scale_pair;
     end else if (power_busy_r) begin
-      power_r[power_count_r] <= power_product[POWER_W+15:16];
-      power_last_r           <= power_product[POWER_W+15:16];
+      path_scale_r[power_count_r] <= scale_next;
+      scale_last_r                <= scale_next;
     end
   end
 
@@ -349,43 +382,45 @@ module prt_amp
   // Word factors
   // ===========================================================================
 
-  logic [17:0] scale5;
-  logic [17:0] scale6_r;
+  amp_pair_t target_factor4;
+  amp_pair_t angle_factor5;
+  amp_pair_t angle_factor6_r;
 
   prt_amp_gain u_gain (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (slot_lanes_r[0]),
-      .i_angle   (slot_angle_r),
-      .i_first   (first1_r),
-      .i_antenna (i_antenna_rd_data),
-      .i_rcs     (rcs1_r),
-      .i_swerling(swerling1_r),
-      .i_draw    (draw1),
-      .o_scale   (scale5)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (slot_lanes_r[0]),
+      .i_angle        (slot_angle_r),
+      .i_first        (first1_r),
+      .i_antenna      (i_antenna_rd_data),
+      .i_rcs          (rcs1_r),
+      .i_swerling     (swerling1_r),
+      .i_draw         (draw1),
+      .o_target_factor(target_factor4),
+      .o_angle_factor (angle_factor5)
   );
 
   always_ff @(posedge i_clk) begin
-    scale6_r <= scale5;
+    angle_factor6_r <= angle_factor5;
   end
 
-  // Attenuation power of each lane's path index
-  logic [        WORD_W-1:0]              word5;
-  logic [LANES_PER_WORD-1:0][POWER_W-1:0] power6_r;
+  // Path scale of each lane's path index
+  logic      [        WORD_W-1:0] word3;
+  amp_pair_t [LANES_PER_WORD-1:0] path_scale4_r;
 
   prt_amp_delay #(
       .WIDTH(WORD_W),
-      .DEPTH(WORD_FACTOR_STAGE - 1)
-  ) u_word5 (
+      .DEPTH(PATH_SCALE_STAGE - 1)
+  ) u_word3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_data (slot_word_r),
-      .o_data (word5)
+      .o_data (word3)
   );
 
   always_ff @(posedge i_clk) begin
-    power6_r[0] <= power_r[{word5, 1'b0}];
-    power6_r[1] <= power_r[{word5, 1'b1}];
+    path_scale4_r[0] <= path_scale_r[{word3, 1'b0}];
+    path_scale4_r[1] <= path_scale_r[{word3, 1'b1}];
   end
 
   // Channel phase offsets
@@ -404,7 +439,7 @@ module prt_amp
 
     prt_amp_delay #(
         .WIDTH(CHANNELS * PHASE_W),
-        .DEPTH(WORD_FACTOR_STAGE - 2)
+        .DEPTH(CHAN_OFFSET_STAGE - 2)
     ) u_offset6 (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -441,9 +476,9 @@ module prt_amp
         .i_k_delay      (k_delay_r),
         .i_k_phase      (k_phase_r),
         .i_offset       (offset_r),
-        .i_amp_scale    (amp_scale_r),
-        .i_scale        (scale6_r),
-        .i_power        (power6_r[l]),
+        .i_target_factor(target_factor4),
+        .i_path_scale   (path_scale4_r[l]),
+        .i_angle_factor (angle_factor6_r),
         .i_chan_offset  (chan_offset6),
         .o_valid        (lane_valid[l]),
         .o_out_of_window(lane_out_of_window[l]),

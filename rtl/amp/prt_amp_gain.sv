@@ -5,25 +5,29 @@
 module prt_amp_gain
   import prt_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_valid,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_valid,
     // Bit 15 is not read because the aspect term repeats every half turn
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [ANGLE_W-1:0] i_angle,
+    input  logic      [ANGLE_W-1:0] i_angle,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               i_first,
-    input  logic [       31:0] i_antenna,
-    input  logic [       15:0] i_rcs,
-    input  logic               i_swerling,
-    input  logic [       15:0] i_draw,
-    output logic [       17:0] o_scale
+    input  logic                    i_first,
+    input  logic      [       31:0] i_antenna,
+    input  logic      [       15:0] i_rcs,
+    input  logic                    i_swerling,
+    input  logic      [       15:0] i_draw,
+    output amp_pair_t               o_target_factor,
+    output amp_pair_t               o_angle_factor
 );
 
   localparam int TABLE_W = 16;
   localparam int ASPECT_RHO_W = 6;
   localparam int ANTENNA_FRAC_W = 8;
-  localparam int SCALE_W = 18;
+  localparam int ANTENNA_SUM_W = TABLE_W + ANTENNA_FRAC_W;
+  localparam int ASPECT_SUM_W = 22;
+  localparam int TARGET_W = 32;
+  localparam int TARGET_SCALE = 30;
   localparam logic [15:0] DRAW_ONE = 16'd16384;
 
   // ===========================================================================
@@ -51,26 +55,17 @@ module prt_amp_gain
   end
 
   // ===========================================================================
-  // Stage 2: interpolations (i_first, i_antenna, i_rcs, i_swerling, i_draw)
+  // Stage 2: interpolation sums (i_first, i_antenna, i_rcs, i_swerling, i_draw)
   // ===========================================================================
 
-  logic [       31:0] antenna;
-  logic [       31:0] antenna_hold_r;
-  logic [        8:0] antenna_weight;
-  logic [        6:0] aspect_weight;
-  // Rounded sums and products: the bits below the rounding point and the
-  // guard bit above the result are never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TABLE_W+8:0] antenna_sum;
-  logic [TABLE_W+6:0] aspect_sum;
-  logic [       31:0] product3;
-  logic [       31:0] product4;
-  logic [       33:0] product5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [TABLE_W-1:0] antenna2_r;
-  logic [TABLE_W-1:0] aspect2_r;
-  logic [       15:0] rcs2_r;
-  logic [       15:0] draw2_r;
+  logic [             31:0] antenna;
+  logic [             31:0] antenna_hold_r;
+  logic [              8:0] antenna_weight;
+  logic [              6:0] aspect_weight;
+  logic [ANTENNA_SUM_W-1:0] antenna2_r;
+  logic [ ASPECT_SUM_W-1:0] aspect2_r;
+  logic [             15:0] rcs2_r;
+  logic [             15:0] draw2_r;
 
   // Later words of a scatterer reuse the antenna pair of its first word
   assign antenna = i_first ? i_antenna : antenna_hold_r;
@@ -78,57 +73,104 @@ module prt_amp_gain
   assign antenna_weight = 9'd256 - {1'b0, antenna_frac1_r};
   assign aspect_weight = 7'd64 - {1'b0, aspect_rho1_r};
 
-  assign antenna_sum = (TABLE_W + 9)'(antenna[15:0] * antenna_weight)
-                     + (TABLE_W + 9)'(antenna[31:16] * antenna_frac1_r) + (TABLE_W + 9)'(128);
-
-  assign aspect_sum = (TABLE_W + 7)'(aspect_pair[15:0] * aspect_weight)
-                    + (TABLE_W + 7)'(aspect_pair[31:16] * aspect_rho1_r) + (TABLE_W + 7)'(32);
-
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
       antenna_hold_r <= antenna;
     end
-    antenna2_r <= antenna_sum[TABLE_W+7:8];
-    aspect2_r  <= aspect_sum[TABLE_W+5:6];
-    rcs2_r     <= i_rcs;
-    draw2_r    <= i_swerling ? i_draw : DRAW_ONE;
+    antenna2_r <= ANTENNA_SUM_W'(antenna[15:0] * antenna_weight)
+                + ANTENNA_SUM_W'(antenna[31:16] * antenna_frac1_r);
+    aspect2_r  <= ASPECT_SUM_W'(aspect_pair[15:0] * aspect_weight)
+                + ASPECT_SUM_W'(aspect_pair[31:16] * aspect_rho1_r);
+    rcs2_r <= i_rcs;
+    draw2_r <= i_swerling ? i_draw : DRAW_ONE;
   end
 
   // ===========================================================================
-  // Stages 3 to 5: products
+  // Stage 3: normalized sums, target product
   // ===========================================================================
 
-  logic [       15:0] gain3_r;
-  logic [       15:0] rcs3_r;
-  logic [       15:0] draw3_r;
-  logic [       15:0] gain4_r;
-  logic [       15:0] draw4_r;
-  logic [SCALE_W-1:0] scale5_r;
+  amp_pair_t                gain_pair;
+  amp_pair_t                aspect_pair_norm;
+  amp_pair_t                gain3_r;
+  amp_pair_t                aspect3_r;
+  logic      [TARGET_W-1:0] target3_r;
 
-  assign product3 = antenna2_r * aspect2_r + 32'(1 << 15);
-  assign product4 = gain3_r * rcs3_r + 32'(1 << 15);
-  assign product5 = 34'(gain4_r * draw4_r) + 34'(1 << 13);
+  prt_amp_normalize #(
+      .IN_W (ANTENNA_SUM_W),
+      .SCALE(ANTENNA_SUM_W)
+  ) u_gain_norm (
+      .i_x   (antenna2_r),
+      .o_pair(gain_pair)
+  );
+
+  prt_amp_normalize #(
+      .IN_W (ASPECT_SUM_W),
+      .SCALE(ASPECT_SUM_W)
+  ) u_aspect_norm (
+      .i_x   (aspect2_r),
+      .o_pair(aspect_pair_norm)
+  );
 
   always_ff @(posedge i_clk) begin
-    gain3_r  <= product3[31:16];
-    rcs3_r   <= rcs2_r;
-    draw3_r  <= draw2_r;
-    gain4_r  <= product4[31:16];
-    draw4_r  <= draw3_r;
-    scale5_r <= product5[31:14];
+    gain3_r   <= gain_pair;
+    aspect3_r <= aspect_pair_norm;
+    target3_r <= rcs2_r * draw2_r;
   end
 
-  assign o_scale = scale5_r;
+  // ===========================================================================
+  // Stage 4: target factor
+  // ===========================================================================
+
+  amp_pair_t target_pair;
+  amp_pair_t target4_r;
+
+  prt_amp_normalize #(
+      .IN_W (TARGET_W),
+      .SCALE(TARGET_SCALE)
+  ) u_target_norm (
+      .i_x   (target3_r),
+      .o_pair(target_pair)
+  );
+
+  always_ff @(posedge i_clk) begin
+    target4_r <= target_pair;
+  end
+
+  assign o_target_factor = target4_r;
+
+  // ===========================================================================
+  // Stages 4 and 5: angle factor
+  // ===========================================================================
+
+  prt_amp_pair_mul u_angle_mul (
+      .i_clk(i_clk),
+      .i_a  (gain3_r),
+      .i_b  (aspect3_r),
+      .o_p  (o_angle_factor)
+  );
 
   // ===========================================================================
   // Valid pipeline
   // ===========================================================================
 
+  logic valid2_r;
+  logic valid3_r;
+  logic valid4_r;
+  logic valid5_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid1_r <= 1'b0;
+      valid2_r <= 1'b0;
+      valid3_r <= 1'b0;
+      valid4_r <= 1'b0;
+      valid5_r <= 1'b0;
     end else begin
       valid1_r <= i_valid;
+      valid2_r <= valid1_r;
+      valid3_r <= valid2_r;
+      valid4_r <= valid3_r;
+      valid5_r <= valid4_r;
     end
   end
 
@@ -140,10 +182,16 @@ module prt_amp_gain
   a_half_turn_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> half_turn <= 15'd16384);
 
-  a_product_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      valid1_r, 3
-  ) |-> product5[33:32] == 2'b00);
+  a_aspect_sum_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid2_r |-> aspect2_r <= 22'd2547008);
+
+  a_target_normalized :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid4_r |-> target4_r.zero || target4_r.mantissa[AMP_MANT_W-1]);
+
+  a_angle_normalized :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid5_r |-> o_angle_factor.zero || o_angle_factor.mantissa[AMP_MANT_W-1]);
 `endif
 
 endmodule

@@ -9,29 +9,30 @@ module prt_amp_lane
     parameter int TAP_MAX  = 8190,
     parameter int OFFSET_W = 17
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
     // Path, stage 1
-    input  logic                                   i_valid,
-    input  logic [     RANGE_W-1:0]                i_range,
-    input  logic [            31:0]                i_extra,
-    input  logic                                   i_out_of_range,
+    input  logic                                        i_valid,
+    input  logic      [     RANGE_W-1:0]                i_range,
+    input  logic      [            31:0]                i_extra,
+    input  logic                                        i_out_of_range,
     // Set constants
-    input  logic [    KDELAY_W-1:0]                i_k_delay,
-    input  logic [    KPHASE_W-1:0]                i_k_phase,
-    input  logic [    OFFSET_W-1:0]                i_offset,
-    input  logic [            15:0]                i_amp_scale,
-    // Word factors, stage 5
-    input  logic [            17:0]                i_scale,
-    input  logic [            16:0]                i_power,
-    input  logic [    CHANNELS-1:0][  PHASE_W-1:0] i_chan_offset,
+    input  logic      [    KDELAY_W-1:0]                i_k_delay,
+    input  logic      [    KPHASE_W-1:0]                i_k_phase,
+    input  logic      [    OFFSET_W-1:0]                i_offset,
+    // Word and path factors, stages 3 and 5
+    input  amp_pair_t                                   i_target_factor,
+    input  amp_pair_t                                   i_path_scale,
+    input  amp_pair_t                                   i_angle_factor,
+    // Channel phases, stage 5
+    input  logic      [    CHANNELS-1:0][  PHASE_W-1:0] i_chan_offset,
     // Contribution, stage 29
-    output logic                                   o_valid,
-    output logic                                   o_out_of_window,
-    output logic [ DELAY_INT_W-1:0]                o_delay_int,
-    output logic [DELAY_FRAC_W-1:0]                o_delay_frac,
-    output logic [    CHANNELS-1:0][CONTRIB_W-1:0] o_re,
-    output logic [    CHANNELS-1:0][CONTRIB_W-1:0] o_im
+    output logic                                        o_valid,
+    output logic                                        o_out_of_window,
+    output logic      [ DELAY_INT_W-1:0]                o_delay_int,
+    output logic      [DELAY_FRAC_W-1:0]                o_delay_frac,
+    output logic      [    CHANNELS-1:0][CONTRIB_W-1:0] o_re,
+    output logic      [    CHANNELS-1:0][CONTRIB_W-1:0] o_im
 );
 
   localparam int PATH_RANGE_W = RANGE_W + 1;
@@ -41,10 +42,16 @@ module prt_amp_lane
   localparam int PHASE_LOW = PHASE_PRODUCT_W - PHASE_W;
   localparam int WHOLE_W = DELAY_PRODUCT_W - DELAY_POINT + 1;
   localparam int EXP_W = $clog2(PATH_RANGE_W);
-  localparam int SHIFT_W = 7;
   localparam int AMP_W = 17;
   localparam logic [AMP_W-1:0] AMP_MAX = 17'd79593;
-  localparam int AMP_CLEAR = 17;
+  localparam int SQUARE_W = 36;
+  localparam int RANGE_SCALE = 34;
+  localparam int RANGE_BIAS = 67 - RANGE_SCALE;
+  localparam int ALIGNED_W = AMP_W + 1;
+  localparam int DROP_W = 5;
+  // Shift exponents that saturate, or round to zero
+  localparam int SHIFT_SATURATE = -6;
+  localparam int SHIFT_ZERO = -25;
   localparam int CORDIC_LATENCY = 18;
 
   // ===========================================================================
@@ -141,18 +148,13 @@ module prt_amp_lane
   );
 
   // ===========================================================================
-  // Stage 6: programmed delay, channel phases, path attenuation
+  // Stage 6: programmed delay, channel phases
   // ===========================================================================
 
   logic                                        out_of_range6;
   logic signed [     WHOLE_W-1:0]              whole6_r;
   logic        [DELAY_FRAC_W-1:0]              frac6_r;
   logic        [    CHANNELS-1:0][PHASE_W-1:0] phase6_r;
-  // Rounded product: the bits below the rounding point are never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [            35:0]              attenuated;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            17:0]              attenuated6_r;
 
   prt_amp_delay #(
       .WIDTH(1),
@@ -164,8 +166,6 @@ module prt_amp_lane
       .o_data (out_of_range6)
   );
 
-  assign attenuated = 36'(i_scale * i_power) + 36'(1 << 15);
-
   always_ff @(posedge i_clk) begin
     whole6_r <= $signed(
         {1'b0, delay_product5[DELAY_PRODUCT_W-1:DELAY_POINT]}
@@ -176,30 +176,52 @@ module prt_amp_lane
     for (int c = 0; c < CHANNELS; c++) begin
       phase6_r[c] <= phase_product5[PHASE_PRODUCT_W-1:PHASE_LOW] + i_chan_offset[c];
     end
-    attenuated6_r <= attenuated[33:16];
   end
 
   // ===========================================================================
-  // Stage 7: window decision, rotation angle, squared reciprocal
+  // Stages 4 to 7: path and angle factors
   // ===========================================================================
 
-  logic                                 out_of_window7_r;
-  logic [ DELAY_INT_W-1:0]              delay_int7_r;
-  logic [DELAY_FRAC_W-1:0]              delay_frac7_r;
-  logic [    CHANNELS-1:0][PHASE_W-1:0] angle7_r;
+  amp_pair_t path5;
+  amp_pair_t factor7;
+
+  prt_amp_pair_mul u_path_mul (
+      .i_clk(i_clk),
+      .i_a  (i_target_factor),
+      .i_b  (i_path_scale),
+      .o_p  (path5)
+  );
+
+  prt_amp_pair_mul u_factor_mul (
+      .i_clk(i_clk),
+      .i_a  (i_angle_factor),
+      .i_b  (path5),
+      .o_p  (factor7)
+  );
+
+  // ===========================================================================
+  // Stage 7: window decision, rotation angle, range factor
+  // ===========================================================================
+
+  logic                                      out_of_window7_r;
+  logic      [ DELAY_INT_W-1:0]              delay_int7_r;
+  logic      [DELAY_FRAC_W-1:0]              delay_frac7_r;
+  logic      [    CHANNELS-1:0][PHASE_W-1:0] angle7_r;
+  // The square is at most 2^34 and its low bits are truncated
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [            35:0]              recip_square;
+  logic      [    SQUARE_W-1:0]              square;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            17:0]              recip_square7_r;
-  logic [       EXP_W-1:0]              exp7_r;
-  logic [            17:0]              attenuated7_r;
-  logic                                 out_of_window;
+  amp_pair_t                                 range7_r;
+  logic                                      out_of_window;
 
   // Decided before the delay word is formed, so the word never wraps
   assign out_of_window = out_of_range6 || whole6_r < 0 || whole6_r > WHOLE_W'(TAP_MAX);
 
-  assign recip_square  = 36'(recip6 * recip6) + 36'(1 << 16);
+  assign square = recip6 * recip6;
 
+  // The square lies in 2^32 to 2^34, so its leading one is one of three bits.
+  // The exponent also carries 67 - 2L, which makes the final pair's exponent
+  // the shift of the amplitude.
   always_ff @(posedge i_clk) begin
     out_of_window7_r <= out_of_window;
     delay_int7_r     <= out_of_window ? '0 : DELAY_INT_W'(whole6_r);
@@ -207,58 +229,64 @@ module prt_amp_lane
     for (int c = 0; c < CHANNELS; c++) begin
       angle7_r[c] <= -phase6_r[c];
     end
-    recip_square7_r <= recip_square[34:17];
-    exp7_r          <= exp6;
-    attenuated7_r   <= attenuated6_r;
+    range7_r.zero <= 1'b0;
+    if (square[34]) begin
+      range7_r.mantissa <= square[34-:AMP_MANT_W];
+      range7_r.exponent <= AMP_EXP_W'(11 + RANGE_BIAS) - AMP_EXP_W'({exp6, 1'b0});
+    end else if (square[33]) begin
+      range7_r.mantissa <= square[33-:AMP_MANT_W];
+      range7_r.exponent <= AMP_EXP_W'(10 + RANGE_BIAS) - AMP_EXP_W'({exp6, 1'b0});
+    end else begin
+      range7_r.mantissa <= square[32-:AMP_MANT_W];
+      range7_r.exponent <= AMP_EXP_W'(9 + RANGE_BIAS) - AMP_EXP_W'({exp6, 1'b0});
+    end
   end
 
   // ===========================================================================
-  // Stages 8 and 9: range loss and scene scale
+  // Stages 8 and 9: amplitude pair
   // ===========================================================================
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [       36:0] spread;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [       17:0] spread8_r;
-  logic signed [SHIFT_W-1:0] shift8_r;
-  logic        [       33:0] scaled9_r;
-  logic signed [SHIFT_W-1:0] shift9_r;
+  amp_pair_t amp9;
 
-  assign spread = 37'(attenuated7_r * recip_square7_r) + 37'(1 << 16);
-
-  always_ff @(posedge i_clk) begin
-    spread8_r <= spread[34:17];
-    shift8_r  <= SHIFT_W'(51) - SHIFT_W'({exp7_r, 1'b0});
-    scaled9_r <= spread8_r * i_amp_scale;
-    shift9_r  <= shift8_r;
-  end
+  prt_amp_pair_mul u_range_mul (
+      .i_clk(i_clk),
+      .i_a  (factor7),
+      .i_b  (range7_r),
+      .o_p  (amp9)
+  );
 
   // ===========================================================================
   // Stages 10 and 11: exponent shift, round, saturate
   // ===========================================================================
 
-  logic [     33:0] aligned10_r;
-  logic             saturate10_r;
-  logic [     33:0] rounded;
-  logic [AMP_W-1:0] amp11_r;
+  logic signed [AMP_EXP_W-1:0] shift9;
+  logic        [   DROP_W-1:0] drop9;
+  logic        [ALIGNED_W-1:0] aligned10_r;
+  logic                        saturate10_r;
+  logic        [ALIGNED_W-1:0] rounded;
+  logic        [    AMP_W-1:0] amp11_r;
 
+  assign shift9 = amp9.exponent;
+  assign drop9  = DROP_W'(-shift9 - AMP_EXP_W'(1));
+
+  // Keeps one bit below the result for the rounding of stage 11
   always_ff @(posedge i_clk) begin
-    if (shift9_r < 0) begin
-      aligned10_r  <= scaled9_r >> (-shift9_r - 1'b1);
-      saturate10_r <= 1'b0;
-    end else if (shift9_r >= SHIFT_W'(AMP_CLEAR)) begin
+    if (amp9.zero || shift9 <= AMP_EXP_W'(SHIFT_ZERO)) begin
       aligned10_r  <= '0;
-      saturate10_r <= scaled9_r != '0;
+      saturate10_r <= 1'b0;
+    end else if (shift9 >= AMP_EXP_W'(SHIFT_SATURATE)) begin
+      aligned10_r  <= '0;
+      saturate10_r <= 1'b1;
     end else begin
-      aligned10_r  <= scaled9_r << (shift9_r + 1'b1);
-      saturate10_r <= (scaled9_r >> (SHIFT_W'(AMP_CLEAR) - shift9_r)) != '0;
+      aligned10_r  <= ALIGNED_W'(amp9.mantissa >> drop9);
+      saturate10_r <= 1'b0;
     end
   end
 
-  assign rounded = (aligned10_r + 1'b1) >> 1;
+  assign rounded = ALIGNED_W'(((ALIGNED_W + 1)'(aligned10_r) + 1'b1) >> 1);
 
   always_ff @(posedge i_clk) begin
-    if (saturate10_r || rounded > 34'(AMP_MAX)) begin
+    if (saturate10_r || rounded > ALIGNED_W'(AMP_MAX)) begin
       amp11_r <= AMP_MAX;
     end else begin
       amp11_r <= AMP_W'(rounded);
@@ -327,6 +355,15 @@ module prt_amp_lane
   a_delay_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !o_out_of_window |-> o_delay_int <= DELAY_INT_W'(TAP_MAX));
+
+  a_square_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    recip_valid6 |-> square[SQUARE_W-1:32] inside {4'd1, 4'd2, 4'd3, 4'd4});
+
+  a_amplitude_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid11 |-> $past(
+      amp9.zero || amp9.mantissa[AMP_MANT_W-1], 2
+  ));
 
   a_amplitude_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid11 |-> amp11_r <= AMP_MAX);

@@ -204,6 +204,16 @@ package prt_pkg;
     logic [MAX_CHANNELS-1:0][CONTRIB_W-1:0] im;
   } contrib_t;
 
+  // Amplitude factor m·2^e, with bit 23 of the mantissa set unless zero
+  localparam int AMP_MANT_W = 24;
+  localparam int AMP_EXP_W = 9;
+
+  typedef struct packed {
+    logic                        zero;
+    logic signed [AMP_EXP_W-1:0] exponent;
+    logic [AMP_MANT_W-1:0]       mantissa;
+  } amp_pair_t;
+
   // ===========================================================================
   // Scene parameters, one copy per bank
   // ===========================================================================
