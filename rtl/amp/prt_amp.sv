@@ -124,6 +124,8 @@ module prt_amp
   amp_pair_t                   scale_last_r;
   amp_pair_t                   scale_next;
   logic      [            2:0] power_count_r;
+  logic      [            2:0] scale_index_r;
+  logic                        scale_write_r;
   logic                        power_busy_r;
   // The ratio mantissa has eight zero bits below its 16 significant bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,13 +181,26 @@ module prt_amp
     end
   end
 
+  // The table is written one clock after each product, so the product's
+  // timing path ends at one register. The last entry lands in the first ready
+  // clock, four clocks before the first word reads it.
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_write_r <= 1'b0;
+    end else begin
+      scale_write_r <= i_compute.valid || power_busy_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scale_index_r <= i_compute.valid ? '0 : power_count_r;
     if (i_compute.valid) begin
-      path_scale_r[0] <= amp_scale_pair;
-      scale_last_r    <= amp_scale_pair;
+      scale_last_r <= amp_scale_pair;
     end else if (power_busy_r) begin
-      path_scale_r[power_count_r] <= scale_next;
-      scale_last_r                <= scale_next;
+      scale_last_r <= scale_next;
+    end
+    if (scale_write_r) begin
+      path_scale_r[scale_index_r] <= scale_last_r;
     end
   end
 
