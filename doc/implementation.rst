@@ -88,8 +88,8 @@ Top              Build  Cells      Area (um2)   Slack (ps)
 ``prt_status``   W/M       11,321      1,653.9            0
 ``prt_geom``     W         58,376     12,038.9          +60
 ``prt_geom``     M         58,376     12,038.9          +60
-``prt_amp``      W         45,418      6,792.7           +6
-``prt_amp``      M         75,456     11,810.0           +5
+``prt_amp``      W         50,670      7,596.0           +8
+``prt_amp``      M         80,948     12,662.6           +1
 ``prt_group``    W         39,193      8,637.5          +14
 ``prt_group``    M        132,281     25,381.3          +11
 ``prt_host``     W         68,048     46,019.3          +22
@@ -105,9 +105,12 @@ about 80% of the cells and 200,000 of the 269,000 registers of build W.
 =============================
 
 Three paths missed the clock in earlier runs of ``make synth`` and were
-shortened in the RTL. The figures for ``prt_geom``, ``prt_amp`` W and the
-units not named below come from the run before those changes, and
-``prt_top`` of both builds and the units named below from the run after.
+shortened in the RTL. The figures for ``prt_geom`` and the units not named
+below come from the run before those changes, and ``prt_top`` of both builds
+and the units named below from the run after. The ``prt_amp`` rows come from
+a later run of the same script for that unit alone, after its amplitude
+products became normalized pairs, and ``prt_top`` has not been synthesized
+again since.
 
 The following table lists the paths and the slack before and after.
 
@@ -170,7 +173,8 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 
 Build M of ``prt_amp`` misses setup at WC by 7.3 ps, on the range sum
 registers (``g_lane[0].u_lane.range2_r[30]``) that end the path of
-section 4. Its equivalence was not run.
+section 4. Its equivalence was not run. Both layouts of ``prt_amp`` predate
+its present amplitude products and have not been run again.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -204,6 +208,8 @@ Unit             Build  Result
 ``prt_clutter``  M      Equivalent
 ===============  =====  ==============
 
+The ``prt_amp`` result predates its present amplitude products.
+
 7 Gate-level check
 ==================
 
@@ -221,6 +227,8 @@ The following were not run, and each stands as an open item:
 
 - layout and equivalence of build M for the units that are not in the
   build M table of section 5, and equivalence of ``prt_amp`` build M;
+- layout and equivalence of ``prt_amp`` in both builds since its amplitude
+  products became normalized pairs;
 - layout of ``prt_taps``, whose 1.1 million cells are far past what a
   unit run takes in minutes, and of the whole top;
 - the gate-level test at the top.

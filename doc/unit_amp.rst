@@ -33,9 +33,11 @@ Module                      Contents
 ==========================  ====================================================
 ``prt_amp``                 FIFO, sequencer, table reads, set control, output
 ``prt_amp_lane``            Delay, carrier phase and amplitude of one path lane
-``prt_amp_gain``            Antenna interpolation and aspect term of a word
+``prt_amp_gain``            Antenna, aspect and target factors of a word
 ``prt_amp_swerling``        Swerling-I draws, LFSR, draw table, 64-entry RAM
 ``prt_amp_mul``             Pipelined wide unsigned multiplier
+``prt_amp_pair_mul``        Two-stage product of amplitude pairs
+``prt_amp_normalize``       Amplitude pair of an integer
 ``prt_amp_delay``           Fixed delay line for fields that travel alongside
 ``prt_amp_cos_rom``         Aspect table, generated
 ``prt_amp_swerling_rom``    Draw table, generated
@@ -474,14 +476,17 @@ channels. Runs with seeds 1, 2 and 3 in W and 5 in M also passed, with NRMSE
 from 0.0014% to 0.0022% and RMS phase error from 0.0084° to 0.0091°.
 
 The unit was also synthesized alone in both builds for the slow corner at
-the 2.604 ns clock. The synthesis estimate, made before layout, meets the
-clock in both, and in both the longest path is a partial product of the delay
-multiplier. Synthesis trades spare time for area, so the slack it reports is
-small by construction. The following table gives the sizes.
+the 2.604 ns clock, by the synthesis script of ``make synth`` run for
+``prt_amp`` only, after the amplitude chain of section 4.4 took its present
+form. The synthesis estimate, made before layout, meets the clock in both. In
+M the longest path is a partial product of the delay multiplier, and in W a
+partial product of the first pair product of a lane (``u_path_mul``).
+Synthesis trades spare time for area, so the slack it reports is small by
+construction. The following table gives the sizes.
 
 =====  ==========  ==========  ================
 Build  Cells       Registers   Slack estimate
 =====  ==========  ==========  ================
-W      45,567      9,292       6 ps
-M      75,845      18,132      5 ps
+W      50,670      10,038      8 ps
+M      80,948      18,873      1 ps
 =====  ==========  ==========  ================
