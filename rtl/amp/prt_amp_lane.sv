@@ -52,6 +52,8 @@ module prt_amp_lane
   // Shift exponents that saturate, or round to zero
   localparam int SHIFT_SATURATE = -6;
   localparam int SHIFT_ZERO = -25;
+  localparam int SHIFT_MIN = -214;
+  localparam int SHIFT_MAX = 62;
   localparam int CORDIC_LATENCY = 18;
 
   // ===========================================================================
@@ -363,6 +365,11 @@ module prt_amp_lane
   a_amplitude_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid11 |-> $past(
       amp9.zero || amp9.mantissa[AMP_MANT_W-1], 2
+  ));
+
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid11 |-> $past(
+      amp9.zero || (shift9 >= AMP_EXP_W'(SHIFT_MIN) && shift9 <= AMP_EXP_W'(SHIFT_MAX)), 2
   ));
 
   a_amplitude_limit :
