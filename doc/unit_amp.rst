@@ -240,8 +240,8 @@ Step  Computation                                               Word      Range
 10    a = min(shift(Zm, s), 79,593), and a = 0 when Z is zero   17 bits   0 to 79,593
 ====  ========================================================  ========  ===================
 
-Steps 1 and 2 are the interpolation sums of sections 4.5 and 5.1 before their
-rounding, so neither loses a bit. W is the Swerling factor of the record's
+Steps 1 and 2 are the interpolation sums of sections 4.5 and 5.1, which are
+not rounded. W is the Swerling factor of the record's
 target (section 4.7) when ``swerling`` is set and 16,384 (1.0 in 2^-14) when
 it is not. Qp is the pair of ``amp_scale``·(``path_ratio``/2^16)^p formed at
 the set start (section 4.6) for the path index p. y and L come from the
@@ -252,7 +252,7 @@ s ≤ −25 it is 0. The limit 79,593 is floor(131,071/K), so the rotated
 magnitude stays within the 18-bit word, and a larger value is saturated
 without a count.
 
-In exact arithmetic step 10 gives a0 = ``amp_scale``·(G24/2^24)·(C22/2^22)·
+Without its truncations and the final rounding, the chain gives a0 = ``amp_scale``·(G24/2^24)·(C22/2^22)·
 (``rcs_amp``/2^16)·(W/2^14)·(``path_ratio``/2^16)^p·(y²/2^34)·2^(67 − 2L),
 which is the double-precision \|a\| above divided by K, with the factors as
 the tables give them. Section 6.1 bounds the difference.
@@ -262,9 +262,12 @@ the tables give them. Section 6.1 bounds the difference.
 
 The antenna entries are unsigned 16-bit gains in 2^-16, the normalized
 pattern g of the reference paper's equation 12 (one way, so that g² is the
-two-way power pattern). With a = θ[15:8] and f = θ[7:0],
+two-way power pattern). With a = θ[15:8] and f = θ[7:0], the interpolation
+sum is
 
-  G = (g[a]·(256 − f) + g[a+1 mod 256]·f + 128) >> 8
+  G24 = g[a]·(256 − f) + g[a+1 mod 256]·f
+
+which is 2^24·g(θ) exactly and is not rounded.
 
 4.6 Path attenuation
 --------------------
@@ -359,11 +362,12 @@ Let t = θ[13:0] when θ[14] is 0 and t = 2^14 − θ[13:0] when θ[14] is 1, so
 is the angle from the nearest multiple of a half turn, 0 to 2^14 in 2^-16
 turn. With i = t >> 6 (0 to 256) and ρ = t mod 64,
 
-  C = (TC[i]·(64 − ρ) + TC[i+1]·ρ + 32) >> 6
+  C22 = TC[i]·(64 − ρ) + TC[i+1]·ρ
 
   TC[k] = round(2^16 · cos(2πk/1024)^2.5 / K) for k = 0 to 256, TC[257] = 0
 
-TC[0] is 39,797 and TC[256] is 0.
+TC[0] is 39,797 and TC[256] is 0. The sum C22 is not rounded, and C22/2^22
+approximates c(θ)/K.
 
 5.2 Swerling draw
 -----------------
