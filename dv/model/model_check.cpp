@@ -13,6 +13,7 @@
 #include "prt_desc.h"
 #include "prt_sample.h"
 #include "prt_scene.h"
+#include "prt_scene_bt.h"
 #include "prt_trigger.h"
 
 using namespace prt;
@@ -348,6 +349,105 @@ void check_gauss() {
   expect(peak <= 19885, "Gaussian draw bound");
 }
 
+// =============================================================================
+// Amplitude chain
+// =============================================================================
+
+void check_amplitude_pairs() {
+  auto same = [](const AmpPair& pair, uint32_t mantissa, int exponent) {
+    return pair.mantissa == mantissa && pair.exponent == exponent;
+  };
+  expect(same(amp_pair(1, 0), 1u << 23, -23), "pair of 1");
+  expect(same(amp_pair(65535, 16), 16776960, -24), "pair of the largest 16-bit fraction");
+  expect(same(amp_pair(0x1FFFFFF, 0), 0xFFFFFF, 1), "pair truncated to 24 bits");
+  expect(amp_pair(0, 5).mantissa == 0, "pair of zero");
+  expect(same(amp_product(amp_pair(1, 0), amp_pair(1, 0)), 1u << 23, -23), "product of ones");
+  expect(same(amp_product(amp_pair(0xFFFFFF, 0), amp_pair(0xFFFFFF, 0)), 16777214, 24), "product truncated");
+  expect(amp_product(amp_pair(0, 0), amp_pair(3, 0)).mantissa == 0, "product with a zero pair");
+
+  // Final rounding is half up, and limited to 79,593
+  AmpPair one = amp_pair(1, 0);
+  expect(amp_round(one, 16) == 65536, "round of 2^16");
+  expect(amp_round(one, 17) == 79593, "limit at 2^17");
+  expect(amp_round(AmpPair{0x800040, -7}, 0) == 65537, "half rounds up");
+  expect(amp_round(AmpPair{0x80003F, -7}, 0) == 65536, "below half rounds down");
+  expect(amp_round(AmpPair{0xFFFFFF, -24}, 0) == 1, "smallest shift that can give 1");
+  expect(amp_round(AmpPair{0xFFFFFF, -25}, 0) == 0, "shift of 25 gives 0");
+  expect(amp_round(AmpPair{}, 60) == 0, "zero pair gives 0");
+}
+
+// Every path amplitude against the exact product, over the full factor ranges
+void check_amplitude_bound() {
+  std::mt19937_64 rng(7);
+  auto spread = [&](double low, double high) {
+    return std::exp(std::uniform_real_distribution<double>(std::log(low), std::log(high))(rng));
+  };
+  auto pick = [&](uint64_t low, uint64_t high) { return std::uniform_int_distribution<uint64_t>(low, high)(rng); };
+  const long double tolerance = 1e-9L;
+  const long double truncation = 13.0L / 8388608.0L;
+  int inside = 0;
+  int outside = 0;
+
+  for (int round = 0; round < 256; ++round) {
+    Scene scene;
+    scene.amp_scale = uint32_t(spread(1.0, 65535.0));
+    scene.path_ratio = round % 8 == 0 ? uint32_t(pick(0, 65535)) : uint32_t(spread(1.0, 65535.0));
+    scene.swerling_seed = uint32_t(rng());
+    for (auto& entry : scene.antenna) entry = uint16_t(pick(0, 3) == 0 ? pick(0, 255) : pick(0, 65535));
+    for (auto& extra : scene.path_extra) extra = uint32_t(pick(0, 3) == 0 ? 0 : spread(1.0, 4294967295.0));
+
+    std::vector<ScatRecord> records;
+    for (int t = 0; t < kMaxTargets; ++t) {
+      ScatRecord r;
+      r.target = t;
+      r.scatterer = int(pick(0, 3));
+      r.paths = kMaxPaths;
+      r.range = uint64_t(spread(1.0, 8589934591.0));
+      // Look angles near the aspect zero half of the time
+      uint64_t zero = pick(0, 1) ? 16384 : 49152;
+      r.look_angle = pick(0, 1) ? uint32_t(pick(0, 65535)) : uint32_t(zero + pick(0, 1200) - 600);
+      r.rcs_amp = uint32_t(spread(1.0, 65535.0));
+      r.swerling = pick(0, 1);
+      records.push_back(r);
+    }
+
+    SceneBitTrue model(Build::W);
+    PulseCommand command;
+    command.cpi_first = true;
+    command.scene_first = true;
+    std::vector<BtContribution> paths = model.amplitude(scene, command, records);
+    expect(paths.size() == records.size() * kMaxPaths, "one amplitude per path");
+
+    for (const BtContribution& b : paths) {
+      const ScatRecord& r = records[size_t(b.target)];
+      uint32_t y = 0;
+      int lead = 0;
+      range_reciprocal(b.path_range, &y, &lead);
+      long double w = r.swerling ? model.swerling_factor(r.target) : 16384;
+      long double exact = scene.amp_scale * (antenna_sum(scene, r.look_angle) / 16777216.0L) *
+                          (aspect_sum(r.look_angle) / 4194304.0L) * (r.rcs_amp / 65536.0L) * (w / 16384.0L) *
+                          std::pow(scene.path_ratio / 65536.0L, b.path) * (long double)(uint64_t(y) * y) /
+                          17179869184.0L * std::ldexp(1.0L, 67 - 2 * lead);
+      long double low = std::floor(exact * (1.0L - truncation) + 0.5L - tolerance);
+      long double high = std::floor(exact + 0.5L + tolerance);
+      long double limit = 79593.0L;
+      bool ok = b.amplitude >= std::min(low, limit) && b.amplitude <= std::min(high, limit);
+      if (!ok && failures < 10) {
+        std::printf("  amplitude %u, exact %.6Lf, range %llu, angle %u, path %d\n", b.amplitude, exact,
+                    (unsigned long long)b.path_range, r.look_angle, b.path);
+      }
+      expect(ok, "amplitude within the truncation bound of the exact product");
+      if (b.amplitude > 0 && b.amplitude < 79593) {
+        ++inside;
+      } else {
+        ++outside;
+      }
+    }
+  }
+  expect(inside > 20000, "amplitude bound exercised below the limit");
+  std::printf("amplitude bound: %d paths below the limit, %d at 0 or the limit\n", inside, outside);
+}
+
 }  // namespace
 
 int main() {
@@ -358,6 +458,8 @@ int main() {
   check_agc();
   check_agc_update();
   check_gauss();
+  check_amplitude_pairs();
+  check_amplitude_bound();
   check_sample_path(Build::W);
   check_sample_path(Build::M);
   std::printf("%s model_check, %d failures\n", failures ? "FAIL" : "PASS", failures);

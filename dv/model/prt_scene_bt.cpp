@@ -31,6 +31,8 @@ constexpr uint32_t kUnitFactor = 16384;
 constexpr int kDelayFracShift = 40;
 constexpr int kDelayIntShift = 56;
 constexpr int kPhaseShift = 28;
+constexpr int kMantissaBits = 24;
+constexpr int kAmplitudeScale = 67;
 
 constexpr std::array<uint32_t, kVectorIterations> kVectorAtan = {
     2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
@@ -198,32 +200,61 @@ uint32_t swerling_map(uint32_t uniform) {
   return uint32_t(table[i] + step);
 }
 
-void range_reciprocal(uint64_t path_range, uint32_t* y2, int* lead) {
+void range_reciprocal(uint64_t path_range, uint32_t* y, int* lead) {
   const Tables& t = tables();
   int l = path_range ? leading_one(path_range) : 0;
   uint64_t n = path_range << (34 - l);
   size_t i = size_t((n >> 26) & 0xFF);
   int64_t rho = int64_t((n >> 16) & 0x3FF);
-  int64_t y = t.reciprocal[i] - (((t.reciprocal[i] - t.reciprocal[i + 1]) * rho + 512) >> 10);
-  *y2 = uint32_t((y * y + 65536) >> 17);
+  *y = uint32_t(t.reciprocal[i] - (((t.reciprocal[i] - t.reciprocal[i + 1]) * rho + 512) >> 10));
   *lead = l;
 }
 
-uint32_t antenna_gain(const Scene& scene, uint32_t theta) {
+uint32_t antenna_sum(const Scene& scene, uint32_t theta) {
   uint32_t a = (theta >> 8) & 0xFF;
   uint32_t f = theta & 0xFF;
   uint64_t g0 = scene.antenna[a];
   uint64_t g1 = scene.antenna[(a + 1) & 0xFF];
-  return uint32_t((g0 * (256 - f) + g1 * f + 128) >> 8);
+  return uint32_t(g0 * (256 - f) + g1 * f);
 }
 
-uint32_t aspect_term(uint32_t theta) {
+uint32_t aspect_sum(uint32_t theta) {
   const Tables& t = tables();
   uint32_t low = theta & 0x3FFF;
   uint32_t from_axis = ((theta >> 14) & 1) ? (uint32_t(1) << 14) - low : low;
   size_t i = from_axis >> 6;
   int64_t rho = from_axis & 63;
-  return uint32_t((t.aspect[i] * (64 - rho) + t.aspect[i + 1] * rho + 32) >> 6);
+  return uint32_t(t.aspect[i] * (64 - rho) + t.aspect[i + 1] * rho);
+}
+
+AmpPair amp_pair(unsigned __int128 value, int fraction_bits) {
+  AmpPair pair;
+  if (value == 0) return pair;
+  int excess = leading_one(value) - (kMantissaBits - 1);
+  pair.mantissa = uint32_t(excess >= 0 ? value >> excess : value << -excess);
+  pair.exponent = excess - fraction_bits;
+  return pair;
+}
+
+AmpPair amp_product(const AmpPair& a, const AmpPair& b) {
+  AmpPair pair = amp_pair(uint128(a.mantissa) * b.mantissa, 0);
+  if (pair.mantissa != 0) pair.exponent += a.exponent + b.exponent;
+  return pair;
+}
+
+uint32_t amp_round(const AmpPair& z, int scale) {
+  if (z.mantissa == 0) return 0;
+  int s = z.exponent + scale;
+  uint128 value;
+  if (s >= 0) {
+    value = uint128(z.mantissa) << std::min(s, 100);
+  } else if (-s > 100) {
+    // The mantissa is below 2^24, so the rounded result is 0
+    value = 0;
+  } else {
+    value = (uint128(z.mantissa) + (uint128(1) << (-s - 1))) >> -s;
+  }
+  return uint32_t(std::min<uint128>(value, kAmplitudeLimit));
 }
 
 // =============================================================================
@@ -289,10 +320,11 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
   const int chans = channels(build_);
   const int64_t delay_max = tap_delay_max(build_);
 
-  // Set start: attenuation powers and the Swerling draws
-  std::array<uint64_t, kMaxPaths> power{};
-  power[0] = 65536;
-  for (int k = 1; k < kMaxPaths; ++k) power[size_t(k)] = (power[size_t(k - 1)] * scene.path_ratio + 32768) >> 16;
+  // Set start: attenuation pairs and the Swerling draws
+  std::array<AmpPair, kMaxPaths> power{};
+  const AmpPair ratio = amp_pair(scene.path_ratio, 16);
+  power[0] = amp_pair(scene.amp_scale, 0);
+  for (int k = 1; k < kMaxPaths; ++k) power[size_t(k)] = amp_product(power[size_t(k - 1)], ratio);
   if (command.scene_first) lfsr_ = scene.swerling_seed ? scene.swerling_seed : 1;
   if (command.scene_first || command.cpi_first) {
     for (int t = 0; t < kMaxTargets; ++t) {
@@ -309,12 +341,10 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
   const __int128 window_start = __int128(spc) * (kLatencyClocks + int64_t(scene.coarse_delay)) << kDelayIntShift;
   std::vector<BtContribution> out;
   for (const ScatRecord& r : records) {
-    uint32_t g = antenna_gain(scene, r.look_angle);
-    uint32_t c = aspect_term(r.look_angle);
-    uint64_t m1 = (uint64_t(g) * c + 32768) >> 16;
-    uint64_t m2 = (m1 * r.rcs_amp + 32768) >> 16;
+    AmpPair gain = amp_pair(antenna_sum(scene, r.look_angle), 24);
+    AmpPair pattern = amp_product(gain, amp_pair(aspect_sum(r.look_angle), 22));
     uint64_t w = r.swerling ? factor_[size_t(r.target)] : kUnitFactor;
-    uint64_t m3 = (m2 * w + 8192) >> 14;
+    uint64_t rcs_factor = uint64_t(r.rcs_amp) * w;
 
     for (int p = 0; p < r.paths; ++p) {
       BtContribution b;
@@ -339,20 +369,13 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
       b.phase = uint32_t((turns >> kPhaseShift) % kTurn24);
 
       // Amplitude
-      uint64_t m4 = (m3 * power[size_t(p)] + 32768) >> 16;
-      uint32_t y2 = 0;
+      AmpPair v = amp_product(amp_pair(rcs_factor, 30), power[size_t(p)]);
+      AmpPair x = amp_product(pattern, v);
+      uint32_t y = 0;
       int lead = 0;
-      range_reciprocal(b.path_range, &y2, &lead);
-      uint64_t m5 = (m4 * y2 + 65536) >> 17;
-      unsigned __int128 product = uint128(m5) * scene.amp_scale;
-      int exponent = 51 - 2 * lead;
-      unsigned __int128 scaled;
-      if (exponent >= 0) {
-        scaled = product << exponent;
-      } else {
-        scaled = (product + (uint128(1) << (-exponent - 1))) >> (-exponent);
-      }
-      b.amplitude = uint32_t(std::min<uint128>(scaled, kAmplitudeLimit));
+      range_reciprocal(b.path_range, &y, &lead);
+      AmpPair z = amp_product(x, amp_pair(uint64_t(y) * y, 34));
+      b.amplitude = amp_round(z, kAmplitudeScale - 2 * lead);
 
       // Rotation per channel
       for (int ch = 0; ch < chans; ++ch) {

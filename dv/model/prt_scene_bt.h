@@ -117,12 +117,29 @@ void rotate(uint32_t a, uint32_t psi, int32_t* re, int32_t* im);
 // Swerling factor W (2^-14) of a 16-bit uniform U
 uint32_t swerling_map(uint32_t uniform);
 
-// Reciprocal of Rp: Y2 and the leading-one position L
-void range_reciprocal(uint64_t path_range, uint32_t* y2, int* lead);
+// Reciprocal of Rp: y (2^16 to 2^17) and the leading-one position L
+void range_reciprocal(uint64_t path_range, uint32_t* y, int* lead);
 
-// Antenna interpolation G and aspect term C at look angle theta
-uint32_t antenna_gain(const Scene& scene, uint32_t theta);
-uint32_t aspect_term(uint32_t theta);
+// Interpolation sums at look angle theta before their rounding: antenna G24
+// and aspect C22
+uint32_t antenna_sum(const Scene& scene, uint32_t theta);
+uint32_t aspect_sum(uint32_t theta);
+
+// Amplitude pair m·2^e with a 24-bit mantissa, bit 23 set, or zero when the
+// mantissa is 0
+struct AmpPair {
+  uint32_t mantissa = 0;
+  int exponent = 0;
+};
+
+// Pair of an integer in units of 2^-fraction_bits, truncated to 24 bits
+AmpPair amp_pair(unsigned __int128 value, int fraction_bits);
+
+// Product of two pairs, truncated to 24 bits
+AmpPair amp_product(const AmpPair& a, const AmpPair& b);
+
+// Rotation input a of pair z scaled by 2^scale, rounded and limited
+uint32_t amp_round(const AmpPair& z, int scale);
 
 // Gain of the 16-iteration rotation CORDIC
 constexpr double kRotationGain = 1.6467602578654548;
