@@ -111,9 +111,9 @@ struct Tables {
 
 inline uint32_t lfsr_step(uint32_t s) { return (s & 1) ? ((s >> 1) ^ 0x80200003u) : (s >> 1); }
 
-inline int msb(uint64_t x) {
+inline int msb(u128 x) {
   int b = 0;
-  for (int i = 0; i < 64; i++)
+  for (int i = 0; i < 128; i++)
     if ((x >> i) & 1) b = i;
   return b;
 }
@@ -129,6 +129,33 @@ inline uint32_t swerling_map(const Tables& t, uint32_t u) {
   int64_t d = (int64_t)tab[i + 1] - (int64_t)tab[i];
   int64_t s = (d * rho + (1ll << (q - 5))) >> (q - 4);
   return (uint32_t)(tab[i] + s) & 0xffff;
+}
+
+// =============================================================================
+// Normalized pairs of the amplitude chain
+// =============================================================================
+
+// m·2^e with m of 24 bits and bit 23 set; m = 0 is the zero pair
+struct Pair {
+  uint32_t m = 0;
+  int e = 0;
+};
+
+// F(x, k): x in units of 2^-k, truncated to 24 significant bits
+inline Pair to_pair(u128 x, int k) {
+  Pair p;
+  if (x == 0) return p;
+  int nu = msb(x) - 23;
+  p.m = (uint32_t)(nu >= 0 ? x >> nu : x << -nu);
+  p.e = nu - k;
+  return p;
+}
+
+inline Pair times(const Pair& a, const Pair& b) {
+  if (a.m == 0 || b.m == 0) return Pair();
+  Pair p = to_pair((u128)a.m * b.m, 0);
+  p.e += a.e + b.e;
+  return p;
 }
 
 // =============================================================================
@@ -204,32 +231,32 @@ struct Unit {
     u128 np = (u128)rp * sc.k_phase;
     uint32_t phase = (uint32_t)((np >> 28) & 0xffffff);
 
-    // Amplitude
+    // Amplitude: interpolation sums, then pairs with one rounding at the end
     uint32_t f = r.angle & 255;
-    uint64_t gain = ((uint64_t)g0 * (256 - f) + (uint64_t)g1 * f + 128) >> 8;
+    uint64_t g24 = (uint64_t)g0 * (256 - f) + (uint64_t)g1 * f;
     uint32_t half = ((r.angle >> 14) & 1) ? 16384 - (r.angle & 0x3fff) : (r.angle & 0x3fff);
     uint32_t ci = half >> 6, crho = half & 63;
-    uint64_t aspect = ((uint64_t)t.cos[ci] * (64 - crho) + (uint64_t)t.cos[ci + 1] * crho + 32) >> 6;
-    uint64_t m1 = (gain * aspect + 32768) >> 16;
-    uint64_t m2 = (m1 * r.rcs + 32768) >> 16;
+    uint64_t c22 = (uint64_t)t.cos[ci] * (64 - crho) + (uint64_t)t.cos[ci + 1] * crho;
     uint64_t w = r.swerling ? draw[r.target] : 16384;
-    uint64_t m3 = (m2 * w + 8192) >> 14;
-    uint64_t power = 65536;
-    for (int k = 1; k <= p; k++) power = (power * sc.path_ratio + 32768) >> 16;
-    uint64_t m4 = (m3 * power + 32768) >> 16;
+    uint64_t rw = (uint64_t)r.rcs * w;
+    Pair q = to_pair(sc.amp_scale, 0);
+    for (int k = 1; k <= p; k++) q = times(q, to_pair(sc.path_ratio, 16));
     int lead = rp ? msb(rp) : 0;
     uint64_t n = rp << (34 - lead);
     uint32_t ri = (n >> 26) & 255, rrho = (n >> 16) & 1023;
     uint64_t y = t.recip[ri] - ((((uint64_t)t.recip[ri] - t.recip[ri + 1]) * rrho + 512) >> 10);
-    uint64_t y2 = (y * y + 65536) >> 17;
-    uint64_t m5 = (m4 * y2 + 65536) >> 17;
-    uint64_t scaled = m5 * sc.amp_scale;
-    int e = 51 - 2 * lead;
+    Pair pa = times(to_pair(g24, 24), to_pair(c22, 22));
+    Pair pv = times(to_pair(rw, 30), q);
+    Pair px = times(pa, pv);
+    Pair pz = times(px, to_pair(y * y, 34));
+    int s = pz.e + 67 - 2 * lead;
     uint64_t a;
-    if (e >= 0) {
-      a = (e >= 17) ? (scaled ? AMP_MAX + 1 : 0) : ((scaled >> (17 - e)) ? AMP_MAX + 1 : scaled << e);
+    if (pz.m == 0 || s <= -25) {
+      a = 0;
+    } else if (s >= -6) {
+      a = AMP_MAX + 1;
     } else {
-      a = (scaled + (1ull << (-e - 1))) >> (-e);
+      a = ((uint64_t)pz.m + (1ull << (-s - 1))) >> (-s);
     }
     if (a > AMP_MAX) a = AMP_MAX;
 

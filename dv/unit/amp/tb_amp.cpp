@@ -448,6 +448,29 @@ int main(int argc, char** argv) {
   plan = {0, true, true, false, true, make_records(rng, r0a, 80, false, 0.03)};
   bench.run_set(plan, rng);
 
+  // Small factors, compared bit for bit only: aspect near and at its zero,
+  // small cross sections, a steep path ratio, then a ratio of zero
+  Scene faint = make_scene(rng, bench.build, r0a, gamma_max, 0x5eed);
+  faint.amp_scale = 65535;
+  faint.path_ratio = 3000;
+  bench.write_scene(1, faint);
+  plan = {1, true, true, false, false, make_records(rng, r0a, 64, true, 0.0)};
+  for (size_t i = 0; i < plan.records.size(); i++) {
+    Record& r = plan.records[i];
+    uint32_t zero = (i & 1) ? 16384 : 49152;
+    r.angle = (zero + (uint32_t)(uni(rng) * 600.0) - 300) & 0xffff;
+    if (i % 8 == 0) r.angle = zero;
+    r.rcs = (i % 16 == 5) ? 0 : 1 + (uint32_t)(uni(rng) * 300.0);
+    r.range = (uint64_t)std::llround((100.0 + uni(rng) * 7900.0) * 1048576.0);
+    r.swerling = true;
+  }
+  bench.run_set(plan, rng);
+  faint.path_ratio = 0;
+  faint.amp_scale = 1;
+  bench.write_scene(1, faint);
+  plan = {1, false, false, false, false, make_records(rng, 120.0, 20, true, 0.0)};
+  bench.run_set(plan, rng);
+
   double nrmse = std::sqrt(bench.err2 / std::max(1L, bench.err_count)) / (bench.ref_max - bench.ref_min);
   double phase_rms = std::sqrt(bench.phase2 / std::max(1L, bench.phase_count));
   printf("amplitude NRMSE %.5f%% over %ld contributions (target 0.25%%)\n", 100.0 * nrmse, bench.err_count);
