@@ -33,9 +33,11 @@ Module                      Contents
 ==========================  ====================================================
 ``prt_amp``                 FIFO, sequencer, table reads, set control, output
 ``prt_amp_lane``            Delay, carrier phase and amplitude of one path lane
-``prt_amp_gain``            Antenna interpolation and aspect term of a word
+``prt_amp_gain``            Antenna, aspect and target factors of a word
 ``prt_amp_swerling``        Swerling-I draws, LFSR, draw table, 64-entry RAM
 ``prt_amp_mul``             Pipelined wide unsigned multiplier
+``prt_amp_pair_mul``        Two-stage product of amplitude pairs
+``prt_amp_normalize``       Amplitude pair of an integer
 ``prt_amp_delay``           Fixed delay line for fields that travel alongside
 ``prt_amp_cos_rom``         Aspect table, generated
 ``prt_amp_swerling_rom``    Draw table, generated
@@ -238,8 +240,8 @@ Step  Computation                                               Word      Range
 10    a = min(shift(Zm, s), 79,593), and a = 0 when Z is zero   17 bits   0 to 79,593
 ====  ========================================================  ========  ===================
 
-Steps 1 and 2 are the interpolation sums of sections 4.5 and 5.1 before their
-rounding, so neither loses a bit. W is the Swerling factor of the record's
+Steps 1 and 2 are the interpolation sums of sections 4.5 and 5.1, which are
+not rounded. W is the Swerling factor of the record's
 target (section 4.7) when ``swerling`` is set and 16,384 (1.0 in 2^-14) when
 it is not. Qp is the pair of ``amp_scale``·(``path_ratio``/2^16)^p formed at
 the set start (section 4.6) for the path index p. y and L come from the
@@ -250,7 +252,7 @@ s ≤ −25 it is 0. The limit 79,593 is floor(131,071/K), so the rotated
 magnitude stays within the 18-bit word, and a larger value is saturated
 without a count.
 
-In exact arithmetic step 10 gives a0 = ``amp_scale``·(G24/2^24)·(C22/2^22)·
+Without its truncations and the final rounding, the chain gives a0 = ``amp_scale``·(G24/2^24)·(C22/2^22)·
 (``rcs_amp``/2^16)·(W/2^14)·(``path_ratio``/2^16)^p·(y²/2^34)·2^(67 − 2L),
 which is the double-precision \|a\| above divided by K, with the factors as
 the tables give them. Section 6.1 bounds the difference.
@@ -260,9 +262,12 @@ the tables give them. Section 6.1 bounds the difference.
 
 The antenna entries are unsigned 16-bit gains in 2^-16, the normalized
 pattern g of the reference paper's equation 12 (one way, so that g² is the
-two-way power pattern). With a = θ[15:8] and f = θ[7:0],
+two-way power pattern). With a = θ[15:8] and f = θ[7:0], the interpolation
+sum is
 
-  G = (g[a]·(256 − f) + g[a+1 mod 256]·f + 128) >> 8
+  G24 = g[a]·(256 − f) + g[a+1 mod 256]·f
+
+which is 2^24·g(θ) exactly and is not rounded.
 
 4.6 Path attenuation
 --------------------
@@ -357,11 +362,12 @@ Let t = θ[13:0] when θ[14] is 0 and t = 2^14 − θ[13:0] when θ[14] is 1, so
 is the angle from the nearest multiple of a half turn, 0 to 2^14 in 2^-16
 turn. With i = t >> 6 (0 to 256) and ρ = t mod 64,
 
-  C = (TC[i]·(64 − ρ) + TC[i+1]·ρ + 32) >> 6
+  C22 = TC[i]·(64 − ρ) + TC[i+1]·ρ
 
   TC[k] = round(2^16 · cos(2πk/1024)^2.5 / K) for k = 0 to 256, TC[257] = 0
 
-TC[0] is 39,797 and TC[256] is 0.
+TC[0] is 39,797 and TC[256] is 0. The sum C22 is not rounded, and C22/2^22
+approximates c(θ)/K.
 
 5.2 Swerling draw
 -----------------
@@ -474,14 +480,17 @@ channels. Runs with seeds 1, 2 and 3 in W and 5 in M also passed, with NRMSE
 from 0.0014% to 0.0022% and RMS phase error from 0.0084° to 0.0091°.
 
 The unit was also synthesized alone in both builds for the slow corner at
-the 2.604 ns clock. The synthesis estimate, made before layout, meets the
-clock in both, and in both the longest path is a partial product of the delay
-multiplier. Synthesis trades spare time for area, so the slack it reports is
-small by construction. The following table gives the sizes.
+the 2.604 ns clock, by the synthesis script of ``make synth`` run for
+``prt_amp`` only, after the amplitude chain of section 4.4 took its present
+form. The synthesis estimate, made before layout, meets the clock in both. In
+M the longest path is a partial product of the delay multiplier, and in W a
+partial product of the first pair product of a lane (``u_path_mul``).
+Synthesis trades spare time for area, so the slack it reports is small by
+construction. The following table gives the sizes.
 
 =====  ==========  ==========  ================
 Build  Cells       Registers   Slack estimate
 =====  ==========  ==========  ================
-W      45,567      9,292       6 ps
-M      75,845      18,132      5 ps
+W      50,670      10,038      8 ps
+M      80,948      18,873      1 ps
 =====  ==========  ==========  ================
