@@ -277,9 +277,12 @@ struct Bench {
         }
       }
     }
+    size_t nonzero = 0;
+    for (const Contrib& e : expect) nonzero += (e.re[0] != 0 || e.im[0] != 0);
     if (!seen.empty())
-      printf("set: %zu contributions, %zu records, first output %lu clocks after compute, span %lu clocks\n",
-             seen.size(), plan.records.size(), (unsigned long)(seen.front().cycle - start),
+      printf("set: %zu contributions (%zu nonzero), %zu records, first output %lu clocks after compute, "
+             "span %lu clocks\n",
+             seen.size(), nonzero, plan.records.size(), (unsigned long)(seen.front().cycle - start),
              (unsigned long)(seen.back().cycle - seen.front().cycle + 1));
     else
       printf("set: no contributions, %zu records\n", plan.records.size());
@@ -452,16 +455,17 @@ int main(int argc, char** argv) {
   // small cross sections, a steep path ratio, then a ratio of zero
   Scene faint = make_scene(rng, bench.build, r0a, gamma_max, 0x5eed);
   faint.amp_scale = 65535;
-  faint.path_ratio = 3000;
+  faint.path_ratio = 24000;
   bench.write_scene(1, faint);
   plan = {1, true, true, false, false, make_records(rng, r0a, 64, true, 0.0)};
   for (size_t i = 0; i < plan.records.size(); i++) {
     Record& r = plan.records[i];
     uint32_t zero = (i & 1) ? 16384 : 49152;
-    r.angle = (zero + (uint32_t)(uni(rng) * 600.0) - 300) & 0xffff;
+    double offset = std::exp(std::log(16.0) + uni(rng) * std::log(256.0));
+    r.angle = (zero + (uni(rng) < 0.5 ? -1 : 1) * (int)offset) & 0xffff;
     if (i % 8 == 0) r.angle = zero;
-    r.rcs = (i % 16 == 5) ? 0 : 1 + (uint32_t)(uni(rng) * 300.0);
-    r.range = (uint64_t)std::llround((100.0 + uni(rng) * 7900.0) * 1048576.0);
+    r.rcs = (i % 16 == 5) ? 0 : (uint32_t)std::exp(std::log(64.0) + uni(rng) * std::log(1024.0));
+    r.range = (uint64_t)std::llround((100.0 + uni(rng) * 400.0) * 1048576.0);
     r.swerling = true;
   }
   bench.run_set(plan, rng);
