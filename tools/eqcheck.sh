@@ -15,6 +15,7 @@ root="$(pwd)"
 synth="${SYNTH_DIR:-build/synth}"
 pnr="${PNR_DIR:-build/pnr}"
 build="${PNR_BUILD:-w}"
+source tools/top_spec.sh
 
 lib_dir="${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7/lib/NLDM"
 libs=()
@@ -29,16 +30,22 @@ summary="$out/summary.txt"
 : > "$summary"
 
 status=0
-for unit in "${units[@]}"; do
+for spec in "${units[@]}"; do
+  top_spec "$spec"
+  top="$spec_top"
+  unit="$spec_name"
   name="$build"
   params=()
+  for param in "${spec_params[@]}"; do
+    params+=(-G "$param")
+  done
   if [ ! -d "$synth/$name/$unit" ]; then
     if [ "$build" != w ]; then
       continue
     fi
     name=wm
   elif [ "$build" = m ]; then
-    params=(-G BUILD=1)
+    params+=(-G BUILD=1)
   fi
   routed="$pnr/$unit/results/asap7/$unit/base/6_final.v"
   if [ ! -f "$routed" ]; then
@@ -57,7 +64,7 @@ for unit in "${units[@]}"; do
   for lib in "${libs[@]}"; do
     lib_args+=(--lib "$lib")
   done
-  gatesyn ref --top "$unit" "${params[@]}" "${lib_args[@]}" -o "$work/in/ref.v" \
+  gatesyn ref --top "$top" "${params[@]}" "${lib_args[@]}" -o "$work/in/ref.v" \
     --findings "$work/in/findings.txt" -f "$out/files.f" > "$work/ref.log" 2>&1 \
     || { echo "$unit: reference not written" | tee -a "$summary"; status=1; continue; }
 
@@ -66,7 +73,7 @@ for unit in "${units[@]}"; do
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
+verilog_design1_top: '$top'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace

@@ -16,14 +16,17 @@ synth="${SYNTH_DIR:-build/synth}"
 cores="${NUM_CORES:-4}"
 build="${PNR_BUILD:-w}"
 router="$(command -v laypnr)"
+source tools/top_spec.sh
 
 mkdir -p "$out"
 summary="$out/summary.txt"
-printf '%-12s %-5s %8s %6s %6s %9s %9s %9s %9s\n' unit build cells drc \
+printf '%-16s %-5s %8s %6s %6s %9s %9s %9s %9s\n' unit build cells drc \
   open wc_setup wc_hold bc_setup bc_hold > "$summary"
 
 status=0
-for unit in "${units[@]}"; do
+for spec in "${units[@]}"; do
+  top_spec "$spec"
+  unit="$spec_name"
   netlist="$synth/$build/$unit/$unit.v"
   name="$build"
   if [ ! -f "$netlist" ]; then
@@ -62,7 +65,7 @@ for unit in "${units[@]}"; do
   open_nets="$(sed -n 's/^signoff unrouted \([0-9]*\)/\1/p' "$work/signoff.log")"
   read -r wc_setup wc_hold < <(sed -n 's/^signoff corner WC setup \(.*\) hold \(.*\)/\1 \2/p' "$work/signoff.log")
   read -r bc_setup bc_hold < <(sed -n 's/^signoff corner BC setup \(.*\) hold \(.*\)/\1 \2/p' "$work/signoff.log")
-  printf '%-12s %-5s %8s %6s %6s %9s %9s %9s %9s\n' "$unit" "$name" "$cells" \
+  printf '%-16s %-5s %8s %6s %6s %9s %9s %9s %9s\n' "$unit" "$name" "$cells" \
     "$drc" "${open_nets:-?}" "${wc_setup:-?}" "${wc_hold:-?}" "${bc_setup:-?}" \
     "${bc_hold:-?}" >> "$summary"
 

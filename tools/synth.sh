@@ -14,6 +14,7 @@ if [ "${#tops[@]}" -eq 0 ]; then
 fi
 threads="${THREADS:-4}"
 root="$(pwd)"
+source tools/top_spec.sh
 
 # Slow corner, regular threshold, macros last
 lib_dir="${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7/lib/NLDM"
@@ -27,11 +28,14 @@ mkdir -p "$out"
 rm -f "$out/failing.txt"
 sed "s|^\([a-z]\)|$root/rtl/\1|" rtl/prt_w.f > "$out/files.f"
 summary="$out/summary.txt"
-printf '%-12s %-5s %8s %10s %10s %10s\n' top build cells area slack estimate \
+printf '%-16s %-5s %8s %10s %10s %10s\n' top build cells area slack estimate \
   > "$summary"
 
 status=0
-for top in "${tops[@]}"; do
+for spec in "${tops[@]}"; do
+  top_spec "$spec"
+  top="$spec_top"
+  params="$(IFS=,; echo "${spec_params[*]:--}")"
   source_file="$(grep -l -E "^module $top\b" rtl/*.sv rtl/*/*.sv | head -1)"
   builds=(-)
   if grep -q 'build_e BUILD' "$source_file"; then
@@ -49,23 +53,24 @@ for top in "${tops[@]}"; do
     else
       sdc=syn/prt_unit_pre.sdc
     fi
-    dir="$out/$name/$top"
+    dir="$out/$name/$spec_name"
     mkdir -p "$dir"
 
     log="$dir/synth.log"
-    timeout "${SYNTH_TIMEOUT:-1800}" gatesyn tools/synth.tcl "$top" "$build" \
-      "$dir" "$out/files.f" "$sdc" "$threads" "${libs[@]}" > "$log" 2>&1 \
-      || { echo "$top $name: synthesis failed"; grep -E 'ERROR' "$log" | head; status=1; continue; }
+    timeout "${SYNTH_TIMEOUT:-1800}" gatesyn tools/synth.tcl "$top" "$spec_name" \
+      "$params" "$build" "$dir" "$out/files.f" "$sdc" "$threads" "${libs[@]}" \
+      > "$log" 2>&1 \
+      || { echo "$spec_name $name: synthesis failed"; grep -E 'ERROR' "$log" | head; status=1; continue; }
 
     # Figures from the reports
     cells="$(sed -n 's/.*FLOW-040\] \([0-9]*\) cells.*/\1/p' "$log")"
     area="$(sed -n 's/.*FLOW-040\].*area \([0-9.]*\);.*/\1/p' "$log")"
     slack="$(sed -n 's/^worst slack \(.*\)/\1/p' "$log")"
     estimate="$(sed -n 's/.*FLOW-040\].* \(met\|missed\) \(by\|with\) \([0-9]*\) ps.*/\1 \3/p' "$log" | tr ' ' ':')"
-    printf '%-12s %-5s %8s %10s %10s %10s\n' "$top" "$name" "$cells" "$area" \
+    printf '%-16s %-5s %8s %10s %10s %10s\n' "$spec_name" "$name" "$cells" "$area" \
       "$slack" "$estimate" >> "$summary"
     sed -n '/^@@ failing/,/^@@ worst/p' "$log" | grep '^Endpoint' | head -20 \
-      | sed "s/^/$top $name: /" >> "$out/failing.txt" || true
+      | sed "s/^/$spec_name $name: /" >> "$out/failing.txt" || true
 
     # The estimate with layout buffering decides, the unbuffered slack is listed
     if ! grep -q 'FLOW-040.* is met' "$log"; then

@@ -3,8 +3,17 @@
 # =============================================================================
 
 # Arguments
-lassign $argv top build out file_list sdc threads
-set libs [lrange $argv 6 end]
+lassign $argv top name params build out file_list sdc threads
+set libs [lrange $argv 8 end]
+set overrides {}
+if {$params ne "-"} {
+  foreach param [split $params ","] {
+    lappend overrides -parameter $param
+  }
+}
+if {$build ne "-"} {
+  lappend overrides -parameter BUILD=$build
+}
 
 # Sources
 set files {}
@@ -21,11 +30,7 @@ set_thread_count $threads
 foreach lib $libs {
   read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $lib
 }
-if {$build eq "-"} {
-  read_rtl -top $top $files
-} else {
-  read_rtl -top $top -parameter BUILD=$build $files
-}
+read_rtl -top $top {*}$overrides $files
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity
 link_design $top
@@ -33,7 +38,18 @@ read_sdc $sdc
 
 # Build
 synthesize -stages $out/stages
-write_netlist $out/$top.v
+write_netlist $out/$name.v
+
+# A top with overrides is laid out under its own name
+if {$name ne $top} {
+  set handle [open $out/$name.v]
+  set netlist [read $handle]
+  close $handle
+  regsub -line "^module $top\\(" $netlist "module ${name}(" netlist
+  set handle [open $out/$name.v w]
+  puts -nonewline $handle $netlist
+  close $handle
+}
 
 # Reports
 puts "@@ cells"
