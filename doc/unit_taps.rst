@@ -167,9 +167,11 @@ is 0 to 2,046, and a slot whose delay exceeds 2,047 is loaded as invalid.
 ============
 
 Samples are 16-bit signed and coefficients 18-bit signed (``coef_t``). Each
-tap and lane forms the four real products of each complex product exactly
-(34 bits), the real and imaginary part of each complex product (35 bits), and
-the sum of the W0 and W1 terms (36 bits). The tree adds the 32 taps pairwise
+tap and lane splits every sample into a signed high byte and an unsigned low
+byte. The first stage sums, for each byte, the two real products that meet in
+the real or imaginary part of a complex product (27 bits). The second joins
+the two bytes into that part (35 bits), and the third adds the W0 and W1
+terms (36 bits). The split keeps the carry chains of the first stage short. The tree adds the 32 taps pairwise
 in five levels of 37, 38, 39, 40 and 41 bits. Nothing is rounded or
 saturated, and the widths follow the bound in the Numbers specification,
 section 2.
@@ -182,7 +184,7 @@ Clock    Step
 n        Group on ``i_data``, marker decision
 n + 15   Read point: buffer word and group select, pulse mask
 n + 16   Lane select (W offset d mod 4, M pass-through)
-n + 17   Sixteen real products per tap
+n + 17   Byte sums of the real products, eight per lane
 n + 18   Real and imaginary part per complex product
 n + 19   Tap sum per lane
 n + 20   Tap sums registered at the tree input

@@ -75,21 +75,63 @@ module prt_tap_mac
   end
 
   // ===========================================================================
-  // Products
+  // Half products
   // ===========================================================================
 
-  logic signed [PRODUCT_W-1:0] re_re_r[LANES][TERMS];
-  logic signed [PRODUCT_W-1:0] im_im_r[LANES][TERMS];
-  logic signed [PRODUCT_W-1:0] re_im_r[LANES][TERMS];
-  logic signed [PRODUCT_W-1:0] im_re_r[LANES][TERMS];
+  // Each sample is split into a signed high byte and an unsigned low byte,
+  // and the two products that meet in a complex part are summed per half.
+  // That halves the carry chain of this stage, which otherwise misses the
+  // clock once the taps are placed together.
+  localparam int HALF_W = SAMPLE_W / 2;
+  localparam int HALF_SUM_W = COEF_W + HALF_W + 1;
+
+  typedef logic signed [HALF_W:0] half_t;
+  typedef logic signed [HALF_SUM_W-1:0] half_sum_t;
+
+  function automatic half_t high_half(input logic [SAMPLE_W-1:HALF_W] bits);
+    return half_t'($signed(bits));
+  endfunction
+
+  function automatic half_t low_half(input logic [HALF_W-1:0] bits);
+    return half_t'({1'b0, bits});
+  endfunction
+
+  half_sum_t [LANES-1:0][TERMS-1:0] coef_re;
+  half_sum_t [LANES-1:0][TERMS-1:0] coef_im;
+  half_t     [LANES-1:0][TERMS-1:0] x_re_high;
+  half_t     [LANES-1:0][TERMS-1:0] x_re_low;
+  half_t     [LANES-1:0][TERMS-1:0] x_im_high;
+  half_t     [LANES-1:0][TERMS-1:0] x_im_low;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int term = 0; term < TERMS; term++) begin
+        coef_re[lane][term]   = half_sum_t'(coef[lane][term].re);
+        coef_im[lane][term]   = half_sum_t'(coef[lane][term].im);
+        x_re_high[lane][term] = high_half(sample[lane][term].re[SAMPLE_W-1:HALF_W]);
+        x_re_low[lane][term]  = low_half(sample[lane][term].re[HALF_W-1:0]);
+        x_im_high[lane][term] = high_half(sample[lane][term].im[SAMPLE_W-1:HALF_W]);
+        x_im_low[lane][term]  = low_half(sample[lane][term].im[HALF_W-1:0]);
+      end
+    end
+  end
+
+  half_sum_t re_high_r[LANES][TERMS];
+  half_sum_t re_low_r [LANES][TERMS];
+  half_sum_t im_high_r[LANES][TERMS];
+  half_sum_t im_low_r [LANES][TERMS];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int term = 0; term < TERMS; term++) begin
-        re_re_r[lane][term] <= coef[lane][term].re * sample[lane][term].re;
-        im_im_r[lane][term] <= coef[lane][term].im * sample[lane][term].im;
-        re_im_r[lane][term] <= coef[lane][term].re * sample[lane][term].im;
-        im_re_r[lane][term] <= coef[lane][term].im * sample[lane][term].re;
+        re_high_r[lane][term] <= coef_re[lane][term] * x_re_high[lane][term]
+            - coef_im[lane][term] * x_im_high[lane][term];
+        re_low_r[lane][term] <= coef_re[lane][term] * x_re_low[lane][term]
+            - coef_im[lane][term] * x_im_low[lane][term];
+        im_high_r[lane][term] <= coef_re[lane][term] * x_im_high[lane][term]
+            + coef_im[lane][term] * x_re_high[lane][term];
+        im_low_r[lane][term] <= coef_re[lane][term] * x_im_low[lane][term]
+            + coef_im[lane][term] * x_re_low[lane][term];
       end
     end
   end
@@ -104,8 +146,10 @@ module prt_tap_mac
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int term = 0; term < TERMS; term++) begin
-        part_re_r[lane][term] <= PART_W'(re_re_r[lane][term]) - PART_W'(im_im_r[lane][term]);
-        part_im_r[lane][term] <= PART_W'(re_im_r[lane][term]) + PART_W'(im_re_r[lane][term]);
+        part_re_r[lane][term] <= (PART_W'(re_high_r[lane][term]) <<< HALF_W)
+            + PART_W'(re_low_r[lane][term]);
+        part_im_r[lane][term] <= (PART_W'(im_high_r[lane][term]) <<< HALF_W)
+            + PART_W'(im_low_r[lane][term]);
       end
     end
   end
@@ -130,6 +174,11 @@ module prt_tap_mac
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (HALF_SUM_W + HALF_W == PART_W)
+    else $fatal(1, "half sums do not fill the complex part");
+  end
+
   a_coef_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_valid_r |-> !$isunknown(
       {active_w0_r, active_w1_r}
