@@ -49,3 +49,10 @@ ifeq ($(DESIGN_NAME),prt_coarse)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.45
 endif
+
+# The tree registers each of its 9,216 input bits, and the bank at one copy
+# has some 56,000 registers, so the clock tree latency at their inputs is more than
+# hold buffers can cover. Their ports are timed at a register's clock pin.
+ifneq ($(filter prt_tap_tree prt_taps_c1,$(DESIGN_NAME)),)
+export PORTS_AT_REGISTERS = 1
+endif
