@@ -69,6 +69,14 @@ for spec in "${units[@]}"; do
     || { echo "$unit: reference not written" | tee -a "$summary"; status=1; continue; }
 
   lib_list="$(printf "'%s', " "${libs[@]}")"
+
+  # A module without a reset, such as the adder tree, is compared from any
+  # power-up state
+  reset_lines="reset: {i_rst_n: 0}
+reset_cycles: 2"
+  if ! grep -q -E 'input +i_rst_n;' "$work/in/net.v"; then
+    reset_lines=""
+  fi
   cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -80,8 +88,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['i_clk']
-reset: {i_rst_n: 0}
-reset_cycles: 2
+$reset_lines
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQ_BUDGET:-900}
