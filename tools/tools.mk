@@ -18,13 +18,16 @@ PNR_TAPS  ?= prt_tap_mac prt_tap_prefetch prt_tap_tree prt_tap_shadow \
   prt_window prt_taps:COPIES=1
 PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress \
   prt_clutter prt_noise prt_group prt_amp prt_geom prt_host $(PNR_TAPS)
+
+# The tap bank at one copy took some 13 minutes of equivalence search
+EQ_BUDGET ?= 2400
 PNR_FLOW   = status=0; \
   bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS) || status=1; \
   for build in w m; do \
     PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
       bash tools/pnr.sh $(BUILD_DIR)/pnr/$$build $(PNR_UNITS) || status=1; \
     PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
-      PNR_DIR=$(BUILD_DIR)/pnr/$$build \
+      PNR_DIR=$(BUILD_DIR)/pnr/$$build EQ_BUDGET=$(EQ_BUDGET) \
       bash tools/eqcheck.sh $(BUILD_DIR)/eq/$$build $(PNR_UNITS) || status=1; \
   done; \
   exit $$status
