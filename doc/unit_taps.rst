@@ -365,10 +365,78 @@ Case           Contents                                                         
                first clock after it
 =============  ===============================================================  =======
 
-Synthesis of ``prt_top`` at full size, at the slow corner with the 2,604 ps
-clock, met timing by the synthesis estimate in both builds with the tap sums
-registered at the tree input (17 ps to spare in W, 66 ps in M), with adder
-tree levels as the latest paths. The unit alone was last synthesized before
-that register was added, and met by 16 ps in W and 1 ps in M. No layout has
-been run. The unit testbench written from this specification
-(``dv/unit/taps``) passed all its cases in both builds with seeds 1 and 2.
+Synthesis of ``prt_top`` at full size (``make synth``), at the slow corner
+with the 2,604 ps clock, met timing by the synthesis estimate in both builds
+(48 ps to spare in W, 56 ps in M), with adder tree levels as the latest
+paths. The unit testbench written from this specification
+(``dv/unit/taps``) passed all its cases in both builds with seeds 1 and 2,
+and again at one window copy (``unit_taps_c1_w``, ``unit_taps_c1_m``), where
+its sets occupy only slots 0 to 7.
+
+10 Layout
+=========
+
+The unit has some 1.1 million cells, so it is laid out at one window copy
+(``prt_taps`` with ``COPIES`` = 1, named ``prt_taps_c1``) and module by
+module. At one copy it holds one window copy with its two banks, eight taps
+with their prefetch buffers and MACs, the shadow and the adder tree. The
+broadcast from a window copy reaches eight prefetch buffers at every size,
+so this layout covers that fan-out. It does not cover the fan-out of the
+assembled word to four copies, nor the tap sums crossing a full bank to the
+tree input register.
+
+Every design is laid out from ``syn/config.mk`` and ``syn/prt_unit.sdc``,
+with the 2,604 ps clock at the slow (WC) and fast (BC) corners. The adder tree and the bank at one copy
+time their ports against the clock at one of their registers
+(``PORTS_AT_REGISTERS`` in ``syn/config.mk``). Against the clock pin, the
+clock tree latency (250 ps for the tree, 400 ps at one copy) shows as a hold
+violation at every input register, more than hold buffers can cover.
+
+The following table gives the results of ``make pnr`` (its list
+``PNR_TAPS``), whose synthesis, layout and equivalence steps were run one
+design at a time with the same scripts and settings. Cells are standard
+cells after synthesis and after layout, the latter without fill and tap
+cells, and slack is in ps from the routed layout with extracted parasitics.
+
+======================  =====  =========  =========  ===  ========  ========  =======  ========  =======
+Design                  Build  Synthesis  Layout     DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+======================  =====  =========  =========  ===  ========  ========  =======  ========  =======
+``prt_window``          W/M        7,597     40,482    0         0    +249.4    +30.6   +1022.5    +20.8
+``prt_tap_shadow``      W          8,826     18,814    0         0    +857.7    +44.5   +1278.6    +17.6
+``prt_tap_shadow``      M         29,692     70,950    0         0    +803.5    +83.0   +1284.1    +17.5
+``prt_tap_prefetch``    W         14,214     27,776    0         0    +940.4    +48.3   +1326.3    +17.8
+``prt_tap_prefetch``    M         14,232     26,555    0         0    +913.1    +30.4   +1319.6    +18.3
+``prt_tap_mac``         W         20,604     26,445    0         0    +166.5    +67.0    +945.1    +16.9
+``prt_tap_mac``         M         21,200     28,150    0         0    +183.4    +66.0    +956.2    +13.7
+``prt_tap_tree``        W/M       38,079     69,011    0         0    +105.0    +21.3   +1393.6    +15.7
+``prt_taps_c1``         W        306,114    444,974    0         0    +226.0    +47.8   +1132.4     +6.8
+``prt_taps_c1``         M        312,660    459,354    0         0    +155.0    +45.9   +1152.8     +2.3
+======================  =====  =========  =========  ===  ========  ========  =======  ========  =======
+
+At one copy the worst setup path at WC ends on a tap sum register of a MAC
+in W and on the third adder tree level in M. The worst hold paths at BC end
+on the write data pins of the window RAMs, which the broadcast register
+drives. Timing repair adds some 110,000 buffers at one copy, mostly for
+hold, where the 50 ps clock uncertainty of the unit constraints also
+applies.
+
+Each routed netlist was compared with a reference elaborated from the RTL by
+the equivalence check of ``make pnr``, from two clocks of reset (the adder
+tree, which has no reset, from any power-up state).
+
+The following table gives the results.
+
+======================  =====  ==============
+Design                  Build  Result
+======================  =====  ==============
+``prt_window``          W/M    Equivalent
+``prt_tap_shadow``      W      Equivalent
+``prt_tap_shadow``      M      Equivalent
+``prt_tap_prefetch``    W      Equivalent
+``prt_tap_prefetch``    M      Equivalent
+``prt_tap_mac``         W      Equivalent
+``prt_tap_mac``         M      Equivalent
+``prt_tap_tree``        W/M    Equivalent
+``prt_taps_c1``         W      Equivalent
+``prt_taps_c1``         M      Equivalent
+======================  =====  ==============
