@@ -26,8 +26,7 @@ module prt_tap_tree
   localparam int RE = 0;
   localparam int IM = 1;
 
-  // Node counts, with an odd node passed on alone, so the depth stays five
-  // levels whatever the number of inputs
+  // Node counts, so the depth stays five levels whatever the number of inputs
   localparam int L1_NODES = (INPUTS + 1) / 2;
   localparam int L2_NODES = (L1_NODES + 1) / 2;
   localparam int L3_NODES = (L2_NODES + 1) / 2;
@@ -51,50 +50,80 @@ module prt_tap_tree
   end
 
   // ===========================================================================
+  // Operands, padded with zero to an even count at each level
+  // ===========================================================================
+
+  tap_lanes_t [2*L1_NODES-1:0] l0_in;
+  logic signed [L1_W-1:0] l1_in[2*L2_NODES][LANES][PARTS];
+  logic signed [L2_W-1:0] l2_in[2*L3_NODES][LANES][PARTS];
+  logic signed [L3_W-1:0] l3_in[2*L4_NODES][LANES][PARTS];
+  logic signed [L4_W-1:0] l4_in[2][LANES][PARTS];
+
+  for (genvar node = 0; node < 2 * L1_NODES; node++) begin : g_l0_in
+    if (node < INPUTS) begin : g_node
+      assign l0_in[node] = taps_r[node];
+    end else begin : g_zero
+      assign l0_in[node] = '0;
+    end
+  end
+
+  for (genvar node = 0; node < 2 * L2_NODES; node++) begin : g_l1_in
+    if (node < L1_NODES) begin : g_node
+      assign l1_in[node] = l1_r[node];
+    end else begin : g_zero
+      assign l1_in[node] = '{default: '{default: '0}};
+    end
+  end
+
+  for (genvar node = 0; node < 2 * L3_NODES; node++) begin : g_l2_in
+    if (node < L2_NODES) begin : g_node
+      assign l2_in[node] = l2_r[node];
+    end else begin : g_zero
+      assign l2_in[node] = '{default: '{default: '0}};
+    end
+  end
+
+  for (genvar node = 0; node < 2 * L4_NODES; node++) begin : g_l3_in
+    if (node < L3_NODES) begin : g_node
+      assign l3_in[node] = l3_r[node];
+    end else begin : g_zero
+      assign l3_in[node] = '{default: '{default: '0}};
+    end
+  end
+
+  for (genvar node = 0; node < 2; node++) begin : g_l4_in
+    if (node < L4_NODES) begin : g_node
+      assign l4_in[node] = l4_r[node];
+    end else begin : g_zero
+      assign l4_in[node] = '{default: '{default: '0}};
+    end
+  end
+
+  // ===========================================================================
   // Levels
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int node = 0; node < INPUTS / 2; node++) begin
-        l1_r[node][lane][RE] <= L1_W'(taps_r[2*node][lane].re) + L1_W'(taps_r[2*node+1][lane].re);
-        l1_r[node][lane][IM] <= L1_W'(taps_r[2*node][lane].im) + L1_W'(taps_r[2*node+1][lane].im);
-      end
-      if (INPUTS % 2 == 1) begin
-        l1_r[L1_NODES-1][lane][RE] <= L1_W'(taps_r[INPUTS-1][lane].re);
-        l1_r[L1_NODES-1][lane][IM] <= L1_W'(taps_r[INPUTS-1][lane].im);
+      for (int node = 0; node < L1_NODES; node++) begin
+        l1_r[node][lane][RE] <= L1_W'(l0_in[2*node][lane].re) + L1_W'(l0_in[2*node+1][lane].re);
+        l1_r[node][lane][IM] <= L1_W'(l0_in[2*node][lane].im) + L1_W'(l0_in[2*node+1][lane].im);
       end
 
       for (int part = 0; part < PARTS; part++) begin
-        for (int node = 0; node < L1_NODES / 2; node++) begin
-          l2_r[node][lane][part] <= L2_W'(l1_r[2*node][lane][part])
-              + L2_W'(l1_r[2*node+1][lane][part]);
+        for (int node = 0; node < L2_NODES; node++) begin
+          l2_r[node][lane][part] <= L2_W'(l1_in[2*node][lane][part])
+              + L2_W'(l1_in[2*node+1][lane][part]);
         end
-        if (L1_NODES % 2 == 1) begin
-          l2_r[L2_NODES-1][lane][part] <= L2_W'(l1_r[L1_NODES-1][lane][part]);
+        for (int node = 0; node < L3_NODES; node++) begin
+          l3_r[node][lane][part] <= L3_W'(l2_in[2*node][lane][part])
+              + L3_W'(l2_in[2*node+1][lane][part]);
         end
-
-        for (int node = 0; node < L2_NODES / 2; node++) begin
-          l3_r[node][lane][part] <= L3_W'(l2_r[2*node][lane][part])
-              + L3_W'(l2_r[2*node+1][lane][part]);
+        for (int node = 0; node < L4_NODES; node++) begin
+          l4_r[node][lane][part] <= L4_W'(l3_in[2*node][lane][part])
+              + L4_W'(l3_in[2*node+1][lane][part]);
         end
-        if (L2_NODES % 2 == 1) begin
-          l3_r[L3_NODES-1][lane][part] <= L3_W'(l2_r[L2_NODES-1][lane][part]);
-        end
-
-        for (int node = 0; node < L3_NODES / 2; node++) begin
-          l4_r[node][lane][part] <= L4_W'(l3_r[2*node][lane][part])
-              + L4_W'(l3_r[2*node+1][lane][part]);
-        end
-        if (L3_NODES % 2 == 1) begin
-          l4_r[L4_NODES-1][lane][part] <= L4_W'(l3_r[L3_NODES-1][lane][part]);
-        end
-
-        if (L4_NODES == 2) begin
-          l5_r[lane][part] <= L5_W'(l4_r[0][lane][part]) + L5_W'(l4_r[L4_NODES-1][lane][part]);
-        end else begin
-          l5_r[lane][part] <= L5_W'(l4_r[0][lane][part]);
-        end
+        l5_r[lane][part] <= L5_W'(l4_in[0][lane][part]) + L5_W'(l4_in[1][lane][part]);
       end
     end
   end
