@@ -360,8 +360,8 @@ module prt_taps
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The read point must see a word broadcast at d = 0, and the largest lag
-  // must fit the banks
+  // The copies must be in range, the read point must see a word broadcast at
+  // d = 0, and the largest lag must fit the banks
   initial begin
     assert (COPIES >= 1 && COPIES <= MAX_COPIES)
     else $fatal(1, "window copies out of range");
