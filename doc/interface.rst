@@ -101,13 +101,21 @@ reset in mid-pulse never replays old samples.
 ----------------
 
 The AXI4-Lite subordinate has one write and one read in progress at most. A
-write address and write data may arrive in either order; the write takes
-effect in the clock after both have been accepted, and the response follows.
-A read is answered in the clock after its address is accepted. When a read and
-a write of the same register are accepted in the same clock, the read returns
-the value before the write. ``*_prot`` is ignored and ``wstrb`` applies per
-byte. An access to an address outside the map returns SLVERR, and a read of it
-returns zero. A write to a read-only register is ignored and returns OKAY.
+write address and write data may arrive in either order. ``*_prot`` is ignored
+and ``wstrb`` applies per byte. An access to an address outside the map
+returns SLVERR, and a read of it returns zero. A write to a read-only register
+is ignored and returns OKAY.
+
+A read returns the state of the clock in which its address is accepted, and
+``rvalid`` is high from the next clock. A write takes effect at the end of the
+clock before its ``bvalid`` goes high. Let n be the clock of the later of the
+AW and W handshakes. ``bvalid`` is high from clock n + 2, or from clock k + 2
+when the B handshake of the previous write comes in a clock k after n. A read
+of the written register accepted before the first clock of that ``bvalid``
+returns the old value, and one accepted in that clock or later returns the new
+value. A read accepted in the same clock as the write handshake, or in the
+clock after it, therefore returns the old value. Counter and ``IRQ_STATUS``
+clears and the ``DESC_RESULT`` of a doorbell follow the same rule.
 
 3.2 Register map
 ----------------
@@ -168,25 +176,29 @@ fields take effect in the clock after the write.
 
 The following table gives the fields of ``STATUS``.
 
-=====  ===============  =========================================================
+=====  ===============  ======================================================================
 Bit    Field            Meaning
-=====  ===============  =========================================================
+=====  ===============  ======================================================================
 0      ``RUNNING``      Enabled and issuing pulses
 1      ``SCENE_VALID``  A scene is active
 2      ``PENDING``      A validated scene waits for a CPI boundary
 3      ``FETCHING``     A descriptor fetch is in progress
 4      ``BANK``         Bank of the active scene
-5      ``IDLE``         Disabled, nothing in flight
+5      ``IDLE``         Disabled or without a scene, nothing in flight
 6      ``LOCK_LOST``    The flywheel stopped after missing triggers, cleared by the next pulse
-7      ``BANK_FREE``    The inactive bank may be loaded
-=====  ===============  =========================================================
+7      ``BANK_FREE``    No fetch running, no scene pending and the old bank no longer in use
+=====  ===============  ======================================================================
+
+No scene is valid from reset until the first scene is activated. In that time
+``FETCHING`` is 1 while a fetch runs, ``BANK_FREE`` is 1 while none runs,
+``IDLE`` is 1, and every other bit is 0 whatever ``CTRL.ENABLE`` holds.
 
 3.5 Interrupts
 --------------
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
-set. A status bit set by an event and cleared by a write in the same clock
-stays set.
+set. A status bit set by an event in the clock in which a clearing write
+takes effect stays set.
 
 =====  ====================  =================================================
 Bit    Name                  Set when
@@ -203,8 +215,8 @@ Bit    Name                  Set when
 ------------
 
 Every counter is 32 bits and saturates at all ones. A write of any value to a
-counter clears it, and an event in the same clock as the clear is lost. The
-index i is ``counter_e`` of ``prt_pkg``.
+counter clears it, and an event in the clock in which that write takes effect
+is lost. The index i is ``counter_e`` of ``prt_pkg``.
 
 ===  ====================  ==================================================
 i    Name                  Counts
@@ -266,8 +278,14 @@ One record is written per CPI, when the CPI's last receive window has left
 the output, or when the block drains after a disable or a loss of lock. It is
 driven on ``o_record`` with a one-clock ``o_record_valid`` and kept in
 ``RECORD[0..7]`` (``status_rec_t`` packed, bit 0 of the struct in bit 0 of
-word 0). A read of ``RECORD[0]`` takes a snapshot of the whole record, and
-``RECORD[1..7]`` read from that snapshot, so a record is never read torn.
+word 0). A read of ``RECORD[0]`` takes a snapshot of the whole record in the
+clock in which its address is accepted, and ``RECORD[1..7]`` read from that
+snapshot until the next ``RECORD[0]`` read, so the eight words always come
+from one record. A ``RECORD[0]`` read accepted in the clock of
+``o_record_valid`` or earlier snapshots the previous record (zero after
+reset), and one accepted in the next clock or later snapshots the new record.
+``IRQ_STATUS.RECORD`` and the ``CPIS`` counter change in that next clock as
+well. A read made in response to the interrupt therefore sees the new record.
 
 The following table gives the fields, from the most significant.
 
@@ -467,8 +485,14 @@ first pulse, a CPI-first pulse, and accepts the first trigger only when that
 set is ready, no pulse is in flight and the window memory holds only zeros.
 Triggers before that are ignored and not logged. When ``ENABLE`` is cleared no
 further pulse is issued, pulses in flight finish, and then every queued set,
-tag and shadow coefficient is flushed. Pulse numbers and CPI numbers continue
-across a disable.
+tag and shadow coefficient is flushed.
+
+Pulse and CPI numbers are 16 bits and wrap. The first pulse after reset is
+pulse 0 of CPI 0, also when the block was enabled and disabled again before
+it. The first pulse after a disable and a new enable, or after a loss of lock,
+is CPI-first. Its pulse number is one above that of the last pulse issued, and
+its CPI number is one above that pulse's CPI number, whether that CPI was
+complete or broken.
 
 5.3 Echo timing
 ---------------

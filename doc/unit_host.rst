@@ -123,10 +123,10 @@ Register              Rule
 ``LOG_DATA_HI``       Pulse, code and bit 31 set for the oldest entry, 0 when empty, a read removes it
 ====================  ===========================================================================
 
-A read and a write accepted at the same edge are independent, and the read
-returns the value before the write. An event and a clear of the same
-``IRQ_STATUS`` bit in one clock leave the bit set. An event and a clear of the
-same counter in one clock leave it zero. A new record in the clock of a
+A read accepted at or before the edge at which a write takes effect returns
+the value before the write. An event and a clear of the same ``IRQ_STATUS``
+bit in one clock leave the bit set. An event and a clear of the same counter
+in one clock leave it zero. A new record in the clock of a
 ``RECORD[0]`` read is stored after the read, so the snapshot holds the old
 record.
 

@@ -146,17 +146,17 @@ strobe is ``late`` clocks after its reference.
 6.1 Numbers
 -----------
 
-Pulse numbers count the pulses issued, from 0 after reset, in 16 bits with
-wrap. CPI numbers start at 0 after reset, 16 bits with wrap. Each pulse has an
-index within its CPI. The pulse after a pulse of index i is CPI-first when
+Pulse numbers count the pulses issued. Each pulse also has a CPI number and
+an index within its CPI. The pulse after a pulse of index i is CPI-first when
 i + 1 ≥ ``cpi_len`` of the earlier pulse's bank, and then takes the next CPI
-number and index 0. A ``cpi_len`` of 0 acts as 1.
+number and index 0. A ``cpi_len`` of 0 acts as 1. The width of the numbers
+and their values after reset, a disable and a loss of lock are given in the
+Interface specification, section 5.2.
 
-The first pulse after reset is pulse 0 of CPI 0. The first pulse after a
-disable or a loss of lock is CPI-first, its pulse number follows the last
-pulse issued, and its CPI number is one above that pulse's. A set that was
-computed but never issued is flushed, and its pulse number is used again by
-the next compute command.
+The priming command (section 7.1) takes its numbers from the last pulse
+issued, which the unit holds from each pulse strobe. A set that was computed
+but never issued is flushed, so its numbers are used again by the priming
+command.
 
 6.2 Compute command
 -------------------
