@@ -15,6 +15,7 @@ root="$(pwd)"
 synth="${SYNTH_DIR:-build/synth}"
 pnr="${PNR_DIR:-build/pnr}"
 build="${PNR_BUILD:-w}"
+source tools/top_spec.sh
 
 lib_dir="${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7/lib/NLDM"
 libs=()
@@ -29,16 +30,22 @@ summary="$out/summary.txt"
 : > "$summary"
 
 status=0
-for unit in "${units[@]}"; do
+for spec in "${units[@]}"; do
+  top_spec "$spec"
+  top="$spec_top"
+  unit="$spec_name"
   name="$build"
   params=()
+  for param in "${spec_params[@]}"; do
+    params+=(-G "$param")
+  done
   if [ ! -d "$synth/$name/$unit" ]; then
     if [ "$build" != w ]; then
       continue
     fi
     name=wm
   elif [ "$build" = m ]; then
-    params=(-G BUILD=1)
+    params+=(-G BUILD=1)
   fi
   routed="$pnr/$unit/results/asap7/$unit/base/6_final.v"
   if [ ! -f "$routed" ]; then
@@ -57,24 +64,31 @@ for unit in "${units[@]}"; do
   for lib in "${libs[@]}"; do
     lib_args+=(--lib "$lib")
   done
-  gatesyn ref --top "$unit" "${params[@]}" "${lib_args[@]}" -o "$work/in/ref.v" \
+  gatesyn ref --top "$top" "${params[@]}" "${lib_args[@]}" -o "$work/in/ref.v" \
     --findings "$work/in/findings.txt" -f "$out/files.f" > "$work/ref.log" 2>&1 \
     || { echo "$unit: reference not written" | tee -a "$summary"; status=1; continue; }
 
   lib_list="$(printf "'%s', " "${libs[@]}")"
+
+  # A module without a reset, such as the adder tree, is compared from any
+  # power-up state
+  reset_lines="reset: {i_rst_n: 0}
+reset_cycles: 2"
+  if ! grep -q -E 'input +i_rst_n;' "$work/in/net.v"; then
+    reset_lines=""
+  fi
   cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
+verilog_design1_top: '$top'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['i_clk']
-reset: {i_rst_n: 0}
-reset_cycles: 2
+$reset_lines
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQ_BUDGET:-900}
