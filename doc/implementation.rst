@@ -85,8 +85,8 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_ingress``  M         16,036      2,443.3       5,040           +1
 ``prt_coarse``   W         10,646     92,300.0       1,710         +307
 ``prt_coarse``   M         10,646     92,300.0       1,710         +307
-``prt_taps``     W      1,159,019    263,566.9     211,201           -1
-``prt_taps``     M      1,185,637    267,811.7     227,905          +99
+``prt_taps``     W      1,182,970    266,265.6     204,033         +113
+``prt_taps``     M      1,209,210    269,781.3     220,737          +84
 ``prt_agc``      W         28,425      4,201.8       5,433          +16
 ``prt_agc``      M         28,425      4,201.8       5,433          +16
 ``prt_clutter``  W         12,059     12,707.1       1,860          +15
@@ -96,22 +96,19 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_status``   W/M       11,301      1,655.9       2,821           +1
 ``prt_geom``     W         40,453     10,888.4      11,482          +48
 ``prt_geom``     M         40,453     10,888.4      11,482          +48
-``prt_amp``      W         45,567      6,828.9       9,292           +6
-``prt_amp``      M         75,845     11,877.3      18,132           +5
+``prt_amp``      W         50,670      7,596.0      10,038           +8
+``prt_amp``      M         80,948     12,662.6      18,873           +1
 ``prt_group``    W         39,182      8,645.7       7,576           +3
 ``prt_group``    M        130,809     25,091.5      24,402          +11
 ``prt_host``     W         68,181     46,042.9      16,874          +17
 ``prt_host``     M         68,101     46,046.1      16,874          +13
-``prt_top``      W      1,432,861    449,697.7     273,168         +116
-``prt_top``      M      1,646,912    484,655.2     322,554          +63
+``prt_top``      W      1,469,346    454,107.5     266,742           -6
+``prt_top``      M      1,682,975    488,190.5     316,128          +41
 ===============  =====  =========  ===========  ==========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``).
-The tap bank holds 81% of the cells and 211,201 of the 273,168 registers of
-build W. Synthesized alone, ``prt_taps`` W misses the estimate by 1 ps on
-its adder tree (``u_tree.l3_r`` to ``u_tree.l4_r``), so this ``make synth``
-run fails. The same tree meets the estimate within ``prt_top`` W. The run
-took 12 minutes on six cores.
+The tap bank holds 81% of the cells and 204,033 of the 266,742 registers of
+build W. The run took 8 minutes on six cores.
 
 4 Paths that missed the clock
 =============================
@@ -125,21 +122,25 @@ The following table lists the paths and the slack before and after.
 =========  =====  ==========================================  ==========  ==========  ==============================================
 Top        Build  Path                                        Before      After       Change
 =========  =====  ==========================================  ==========  ==========  ==============================================
-prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     +116 ps     Register at the tree input, read point one
+prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     -6 ps       Register at the tree input, read point one
                                                                                       clock earlier, same ``LAT_TAPS``
-prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +63 ps      One select copy per channel and weight
-prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +5 ps       Path read data registered first
+prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +41 ps      One select copy per channel and weight
+prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +1 ps       Path read data registered first
 =========  =====  ==========================================  ==========  ==========  ==============================================
 
 Build M of ``prt_amp`` also missed setup at WC by 7.3 ps in layout before
-that change. Laid out again, it closes at +181.4 ps. No other path missed
-in layout, and no RTL was changed for timing in the runs of section 5.
+that change. Laid out again on the present RTL, with its normalized
+amplitude products, it closes at +34.5 ps. No other path missed in
+layout, and no RTL was changed for timing in the runs of section 5.
 The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
 builds) and the smallest hold slack at BC that of ``prt_clutter`` W
 (+7.4 ps).
 
-The miss of ``prt_taps`` W synthesized alone (section 3) has not been
-fixed in the RTL.
+In the run of section 3, ``prt_top`` W misses the estimate by 6 ps on the
+adder tree of the tap bank (``u_taps.u_tree.l1_r`` to
+``u_taps.u_tree.l2_r``), so ``make synth`` fails. The tap bank synthesized
+alone meets it with 113 ps to spare. This path has not been fixed in the
+RTL.
 
 Before layout the synthesis timer also reports paths with unbuffered nets
 (``failing.txt`` of ``make synth``). Their slack is pessimistic where
@@ -180,7 +181,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``     60,810      0         0     +209.9      +82.4    +1045.8      +15.3
-``prt_amp``       70,890      0         0     +223.6      +84.7     +987.4      +17.5
+``prt_amp``       76,927      0         0     +253.3      +81.4     +994.7      +15.0
 ``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
 ``prt_host``     159,067      0         0      +27.8      +93.2     +481.2      +15.8
 ===============  =======  =====  ========  =========  =========  =========  =========
@@ -199,7 +200,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``    189,688      0         0     +242.4      +80.6    +1015.2      +15.8
-``prt_amp``      122,254      0         0     +181.4      +82.6     +977.5      +14.8
+``prt_amp``      128,330      0         0      +34.5      +84.5     +893.8      +14.0
 ``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
 ``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
 ===============  =======  =====  ========  =========  =========  =========  =========
