@@ -59,6 +59,10 @@ False path                 from port      ``i_trigger`` (asynchronous, enters
 False path                 from port      ``i_rst_n``, synthesis only (the
                                           reset is unbuffered before
                                           placement)
+Port delay reference       register       ``prt_tap_tree`` and
+                           clock pin      ``prt_taps_c1``, whose clock tree
+                                          latency exceeds what hold repair
+                                          covers (``PORTS_AT_REGISTERS``)
 =========================  =============  ====================================
 
 The constraints that layout writes with each routed unit were checked port
