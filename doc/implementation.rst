@@ -19,8 +19,10 @@ slow (WC) and fast (BC) corners together. Each routed netlist is then
 proved equivalent to its RTL.
 
 The full design is far past 40,000 cells, so layout is done unit by unit.
-Every unit is taken whole from one configuration (``syn/config.mk``) and
-one unit constraint file (``syn/prt_unit.sdc``). The commands behind each
+Every unit but the tap bank is taken whole. The tap bank is laid out at one
+window copy of four (``prt_taps`` with ``COPIES`` = 1) and module by module.
+Every design comes from one configuration (``syn/config.mk``) and one unit
+constraint file (``syn/prt_unit.sdc``). The commands behind each
 step are listed in the tool notes in ``tools/``.
 
 The following table gives the make targets and what each one measures.
@@ -32,9 +34,11 @@ Target             Measures
                    ``prt_top``, builds W and M
 ``make pnr``       Routed nets, router DRC count, setup and hold slack at
                    WC and BC, and equivalence of the routed netlist, for the
-                   units in ``PNR_UNITS``
-``make gate``      Timing unit smoke test on its synthesized netlist,
-                   started from X
+                   units in ``PNR_UNITS`` and the tap bank designs in
+                   ``PNR_TAPS``
+``make gate``      Timing unit smoke test on its synthesized netlist, and a
+                   top-level test and X check of the synthesized top of
+                   each build
 =================  ==========================================================
 
 2 Constraints
@@ -179,7 +183,6 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_timing``     2,945      0         0     +444.4      +31.0    +1074.4      +19.2
 ``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
 ``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_taps``          --     --        --         --         --         --         --
 ``prt_status``    18,663      0         0     +241.5      +42.8     +994.4      +18.8
 ``prt_ingress``   32,358      0         0     +150.3      +48.9     +937.9      +12.3
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
@@ -199,7 +202,6 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ===============  =======  =====  ========  =========  =========  =========  =========
 ``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
 ``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_taps``          --     --        --         --         --         --         --
 ``prt_ingress``   32,274      0         0     +107.3      +71.4     +920.1      +16.8
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
@@ -209,8 +211,17 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
 ===============  =======  =====  ========  =========  =========  =========  =========
 
-The rows of ``prt_taps`` are left for its own layout run, which is not
-part of this report.
+The tap bank is laid out at one window copy (``prt_taps_c1``, one window
+copy with its two banks, eight taps with their prefetch buffers and MACs,
+the shadow and the adder tree) and module by module (``prt_window``,
+``prt_tap_prefetch``, ``prt_tap_mac``, ``prt_tap_tree`` and
+``prt_tap_shadow``), in both builds where the module has a ``BUILD``
+parameter. Every one of these layouts has every net routed, no router DRC
+violation and no negative setup or hold slack at WC and BC, and every routed
+netlist is equivalent to its RTL. Their figures are given in the Tap bank
+specification, section 10. The smallest margins are +105.0 ps of WC setup
+(the adder tree) and +2.3 ps of BC hold (``prt_taps_c1`` M). The full-size
+tap bank, with four window copies, was not laid out.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -233,7 +244,6 @@ Unit             Build  Result
 ``prt_timing``   W/M    Equivalent
 ``prt_agc``      W      Equivalent
 ``prt_coarse``   W      Equivalent
-``prt_taps``     W      --
 ``prt_status``   W/M    Equivalent
 ``prt_ingress``  W      Equivalent
 ``prt_clutter``  W      Equivalent
@@ -244,7 +254,6 @@ Unit             Build  Result
 ``prt_host``     W      Equivalent
 ``prt_agc``      M      Equivalent
 ``prt_coarse``   M      Equivalent
-``prt_taps``     M      --
 ``prt_ingress``  M      Equivalent
 ``prt_clutter``  M      Equivalent
 ``prt_noise``    M      Equivalent
@@ -257,12 +266,39 @@ Unit             Build  Result
 7 Gate-level check
 ==================
 
-The synthesized netlist of ``prt_timing`` runs the unit smoke test
-(``dv/unit/timing/tb_timing.sv``) in the simulator with the ASAP7 cell
-models, without specify blocks, and every register starting at X. A bound
-checker (``dv/gate/prt_timing_xcheck.sv``) asserts that every control
-output is known from the first clock after reset. ``make gate`` passed
-all 77 checks of the smoke test with no assertion failure.
+The synthesized netlists run in the simulator with the ASAP7 cell models,
+without specify blocks, and with the RAM macro models of ``rtl/macros/``.
+``prt_timing`` runs its smoke test (``dv/unit/timing/tb_timing.sv``) with
+the bound checker ``dv/gate/prt_timing_xcheck.sv``, which asserts that every
+control output is known from the first clock after reset.
+
+The full-size ``prt_top`` of each build runs two checks. First, the C++
+harness is built against the netlist with ``PRT_GATE`` (Verification notes,
+section 5) and runs ``coarse_d0`` from random register values: a scene is
+loaded over AXI4, four pulses are played, and every output clock is compared
+bit-true with the model. Second, ``dv/gate/tb_top_xcheck.sv`` runs in four
+states with every register and RAM word at X. It holds reset for eight
+clocks with the inputs idle, reads the ID register in the first clock after
+reset, and for 400 clocks asserts that the AXI4-Lite readies and response
+valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
+and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
+outputs held low in reset are low.
+
+The following table gives the results of ``make gate``.
+
+==========================  ==============  ==============
+Check                       W               M
+==========================  ==============  ==============
+Top netlist cells           1,443,601       1,647,624
+Harness build               117 s           160 s
+``coarse_d0``, 33,147       Pass, 194 s     Pass, 194 s
+clocks
+X check, 407 clocks         Pass, 39 s      Pass, 41 s
+==========================  ==============  ==============
+
+The timing unit smoke test passed with no assertion failure. The whole
+target took 22 minutes, and its largest process (the harness build of M)
+needed 12.3 GB of memory.
 
 8 Not run
 =========
@@ -270,7 +306,7 @@ all 77 checks of the smoke test with no assertion failure.
 The following were not run, and each stands as an open item:
 
 - ``make pnr`` as one call (section 5 lists how the same scripts were run);
-- layout and equivalence of ``prt_taps``, which this report leaves open,
-  and layout of the whole top;
+- layout of the full-size tap bank and of the whole top;
 - any DRC other than the router's own count, and LVS;
-- the gate-level test at the top.
+- top-level tests other than ``coarse_d0`` on the top netlists, and an X
+  check with scene traffic.
