@@ -1,5 +1,5 @@
 // =============================================================================
-// flywheel_props.sv : flywheel strobe progress and compute command count
+// flywheel_props.sv : flywheel progress, command count and flush order
 // =============================================================================
 
 module prt_flywheel_props
@@ -14,6 +14,7 @@ module prt_flywheel_props
     input logic       [1:0] state_r,
     input logic             strobe,
     input pulse_cmd_t       o_compute_cmd,
+    input logic             i_scene_busy,
     input logic             o_flush
 );
 
@@ -62,6 +63,31 @@ module prt_flywheel_props
   end
 
   // ===========================================================================
+  // Compute command outstanding
+  // ===========================================================================
+
+  // A set is outstanding from its command until busy, seen high in a later
+  // clock, is low again
+  logic set_out_r;
+  logic busy_seen_r;
+  logic outstanding;
+
+  assign outstanding = o_compute_cmd.valid || (set_out_r && !(busy_seen_r && !i_scene_busy));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_out_r   <= 1'b0;
+      busy_seen_r <= 1'b0;
+    end else if (o_compute_cmd.valid) begin
+      set_out_r   <= 1'b1;
+      busy_seen_r <= 1'b0;
+    end else begin
+      set_out_r   <= outstanding;
+      busy_seen_r <= busy_seen_r || i_scene_busy;
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -69,6 +95,7 @@ module prt_flywheel_props
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       a_one_command_per_pulse : assert (commands_r <= 2'd1);
+      a_no_flush_outstanding : assert (!(o_flush && outstanding));
       c_command_then_strobe : cover (strobe && (commands_r == 2'd1) && (state_r == RUN));
 `ifdef FV_PROGRESS
       a_strobe_in_time : assert (!locked || (gap_r <= limit));
@@ -79,6 +106,9 @@ module prt_flywheel_props
 `else
   a_one_command_per_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commands_r <= 2'd1);
+
+  a_no_flush_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !outstanding);
 
   a_strobe_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked |-> gap_r <= limit);

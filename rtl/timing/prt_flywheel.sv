@@ -207,8 +207,14 @@ module prt_flywheel
 
   assign strobe = accept || flywheel;
 
+  // A set is open from its command until busy has been seen high after it.
+  // The drain ends only with no set open, so it does not rely on how soon the
+  // scene path raises busy after a command.
+  logic set_open_r;
+
   assign drain_done = (state_r == ST_DRAIN) && (gate_wait_r == '0) && (tag_wait_r == '0) &&
-                      !o_gate_cmd.valid && i_coarse_idle && i_window_clear && !i_scene_busy;
+                      !o_gate_cmd.valid && i_coarse_idle && i_window_clear && !i_scene_busy &&
+                      !set_open_r;
 
   // ===========================================================================
   // Flywheel state
@@ -353,6 +359,16 @@ module prt_flywheel
     compute_info.cpi_first = request_num.cpi_first;
     compute_info.bank = swap ? !i_scene_bank : i_scene_bank;
     compute_info.scene_first = swap || activated_r || i_scene_activated;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_open_r <= 1'b0;
+    end else if (compute_fire || (cmd_state_r == CMD_ISSUED)) begin
+      set_open_r <= 1'b1;
+    end else if (i_scene_busy) begin
+      set_open_r <= 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -526,7 +542,9 @@ module prt_flywheel
     fault_report.valid = fault_log.valid;
   end
 
-  // Trigger faults take the clock; a glitch waits at most one clock
+  // Trigger faults take the clock, and a held glitch goes out in the first
+  // clock without one. Two fault clocks in a row at most, and glitches at
+  // least two clocks apart, so one held entry is enough.
   always_comb begin
     glitch_out   = 1'b0;
     glitch_width = i_glitch_width;
@@ -636,6 +654,27 @@ module prt_flywheel
     end
   end
 
+  // Set of the last command outstanding until busy, seen high after it, is low
+  logic set_out_r;
+  logic busy_seen_r;
+  logic set_outstanding;
+
+  assign set_outstanding = o_compute_cmd.valid ||
+                           (set_out_r && !(busy_seen_r && !i_scene_busy));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_out_r   <= 1'b0;
+      busy_seen_r <= 1'b0;
+    end else if (o_compute_cmd.valid) begin
+      set_out_r   <= 1'b1;
+      busy_seen_r <= 1'b0;
+    end else begin
+      set_out_r   <= set_outstanding;
+      busy_seen_r <= busy_seen_r || i_scene_busy;
+    end
+  end
+
   a_compute_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_compute_cmd.valid |-> !i_scene_busy);
 
@@ -662,6 +701,9 @@ module prt_flywheel
     @(posedge i_clk) disable iff (!i_rst_n)
     o_flush |-> !o_gate_cmd.valid && !o_compute_cmd.valid
   );
+
+  a_no_flush_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !set_outstanding);
 
   a_swap_cpi_first :
   assert property (
