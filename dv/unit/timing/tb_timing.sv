@@ -101,6 +101,7 @@ module tb_timing
   int failed;
   int counts[COUNTERS];
   int reports;
+  int flush_busy;
   event_t seen[$];
   event_t expected[$];
 
@@ -163,6 +164,7 @@ module tb_timing
         counts[i] += int'(count[i]);
       end
       reports += int'(report.valid);
+      flush_busy += int'(flush && scene_busy);
     end
   end
 
@@ -195,6 +197,49 @@ module tb_timing
       $display("FAIL: %s", what);
     end
   endfunction
+
+  // ===========================================================================
+  // Compare
+  // ===========================================================================
+
+  task automatic compare_events();
+    check(seen.size() == expected.size(), $sformatf(
+          "%0d events seen, %0d expected", seen.size(), expected.size()));
+    foreach (expected[i]) begin
+      bit found;
+      found = 0;
+      foreach (seen[j]) begin
+        if (seen[j] == expected[i]) found = 1;
+      end
+      check(found, $sformatf(
+            "expected kind %0d at %0d pulse %0d cpi %0d flags %0d code %0d info %0d",
+            expected[i].kind,
+            expected[i].clock,
+            expected[i].pulse,
+            expected[i].cpi,
+            expected[i].flags,
+            expected[i].code,
+            expected[i].info
+            ));
+    end
+    foreach (seen[j]) begin
+      bit found;
+      found = 0;
+      foreach (expected[i]) begin
+        if (seen[j] == expected[i]) found = 1;
+      end
+      check(found, $sformatf(
+            "unexpected kind %0d at %0d pulse %0d cpi %0d flags %0d code %0d info %0d",
+            seen[j].kind,
+            seen[j].clock,
+            seen[j].pulse,
+            seen[j].cpi,
+            seen[j].flags,
+            seen[j].code,
+            seen[j].info
+            ));
+    end
+  endtask
 
   // ===========================================================================
   // Stimulus
@@ -231,6 +276,7 @@ module tb_timing
   int disable_at;
   int flush_at;
   int enable_at;
+  int lost_at;
 
   initial begin
     rst_n = 1'b0;
@@ -396,46 +442,7 @@ module tb_timing
     expect_compute(reference + DECIDE_AFTER + 1, 11, 4, F_BANK1);
     wait_clock(reference + 200);
 
-    // =========================================================================
-    // Compare
-    // =========================================================================
-
-    check(seen.size() == expected.size(), $sformatf(
-          "%0d events seen, %0d expected", seen.size(), expected.size()));
-    foreach (expected[i]) begin
-      bit found;
-      found = 0;
-      foreach (seen[j]) begin
-        if (seen[j] == expected[i]) found = 1;
-      end
-      check(found, $sformatf(
-            "expected kind %0d at %0d pulse %0d cpi %0d flags %0d code %0d info %0d",
-            expected[i].kind,
-            expected[i].clock,
-            expected[i].pulse,
-            expected[i].cpi,
-            expected[i].flags,
-            expected[i].code,
-            expected[i].info
-            ));
-    end
-    foreach (seen[j]) begin
-      bit found;
-      found = 0;
-      foreach (expected[i]) begin
-        if (seen[j] == expected[i]) found = 1;
-      end
-      check(found, $sformatf(
-            "unexpected kind %0d at %0d pulse %0d cpi %0d flags %0d code %0d info %0d",
-            seen[j].kind,
-            seen[j].clock,
-            seen[j].pulse,
-            seen[j].cpi,
-            seen[j].flags,
-            seen[j].code,
-            seen[j].info
-            ));
-    end
+    compare_events();
 
     check(counts[CNT_PULSES] == 11, $sformatf("pulses %0d", counts[CNT_PULSES]));
     check(counts[CNT_TRIGGERS] == 8, $sformatf("triggers %0d", counts[CNT_TRIGGERS]));
@@ -446,6 +453,96 @@ module tb_timing
     check(counts[CNT_LATE] == 1, $sformatf("late %0d", counts[CNT_LATE]));
     check(counts[CNT_LOCK_LOST] == 1, $sformatf("lock lost %0d", counts[CNT_LOCK_LOST]));
     check(reports == 6 + int'(GLITCH_LEN > GLITCH_WIDTH), $sformatf("reports %0d", reports));
+
+    check(flush_busy == 0, "no flush while the scene path is busy");
+
+    // =========================================================================
+    // Fault clocks and drains
+    // =========================================================================
+
+    seen.delete();
+    expected.delete();
+    counts = '{default: 0};
+    reports = 0;
+
+    // Pulse 11 is missed. A trigger one clock after its window is LATE, and a
+    // one-clock glitch detected with the MISSING decision waits behind both
+    // trigger faults.
+    decide = reference + PRI + LATE + DECIDE_AFTER;
+    expect_log(decide + 1, LOG_MISSING, 11, 0);
+    expect_compute(decide + 1, 12, 4, F_BANK1);
+    expect_gate(reference + PRI, 11, 4, F_BANK1);
+    pulse_trigger(decide - 9, GLITCH_LEN);
+    expect_log(decide + 2, LOG_LATE, 11, 1);
+    pulse_trigger(decide - 4, 1);
+    expect_log(decide + 3, LOG_GLITCH, 11, 1);
+
+    // Pulse 12 missed, then loss of lock. The scene path is held busy over the
+    // flush, so the re-prime waits, and enable falls in the clock in which
+    // busy does.
+    reference += 2 * PRI;
+    decide = reference + LATE + DECIDE_AFTER;
+    expect_log(decide + 1, LOG_MISSING, 12, 0);
+    expect_compute(decide + 1, 13, 4, F_BANK1);
+    expect_gate(reference, 12, 4, F_BANK1);
+
+    lost_at = reference + PRI + LATE + DECIDE_AFTER;
+    expect_log(lost_at + 1, LOG_LOCK_LOST, 12, MISSING_LIMIT);
+    expect_event(EV_FLUSH, lost_at + 2, 0, 0, 0, 0, 0);
+    hold_from = lost_at + 2;
+    hold_to   = lost_at + 12;
+    wait_clock(hold_to);
+    ctrl.enable = 1'b0;
+    expect_event(EV_FLUSH, hold_to + 2, 0, 0, 0, 0, 0);
+    wait_clock(hold_to + 20);
+    check(idle, "idle after a disable during the re-prime");
+
+    // Disable in the clock of the priming command: the flush waits for its set
+    enable_at = hold_to + 100;
+    wait_clock(enable_at);
+    ctrl.enable = 1'b1;
+    expect_compute(enable_at + 1, 13, 5, F_BANK1 | F_FIRST);
+    wait_clock(enable_at + 1);
+    ctrl.enable = 1'b0;
+    expect_event(EV_FLUSH, enable_at + 1 + BUSY_CLOCKS + 1, 0, 0, 0, 0, 0);
+
+    // Scene A has a long gate delay, scene B none. The swap goes with the
+    // strobe of pulse 13, the last of A, and the disable right after it.
+    // The drain waits for the tag of pulse 13 with A's gate delay.
+    wait_clock(enable_at + 300);
+    scene[1].pri = PRI_W'(38400);
+    scene[1].gate_delay = GATE_W'(30000);
+    scene[1].gate_width = 16'd1000;
+    scene[1].cpi_len = CPI_LEN_W'(1);
+    enable_at += 400;
+    wait_clock(enable_at);
+    ctrl.enable = 1'b1;
+    expect_compute(enable_at + 1, 13, 5, F_BANK1 | F_FIRST);
+    wait_clock(enable_at + BUSY_CLOCKS + 10);
+    shadow_valid  = 1'b1;
+    scene_pending = 1'b1;
+
+    reference = enable_at + 1000;
+    pulse_trigger(reference, WIDTH);
+    expect_gate(reference, 13, 5, F_BANK1 | F_FIRST);
+    expect_compute(reference + DECIDE_AFTER + 1, 14, 6, F_FIRST | F_SCENE);
+    expect_event(EV_SWAP, reference + DECIDE_AFTER + 1, 0, 0, 0, 0, 0);
+    wait_clock(reference + DECIDE_AFTER + 2);
+    ctrl.enable = 1'b0;
+    flush_at = reference + GATE_AFTER + 30000 + 1 + 8 + 1;
+    expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
+    wait_clock(flush_at + 100);
+
+    compare_events();
+
+    check(counts[CNT_PULSES] == 3, $sformatf("pulses %0d", counts[CNT_PULSES]));
+    check(counts[CNT_TRIGGERS] == 1, $sformatf("triggers %0d", counts[CNT_TRIGGERS]));
+    check(counts[CNT_GLITCHES] == 1, $sformatf("glitches %0d", counts[CNT_GLITCHES]));
+    check(counts[CNT_MISSING] == 2, $sformatf("missing %0d", counts[CNT_MISSING]));
+    check(counts[CNT_LATE] == 1, $sformatf("late %0d", counts[CNT_LATE]));
+    check(counts[CNT_LOCK_LOST] == 1, $sformatf("lock lost %0d", counts[CNT_LOCK_LOST]));
+    check(reports == 5, $sformatf("reports %0d", reports));
+    check(flush_busy == 0, "no flush while the scene path is busy");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
