@@ -81,6 +81,9 @@ flywheel   While locked and enabled, a pulse strobe within        prove (PDR)  -
 flywheel   At most one compute command per pulse: from the        prove (PDR)  --     Pass    None
            clock of a pulse strobe to the next strobe or
            flush, at most one command on ``o_compute_cmd``
+flywheel   No ``o_flush`` while a compute command is              prove (PDR)  --     Pass    None
+           outstanding: valid on ``o_compute_cmd``, or busy not
+           yet seen high after it and then low
 =========  =====================================================  ===========  =====  ======  ======================================
 
 The whole run (``formal/run.py``, 19 tasks) took about five and a half
@@ -112,6 +115,15 @@ do, including a shadow flag that a flush never cleared. The property module coun
 the clock of each pulse strobe on, clears the count at a flush, and asserts
 that it is at most one. A command in the strobe clock counts against the new
 pulse, because it was issued too late to compute that pulse's set.
+
+Because that count restarts at a flush, it cannot see a set that is still
+being computed when the flush comes. The flush property (proved in both the
+``single`` and the ``prove`` tasks) therefore tracks the last command on its
+own: the command is outstanding from the clock in which it is valid until
+busy, sampled high in a later clock, is low again. With busy free this
+includes a scene path that raises busy late or never, and the proof needs
+the flywheel's rule that a drain ends only after busy has been seen high
+after the last command. Without that rule the property fails at depth 5.
 
 A pulse is decided only once its compute command has been sent, so strobe
 progress depends on the scene path finishing its set in time. The progress

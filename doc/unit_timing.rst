@@ -165,7 +165,10 @@ A compute command is requested at every pulse strobe, for the pulse after the
 one just issued, and when priming (section 7.1), for a CPI-first pulse. It is
 issued in the first clock from the request on in which ``i_scene_busy`` is
 low, and is valid on ``o_compute_cmd`` in the clock after that. A pending
-request is cancelled by a disable or a loss of lock.
+request is cancelled by a disable or a loss of lock. Cancellation has
+priority over issue, so no command is issued in a clock in which ``enable``
+is low in the armed or running state, a loss of lock is decided, or the unit
+is draining.
 
 The command of the pulse being waited for is tracked in four states, given
 in the following table.
@@ -250,7 +253,21 @@ The drain ends in the first clock in which all of these hold:
 - at least ``gate_delay`` + max(``arm_window``, 1) + 8 clocks have passed
   since the last gate command, so that its tag has reached the coarse delay;
 - ``i_coarse_idle`` and ``i_window_clear`` are high and ``i_scene_busy`` is
-  low.
+  low;
+- no set is open. A set is open from the clock in which its compute command
+  is issued until ``i_scene_busy`` has been sampled high in a clock after the
+  one in which the command is valid on ``o_compute_cmd``.
+
+The ``gate_delay`` and ``arm_window`` of the wait are those of the bank of the
+last gated pulse, read when its gate command is issued. A drain that starts
+just after a scene swap therefore still waits for the tag of the old scene's
+last pulse, whatever the new scene's values. The old bank is not released
+before the unit is idle (Interface specification, section 4.6), so it cannot
+be reloaded while that tag is on its way.
+
+The open-set condition keeps a flush away from a set the scene path has
+accepted but not yet marked busy. With the grouper, which raises
+``o_busy`` in the clock after the command, it delays no flush.
 
 ``o_flush`` is then high for one clock. After a disable the unit goes off and
 ``o_idle`` rises in the clock after ``o_flush``. After a loss of lock, with
@@ -277,8 +294,18 @@ LOCK_LOST      The last pulse issued                        ``CNT_LOCK_LOST``
 The report has exactly one of ``glitch``, ``early``, ``missing``, ``late`` and
 ``lock_lost`` set. The entry of a trigger fault (EARLY, MISSING, LATE,
 LOCK_LOST) is issued in the clock after the decision. A glitch entry is
-issued in the clock after its detection, or one clock later when a trigger
-fault takes that clock.
+issued in the first clock, from the clock after its detection on, in which
+no trigger-fault entry is issued. Until then it waits in a one-entry hold,
+and glitch entries leave in the order of detection.
+
+One entry is enough. Trigger-fault entries come in at most two clocks in a
+row, one decided at the end of a window and one decided on an event, because
+events are at least L + 1 clocks apart and a window-end decision restarts the
+window. Glitches are detected at least two clocks apart. A glitch entry is
+therefore at most two clocks late. For example, with L = 4 and a MISSING
+decision in clock d, a 4-clock trigger run from d − 9 is LATE and decided in
+d + 1, and a 1-clock glitch from d − 4 is detected in d. The entries are
+MISSING in d + 1, LATE in d + 2 and GLITCH in d + 3.
 
 Counter strobes are one clock long, in the clock after the decision.
 ``CNT_PULSES`` counts every pulse strobe and ``CNT_TRIGGERS`` every accepted
@@ -300,10 +327,17 @@ high, that consecutive gate commands are at least ``PRI_MIN_CLOCKS −
 EARLY_MAX_CLOCKS`` apart, that consecutive pulse strobes are at least
 ``PRI_MIN_CLOCKS − EARLY_MAX_CLOCKS − LATE_MAX_CLOCKS`` apart, that a strobe
 comes only in the ``CMD_SENT`` state, that ``o_flush`` comes with neither a
-gate nor a compute command, and that ``o_scene_swap`` comes only with a
+gate nor a compute command, that ``o_flush`` never comes while a set is
+outstanding (``a_no_flush_outstanding``), and that ``o_scene_swap`` comes only with a
 CPI-first compute command. The spacing checks restart after every flush.
 
 It also counts the compute commands on ``o_compute_cmd`` from the clock of
 each pulse strobe on, and asserts that the count never exceeds one
 (``a_one_command_per_pulse``). A command in the strobe clock itself counts
 against the new pulse. A flush clears the count.
+
+For ``a_no_flush_outstanding`` a set is outstanding from the clock in which
+its command is valid on ``o_compute_cmd`` until ``i_scene_busy``, sampled
+high in a later clock, is low again. The check is kept apart from the
+design's own open-set flag, so it holds for a scene path that raises busy
+any number of clocks after the command.
