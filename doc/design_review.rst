@@ -60,3 +60,39 @@ S4    Medium    A tap going from d = 4,000 to d = 0 restarts its   Prefetch poin
 S5    Medium    An envelope gate 300 clocks late shortens the      Arming window is a descriptor field and is added to   ``top_envelope_late_burst``
                 quiet gap below zero                               the gate delay in WINDOW and STEP
 ====  ========  =================================================  ====================================================  ==========================
+
+2 Later changes
+===============
+
+Three later changes altered the design: the compute command states of the
+PRI flywheel, the normalized pair arithmetic of the amplitude chain, and the
+window copy count of the tap bank with its byte-wise product stage. They were
+reviewed in the same way, from the requirements and the specifications only.
+The amplitude chain and the tap bank held against every case worked (every
+exponent and mantissa range of the Amplitude unit specification, section
+4.4, the update time with the new set start, the byte split at -32,768 and
+at the most negative coefficient, and bit-identical output at one copy for
+sets within the built slots). The flywheel gave the three findings below.
+Worked against the RTL, none of the three cases failed as written, because
+the Timing unit specification left out rules that the design already had.
+The specification now states them, and L1 also showed a real gap for a
+scene path that raises busy late, which the design closes.
+
+The following table gives the findings of that review.
+
+====  ========  =================================================  ====================================================  ==========================
+ID    Severity  Failing case                                       Fix                                                   Test
+====  ========  =================================================  ====================================================  ==========================
+L1    High      A disable in the clock of the re-prime after a     Cancellation already had priority over issue, and     Timing testbench (disable
+                loss of lock issues the command and flushes two    the specification now says so. The drain also waits   in the priming clock and
+                clocks later, before the grouper is busy, so the   until busy has been seen high after the last          during a held re-prime),
+                orphan set plays for the reused pulse number       command, so no flush comes while a set is open,       flywheel proof
+                                                                   whenever the scene path raises busy                   ``a_no_flush_outstanding``
+L2    Medium    MISSING, then LATE, then a glitch detected in      None needed in the design, which holds the glitch     Timing testbench (glitch
+                the same window: two trigger-fault entries claim   entry until the first clock with no other             behind two trigger faults)
+                one clock and the glitch entry is lost             trigger-fault entry. The specification wrongly said
+                                                                   one clock, and now gives the rule and the example
+L3    Low       A drain after a swap to a scene with a shorter     None needed in the design, which waits with the       Timing testbench (drain with
+                gate delay ends before the old scene's last gate   ``gate_delay`` and ``arm_window`` of the bank of the  the gate delay of the
+                has opened                                         last gated pulse. The specification now says so       swapped-out bank)
+====  ========  =================================================  ====================================================  ==========================
