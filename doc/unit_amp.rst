@@ -456,28 +456,31 @@ largest value and look angles on the quarter turns, and a reset in the middle
 of a set followed by a set start in the first clock after reset. The seed of
 the stimulus is the seed of its row in the test list.
 
+The sets also include one of small factors (aspect near its zero, small
+draws and deep path attenuation), in which most amplitudes are a few LSB,
+and one with a path ratio of zero.
+
 The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the
 rounding of smaller words to 18 bits dominates their angle. The following
-table gives the results of the last run, which was made before the amplitude
-chain of section 4.4 took its present form.
+table gives the results of ``make test`` (``unit_amp_w``, ``unit_amp_m``).
 
 ============================================  ==========  ==========  ========
 Quantity                                      W           M           Target
 ============================================  ==========  ==========  ========
-Contributions compared bit for bit            3,795       3,795       --
+Checks of the bench                           4,508       4,554       --
 Mismatches with the bit-true model            0           0           0
-Contributions in the error measurement        3,605       3,605       --
-NRMSE against double precision                0.0025%     0.0025%     0.25%
-Phase error, RMS                              0.0088°     0.0089°     0.05°
-Phase error, largest                          0.037°      0.050°      --
+Contributions in the NRMSE measurement        3,605       14,656      --
+NRMSE against double precision                0.00219%    0.00190%    0.25%
+Contributions in the phase measurement        1,235       5,088       --
+Phase error, RMS                              0.00861°    0.00885°    0.05°
+Phase error, largest                          0.0342°     0.0388°     --
 Clocks for 2,048 contributions                1,024       1,024       1,024
 ============================================  ==========  ==========  ========
 
 The saturating set and the set cut by the reset are left out of the error
 measurement. In M the NRMSE and phase error are taken over all four
-channels. Runs with seeds 1, 2 and 3 in W and 5 in M also passed, with NRMSE
-from 0.0014% to 0.0022% and RMS phase error from 0.0084° to 0.0091°.
+channels.
 
 The unit was also synthesized alone in both builds for the slow corner at
 the 2.604 ns clock, by the synthesis script of ``make synth`` run for
