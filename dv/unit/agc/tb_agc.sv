@@ -200,6 +200,14 @@ module tb_agc;
     history[203].value[3] = input_for(32768, 14, 'h9000);
     history[204].value[4] = input_for(-32768, 14, 'h9000) - 1;
 
+    // The overrange flag covers both components of a lane, so the other
+    // component of each of these lanes is held at zero
+    history[200].value[1] = 0;
+    history[201].value[0] = 0;
+    history[202].value[3] = 0;
+    history[203].value[2] = 0;
+    history[204].value[5] = 0;
+
     // Spikes on both sides of the peak cutoff
     history[2200-PEAK_CUTOFF+1].value[3] = longint'(1) <<< 37;
     history[2900-PEAK_CUTOFF].value[6]   = -(longint'(1) <<< 39);
