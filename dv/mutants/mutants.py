@@ -221,6 +221,7 @@ def run_one(args, row):
     command = [
         sys.executable, "dv/run_tests.py", "--rtl-dir", os.path.join(work, "rtl"),
         "--build-dir", os.path.join(work, "build"), "--only", row["test"], "--jobs", "2",
+        "--sim", "simulator",
     ]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
