@@ -4,13 +4,14 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import os
 import re
 import shlex
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -223,7 +224,7 @@ def main():
     parser.add_argument("--only", action="append", default=[],
                         help="run only this test, or a comma list; may repeat")
     parser.add_argument("--skip", action="append", default=[],
-                        help="leave out this test, or a comma list; may repeat")
+                        help="leave out this test, a comma list or a pattern; may repeat")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -243,8 +244,8 @@ def main():
         if unknown:
             sys.exit("unknown test: " + ", ".join(sorted(unknown)))
         tests = [t for t in tests if t.name in only]
-    skip = {n for item in args.skip for n in item.split(",") if n}
-    tests = [t for t in tests if t.name not in skip]
+    skip = [n for item in args.skip for n in item.split(",") if n]
+    tests = [t for t in tests if not any(fnmatch.fnmatchcase(t.name, n) for n in skip)]
 
     # Build each bench that a selected test uses, two compile jobs a build
     def build(target, test):
@@ -256,25 +257,30 @@ def main():
             return build_unit(build_dir, rtl_dir, test.bench, test.build, args.sim, args.coverage, 2)
         return None
 
+    # Top-level benches build first, because their tests are the longest. Each
+    # test starts as soon as its bench is built.
     targets = {}
     for test in tests:
         targets.setdefault(test.target, test)
-    with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        futures = {target: pool.submit(build, target, test) for target, test in targets.items()}
-        binaries = {target: future.result() for target, future in futures.items()}
+    order = sorted(targets, key=lambda target: not target.startswith("top_"))
+    binaries = {}
+    runs = {}
     build_failed = False
-    for target, binary in binaries.items():
-        if binary is None:
-            build_failed = True
-        state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
-        print(f"{target}: {state}", flush=True)
-
-    # Run the tests
-    runnable = [t for t in tests if binaries.get(t.target)]
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = dict(zip([t.name for t in runnable],
-                           pool.map(lambda t: run_test(t, binaries[t.target], build_dir, args.coverage),
-                                    runnable)))
+    with ThreadPoolExecutor(max_workers=jobs) as run_pool:
+        with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as build_pool:
+            futures = {build_pool.submit(build, target, targets[target]): target for target in order}
+            for future in as_completed(futures):
+                target = futures[future]
+                binary = future.result()
+                binaries[target] = binary
+                if binary is None:
+                    build_failed = True
+                state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
+                print(f"{target}: {state}", flush=True)
+                for test in tests:
+                    if binary and test.target == target:
+                        runs[test.name] = run_pool.submit(run_test, test, binary, build_dir, args.coverage)
+        results = {name: future.result() for name, future in runs.items()}
 
     passed = failed = 0
     known = []
