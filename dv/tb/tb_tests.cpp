@@ -1022,19 +1022,26 @@ Scene random_scene(std::mt19937& rng, uint32_t id) {
   return s;
 }
 
-void random_scenes(Env& env, int count) {
+void random_scenes(Env& env, int count, int first = 0) {
   std::mt19937 rng(env.seed * 977 + 5);
   env.converter.config.amplitude = 30000;
   bring_up(env);
+
+  // Draws of the scenes before the first one, so that a part runs the same
+  // scenes as the whole sequence
+  for (int k = 0; k < first; ++k) random_scene(rng, 0x1000 + uint32_t(k));
+
   std::vector<Scene> scenes;
   scenes.reserve(size_t(count));
   std::vector<std::pair<int64_t, int64_t>> segments;
   std::vector<int64_t> firsts;
   const int pulses = 2;
   for (int k = 0; k < count; ++k) {
-    scenes.push_back(random_scene(rng, 0x1000 + uint32_t(k)));
+    const int number = first + k;
+    scenes.push_back(random_scene(rng, 0x1000 + uint32_t(number)));
     const Scene& s = scenes.back();
-    env.expect_eq("random scene " + std::to_string(k), REASON_OK, env.load_scene(s, k % 2 ? kDescB : kDescA));
+    env.expect_eq("random scene " + std::to_string(number), REASON_OK,
+                  env.load_scene(s, number % 2 ? kDescB : kDescA));
     int64_t start = enable(env);
     int64_t first = start + 4000;
     for (int p = 0; p < pulses; ++p) env.trigger.at_cycle(first + int64_t(p) * s.pri, 800.0, 6);
@@ -1086,8 +1093,9 @@ void random_scenes(Env& env, int count) {
   for (int k = 0; k < count; ++k) {
     int64_t from = segments[size_t(k)].first;
     int64_t to = k + 1 < count ? segments[size_t(k) + 1].first : int64_t(env.output.size());
-    env.compare(bit, from, to, "random scene " + std::to_string(k) + ", bit-true");
-    double nrmse = env.compare_double(dbl, from, to, 0.01, "random scene " + std::to_string(k));
+    const std::string label = "random scene " + std::to_string(first + k);
+    env.compare(bit, from, to, label + ", bit-true");
+    double nrmse = env.compare_double(dbl, from, to, 0.01, label);
     worst = std::max(worst, nrmse);
     sum += nrmse;
   }
@@ -1098,6 +1106,20 @@ void random_scenes(Env& env, int count) {
 
 void test_random_scenes(Env& env) { random_scenes(env, 12); }
 void test_nrmse_200(Env& env) { random_scenes(env, 200); }
+
+// The 200 scenes also run as eight parts of 25 in test lines of their own
+constexpr int kNrmseParts = 8;
+constexpr int kNrmsePartScenes = 25;
+
+struct NrmseParts {
+  NrmseParts() {
+    for (int part = 0; part < kNrmseParts; ++part) {
+      registry()["nrmse_200_" + std::to_string(part)] = [part](Env& env) {
+        random_scenes(env, kNrmsePartScenes, part * kNrmsePartScenes);
+      };
+    }
+  }
+};
 
 // =============================================================================
 // Update time
@@ -2057,6 +2079,7 @@ Register r24("reset_output_quiet", test_reset_output_quiet);
 Register r25("group_corners", test_group_corners);
 Register r26("random_scenes", test_random_scenes);
 Register r27("nrmse_200", test_nrmse_200);
+NrmseParts r27_parts;
 Register r28("update_time", test_update_time);
 Register r29("phase_error", test_phase_error);
 Register r30("range_doppler", test_range_doppler);
