@@ -11,9 +11,12 @@ import subprocess
 import sys
 import time
 from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 COVERAGE_DIR = ROOT / "dv" / "coverage"
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
@@ -85,6 +88,30 @@ def unit_benches():
         for bench in read_bench_list(folder):
             benches.append(bench)
     return benches
+
+
+# Runner bench names of the coverage benches that go by another name here
+LISTED_NAMES = {"agc_modes": "agc_cov", "group_cases_w": "group_cov_w", "group_cases_m": "group_cov_m"}
+
+
+def take_listed_runs(benches):
+    """Unit lines of the test list run on the coverage bench of their name.
+
+    Each one becomes a run of that bench with the runner's arguments, so the
+    bench is built once. The names are returned for the runner to leave out.
+    A line listed as a known failure stays with the runner.
+    """
+    by_name = {bench[0]: bench for bench in benches}
+    taken = []
+    for test in run_tests.read_tests():
+        name = test.bench if test.build not in ("w", "m") else f"{test.bench}_{test.build}"
+        name = LISTED_NAMES.get(name, name)
+        if test.bench in ("top", "model") or test.known or name not in by_name:
+            continue
+        by_name[name][4].append([f"+test={test.case}", f"+seed={test.seed}",
+                                 "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"])
+        taken.append(test.name)
+    return taken
 
 
 def read_bench_list(folder):
@@ -170,8 +197,8 @@ def run_unit(bench, binary, build_dir):
     return results
 
 
-def run_test_list(build_dir, jobs):
-    """Top-level and coarse tests through the runner, with the hook bound into prt_top."""
+def run_test_list(build_dir, jobs, taken):
+    """The other lines of the test list through the runner, with the hook bound into prt_top."""
     command = ["verilator", "+define+PRT_COV_TOP=prt_top"] + cover_sources()
     command += [str(COVERAGE_DIR / "prt_cov_hook.sv"), str(COVERAGE_DIR / "prt_cov_hook.cpp")]
     # The harness writes its own data where its coverage code builds, and the
@@ -182,7 +209,7 @@ def run_test_list(build_dir, jobs):
     # no coverage, so it is left to the test target
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
-                     "--skip", "top_nrmse_200_w"], log, ROOT,
+                     "--skip", "top_nrmse_200_w*", "--skip", ",".join(taken)], log, ROOT,
                     env=env)
     return status, log
 
@@ -388,7 +415,7 @@ def main():
     parser.add_argument("--only", default="", help="comma list of unit bench names")
     args = parser.parse_args()
 
-    jobs = max(1, min(args.jobs, 2))
+    jobs = max(1, args.jobs)
     build_dir = (ROOT / args.build_dir).resolve()
     rtl = (ROOT / args.rtl_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -400,27 +427,38 @@ def main():
             for stale in build_dir.rglob("*.dat"):
                 stale.unlink()
         benches = unit_benches()
+        taken = take_listed_runs(benches)
         if args.only:
             wanted = set(args.only.split(","))
             benches = [b for b in benches if b[0] in wanted]
-        for bench in benches:
-            binary = build_unit(bench, build_dir, rtl, jobs)
-            if binary is None:
-                failures.append(f"{bench[0]}: build failed, see {build_dir / 'unit' / bench[0] / 'build.log'}")
-                print(f"BUILD FAILED {bench[0]}", flush=True)
-                continue
-            for run, passed, has_data, log in run_unit(bench, binary, build_dir):
-                state = "PASS" if passed else "FAIL"
-                print(f"{state:<6} {run}{'' if has_data else ' (no coverage data)'}", flush=True)
-                if not passed:
-                    failures.append(f"{run}: failed, see {log}")
-                if not has_data:
-                    failures.append(f"{run}: wrote no coverage data")
-        if not args.skip_test_list and not args.only:
-            status, log = run_test_list(build_dir, jobs)
-            print(log.read_text(errors="replace").split("\n", 1)[-1], end="", flush=True)
-            if status != 0:
-                failures.append(f"test list: runner exit {status}, see {log}")
+
+        # The test list and the unit benches run side by side, two compile
+        # jobs a build
+        def unit(bench):
+            binary = build_unit(bench, build_dir, rtl, 2)
+            return bench, binary, run_unit(bench, binary, build_dir) if binary else []
+
+        with ThreadPoolExecutor(max_workers=1) as list_pool:
+            test_list = None
+            if not args.skip_test_list and not args.only:
+                test_list = list_pool.submit(run_test_list, build_dir, jobs, taken)
+            with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+                for bench, binary, results in pool.map(unit, benches):
+                    if binary is None:
+                        failures.append(f"{bench[0]}: build failed, see {build_dir / 'unit' / bench[0] / 'build.log'}")
+                        print(f"BUILD FAILED {bench[0]}", flush=True)
+                    for run, passed, has_data, log in results:
+                        state = "PASS" if passed else "FAIL"
+                        print(f"{state:<6} {run}{'' if has_data else ' (no coverage data)'}", flush=True)
+                        if not passed:
+                            failures.append(f"{run}: failed, see {log}")
+                        if not has_data:
+                            failures.append(f"{run}: wrote no coverage data")
+            if test_list is not None:
+                status, log = test_list.result()
+                print(log.read_text(errors="replace").split("\n", 1)[-1], end="", flush=True)
+                if status != 0:
+                    failures.append(f"test list: runner exit {status}, see {log}")
         print(f"runs took {time.time() - start:.0f} s")
 
     dat_files = sorted(build_dir.rglob("*.dat"))
