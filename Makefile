@@ -16,6 +16,12 @@ WAIVERS   := $(RTL_DIR)/lint/verilator.vlt
 
 include tools/tools.mk
 
+# Compiler cache of the Verilator builds, kept in the build folder
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE   := ccache
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
+endif
+
 .PHONY: all ci lint test elab mutants mutants-draw coverage formal synth pnr gate clean
 
 all: lint test elab
