@@ -201,7 +201,8 @@ The following table maps the targets of the requirements to tests.
 =====================================================  ======================================================
 Target                                                 Test
 =====================================================  ======================================================
-NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w``
+NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w_0`` to ``top_nrmse_200_w_7``, 25
+                                                       scenes each, the worst scene of all eight decides
 Bit-exact output against the bit-true model            ``top_random_scenes``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
 Latency at most 80 clocks                              ``top_latency``
