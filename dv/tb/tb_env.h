@@ -30,6 +30,14 @@ namespace tb {
 #endif
 
 constexpr prt::Build kBuild = PRT_BUILD ? prt::Build::M : prt::Build::W;
+
+// A netlist has no internal signals, so its build (PRT_GATE) leaves the scene
+// path probes empty and refuses every test that needs them
+#ifdef PRT_GATE
+constexpr bool kInternalProbes = false;
+#else
+constexpr bool kInternalProbes = true;
+#endif
 constexpr double kClockPs = 1e12 / prt::kClockHz;
 
 // =============================================================================
@@ -134,6 +142,20 @@ struct LiteOp {
   uint8_t strobe = 0xF;
   int resp = 0;
   bool done = false;
+  // Clocks from the start of the operation to each handshake
+  int aw_clock = -1;
+  int w_clock = -1;
+  int ar_clock = -1;
+  int response_clock = -1;
+  // A write may carry a read of read_address in parallel, and each valid may
+  // be held back a fixed number of clocks (-1 for the driver's own delay)
+  bool read_too = false;
+  uint32_t read_address = 0;
+  uint32_t read_data = 0;
+  int read_resp = 0;
+  int aw_delay = -1;
+  int w_delay = -1;
+  int ar_delay = -1;
 };
 
 class AxiLite {
@@ -146,18 +168,23 @@ class AxiLite {
   void sample(Vprt_top* top);
   void reset() { active_ = false; }
   double ready_rate = 0.7;
+  int max_wait = 3;  // largest random delay of awvalid and wvalid
 
  private:
   std::mt19937 rng_;
   LiteOp op_;
   bool active_ = false;
+  int clock_ = 0;
   int aw_wait_ = 0;
   int w_wait_ = 0;
+  int ar_wait_ = 0;
   bool aw_done_ = false;
   bool w_done_ = false;
   bool b_ready_ = false;
   bool ar_done_ = false;
   bool r_ready_ = false;
+  bool write_over_ = false;
+  bool read_over_ = false;
 };
 
 // =============================================================================
@@ -201,6 +228,8 @@ class Env {
   void error(const std::string& text);
   void expect_eq(const std::string& what, uint64_t expected, uint64_t seen);
   int errors() const { return errors_; }
+  // False, with an error, where the build has no internal probes
+  bool need_probes();
   int compare(const prt::SamplePathResult& expected, int64_t from, int64_t to, const std::string& what);
   // Markers exact, zero exactly where the double model is zero, and
   // elsewhere within tolerance; returns the NRMSE over the echo clocks
@@ -220,7 +249,8 @@ class Env {
   std::vector<Record> records;
 
   // Scene path events inside prt_top, on the same clock count: the pulse
-  // strobe (the clock before CNT_PULSES), compute commands and finished sets
+  // strobe (the clock before CNT_PULSES), compute commands and finished sets.
+  // A netlist build leaves them empty.
   std::vector<int64_t> strobe_clocks;
   std::vector<int64_t> compute_clocks;
   std::vector<int64_t> set_done_clocks;
@@ -275,6 +305,9 @@ struct PathSetting {
   int64_t dc_from = 0;
   bool clutter_enable = false;
   bool noise_enable = false;
+  // Double mode: take the contributions and slots that the bit-true set
+  // kept, with the bit-true Swerling draws, instead of grouping in double
+  bool kept_from_bit_true = false;
 };
 
 prt::SamplePathResult expected_output(const std::vector<prt::AdcGroup>& input, const std::vector<PlanPulse>& pulses,
