@@ -20,7 +20,10 @@ testbenches live under ``dv/unit/`` and print ``N passed, N failed``.
 
 The coverage run builds every testbench under Verilator with line and user
 coverage, runs it, and merges the data of all runs and both builds. It is
-started by ``make coverage``, which calls ``dv/coverage/coverage.py``. The
+started by ``make coverage``, which calls ``dv/coverage/coverage.py``. Each
+unit line of the test list runs on the coverage testbench of its name, with
+the runner's arguments, so every testbench is built once. The runner takes
+the other lines, and the unit testbenches build and run beside them. The
 run fails when line or branch coverage of the RTL is below 90 %, when a cover
 point of section 4 was never hit, or when a testbench fails to build, run or
 write its data.
@@ -53,6 +56,9 @@ Tables and rotation    ``tb_tables_cov``   W       One run
 Grouper coverage       ``tb_group_cov``    W, M    One run
 AGC coverage           ``tb_agc_cov``      W       One run
 =====================  ==================  ======  ==========================================
+
+Each unit testbench also runs the unit lines of the test list that carry its
+name (``unit_taps_m`` on the build M tap bank, with seed 2).
 
 A folder ``dv/unit/<unit>_cov/`` holds a testbench added for coverage. Its
 ``bench.txt`` names the top, the sources and the runs, and the coverage run
