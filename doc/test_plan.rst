@@ -537,3 +537,32 @@ Every cover point was hit in the last run except ``log_push_and_pop``, an
 error log entry that arrives in the clock of a log read. No test of that run
 read the log while new entries arrived. ``top_log_read_while_filling``, added
 since, does so, and the coverage run has not been repeated with it.
+
+8 CI run time
+=============
+
+``bash .ci/run`` installs what the checks use and runs ``make ci``, whose
+steps run one after another with ``JOBS`` set to the number of cores. The
+runner builds the top-level harnesses first and starts each test as soon as
+its bench is built. The 200-scene NRMSE run is split into eight test lines,
+so that no single test is left running alone at the end. The coverage run
+builds each testbench once (section 1), mutants run their tests in the
+simulator, and Verilator builds go through a compiler cache in the build
+folder, which a fresh clone starts without.
+
+The following table gives the time of each step in one run of
+``bash .ci/run`` on 2 cores (under ``taskset -c 6,7``, so ``JOBS=2``), from a
+fresh clone with an empty home folder, in minutes and seconds. Every step
+passed in that run.
+
+========  ==================  ==========
+Step      Target              2 cores
+========  ==================  ==========
+Lint      ``make lint``       0:09
+Elab      ``make elab``       under 0:01
+Test      ``make test``       23:14
+Coverage  ``make coverage``   21:05
+Formal    ``make formal``     4:11
+Mutants   ``make mutants``    0:33
+Total     ``bash .ci/run``    49:12
+========  ==================  ==========
