@@ -20,7 +20,10 @@ testbenches live under ``dv/unit/`` and print ``N passed, N failed``.
 
 The coverage run builds every testbench under Verilator with line and user
 coverage, runs it, and merges the data of all runs and both builds. It is
-started by ``make coverage``, which calls ``dv/coverage/coverage.py``. The
+started by ``make coverage``, which calls ``dv/coverage/coverage.py``. Each
+unit line of the test list runs on the coverage testbench of its name, with
+the runner's arguments, so every testbench is built once. The runner takes
+the other lines, and the unit testbenches build and run beside them. The
 run fails when line or branch coverage of the RTL is below 90 %, when a cover
 point of section 4 was never hit, or when a testbench fails to build, run or
 write its data.
@@ -53,6 +56,9 @@ Tables and rotation    ``tb_tables_cov``   W       One run
 Grouper coverage       ``tb_group_cov``    W, M    One run
 AGC coverage           ``tb_agc_cov``      W       One run
 =====================  ==================  ======  ==========================================
+
+Each unit testbench also runs the unit lines of the test list that carry its
+name (``unit_taps_m`` on the build M tap bank, with seed 2).
 
 A folder ``dv/unit/<unit>_cov/`` holds a testbench added for coverage. Its
 ``bench.txt`` names the top, the sources and the runs, and the coverage run
@@ -229,9 +235,10 @@ The following table maps the targets of the requirements to tests.
 =====================================================  ======================================================
 Target                                                 Test
 =====================================================  ======================================================
-NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w``, and over the full ranges
-                                                       ``top_full_scenes_w_*`` and ``top_full_scenes_m_*``
-                                                       (section 3.7)
+NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w_0`` to ``top_nrmse_200_w_7`` (25
+                                                       scenes each, the worst scene of all eight decides),
+                                                       and over the full ranges ``top_full_scenes_w_*``
+                                                       and ``top_full_scenes_m_*`` (section 3.7)
 Carrier phase error at most 0.05° RMS                  ``top_phase_error_*``, ``top_full_scenes_*``
 Bit-exact output against the bit-true model            ``top_random_scenes``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
@@ -530,3 +537,32 @@ Every cover point was hit in the last run except ``log_push_and_pop``, an
 error log entry that arrives in the clock of a log read. No test of that run
 read the log while new entries arrived. ``top_log_read_while_filling``, added
 since, does so, and the coverage run has not been repeated with it.
+
+8 CI run time
+=============
+
+``bash .ci/run`` installs what the checks use and runs ``make ci``, whose
+steps run one after another with ``JOBS`` set to the number of cores. The
+runner builds the top-level harnesses first and starts each test as soon as
+its bench is built. The 200-scene NRMSE run is split into eight test lines,
+so that no single test is left running alone at the end. The coverage run
+builds each testbench once (section 1), mutants run their tests in the
+simulator, and Verilator builds go through a compiler cache in the build
+folder, which a fresh clone starts without.
+
+The following table gives the time of each step in one run of
+``bash .ci/run`` on 2 cores (under ``taskset -c 6,7``, so ``JOBS=2``), from a
+fresh clone with an empty home folder, in minutes and seconds. Every step
+passed in that run.
+
+========  ==================  ==========
+Step      Target              2 cores
+========  ==================  ==========
+Lint      ``make lint``       0:09
+Elab      ``make elab``       under 0:01
+Test      ``make test``       23:14
+Coverage  ``make coverage``   21:05
+Formal    ``make formal``     4:11
+Mutants   ``make mutants``    0:33
+Total     ``bash .ci/run``    49:12
+========  ==================  ==========
