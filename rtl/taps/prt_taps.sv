@@ -155,10 +155,10 @@ module prt_taps
     end
   end
 
-  // The group read in the restart clock is masked as well, which keeps the
-  // zero run before each marker at 14 groups now that the read point is one
-  // clock earlier
-  assign read_mask = pending_r || restart;
+  // The groups read in the marker and restart clocks are masked as well,
+  // which keeps the zero run before each marker at 14 groups now that the
+  // read point is two clocks earlier
+  assign read_mask = pending_r || restart || i_marker.valid;
 
   // ===========================================================================
   // Shadow set

@@ -37,13 +37,13 @@ package prt_taps_pkg;
 
   localparam int WRITE_STAGE = 9;
   localparam int RESTART_STAGE = 1;
-  localparam int DATAPATH_STAGES = 11;
+  localparam int DATAPATH_STAGES = 12;
   localparam int READ_STAGE = LAT_TAPS - DATAPATH_STAGES;
   localparam int SWITCH_STAGE = READ_STAGE + 1;
 
-  // The shadow is freed one clock after the switch, which keeps its port
-  // timing from before the tree input register
-  localparam int RELEASE_STAGE = SWITCH_STAGE + 1;
+  // The shadow is freed two clocks after the switch, which keeps its port
+  // timing from before the two added tree registers
+  localparam int RELEASE_STAGE = SWITCH_STAGE + 2;
   localparam int MARKER_STAGES = LAT_TAPS;
 
   // A broadcast word is in the buffers one clock after its write, and a
