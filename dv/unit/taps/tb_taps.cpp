@@ -996,6 +996,19 @@ static void case_m_invalid_delay(Bench& b) {
   report(b, "m_delay_above_2047_invalid", before);
 }
 
+// Group delays of 10 to 13 on every tap of a copy, or delays whose read word
+// arrives in the clock it is first needed
+static std::vector<int> limit_delays(bool lag_edges) {
+  std::vector<int> d;
+  for (int slot = 0; slot < TAPS; ++slot) {
+    int copy = slot / 8;
+    int tap = slot % 8;
+    int group = lag_edges ? 15 + tap + 16 * copy : 10 + copy;
+    d.push_back(group * SPC + (BUILD_M ? 0 : tap % SPC));
+  }
+  return d;
+}
+
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
@@ -1010,6 +1023,8 @@ int main(int argc, char** argv) {
   case_latency(b);
   case_delays(b, {0, 1, 31, 32, 33, DELAY_MAX}, "delays_0_1_31_32_33_max");
   case_delays(b, {DELAY_MAX, DELAY_MAX - 1, DELAY_MAX - 4, 4, 5, 2, 3}, "delays_near_max_and_phases");
+  case_delays(b, limit_delays(false), "delays_broadcast_limit");
+  case_delays(b, limit_delays(true), "delays_read_lag_edges");
   case_random_32(b, 24);
   case_large_to_zero(b);
   case_full_scale(b);
