@@ -137,20 +137,26 @@ module prt_tap_mac
   end
 
   // ===========================================================================
-  // Complex parts
+  // Term sums per half
   // ===========================================================================
 
-  logic signed [PART_W-1:0] part_re_r[LANES][TERMS];
-  logic signed [PART_W-1:0] part_im_r[LANES][TERMS];
+  // The W0 and W1 terms are added before the halves are joined, so neither
+  // this stage nor the join carries across more than 28 bits
+  localparam int TERM_SUM_W = HALF_SUM_W + 1;
+
+  typedef logic signed [TERM_SUM_W-1:0] term_sum_t;
+
+  term_sum_t re_high_sum_r[LANES];
+  term_sum_t re_low_sum_r [LANES];
+  term_sum_t im_high_sum_r[LANES];
+  term_sum_t im_low_sum_r [LANES];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int term = 0; term < TERMS; term++) begin
-        part_re_r[lane][term] <= (PART_W'(re_high_r[lane][term]) <<< HALF_W)
-            + PART_W'(re_low_r[lane][term]);
-        part_im_r[lane][term] <= (PART_W'(im_high_r[lane][term]) <<< HALF_W)
-            + PART_W'(im_low_r[lane][term]);
-      end
+      re_high_sum_r[lane] <= TERM_SUM_W'(re_high_r[lane][0]) + TERM_SUM_W'(re_high_r[lane][1]);
+      re_low_sum_r[lane]  <= TERM_SUM_W'(re_low_r[lane][0]) + TERM_SUM_W'(re_low_r[lane][1]);
+      im_high_sum_r[lane] <= TERM_SUM_W'(im_high_r[lane][0]) + TERM_SUM_W'(im_high_r[lane][1]);
+      im_low_sum_r[lane]  <= TERM_SUM_W'(im_low_r[lane][0]) + TERM_SUM_W'(im_low_r[lane][1]);
     end
   end
 
@@ -162,8 +168,10 @@ module prt_tap_mac
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      sum_r[lane].re <= TAP_SUM_W'(part_re_r[lane][0]) + TAP_SUM_W'(part_re_r[lane][1]);
-      sum_r[lane].im <= TAP_SUM_W'(part_im_r[lane][0]) + TAP_SUM_W'(part_im_r[lane][1]);
+      sum_r[lane].re <= (TAP_SUM_W'(re_high_sum_r[lane]) <<< HALF_W)
+          + TAP_SUM_W'(re_low_sum_r[lane]);
+      sum_r[lane].im <= (TAP_SUM_W'(im_high_sum_r[lane]) <<< HALF_W)
+          + TAP_SUM_W'(im_low_sum_r[lane]);
     end
   end
 
@@ -175,8 +183,8 @@ module prt_tap_mac
 
 `ifndef SYNTHESIS
   initial begin
-    assert (HALF_SUM_W + HALF_W == PART_W)
-    else $fatal(1, "half sums do not fill the complex part");
+    assert (TERM_SUM_W + HALF_W == TAP_SUM_W)
+    else $fatal(1, "term sums do not fill the tap sum");
   end
 
   a_coef_known :
