@@ -153,7 +153,7 @@ sees the difference.
 
 The active set for groups n0 and later is the one chosen at the marker of n0
 (section 5.3). Before the first marker after reset no slot is valid and the
-output is zero. A reset of at least 12 clocks leaves every pipeline register
+output is zero. A reset of at least 13 clocks leaves every pipeline register
 of the datapath at zero.
 
 3.4 Delay range
@@ -169,10 +169,17 @@ is 0 to 2,046, and a slot whose delay exceeds 2,047 is loaded as invalid.
 Samples are 16-bit signed and coefficients 18-bit signed (``coef_t``). Each
 tap and lane splits every sample into a signed high byte and an unsigned low
 byte. The first stage sums, for each byte, the two real products that meet in
-the real or imaginary part of a complex product (27 bits). The second joins
-the two bytes into that part (35 bits), and the third adds the W0 and W1
-terms (36 bits). The split keeps the carry chains of the first stage short. The tree adds the 32 taps pairwise
-in five levels of 37, 38, 39, 40 and 41 bits. Nothing is rounded or
+the real or imaginary part of a complex product (27 bits). The second adds
+the W0 and W1 terms of each byte (28 bits), and the third joins the two bytes
+into the tap sum (36 bits), in which bits 7 to 0 of the low byte's sum pass
+straight through. No carry chain of the MAC is longer than 28 bits.
+
+The tree adds the 32 taps pairwise in five levels. Every tap sum is split
+into a low half (bits 17 to 0, unsigned) and a high half (bits 35 to 18,
+signed), and each level adds the halves separately, so the sums of a half
+grow from 19 to 23 bits. A last stage adds the carries out of the low half
+(bits 22 to 18 of its sum) into the high half and gives the 41-bit result.
+No carry chain of the tree is longer than 23 bits. Nothing is rounded or
 saturated, and the widths follow the bound in the Numbers specification,
 section 2.
 
@@ -182,13 +189,14 @@ The following table gives the pipeline of group n.
 Clock    Step
 =======  ==========================================================
 n        Group on ``i_data``, marker decision
-n + 15   Read point: buffer word and group select, pulse mask
-n + 16   Lane select (W offset d mod 4, M pass-through)
-n + 17   Byte sums of the real products, eight per lane
-n + 18   Real and imaginary part per complex product
-n + 19   Tap sum per lane
-n + 20   Tap sums registered at the tree input
-n + 21   Tree levels 1 to 5, one per clock
+n + 14   Read point: buffer word and group select, pulse mask
+n + 15   Lane select (W offset d mod 4, M pass-through)
+n + 16   Byte sums of the real products, eight per lane
+n + 17   W0 and W1 terms added per byte
+n + 18   Bytes joined into the tap sum per lane
+n + 19   Tap sums registered at the tree input
+n + 20   Tree levels 1 to 5, one per clock, in two halves
+n + 25   Join of the halves
 n + 26   ``o_tree``
 =======  ==========================================================
 
@@ -300,9 +308,9 @@ need (its delay is served by the broadcast) is not issued.
 ------------
 
 A tap with group delay g (⌊d/4⌋ in W, d in M) needs word w from read clock
-8w + g + 15 to 8w + g + 22. A tap with g ≤ 10 takes every word from the
-broadcast. A tap with g ≥ 11 reads word w in its slot of clock
-8w + 10 + t + 16j, with lag j = ⌊(g + 2 − t)/16⌋, which is the newest word of
+8w + g + 14 to 8w + g + 21. A tap with g ≤ 11 takes every word from the
+broadcast. A tap with g ≥ 12 reads word w in its slot of clock
+8w + 10 + t + 16j, with lag j = ⌊(g + 1 − t)/16⌋, which is the newest word of
 that parity less 2j. The read data is registered once and reaches the buffer
 four clocks after the slot's address is formed, never later than the word is
 needed. A word therefore stays in the buffer for at most 23 clocks, so three
@@ -365,13 +373,17 @@ Case           Contents                                                         
                first clock after it
 =============  ===============================================================  =======
 
-Synthesis of ``prt_top`` at full size (``make synth``), at the slow corner
-with the 2,604 ps clock, met timing by the synthesis estimate in both builds
-(48 ps to spare in W, 56 ps in M), with adder tree levels as the latest
-paths. The unit testbench written from this specification
-(``dv/unit/taps``) passed all its cases in both builds with seeds 1 and 2,
-and again at one window copy (``unit_taps_c1_w``, ``unit_taps_c1_m``), where
-its sets occupy only slots 0 to 7.
+Synthesis of ``prt_top`` at full size, at the slow corner with the
+2,604 ps clock, meets timing by the synthesis estimate in both builds with
+the tree and MAC sums in split halves (20 ps to spare in each). The latest
+path of either build lies outside the tap bank. The tap bank synthesized
+alone meets it by 7 ps (W) and 11 ps (M). The unit
+testbench written from this specification (``dv/unit/taps``) passed all its
+cases in both builds with seeds 1 and 2, and again at one window copy
+(``unit_taps_c1_w``, ``unit_taps_c1_m``), where its sets occupy only slots 0
+to 7. Two of its cases give every tap of a copy a group delay of 10 to 13,
+around the broadcast limit, and a delay whose read word reaches the buffer in
+the clock in which it is first needed.
 
 10 Layout
 =========
@@ -408,10 +420,15 @@ Design                  Build  Synthesis  Layout     DRC  Unrouted  WC setup  WC
 ``prt_tap_prefetch``    M         14,232     26,555    0         0    +913.1    +30.4   +1319.6    +18.3
 ``prt_tap_mac``         W         20,604     26,445    0         0    +166.5    +67.0    +945.1    +16.9
 ``prt_tap_mac``         M         21,200     28,150    0         0    +183.4    +66.0    +956.2    +13.7
-``prt_tap_tree``        W/M       38,079     69,011    0         0    +105.0    +21.3   +1393.6    +15.7
+``prt_tap_tree``        W/M       38,408     74,631    0         0    +986.0    +22.2   +1564.2    +14.1
 ``prt_taps_c1``         W        306,114    444,974    0         0    +226.0    +47.8   +1132.4     +6.8
 ``prt_taps_c1``         M        312,660    459,354    0         0    +155.0    +45.9   +1152.8     +2.3
 ======================  =====  =========  =========  ===  ========  ========  =======  ========  =======
+
+The row of ``prt_tap_tree`` is of the tree in split halves. The rows of
+``prt_tap_prefetch``, ``prt_tap_mac`` and ``prt_taps_c1`` are of the RTL
+before the split sums of the MAC and the tree and before the read point
+moved to n + 14, and were not run again on the present RTL.
 
 At one copy the worst setup path at WC ends on a tap sum register of a MAC
 in W and on the third adder tree level in M. The worst hold paths at BC end
@@ -422,7 +439,9 @@ applies.
 
 Each routed netlist was compared with a reference elaborated from the RTL by
 the equivalence check of ``make pnr``, from two clocks of reset (the adder
-tree, which has no reset, from any power-up state).
+tree, which has no reset, from any power-up state). The results of
+``prt_tap_prefetch``, ``prt_tap_mac`` and ``prt_taps_c1`` are of the earlier
+RTL, as in the layout table.
 
 The following table gives the results.
 
