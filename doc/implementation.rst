@@ -89,8 +89,8 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_ingress``  M         16,036      2,443.3       5,040           +1
 ``prt_coarse``   W         10,646     92,300.0       1,710         +307
 ``prt_coarse``   M         10,646     92,300.0       1,710         +307
-``prt_taps``     W      1,182,970    266,265.6     204,033         +113
-``prt_taps``     M      1,209,210    269,781.3     220,737          +84
+``prt_taps``     W      1,149,904    262,394.5     201,228           +7
+``prt_taps``     M      1,193,043    267,505.6     217,932          +11
 ``prt_agc``      W         28,425      4,201.8       5,433          +16
 ``prt_agc``      M         28,425      4,201.8       5,433          +16
 ``prt_clutter``  W         12,059     12,707.1       1,860          +15
@@ -106,18 +106,21 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_group``    M        130,809     25,091.5      24,402          +11
 ``prt_host``     W         68,181     46,042.9      16,874          +17
 ``prt_host``     M         68,101     46,046.1      16,874          +13
-``prt_top``      W      1,469,346    454,107.5     266,742           -6
-``prt_top``      M      1,682,975    488,190.5     316,128          +41
+``prt_top``      W      1,444,791    450,867.4     263,937          +20
+``prt_top``      M      1,661,434    485,667.8     313,313          +20
 ===============  =====  =========  ===========  ==========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``).
-The tap bank holds 81% of the cells and 204,033 of the 266,742 registers of
-build W. The run took 8 minutes on six cores.
+The tap bank holds 80% of the cells and 201,228 of the 263,937 registers of
+build W. The run took 8 minutes on six cores. The rows of ``prt_taps`` and
+``prt_top`` are from later runs of the same script on the present RTL, after
+the changes of section 4, with each build on three cores. No other unit
+changed.
 
 4 Paths that missed the clock
 =============================
 
-Three paths missed the clock in earlier runs of ``make synth`` and were
+Four paths missed the clock in earlier runs of ``make synth`` and were
 shortened in the RTL. The slack after the change is the estimate of the
 whole top or unit in section 3.
 
@@ -128,6 +131,9 @@ Top        Build  Path                                        Before      After 
 =========  =====  ==========================================  ==========  ==========  ==============================================
 prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     -6 ps       Register at the tree input, read point one
                                                                                       clock earlier, same ``LAT_TAPS``
+prt_top    W      ``u_taps.u_tree`` level 1 to level 2        -6 ps       +20 ps      Tree and MAC sums in split halves, join
+                                                                                      stage, read point one more clock earlier,
+                                                                                      same ``LAT_TAPS``
 prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +41 ps      One select copy per channel and weight
 prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +1 ps       Path read data registered first
 =========  =====  ==========================================  ==========  ==========  ==============================================
@@ -140,11 +146,35 @@ The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
 builds) and the smallest hold slack at BC that of ``prt_clutter`` W
 (+7.4 ps).
 
-In the run of section 3, ``prt_top`` W misses the estimate by 6 ps on the
-adder tree of the tap bank (``u_taps.u_tree.l1_r`` to
-``u_taps.u_tree.l2_r``), so ``make synth`` fails. The tap bank synthesized
-alone meets it with 113 ps to spare. This path has not been fixed in the
-RTL.
+The tree path of ``prt_top`` W (``u_taps.u_tree.l1_r`` to ``l2_r``,
+-6 ps) was a carry chain, not a long wire. The estimate shows a ripple-carry
+adder of some 60 cells with small loads, which synthesis had chosen for the
+38-bit add to save area. A register between levels 1 and 2, tried first,
+only moved the miss to levels 2 and 3 (-6 ps again). Every level of the tree
+now adds the low and the high 18 bits of its operands separately, and a join
+stage after level 5 adds the carries of the low half into the high half. The
+join stage takes the clock that the read point gives up by moving one more
+clock earlier (n + 14), and the groups read in the marker clock are masked
+as well. ``LAT_TAPS``, the 14 zero groups before each marker and the clock
+at which the shadow is freed are unchanged.
+
+With the tree changed, the latest path of the W top moved to a MAC
+(+62 ps), and the tap bank alone missed by 14 ps in M on the 36-bit add of
+the W0 and W1 terms of a MAC. The MAC now adds the two terms per byte before
+it joins the bytes, at the same latency. No carry chain of the tree is
+longer than 23 bits, and none of the MAC is longer than 28.
+
+After both changes the latest paths of the two tops lie outside the tap
+bank, at +20 ps each: ``u_geom.bank_r`` to ``u_geom.platform_step_y_r`` in
+W and ``u_clutter.clock_r`` to ``u_clutter.base_r`` in M. Both start at
+registers with an enable, whose launch the estimate places 287 ps (clutter)
+and 417 ps (geometry) after the clock edge. They were not changed, so the
+tops meet the clock with 20 ps to spare, short of a 30 ps margin.
+
+Synthesis spends the slack that the shorter carry chains free on smaller
+adders and multipliers. The tap bank alone therefore meets the estimate by
+only 7 ps (W) and 11 ps (M), on the first stage of a MAC, with 1.5% less
+area in W than before the change (266,265.6 um2).
 
 Before layout the synthesis timer also reports paths with unbuffered nets
 (``failing.txt`` of ``make synth``). Their slack is pessimistic where
