@@ -156,8 +156,8 @@ module prt_taps
   end
 
   // The groups read in the marker and restart clocks are masked as well,
-  // which keeps the zero run before each marker at 14 groups now that the
-  // read point is two clocks earlier
+  // which keeps the zero run before each marker at 14 groups with the read
+  // point at stage 14
   assign read_mask = pending_r || restart || i_marker.valid;
 
   // ===========================================================================

@@ -42,7 +42,7 @@ package prt_taps_pkg;
   localparam int SWITCH_STAGE = READ_STAGE + 1;
 
   // The shadow is freed two clocks after the switch, which keeps its port
-  // timing from before the two added tree registers
+  // timing from before the tree input and join registers
   localparam int RELEASE_STAGE = SWITCH_STAGE + 2;
   localparam int MARKER_STAGES = LAT_TAPS;
 
