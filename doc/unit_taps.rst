@@ -416,19 +416,18 @@ Design                  Build  Synthesis  Layout     DRC  Unrouted  WC setup  WC
 ``prt_window``          W/M        7,597     40,482    0         0    +249.4    +30.6   +1022.5    +20.8
 ``prt_tap_shadow``      W          8,826     18,814    0         0    +857.7    +44.5   +1278.6    +17.6
 ``prt_tap_shadow``      M         29,692     70,950    0         0    +803.5    +83.0   +1284.1    +17.5
-``prt_tap_prefetch``    W         14,214     27,776    0         0    +940.4    +48.3   +1326.3    +17.8
-``prt_tap_prefetch``    M         14,232     26,555    0         0    +913.1    +30.4   +1319.6    +18.3
-``prt_tap_mac``         W         20,604     26,445    0         0    +166.5    +67.0    +945.1    +16.9
-``prt_tap_mac``         M         21,200     28,150    0         0    +183.4    +66.0    +956.2    +13.7
+``prt_tap_prefetch``    W         14,203     27,913    0         0    +985.8    +50.0   +1335.9    +18.2
+``prt_tap_prefetch``    M         14,227     26,438    0         0    +918.9    +32.0   +1315.2    +17.8
+``prt_tap_mac``         W         20,356     26,182    0         0    +167.3    +59.8    +943.2    +18.5
+``prt_tap_mac``         M         20,855     27,669    0         0    +165.8    +57.6    +947.1    +17.3
 ``prt_tap_tree``        W/M       38,408     74,631    0         0    +986.0    +22.2   +1564.2    +14.1
 ``prt_taps_c1``         W        306,114    444,974    0         0    +226.0    +47.8   +1132.4     +6.8
 ``prt_taps_c1``         M        312,660    459,354    0         0    +155.0    +45.9   +1152.8     +2.3
 ======================  =====  =========  =========  ===  ========  ========  =======  ========  =======
 
-The row of ``prt_tap_tree`` is of the tree in split halves. The rows of
-``prt_tap_prefetch``, ``prt_tap_mac`` and ``prt_taps_c1`` are of the RTL
-before the split sums of the MAC and the tree and before the read point
-moved to n + 14, and were not run again on the present RTL.
+The rows of ``prt_taps_c1`` are of the RTL before the split sums of the MAC
+and the tree and before the read point moved to n + 14, and were not run
+again on the present RTL.
 
 At one copy the worst setup path at WC ends on a tap sum register of a MAC
 in W and on the third adder tree level in M. The worst hold paths at BC end
@@ -440,8 +439,7 @@ applies.
 Each routed netlist was compared with a reference elaborated from the RTL by
 the equivalence check of ``make pnr``, from two clocks of reset (the adder
 tree, which has no reset, from any power-up state). The results of
-``prt_tap_prefetch``, ``prt_tap_mac`` and ``prt_taps_c1`` are of the earlier
-RTL, as in the layout table.
+``prt_taps_c1`` are of the earlier RTL, as in the layout table.
 
 The following table gives the results.
 
