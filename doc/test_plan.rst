@@ -498,45 +498,38 @@ with this reason. The count of the cover point is still printed.
 7 Results
 =========
 
-The figures below were measured with ``dv/coverage/coverage.py`` on both
-builds, with the same exclusions in every row. The first row counts the unit
-testbenches and coarse delay tests that existed before the coverage
-testbenches, and the second adds the tables, grouper and AGC coverage
-testbenches. The third adds the top-level test list of both builds. Its
-harness was built by hand with the runner's options except ``-O1``, because
-the runner's coverage build at ``-O1`` did not finish within the run (one
-generated file of ``prt_top`` compiled for more than 24 minutes). Every
-top-level test of that run passed.
+The figures below were measured by ``make coverage`` in the 8-core run of
+``bash .ci/run`` of section 8, on both builds and with the exclusions of
+section 6. Every test of that run passed.
 
-The following table gives the totals.
+The following table gives the line and branch coverage per unit folder.
 
-=================================================  ===========  ===========
-Run                                                Lines        Branches
-=================================================  ===========  ===========
-Unit testbenches and coarse delay tests            82.6 %       80.3 %
-The same with the coverage testbenches             98.4 %       97.9 %
-All of the above and the top-level test list       99.0 %       98.3 %
-=================================================  ===========  ===========
+===========  ====================  ====================
+Unit         Lines                 Branches
+===========  ====================  ====================
+agc          164 of 164, 100.0 %   91 of 93, 97.8 %
+amp          820 of 820, 100.0 %   748 of 748, 100.0 %
+clutter      141 of 141, 100.0 %   90 of 90, 100.0 %
+coarse       38 of 38, 100.0 %     47 of 47, 100.0 %
+common       918 of 920, 99.8 %    875 of 877, 99.8 %
+geom         90 of 90, 100.0 %     101 of 101, 100.0 %
+group        143 of 143, 100.0 %   97 of 97, 100.0 %
+host         292 of 296, 98.6 %    239 of 244, 98.0 %
+ingress      120 of 125, 96.0 %    89 of 96, 92.7 %
+noise        13 of 13, 100.0 %     14 of 14, 100.0 %
+taps         213 of 218, 97.7 %    155 of 155, 100.0 %
+timing       120 of 124, 96.8 %    130 of 137, 94.9 %
+Total        3,072 of 3,092,       2,676 of 2,699,
+             99.4 %                99.1 %
+===========  ====================  ====================
 
-The following table gives the units below 98 % in the last run, with the
-parts left uncovered.
-
-=========  ======  ========  ==========================================================
-Unit       Lines   Branches  Uncovered
-=========  ======  ========  ==========================================================
-timing     87.9 %  89.8 %    Flywheel clamps of the late and early windows that RANGE
-                             keeps out, saturation of the elapsed and missing
-                             counters, and the default state arm
-ingress    96.0 %  92.7 %    DC estimate saturation, and gate commands that overlap a
-                             running gate
-host       97.7 %  96.5 %    Register arms of a few addresses, a path count above 8
-                             (RANGE), and BUDGET taken from the scatterer count
-=========  ======  ========  ==========================================================
-
-Every cover point was hit in the last run except ``log_push_and_pop``, an
-error log entry that arrives in the clock of a log read. No test of that run
-read the log while new entries arrived. ``top_log_read_while_filling``, added
-since, does so, and the coverage run has not been repeated with it.
+In that run 57 of the 58 cover points of section 4 were hit, and
+``host_reject_budget`` is excluded with the reason of section 6.
+``log_push_and_pop``, an error log entry that arrives in the clock of a log
+read, was hit twice (``top_log_read_while_filling``). The lines left
+uncovered are mostly clamps and saturations that the RANGE rule keeps out
+(the flywheel's early and late window clamps, the DC estimate saturation)
+and register arms of a few addresses.
 
 8 CI run time
 =============
@@ -566,3 +559,8 @@ Formal    ``make formal``     4:11
 Mutants   ``make mutants``    0:33
 Total     ``bash .ci/run``    49:12
 ========  ==================  ==========
+
+The whole run also took 18:50 on 8 cores (``JOBS=8``), from a fresh clone
+with an empty home folder, with every step passing. Layout and synthesis jobs
+ran beside it at the lowest scheduling priority, so the figure is an upper
+bound for an idle machine. The steps of that run were not timed one by one.
