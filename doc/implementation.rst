@@ -88,7 +88,7 @@ RTL of this report.
 ===============  =====  =========  ===========  ==========  ===========
 Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ===============  =====  =========  ===========  ==========  ===========
-``prt_timing``   W/M        1,952        263.2         411           +5
+``prt_timing``   W/M        1,968        264.1         412          +20
 ``prt_ingress``  W         16,192      2,466.6       5,069           +4
 ``prt_ingress``  M         16,036      2,443.3       5,040           +1
 ``prt_coarse``   W         10,646     92,300.0       1,710         +307
@@ -110,16 +110,16 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_group``    M        130,809     25,091.5      24,402          +11
 ``prt_host``     W         68,181     46,042.9      16,874          +17
 ``prt_host``     M         68,101     46,046.1      16,874          +13
-``prt_top``      W      1,444,791    450,867.4     263,937          +20
-``prt_top``      M      1,661,434    485,667.8     313,313          +20
+``prt_top``      W      1,443,227    450,780.0     263,937           -6
+``prt_top``      M      1,659,591    485,548.1     313,314          +61
 ===============  =====  =========  ===========  ==========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``).
 The tap bank holds 80% of the cells and 201,228 of the 263,937 registers of
-build W. The run took 8 minutes on six cores. The rows of ``prt_taps`` and
-``prt_top`` are from later runs of the same script on the present RTL, after
-the changes of section 4, with each build on three cores. No other unit
-changed.
+build W. Every row is from one run of the synthesis script of ``make synth``
+on the RTL of this report, which took 21 minutes on six cores beside other
+jobs. ``prt_top`` W misses the estimate by 6 ps in that run (section 4), so
+``make synth`` fails.
 
 4 Paths that missed the clock
 =============================
@@ -137,8 +137,9 @@ prt_top    W      ``u_taps`` MAC sums to tree level 1         -206 ps     -6 ps 
                                                                                       clock earlier, same ``LAT_TAPS``
 prt_top    W      ``u_taps.u_tree`` level 1 to level 2        -6 ps       +20 ps      Tree and MAC sums in split halves, join
                                                                                       stage, read point one more clock earlier,
-                                                                                      same ``LAT_TAPS``
-prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +41 ps      One select copy per channel and weight
+                                                                                      same ``LAT_TAPS`` (-6 ps on another path in
+                                                                                      the final run, see below)
+prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +61 ps      One select copy per channel and weight
 prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +1 ps       Path read data registered first
 =========  =====  ==========================================  ==========  ==========  ==============================================
 
@@ -172,8 +173,19 @@ After both changes the latest paths of the two tops lie outside the tap
 bank, at +20 ps each: ``u_geom.bank_r`` to ``u_geom.platform_step_y_r`` in
 W and ``u_clutter.clock_r`` to ``u_clutter.base_r`` in M. Both start at
 registers with an enable, whose launch the estimate places 287 ps (clutter)
-and 417 ps (geometry) after the clock edge. They were not changed, so the
-tops meet the clock with 20 ps to spare, short of a 30 ps margin.
+and 417 ps (geometry) after the clock edge. They were not changed.
+
+In the final run of section 3, on the same RTL but for one register of the
+timing unit, ``prt_top`` W misses the estimate by 6 ps, on a stage of the
+vectoring CORDIC of the geometry unit
+(``u_geom.u_scatter.u_cordic.y_r[5]`` to ``y_r[6]``). Its 39-bit add is a
+ripple-carry chain, and the sign bit of ``y_r[5]`` drives 106 loads through
+one inverter. The geometry unit alone meets the estimate by 48 ps and its
+layout closes at +57.7 ps of WC setup, and ``prt_top`` M meets it by
+61 ps with the same CORDIC as its latest path (``y_r[7]`` to ``y_r[8]``).
+Synthesis trades every spare picosecond for area, so the latest path of the
+whole top moves between runs. Two changes were made to this top (the rows
+above), and the miss stands as an open item with its best figure, +20 ps.
 
 Synthesis spends the slack that the shorter carry chains free on smaller
 adders and multipliers. The tap bank alone therefore meets the estimate by
@@ -210,7 +222,7 @@ and slack is in ps from the routed layout with extracted parasitics
 ===============  =======  =====  ========  =========  =========  =========  =========
 Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC hold
 ===============  =======  =====  ========  =========  =========  =========  =========
-``prt_timing``     2,945      0         0     +444.4      +31.0    +1074.4      +19.2
+``prt_timing``     2,961      0         0     +394.3      +29.0    +1045.5      +18.8
 ``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
 ``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
 ``prt_status``    18,663      0         0     +241.5      +42.8     +994.4      +18.8
@@ -249,8 +261,8 @@ the shadow and the adder tree) and module by module (``prt_window``,
 parameter. Every one of these layouts has every net routed, no router DRC
 violation and no negative setup or hold slack at WC and BC, and every routed
 netlist is equivalent to its RTL. Their figures are given in the Tap bank
-specification, section 10. The smallest margins are +105.0 ps of WC setup
-(the adder tree) and +2.3 ps of BC hold (``prt_taps_c1`` M). The full-size
+specification, section 10. The smallest margins are +165.8 ps of WC setup
+(``prt_tap_mac`` M) and +1.9 ps of BC hold (``prt_taps_c1`` M). The full-size
 tap bank, with four window copies, was not laid out.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
@@ -314,21 +326,20 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The following table gives the results of ``make gate``.
+The following table gives the results of the netlist checks of ``make
+gate``, run on the netlists of the ``make synth`` run of section 3.
 
 ==========================  ==============  ==============
 Check                       W               M
 ==========================  ==============  ==============
-Top netlist cells           1,443,601       1,647,624
-Harness build               117 s           160 s
-``coarse_d0``, 33,147       Pass, 194 s     Pass, 194 s
+Top netlist cells           1,443,227       1,659,591
+Harness build               69 s            79 s
+``coarse_d0``, 33,147       Pass, 187 s     Pass, 251 s
 clocks
-X check, 407 clocks         Pass, 39 s      Pass, 41 s
+X check, 407 clocks         Pass, 10 s      Pass, 16 s
 ==========================  ==============  ==============
 
-The timing unit smoke test passed with no assertion failure. The whole
-target took 22 minutes, and its largest process (the harness build of M)
-needed 12.3 GB of memory.
+The timing unit smoke test passed all 132 checks with no assertion failure.
 
 8 Not run
 =========

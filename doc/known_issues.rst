@@ -10,42 +10,68 @@ Potto-RTS Known Issues
 ============
 
 Each line below is an open item with its reason. None of them is a failing
-test of ``make test``, and each names the make target or document that shows
-it where one exists.
+test of ``make test``, none is a known data corruption or hang, and each
+names the make target or document that shows it where one exists.
 
 The following table lists the open items.
 
 ====  ==============================================================  ==========================================================
 No.   Item                                                            Reason or figure
 ====  ==============================================================  ==========================================================
-1     Layout has not been run for the tap bank or the whole top       About 1.1 million cells in the tap bank, past what a
-                                                                      unit-by-unit ``make pnr`` run takes in minutes
-2     Layout of build M is missing for the grouper, host, AGC,        Those runs did not finish; the Implementation report,
-      coarse delay, noise and geometry units                          section 8, lists what ran
-3     Layout results predate the three timing fixes of the            Build M of ``prt_amp`` missed setup at WC by 7.3 ps
-      Implementation report, section 4                                before its fix, and its layout and equivalence have not
-                                                                      been run again
-4     The gate-level check runs on the timing unit only               ``make gate``; the top-level netlist test was not run
+1     ``make synth`` fails: ``prt_top`` W misses the synthesis        A 39-bit ripple-carry stage of the geometry CORDIC whose
+      estimate by 6 ps                                                sign drives 106 loads. Best figure +20 ps, in a run of
+                                                                      the same RTL but for one register of the timing unit.
+                                                                      The geometry unit alone meets it by 48 ps and closes
+                                                                      at +57.7 ps in layout (Implementation report,
+                                                                      section 4)
+2     The full-size tap bank and the whole top have not been laid     About 1.15 million cells in the tap bank. It is laid out
+      out                                                             at one window copy and module by module (Implementation
+                                                                      report, section 5), which does not cover the assembled
+                                                                      word fanning out to four copies or the tap sums crossing
+                                                                      a full bank to the tree input register
+3     The adder tree and the tap bank at one copy time their ports    Their clock tree latency (250 and 400 ps) shows as hold
+      against the clock at one of their registers                     violations at every input register against the clock
+                                                                      pin, more than hold repair covers. Every other unit
+                                                                      times its ports against the clock pin
+4     The netlist tests of the top run one harness test               ``make gate`` runs ``coarse_d0`` on each top netlist and
+                                                                      an X check with idle inputs. Three tests read signals
+                                                                      inside the top and are refused on a netlist
 5     Look-angle error grows at very short range                      The vectoring CORDIC works on the unnormalized vector:
                                                                       about 10 LSB at 1 mm (Geometry unit specification)
-6     Carrier phase error is stated for contributions of at least     Below that, rounding to 18 bits dominates the angle
-      1,024 LSB                                                       (Amplitude unit specification)
-7     The BUDGET rule counts half the contributions, while the        At most 128 clocks, inside the 256-clock overhead; the
+6     The port-level carrier phase figure covers contributions of     Below that, rounding to 18 bits dominates the angle
+      at least 1,024 LSB                                              (Amplitude unit specification). The full-range tests
+                                                                      also compare the phase word of every kept contribution
+7     The aspect table near a zero of cos θ has a fixed absolute      Up to 0.053 % of the value where c(θ) is at least 0.02
+      error of 0.88 LSB                                               (Amplitude unit specification, section 6.1)
+8     The BUDGET rule counts half the contributions, while the        At most 128 clocks, inside the 256-clock overhead. The
       amplitude unit spends a clock on an odd path of a scatterer     rule cannot fail within the descriptor ranges
-8     M clutter mixing factors are valid from 200 clocks after reset  A descriptor fetch takes at least 1,577 clocks, so no
+9     M clutter mixing factors are valid from 200 clocks after reset  A descriptor fetch takes at least 1,577 clocks, so no
                                                                       window can start earlier
-9     The coarse delay needs 4 clocks between a pulse's last output   The scene rules give at least 64 (the quiet gap)
+10    The coarse delay needs 4 clocks between a pulse's last output   The scene rules give at least 64 (the quiet gap)
       group and the next marker
-10    Two mutant rows are waived                                      Rows 3 and 14 of the mutant table, each with its
-                                                                      reason in the table
-11    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in
+11    Outside the scene rules, a trigger that comes before the        The scene rules keep every set shorter than the strobe
+      pulse's compute command has left is ignored without a log       spacing (at most about 1,300 against at least 3,440
+      entry                                                           clocks). The flywheel progress proof bounds busy to 3
+                                                                      clocks in a row (Formal report)
+12    Two mutant rows are waived                                      Rows 3 and 14 of the mutant table, each with its reason
+                                                                      in the table
+13    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in
                                                                       flight
-12    The top-level update-time test reads three signals inside the   A metacomment keeps them visible to every simulator
-      top
-13    The full CI took 42 minutes on 8 cores (``bash .ci/run``)       Coverage builds the top level twice with coverage and
-                                                                      reruns every test; on a 2-core machine the run would
-                                                                      pass the two-hour CI limit
-14    The flywheel may issue two compute commands in a row if the     Formal run with an unconstrained shadow flag; the tap
-      tap shadow flag is already set when it starts                   bank clears the flag at every flush, so no test reaches
-                                                                      it (Formal report)
+14    The update-time test reads three signals inside the top         A metacomment keeps them visible to every simulator
+15    ``top_nrmse_200_w_*`` and ``top_random_scenes_*`` print the     Their figure is conservative. The NRMSE figures of the
+      RMS error over the RMS signal as NRMSE, not the measure of the  README come from ``top_full_scenes_*``, which use the
+      reference paper (section 5.4, equation 33)                      paper's measure. These older tests also group the double
+                                                                      model in double precision and leave out Swerling
+16    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
+      target, a flat antenna and look angles up to 69.5°              flat antenna, no Swerling, clutter or noise
+17    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
+                                                                      final views, and the one-copy tap bank still needs about
+                                                                      9 GB while it runs
 ====  ==============================================================  ==========================================================
+
+2 CI run time
+=============
+
+The full CI (``bash .ci/run``) took 49 minutes 12 seconds on 2 cores, and
+18 minutes 50 seconds on 8 cores, with layout jobs at the lowest priority
+beside it. The Test plan, section 8, gives the time of each step.

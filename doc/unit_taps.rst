@@ -421,16 +421,17 @@ Design                  Build  Synthesis  Layout     DRC  Unrouted  WC setup  WC
 ``prt_tap_mac``         W         20,356     26,182    0         0    +167.3    +59.8    +943.2    +18.5
 ``prt_tap_mac``         M         20,855     27,669    0         0    +165.8    +57.6    +947.1    +17.3
 ``prt_tap_tree``        W/M       38,408     74,631    0         0    +986.0    +22.2   +1564.2    +14.1
-``prt_taps_c1``         W        306,114    444,974    0         0    +226.0    +47.8   +1132.4     +6.8
-``prt_taps_c1``         M        312,660    459,354    0         0    +155.0    +45.9   +1152.8     +2.3
+``prt_taps_c1``         W        276,240    428,226    0         0    +485.0    +62.3   +1099.9     +3.4
+``prt_taps_c1``         M        286,361    440,192    0         0    +497.4    +63.4   +1120.4     +1.9
 ======================  =====  =========  =========  ===  ========  ========  =======  ========  =======
 
-The rows of ``prt_taps_c1`` are of the RTL before the split sums of the MAC
-and the tree and before the read point moved to n + 14, and were not run
-again on the present RTL.
+Every row is of the present RTL. The synthesis estimate of ``prt_taps_c1`` W
+misses the clock by 69 ps on the product stage of a MAC, and its layout
+closes at +485.0 ps, so the estimate is pessimistic there.
 
-At one copy the worst setup path at WC ends on a tap sum register of a MAC
-in W and on the third adder tree level in M. The worst hold paths at BC end
+In the first layout at one copy, before the split sums, the worst setup path
+at WC ended on a tap sum register of a MAC in W and on the third adder tree
+level in M. The worst hold paths at BC ended
 on the write data pins of the window RAMs, which the broadcast register
 drives. Timing repair adds some 110,000 buffers at one copy, mostly for
 hold, where the 50 ps clock uncertainty of the unit constraints also
@@ -438,8 +439,7 @@ applies.
 
 Each routed netlist was compared with a reference elaborated from the RTL by
 the equivalence check of ``make pnr``, from two clocks of reset (the adder
-tree, which has no reset, from any power-up state). The results of
-``prt_taps_c1`` are of the earlier RTL, as in the layout table.
+tree, which has no reset, from any power-up state).
 
 The following table gives the results.
 

@@ -65,6 +65,9 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 | `make mutants` | Mutant rows of the units whose own tests pass |
 | `make coverage` | The tests under Verilator with line and branch coverage |
 | `make synth` | Full-size synthesis and timing of both builds |
+| `make formal` | Proofs at reduced sizes, and their properties as assertions in the simulator |
+| `make pnr` | Layout unit by unit and of the tap bank designs, with equivalence of each routed netlist |
+| `make gate` | Netlist tests of the timing unit and of the synthesized top of each build, from X |
 
 ## Measured results
 
@@ -74,26 +77,35 @@ target measured on the current RTL.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency at zero programmed delay | at most 80 clocks | 72 clocks in W and M, equal to the package constant | `make test` (`top_latency_w`, `top_latency_m`) |
-| NRMSE against the double-precision model | at most 0.25 % over 200 random scenes | 0.026 % mean, 0.061 % worst over 200 W scenes; 0.048 % worst over 12 M scenes | `make test` (`top_nrmse_200_w`, `top_random_scenes_m`) |
-| Carrier phase error at 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M) | `make test` (`top_phase_error_w`, `top_phase_error_m`) |
+| NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make test` (`top_full_scenes_w_0` to `_7`, `top_full_scenes_m_0` to `_7`) |
+| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M) | `make test` (`top_full_scenes_*`) |
+| Carrier phase error at the ports, 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M) | `make test` (`top_phase_error_w`, `top_phase_error_m`) |
 | Update time of 2,048 contributions | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_w`, `top_update_time_m`) |
 | Range and Doppler of isolated targets | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M) | `make test` (`top_range_doppler_w`, `top_range_doppler_m`) |
-| Range and Doppler of moving targets from the reference scene ranges | within c/2B and one Doppler bin | 16 of 16 targets in two W scenes, 64 of 64 target channels in two M scenes, carriers 2.2 to 9.0 GHz | `make test` (`top_moving_targets_w`, `top_moving_targets_2_w`, `top_moving_targets_m`, `top_moving_targets_2_m`) |
+| Range and Doppler of moving targets from the reference parameter ranges | within c/2B and one Doppler bin | 16 of 16 targets in two W scenes, 64 of 64 target channels in two M scenes, carriers 2.2 to 9.0 GHz | `make test` (`top_moving_targets_w`, `top_moving_targets_2_w`, `top_moving_targets_m`, `top_moving_targets_2_m`) |
 | M clutter cross-channel correlation | 1 - independent fraction | 0.752 against 0.750 | `make test` (`top_clutter_correlation_m`) |
 
-Synthesis, layout and equivalence results are in the Implementation report
-(`doc/`), and coverage, formal and mutant results below.
+Every output clock of the 400 full-range scenes is also bit-exact with the
+bit-true model. The Test plan, section 3.7, gives the scene draw, and
+section 8 the CI run time.
 
 The following table gives the verification and implementation figures.
 
 | Check | Measured | Make target |
 |---|---|---|
-| Tests, both builds, in the simulator | 119 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL | 99.2 % lines, 99.0 % branches, 57 of 58 cover points (one excluded with its reason) | `make coverage` |
-| Formal proofs at reduced sizes | 18 of 18 proof and cover tasks, and their 7 properties in simulation | `make formal` |
-| Mutants | 28 killed, 1 proved equivalent, 2 waived, of 31 rows | `make mutants` |
-| Synthesis at the slow corner, 2,604 ps | W 1.44 million cells, met by 17 ps; M 1.65 million cells, met by 66 ps (estimate of the layout) | `make synth` |
-| Layout, unit by unit | 11 units of W and 2 of M routed with no DRC and no negative slack at WC and BC; see the Implementation report for what was not run | `make pnr` |
+| Tests, both builds, in the simulator | 172 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL | 99.4 % lines, 99.1 % branches, 57 of 58 cover points (one excluded with its reason) | `make coverage` |
+| Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
+| Mutants | 27 killed, 1 proved equivalent, 2 waived, of 30 rows | `make mutants` |
+| Full CI (`bash .ci/run`) | 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
+| Synthesis at the slow corner, 2,604 ps | W 1.44 million cells, misses the estimate by 6 ps on a geometry CORDIC stage (best run +20 ps); M 1.66 million cells, met by 61 ps | `make synth` |
+| Layout and equivalence | Every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. The full-size tap bank and the whole top were not laid out | `make pnr` |
+| Netlist tests from X | Full-size top netlists of W and M: `coarse_d0` bit-true and the X check after reset pass; timing unit smoke test passes | `make gate` |
+
+Synthesis, layout, equivalence and the netlist tests are described in the
+Implementation report (`doc/`). Layout is done unit by unit, and the tap
+bank, with some 1.15 million cells, at one window copy of four and module by
+module.
 
 ## Known issues
 
