@@ -126,7 +126,7 @@ The following table gives the register map. Offsets are in bytes.
 Offset  Name                  Access  Reset        Fields
 ======  ====================  ======  ===========  ============================================
 0x000   ``ID``                RO      0x50525453   "PRTS"
-0x004   ``VERSION``           RO      0x00010000   Bit 31 is 1 in build M
+0x004   ``VERSION``           RO      0x00010000   Release and capabilities, see below
 0x008   ``CTRL``              RW      0            See 3.3
 0x00C   ``STATUS``            RO      --           See 3.4
 0x010   ``DESC_ADDR_LO``      RW      0            Descriptor address bits 31:0
@@ -150,6 +150,10 @@ Offset  Name                  Access  Reset        Fields
 0x184   ``LOG_DATA_LO``       RO      0            Head entry bits 31:0 (info)
 0x188   ``LOG_DATA_HI``       RO      0            Head entry: 15:0 pulse, 20:16 code, 31 valid
 ======  ====================  ======  ===========  ============================================
+
+``VERSION`` holds the release in bits 23:16 (major) and 15:8 (minor). Bit
+24 is 1 when the block can play intra-pulse Doppler (5.4), and bit 31 is 1
+in build M. The other bits are zero.
 
 3.3 CTRL
 --------
@@ -238,7 +242,7 @@ i    Name                  Counts
 14   ``LOG_OVERFLOW``      Log entries dropped
 15   ``CPIS``              Status records written
 16   ``OUT_SAT``           Clocks with at least one saturated output lane
-17   ``COEF_SAT``          Sets with at least one saturated coefficient
+17   ``COEF_SAT``          Sets with at least one saturated coefficient, and pulses with at least one saturated rotated coefficient
 18   ``DROPPED``           Sets with at least one dropped contribution
 ===  ====================  ==================================================
 
@@ -300,7 +304,7 @@ Field                     Bits   Meaning
 ``gain_fine``             16     AGC fine gain applied in the CPI
 ``dropped``               16     Contributions dropped, saturating
 ``dropped_power``         32     Sum of the dropped contributions' squared magnitude
-``coef_saturations``      16     Coefficients saturated
+``coef_saturations``      16     Coefficients saturated, in the sets and in the rotator
 ``out_saturations``       32     Output lanes saturated
 ``overrange``             16     Overrange samples inside the gates
 ``gaps``                  16     Invalid samples inside the gates
@@ -374,6 +378,8 @@ Beat  Bits      Field                 Meaning and range
 5     127:64    ``clutter_phase[4]``  M clutter channel phase, turns 2^-16
 6     31:0      ``noise_seed``        Seed of the noise generators
 6     63:32     ``clutter_seed``      Seed of the clutter generators
+6     64        ``doppler_enable``    Intra-pulse Doppler on (5.4)
+6     76:72     ``rate_bin_shift``    Rate bin of the grouper, 0 to 16 (5.4)
 ====  ========  ====================  ===================================================
 
 Unlisted bits are reserved and must be zero; they are covered by the CRC but
@@ -430,7 +436,7 @@ Reason      Rejected when
 BUSY (7)    A doorbell arrives while a fetch runs, a scene is pending, or the old bank is still in use
 BUS (6)     The address is not 16-byte aligned, or a read returns SLVERR or DECERR
 CRC (1)     The CRC beat does not match
-RANGE (5)   ``magic`` differs, or any field is outside the range in 4.2 to 4.4
+RANGE (5)   ``magic`` differs, or any field is outside the range in 4.2 to 4.4 (``rate_bin_shift`` above 16 included)
 BUDGET (2)  256 + max(scatterers, ceil(contributions / 2)) > PRI_min
 WINDOW (3)  gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
 STEP (4)    With a scene A active: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
@@ -517,3 +523,43 @@ N_d − S·Λ − S·D outside 0 to 8,190 samples (W) or 0 to 2,046 (M) is dropp
 and counted. ``o_pulse_marker`` is high with output clock n_ref +
 ``gate_delay`` + Λ + D, the group that carries the echo of the first gated
 group at d = 0.
+
+5.4 Intra-pulse Doppler
+-----------------------
+
+With ``doppler_enable`` at 0 every contribution is held still for the whole
+receive window, as in 5.3. With it at 1 each contribution moves within the
+pulse at the range rate that its positions and velocities give at the pulse.
+Let m be the transmit sample of the pulse, counted from the first sample of
+the gate (m = 0). The contribution's fraction and phase then follow the
+transmit sample, so that W0 and W1 of 5.3 become
+
+  W0(m) = (1 − f − α·m) · a · e^(−j2πβ·m),  W1(m) = (f + α·m) · a · e^(−j2πβ·m)
+
+where a, f, α and β are those of the pulse, α is the delay rate in samples
+per sample and β the phase rate in turns per sample (Amplitude unit
+specification, section 4.10). Positions still advance by exactly one PRI of
+motion per pulse, so the phase slope within a pulse and the phase step
+between pulses come from the same motion. The integer delay d stays fixed
+for the pulse, and a fraction that drifts past 0 or 1 is extrapolated from
+the same two samples (Numbers specification, section 5.4).
+
+The block evaluates this per delay group rather than per contribution.
+Contributions share a tap when their integer delays are equal and their
+phase rates fall into one rate bin of width 2^``rate_bin_shift`` LSB of β.
+Within a group the delay rate is applied exactly and the phase offsets from
+the bin's lower edge to first order. Each tap's coefficients are updated
+every 4 clocks from values at the middle of that time, as given in the Tap
+Bank specification, section 11. A ``rate_bin_shift`` of 0 makes the
+rotation exact apart from rounding and the 4-clock update, and larger bins
+trade a second-order error, bounded in the Numbers specification, section
+5.3, for fewer taps. The largest shift recommended is 14 in W and 16 in M.
+
+A rotated coefficient that saturates is counted in the status record's
+``coef_saturations``, and each pulse with at least one such saturation
+counts once in the ``COEF_SAT`` counter, beside the grouper's saturations of
+the set.
+
+With ``doppler_enable`` at 0, or with every velocity zero, the output is
+bit-identical to that of release 1.0.
+

@@ -58,7 +58,95 @@ first CPI of a scene in automatic mode, and from the automatic update at every
 later CPI-first marker; the frozen mode keeps the gain in use. The automatic
 update is specified with ``prt_agc`` in the AGC unit specification.
 
-4 Unit specifications
+4 Intra-pulse Doppler formats
+=============================
+
+The following table gives the formats that the intra-pulse Doppler feature
+adds. Every one is sized for the full velocity and scene-constant formats,
+so none wraps whatever the descriptor holds, and the reference ranges only
+set the accuracy.
+
+=========================  ==================================================
+Quantity                   Format
+=========================  ==================================================
+Range rate                 32-bit signed, 2^-46 m per clock
+Delay rate α               30-bit signed, 2^-40 sample per sample
+Phase rate β               28-bit signed, 2^-34 turn per sample
+Rate bin shift s           0 to 16
+Reference rate β_ref       β with its s low bits cleared, 28-bit signed
+Rate offset Δβ             β − β_ref, 0 to 2^s − 1, 16-bit unsigned
+Delay moment C             32-bit signed per component, 2^-40 of full scale per sample
+Phase moments B0, B1       32-bit signed per component, 2^-48 of full scale turn per sample
+Local time m2              19-bit unsigned, half samples
+Rotator phase              24-bit fraction of a turn
+Rotator operands P0, P1    24-bit signed per component, 2^-21 of full scale
+=========================  ==================================================
+
+At the largest reference rate (425 m/s at 10 GHz) β is about 316,000 LSB in
+W and 1,264,000 LSB in M, and α about 3,100,000 LSB in either build.
+
+5 Intra-pulse Doppler accuracy
+==============================
+
+5.1 Update
+----------
+
+Each tap's coefficients are held for a segment of 4 clocks (16 samples in W,
+4 in M) at their value for the middle of the segment. At a phase rate β the
+phase then moves by 4·S·β turns per segment, and the error is a sawtooth of
+RMS 4·S·β/√12 turns. At 425 m/s and 10 GHz that is 0.106° per segment and
+0.031° RMS in both builds. The delay moves by 4·S·α per segment, below
+2.3·10^-5 sample at the same rate.
+
+5.2 Rounding
+------------
+
+The grouper rounds W0 and W1 to 18 bits as in release 1.0, and the rotator
+rounds its result to 18 bits again. The moment products are carried at
+2^-21 of full scale, four bits below the coefficient LSB, so the rotator's
+own error before its final rounding is below 2^-19 of full scale. The second
+rounding adds a uniform error of ±0.5 LSB per component, independent of the
+first, so the angle error of a coefficient of magnitude M LSB grows from
+about 0.29/M to 0.41/M rad RMS. For coefficients of at least 1,024 LSB this
+takes the port figure of release 1.0 (0.0133°) to about 0.019°, and with the
+sawtooth of 5.1 the phase error stays near 0.036° RMS against the
+requirement of 0.05°. Sine and cosine come from a table of 1,024 entries with
+a first-order step, within 4.8·10^-6 of the exact values. The rate words are
+exact to their rounding, which moves the phase by less than 0.5 LSB of β
+times m, 2^-22 turn at m = 8,192.
+
+5.3 Rate bins
+-------------
+
+A contribution at a rate offset Δβ from its slot's reference rate is applied
+as e^(−j2πβ_ref·m)·(1 − j2πΔβ·m) instead of e^(−j2πβ·m). For a member of
+amplitude \|a\| at local time m the remainder is bounded by
+
+  \|e\| ≤ \|a\| · ((2π·Δβ·m)²/2 + 2π·\|α\|·Δβ·m²)
+
+with Δβ < 2^(s − 34) turn per sample. The second term is the product of the
+delay drift and the phase offset, and is below 10^-4 of the first at the
+reference rates. With s = 14 in W and m up to 8,192, or s = 16 in M and m up
+to 2,048, 2π·Δβ·m stays below 0.049 rad, so \|e\| is below 1.2·10^-3·\|a\|
+at the end of a 2,048-clock window and 5.4·10^-4·\|a\| RMS over it. These
+are the largest recommended shifts. Each is a bin of 1,465 Hz of Doppler,
+22 m/s at 10 GHz. With s = 0 the offset is zero and the remainder vanishes.
+
+5.4 Fraction drift
+------------------
+
+The integer delay of a tap is fixed for the pulse, and the fraction f + α·m
+may leave [0, 1] within the window (by 0.023 sample over 8,192 samples at
+425 m/s). The tap then extrapolates linearly from x[n − d] and
+x[n − d − 1]. For a signal of normalized bandwidth b (bandwidth over sample
+rate) and a fraction past the edge by δ, the error is bounded by
+
+  \|e\| ≤ (δ·(1 + δ)/2) · (2πb)² · max \|x\|
+
+which at δ = 0.023 and b = 0.4 is 0.074·max \|x\|, the same size as the
+interpolation error of release 1.0 at f = 0.023.
+
+6 Unit specifications
 =====================
 
 Each unit's own numbers are in its specification: the Timing, Ingress,

@@ -352,6 +352,33 @@ The outputs are ``re`` = sat18((x + 8) >> 4) and ``im`` = sat18((y + 8) >>
 4), where sat18 limits to −131,072 to 131,071. The gain of the iterations is
 K = Π √(1 + 2^-2i) = 1.6467602578654548 for i = 0 to 15.
 
+4.10 Rates
+----------
+
+Each contribution carries the delay rate α and the phase rate β of its
+scatterer, which ``prt_group`` turns into moments for the coefficient
+rotator of ``prt_taps``. Both are products of the record's ``range_rate``
+(signed, 2^-46 m per clock) with the scene constants of sections 4.2 and
+4.3. Let L be 2 in W and 0 in M, so that 2^L is the number of samples per
+clock.
+
+  α = (k_delay · range_rate + 2^(41+L)) >>> (42 + L)   (30-bit signed, 2^-40 sample per sample)
+
+  β = (k_phase · range_rate + 2^(43+L)) >>> (44 + L)   (28-bit signed, 2^-34 turn per sample)
+
+The products are exact (72 bits) and each result is rounded half up once.
+With ``range_rate`` below 2^30.6 in magnitude and both constants below 2^40,
+\|α\| < 2^28.6 and \|β\| < 2^26.6, so neither wraps. The paths of a
+scatterer share its α and β, because their extra path lengths are constant.
+When the scene's ``doppler_enable`` is 0, α and β are zero for every
+contribution. An out-of-window contribution carries α and β as computed,
+and they are not used.
+
+A contribution's echo of transmit sample m of the pulse (m counted from the
+first sample of the gate) then has the delay ND + α·m and the carrier phase
+φ + β·m, in the units of sections 4.2 and 4.3 scaled to one sample. With the
+phase convention of section 4.3 the contribution is A·e^(−j2π(φc + β·m)).
+
 5 Tables
 ========
 

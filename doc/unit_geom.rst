@@ -278,6 +278,29 @@ The cosine ((U + 32) >>> 6, saturated alike) and the magnitude
 used in the record. A scatterer exactly at the platform (dx = dy = 0) follows
 the same iterations and has R = 0.
 
+5.4 Range rate
+--------------
+
+The range rate of a scatterer is the relative velocity of its target
+projected on the look direction. The scatterers of a target move with it, so
+they share its velocity, and their rates differ only through the look
+direction. With the target velocity (vtx, vty) and the platform velocity
+(vpx, vpy), all 24-bit signed in 2^-40 m per clock:
+
+  vrx = vtx − vpx,  vry = vty − vpy   (25-bit signed, exact)
+
+  Q = vrx · sin_look + vry · cos_look   (44-bit signed, exact)
+
+  range_rate = (Q + 2^10) >>> 11   (32-bit signed, 2^-46 m per clock)
+
+``sin_look`` is the record field of section 5.3, and ``cos_look`` is the
+cosine that the same CORDIC gives, sat18((U + 32) >>> 6) with the same
+saturation. Since sin θ = dx/R and cos θ = dy/R, Q is the derivative of R,
+so a positive ``range_rate`` is a receding scatterer. \|Q\| stays below
+2^41.6, so ``range_rate`` never exceeds 2^30.6 in magnitude and needs no
+saturation. An out-of-range scatterer has ``range_rate`` zero. The rate is
+formed whether or not the scene has intra-pulse Doppler enabled.
+
 6 Record
 ========
 
@@ -297,6 +320,7 @@ Field               Bits  Value
 ``sin_look``        18    Section 5.3, zero when out of range
 ``rcs_amp``         16    (a_t · a_s + 2^15) >> 16, see below
 ``swerling``        1     ``swerling`` of the target record, copied
+``range_rate``      32    Section 5.4, zero when out of range
 ==================  ====  ==================================================
 
 ``rcs_amp`` is the product of the target's and the scatterer's ``rcs_amp``

@@ -48,6 +48,7 @@ Port                   Dir    Type                  Description
 ``i_clk``              in     logic                 Clock
 ``i_rst_n``            in     logic                 Synchronous reset, active low
 ``i_compute``          in     ``pulse_cmd_t``       Start a set when ``valid``, latch ``info``
+``i_rate_bin_shift``   in     5 bits                Rate bin shift of the set, with ``i_compute``
 ``i_contrib``          in     ``contrib_t[1:0]``    Two contributions, index 0 first in order
 ``i_set_end``          in     logic                 End of the set, one clock after the last
                                                     contribution
@@ -109,23 +110,29 @@ arrival order: by clock, and within a clock index 0 before index 1. Let n be
 the number of slots in use, 0 at the start of the set.
 
 1. If the contribution is dropped by 3.2, it is counted as dropped.
-2. Otherwise, if a slot in use has ``delay`` equal to ``delay_int``, the
+2. Otherwise, if a slot in use has the contribution's key, the
    contribution is accumulated into that slot.
-3. Otherwise, if n < 32, slot n is taken with ``delay`` = ``delay_int`` and
-   ``valid`` = 1, n is incremented, and the contribution is accumulated into
-   it.
+3. Otherwise, if n < 32, slot n is taken with ``delay`` = ``delay_int``,
+   ``beta_ref`` = β_ref and ``valid`` = 1, n is incremented, and the
+   contribution is accumulated into it.
 4. Otherwise the contribution is counted as dropped.
 
-Slots are therefore filled in order from slot 0, and every delay appears in
+The key of a contribution is the pair of ``delay_int`` and its reference
+rate β_ref (3.8), and a slot's key is its ``delay`` and ``beta_ref``. Keys
+are compared for equality only. With intra-pulse Doppler off every β_ref is
+zero, and the key is the delay alone, as in release 1.0.
+
+Slots are therefore filled in order from slot 0, and every key appears in
 at most one slot. A slot is never freed within a set. Because ``prt_amp``
 delivers contributions in descriptor priority order, the contributions
 dropped for want of a slot are those of the lowest priority. Note that a
 contribution whose delay already has a slot is still accumulated after the
 slots have run out.
 
-Two contributions with equal delays in one clock share one slot, and a
-contribution whose delay was given a new slot in the previous clock finds
-that slot (section 5).
+Two contributions with equal keys in one clock share one slot, and a
+contribution whose key was given a new slot in the previous clock finds
+that slot (section 5). Equal delays with different reference rates take
+different slots.
 
 3.4 Weights and accumulation
 ----------------------------
@@ -231,6 +238,44 @@ checks that it never does.
 next clock). It is issued only while ``o_busy`` is low, and it wins over a
 pop in the same clock.
 
+3.8 Rate bins and moments
+-------------------------
+
+Each contribution carries its delay rate α (30-bit signed, 2^-40 sample per
+sample) and phase rate β (28-bit signed, 2^-34 turn per sample) from
+``prt_amp``. Let s be the value of ``i_rate_bin_shift`` in the clock of ``i_compute``,
+which the top drives with ``rate_bin_shift`` of the set's scene, 0 to 16. The contribution's
+reference rate and rate offset are
+
+  β_ref = (β >>> s) · 2^s,  Δβ = β − β_ref   (0 ≤ Δβ < 2^s)
+
+so the bins are 2^s LSB wide, β_ref is the lower edge of the bin, and a zero
+rate has a zero offset. β_ref is the rate part of the key (3.3).
+
+Beside W0 and W1, a slot accumulates three moments per channel and
+component. For each component a of a channel, with r0 and r1 the rounded
+weight products of 3.4:
+
+  rC = (α · a + 2^16) >>> 17   (2^-40 of full scale per sample)
+
+  rB0 = (Δβ · r0 + 2^6) >>> 7,  rB1 = (Δβ · r1 + 2^6) >>> 7   (2^-48 of full scale turn per sample)
+
+Each accumulator (AC, AB0, AB1) is 44-bit signed and sums its term over the
+contributions of the slot. \|rC\| < 2^28.6 and \|rB\| ≤ 2^30, so 4,096
+terms never wrap it. At the set end the moments are saturated to 32 bits,
+without rounding:
+
+  C = clamp(AC, −2^31, 2^31 − 1),  B0 = clamp(AB0, ...),  B1 = clamp(AB1, ...)
+
+Every clamped component counts one coefficient saturation in the header, as
+in 3.5. The slot word (``slot_t``) carries ``beta_ref`` and, per channel,
+``c``, ``b0`` and ``b1`` (``moment_t``: re and im). Slots that were not taken
+are zero in every field, and in W the fields of channels 1 to 3 are zero.
+
+With intra-pulse Doppler off, α, β, Δβ and every moment are zero, and the
+set is bit-identical to release 1.0. With s = 0, Δβ is zero and the phase
+moments are zero.
+
 4 Timing
 ========
 
@@ -307,7 +352,7 @@ Property                    Meaning
 ``a_compute_idle``          ``i_compute`` only while ``o_busy`` is low
 ``a_contrib_in_set``        Contributions and ``i_set_end`` only inside a set
 ``a_tags_unique``           No two slots in use have equal delays
-``a_hit_onehot``            A delay hits at most one slot, by tag or forwarding
+``a_hit_onehot``            A key hits at most one slot, by tag or forwarding
 ``a_slot_onehot``           A contribution is added into at most one slot
 ``a_every_contribution``    At the set end, contributions = accumulated +
                             dropped

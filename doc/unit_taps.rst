@@ -457,3 +457,135 @@ Design                  Build  Result
 ``prt_taps_c1``         W      Equivalent
 ``prt_taps_c1``         M      Equivalent
 ======================  =====  ==============
+
+11 Coefficient rotator
+======================
+
+11.1 Function
+-------------
+
+The rotator plays intra-pulse Doppler (Interface specification, section
+5.4). It keeps, for every tap, the base values of the tap's slot in the set
+being played (W0, W1, C, B0 and B1 per channel, and ``beta_ref``), and
+rewrites the tap's active coefficients from them every 4 clocks. With zero
+rates and moments it writes W0 and W1 unchanged, so the output with the
+feature off, or with every velocity zero, is that of release 1.0. The MACs,
+the adder tree, ``LAT_TAPS`` and Λ do not change.
+
+Eight rotation lanes work in parallel, two in each window copy, so a copy
+with its eight taps keeps its own rotator (``prt_tap_rotator``) and the
+reduced sizes of section 1.1 keep their meaning. Lane l serves taps 4l to
+4l + 3, and tap t has the update phase q = t mod 4. Each lane updates one tap
+per clock, all channels of it at once: 8 channel updates per clock in W and
+32 in M, each with two complex rotations and three real-by-complex moment
+products.
+
+11.2 Base values
+----------------
+
+The base values of all taps are loaded from the shadow when the matching
+decision of a marker is made (section 5.3), and the rotator works on the new
+set from then on. The set of the previous pulse is no longer rotated, and
+none of its results is written after the first result of the new set. The
+groups read from that decision until the marker's group reaches the read
+point are masked (section 3.3), so values written in those clocks never
+reach the output. When the pulse does not find its set, every base slot is
+invalid and the tap's coefficients are zero, as before. A flush keeps the
+base values, like the active set, and reset makes every base slot invalid.
+
+11.3 Local time and segments
+----------------------------
+
+Let g be the group of the pulse counted from the marker's group (g = 0 for
+the first group of the pulse), saturating at 65,535. For tap t with delay d
+and phase q, the group g lies in the segment that begins at group
+
+  a = g − ((g + q) mod 4)
+
+and covers groups a to a + 3, so the first segment of a tap with q > 0 is
+cut short by the marker. The coefficients of tap t for every group of the
+segment are the rotator's result for the local time at the middle of the
+segment, in half samples:
+
+  m2 = clamp(2S·a + 4S − 1 − 2d, 0, 2^19 − 1)
+
+with S = 4 in W and 1 in M. m2/2 is the transmit sample m at the middle
+of the segment, counted from the first sample of the
+pulse's gate. Local time before the tap's first sample is taken as 0.
+
+11.4 Arithmetic
+---------------
+
+All values are integers. ">>>" is an arithmetic shift right (floor),
+"mod 2^k" keeps the low k bits as unsigned, and clampN saturates to N-bit
+signed. For tap t with base values β_ref (28-bit signed), and per channel W0
+and W1 (18-bit signed per component, 2^-17), C (2^-40) and B0, B1 (2^-48),
+all as in the Grouper specification, section 3.8:
+
+Phase and its sine and cosine, once per tap update:
+
+  θ = ((β_ref · m2 + 2^10) >>> 11) mod 2^24   (fraction of a turn)
+
+  k = ((θ + 2^13) >>> 14) mod 1024,  δ = ((θ + 2^13) mod 2^14) − 2^13
+
+  e = (δ · 411,775 + 2^7) >>> 8   (411,775 = round(2π · 2^16), e in 2^-32 rad)
+
+  cosθ = CT[k] − ((ST[k] · e + 2^31) >>> 32)
+
+  sinθ = ST[k] + ((CT[k] · e + 2^31) >>> 32)
+
+with CT[k] = round(2^20 · cos(2πk/1024)) and ST[k] = round(2^20 ·
+sin(2πk/1024)), rounded to nearest with halves away from zero (22-bit
+signed). At θ = 0, cosθ = 2^20 and sinθ = 0 exactly.
+
+Time factor of the phase moments, once per tap update:
+
+  mπ = (m2 · 205,887 + 2^11) >>> 12   (205,887 = round(π · 2^16))
+
+Per channel and component, the moment terms:
+
+  mC = (m2 · C + 2^19) >>> 20
+
+  pB0 = (mπ · B0 + 2^30) >>> 31,  pB1 = (mπ · B1 + 2^30) >>> 31
+
+The operands, in 2^-21 of full scale:
+
+  P0.re = clamp24(16·W0.re − mC.re + pB0.im),  P0.im = clamp24(16·W0.im − mC.im − pB0.re)
+
+  P1.re = clamp24(16·W1.re + mC.re + pB1.im),  P1.im = clamp24(16·W1.im + mC.im − pB1.re)
+
+which is P0 = W0 − m·C − j2π·m·B0 and P1 = W1 + m·C − j2π·m·B1. The result
+is P·e^(−j2πθ), rounded half up to 2^-17 and saturated:
+
+  W.re = clamp18((P.re · cosθ + P.im · sinθ + 2^23) >>> 24)
+
+  W.im = clamp18((P.im · cosθ − P.re · sinθ + 2^23) >>> 24)
+
+for W0 from P0 and W1 from P1. A tap whose base slot is invalid has zero
+coefficients.
+
+The rotation is by −θ because a contribution is a·e^(−j2πφ) (Amplitude unit
+specification, section 4.3), so a phase that grows within the pulse turns
+the coefficient clockwise, as the phase step between pulses does.
+
+11.5 Saturation
+---------------
+
+Every clamp24 and clamp18 that changes its value counts one rotated
+saturation, for taps with a valid base slot and for segments that begin
+before group 2,048 of the pulse (a < 2,048). The count is kept per pulse,
+saturating at 65,535. Once the segments that begin before group 2,048 have
+all been written, the unit gives one ``rotator_report_t`` with the pulse's
+CPI and count on ``o_rotator_report``, and a ``CNT_COEF_SAT`` strobe on
+``o_count`` when the count is nonzero. The status unit adds the count to the
+CPI's ``coef_saturations``. Segments that begin later are rotated but not
+counted, which matters only for gates longer than the scene window.
+
+11.6 Assertions
+---------------
+
+The rotator checks that no tap is updated twice in one clock, that every tap
+is updated once in every 4 clocks, that no result of the old set is written
+after the first result of the new one, and that a result is written for
+each tap before the first group of its segment reaches the MACs.
+

@@ -100,6 +100,15 @@ package prt_pkg;
   localparam int SETS_IN_FLIGHT_MAX = 7;
   localparam int SCAT_CREDITS = 16;
 
+  // Intra-pulse Doppler
+  localparam int RATE_W = 32;
+  localparam int ALPHA_W = 30;
+  localparam int BETA_W = 28;
+  localparam int MOMENT_W = 32;
+  localparam int BIN_SHIFT_W = 5;
+  localparam int BIN_SHIFT_MAX = 16;
+  localparam int BETA_OFFSET_W = 16;
+
   localparam int MAX_TARGETS = 64;
   localparam int MAX_SCATTERERS = 4;
   localparam int MAX_PATHS = 8;
@@ -163,10 +172,19 @@ package prt_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                     valid;
-    logic [TAP_DELAY_W-1:0]   delay;
-    coef_t [MAX_CHANNELS-1:0] w1;
-    coef_t [MAX_CHANNELS-1:0] w0;
+    logic signed [MOMENT_W-1:0] im;
+    logic signed [MOMENT_W-1:0] re;
+  } moment_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [TAP_DELAY_W-1:0]     delay;
+    logic signed [BETA_W-1:0]   beta_ref;
+    moment_t [MAX_CHANNELS-1:0] b1;
+    moment_t [MAX_CHANNELS-1:0] b0;
+    moment_t [MAX_CHANNELS-1:0] c;
+    coef_t [MAX_CHANNELS-1:0]   w1;
+    coef_t [MAX_CHANNELS-1:0]   w0;
   } slot_t;
 
   typedef struct packed {
@@ -193,6 +211,7 @@ package prt_pkg;
     logic signed [17:0]        sin_look;
     logic [15:0]               rcs_amp;
     logic                      swerling;
+    logic signed [RATE_W-1:0]  range_rate;
   } scat_rec_t;
 
   typedef struct packed {
@@ -200,6 +219,8 @@ package prt_pkg;
     logic                                   out_of_window;
     logic [DELAY_INT_W-1:0]                 delay_int;
     logic [DELAY_FRAC_W-1:0]                delay_frac;
+    logic signed [ALPHA_W-1:0]              alpha;
+    logic signed [BETA_W-1:0]               beta;
     logic [MAX_CHANNELS-1:0][CONTRIB_W-1:0] re;
     logic [MAX_CHANNELS-1:0][CONTRIB_W-1:0] im;
   } contrib_t;
@@ -249,6 +270,8 @@ package prt_pkg;
     logic [MAX_CHANNELS-1:0][15:0] clutter_phase;
     logic [31:0]                   noise_seed;
     logic [31:0]                   clutter_seed;
+    logic                          doppler_enable;
+    logic [BIN_SHIFT_W-1:0]        rate_bin_shift;
   } scene_t;
 
   // ===========================================================================
@@ -410,7 +433,9 @@ package prt_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_DATA_HI = 12'h188;
 
   localparam logic [31:0] ID_VALUE = 32'h5052_5453;  // "PRTS"
+  // Major in bits 23:16, minor in 15:8, capabilities from bit 24, build M in 31
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam int VERSION_CAP_DOPPLER = 24;
 
   // Interrupt status bits
   localparam int IRQ_DESC_DONE = 0;
@@ -461,6 +486,13 @@ package prt_pkg;
     logic [15:0] overrange;
     logic [15:0] gaps;
   } ingress_report_t;
+
+  // Rotated coefficient saturations of one pulse, from the tap bank
+  typedef struct packed {
+    logic               valid;
+    logic [CPI_W-1:0]   cpi;
+    logic [15:0]        saturations;
+  } rotator_report_t;
 
   typedef struct packed {
     logic        valid;
