@@ -96,3 +96,46 @@ L3    Low       A drain after a swap to a scene with a shorter     None needed i
                 gate delay ends before the old scene's last gate   ``gate_delay`` and ``arm_window`` of the bank of the  the gate delay of the
                 has opened                                         last gated pulse. The specification now says so       swapped-out bank)
 ====  ========  =================================================  ====================================================  ==========================
+
+3 Intra-pulse Doppler
+=====================
+
+The plan of intra-pulse Doppler by per-group resampling was reviewed before
+its specification by one reviewer who had only the requirements and the
+plan, and gave D1 to D5. Every one was taken into the plan. Working the
+specification's formulas through the phase convention of the amplitude unit
+added D6.
+
+The following table gives the findings.
+
+====  ========  =================================================  ====================================================  ==========================
+ID    Severity  Failing case                                       Fix                                                   Test
+====  ========  =================================================  ====================================================  ==========================
+D1    High      W, 10 GHz, platform at 250 m/s, ten vehicles of    Slots keyed on delay and a rate bin. Each slot sums   ``top_doppler_extended``,
+                four scatterers 2 m apart broadside at 2 km, three the delay moment, exact for every member, and two     ``top_full_doppler_*``,
+                paths each. Keyed on the exact rate, 120 slots     phase moments that the rotator applies to first       ``top_full_doppler_wide``
+                are needed and 88 contributions drop. A rate       order. The remainder is second order in the rate
+                tolerance of 0.75 m/s keeps 30 slots but leaves    offset and bounded by the bin (Numbers
+                0.055° RMS of phase error                          specification, section 5.3)
+D2    Medium    Rotator sized for 8 rotations per clock in W and   Sized for 16 rotations and 24 moment products per     ``make synth``,
+                32 in M updates a tap every 8 clocks, 0.061° RMS   clock in W, 64 and 96 in M, every tap updated every   ``top_full_doppler_*``
+                of sawtooth alone                                  4 clocks
+D3    Medium    α = 2Ṙ/(c·Fs) is 10^-15 per sample, not 2.8·10^-6, α and β are the scene's own delay and phase           ``top_doppler_radial``
+                and β with a minus sign turns the phase within a   constants times the range rate in range LSBs per
+                pulse against the step between pulses              sample (Amplitude unit specification, section 4.10)
+D4    Medium    d = 0 at 425 m/s: first rotated values some 20     The rotator starts on the shadow set at the matching  ``top_doppler_d0``,
+                clocks after the switch, 0.5° late, 0.04° RMS      decision, 14 clocks ahead of the read point, so the   ``unit_rotator``
+                over the window                                    first values are in place for the first group. The
+                                                                   second rounding is budgeted (Numbers specification,
+                                                                   section 5.2)
+D5    Medium    Tolerance 10 LSB: c1 (d = 100, rate 0) and c2      No tolerance match. The key is the delay and the      ``top_doppler_keys``,
+                (d = 100, rate 15) open two slots, and c3 (rate    bin's lower edge, compared for equality, so every     ``unit_group_w``,
+                8) matches both and is added twice, also within    hit vector is one-hot, asserted and proved at a       ``make formal``
+                one clock and back to back                         reduced size
+D6    Medium    The plan rotates by e^(+j2πβ_ref·m). The           The rotator turns by −2πβ_ref·m and applies the       ``top_doppler_radial``,
+                contributions are a·e^(−j2πφ), so a receding       phase moments as −j2π·m·B (Tap Bank specification,    ``top_doppler_d0``
+                target would gain phase within the pulse while     section 11.4)
+                it loses phase from pulse to pulse, the fault of
+                D3 again
+====  ========  =================================================  ====================================================  ==========================
+
