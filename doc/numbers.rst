@@ -111,9 +111,11 @@ about 0.29/M to 0.41/M rad RMS. For coefficients of at least 1,024 LSB this
 takes the port figure of release 1.0 (0.0133°) to about 0.019°, and with the
 sawtooth of 5.1 the phase error stays near 0.036° RMS against the
 requirement of 0.05°. Sine and cosine come from a table of 1,024 entries with
-a first-order step, within 4.8·10^-6 of the exact values. The rate words are
-exact to their rounding, which moves the phase by less than 0.5 LSB of β
-times m, 2^-22 turn at m = 8,192.
+a first-order step, within 4.8·10^-6 of the exact values. The rate words carry
+the rounding of β (0.5 LSB times m, 2^-22 turn at m = 8,192) and the error of
+the look direction's sine and cosine, whose saturation at 131,071 LSB alone
+makes a rate up to 7.6·10^-6 of its value low (0.0004° at the end of the
+window at 425 m/s).
 
 5.3 Rate bins
 -------------
