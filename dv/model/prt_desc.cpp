@@ -127,6 +127,8 @@ std::vector<uint8_t> encode(const Scene& s, bool corrupt_crc) {
   for (int c = 0; c < kMaxChannels; ++c) put(bytes, 5, 64 + 16 * c, 16, s.clutter_phase[c]);
   put(bytes, 6, 0, 32, s.noise_seed);
   put(bytes, 6, 32, 32, s.clutter_seed);
+  put(bytes, 6, 64, 1, s.doppler_enable ? 1 : 0);
+  put(bytes, 6, 72, 5, s.rate_bin_shift);
 
   // Targets, two beats each as one 256-bit word
   for (int t = 0; t < kMaxTargets; ++t) {
@@ -200,6 +202,8 @@ Scene decode(const std::vector<uint8_t>& b) {
   for (int c = 0; c < kMaxChannels; ++c) s.clutter_phase[c] = uint32_t(get(b, 5, 64 + 16 * c, 16));
   s.noise_seed = uint32_t(get(b, 6, 0, 32));
   s.clutter_seed = uint32_t(get(b, 6, 32, 32));
+  s.doppler_enable = get(b, 6, 64, 1) != 0;
+  s.rate_bin_shift = uint32_t(get(b, 6, 72, 5));
 
   for (int t = 0; t < kMaxTargets; ++t) {
     TargetRec& r = s.target[t];
@@ -238,7 +242,7 @@ int check_fields(const Scene& s, const CheckContext& context) {
   bool range_ok = s.magic == kDescMagic && s.targets <= kMaxTargets && s.pri >= kPriMin &&
                   s.pri <= kPriMax && s.cpi_len >= 1 && s.cpi_len <= kCpiMax && s.early <= kEarlyMax &&
                   s.late <= kLateMax && s.coarse_delay <= kCoarseMax && s.gate_width >= 1 &&
-                  s.agc_init_shift <= 40;
+                  s.agc_init_shift <= 40 && s.rate_bin_shift <= kBinShiftMax;
   for (uint32_t t = 0; range_ok && t < s.targets; ++t) {
     if (s.target[t].scatterers > kMaxScatterers) range_ok = false;
     for (uint32_t k = 0; range_ok && k < s.target[t].scatterers; ++k) {

@@ -84,6 +84,8 @@ struct Scene {
   std::array<uint32_t, kMaxChannels> clutter_phase{};
   uint32_t noise_seed = 1;
   uint32_t clutter_seed = 1;
+  bool doppler_enable = false;
+  uint32_t rate_bin_shift = 0;
 
   std::array<TargetRec, kMaxTargets> target{};
   std::array<ScatRec, kMaxTargets * kMaxScatterers> scat{};

@@ -46,6 +46,14 @@ constexpr int kMaxPaths = 8;
 constexpr int kAntennaEntries = 256;
 constexpr int kClutterCells = 1024;
 constexpr int kLogDepth = 64;
+constexpr int kRateW = 32;
+constexpr int kAlphaW = 30;
+constexpr int kBetaW = 28;
+constexpr int kMomentW = 32;
+constexpr int kBinShiftMax = 16;
+constexpr int kBetaOffsetW = 16;
+constexpr int kSegmentClocks = 4;
+constexpr int kRotatorCountedGroups = 2048;
 constexpr double kClockHz = 384e6;
 constexpr double kLightSpeed = 299792458.0;
 
@@ -143,11 +151,27 @@ struct Coef {
   int32_t im = 0;
 };
 
+// Moment of a slot per channel (moment_t), 32-bit signed per component
+struct Moment {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
 struct Slot {
   bool valid = false;
   int delay = 0;
   std::array<Coef, kMaxChannels> w0{};
   std::array<Coef, kMaxChannels> w1{};
+  // Intra-pulse Doppler base values: reference rate (2^-34 turn per sample),
+  // delay moment C (2^-40 per sample) and phase moments B0, B1 (2^-48 turn
+  // per sample)
+  int32_t beta_ref = 0;
+  std::array<Moment, kMaxChannels> c{};
+  std::array<Moment, kMaxChannels> b0{};
+  std::array<Moment, kMaxChannels> b1{};
+
+  // True when the rotator changes the slot's coefficients within a pulse
+  bool moving() const;
 };
 
 struct CoefSet {
@@ -156,10 +180,15 @@ struct CoefSet {
 };
 
 // One contribution in double precision: complex amplitude per channel and
-// programmed delay P = N_d - S*Lambda in samples
+// programmed delay P = N_d - S*Lambda in samples. Within the pulse the delay
+// is P + alpha*m and the amplitude amp*exp(-j*2*pi*beta*m), with m the
+// transmit sample from the gate start; both rates are zero with intra-pulse
+// Doppler off.
 struct Contribution {
   double delay = 0.0;
   std::array<std::complex<double>, kMaxChannels> amp{};
+  double alpha = 0.0;  // samples per sample
+  double beta = 0.0;   // turns per sample
 };
 
 struct Gain {

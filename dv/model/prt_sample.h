@@ -75,6 +75,8 @@ struct SamplePathResult {
   std::vector<uint64_t> cpi_peaks;
   // Clutter of every output clock and lane, when clutter or noise is on
   std::vector<std::array<std::complex<int64_t>, kLanes>> clutter;
+  // Rotated coefficient saturations of each pulse with a set, by pulse number
+  std::map<uint32_t, int> rotator_saturations;
 };
 
 SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,
@@ -87,7 +89,8 @@ Gain agc_update(uint64_t peak, uint32_t target, const Gain& current);
 // AGC output rounding and saturation of one real component
 int16_t agc_output(int64_t tree, const Gain& gain, bool* saturated);
 
-// Tap tree value of one sample: the sum over the set's valid slots
+// Tap tree value of one sample: the sum over the set's valid slots, with the
+// coefficients held still as in release 1.0
 std::complex<int64_t> tap_tree(const CoefSet& set, int channel, const std::vector<std::complex<int64_t>>& coarse,
                                int64_t sample);
 

@@ -154,8 +154,22 @@ GroupResult group_contributions(const std::vector<PathContribution>& paths, Buil
 // Bit-true grouping
 // =============================================================================
 
+void rate_bin(int32_t beta, int shift, int32_t* beta_ref, uint32_t* offset) {
+  int32_t edge = int32_t((int64_t(beta) >> shift) * (int64_t(1) << shift));
+  *beta_ref = edge;
+  *offset = uint32_t(int64_t(beta) - edge);
+}
+
+int64_t delay_moment_term(int32_t alpha, int64_t component) {
+  return (int64_t(alpha) * component + (int64_t(1) << 16)) >> 17;
+}
+
+int64_t phase_moment_term(uint32_t offset, int64_t weighted) {
+  return (int64_t(offset) * weighted + (int64_t(1) << 6)) >> 7;
+}
+
 CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts,
-                    std::vector<uint8_t>* kept) {
+                    std::vector<uint8_t>* kept, int rate_bin_shift) {
   const int chans = channels(build);
   const uint32_t dmax = uint32_t(tap_delay_max(build));
   SetHeaderCounts local;
@@ -165,9 +179,11 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
   // Accumulators per slot, weight, channel and component
   struct Acc {
     std::array<int64_t, kMaxChannels> re0{}, im0{}, re1{}, im1{};
+    std::array<int64_t, kMaxChannels> c_re{}, c_im{}, b0_re{}, b0_im{}, b1_re{}, b1_im{};
   };
   std::array<Acc, kTaps> acc{};
   std::array<uint32_t, kTaps> tag{};
+  std::array<int32_t, kTaps> tag_rate{};
   int used = 0;
   auto round_product = [](int64_t a, int64_t w) {
     int64_t p = a * w + (int64_t(1) << 11);
@@ -178,14 +194,18 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
   for (size_t k = 0; k < words.size(); ++k) {
     const ContribWord& w = words[k];
     c.contributions = std::min(c.contributions + 1, 4095);
+    int32_t beta_ref = 0;
+    uint32_t offset = 0;
+    rate_bin(w.beta, rate_bin_shift, &beta_ref, &offset);
     int slot = -1;
     if (!w.out_of_window && w.delay_int <= dmax) {
       for (int i = 0; i < used; ++i) {
-        if (tag[i] == w.delay_int) slot = i;
+        if (tag[i] == w.delay_int && tag_rate[i] == beta_ref) slot = i;
       }
       if (slot < 0 && used < kTaps) {
         slot = used++;
         tag[slot] = w.delay_int;
+        tag_rate[slot] = beta_ref;
       }
     }
     if (slot < 0) {
@@ -197,15 +217,27 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
     if (kept) (*kept)[k] = 1;
     int64_t w1 = w.delay_frac & 0xFFFF;
     int64_t w0 = 65536 - w1;
+    Acc& a = acc[slot];
     for (int ch = 0; ch < chans; ++ch) {
-      acc[slot].re0[ch] += round_product(w.re[ch], w0);
-      acc[slot].im0[ch] += round_product(w.im[ch], w0);
-      acc[slot].re1[ch] += round_product(w.re[ch], w1);
-      acc[slot].im1[ch] += round_product(w.im[ch], w1);
+      int64_t r0_re = round_product(w.re[ch], w0);
+      int64_t r0_im = round_product(w.im[ch], w0);
+      int64_t r1_re = round_product(w.re[ch], w1);
+      int64_t r1_im = round_product(w.im[ch], w1);
+      a.re0[ch] += r0_re;
+      a.im0[ch] += r0_im;
+      a.re1[ch] += r1_re;
+      a.im1[ch] += r1_im;
+      a.c_re[ch] += delay_moment_term(w.alpha, w.re[ch]);
+      a.c_im[ch] += delay_moment_term(w.alpha, w.im[ch]);
+      a.b0_re[ch] += phase_moment_term(offset, r0_re);
+      a.b0_im[ch] += phase_moment_term(offset, r0_im);
+      a.b1_re[ch] += phase_moment_term(offset, r1_re);
+      a.b1_im[ch] += phase_moment_term(offset, r1_im);
     }
   }
 
-  // Round half up to 2^-17 and clamp to 18 bits
+  // Round half up to 2^-17 and clamp to 18 bits, and clamp the moments to
+  // 32 bits without rounding
   CoefSet set;
   set.present = true;
   int saturations = 0;
@@ -216,13 +248,24 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
     if (hit) ++saturations;
     return int32_t(r);
   };
+  auto moment = [&](int64_t a) {
+    bool hit = false;
+    int64_t r = sat_signed(a, kMomentW, &hit);
+    if (hit) ++saturations;
+    return r;
+  };
   for (int i = 0; i < used; ++i) {
     Slot& s = set.slot[i];
+    const Acc& a = acc[i];
     s.valid = true;
     s.delay = int(tag[i]);
+    s.beta_ref = tag_rate[i];
     for (int ch = 0; ch < chans; ++ch) {
-      s.w0[ch] = {finish(acc[i].re0[ch]), finish(acc[i].im0[ch])};
-      s.w1[ch] = {finish(acc[i].re1[ch]), finish(acc[i].im1[ch])};
+      s.w0[ch] = {finish(a.re0[ch]), finish(a.im0[ch])};
+      s.w1[ch] = {finish(a.re1[ch]), finish(a.im1[ch])};
+      s.c[ch] = {moment(a.c_re[ch]), moment(a.c_im[ch])};
+      s.b0[ch] = {moment(a.b0_re[ch]), moment(a.b0_im[ch])};
+      s.b1[ch] = {moment(a.b1_re[ch]), moment(a.b1_im[ch])};
     }
   }
   c.coef_saturations = std::min(saturations, 4095);

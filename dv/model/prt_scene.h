@@ -34,6 +34,8 @@ struct PathContribution {
   double delay = 0.0;   // N_d - S * Lambda, samples
   double phase = 0.0;   // turns
   std::array<std::complex<double>, kMaxChannels> amp{};
+  double alpha = 0.0;   // delay rate, samples per sample
+  double beta = 0.0;    // phase rate, turns per sample
 };
 
 struct GroupResult {
@@ -54,12 +56,15 @@ struct ContribWord {
   uint32_t delay_frac = 0;
   std::array<int32_t, kMaxChannels> re{};
   std::array<int32_t, kMaxChannels> im{};
+  int32_t alpha = 0;  // 2^-40 sample per sample
+  int32_t beta = 0;   // 2^-34 turn per sample
 };
 
 struct SetHeaderCounts {
   int contributions = 0;
   int dropped = 0;
   uint64_t dropped_power = 0;
+  // Clamped coefficient and moment components of the set
   int coef_saturations = 0;
 };
 
@@ -84,8 +89,18 @@ std::vector<PathContribution> scene_paths(const Scene& scene, Build build,
 GroupResult group_contributions(const std::vector<PathContribution>& paths, Build build, int coarse_delay);
 
 // Bit-true grouping of contribution words in arrival order, with the header
-// counts of the set and, when kept is given, a flag per word that found a slot
+// counts of the set and, when kept is given, a flag per word that found a slot.
+// Slots are keyed on the integer delay and the reference rate of the given
+// rate bin shift, and accumulate the delay and phase moments.
 CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts,
-                    std::vector<uint8_t>* kept = nullptr);
+                    std::vector<uint8_t>* kept = nullptr, int rate_bin_shift = 0);
+
+// Rate bin of a phase rate: the bin's lower edge and the offset from it
+void rate_bin(int32_t beta, int shift, int32_t* beta_ref, uint32_t* offset);
+
+// Moment terms of one component a (2^-17) with its rounded weight products
+// r0 and r1 (2^-21): rC = (alpha*a + 2^16) >>> 17, rB = (offset*r + 2^6) >>> 7
+int64_t delay_moment_term(int32_t alpha, int64_t component);
+int64_t phase_moment_term(uint32_t offset, int64_t weighted);
 
 }  // namespace prt

@@ -7,6 +7,8 @@
 #include <algorithm>
 #include <cmath>
 
+#include "prt_rotator.h"
+
 namespace prt {
 
 namespace {
@@ -123,7 +125,7 @@ uint64_t sqrt_floor(unsigned __int128 radicand) {
   return uint64_t(root);
 }
 
-void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look) {
+void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look, int32_t* cos_look) {
   int64_t x, y, u, v;
   uint32_t z;
   if (dy < 0) {
@@ -156,6 +158,27 @@ void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look) {
   }
   *angle = ((z + 128) % kTurn24) >> 8;
   *sin_look = int32_t(sat18((v + 32) >> 6));
+  if (cos_look) *cos_look = int32_t(sat18((u + 32) >> 6));
+}
+
+int64_t range_rate(int32_t target_vx, int32_t target_vy, int32_t platform_vx, int32_t platform_vy,
+                   int32_t sin_look, int32_t cos_look) {
+  int64_t vrx = int64_t(target_vx) - platform_vx;
+  int64_t vry = int64_t(target_vy) - platform_vy;
+  int64_t q = vrx * sin_look + vry * cos_look;
+  return (q + (int64_t(1) << 10)) >> 11;
+}
+
+int32_t delay_rate(uint64_t k_delay, int64_t range_rate, Build build) {
+  const int shift = 42 + (build == Build::W ? 2 : 0);
+  __int128 product = __int128(int64_t(k_delay)) * range_rate;
+  return int32_t((product + (__int128(1) << (shift - 1))) >> shift);
+}
+
+int32_t phase_rate(uint64_t k_phase, int64_t range_rate, Build build) {
+  const int shift = 44 + (build == Build::W ? 2 : 0);
+  __int128 product = __int128(int64_t(k_phase)) * range_rate;
+  return int32_t((product + (__int128(1) << (shift - 1))) >> shift);
 }
 
 void rotate(uint32_t a, uint32_t psi, int32_t* re, int32_t* im) {
@@ -306,7 +329,9 @@ std::vector<ScatRecord> SceneBitTrue::geometry(const Scene& scene, const PulseCo
         unsigned __int128 square = uint128(__int128(dx) * dx) + uint128(__int128(dy) * dy);
         uint64_t q = sqrt_floor(square * 4);
         r.range = (q + 1) >> 1;
-        look_angle(dx, dy, &r.look_angle, &r.sin_look);
+        look_angle(dx, dy, &r.look_angle, &r.sin_look, &r.cos_look);
+        r.range_rate = range_rate(target.vx, target.vy, scene.platform_vx, scene.platform_vy, r.sin_look,
+                                  r.cos_look);
       }
       records.push_back(r);
     }
@@ -345,6 +370,8 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
     AmpPair pattern = amp_product(gain, amp_pair(aspect_sum(r.look_angle), 22));
     uint64_t w = r.swerling ? factor_[size_t(r.target)] : kUnitFactor;
     uint64_t rcs_factor = uint64_t(r.rcs_amp) * w;
+    int32_t alpha = scene.doppler_enable ? delay_rate(scene.k_delay, r.range_rate, build_) : 0;
+    int32_t beta = scene.doppler_enable ? phase_rate(scene.k_phase, r.range_rate, build_) : 0;
 
     for (int p = 0; p < r.paths; ++p) {
       BtContribution b;
@@ -358,6 +385,8 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
       __int128 nd = __int128(b.path_range) * __int128(scene.k_delay);
       __int128 pd = nd - window_start;
       ContribWord& word = b.word;
+      word.alpha = alpha;
+      word.beta = beta;
       word.out_of_window = r.out_of_range || pd < 0 || (pd >> kDelayIntShift) > delay_max;
       if (!word.out_of_window) {
         word.delay_int = uint32_t(pd >> kDelayIntShift);
@@ -400,7 +429,8 @@ BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
   std::vector<ContribWord> words;
   words.reserve(result.contributions.size());
   for (const BtContribution& b : result.contributions) words.push_back(b.word);
-  result.set = group_words(words, build_, &result.counts, &result.kept);
+  result.set = group_words(words, build_, &result.counts, &result.kept, int(scene.rate_bin_shift));
+  result.rotator_saturations = rotator_saturations(result.set, build_);
   return result;
 }
 

@@ -35,6 +35,8 @@ struct ScatRecord {
   int32_t sin_look = 0;     // 2^-17
   uint32_t rcs_amp = 0;     // 2^-16
   bool swerling = false;
+  int32_t cos_look = 0;     // 2^-17, from the same CORDIC, not in the record
+  int64_t range_rate = 0;   // 2^-46 m per clock, zero when out of range
 };
 
 // One contribution with the intermediate values that the double model checks
@@ -55,6 +57,8 @@ struct BtSet {
   SetHeaderCounts counts;
   // One flag per contribution that found a slot
   std::vector<uint8_t> kept;
+  // Rotated coefficient saturations of the pulse that plays this set
+  int rotator_saturations = 0;
 };
 
 // =============================================================================
@@ -109,9 +113,19 @@ class SceneBitTrue {
 // Floor square root of a radicand below 2^70
 uint64_t sqrt_floor(unsigned __int128 radicand);
 
-// Vectoring CORDIC of the geometry unit: look angle (2^-16 turn) and sin
-// (2^-17) of atan2(dx, dy)
-void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look);
+// Vectoring CORDIC of the geometry unit: look angle (2^-16 turn), sin and
+// cos (2^-17) of atan2(dx, dy)
+void look_angle(int64_t dx, int64_t dy, uint32_t* angle, int32_t* sin_look, int32_t* cos_look = nullptr);
+
+// Range rate (2^-46 m per clock) of target and platform velocities (2^-40 m
+// per clock) on the look direction
+int64_t range_rate(int32_t target_vx, int32_t target_vy, int32_t platform_vx, int32_t platform_vy,
+                   int32_t sin_look, int32_t cos_look);
+
+// Delay rate alpha (2^-40 sample per sample) and phase rate beta (2^-34 turn
+// per sample) of a range rate with the scene constants
+int32_t delay_rate(uint64_t k_delay, int64_t range_rate, Build build);
+int32_t phase_rate(uint64_t k_phase, int64_t range_rate, Build build);
 
 // Rotation CORDIC of the amplitude unit: (a, 0) turned by psi (2^-24 turn)
 void rotate(uint32_t a, uint32_t psi, int32_t* re, int32_t* im);

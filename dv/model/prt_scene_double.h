@@ -34,10 +34,13 @@ struct DoublePath {
   bool out_of_window = false;   // the programmed delay less S*D falls outside the taps
   double magnitude = 0.0;       // |a| in coefficient LSB (2^-17 of full scale)
   double look_angle = 0.0;      // turns, atan2(dx, dy)
+  double range_rate = 0.0;      // m/s, exact, positive receding
 };
 
 // Every path of the scene at pulse_index pulses after its first pulse, in
-// the order in which the scene path delivers them, from the exact positions
+// the order in which the scene path delivers them, from the exact positions.
+// With the scene's doppler_enable each path carries alpha and beta in double
+// from its exact range rate.
 std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int64_t pulse_index,
                                            const SwerlingRoots& roots);
 
@@ -56,7 +59,10 @@ int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, con
                        std::vector<DoublePath>* paths = nullptr);
 
 // Echo of one channel: y[m] = sum of a * x(m - (P - S*D)) with linear
-// interpolation, where m counts samples after the fixed latency S*Lambda
+// interpolation, where m counts samples after the fixed latency S*Lambda.
+// A moving contribution keeps its integer delay d, and its fraction f + alpha*t
+// and phase beta*t follow the transmit sample t = max(m - d, 0), with the
+// fraction extrapolated past 0 or 1.
 std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& contributions, Build build,
                                               int coarse_delay, int channel,
                                               const std::vector<std::complex<double>>& input, size_t length);
@@ -80,6 +86,16 @@ struct PhaseError {
 // the same index, over contributions of at least min_magnitude LSB
 PhaseError phase_error(const std::vector<BtContribution>& bit_true, const std::vector<DoublePath>& reference,
                        Build build, double min_magnitude = 1024.0);
+
+// Carrier phase within the pulse: for every kept bit-true contribution of at
+// least min_magnitude LSB, the phase that its tap applies at each transmit
+// sample m of the window (its word, the rotator's theta at the segment middle
+// and the first-order rate offset term) against the double path of the same
+// index, exp(-j*2*pi*(phase + beta*m)). reference is every path of the pulse
+// in delivery order (scene_paths_double) and window_groups the groups played.
+PhaseError doppler_phase_error(const BtSet& set, const std::vector<DoublePath>& reference, Build build,
+                               int rate_bin_shift, int window_groups = kWindowClocks,
+                               double min_magnitude = 1024.0);
 
 // Number of distinct integer delays among the in-window contributions
 int distinct_delays(const std::vector<BtContribution>& contributions);
