@@ -10,10 +10,12 @@
 #include <string>
 
 #include "prt_clutter.h"
+#include "prt_rotator.h"
 #include "prt_desc.h"
 #include "prt_sample.h"
 #include "prt_scene.h"
 #include "prt_scene_bt.h"
+#include "prt_scene_double.h"
 #include "prt_trigger.h"
 
 using namespace prt;
@@ -448,9 +450,280 @@ void check_amplitude_bound() {
   std::printf("amplitude bound: %d paths below the limit, %d at 0 or the limit\n", inside, outside);
 }
 
+
+// =============================================================================
+// Intra-pulse Doppler
+// =============================================================================
+
+Slot still_slot(Coef w0, Coef w1) {
+  Slot s;
+  s.valid = true;
+  s.w0[0] = w0;
+  s.w1[0] = w1;
+  return s;
+}
+
+bool same(const Coef& a, int32_t re, int32_t im) { return a.re == re && a.im == im; }
+
+void check_rotator() {
+  // Zero phase returns W0 and W1 exactly, also at the largest local time
+  Slot s = still_slot({1000, -2000}, {131071, -131072});
+  RotatedSlot r = rotate_slot(s, kLocalTimeMax, Build::W);
+  expect(same(r.w0[0], 1000, -2000) && same(r.w1[0], 131071, -131072) && r.saturations == 0,
+         "rotator: zero rate returns W0 and W1");
+  s.beta_ref = 123456;
+  r = rotate_slot(s, 0, Build::W);
+  expect(same(r.w0[0], 1000, -2000) && same(r.w1[0], 131071, -131072), "rotator: m2 = 0 returns W0 and W1");
+
+  // Quarter turn: beta_ref * m2 = 2^33 gives theta = 2^22, and W * (-j)
+  RotatorPhase p = rotator_phase(1 << 16, 1 << 17);
+  expect(p.theta == (1u << 22) && p.cos == 0 && p.sin == (1 << 20), "rotator: quarter turn phase");
+  s.beta_ref = 1 << 16;
+  r = rotate_slot(s, 1 << 17, Build::W);
+  expect(same(r.w0[0], -2000, -1000) && same(r.w1[0], -131072, -131071) && r.saturations == 0,
+         "rotator: quarter turn coefficients");
+
+  // Table step: theta = 4,096 lies a quarter entry past CT[0], so e = 6,588,400
+  // and sin = round(2^20 * e / 2^32) = 1,608
+  p = rotator_phase(64, 131072);
+  expect(p.theta == 4096 && p.cos == (1 << 20) && p.sin == 1608, "rotator: first-order table step");
+  expect(rotator_cos_table(256) == 0 && rotator_sin_table(256) == (1 << 20) && rotator_cos_table(128) == 741455,
+         "rotator: table entries");
+
+  // Negative rate: theta wraps to 2^24 - 1, which rounds to entry 0
+  p = rotator_phase(-1, 2048);
+  expect(p.theta == 0xFFFFFFu && p.cos == (1 << 20) && p.sin == 0, "rotator: negative rate wraps");
+
+  // Delay moment: m = 1 sample and C = 2^24 move 2 LSB from W0 to W1
+  s = still_slot({100, 0}, {50, 0});
+  s.c[0].re = 1 << 24;
+  r = rotate_slot(s, 2, Build::W);
+  expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: delay moment");
+
+  // Phase moment: m = 2,048 and B0 = 2^28 give -j * 2*pi*m*B0 = -j * 1,608.5 LSB
+  s = still_slot({0, 0}, {0, 0});
+  s.b0[0].re = 1 << 28;
+  expect(rotator_time_factor(4096) == 205887, "rotator: time factor");
+  r = rotate_slot(s, 4096, Build::W);
+  expect(same(r.w0[0], 0, -1608) && same(r.w1[0], 0, 0), "rotator: phase moment");
+
+  // Saturation: 45 degrees of a full-scale corner, and clamp24 before clamp18
+  s = still_slot({131071, 131071}, {0, 0});
+  s.beta_ref = 1 << 15;
+  r = rotate_slot(s, 1 << 17, Build::W);
+  expect(same(r.w0[0], 131071, 0) && r.saturations == 1, "rotator: clamp18 at 45 degrees");
+  s = still_slot({131071, 0}, {0, 0});
+  s.c[0].re = -(int64_t(1) << 31);
+  r = rotate_slot(s, kLocalTimeMax, Build::W);
+  expect(same(r.w0[0], 131071, 0) && same(r.w1[0], -131072, 0) && r.saturations == 4,
+         "rotator: clamp24 and clamp18 both count");
+
+  // Segments: the first segment of a tap with q > 0 is cut short by the marker
+  expect(segment_start(0, 0) == 0 && segment_start(0, 1) == -1 && segment_start(5, 1) == 3 &&
+             segment_start(0, 3) == -3 && segment_start(70000, 0) == 65532,
+         "rotator: segment starts");
+  expect(segment_time(0, 0, Build::W) == 15 && segment_time(-1, 0, Build::W) == 7 &&
+             segment_time(-3, 0, Build::W) == 0 && segment_time(0, 100, Build::W) == 0 &&
+             segment_time(8, 3, Build::M) == 13 && segment_time(65532, 0, Build::W) == 524271,
+         "rotator: local time and its clamp at 0");
+
+  // Pulse count: C = -2^31 at d = 0 in W gives m2 = 32j + 15 for j = 0 to
+  // 511; clamp18 hits from m2 = 1,024 (W0) and 1,025 (W1), 480 segments each,
+  // and clamp24 from m2 = 4,096, 384 segments each
+  CoefSet set;
+  set.present = true;
+  set.slot[0] = still_slot({0, 0}, {0, 0});
+  set.slot[0].c[0].re = -(int64_t(1) << 31);
+  expect(rotator_saturations(set, Build::W) == 1728, "rotator: saturations of one pulse");
+  set.slot[0].c[0].re = 0;
+  set.slot[0].w0[0] = {131071, -131072};
+  expect(!set.slot[0].moving() && rotator_saturations(set, Build::W) == 0, "rotator: a still set never saturates");
+  expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&
+             coef_sat_events({0, 3}, {0, 5}) == 2,
+         "rotator: record and counter sums");
+}
+
+void check_rates() {
+  // Range rate: 1,000 LSB closing along y with cos_look at full scale
+  expect(range_rate(0, 1000, 0, 0, 0, 131071) == 64000, "range rate: product and rounding");
+  expect(range_rate(0, 0, 500, 0, -131071, 0) == 32000, "range rate: platform velocity enters negated");
+  uint32_t angle = 0;
+  int32_t sine = 0, cosine = 0;
+  look_angle(0, int64_t(1000) << 20, &angle, &sine, &cosine);
+  expect(std::abs(cosine - 131071) <= 2 && std::abs(sine) <= 2, "range rate: CORDIC cosine on the y axis");
+  look_angle(-(int64_t(1000) << 20), 0, &angle, &sine, &cosine);
+  expect(std::abs(cosine) <= 2 && std::abs(sine + 131072) <= 2, "range rate: CORDIC cosine on the -x axis");
+
+  // alpha and beta: one rounding, half up
+  const uint64_t k = uint64_t(1) << 39;
+  expect(delay_rate(k, 32, Build::W) == 1 && delay_rate(k, 16, Build::W) == 1 && delay_rate(k, -16, Build::W) == 0 &&
+             delay_rate(k, -17, Build::W) == -1,
+         "delay rate: rounding in W");
+  expect(phase_rate(k, 16, Build::M) == 1 && phase_rate(k, -16, Build::M) == 0 && phase_rate(k, -17, Build::M) == -1 &&
+             phase_rate(k, 64, Build::W) == 1,
+         "phase rate: rounding in M and W");
+}
+
+void check_rate_bins() {
+  int32_t edge = 0;
+  uint32_t offset = 0;
+  rate_bin(-1, 4, &edge, &offset);
+  expect(edge == -16 && offset == 15, "rate bin: -1 at shift 4");
+  rate_bin(-16, 4, &edge, &offset);
+  expect(edge == -16 && offset == 0, "rate bin: -16 at shift 4");
+  rate_bin(-17, 4, &edge, &offset);
+  expect(edge == -32 && offset == 15, "rate bin: -17 at shift 4");
+  rate_bin(17, 4, &edge, &offset);
+  expect(edge == 16 && offset == 1, "rate bin: 17 at shift 4");
+  rate_bin(-(1 << 27), 16, &edge, &offset);
+  expect(edge == -(1 << 27) && offset == 0, "rate bin: most negative beta");
+  rate_bin(-12345, 0, &edge, &offset);
+  expect(edge == -12345 && offset == 0, "rate bin: shift 0 keeps the rate");
+
+  // Keys: -1 and -16 share a bin at shift 4, 0 and -1 do not
+  auto word = [](uint32_t delay, int32_t beta) {
+    ContribWord w;
+    w.delay_int = delay;
+    w.re[0] = 1000;
+    w.beta = beta;
+    return w;
+  };
+  SetHeaderCounts counts;
+  CoefSet set = group_words({word(10, -1), word(10, -16), word(10, 0), word(10, -1)}, Build::W, &counts, nullptr, 4);
+  expect(set.slot[0].valid && set.slot[0].beta_ref == -16 && set.slot[1].valid && set.slot[1].beta_ref == 0 &&
+             !set.slot[2].valid && set.slot[0].w0[0].re == 3000 && set.slot[1].w0[0].re == 1000,
+         "rate bin: equal delays in different bins take different slots");
+  // B0 of slot 0: two members at offset 15, r0 = 1000 * 16 = 16,000, each
+  // (15 * 16,000 + 64) >>> 7 = 1,875
+  expect(set.slot[0].b0[0].re == 3750 && set.slot[0].b1[0].re == 0 && set.slot[1].b0[0].re == 0,
+         "rate bin: phase moment of the offsets");
+}
+
+void check_moments() {
+  auto word = [](int32_t alpha, int32_t beta) {
+    ContribWord w;
+    w.delay_int = 7;
+    w.re[0] = 131071;
+    w.alpha = alpha;
+    w.beta = beta;
+    return w;
+  };
+
+  // alpha = -2^29 on a = 131,071 gives rC = -536,866,816 exactly; five clamp
+  // C to -2^31, and W0 clamps as well
+  SetHeaderCounts counts;
+  std::vector<ContribWord> words(5, word(-(1 << 29), 0));
+  CoefSet set = group_words(words, Build::W, &counts);
+  expect(set.slot[0].c[0].re == -(int64_t(1) << 31) && set.slot[0].c[0].im == 0 && set.slot[0].w0[0].re == 131071 &&
+             counts.coef_saturations == 2,
+         "moments: C saturates at -2^31 and counts");
+  words.assign(4, word(-(1 << 29), 0));
+  set = group_words(words, Build::W, &counts);
+  expect(set.slot[0].c[0].re == -2147467264 && counts.coef_saturations == 1, "moments: four members do not clamp C");
+  expect(delay_moment_term(1 << 28, 131071) == 268433408, "moments: delay term");
+
+  // Delta beta = 65,535 at shift 16 on r0 = 2,097,136 gives 1,073,717,248;
+  // three members clamp B0
+  expect(phase_moment_term(65535, 2097136) == 1073717248, "moments: phase term");
+  words.assign(3, word(0, 65535));
+  set = group_words(words, Build::W, &counts, nullptr, 16);
+  expect(set.slot[0].beta_ref == 0 && set.slot[0].b0[0].re == 2147483647 && set.slot[0].b1[0].re == 0 &&
+             counts.coef_saturations == 2,
+         "moments: B0 saturates at 2^31 - 1");
+}
+
+void check_doppler_scene(Build build) {
+  // Zero velocities with the feature on give the release set
+  Scene s = base_scene();
+  s.target[0].vx = 0;
+  s.target[0].y = int64_t(300) << 20;
+  s.k_delay = 704374636544ull >> (build == Build::W ? 0 : 2);
+  s.k_phase = 286331153067ull;
+  s.doppler_enable = true;
+  s.rate_bin_shift = 3;
+  SceneBitTrue on(build), off(build);
+  PulseCommand command;
+  command.scene_first = true;
+  BtSet a = on.compute(s, command);
+  s.doppler_enable = false;
+  BtSet b = off.compute(s, command);
+  bool equal = a.kept == b.kept && a.counts.coef_saturations == b.counts.coef_saturations;
+  for (int t = 0; t < kTaps; ++t) {
+    const Slot& x = a.set.slot[size_t(t)];
+    const Slot& y = b.set.slot[size_t(t)];
+    equal = equal && x.valid == y.valid && x.delay == y.delay && !x.moving() && !y.moving();
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      equal = equal && same(x.w0[ch], y.w0[ch].re, y.w0[ch].im) && same(x.w1[ch], y.w1[ch].re, y.w1[ch].im);
+    }
+  }
+  expect(equal && a.rotator_saturations == 0, "doppler: zero velocities give the release set");
+
+  // A radial target: beta times the PRI in samples equals the phase step
+  // between pulses, in double exactly and in the bit-true model within rounding
+  s.doppler_enable = true;
+  s.target[0].x = 0;
+  s.target[0].y = int64_t(1000) << 20;
+  s.target[0].vx = 0;
+  s.target[0].vy = 143166;
+  s.scat[0] = ScatRec{};
+  s.scat[0].paths = 1;
+  s.scat[0].rcs_amp = 65535;
+  s.target[0].rcs_amp = 65535;
+  s.platform_x = s.platform_y = 0;
+  SwerlingRoots roots;
+  roots.fill(1.0);
+  std::vector<DoublePath> first = scene_paths_double(s, build, 0, roots);
+  std::vector<DoublePath> second = scene_paths_double(s, build, 1, roots);
+  const double pri_samples = double(s.pri) * samples_per_clock(build);
+  double step = second[0].path.phase - first[0].path.phase;
+  double slope = first[0].path.beta * pri_samples;
+  expect(std::fabs(std::remainder(step - slope, 1.0)) < 1e-9, "doppler: double phase slope equals the pulse step");
+  expect(std::fabs(first[0].range_rate - 50.0) < 0.001, "doppler: double range rate of a radial target");
+
+  SceneBitTrue model(build);
+  BtSet p0 = model.compute(s, command);
+  PulseCommand next;
+  next.pulse = 1;
+  BtSet p1 = model.compute(s, next);
+  double bt_step = std::ldexp(double((p1.contributions[0].phase - p0.contributions[0].phase) & 0xFFFFFF), -24);
+  double bt_slope = std::ldexp(double(p0.contributions[0].word.beta), -34) * pri_samples;
+  // The range word rounds to 2^-20 m, which moves each pulse's phase by up
+  // to half an LSB of range
+  const double range_lsb_turns = std::ldexp(double(s.k_phase), -52);
+  std::printf("doppler %s: bit-true step %.9f, beta * PRI %.9f turn\n", build == Build::W ? "W" : "M", bt_step,
+              bt_slope);
+  expect(std::fabs(std::remainder(bt_step - bt_slope, 1.0)) < range_lsb_turns + std::ldexp(1.0, -20),
+         "doppler: bit-true phase slope equals the pulse step");
+  expect(std::fabs(std::ldexp(double(p0.contributions[0].word.beta), -34) - first[0].path.beta) <
+             std::ldexp(1.0, -33),
+         "doppler: bit-true beta within its rounding of the double value");
+}
+
+void check_doppler_descriptor() {
+  Scene s = base_scene();
+  s.doppler_enable = true;
+  s.rate_bin_shift = 16;
+  std::vector<uint8_t> bytes = encode(s);
+  expect(bytes[6 * kBeatBytes + 8] == 1 && bytes[6 * kBeatBytes + 9] == 16, "descriptor: doppler fields in beat 6");
+  Scene d = decode(bytes);
+  expect(d.doppler_enable && d.rate_bin_shift == 16, "descriptor: doppler fields decode");
+  CheckContext context;
+  expect(check(bytes, context) == REASON_OK, "descriptor: shift 16 accepted");
+  s.rate_bin_shift = 17;
+  expect(check(encode(s), context) == REASON_RANGE, "descriptor: shift 17 is RANGE");
+}
+
+
 }  // namespace
 
 int main() {
+  check_rotator();
+  check_rates();
+  check_rate_bins();
+  check_moments();
+  check_doppler_scene(Build::W);
+  check_doppler_scene(Build::M);
+  check_doppler_descriptor();
   check_grouping();
   check_crc();
   check_descriptor();

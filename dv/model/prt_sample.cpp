@@ -6,9 +6,11 @@
 
 #include <algorithm>
 #include <cmath>
+#include <limits>
 #include <stdexcept>
 
 #include "prt_clutter.h"
+#include "prt_rotator.h"
 
 namespace prt {
 
@@ -61,6 +63,40 @@ std::complex<int64_t> tap_tree(const CoefSet& set, int channel, const std::vecto
   }
   return {re, im};
 }
+
+namespace {
+
+// Tap tree value of one sample with the rotated coefficients of every tap
+std::complex<int64_t> rotated_tree(const CoefSet& set, const std::array<RotatedSlot, kTaps>& rotated, int channel,
+                                   const std::vector<std::complex<int64_t>>& coarse, int64_t sample) {
+  int64_t re = 0;
+  int64_t im = 0;
+  auto at = [&](int64_t index) -> std::complex<int64_t> {
+    if (index < 0 || index >= int64_t(coarse.size())) return {0, 0};
+    return coarse[size_t(index)];
+  };
+  for (int tap = 0; tap < kTaps; ++tap) {
+    const Slot& slot = set.slot[size_t(tap)];
+    if (!slot.valid) continue;
+    std::complex<int64_t> x0 = at(sample - slot.delay);
+    std::complex<int64_t> x1 = at(sample - slot.delay - 1);
+    const Coef& w0 = rotated[size_t(tap)].w0[size_t(channel)];
+    const Coef& w1 = rotated[size_t(tap)].w1[size_t(channel)];
+    re += w0.re * x0.real() - w0.im * x0.imag() + w1.re * x1.real() - w1.im * x1.imag();
+    im += w0.re * x0.imag() + w0.im * x0.real() + w1.re * x1.imag() + w1.im * x1.real();
+  }
+  return {re, im};
+}
+
+bool set_moving(const CoefSet& set) {
+  if (!set.present) return false;
+  for (const Slot& slot : set.slot) {
+    if (slot.valid && slot.moving()) return true;
+  }
+  return false;
+}
+
+}  // namespace
 
 // =============================================================================
 // Automatic gain
@@ -214,6 +250,18 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   size_t active = 0;
   bool have_active = false;
   Gain gain = config.initial_gain;
+
+  // Rotator state of the active pulse: each tap's segment start and its
+  // coefficients for that segment
+  std::vector<uint8_t> moving(pulses.size(), 0);
+  for (size_t k = 0; k < pulses.size(); ++k) {
+    moving[k] = set_moving(pulses[k].set);
+    if (config.mode == Mode::BitTrue && pulses[k].set.present) {
+      result.rotator_saturations[pulses[k].pulse] = moving[k] ? rotator_saturations(pulses[k].set, config.build) : 0;
+    }
+  }
+  std::array<RotatedSlot, kTaps> rotated{};
+  std::array<int64_t, kTaps> rotated_start{};
   result.pulse_gains.assign(pulses.size(), gain);
 
   // Peak of |s| per output clock, and the output clock of the last CPI-first
@@ -232,6 +280,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       if (result.marker_clocks[next] > m) break;
       active = next;
       have_active = true;
+      rotated_start.fill(std::numeric_limits<int64_t>::min());
       if (result.marker_clocks[next] == m) {
         out.pulse_marker = true;
         out.cpi_marker = pulses[next].cpi_first;
@@ -258,13 +307,28 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     int64_t t = m - kLatencyClocks;
     if (!have_active || t < 0) continue;
     const PulsePlay& p = pulses[active];
+    const bool rotating = config.mode == Mode::BitTrue && moving[active];
+    const int64_t group = m - result.marker_clocks[active];
+    if (rotating) {
+      for (int tap = 0; tap < kTaps; ++tap) {
+        int64_t start = segment_start(group, tap % kSegmentClocks);
+        if (start == rotated_start[size_t(tap)]) continue;
+        rotated_start[size_t(tap)] = start;
+        const Slot& slot = p.set.slot[size_t(tap)];
+        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), config.build);
+      }
+    }
+    const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);
 
     bool any_saturated = false;
     for (int l = 0; l < kLanes; ++l) {
       int channel = config.build == Build::W ? 0 : l;
       int64_t sample = config.build == Build::W ? 4 * t + l : t;
       if (config.mode == Mode::BitTrue) {
-        std::complex<int64_t> tree = tap_tree(p.set, channel, coarse[channel], sample) + added[size_t(l)];
+        std::complex<int64_t> tree =
+            (rotating ? rotated_tree(p.set, rotated, channel, coarse[channel], sample)
+                      : tap_tree(p.set, channel, coarse[channel], sample)) +
+            added[size_t(l)];
         uint64_t magnitude = uint64_t(std::max(std::llabs(tree.real()), std::llabs(tree.imag())));
         clock_peak[size_t(m)] = std::max(clock_peak[size_t(m)], magnitude);
         bool sat_re = false;
@@ -293,7 +357,14 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
             return {double(v.real()), double(v.imag())};
           };
           int64_t d = int64_t(whole);
-          y += c.amp[channel] * ((1.0 - fraction) * at(sample - d) + fraction * at(sample - d - 1));
+          if (c.alpha == 0.0 && c.beta == 0.0) {
+            y += c.amp[channel] * ((1.0 - fraction) * at(sample - d) + fraction * at(sample - d - 1));
+          } else {
+            double moved = double(std::max<int64_t>(sample - d - pulse_sample, 0));
+            double f = fraction + c.alpha * moved;
+            std::complex<double> turn = std::polar(1.0, -2.0 * M_PI * std::fmod(c.beta * moved, 1.0));
+            y += c.amp[channel] * turn * ((1.0 - f) * at(sample - d) + f * at(sample - d - 1));
+          }
         }
         y += std::complex<double>(double(added[size_t(l)].real()), double(added[size_t(l)].imag())) *
              std::ldexp(1.0, -17);

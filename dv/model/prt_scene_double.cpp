@@ -9,6 +9,8 @@
 #include <limits>
 #include <random>
 
+#include "prt_rotator.h"
+
 namespace prt {
 
 namespace {
@@ -65,6 +67,14 @@ std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int6
       double theta = wrap_turns(std::atan2(dx, dy) / kTwoPi);
       double sin_theta = range > 0.0 ? dx / range : 0.0;
 
+      // Range rate from the exact positions, per clock and per sample
+      double vrx = std::ldexp(double(int64_t(target.vx) - scene.platform_vx), -40);
+      double vry = std::ldexp(double(int64_t(target.vy) - scene.platform_vy), -40);
+      double rate_clock = range > 0.0 && !out_of_range ? (dx * vrx + dy * vry) / range : 0.0;
+      double rate_lsb = rate_clock / kMetresPerLsb / spc;
+      double alpha = scene.doppler_enable ? rate_lsb * std::ldexp(double(scene.k_delay), -56) : 0.0;
+      double beta = scene.doppler_enable ? rate_lsb * std::ldexp(double(scene.k_phase), -52) : 0.0;
+
       // Scatterer factors
       double position_in_table = theta * 256.0;
       int entry = int(std::floor(position_in_table)) & 255;
@@ -77,7 +87,10 @@ std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int6
       for (int p = 0; p < paths; ++p) {
         DoublePath d;
         d.look_angle = theta;
+        d.range_rate = rate_clock * kClockHz;
         PathContribution& c = d.path;
+        c.alpha = alpha;
+        c.beta = beta;
         c.target = t;
         c.scatterer = s;
         c.path = p;
@@ -119,6 +132,8 @@ std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths)
     Contribution c;
     c.delay = d.path.delay;
     c.amp = d.path.amp;
+    c.alpha = d.path.alpha;
+    c.beta = d.path.beta;
     out.push_back(c);
   }
   return out;
@@ -148,6 +163,8 @@ int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, con
     Contribution c;
     c.delay = programmed + shift;
     c.amp = d.path.amp;
+    c.alpha = d.path.alpha;
+    c.beta = d.path.beta;
     contributions->push_back(c);
     if (paths) paths->push_back(d);
   }
@@ -169,8 +186,17 @@ std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& c
     double f = programmed - whole;
     int64_t d = int64_t(whole);
     std::complex<double> a = c.amp[size_t(channel)] * kFullScale;
+    if (c.alpha == 0.0 && c.beta == 0.0) {
+      for (size_t m = 0; m < length; ++m) {
+        y[m] += a * ((1.0 - f) * at(int64_t(m) - d) + f * at(int64_t(m) - d - 1));
+      }
+      continue;
+    }
     for (size_t m = 0; m < length; ++m) {
-      y[m] += a * ((1.0 - f) * at(int64_t(m) - d) + f * at(int64_t(m) - d - 1));
+      double t = double(std::max<int64_t>(int64_t(m) - d, 0));
+      double moved = f + c.alpha * t;
+      std::complex<double> turn = std::polar(1.0, -kTwoPi * std::fmod(c.beta * t, 1.0));
+      y[m] += a * turn * ((1.0 - moved) * at(int64_t(m) - d) + moved * at(int64_t(m) - d - 1));
     }
   }
   return y;
@@ -210,6 +236,63 @@ PhaseError phase_error(const std::vector<BtContribution>& bit_true, const std::v
       sum += degrees * degrees;
       e.max_degrees = std::max(e.max_degrees, std::fabs(degrees));
       ++e.count;
+    }
+  }
+  e.rms_degrees = e.count ? std::sqrt(sum / e.count) : 0.0;
+  return e;
+}
+
+PhaseError doppler_phase_error(const BtSet& set, const std::vector<DoublePath>& reference, Build build,
+                               int rate_bin_shift, int window_groups, double min_magnitude) {
+  PhaseError e;
+  double sum = 0.0;
+  const int spc = samples_per_clock(build);
+  size_t n = std::min(set.contributions.size(), reference.size());
+  for (size_t i = 0; i < n; ++i) {
+    if (i >= set.kept.size() || !set.kept[i]) continue;
+    const BtContribution& b = set.contributions[i];
+    const DoublePath& d = reference[i];
+    if (b.target != d.path.target || b.scatterer != d.path.scatterer || b.path != d.path.path) continue;
+
+    // Slot of the contribution's key
+    int32_t beta_ref = 0;
+    uint32_t offset = 0;
+    rate_bin(b.word.beta, rate_bin_shift, &beta_ref, &offset);
+    int tap = -1;
+    for (int t = 0; t < kTaps; ++t) {
+      const Slot& slot = set.set.slot[size_t(t)];
+      if (slot.valid && uint32_t(slot.delay) == b.word.delay_int && slot.beta_ref == beta_ref) tap = t;
+    }
+    if (tap < 0) continue;
+    const int delay = int(b.word.delay_int);
+
+    for (int ch = 0; ch < channels(build); ++ch) {
+      std::complex<double> ref = d.path.amp[size_t(ch)] * kFullScale;
+      if (std::abs(ref) < min_magnitude) continue;
+      std::complex<double> word(b.word.re[size_t(ch)], b.word.im[size_t(ch)]);
+      double base = std::arg(word * std::conj(ref)) / kTwoPi;
+      int64_t start = std::numeric_limits<int64_t>::min();
+      double applied = 0.0;
+      for (int64_t g = 0; g < window_groups; ++g) {
+        int64_t a = segment_start(g, tap % kSegmentClocks);
+        if (a != start) {
+          start = a;
+          uint32_t m2 = segment_time(a, delay, build);
+          RotatorPhase p = rotator_phase(beta_ref, m2);
+          double first_order = std::atan(kTwoPi * std::ldexp(double(offset), -34) * 0.5 * m2) / kTwoPi;
+          applied = -std::atan2(double(p.sin), double(p.cos)) / kTwoPi - first_order;
+        }
+        for (int lane = 0; lane < spc; ++lane) {
+          int64_t m = g * spc + lane - delay;
+          if (m < 0) continue;
+          double turns = base + applied + d.path.beta * double(m);
+          turns -= std::nearbyint(turns);
+          double degrees = turns * 360.0;
+          sum += degrees * degrees;
+          e.max_degrees = std::max(e.max_degrees, std::fabs(degrees));
+          ++e.count;
+        }
+      }
     }
   }
   e.rms_degrees = e.count ? std::sqrt(sum / e.count) : 0.0;
