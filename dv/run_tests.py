@@ -126,6 +126,8 @@ UNIT_BENCHES = {
                         params=["-GCOPIES=1"], cflags="-DTAPS_BUILD_M={build} -DTAPS_COPIES=1"),
     "taps_smoke":  dict(top="prt_taps", tb=["taps_smoke/tb_taps_smoke.cpp"], build_param="BUILD",
                         cflags="-DTAPS_BUILD_M={build}"),
+    "rotator":     dict(top="prt_tap_rotator", tb=["rotator/tb_rotator.cpp"], build_param="BUILD",
+                        model=True, cflags="-DROTATOR_BUILD_M={build} -I{model}"),
     "group":       dict(top="prt_group", tb=["group/tb_group.cpp"], build_param="BUILD",
                         cflags="-DGROUP_BUILD_M={build}"),
     "group_smoke": dict(top="tb_group_smoke", tb=["group_smoke/tb_group_smoke.sv"],
@@ -157,6 +159,8 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
     sources = [str(rtl_dir / p) for p in RTL_PACKAGES]
     sources += [str(f) for f in sorted(rtl_dir.glob(f"*/{spec['top']}.sv"))]
     sources += [str(tb_dir / f) for f in spec["tb"]]
+    if spec.get("model"):
+        sources += MODEL_SOURCES
     extra = ["-I" + str(rtl_dir / "common")]
     for folder in sorted(p.name for p in rtl_dir.iterdir() if p.is_dir()):
         extra += ["-y", str(rtl_dir / folder)]
@@ -166,7 +170,8 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
     if not any(f.endswith(".cpp") for f in spec["tb"]):
         extra += ["--binary", "--timing"]
     if spec.get("cflags"):
-        extra += ["-CFLAGS", spec["cflags"].format(tb=tb_dir, build=build_value)]
+        extra += ["-CFLAGS", spec["cflags"].format(tb=tb_dir, build=build_value,
+                                                   model=ROOT / "dv" / "model")]
     name = bench if build not in ("w", "m") else f"{bench}_{build}"
     return verilate(build_dir, name, sim, coverage, jobs, sources, spec["top"], extra)
 

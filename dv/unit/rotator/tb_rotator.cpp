@@ -1,0 +1,573 @@
+// =============================================================================
+// tb_rotator.cpp : prt_tap_rotator against the bit-true rotator
+// =============================================================================
+
+#include <verilated.h>
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vprt_tap_rotator.h"
+#include "prt_model.h"
+#include "prt_rotator.h"
+
+#ifndef ROTATOR_BUILD_M
+#define ROTATOR_BUILD_M 0
+#endif
+
+using namespace prt;
+
+namespace {
+
+// =============================================================================
+// Constants of the tap bank specification
+// =============================================================================
+
+constexpr Build kBuild = ROTATOR_BUILD_M ? Build::M : Build::W;
+constexpr int kChannels = ROTATOR_BUILD_M ? 4 : 1;
+constexpr int kCopyTaps = 8;
+constexpr int kRotLead = 14;
+constexpr int kReportAfter = kRotLead + 2049;
+constexpr int kDelayMax = ROTATOR_BUILD_M ? 2046 : 8190;
+
+// slot_t field positions, from bit 0
+constexpr int kCoefBits = 36;
+constexpr int kMomentBits = 64;
+constexpr int kW0At = 0;
+constexpr int kW1At = kW0At + kMaxChannels * kCoefBits;
+constexpr int kCAt = kW1At + kMaxChannels * kCoefBits;
+constexpr int kB0At = kCAt + kMaxChannels * kMomentBits;
+constexpr int kB1At = kB0At + kMaxChannels * kMomentBits;
+constexpr int kBetaAt = kB1At + kMaxChannels * kMomentBits;
+constexpr int kDelayAt = kBetaAt + kBetaW;
+constexpr int kValidAt = kDelayAt + 13;
+constexpr int kSlotBits = kValidAt + 1;
+
+// =============================================================================
+// Bit packing
+// =============================================================================
+
+template <class Wide>
+void set_bits(Wide& w, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    uint32_t mask = 1u << (b % 32);
+    if ((value >> i) & 1) {
+      w[b / 32] |= mask;
+    } else {
+      w[b / 32] &= ~mask;
+    }
+  }
+}
+
+template <class Wide>
+uint64_t get_bits(const Wide& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    v |= uint64_t((w[b / 32] >> (b % 32)) & 1) << i;
+  }
+  return v;
+}
+
+template <class Wide>
+void pack_slot(Wide& w, int tap, const Slot& s) {
+  const int base = tap * kSlotBits;
+  for (int ch = 0; ch < kMaxChannels; ++ch) {
+    const size_t c = size_t(ch);
+    set_bits(w, base + kW0At + ch * kCoefBits, 18, uint64_t(int64_t(s.w0[c].re)));
+    set_bits(w, base + kW0At + ch * kCoefBits + 18, 18, uint64_t(int64_t(s.w0[c].im)));
+    set_bits(w, base + kW1At + ch * kCoefBits, 18, uint64_t(int64_t(s.w1[c].re)));
+    set_bits(w, base + kW1At + ch * kCoefBits + 18, 18, uint64_t(int64_t(s.w1[c].im)));
+    const Moment* moments[3] = {&s.c[c], &s.b0[c], &s.b1[c]};
+    const int at[3] = {kCAt, kB0At, kB1At};
+    for (int k = 0; k < 3; ++k) {
+      set_bits(w, base + at[k] + ch * kMomentBits, 32, uint64_t(moments[k]->re));
+      set_bits(w, base + at[k] + ch * kMomentBits + 32, 32, uint64_t(moments[k]->im));
+    }
+  }
+  set_bits(w, base + kBetaAt, kBetaW, uint64_t(int64_t(s.beta_ref)));
+  set_bits(w, base + kDelayAt, 13, uint64_t(s.delay));
+  set_bits(w, base + kValidAt, 1, s.valid ? 1 : 0);
+}
+
+// =============================================================================
+// Bench
+// =============================================================================
+
+struct Load {
+  int64_t clock = 0;
+  uint32_t cpi = 0;
+  std::array<Slot, kCopyTaps> slot{};
+  int64_t next = -1;  // clock of the next load, -1 while none
+  uint32_t expected_report = 0;
+  bool reported = false;
+};
+
+struct Bench {
+  Vprt_tap_rotator* dut = nullptr;
+  std::mt19937_64 rng;
+  int64_t clock = 0;
+  int errors = 0;
+  int case_errors = 0;
+  int64_t writes_checked = 0;
+  int64_t saturating_writes = 0;
+  int64_t reports_checked = 0;
+
+  // Loads since the last reset, and the expected o_saturations of each clock
+  std::deque<Load> loads;
+  std::deque<std::pair<int64_t, uint32_t>> saturation_by_clock;
+  int64_t reset_edge = -1;
+  int64_t saturation_sum_window = 0;
+
+  explicit Bench(uint64_t seed) : rng(seed) {
+    dut = new Vprt_tap_rotator;
+    dut->i_clk = 0;
+    dut->i_rst_n = 0;
+    dut->i_load = 0;
+    dut->eval();
+  }
+
+  ~Bench() {
+    dut->final();
+    delete dut;
+  }
+
+  void error(const std::string& what) {
+    if (case_errors < 6) std::printf("ERROR clock %lld: %s\n", (long long)clock, what.c_str());
+    ++errors;
+    ++case_errors;
+  }
+
+  // Expected writes of the clock, from the latest load before it
+  void check_outputs() {
+    const Load* governing = nullptr;
+    for (auto it = loads.rbegin(); it != loads.rend(); ++it) {
+      if (it->clock < clock) {
+        governing = &*it;
+        break;
+      }
+    }
+    uint32_t counted = 0;
+    for (int tap = 0; tap < kCopyTaps; ++tap) {
+      const int phase = tap % kSegmentClocks;
+      bool expect_write = false;
+      int64_t start = 0;
+      if (governing) {
+        int64_t nominal = clock - governing->clock - kRotLead;
+        expect_write = nominal >= -phase && ((nominal + phase) & 3) == 0;
+        start = nominal < 0 ? nominal : segment_start(std::min<int64_t>(nominal, kGroupMax), phase);
+      }
+      bool seen_write = (dut->o_write >> tap) & 1;
+      if (seen_write != expect_write) {
+        char text[160];
+        std::snprintf(text, sizeof text, "tap %d write strobe %d, expected %d (load at %lld)", tap, int(seen_write),
+                      int(expect_write), governing ? (long long)governing->clock : -1LL);
+        error(text);
+        continue;
+      }
+      if (!expect_write) continue;
+
+      const Slot& slot = governing->slot[size_t(tap)];
+      RotatedSlot r = rotate_slot(slot, segment_time(start, slot.delay, kBuild), kBuild);
+      ++writes_checked;
+      if (slot.valid && start < kRotatorCountedGroups) {
+        counted += uint32_t(r.saturations);
+        if (r.saturations) ++saturating_writes;
+      }
+      for (int ch = 0; ch < kChannels; ++ch) {
+        const int at = (tap * kChannels + ch) * kCoefBits;
+        int32_t w0_re = int32_t(sign_extend(get_bits(dut->o_w0, at, 18), 18));
+        int32_t w0_im = int32_t(sign_extend(get_bits(dut->o_w0, at + 18, 18), 18));
+        int32_t w1_re = int32_t(sign_extend(get_bits(dut->o_w1, at, 18), 18));
+        int32_t w1_im = int32_t(sign_extend(get_bits(dut->o_w1, at + 18, 18), 18));
+        const Coef& e0 = r.w0[size_t(ch)];
+        const Coef& e1 = r.w1[size_t(ch)];
+        if (w0_re != e0.re || w0_im != e0.im || w1_re != e1.re || w1_im != e1.im) {
+          char text[320];
+          std::snprintf(text, sizeof text,
+                        "tap %d channel %d segment %lld (m2 %u, delay %d, beta_ref %d): W0 (%d, %d) W1 (%d, %d), "
+                        "expected W0 (%d, %d) W1 (%d, %d)",
+                        tap, ch, (long long)start, segment_time(start, slot.delay, kBuild), slot.delay,
+                        slot.beta_ref, w0_re, w0_im, w1_re, w1_im, e0.re, e0.im, e1.re, e1.im);
+          error(text);
+          if (case_errors == 1) {
+            std::printf("  base W0 (%d, %d) W1 (%d, %d) C (%lld, %lld) B0 (%lld, %lld) B1 (%lld, %lld)\n",
+                        slot.w0[size_t(ch)].re, slot.w0[size_t(ch)].im, slot.w1[size_t(ch)].re,
+                        slot.w1[size_t(ch)].im, (long long)slot.c[size_t(ch)].re, (long long)slot.c[size_t(ch)].im,
+                        (long long)slot.b0[size_t(ch)].re, (long long)slot.b0[size_t(ch)].im,
+                        (long long)slot.b1[size_t(ch)].re, (long long)slot.b1[size_t(ch)].im);
+          }
+        }
+      }
+    }
+
+    // Saturations of the results written one clock before
+    uint32_t expect_saturations = 0;
+    if (!saturation_by_clock.empty() && saturation_by_clock.back().first == clock - 1 && reset_edge != clock - 1) {
+      expect_saturations = saturation_by_clock.back().second;
+    }
+    if (dut->o_saturations != expect_saturations) {
+      error("o_saturations " + std::to_string(int(dut->o_saturations)) + ", expected " +
+            std::to_string(expect_saturations));
+    }
+    saturation_by_clock.emplace_back(clock, counted);
+    if (saturation_by_clock.size() > 4) saturation_by_clock.pop_front();
+
+    // Each load's report sums o_saturations from the clock after it up to
+    // the clock before the report
+    check_report();
+    for (Load& l : loads) {
+      if (l.clock < clock && !l.reported) l.expected_report += expect_saturations;
+    }
+  }
+
+  void check_report() {
+    uint64_t report = dut->o_report;
+    bool valid = (report >> 32) & 1;
+    Load* due = nullptr;
+    for (Load& l : loads) {
+      if (l.reported) continue;
+      int64_t at = l.clock + kReportAfter;
+      if (l.next >= 0) at = std::min(at, l.next + 2);
+      if (at == clock) due = &l;
+    }
+    if (valid != (due != nullptr)) {
+      error(std::string("report strobe ") + (valid ? "1" : "0") + ", expected " + (due ? "1" : "0"));
+      return;
+    }
+    if (!due) return;
+    due->reported = true;
+    ++reports_checked;
+    uint32_t cpi = uint32_t((report >> 16) & 0xFFFF);
+    uint32_t count = uint32_t(report & 0xFFFF);
+    uint32_t expected = std::min<uint32_t>(due->expected_report, 65535);
+    if (cpi != due->cpi || count != expected) {
+      char text[160];
+      std::snprintf(text, sizeof text, "report CPI %u count %u, expected CPI %u count %u (load at %lld)", cpi, count,
+                    due->cpi, expected, (long long)due->clock);
+      error(text);
+    }
+  }
+
+  // One clock: drive, read the outputs of the clock, then the rising edge
+  void tick(bool load = false, const Load* pending = nullptr, bool reset = false) {
+    dut->i_rst_n = reset ? 0 : 1;
+    dut->i_load = load ? 1 : 0;
+    if (load) {
+      dut->i_found = 1;
+      dut->i_cpi = pending->cpi;
+      for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, pending->slot[size_t(t)]);
+    } else {
+      // Loose inputs outside the load clock, which the unit must not read
+      dut->i_found = rng() & 1;
+      dut->i_cpi = uint32_t(rng());
+      if ((rng() & 63) == 0) {
+        for (int i = 0; i < int(sizeof(dut->i_slot) / sizeof(dut->i_slot[0])); ++i) dut->i_slot[i] = uint32_t(rng());
+      }
+    }
+    dut->i_clk = 0;
+    dut->eval();
+    if (!reset) check_outputs();
+    if (reset) {
+      loads.clear();
+      saturation_by_clock.clear();
+      reset_edge = clock;
+    } else if (load) {
+      if (!loads.empty()) loads.back().next = clock;
+      Load l = *pending;
+      l.clock = clock;
+      loads.push_back(l);
+      while (loads.size() > 4 && loads.front().reported) loads.pop_front();
+    }
+    dut->i_clk = 1;
+    dut->eval();
+    ++clock;
+  }
+
+  void run(int clocks) {
+    for (int i = 0; i < clocks; ++i) tick();
+  }
+
+  void reset(int clocks) {
+    for (int i = 0; i < clocks; ++i) tick(false, nullptr, true);
+  }
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int64_t pick(int64_t low, int64_t high) { return std::uniform_int_distribution<int64_t>(low, high)(rng); }
+
+  int32_t coefficient(int style) {
+    switch (style) {
+      case 0: return int32_t(pick(-2000, 2000));
+      case 1: return (rng() & 1) ? 131071 : -131072;
+      default: return int32_t(pick(-131072, 131071));
+    }
+  }
+
+  int64_t moment(int style) {
+    switch (pick(0, 5)) {
+      case 0: return 0;
+      case 1: return style == 2 ? ((rng() & 1) ? 2147483647 : -2147483648LL) : 0;
+      case 2: return style == 2 ? pick(-2147483648LL, 2147483647) : pick(-(1 << 20), 1 << 20);
+      default: return style == 0 ? pick(-(1 << 16), 1 << 16) : pick(-(1 << 26), 1 << 26);
+    }
+  }
+
+  int32_t rate(int style) {
+    switch (pick(0, 7)) {
+      case 0: return 0;
+      case 1: return -(1 << 27);
+      case 2: return (1 << 27) - 1;
+      case 3: return int32_t(pick(-(1 << 27), (1 << 27) - 1));
+      case 4: return int32_t(pick(-1264000, 1264000)) & ~((1 << 14) - 1);
+      default: return style == 0 ? int32_t(pick(-400000, 400000)) : int32_t(pick(-(1 << 27), (1 << 27) - 1));
+    }
+  }
+
+  int delay() {
+    switch (pick(0, 5)) {
+      case 0: return 0;
+      case 1: return kDelayMax;
+      case 2: return int(pick(0, 8));
+      case 3: return kDelayMax - int(pick(0, 8));
+      default: return int(pick(0, kDelayMax));
+    }
+  }
+
+  // A base set: still (zero rates and moments), realistic or wild
+  Load random_load(int kind, bool found = true) {
+    Load l;
+    l.cpi = uint32_t(rng() & 0xFFFF);
+    for (int t = 0; t < kCopyTaps; ++t) {
+      Slot& s = l.slot[size_t(t)];
+      s.valid = found && pick(0, 7) != 0;
+      s.delay = delay();
+      int coef_style = kind == 2 ? int(pick(0, 2)) : int(pick(0, 1)) * 2;
+      for (int ch = 0; ch < kMaxChannels; ++ch) {
+        // slot_t carries four channels; the unit reads only its own
+        const size_t c = size_t(ch);
+        s.w0[c] = {coefficient(coef_style), coefficient(coef_style)};
+        s.w1[c] = {coefficient(coef_style), coefficient(coef_style)};
+        if (kind != 0) {
+          s.c[c] = {moment(kind), moment(kind)};
+          s.b0[c] = {moment(kind), moment(kind)};
+          s.b1[c] = {moment(kind), moment(kind)};
+        }
+      }
+      if (kind != 0) s.beta_ref = rate(kind);
+    }
+    return l;
+  }
+
+  // A load with i_found low: the unit takes the valid bits ANDed with it
+  void tick_load_found(Load& l, bool found) {
+    Load expected = l;
+    if (!found) {
+      for (Slot& s : expected.slot) s.valid = false;
+    }
+    dut->i_rst_n = 1;
+    dut->i_load = 1;
+    dut->i_found = found ? 1 : 0;
+    dut->i_cpi = l.cpi;
+    for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, l.slot[size_t(t)]);
+    dut->i_clk = 0;
+    dut->eval();
+    check_outputs();
+    if (!loads.empty()) loads.back().next = clock;
+    expected.clock = clock;
+    loads.push_back(expected);
+    while (loads.size() > 4 && loads.front().reported) loads.pop_front();
+    dut->i_clk = 1;
+    dut->eval();
+    ++clock;
+  }
+
+  void load(const Load& l) { tick(true, &l); }
+};
+
+// =============================================================================
+// Cases
+// =============================================================================
+
+struct Result {
+  std::string name;
+  bool pass;
+};
+std::vector<Result> results;
+
+void finish_case(Bench& b, const std::string& name, int errors_before) {
+  bool pass = b.errors == errors_before;
+  results.push_back({name, pass});
+  std::printf("%s %s\n", pass ? "pass" : "FAIL", name.c_str());
+  b.case_errors = 0;
+}
+
+// Zero rates and moments: every write is W0 and W1 unchanged
+void case_still(Bench& b) {
+  int before = b.errors;
+  for (int k = 0; k < 3; ++k) {
+    b.load(b.random_load(0));
+    b.run(int(b.pick(2100, 2400)));
+  }
+  finish_case(b, "still_sets", before);
+}
+
+// Directed sets: rotation alone, and moments alone at zero rate
+void case_directed(Bench& b) {
+  int before = b.errors;
+  const int32_t rates[kCopyTaps] = {327680, 1 << 16, -(1 << 16), 64, -1, (1 << 27) - 1, -(1 << 27), 12345};
+  Load l;
+  l.cpi = 0x1234;
+  for (int t = 0; t < kCopyTaps; ++t) {
+    Slot& s = l.slot[size_t(t)];
+    s.valid = true;
+    s.delay = t;
+    s.beta_ref = rates[t];
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      s.w0[size_t(ch)] = {100000, 0};
+      s.w1[size_t(ch)] = {0, -100000};
+    }
+  }
+  b.load(l);
+  b.run(2100);
+  finish_case(b, "rotation_only", before);
+
+  before = b.errors;
+  for (int t = 0; t < kCopyTaps; ++t) {
+    Slot& s = l.slot[size_t(t)];
+    s.beta_ref = 0;
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      s.c[size_t(ch)] = {t & 1 ? -25421068 : 25421068, t & 2 ? 1 << 24 : 0};
+      s.b0[size_t(ch)] = {t & 4 ? -56354821 : 0, 8768047};
+      s.b1[size_t(ch)] = {-770599, t & 1 ? 1 << 28 : 0};
+    }
+  }
+  b.load(l);
+  b.run(2100);
+  finish_case(b, "moments_only", before);
+}
+
+// Random base sets at random load intervals, full and cut-short pulses
+void case_random(Bench& b, int pulses) {
+  int before = b.errors;
+  for (int k = 0; k < pulses; ++k) {
+    int kind = int(b.pick(0, 9)) < 6 ? 1 : 2;
+    Load l = b.random_load(kind);
+    if (b.pick(0, 9) == 0) {
+      b.tick_load_found(l, false);
+    } else {
+      b.load(l);
+    }
+    int gap;
+    switch (b.pick(0, 9)) {
+      case 0:
+      case 1: gap = int(b.pick(kRotLead + 8, 2062)); break;
+      default: gap = int(b.pick(2063, 2600)); break;
+    }
+    b.run(gap);
+  }
+  b.run(2100);
+  finish_case(b, "random_sets", before);
+}
+
+// Full-scale coefficients with the largest moments: every clamp is exercised
+void case_saturation(Bench& b) {
+  int before = b.errors;
+  int64_t writes = b.saturating_writes;
+  for (int k = 0; k < 4; ++k) {
+    Load l = b.random_load(2);
+    for (Slot& s : l.slot) {
+      s.valid = true;
+      for (int ch = 0; ch < kMaxChannels; ++ch) {
+        s.c[size_t(ch)].re = (k & 1) ? 2147483647 : -2147483648LL;
+        s.w0[size_t(ch)] = {131071, -131072};
+      }
+    }
+    b.load(l);
+    b.run(2100);
+  }
+  if (b.saturating_writes == writes) b.error("no saturating write in the saturation case");
+  finish_case(b, "saturation", before);
+}
+
+// Loads in consecutive clocks and back to back within the lead
+void case_close_loads(Bench& b) {
+  int before = b.errors;
+  b.load(b.random_load(1));
+  b.load(b.random_load(1));
+  b.load(b.random_load(2));
+  b.run(5);
+  b.load(b.random_load(1));
+  b.run(kRotLead);
+  b.load(b.random_load(2));
+  b.run(kRotLead + 3);
+  b.load(b.random_load(1));
+  b.run(2100);
+  finish_case(b, "close_loads", before);
+}
+
+// A pulse longer than 65,536 groups keeps its last segment
+void case_long_pulse(Bench& b) {
+  int before = b.errors;
+  b.load(b.random_load(1));
+  b.run(66000);
+  b.load(b.random_load(0));
+  b.run(2100);
+  finish_case(b, "group_saturates", before);
+}
+
+// Reset mid-pulse stops the writes and drops the report, and a load in the
+// first clock after reset is taken
+void case_reset(Bench& b) {
+  int before = b.errors;
+  b.load(b.random_load(2));
+  b.run(int(b.pick(100, 1500)));
+  b.reset(int(b.pick(1, 4)));
+  b.run(30);
+  b.reset(2);
+  b.load(b.random_load(1));
+  b.run(2100);
+  finish_case(b, "reset_mid_pulse", before);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
+  }
+  std::printf("prt_tap_rotator unit testbench, build %s, seed %llu\n", ROTATOR_BUILD_M ? "M" : "W",
+              (unsigned long long)seed);
+  Bench b(seed);
+  b.reset(4);
+  b.run(50);
+
+  case_still(b);
+  case_directed(b);
+  case_random(b, 40);
+  case_saturation(b);
+  case_long_pulse(b);
+  case_reset(b);
+  case_close_loads(b);
+
+  std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
+              (long long)b.saturating_writes, (long long)b.reports_checked);
+  int passed = 0;
+  int failed = 0;
+  for (const Result& r : results) (r.pass ? passed : failed)++;
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
