@@ -392,7 +392,12 @@ struct Bench {
     ++clock;
   }
 
-  void load(const Load& l) { tick(true, &l); }
+  void load(const Load& l) {
+    if (trace) std::printf("load at clock %lld\n", (long long)clock);
+    tick(true, &l);
+  }
+
+  bool trace = false;
 };
 
 // =============================================================================
@@ -552,6 +557,9 @@ int main(int argc, char** argv) {
   std::printf("prt_tap_rotator unit testbench, build %s, seed %llu\n", ROTATOR_BUILD_M ? "M" : "W",
               (unsigned long long)seed);
   Bench b(seed);
+  for (int i = 1; i < argc; ++i) {
+    if (std::string(argv[i]) == "+trace") b.trace = true;
+  }
   b.reset(4);
   b.run(50);
 
