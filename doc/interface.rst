@@ -126,7 +126,7 @@ The following table gives the register map. Offsets are in bytes.
 Offset  Name                  Access  Reset        Fields
 ======  ====================  ======  ===========  ============================================
 0x000   ``ID``                RO      0x50525453   "PRTS"
-0x004   ``VERSION``           RO      0x00010000   Release and capabilities, see below
+0x004   ``VERSION``           RO      0x01010100   Release and capabilities, see below
 0x008   ``CTRL``              RW      0            See 3.3
 0x00C   ``STATUS``            RO      --           See 3.4
 0x010   ``DESC_ADDR_LO``      RW      0            Descriptor address bits 31:0

@@ -108,7 +108,7 @@ storage.
 ====================  ===========================================================================
 Register              Rule
 ====================  ===========================================================================
-``VERSION``           0x00010000 in build W and 0x80010000 in build M
+``VERSION``           0x01010100 in build W and 0x81010100 in build M (release 1.1, intra-pulse Doppler)
 ``STATUS``            See 3.3
 ``DOORBELL``          A write with ``wstrb[0]`` and ``wdata[0]`` set rings the doorbell, reads return 0
 ``DESC_RESULT``       Bits 2:0 reason of the last doorbell, bit 8 done, bit 9 fetching
@@ -292,6 +292,7 @@ Field                  Accepted values
 ``coarse_delay``       0 to 16,384
 ``gate_width``         At least 1
 ``agc_init_shift``     0 to 40
+``rate_bin_shift``     0 to 16
 ``scatterers``         0 to 4, on used targets only
 ``paths``              0 to 8, on used scatterers only
 =====================  ===========================================
@@ -394,9 +395,9 @@ Case                                 Checked
 ===================================  =====================================================
 Reset                                Ready low in reset, reset values, a read and a write accepted in the first clock after reset
 Register access                      Field masks, byte strobes, read-only and unmapped addresses
-Good descriptor                      Burst rules, at least 4 bursts outstanding, activation at once, scene fields, counters, interrupt
+Good descriptor                      Burst rules, at least 4 bursts outstanding, activation at once, scene fields (intra-pulse Doppler on at bin shift 16, reserved bits beside it set), counters, interrupt
 Table read-back                      Target, scatterer, path and antenna words (pairs at 0, 1, 100, 254 and 255), order table
-Rejections                           CRC, RANGE, BUS for a misaligned address and for SLVERR, each with its log entry
+Rejections                           CRC, RANGE for a scatterer count and for a rate bin shift of 17, BUS for a misaligned address and for SLVERR, each with its log entry
 Running block                        BUSY during a fetch, pending scene, swap, bank release by the output marker
 Scene rules                          WINDOW, STEP while running, STEP skipped on an activation at once
 Error log                            Three sources in one clock, overflow count and interrupt, counter clear, drain
@@ -404,4 +405,4 @@ Reset in mid-fetch                   Reset values after it, and a reload into ba
 ===================================  =====================================================
 
 It was run with Verilator 5.052 and with the simulator, with assertions on,
-and passes all 501 checks in both.
+and passes all 514 checks in both.

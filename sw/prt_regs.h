@@ -37,7 +37,7 @@
 #define PRT_REG_LOG_DATA_HI    0x188u
 
 #define PRT_ID_VALUE           0x50525453u
-#define PRT_VERSION_VALUE      0x00010000u
+#define PRT_VERSION_VALUE      0x01010100u
 #define PRT_VERSION_BUILD_M    0x80000000u
 
 #define PRT_RECORD_WORDS       8u
@@ -70,6 +70,13 @@
 #define PRT_STATUS_IDLE          0x20u
 #define PRT_STATUS_LOCK_LOST     0x40u
 #define PRT_STATUS_BANK_FREE     0x80u
+
+/* VERSION */
+#define PRT_VERSION_MINOR_SHIFT  8u
+#define PRT_VERSION_MINOR_MASK   0x0000FF00u
+#define PRT_VERSION_MAJOR_SHIFT  16u
+#define PRT_VERSION_MAJOR_MASK   0x00FF0000u
+#define PRT_VERSION_CAP_DOPPLER  0x01000000u
 
 /* DESC_ADDR_HI, DOORBELL */
 #define PRT_DESC_ADDR_HI_MASK    0x000000FFu
@@ -239,6 +246,8 @@ enum prt_reason {
 #define PRT_HDR_CLUTTER_PHASE(c) 5, (64 + 16 * (c)), 16
 #define PRT_HDR_NOISE_SEED       6, 0, 32
 #define PRT_HDR_CLUTTER_SEED     6, 32, 32
+#define PRT_HDR_DOPPLER_ENABLE   6, 64, 1
+#define PRT_HDR_RATE_BIN_SHIFT   6, 72, 5
 
 /* Target record, two beats, bits of the 256-bit record */
 #define PRT_TGT_X                0, 40
@@ -267,6 +276,7 @@ enum prt_reason {
 #define PRT_LATE_MAX             16u
 #define PRT_COARSE_MAX           16384u
 #define PRT_AGC_SHIFT_MAX        40u
+#define PRT_RATE_BIN_SHIFT_MAX   16u
 
 /* Scene rules */
 #define PRT_WINDOW_CLOCKS        2048u

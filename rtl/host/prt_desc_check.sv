@@ -170,7 +170,8 @@ module prt_desc_check
           && (i_scene_new.late <= 5'(LATE_MAX_CLOCKS))
           && (i_scene_new.coarse_delay <= COARSE_W'(COARSE_MAX_CLOCKS))
           && (i_scene_new.gate_width != '0)
-          && (i_scene_new.agc_init_shift <= GAIN_SHIFT_W'(AGC_SHIFT_MAX));
+          && (i_scene_new.agc_init_shift <= GAIN_SHIFT_W'(AGC_SHIFT_MAX))
+          && (i_scene_new.rate_bin_shift <= BIN_SHIFT_W'(BIN_SHIFT_MAX));
       window_first_r <= SUM_W'(i_scene_new.gate_delay) + SUM_W'(i_scene_new.arm_window);
       window_second_r <= SUM_W'(i_scene_new.gate_width) + SUM_W'(i_scene_new.early)
           + SUM_W'(WINDOW_FIXED);

@@ -160,8 +160,10 @@ module prt_scene_tables
           scene_r[i_load_bank].clutter_phase <= i_beat_data[127:64];
         end
         3'd6: begin
-          scene_r[i_load_bank].noise_seed   <= i_beat_data[31:0];
-          scene_r[i_load_bank].clutter_seed <= i_beat_data[63:32];
+          scene_r[i_load_bank].noise_seed     <= i_beat_data[31:0];
+          scene_r[i_load_bank].clutter_seed   <= i_beat_data[63:32];
+          scene_r[i_load_bank].doppler_enable <= i_beat_data[64];
+          scene_r[i_load_bank].rate_bin_shift <= i_beat_data[76:72];
         end
         default: begin
         end

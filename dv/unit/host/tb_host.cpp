@@ -105,7 +105,8 @@ struct SceneLayout {
       {"swerling_seed", 32}, {"platform_x", 40},     {"platform_y", 40},
       {"platform_vx", 24},   {"platform_vy", 24},    {"clutter_a1", 16},
       {"clutter_a2", 16},    {"clutter_drive", 16},  {"clutter_indep", 16},
-      {"clutter_phase", 64}, {"noise_seed", 32},     {"clutter_seed", 32}};
+      {"clutter_phase", 64}, {"noise_seed", 32},     {"clutter_seed", 32},
+      {"doppler_enable", 1}, {"rate_bin_shift", 5}};
 
   int total() const {
     int sum = 0;
@@ -585,7 +586,7 @@ int main(int argc, char** argv) {
   tb.top->eval();
   check(tb.top->o_axil_arready, "arready in the first clock after reset");
   check_equal(tb.read(kRegId), 0x50525453u, "ID");
-  check_equal(tb.read(kRegVersion), 0x00010000u, "VERSION");
+  check_equal(tb.read(kRegVersion), 0x01010100u, "VERSION");
   check_equal(tb.read(kRegCtrl), 0, "CTRL reset");
   check_equal(tb.read(kRegDescResult), 0, "DESC_RESULT reset");
   check_equal(tb.read(kRegTrigCfg), 0x304, "TRIG_CFG reset");
@@ -619,6 +620,10 @@ int main(int argc, char** argv) {
   uint64_t base = 0x12'3456'7F80ull;
   Scene scene_a;
   Descriptor desc_a = make_descriptor(scene_a, 0xA0000001u, 40);
+
+  // Doppler on at the widest bin, with the reserved bits around both fields set
+  desc_a.put(6, 64, 16, 0xE07Fu | (16u << 8));
+  desc_a.seal();
   tb.load(base, desc_a);
   check_equal(tb.ring(base), kReasonOk, "good descriptor accepted");
   check_equal(tb.beats_requested, kBeats, "beats requested");
@@ -637,7 +642,7 @@ int main(int argc, char** argv) {
     auto field = layout.find(name);
     return get_bits(tb.top->o_scene, bank * layout.total() + field.first, field.second);
   };
-  check_equal(layout.total(), 709, "scene_t width");
+  check_equal(layout.total(), 715, "scene_t width");
   check_equal(scene_field(1, "scene_id"), scene_a.id, "scene id field");
   check_equal(scene_field(1, "targets"), 40, "targets field");
   check_equal(scene_field(1, "pri"), 3840, "pri field");
@@ -645,6 +650,9 @@ int main(int argc, char** argv) {
   check_equal(scene_field(1, "k_delay"), 0xAB'CDEF'0123ull, "k_delay field");
   check_equal(scene_field(1, "platform_x"), 0x80'0000'0001ull, "platform_x field");
   check_equal(scene_field(1, "clutter_seed"), 0xC0FFEE00u + scene_a.id, "clutter_seed field");
+  check_equal(scene_field(1, "doppler_enable"), 1, "doppler_enable field");
+  check_equal(scene_field(1, "rate_bin_shift"), 16, "rate_bin_shift field");
+  check_equal(scene_field(0, "doppler_enable"), 0, "doppler_enable of the unloaded bank");
 
   check_tables(tb, scene_a, desc_a, 1);
 
@@ -668,6 +676,16 @@ int main(int argc, char** argv) {
   check_equal(tb.ring(base), kReasonRange, "RANGE reject");
   check_log_head(tb, kReasonRange, "RANGE log entry");
 
+  Scene scene_g;
+  Descriptor desc_g = make_descriptor(scene_g, 0xC0000009u, 10);
+  desc_g.put(6, 64, 1, 1);
+  desc_g.put(6, 72, 5, 17);
+  desc_g.seal();
+  tb.load(base, desc_g);
+  check_equal(tb.ring(base), kReasonRange, "RANGE reject, rate bin shift 17");
+  check_log_head(tb, kReasonRange, "rate bin shift log entry");
+  check_equal(tb.read(kRegSceneActive), scene_a.id, "old scene kept after the bin shift");
+
   check_equal(tb.ring(base + 8), kReasonBus, "BUS reject, misaligned");
   check_log_head(tb, kReasonBus, "misaligned log entry");
 
@@ -679,7 +697,7 @@ int main(int argc, char** argv) {
   check(tb.bursts.empty(), "no burst left after SLVERR");
   tb.error_beats.clear();
   check_log_head(tb, kReasonBus, "SLVERR log entry");
-  check_equal(tb.read(kRegCounterBase + 4 * kCounterRejected), 4, "DESC_REJECTED");
+  check_equal(tb.read(kRegCounterBase + 4 * kCounterRejected), 5, "DESC_REJECTED");
   check_equal(tb.read(kRegSceneActive), scene_a.id, "old scene kept after rejections");
   check_tables(tb, scene_a, desc_a, 1);
 
