@@ -26,6 +26,15 @@ Each lane then forms the path range, the delay, the carrier phase and the
 amplitude, and a CORDIC rotation per channel turns amplitude and phase into I
 and Q.
 
+The delay rate α and the phase rate β of section 4.10 also belong to the
+scatterer. The record's ``range_rate`` is taken with the word, forced to zero
+when the scene's ``doppler_enable`` is 0, and held in a delay line beside the
+lanes. The two products with ``k_delay`` and ``k_phase`` are formed in the
+last two lane stages, so the rates add no latency. Each 72-bit product is
+split into two 40 x 16 products in the first clock, whose sum is rounded in
+the second, because a 40 x 32 product does not fit one clock at the slow
+corner.
+
 The unit is made of the following modules.
 
 ==========================  ====================================================
@@ -39,6 +48,7 @@ Module                      Contents
 ``prt_amp_pair_mul``        Two-stage product of amplitude pairs
 ``prt_amp_normalize``       Amplitude pair of an integer
 ``prt_amp_delay``           Fixed delay line for fields that travel alongside
+``prt_amp_rate``            Range rate times a scene constant, rounded, two stages
 ``prt_amp_cos_rom``         Aspect table, generated
 ``prt_amp_swerling_rom``    Draw table, generated
 ``prt_recip``               Normalized reciprocal (shared primitive)
@@ -119,6 +129,7 @@ clock. Index 1 is never valid without index 0. A contribution has ``valid``
 high even when ``out_of_window`` is set; its amplitude is computed as for any
 other path. In W only channel 0 of ``re`` and ``im`` is used and channels 1 to
 3 are zero. In M channel c carries the rotation with the phase of channel c.
+Both contributions of a clock carry ``alpha`` and ``beta`` of their record.
 
 ``o_set_end`` is high for one clock, one clock after the output clock of the
 last path word of the set. For a set whose last record has no path (a record
@@ -487,6 +498,17 @@ The sets also include one of small factors (aspect near its zero, small
 draws and deep path attenuation), in which most amplitudes are a few LSB,
 and one with a path ratio of zero.
 
+Every record carries a range rate from a generator of its own, so the other
+draws of a seed are those of release 1.0. Half of the rates lie within the
+425 m/s of the reference ranges, 40% within the 2^30.6 LSB that the geometry
+can give, and the rest are the limits ±1,627,000,000, 0, ±1 and ±2^30. The
+sets above have ``doppler_enable`` at 0 and check that α and β are zero. With
+it at 1 the bench runs a partial set, a full set of back-to-back words, four
+sets in which a Doppler bank and a plain bank take turns, and a set with
+``k_delay`` and ``k_phase`` at 2^40 − 1 and rates at the limits. α and β are
+compared bit for bit with the model, and in the 10 GHz scenes also with the
+physical rates 2v/c and 2v·fc/(c·fs) in double precision.
+
 The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the
 rounding of smaller words to 18 bits dominates their angle. The following
@@ -495,13 +517,16 @@ table gives the results of ``make test`` (``unit_amp_w``, ``unit_amp_m``).
 ============================================  ==========  ==========  ========
 Quantity                                      W           M           Target
 ============================================  ==========  ==========  ========
-Checks of the bench                           4,508       4,554       --
+Checks of the bench                           18,125      18,464      --
 Mismatches with the bit-true model            0           0           0
-Contributions in the NRMSE measurement        3,605       14,656      --
-NRMSE against double precision                0.00219%    0.00190%    0.25%
-Contributions in the phase measurement        1,235       5,088       --
-Phase error, RMS                              0.00861°    0.00885°    0.05°
-Phase error, largest                          0.0342°     0.0388°     --
+Contributions in the NRMSE measurement        6,715       27,424      --
+NRMSE against double precision                0.00215%    0.00190%    0.25%
+Contributions in the phase measurement        2,302       9,476       --
+Phase error, RMS                              0.00867°    0.00904°    0.05°
+Phase error, largest                          0.0355°     0.0503°     --
+Contributions in the rate measurement         2,762       2,845       --
+α against the physical rate, largest          0.498 LSB   0.498 LSB   --
+β against the physical rate, largest          0.500 LSB   0.499 LSB   --
 Clocks for 2,048 contributions                1,024       1,024       1,024
 ============================================  ==========  ==========  ========
 
@@ -511,16 +536,18 @@ channels.
 
 The unit was also synthesized alone in both builds for the slow corner at
 the 2.604 ns clock, by the synthesis script of ``make synth`` run for
-``prt_amp`` only, after the amplitude chain of section 4.4 took its present
-form. The synthesis estimate, made before layout, meets the clock in both. In
-M the longest path is a partial product of the delay multiplier, and in W a
-partial product of the first pair product of a lane (``u_path_mul``).
-Synthesis trades spare time for area, so the slack it reports is small by
-construction. The following table gives the sizes.
+``prt_amp`` only, after the rates of section 4.10 were added. The synthesis
+estimate, made before layout, meets the clock in both. In both builds the
+longest path is the low 40 x 16 half of the delay rate product
+(``u_alpha``), from ``k_delay_r``, which also feeds the delay products of
+both lanes. Synthesis trades spare time for area, so the slack it reports is
+small by construction. The rates added about 8,500 cells, of which 1,750 are
+registers (the rate delay line of 28 stages and the product stages). The
+following table gives the sizes.
 
 =====  ==========  ==========  ================
 Build  Cells       Registers   Slack estimate
 =====  ==========  ==========  ================
-W      50,670      10,038      8 ps
-M      80,948      18,873      1 ps
+W      59,154      11,783      19 ps
+M      89,525      20,622      15 ps
 =====  ==========  ==========  ================

@@ -56,6 +56,7 @@ amp/prt_amp_pair_mul.sv
 amp/prt_amp_swerling.sv
 amp/prt_amp_gain.sv
 amp/prt_amp_delay.sv
+amp/prt_amp_rate.sv
 amp/prt_amp_lane.sv
 amp/prt_amp.sv
 group/prt_group_match.sv

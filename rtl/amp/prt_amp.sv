@@ -47,6 +47,8 @@ module prt_amp
   localparam int LANE_OUT_STAGE = 30;
   localparam int PATH_SCALE_STAGE = 4;
   localparam int CHAN_OFFSET_STAGE = 6;
+  localparam int RATE_STAGES = 2;
+  localparam int SAMPLE_SHIFT = $clog2(SAMPLES);
 
   // ===========================================================================
   // Set control and scene constants
@@ -64,6 +66,7 @@ module prt_amp
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [    KDELAY_W-1:0]       k_delay_r;
   logic      [    KPHASE_W-1:0]       k_phase_r;
+  logic                               doppler_r;
   // Channel phases and the sine of the look angle are read in M only
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [MAX_CHANNELS-1:0][15:0] chan_phase_r;
@@ -108,6 +111,7 @@ module prt_amp
   always_ff @(posedge i_clk) begin
     k_delay_r <= scene.k_delay;
     k_phase_r <= scene.k_phase;
+    doppler_r <= scene.doppler_enable;
     chan_phase_r <= scene.chan_phase;
     seed_r <= scene.swerling_seed;
     offset_r <= OFFSET_W'((OFFSET_W'(scene.coarse_delay) + OFFSET_W'(LATENCY_CLOCKS)) * OFFSET_W'(SAMPLES));
@@ -277,6 +281,7 @@ module prt_amp
   logic        [              15:0] slot_rcs_r;
   logic                             slot_swerling_r;
   logic                             slot_out_of_range_r;
+  logic signed [        RATE_W-1:0] slot_rate_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,6 +305,7 @@ module prt_amp
       slot_rcs_r          <= head.rcs_amp;
       slot_swerling_r     <= head.swerling;
       slot_out_of_range_r <= head.out_of_range;
+      slot_rate_r         <= doppler_r ? head.range_rate : '0;
     end
   end
 
@@ -466,6 +472,47 @@ module prt_amp
   end
 
   // ===========================================================================
+  // Delay and phase rates of a word
+  // ===========================================================================
+
+  // The rate waits for the lanes and is multiplied in their last two stages
+  logic signed [RATE_W-1:0] rate_late;
+  logic signed [ALPHA_W-1:0] alpha_out;
+  logic signed [BETA_W-1:0] beta_out;
+
+  prt_amp_delay #(
+      .WIDTH(RATE_W),
+      .DEPTH(LANE_OUT_STAGE - RATE_STAGES)
+  ) u_rate_late (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (slot_rate_r),
+      .o_data (rate_late)
+  );
+
+  prt_amp_rate #(
+      .K_W  (KDELAY_W),
+      .SHIFT(42 + SAMPLE_SHIFT),
+      .OUT_W(ALPHA_W)
+  ) u_alpha (
+      .i_clk  (i_clk),
+      .i_rate (rate_late),
+      .i_k    (k_delay_r),
+      .o_value(alpha_out)
+  );
+
+  prt_amp_rate #(
+      .K_W  (KPHASE_W),
+      .SHIFT(44 + SAMPLE_SHIFT),
+      .OUT_W(BETA_W)
+  ) u_beta (
+      .i_clk  (i_clk),
+      .i_rate (rate_late),
+      .i_k    (k_phase_r),
+      .o_value(beta_out)
+  );
+
+  // ===========================================================================
   // Path lanes
   // ===========================================================================
 
@@ -542,6 +589,8 @@ module prt_amp
       contrib_r[l].out_of_window <= lane_out_of_window[l];
       contrib_r[l].delay_int     <= lane_delay_int[l];
       contrib_r[l].delay_frac    <= lane_delay_frac[l];
+      contrib_r[l].alpha         <= alpha_out;
+      contrib_r[l].beta          <= beta_out;
       for (int c = 0; c < MAX_CHANNELS; c++) begin
         contrib_r[l].re[c] <= (c < CHANNELS) ? lane_re[l][c%CHANNELS] : '0;
         contrib_r[l].im[c] <= (c < CHANNELS) ? lane_im[l][c%CHANNELS] : '0;

@@ -24,6 +24,7 @@ struct Scene {
   int32_t chan_phase[4] = {0, 0, 0, 0};
   uint32_t seed = 0;
   uint32_t coarse_delay = 0;
+  bool doppler_enable = false;
 };
 
 struct Record {
@@ -38,6 +39,7 @@ struct Record {
   int32_t sin_look = 0;
   uint32_t rcs = 0;
   bool swerling = false;
+  int32_t range_rate = 0;
 };
 
 struct Contrib {
@@ -46,6 +48,9 @@ struct Contrib {
   uint32_t delay_frac = 0;
   int32_t re[4] = {0, 0, 0, 0};
   int32_t im[4] = {0, 0, 0, 0};
+  int32_t alpha = 0;
+  int32_t beta = 0;
+  int32_t range_rate = 0;
   // Double-precision reference, output LSB
   double ref_re[4] = {0, 0, 0, 0};
   double ref_im[4] = {0, 0, 0, 0};
@@ -214,6 +219,12 @@ struct Unit {
     im = sat(y);
   }
 
+  // (k * rate + 2^(shift-1)) >>> shift on the exact 72-bit product
+  static int32_t rate(uint64_t k, int32_t range_rate, int shift) {
+    __int128 product = (__int128)k * range_rate + ((__int128)1 << (shift - 1));
+    return (int32_t)(int64_t)(product >> shift);
+  }
+
   // One path of a record, bit-true and double precision
   Contrib path(const Scene& sc, const Record& r, int p, uint32_t extra, uint32_t g0, uint32_t g1) const {
     Contrib c;
@@ -226,6 +237,14 @@ struct Unit {
     c.out_of_window = r.out_of_range || whole < 0 || whole > b.tap_max;
     c.delay_int = c.out_of_window ? 0 : (uint32_t)whole;
     c.delay_frac = c.out_of_window ? 0 : (uint32_t)((nd >> 40) & 0xffff);
+
+    // Rates, shared by the paths of the record
+    c.range_rate = r.range_rate;
+    if (sc.doppler_enable) {
+      int sample_shift = b.samples == 4 ? 2 : 0;
+      c.alpha = rate(sc.k_delay, r.range_rate, 42 + sample_shift);
+      c.beta = rate(sc.k_phase, r.range_rate, 44 + sample_shift);
+    }
 
     // Phase
     u128 np = (u128)rp * sc.k_phase;

@@ -17,6 +17,10 @@
 
 using namespace amp_model;
 
+const double kClockHz = 384e6;
+const double kCarrierHz = 10e9;
+const double kLight = 299792458.0;
+
 #ifndef BUILD_M
 #define BUILD_M 0
 #endif
@@ -25,8 +29,8 @@ using namespace amp_model;
 // Bit packing of prt_pkg structs
 // =============================================================================
 
-const int CONTRIB_BITS = 180;
-const int SCAT_BITS = 100;
+const int CONTRIB_BITS = 238;
+const int SCAT_BITS = 132;
 
 template <size_t N>
 static uint64_t get_bits(const VlWide<N>& w, int lsb, int width) {
@@ -50,23 +54,30 @@ static void set_bits(VlWide<N>& w, int lsb, int width, uint64_t v) {
   }
 }
 
-static void pack_record(VlWide<4>& w, const Record& r, bool drive) {
-  for (int i = 0; i < 4; i++) w[i] = 0;
+static void pack_record(VlWide<5>& w, const Record& r, bool drive) {
+  for (int i = 0; i < 5; i++) w[i] = 0;
   if (!drive) return;
-  set_bits(w, 0, 1, r.swerling);
-  set_bits(w, 1, 16, r.rcs);
-  set_bits(w, 17, 18, (uint32_t)r.sin_look & 0x3ffff);
-  set_bits(w, 35, 16, r.angle);
-  set_bits(w, 51, 34, r.range);
-  set_bits(w, 85, 1, r.out_of_range);
-  set_bits(w, 86, 4, r.paths);
-  set_bits(w, 90, 2, r.scatterer);
-  set_bits(w, 92, 6, r.target);
-  set_bits(w, 98, 1, r.last);
-  set_bits(w, 99, 1, r.valid);
+  set_bits(w, 0, 32, (uint32_t)r.range_rate);
+  set_bits(w, 32, 1, r.swerling);
+  set_bits(w, 33, 16, r.rcs);
+  set_bits(w, 49, 18, (uint32_t)r.sin_look & 0x3ffff);
+  set_bits(w, 67, 16, r.angle);
+  set_bits(w, 83, 34, r.range);
+  set_bits(w, 117, 1, r.out_of_range);
+  set_bits(w, 118, 4, r.paths);
+  set_bits(w, 122, 2, r.scatterer);
+  set_bits(w, 124, 6, r.target);
+  set_bits(w, 130, 1, r.last);
+  set_bits(w, 131, 1, r.valid);
 }
 
-static int32_t sext18(uint64_t v) { return (int32_t)((v & 0x20000) ? (v | ~0x3ffffull) : v); }
+static int32_t sext(uint64_t v, int bits) {
+  uint64_t sign = 1ull << (bits - 1);
+  v &= (sign << 1) - 1;
+  return (int32_t)((int64_t)(v ^ sign) - (int64_t)sign);
+}
+
+static int32_t sext18(uint64_t v) { return sext(v, 18); }
 
 // =============================================================================
 // Test bench
@@ -107,6 +118,9 @@ struct Bench {
   double phase2 = 0;
   long phase_count = 0;
   double phase_max = 0;
+  long rate_count = 0;
+  double alpha_error_max = 0;
+  double beta_error_max = 0;
 
   Bench(Vtb_amp* t, Build b) : top(t), build(b), unit(b) {}
 
@@ -133,13 +147,15 @@ struct Bench {
     if (top->o_credit) credit_returns++, credits++;
     for (int l = 0; l < 2; l++) {
       int base = l * CONTRIB_BITS;
-      if (get_bits(top->o_contrib, base + 179, 1)) {
+      if (get_bits(top->o_contrib, base + 237, 1)) {
         Seen s;
         s.cycle = cycle;
         s.lane = l;
-        s.c.out_of_window = get_bits(top->o_contrib, base + 178, 1);
-        s.c.delay_int = get_bits(top->o_contrib, base + 160, 18);
-        s.c.delay_frac = get_bits(top->o_contrib, base + 144, 16);
+        s.c.out_of_window = get_bits(top->o_contrib, base + 236, 1);
+        s.c.delay_int = get_bits(top->o_contrib, base + 218, 18);
+        s.c.delay_frac = get_bits(top->o_contrib, base + 202, 16);
+        s.c.alpha = sext(get_bits(top->o_contrib, base + 172, 30), 30);
+        s.c.beta = sext(get_bits(top->o_contrib, base + 144, 28), 28);
         for (int ch = 0; ch < 4; ch++) {
           s.c.re[ch] = sext18(get_bits(top->o_contrib, base + 72 + 18 * ch, 18));
           s.c.im[ch] = sext18(get_bits(top->o_contrib, base + 18 * ch, 18));
@@ -183,6 +199,7 @@ struct Bench {
     top->i_chan_phase = cp;
     top->i_swerling_seed = s.seed;
     top->i_coarse_delay = s.coarse_delay;
+    top->i_doppler_enable = s.doppler_enable;
     tick();
     top->i_scene_wr = 0;
   }
@@ -262,6 +279,22 @@ struct Bench {
                g.delay_int, g.delay_frac, g.re[0], g.im[0], e.out_of_window, e.delay_int, e.delay_frac, e.re[0],
                e.im[0]);
       check(ok, "contribution matches the bit-true model");
+      bool rates_ok = g.alpha == e.alpha && g.beta == e.beta;
+      if (!rates_ok && failed < 10)
+        printf("  #%zu got alpha %d beta %d, expected alpha %d beta %d\n", i, g.alpha, g.beta, e.alpha, e.beta);
+      check(rates_ok, "rates match the bit-true model");
+      if (sc.doppler_enable && plan.measure) {
+        // The scenes of make_scene are at 10 GHz: alpha = 2v/c and beta = 2v·fc/(c·fs)
+        double velocity = std::ldexp((double)e.range_rate, -46) * kClockHz;
+        double alpha_ref = std::ldexp(2.0 * velocity / kLight, 40);
+        double beta_ref = std::ldexp(2.0 * velocity * kCarrierHz / (kLight * build.samples * kClockHz), 34);
+        rate_count++;
+        double alpha_error = std::fabs(g.alpha - alpha_ref);
+        double beta_error = std::fabs(g.beta - beta_ref);
+        alpha_error_max = std::max(alpha_error_max, alpha_error);
+        beta_error_max = std::max(beta_error_max, beta_error);
+        check(alpha_error <= 0.501 && beta_error <= 0.501, "rates within half an LSB of double precision");
+      }
       if (!plan.measure) continue;
       for (int ch = 0; ch < build.channels; ch++) {
         std::complex<double> got(g.re[ch], g.im[ch]), ref(e.ref_re[ch], e.ref_im[ch]);
@@ -295,8 +328,8 @@ struct Bench {
 
 static Scene make_scene(std::mt19937_64& rng, const Build& b, double r0, double gamma_max, uint32_t seed) {
   Scene s;
-  double fc = 10e9, c = 299792458.0;
-  double fs = b.samples * 384e6;
+  double fc = kCarrierHz, c = kLight;
+  double fs = b.samples * kClockHz;
   s.k_phase = (uint64_t)std::llround(2.0 * fc / c * std::ldexp(1.0, 32));
   s.k_delay = (uint64_t)std::llround(2.0 * fs / c * std::ldexp(1.0, 36));
   s.path_ratio = 39322;
@@ -309,6 +342,23 @@ static Scene make_scene(std::mt19937_64& rng, const Build& b, double r0, double 
   double scale = 0.9 * 131071.0 * rmin * rmin / std::ldexp(1.0, 27) / gamma_max;
   s.amp_scale = (uint32_t)std::min(65535.0, std::max(1.0, std::floor(scale)));
   return s;
+}
+
+// Range rates come from a generator of their own, so the other draws of a
+// seed stay as they were before the rates were added
+static std::mt19937_64 rate_rng(7);
+
+// The geometry unit never gives a rate above 2^30.6 in magnitude
+const int32_t kRateLimit = 1627000000;
+
+static int32_t draw_rate() {
+  const int32_t extremes[] = {-kRateLimit, kRateLimit, 0, 1, -1, 1 << 30, -(1 << 30)};
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  double pick = uni(rate_rng);
+  if (pick < 0.1) return extremes[rate_rng() % 7];
+  // 425 m/s is 7.79e7 LSB, and the geometry never exceeds 2^30.6
+  double limit = pick < 0.6 ? 7.79e7 : std::ldexp(1.0, 30) * 1.5157;
+  return (int32_t)std::llround((2.0 * uni(rate_rng) - 1.0) * limit);
 }
 
 static std::vector<Record> make_records(std::mt19937_64& rng, double r0, int scatterers, bool full, double oor) {
@@ -328,6 +378,7 @@ static std::vector<Record> make_records(std::mt19937_64& rng, double r0, int sca
     r.sin_look = (int32_t)std::max(-131072.0, std::min(131071.0, std::floor(sn + 0.5)));
     r.rcs = 20000 + (uint32_t)(uni(rng) * 45535.0);
     r.swerling = uni(rng) < 0.5;
+    r.range_rate = draw_rate();
     v.push_back(r);
   }
   if (!v.empty()) v.back().last = true;
@@ -356,6 +407,7 @@ int main(int argc, char** argv) {
   top->i_chan_phase = 0;
   top->i_swerling_seed = 0;
   top->i_coarse_delay = 0;
+  top->i_doppler_enable = 0;
   pack_record(top->i_scat, Record(), false);
   for (int i = 0; i < 4; i++) top->i_path_rd_data[i] = 0;
   top->i_antenna_rd_data = 0;
@@ -474,6 +526,39 @@ int main(int argc, char** argv) {
   bench.write_scene(1, faint);
   plan = {1, false, false, false, false, make_records(rng, 120.0, 20, true, 0.0)};
   bench.run_set(plan, rng);
+
+  // Intra-pulse Doppler on: a partial set, a full set of back-to-back words,
+  // and a set with the Doppler bank and a plain bank taking turns
+  Scene moving = make_scene(rng, bench.build, r0a, gamma_max, 0x600d);
+  moving.doppler_enable = true;
+  bench.write_scene(0, moving);
+  plan = {0, true, true, false, true, make_records(rng, r0a, 120, false, 0.03)};
+  bench.run_set(plan, rng);
+  plan = {0, false, false, false, true, make_records(rng, r0a, 256, true, 0.0)};
+  bench.run_set(plan, rng);
+  bench.write_scene(1, make_scene(rng, bench.build, r0b, gamma_max, 0x0ff));
+  for (int turn = 0; turn < 4; turn++) {
+    int bank = turn & 1;
+    plan = {bank, turn < 2, turn < 2, false, true, make_records(rng, bank ? r0b : r0a, 40, false, 0.03)};
+    bench.run_set(plan, rng);
+  }
+
+  // Largest scene constants with the extreme rates, compared bit for bit only
+  Scene steep = make_scene(rng, bench.build, r0a, gamma_max, 0xface);
+  steep.doppler_enable = true;
+  steep.k_delay = (1ull << 40) - 1;
+  steep.k_phase = (1ull << 40) - 1;
+  bench.write_scene(1, steep);
+  plan = {1, true, true, false, false, make_records(rng, r0a, 28, false, 0.0)};
+  const int32_t steep_rates[] = {-kRateLimit, kRateLimit, -1, 1, 0, (1 << 16) - 1, -(1 << 16)};
+  for (size_t i = 0; i < plan.records.size(); i++) {
+    plan.records[i].range_rate = steep_rates[i % 7];
+    plan.records[i].paths = 1 + (int)(i % 4);
+  }
+  bench.run_set(plan, rng);
+
+  printf("rates against double precision over %ld contributions: alpha %.4f LSB, beta %.4f LSB worst\n",
+         bench.rate_count, bench.alpha_error_max, bench.beta_error_max);
 
   double nrmse = std::sqrt(bench.err2 / std::max(1L, bench.err_count)) / (bench.ref_max - bench.ref_min);
   double phase_rms = std::sqrt(bench.phase2 / std::max(1L, bench.phase_count));

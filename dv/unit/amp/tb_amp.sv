@@ -22,6 +22,7 @@ module tb_amp
     input  logic      [            63:0] i_chan_phase,
     input  logic      [            31:0] i_swerling_seed,
     input  logic      [    COARSE_W-1:0] i_coarse_delay,
+    input  logic                         i_doppler_enable,
     input  scat_rec_t                    i_scat,
     output logic                         o_credit,
     output logic                         o_path_rd_en,
@@ -50,6 +51,7 @@ module tb_amp
       scene_r[i_scene_wr_bank].chan_phase <= i_chan_phase;
       scene_r[i_scene_wr_bank].swerling_seed <= i_swerling_seed;
       scene_r[i_scene_wr_bank].coarse_delay <= i_coarse_delay;
+      scene_r[i_scene_wr_bank].doppler_enable <= i_doppler_enable;
     end
   end
 
