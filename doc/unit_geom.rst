@@ -301,6 +301,14 @@ so a positive ``range_rate`` is a receding scatterer. \|Q\| stays below
 saturation. An out-of-range scatterer has ``range_rate`` zero. The rate is
 formed whether or not the scene has intra-pulse Doppler enabled.
 
+The relative velocity is formed as a target enters the target queue, and it
+travels with each scatterer of the target and through the CORDIC as its tag.
+It is cleared at the range check of an out-of-range scatterer, which makes Q
+zero. The two products are registered with the record after the square root,
+and their sum is rounded on the way into the register where each record
+waits for the next one (3.3), so the rate adds no clock to the latencies of
+section 3.3.
+
 6 Record
 ========
 
@@ -372,7 +380,15 @@ Quantity               Worst case measured  Bound from the algorithm
 R                      0.500 LSB            0.5 LSB
 look_angle             0.581 LSB            0.5 LSB rounding + 0.12 LSB
 sin_look               1.493 LSB            0.5 LSB rounding + 1.2 LSB
+range_rate             1.36 LSB of sin      0.5 LSB rounding + 1.7 LSB of sin
 =====================  ===================  =================================
+
+The range rate is compared with (dx·vrx + dy·vry)/R, and its error beyond
+the rounding is given in LSB of ``sin_look`` and the cosine, that is divided
+by (\|vrx\| + \|vry\|)/2^11. Its figure was measured over seeds 1 and 2
+(13,940 records), with relative velocities up to the largest of the format,
+where the error reaches 15,268 LSB of ``range_rate`` (10^-5 of the largest
+rate).
 
 The angle bound is the CORDIC residual after 18 iterations (atan 2^-17) plus
 the rounding of the 18 table entries. The sin bound adds the truncation of
@@ -403,6 +419,7 @@ Empty sets                  No targets, and targets without scatterers
 Edges                       Axes, the range limit from both sides, the platform itself
 Reset                       Reset in the middle of a walk, then a scene-first compute in the first clock after it
 Random scenes               12 scenes in both banks, 6 pulses each, random credit rates
+Range rates                 24 look angles at 1 km and near the range limit, largest closing and receding velocities, 4 pulses each
 Long motion                 40 pulses at full velocity and the largest PRI
 ==========================  ===================================================
 
@@ -410,19 +427,24 @@ Long motion                 40 pulses at full velocity and the largest PRI
 =================
 
 The unit was synthesized alone for ASAP7 at the slow corner with the block
-clock of 2,604 ps and 900 ps of delay on every port. The following table
-gives the result, whose timing is an estimate before placement.
+clock of 2,604 ps and 900 ps of delay on every port, with the output queue on
+its RAM and the range rate of section 5.4. The following table gives the
+result, whose timing is an estimate before placement.
 
 =====================  =====================================================
 Item                   Result
 =====================  =====================================================
-Cells                  58,390, of which 16,680 are registers
-Area                   14,509 µm², of which 5,504 µm² are the two RAM macros
-Slack                  +66 ps, from ``i_scene`` (PRI) through the step multiply
-Motion RAM             Two 64 × 136 arrays, each on one 256 × 256 macro
+Cells                  51,447, of which 15,354 are registers
+Area                   12,665 µm², with three 64 × 256 RAM macros
+Slack                  +31 ps, from ``i_scene`` (PRI) through the step multiply
+Motion RAM             Two 64 × 136 arrays, each on one 64 × 256 macro
+Queue RAM              32 × 264 bits, 256 on one 64 × 256 macro and 8 in flops
 =====================  =====================================================
 
-These figures were taken with the output queue in flops and have not been
-repeated since it moved to the RAM. The queue RAM is 32 × 200 bits, placed
-on one 64 × 256 macro by the RAM wrapper, and the queue keeps 12 records
-in flops.
+The range rate adds the 50-bit relative velocity to the target queue, to six
+stages of the scatterer pipeline, to the CORDIC and to its alignment stages,
+and adds the two 43-bit products. Its paths are not among the twenty worst
+endpoints. A record is now 132 bits, so a pair of records no longer fits one
+256-bit macro word. The queue keeps the top 8 bits of each pair in a second
+RAM of 32 × 8 bits, which the RAM wrapper builds from flops, rather than in a
+second macro. The synthesis took the CORDIC of one iteration a clock.

@@ -476,9 +476,9 @@ module prt_amp
   // ===========================================================================
 
   // The rate waits for the lanes and is multiplied in their last two stages
-  logic signed [RATE_W-1:0] rate_late;
+  logic signed [ RATE_W-1:0] rate_late;
   logic signed [ALPHA_W-1:0] alpha_out;
-  logic signed [BETA_W-1:0] beta_out;
+  logic signed [ BETA_W-1:0] beta_out;
 
   prt_amp_delay #(
       .WIDTH(RATE_W),
@@ -631,6 +631,12 @@ module prt_amp
 
   a_no_draw_read_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> draw_done);
+
+  a_rates_gated :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_contrib[0].valid && !doppler_r |-> (o_contrib[0].alpha == '0) && (o_contrib[0].beta == '0)
+  );
 
   a_word_in_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go && head.valid |-> head.paths <= 4'(MAX_PATHS));

@@ -51,6 +51,7 @@ module prt_geom
   localparam int PATHS_W = 4;
   localparam int RCS_W = 16;
   localparam int CREDIT_W = $clog2(SCAT_CREDITS + 1);
+  localparam int VREL_W = VEL_W + 1;
 
   // Target queue between the motion stages and the scatterer issue
   localparam int QUEUE_DEPTH = 8;
@@ -62,8 +63,9 @@ module prt_geom
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int REC_W = $bits(scat_rec_t);
 
-  // Queue entry: target index, scatterer count, swerling, rcs, y, x
-  localparam int ENTRY_W = TARGET_INDEX_W + SCAT_COUNT_W + 1 + RCS_W + 2 * POS_W;
+  // Queue entry: target index, scatterer count, swerling, rcs, y, x and the
+  // velocity relative to the platform
+  localparam int ENTRY_W = TARGET_INDEX_W + SCAT_COUNT_W + 1 + RCS_W + 2 * POS_W + 2 * VREL_W;
 
   localparam scat_rec_t EMPTY_LAST = '{last: 1'b1, default: '0};
 
@@ -184,6 +186,8 @@ module prt_geom
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [         ACC_W-1:0] moved_x_r;
   logic signed [         ACC_W-1:0] moved_y_r;
+  logic signed [        VREL_W-1:0] moved_vx;
+  logic signed [        VREL_W-1:0] moved_vy;
 
   logic        [      MOTION_W-1:0] motion_rdata        [MOTION_COPIES];
   logic        [      MOTION_W-1:0] motion_word;
@@ -282,11 +286,16 @@ module prt_geom
     );
   end
 
+  assign moved_vx = VREL_W'(moved_target_r.vx) - VREL_W'(scene.platform_vx);
+  assign moved_vy = VREL_W'(moved_target_r.vy) - VREL_W'(scene.platform_vy);
+
   assign queue_push_data = {
     moved_index_r,
     moved_target_r.scatterers,
     moved_target_r.swerling,
     moved_target_r.rcs_amp,
+    moved_vy,
+    moved_vx,
     moved_y_r[ACC_W-1-:POS_W],
     moved_x_r[ACC_W-1-:POS_W]
   };
@@ -315,11 +324,14 @@ module prt_geom
   logic        [  SCAT_COUNT_W-1:0] head_scatterers;
   logic                             head_swerling;
   logic        [         RCS_W-1:0] head_rcs;
+  logic signed [        VREL_W-1:0] head_vy;
+  logic signed [        VREL_W-1:0] head_vx;
   logic signed [         POS_W-1:0] head_y;
   logic signed [         POS_W-1:0] head_x;
   logic                             head_done;
 
-  assign {head_index, head_scatterers, head_swerling, head_rcs, head_y, head_x} = queue_pop_data;
+  assign {head_index, head_scatterers, head_swerling, head_rcs, head_vy, head_vx, head_y, head_x} =
+      queue_pop_data;
 
   assign head_done = (head_scatterers == '0) || ({1'b0, scat_index_r} == head_scatterers - 1'b1);
   assign issue_go = queue_pop_valid && (head_scatterers != '0) && room;
@@ -428,6 +440,8 @@ module prt_geom
       .i_rcs          (head_rcs),
       .i_x            (head_x),
       .i_y            (head_y),
+      .i_vx           (head_vx),
+      .i_vy           (head_vy),
       .i_platform_x   (platform_x_r[ACC_W-1-:POS_W]),
       .i_platform_y   (platform_y_r[ACC_W-1-:POS_W]),
       .i_platform_load(platform_load_r),

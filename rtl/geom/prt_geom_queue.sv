@@ -33,6 +33,12 @@ module prt_geom_queue #(
   localparam int PAIR_PTR_W = $clog2(PAIR_DEPTH);
   localparam int PAIR_COUNT_W = $clog2(PAIR_DEPTH + 1);
 
+  // Pair bits beyond one macro word are held in a RAM small enough for flops,
+  // so that a few bits do not take a macro of their own
+  localparam int MACRO_WORD_W = 256;
+  localparam int MAIN_W = (PAIR_W > MACRO_WORD_W) ? MACRO_WORD_W : PAIR_W;
+  localparam int SPILL_W = PAIR_W - MAIN_W;
+
   localparam int HEAD_DEPTH = 8;
   localparam int HEAD_PTR_W = $clog2(HEAD_DEPTH);
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
@@ -200,15 +206,29 @@ module prt_geom_queue #(
 
   prt_ram_sp #(
       .DEPTH(PAIR_DEPTH),
-      .WIDTH(PAIR_W)
+      .WIDTH(MAIN_W)
   ) u_ram (
       .i_clk  (i_clk),
       .i_en   (ram_write || ram_read),
       .i_we   (ram_write),
       .i_addr (ram_write ? pair_wr_ptr_r : pair_rd_ptr_r),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
+      .i_wdata(ram_wdata[MAIN_W-1:0]),
+      .o_rdata(ram_rdata[MAIN_W-1:0])
   );
+
+  if (SPILL_W > 0) begin : g_spill
+    prt_ram_sp #(
+        .DEPTH(PAIR_DEPTH),
+        .WIDTH(SPILL_W)
+    ) u_spill (
+        .i_clk  (i_clk),
+        .i_en   (ram_write || ram_read),
+        .i_we   (ram_write),
+        .i_addr (ram_write ? pair_wr_ptr_r : pair_rd_ptr_r),
+        .i_wdata(ram_wdata[PAIR_W-1:MAIN_W]),
+        .o_rdata(ram_rdata[PAIR_W-1:MAIN_W])
+    );
+  end
 
   // ===========================================================================
   // Assertions

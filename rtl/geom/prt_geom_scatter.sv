@@ -21,6 +21,8 @@ module prt_geom_scatter
     input logic        [         RCS_W-1:0] i_rcs,
     input logic signed [         POS_W-1:0] i_x,
     input logic signed [         POS_W-1:0] i_y,
+    input logic signed [           VEL_W:0] i_vx,
+    input logic signed [           VEL_W:0] i_vy,
 
     input logic signed [POS_W-1:0] i_platform_x,
     input logic signed [POS_W-1:0] i_platform_y,
@@ -55,6 +57,12 @@ module prt_geom_scatter
   localparam int ROOT_W = RADICAND_W / 2;
 
   localparam int SIN_W = 18;
+  localparam int VREL_W = VEL_W + 1;
+  localparam int VELOCITY_W = 2 * VREL_W;
+  localparam int RATE_PRODUCT_W = VREL_W + SIN_W;
+  localparam int RATE_SUM_W = RATE_PRODUCT_W + 1;
+  localparam int RATE_SHIFT = 11;
+  localparam logic signed [RATE_SUM_W-1:0] RATE_ROUND = RATE_SUM_W'(1) <<< (RATE_SHIFT - 1);
   localparam int RCS_PRODUCT_W = 2 * RCS_W;
   localparam logic [RCS_PRODUCT_W-1:0] RCS_HALF = RCS_PRODUCT_W'(1) << (RCS_W - 1);
 
@@ -80,6 +88,7 @@ module prt_geom_scatter
   logic        [         RCS_W-1:0] read_rcs_r;
   logic signed [         POS_W-1:0] read_x_r;
   logic signed [         POS_W-1:0] read_y_r;
+  logic        [    VELOCITY_W-1:0] read_velocity_r;
 
   logic                             data_valid_r;
   logic                             data_end_r;
@@ -89,6 +98,7 @@ module prt_geom_scatter
   logic        [         RCS_W-1:0] data_rcs_r;
   logic signed [         POS_W-1:0] data_x_r;
   logic signed [         POS_W-1:0] data_y_r;
+  logic        [    VELOCITY_W-1:0] data_velocity_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,6 +121,7 @@ module prt_geom_scatter
     read_rcs_r <= i_rcs;
     read_x_r <= i_x;
     read_y_r <= i_y;
+    read_velocity_r <= {i_vy, i_vx};
 
     data_target_r <= read_target_r;
     data_scatterer_r <= read_scatterer_r;
@@ -118,6 +129,7 @@ module prt_geom_scatter
     data_rcs_r <= read_rcs_r;
     data_x_r <= read_x_r;
     data_y_r <= read_y_r;
+    data_velocity_r <= read_velocity_r;
   end
 
   assign o_scat_rd_en   = read_valid_r;
@@ -158,6 +170,11 @@ module prt_geom_scatter
   logic signed [       NEAR_W-1:0] near_dy_r;
   logic        [        MAG_W-1:0] near_ax_r;
   logic        [        MAG_W-1:0] near_ay_r;
+
+  logic        [   VELOCITY_W-1:0] place_velocity_r;
+  logic        [   VELOCITY_W-1:0] relative_velocity_r;
+  logic        [   VELOCITY_W-1:0] magnitude_velocity_r;
+  logic        [   VELOCITY_W-1:0] near_velocity_r;
 
   logic                            out_of_range;
 
@@ -204,6 +221,12 @@ module prt_geom_scatter
     magnitude_dy_r <= relative_y_r[NEAR_W-1:0];
     magnitude_ax_r <= relative_x_r[POS_W-1] ? POS_W'(-relative_x_r) : POS_W'(relative_x_r);
     magnitude_ay_r <= relative_y_r[POS_W-1] ? POS_W'(-relative_y_r) : POS_W'(relative_y_r);
+
+    // Relative velocity, zero out of range so that the rate is zero too
+    place_velocity_r <= data_velocity_r;
+    relative_velocity_r <= place_velocity_r;
+    magnitude_velocity_r <= relative_velocity_r;
+    near_velocity_r <= out_of_range ? '0 : magnitude_velocity_r;
 
     // Range check, out of range goes on as zero
     near_side_r <= magnitude_side_r;
@@ -292,9 +315,11 @@ module prt_geom_scatter
       .o_tag     (root_tag)
   );
 
-  logic                      cordic_valid;
-  logic        [ANGLE_W-1:0] cordic_angle;
-  logic signed [  SIN_W-1:0] cordic_sin;
+  logic                         cordic_valid;
+  logic        [   ANGLE_W-1:0] cordic_angle;
+  logic signed [     SIN_W-1:0] cordic_sin;
+  logic signed [     SIN_W-1:0] cordic_cos;
+  logic        [VELOCITY_W-1:0] cordic_velocity;
 
   // The angle is taken from +y toward +x, so dy goes in as x
   /* verilator lint_off PINCONNECTEMPTY */
@@ -302,20 +327,20 @@ module prt_geom_scatter
       .IN_W   (NEAR_W),
       .ANGLE_W(ANGLE_W),
       .SIN_W  (SIN_W),
-      .TAG_W  (1)
+      .TAG_W  (VELOCITY_W)
   ) u_cordic (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (near_valid_r || near_end_r),
       .i_x        (near_dy_r),
       .i_y        (near_dx_r),
-      .i_tag      (1'b0),
+      .i_tag      (near_velocity_r),
       .o_valid    (cordic_valid),
       .o_angle    (cordic_angle),
       .o_magnitude(),
       .o_sin      (cordic_sin),
-      .o_cos      (),
-      .o_tag      ()
+      .o_cos      (cordic_cos),
+      .o_tag      (cordic_velocity)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -346,6 +371,36 @@ module prt_geom_scatter
   end
 
   // ===========================================================================
+  // Range rate inputs, aligned with the root
+  // ===========================================================================
+
+  logic signed [SIN_W-1:0] rate_sin;
+  logic signed [SIN_W-1:0] rate_cos;
+  logic [VELOCITY_W-1:0] rate_velocity;
+
+  if (ALIGN_STAGES == 0) begin : g_rate_aligned
+    assign rate_cos      = cordic_cos;
+    assign rate_velocity = cordic_velocity;
+  end else begin : g_rate_align
+    logic signed [SIN_W-1:0] cos_r[ALIGN_STAGES];
+    logic [VELOCITY_W-1:0] velocity_r[ALIGN_STAGES];
+
+    always_ff @(posedge i_clk) begin
+      cos_r[0] <= cordic_cos;
+      velocity_r[0] <= cordic_velocity;
+      for (int k = 1; k < ALIGN_STAGES; k++) begin
+        cos_r[k] <= cos_r[k-1];
+        velocity_r[k] <= velocity_r[k-1];
+      end
+    end
+
+    assign rate_cos      = cos_r[ALIGN_STAGES-1];
+    assign rate_velocity = velocity_r[ALIGN_STAGES-1];
+  end
+
+  assign rate_sin = align_sin_r[ALIGN_STAGES-1];
+
+  // ===========================================================================
   // Record assembly
   // ===========================================================================
 
@@ -359,14 +414,21 @@ module prt_geom_scatter
 
   assign {root_end, root_target, root_scatterer, root_paths, root_swerling, root_rcs, root_out} = root_tag;
 
-  logic      tail_valid_r;
-  logic      tail_end_r;
-  scat_rec_t tail_rec_r;
-  logic      hold_valid_r;
-  logic      hold_valid_nxt;
-  scat_rec_t hold_r;
-  scat_rec_t hold_nxt;
-  scat_rec_t push_data;
+  logic                             tail_valid_r;
+  logic                             tail_end_r;
+  scat_rec_t                        tail_rec_r;
+
+  logic signed [        VREL_W-1:0] rate_vx;
+  logic signed [        VREL_W-1:0] rate_vy;
+  logic signed [RATE_PRODUCT_W-1:0] tail_rate_x_r;
+  logic signed [RATE_PRODUCT_W-1:0] tail_rate_y_r;
+  logic signed [    RATE_SUM_W-1:0] rate_sum;
+  logic signed [        RATE_W-1:0] tail_rate;
+  logic                             hold_valid_r;
+  logic                             hold_valid_nxt;
+  scat_rec_t                        hold_r;
+  scat_rec_t                        hold_nxt;
+  scat_rec_t                        push_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -376,6 +438,18 @@ module prt_geom_scatter
       tail_valid_r <= root_valid && !root_end;
       tail_end_r   <= root_valid && root_end;
     end
+  end
+
+  assign {rate_vy, rate_vx} = rate_velocity;
+
+  // The rate products are registered with the record and summed on the way
+  // into the hold register, where every record spends at least one clock
+  assign rate_sum = RATE_SUM_W'(tail_rate_x_r) + RATE_SUM_W'(tail_rate_y_r) + RATE_ROUND;
+  assign tail_rate = RATE_W'(rate_sum >>> RATE_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    tail_rate_x_r <= rate_vx * rate_sin;
+    tail_rate_y_r <= rate_vy * rate_cos;
   end
 
   always_ff @(posedge i_clk) begin
@@ -405,6 +479,7 @@ module prt_geom_scatter
         push_data = hold_r;
       end
       hold_nxt = tail_rec_r;
+      hold_nxt.range_rate = tail_rate;
       hold_valid_nxt = 1'b1;
     end
 
@@ -444,6 +519,12 @@ module prt_geom_scatter
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     root_valid == align_valid_r[ALIGN_STAGES-1]
+  );
+
+  a_rate_out_of_range :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    tail_valid_r && tail_rec_r.out_of_range |-> (tail_rate == '0)
   );
 
   a_one_item :

@@ -86,25 +86,28 @@ struct Record {
   int32_t sin = 0;
   uint32_t rcs = 0;
   bool swerling = false;
-  // Exact relative position, for the double-precision comparison
+  int32_t range_rate = 0;
+  // Exact relative position and velocity, for the double-precision comparison
   int64_t dx = 0;
   int64_t dy = 0;
+  int64_t vx = 0;
+  int64_t vy = 0;
 
   bool Same(const Record& other) const {
     return valid == other.valid && last == other.last && target == other.target &&
            scatterer == other.scatterer && paths == other.paths &&
            out_of_range == other.out_of_range && range == other.range &&
            angle == other.angle && sin == other.sin && rcs == other.rcs &&
-           swerling == other.swerling;
+           swerling == other.swerling && range_rate == other.range_rate;
   }
 
   std::string Text() const {
     char text[256];
     std::snprintf(text, sizeof(text),
-                  "v%d l%d t%d s%d p%d oor%d R=%llu ang=%u sin=%d rcs=%u sw%d",
+                  "v%d l%d t%d s%d p%d oor%d R=%llu ang=%u sin=%d rcs=%u sw%d rate=%d",
                   valid, last, target, scatterer, paths, out_of_range,
                   static_cast<unsigned long long>(range), angle, sin, rcs,
-                  swerling);
+                  swerling, range_rate);
     return text;
   }
 };
@@ -155,7 +158,7 @@ class Model {
       Update(state_[t], target.x, target.y, target.vx, target.vy, scene.pri, pulse,
              first);
       for (int s = 0; s < target.count; ++s) {
-        records.push_back(Scatter(t, s, target));
+        records.push_back(Scatter(t, s, target, scene));
       }
     }
     if (records.empty()) {
@@ -168,7 +171,7 @@ class Model {
     return records;
   }
 
-  void Angle(int64_t dx, int64_t dy, uint32_t& angle, int32_t& sin) const {
+  void Angle(int64_t dx, int64_t dy, uint32_t& angle, int32_t& sin, int32_t& cos) const {
     int64_t x = dy * 8;
     int64_t y = dx * 8;
     int64_t z = 0;
@@ -202,6 +205,7 @@ class Model {
     }
     angle = static_cast<uint32_t>(((z + 128) & ((int64_t{1} << 24) - 1)) >> 8);
     sin = Saturate18((v + 32) >> 6);
+    cos = Saturate18((u + 32) >> 6);
   }
 
  private:
@@ -217,7 +221,7 @@ class Model {
     state.pulse = pulse;
   }
 
-  Record Scatter(int t, int s, const Target& target) const {
+  Record Scatter(int t, int s, const Target& target, const Scene& scene) const {
     const Scatterer& scat = target.scat[s];
     Record rec;
     rec.valid = true;
@@ -239,7 +243,14 @@ class Model {
           static_cast<unsigned __int128>(static_cast<__int128>(rec.dx) * rec.dx) +
           static_cast<unsigned __int128>(static_cast<__int128>(rec.dy) * rec.dy);
       rec.range = (FloorSqrt(r2 * 4) + 1) >> 1;
-      Angle(rec.dx, rec.dy, rec.angle, rec.sin);
+      int32_t cos = 0;
+      Angle(rec.dx, rec.dy, rec.angle, rec.sin, cos);
+
+      // Range rate, section 5.4
+      rec.vx = int64_t{target.vx} - scene.pvx;
+      rec.vy = int64_t{target.vy} - scene.pvy;
+      const int64_t q = rec.vx * rec.sin + rec.vy * cos;
+      rec.range_rate = static_cast<int32_t>((q + 1024) >> 11);
     }
     return rec;
   }
@@ -257,6 +268,8 @@ struct Accuracy {
   double range = 0.0;
   double angle = 0.0;
   double sin = 0.0;
+  double rate = 0.0;
+  double rate_lsb = 0.0;
   long samples = 0;
 };
 
@@ -416,6 +429,7 @@ class Bench {
   long last_set_clocks() const { return last_set_clocks_; }
   long first_read_clocks() const { return first_read_clocks_; }
   long read_to_record() const { return read_to_record_; }
+  double rate_bits() const { return rate_bits_; }
 
  private:
   void Observe() {
@@ -445,6 +459,10 @@ class Bench {
       rec.sin = static_cast<int32_t>(SignExtend(top_->o_sin_look, 18));
       rec.rcs = top_->o_rcs_amp;
       rec.swerling = top_->o_swerling;
+      rec.range_rate = static_cast<int32_t>(top_->o_range_rate);
+      if (rec.range_rate != 0) {
+        rate_bits_ = std::max(rate_bits_, std::log2(std::fabs(static_cast<double>(rec.range_rate))));
+      }
       if (received_.empty() && first_read_ >= 0) read_to_record_ = clock_ - first_read_;
       received_.push_back(rec);
       last_clock_ = clock_;
@@ -472,6 +490,22 @@ class Bench {
     accuracy_.sin = std::max(accuracy_.sin,
                              static_cast<double>(std::fabs(got.sin - sin_exact)));
     ++accuracy_.samples;
+
+    // The rate error is the rounding plus the sine and cosine errors scaled by
+    // the velocity, so it is given in LSB of sin_look per unit of velocity
+    const long double vx = static_cast<long double>(expect.vx);
+    const long double vy = static_cast<long double>(expect.vy);
+    const long double rate_exact = (dx * vx + dy * vy) / range * 64.0L;
+    const long double rate_error =
+        std::fabs(static_cast<long double>(got.range_rate) - rate_exact);
+    const long double scale = (std::fabs(vx) + std::fabs(vy)) / 2048.0L;
+    accuracy_.rate_lsb = std::max(accuracy_.rate_lsb, static_cast<double>(rate_error));
+    if (scale > 0.0L) {
+      accuracy_.rate = std::max(accuracy_.rate,
+                                static_cast<double>(std::max(0.0L, rate_error - 0.5L) / scale));
+    } else {
+      accuracy_.rate = std::max(accuracy_.rate, static_cast<double>(rate_error));
+    }
   }
 
   std::mt19937 rng_;
@@ -488,6 +522,7 @@ class Bench {
   long last_set_clocks_ = 0;
   long first_read_clocks_ = 0;
   long read_to_record_ = 0;
+  double rate_bits_ = 0.0;
   int passed_ = 0;
   int failed_ = 0;
 };
@@ -551,6 +586,40 @@ Scene EdgeScene() {
     scene.target[t].rcs = 65535;
     scene.target[t].scat[0].rcs = 65535;
     scene.target[t].scat[0].paths = 1;
+    scene.order[t] = t;
+  }
+  return scene;
+}
+
+// Look angles around the compass at 1 km and near the range limit, with the
+// relative velocity at its largest, closing (sign 1) or receding (sign -1)
+Scene RateScene(int sign) {
+  Scene scene;
+  scene.pri = 3840;
+  scene.px = int64_t{5} << 30;
+  scene.py = -(int64_t{3} << 30);
+  scene.pvx = sign > 0 ? (1 << 23) - 1 : -(1 << 23);
+  scene.pvy = scene.pvx;
+  const int32_t target_v = sign > 0 ? -(1 << 23) : (1 << 23) - 1;
+  const long double near = 1000.0L * 1048576.0L;
+  const long double far = 8150.0L * 1048576.0L;
+  scene.targets = 24;
+  for (int t = 0; t < scene.targets; ++t) {
+    Target& target = scene.target[t];
+    const long double theta = kTwoPi * (t < 16 ? t / 16.0L + 0.001L : (t - 16) / 8.0L + 0.03L);
+    const long double reach = t < 16 ? near : far;
+    // Far targets stay inside the square of the range check
+    const long double limit = static_cast<long double>(kLimit) - 4096.0L;
+    const long double dx = std::max(-limit, std::min(limit, reach * std::sin(theta)));
+    const long double dy = std::max(-limit, std::min(limit, reach * std::cos(theta)));
+    target.x = scene.px + static_cast<int64_t>(std::llround(dx));
+    target.y = scene.py + static_cast<int64_t>(std::llround(dy));
+    target.vx = target_v;
+    target.vy = (t % 3 == 2) ? -target_v - 1 : target_v;
+    target.count = 1;
+    target.rcs = 65535;
+    target.scat[0].rcs = 65535;
+    target.scat[0].paths = 1;
     scene.order[t] = t;
   }
   return scene;
@@ -649,8 +718,21 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Long motion at full speed
+  // Range rates at 24 look angles with the largest relative velocities
   bench.set_credit_rate(1.0);
+  for (int sign = 1; sign >= -1; sign -= 2) {
+    const int bank = sign > 0 ? 0 : 1;
+    Scene rates = RateScene(sign);
+    bench.Load(rates, bank);
+    const std::string name = sign > 0 ? "rates closing" : "rates receding";
+    bench.RunSet(rates, bank, 400, true, name);
+    for (int p = 1; p < 4; ++p) {
+      bench.RunSet(rates, bank, static_cast<uint16_t>(400 + p), false,
+                   name + " pulse " + std::to_string(p));
+    }
+  }
+
+  // Long motion at full speed
   Scene fast = RandomScene(rng, 8, 2, false);
   for (int t = 0; t < kTargets; ++t) {
     fast.target[t].vx = (t & 1) ? (1 << 23) - 1 : -(1 << 23);
@@ -675,6 +757,11 @@ int main(int argc, char** argv) {
   bench.Check(accuracy.range <= 0.5 + 1e-9, "range within 0.5 LSB");
   bench.Check(accuracy.angle <= 0.65, "look angle within 0.65 LSB");
   bench.Check(accuracy.sin <= 2.0, "sin within 2 LSB");
+  std::printf("range rate against double precision: %.3f LSB worst, %.3f LSB of sin and cos "
+              "per unit of velocity beyond the rounding; largest rate %.4f bits\n",
+              accuracy.rate_lsb, accuracy.rate, bench.rate_bits());
+  bench.Check(accuracy.rate <= 2.0, "range rate within 2 LSB of sin and cos");
+  bench.Check(bench.rate_bits() < 30.6, "range rate below 2^30.6");
 
   std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;

@@ -56,6 +56,7 @@ module tb_geom
     output logic signed [       17:0] o_sin_look,
     output logic [              15:0] o_rcs_amp,
     output logic                      o_swerling,
+    output logic signed [ RATE_W-1:0] o_range_rate,
 
     // Table read strobes, for the timing checks
     output logic o_scat_rd_en
@@ -189,6 +190,7 @@ module tb_geom
   assign o_sin_look = scat.sin_look;
   assign o_rcs_amp = scat.rcs_amp;
   assign o_swerling = scat.swerling;
+  assign o_range_rate = scat.range_rate;
   assign o_scat_rd_en = scat_rd_en;
 
 endmodule

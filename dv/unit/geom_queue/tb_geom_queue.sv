@@ -4,7 +4,8 @@
 
 module tb_geom_queue;
 
-  localparam int WIDTH = 100;
+  // The record width, so that a pair spills past one macro word
+  localparam int WIDTH = $bits(prt_pkg::scat_rec_t);
   localparam int DEPTH = 64;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int CLOCKS = 200000;
@@ -76,7 +77,7 @@ module tb_geom_queue;
 
       pop_ready  = pop_valid && ($urandom_range(99, 0) < pop_percent);
       push_valid = (model.size() < DEPTH) && ($urandom_range(99, 0) < push_percent);
-      push_data  = {$urandom(), $urandom(), $urandom(), 4'(serial)};
+      push_data  = WIDTH'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), 4'(serial)});
       if (pop_ready) void'(model.pop_front());
       if (push_valid) begin
         model.push_back(push_data);
