@@ -35,6 +35,8 @@ module prt_cordic_vec #(
   localparam int UV_FRAC = 23;
   localparam int UV_W = UV_FRAC + 2;
   localparam int UV_DROP = UV_FRAC - (SIN_W - 1);
+  localparam int LOW_W = XY_W / 2;
+  localparam int HIGH_W = XY_W - LOW_W;
 
   localparam logic [Z_W-1:0] HALF_TURN = Z_W'(1) << (Z_W - 1);
   localparam logic [Z_W-1:0] ANGLE_ROUND = Z_W'(1) << (Z_W - ANGLE_W - 1);
@@ -69,23 +71,36 @@ module prt_cordic_vec #(
   localparam logic signed [SIN_W-1:0] OUT_MIN = {1'b1, {(SIN_W - 1) {1'b0}}};
 
   // ===========================================================================
-  // Stage registers, stage 0 after the pre-rotation
+  // Stage registers
   // ===========================================================================
 
-  logic                    valid_r  [ITERATIONS+1];
-  logic signed [ XY_W-1:0] x_r      [ITERATIONS+1];
-  logic signed [ XY_W-1:0] y_r      [ITERATIONS+1];
-  logic        [  Z_W-1:0] z_r      [ITERATIONS+1];
-  logic signed [ UV_W-1:0] u_r      [ITERATIONS+1];
-  logic signed [ UV_W-1:0] v_r      [ITERATIONS+1];
-  logic        [TAG_W-1:0] tag_r    [ITERATIONS+1];
+  // An iteration of (x, y) takes two clocks, low halves first. (z, u, v)
+  // follow one iteration a clock and finish in the same clock as (x, y).
+  logic                     valid_r     [ITERATIONS+1];
+  logic signed [  XY_W-1:0] x_r         [ITERATIONS+1];
+  logic signed [  XY_W-1:0] y_r         [ITERATIONS+1];
+  logic        [ TAG_W-1:0] tag_r       [ITERATIONS+1];
+
+  logic                     half_valid_r[  ITERATIONS];
+  logic        [   LOW_W:0] x_low_r     [  ITERATIONS];
+  logic        [   LOW_W:0] y_low_r     [  ITERATIONS];
+  logic signed [HIGH_W-1:0] x_high_r    [  ITERATIONS];
+  logic signed [HIGH_W-1:0] y_high_r    [  ITERATIONS];
+  logic                     turn_r      [  ITERATIONS];
+  logic        [ TAG_W-1:0] half_tag_r  [  ITERATIONS];
+
+  logic                     flip_r      [  ITERATIONS];
+  logic                     turn_held   [  ITERATIONS];
+  logic        [   Z_W-1:0] z_r         [ITERATIONS+1];
+  logic signed [  UV_W-1:0] u_r         [ITERATIONS+1];
+  logic signed [  UV_W-1:0] v_r         [ITERATIONS+1];
 
   // ===========================================================================
   // Pre-rotation into the right half plane
   // ===========================================================================
 
-  logic signed [ XY_W-1:0] x_scaled;
-  logic signed [ XY_W-1:0] y_scaled;
+  logic signed [  XY_W-1:0] x_scaled;
+  logic signed [  XY_W-1:0] y_scaled;
 
   assign x_scaled = XY_W'(i_x) <<< GUARD;
   assign y_scaled = XY_W'(i_y) <<< GUARD;
@@ -102,58 +117,128 @@ module prt_cordic_vec #(
     if (i_x < 0) begin
       x_r[0] <= -x_scaled;
       y_r[0] <= -y_scaled;
-      z_r[0] <= HALF_TURN;
-      u_r[0] <= -UNIT_START;
     end else begin
       x_r[0] <= x_scaled;
       y_r[0] <= y_scaled;
-      z_r[0] <= '0;
-      u_r[0] <= UNIT_START;
     end
-    v_r[0]   <= '0;
-    tag_r[0] <= i_tag;
+    flip_r[0] <= i_x < 0;
+    tag_r[0]  <= i_tag;
   end
 
   // ===========================================================================
-  // Iterations
+  // Iterations of (x, y)
   // ===========================================================================
 
-  // The (u, v) vector turns against the direction of (x, y), so it ends at
-  // (cos, sin) of the angle that (x, y) was turned through.
+  // Each add is a + (b ^ s) + s, with s set to subtract. The sign of y fans
+  // out to every adder, so its clock carries through the low half only.
   for (genvar i = 0; i < ITERATIONS; i++) begin : g_iteration
-    logic signed [XY_W-1:0] x_shift;
-    logic signed [XY_W-1:0] y_shift;
-    logic signed [UV_W-1:0] u_shift;
-    logic signed [UV_W-1:0] v_shift;
+    logic              negative;
+    logic [ LOW_W-1:0] x_low_operand;
+    logic [ LOW_W-1:0] y_low_operand;
+    logic [HIGH_W-1:0] x_high_operand;
+    logic [HIGH_W-1:0] y_high_operand;
+    logic [HIGH_W-1:0] x_high_sum;
+    logic [HIGH_W-1:0] y_high_sum;
 
-    assign x_shift = x_r[i] >>> i;
-    assign y_shift = y_r[i] >>> i;
-    assign u_shift = u_r[i] >>> i;
-    assign v_shift = v_r[i] >>> i;
+    // Low halves, x turns toward y = 0
+    assign negative = y_r[i][XY_W-1];
+    assign x_low_operand = LOW_W'(y_r[i] >>> i) ^ {LOW_W{negative}};
+    assign y_low_operand = LOW_W'(x_r[i] >>> i) ^ {LOW_W{!negative}};
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        half_valid_r[i] <= 1'b0;
+      end else begin
+        half_valid_r[i] <= valid_r[i];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      x_low_r[i] <= {1'b0, x_r[i][LOW_W-1:0]} + {1'b0, x_low_operand} + (LOW_W + 1)'(negative);
+      y_low_r[i] <= {1'b0, y_r[i][LOW_W-1:0]} + {1'b0, y_low_operand} + (LOW_W + 1)'(!negative);
+      x_high_r[i] <= x_r[i][XY_W-1:LOW_W];
+      y_high_r[i] <= y_r[i][XY_W-1:LOW_W];
+      turn_r[i] <= negative;
+      half_tag_r[i] <= tag_r[i];
+    end
+
+    // High halves, shifted within the upper half with the sign filled in
+    assign x_high_operand = HIGH_W'(y_high_r[i] >>> i) ^ {HIGH_W{turn_r[i]}};
+    assign y_high_operand = HIGH_W'(x_high_r[i] >>> i) ^ {HIGH_W{!turn_r[i]}};
+    assign x_high_sum = x_high_r[i] + x_high_operand + HIGH_W'(x_low_r[i][LOW_W]);
+    assign y_high_sum = y_high_r[i] + y_high_operand + HIGH_W'(y_low_r[i][LOW_W]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         valid_r[i+1] <= 1'b0;
       end else begin
-        valid_r[i+1] <= valid_r[i];
+        valid_r[i+1] <= half_valid_r[i];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (y_r[i] < 0) begin
-        x_r[i+1] <= x_r[i] - y_shift;
-        y_r[i+1] <= y_r[i] + x_shift;
+      x_r[i+1]   <= {x_high_sum, x_low_r[i][LOW_W-1:0]};
+      y_r[i+1]   <= {y_high_sum, y_low_r[i][LOW_W-1:0]};
+      tag_r[i+1] <= half_tag_r[i];
+    end
+
+    // Direction held until the (z, u, v) iteration i
+    localparam int HOLD = ITERATIONS - 1 - i;
+
+    if (HOLD == 0) begin : g_direct
+      assign turn_held[i] = turn_r[i];
+    end else begin : g_hold
+      logic [HOLD-1:0] hold_r;
+
+      always_ff @(posedge i_clk) begin
+        hold_r <= HOLD'({hold_r, turn_r[i]});
+      end
+
+      assign turn_held[i] = hold_r[HOLD-1];
+    end
+  end
+
+  // ===========================================================================
+  // Iterations of (z, u, v)
+  // ===========================================================================
+
+  // Half turn of the pre-rotation, held until (z, u, v) start
+  for (genvar k = 1; k < ITERATIONS; k++) begin : g_flip_delay
+    always_ff @(posedge i_clk) begin
+      flip_r[k] <= flip_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flip_r[ITERATIONS-1]) begin
+      z_r[0] <= HALF_TURN;
+      u_r[0] <= -UNIT_START;
+    end else begin
+      z_r[0] <= '0;
+      u_r[0] <= UNIT_START;
+    end
+    v_r[0] <= '0;
+  end
+
+  // The (u, v) vector turns against the direction of (x, y), so it ends at
+  // (cos, sin) of the angle that (x, y) was turned through.
+  for (genvar i = 0; i < ITERATIONS; i++) begin : g_rotation
+    logic signed [UV_W-1:0] u_shift;
+    logic signed [UV_W-1:0] v_shift;
+
+    assign u_shift = u_r[i] >>> i;
+    assign v_shift = v_r[i] >>> i;
+
+    always_ff @(posedge i_clk) begin
+      if (turn_held[i]) begin
         z_r[i+1] <= z_r[i] - ATAN_TABLE[i];
         u_r[i+1] <= u_r[i] + v_shift;
         v_r[i+1] <= v_r[i] - u_shift;
       end else begin
-        x_r[i+1] <= x_r[i] + y_shift;
-        y_r[i+1] <= y_r[i] - x_shift;
         z_r[i+1] <= z_r[i] + ATAN_TABLE[i];
         u_r[i+1] <= u_r[i] - v_shift;
         v_r[i+1] <= v_r[i] + u_shift;
       end
-      tag_r[i+1] <= tag_r[i];
     end
   end
 

@@ -58,10 +58,10 @@ module prt_geom_scatter
   localparam int RCS_PRODUCT_W = 2 * RCS_W;
   localparam logic [RCS_PRODUCT_W-1:0] RCS_HALF = RCS_PRODUCT_W'(1) << (RCS_W - 1);
 
-  // Square root and CORDIC run side by side, the CORDIC output is delayed to
-  // line up with the root
+  // Square root and CORDIC run side by side. A CORDIC shorter than the root
+  // has its output delayed to line up with it.
   localparam int SQUARE_STAGES = 3;
-  localparam int CORDIC_LATENCY = 20;
+  localparam int CORDIC_LATENCY = 38;
   localparam int ALIGN_STAGES = SQUARE_STAGES + ROOT_W - CORDIC_LATENCY;
 
   // Record tag through the square root: end, target, scatterer, paths,
@@ -319,30 +319,44 @@ module prt_geom_scatter
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  logic                      align_valid_r[ALIGN_STAGES];
-  logic        [ANGLE_W-1:0] align_angle_r[ALIGN_STAGES];
-  logic signed [  SIN_W-1:0] align_sin_r  [ALIGN_STAGES];
+  logic                      angle_valid;
+  logic        [ANGLE_W-1:0] angle;
+  logic signed [  SIN_W-1:0] angle_sin;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < ALIGN_STAGES; k++) begin
-        align_valid_r[k] <= 1'b0;
+  if (ALIGN_STAGES == 0) begin : g_aligned
+    assign angle_valid = cordic_valid;
+    assign angle       = cordic_angle;
+    assign angle_sin   = cordic_sin;
+  end else begin : g_align
+    logic                      align_valid_r[ALIGN_STAGES];
+    logic        [ANGLE_W-1:0] align_angle_r[ALIGN_STAGES];
+    logic signed [  SIN_W-1:0] align_sin_r  [ALIGN_STAGES];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int k = 0; k < ALIGN_STAGES; k++) begin
+          align_valid_r[k] <= 1'b0;
+        end
+      end else begin
+        align_valid_r[0] <= cordic_valid;
+        for (int k = 1; k < ALIGN_STAGES; k++) begin
+          align_valid_r[k] <= align_valid_r[k-1];
+        end
       end
-    end else begin
-      align_valid_r[0] <= cordic_valid;
+    end
+
+    always_ff @(posedge i_clk) begin
+      align_angle_r[0] <= cordic_angle;
+      align_sin_r[0]   <= cordic_sin;
       for (int k = 1; k < ALIGN_STAGES; k++) begin
-        align_valid_r[k] <= align_valid_r[k-1];
+        align_angle_r[k] <= align_angle_r[k-1];
+        align_sin_r[k]   <= align_sin_r[k-1];
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    align_angle_r[0] <= cordic_angle;
-    align_sin_r[0]   <= cordic_sin;
-    for (int k = 1; k < ALIGN_STAGES; k++) begin
-      align_angle_r[k] <= align_angle_r[k-1];
-      align_sin_r[k]   <= align_sin_r[k-1];
-    end
+    assign angle_valid = align_valid_r[ALIGN_STAGES-1];
+    assign angle       = align_angle_r[ALIGN_STAGES-1];
+    assign angle_sin   = align_sin_r[ALIGN_STAGES-1];
   end
 
   // ===========================================================================
@@ -389,8 +403,8 @@ module prt_geom_scatter
     tail_rec_r.swerling <= root_swerling;
     if (!root_out) begin
       tail_rec_r.range <= RANGE_W'((ROOT_W'(1) + root) >> 1);
-      tail_rec_r.look_angle <= align_angle_r[ALIGN_STAGES-1];
-      tail_rec_r.sin_look <= align_sin_r[ALIGN_STAGES-1];
+      tail_rec_r.look_angle <= angle;
+      tail_rec_r.sin_look <= angle_sin;
     end
   end
 
@@ -441,10 +455,7 @@ module prt_geom_scatter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_platform_load |-> !place_valid_r);
 
   a_root_alignment :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    root_valid == align_valid_r[ALIGN_STAGES-1]
-  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) root_valid == angle_valid);
 
   a_one_item :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_valid_r && tail_end_r));
