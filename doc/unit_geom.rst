@@ -278,6 +278,32 @@ The cosine ((U + 32) >>> 6, saturated alike) and the magnitude
 used in the record. A scatterer exactly at the platform (dx = dy = 0) follows
 the same iterations and has R = 0.
 
+5.4 Pipeline
+------------
+
+The square root and the CORDIC start from the same registered dx and dy and
+deliver their results in the same clock. The following table gives their
+stages.
+
+===========  ===================================================  ======
+Path         Stages                                               Clocks
+===========  ===================================================  ======
+Range        Squares and R² (3), square root, one bit a stage     38
+             (35)
+Look angle   Pre-rotation (1), 18 iterations of two clocks (36),  38
+             output rounding (1)
+===========  ===================================================  ======
+
+Each CORDIC iteration of X and Y takes two clocks. The first adds the low 19
+bits of both words, with the direction taken from the sign of Y, and
+registers the carries. The second adds the high 20 bits with those carries.
+The sign of Y drives every adder of its iteration, so the clock that
+starts from it carries through at most 20 bits. Z, U and V need only the
+directions, which are held in a register chain per iteration, so they run
+one iteration a clock, start 18 clocks after the pre-rotation and finish in
+the same clock as X. The results are bit-identical to those of one
+iteration a clock.
+
 6 Record
 ========
 
