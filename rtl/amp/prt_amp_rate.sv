@@ -9,7 +9,7 @@ module prt_amp_rate
     parameter int SHIFT = 42,
     parameter int OUT_W = 30
 ) (
-    input  logic                    i_clk,
+    input  logic                     i_clk,
     input  logic signed [RATE_W-1:0] i_rate,
     input  logic        [   K_W-1:0] i_k,
     output logic signed [ OUT_W-1:0] o_value
@@ -35,9 +35,9 @@ module prt_amp_rate
   // Bits of the low half below 2^16 only carry into the bits above, and the
   // rounding point lies above 2^16, so they are not kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [PART_W-2:0] low;
+  logic        [       PART_W-2:0] low;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [PART_W-1:0] high_r;
+  logic signed [       PART_W-1:0] high_r;
   logic        [PART_W-2-HALF_W:0] low_r;
 
   assign low = i_k * i_rate[HALF_W-1:0];
