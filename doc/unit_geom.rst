@@ -460,17 +460,18 @@ result, whose timing is an estimate before placement.
 =====================  =====================================================
 Item                   Result
 =====================  =====================================================
-Cells                  51,447, of which 15,354 are registers
-Area                   12,665 µm², with three 64 × 256 RAM macros
-Slack                  +31 ps, from ``i_scene`` (PRI) through the step multiply
+Cells                  51,703, of which 15,858 are registers
+Area                   12,784 µm², with three 64 × 256 RAM macros
+Slack                  +57 ps, from ``i_scene`` (PRI) through the step multiply
 Motion RAM             Two 64 × 136 arrays, each on one 64 × 256 macro
 Queue RAM              32 × 264 bits, 256 on one 64 × 256 macro and 8 in flops
 =====================  =====================================================
 
 The range rate adds the 50-bit relative velocity to the target queue, to six
-stages of the scatterer pipeline, to the CORDIC and to its alignment stages,
-and adds the two 43-bit products. Its paths are not among the twenty worst
-endpoints. A record is now 132 bits, so a pair of records no longer fits one
+stages of the scatterer pipeline and to the 38 stages of the CORDIC, and adds
+the two 43-bit products. Its paths are not among the twenty worst endpoints.
+With the rate a record is 132 bits, so a pair of records no longer fits one
 256-bit macro word. The queue keeps the top 8 bits of each pair in a second
 RAM of 32 × 8 bits, which the RAM wrapper builds from flops, rather than in a
-second macro. The synthesis took the CORDIC of one iteration a clock.
+second macro. The synthesis took the CORDIC of two clocks an iteration
+(5.5).
