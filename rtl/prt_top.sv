@@ -449,23 +449,24 @@ module prt_top
   prt_group #(
       .BUILD(BUILD_KIND)
   ) u_group (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_compute     (compute_cmd),
-      .i_contrib     (contrib),
-      .i_set_end     (contrib_set_end),
-      .i_flush       (flush),
-      .o_busy        (scene_busy),
-      .o_setq_valid  (setq_valid),
-      .o_setq_header (setq_header),
-      .i_setq_rd_en  (setq_rd_en),
-      .i_setq_rd_slot(setq_rd_slot),
-      .o_setq_rd_data(setq_rd_data),
-      .i_setq_pop    (setq_pop),
-      .o_setq_count  (setq_count),
-      .o_set_done    (set_done),
-      .o_set_header  (set_header),
-      .o_count       (count_group)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_compute       (compute_cmd),
+      .i_rate_bin_shift(scene[compute_cmd.info.bank].rate_bin_shift),
+      .i_contrib       (contrib),
+      .i_set_end       (contrib_set_end),
+      .i_flush         (flush),
+      .o_busy          (scene_busy),
+      .o_setq_valid    (setq_valid),
+      .o_setq_header   (setq_header),
+      .i_setq_rd_en    (setq_rd_en),
+      .i_setq_rd_slot  (setq_rd_slot),
+      .o_setq_rd_data  (setq_rd_data),
+      .i_setq_pop      (setq_pop),
+      .o_setq_count    (setq_count),
+      .o_set_done      (set_done),
+      .o_set_header    (set_header),
+      .o_count         (count_group)
   );
 
   // ===========================================================================

@@ -11,11 +11,12 @@ module prt_group
     input logic i_rst_n,
 
     // Set control
-    input  pulse_cmd_t       i_compute,
-    input  contrib_t   [1:0] i_contrib,
-    input  logic             i_set_end,
-    input  logic             i_flush,
-    output logic             o_busy,
+    input  pulse_cmd_t                   i_compute,
+    input  logic       [BIN_SHIFT_W-1:0] i_rate_bin_shift,
+    input  contrib_t   [            1:0] i_contrib,
+    input  logic                         i_set_end,
+    input  logic                         i_flush,
+    output logic                         o_busy,
 
     // Set queue, read by the taps
     output logic                          o_setq_valid,
@@ -42,13 +43,17 @@ module prt_group
   localparam int ACC_W = 34;
   localparam int ACC_ROUND_SHIFT = 4;
   localparam int ACC_SHIFTED_W = ACC_W + 1 - ACC_ROUND_SHIFT;
+  localparam int MOMENT_ACC_W = 44;
+  localparam int MOMENTS = 3;
   localparam int COUNT_FIELD_W = 12;
   localparam int DRAIN_CLOCKS = 4;
   localparam int ISSUE_W = TAP_INDEX_W + 1;
-  localparam int ROW_VALUES = CHANNELS * 4;
+  localparam int ROW_VALUES = CHANNELS * 4 + CHANNELS * MOMENTS * 2;
   localparam int ROW_SAT_W = $clog2(ROW_VALUES + 1);
   localparam logic signed [ACC_SHIFTED_W-1:0] COEF_MAX = ACC_SHIFTED_W'((1 << (COEF_W - 1)) - 1);
   localparam logic signed [ACC_SHIFTED_W-1:0] COEF_MIN = -ACC_SHIFTED_W'(1 << (COEF_W - 1));
+  localparam logic signed [MOMENT_ACC_W-1:0] MOMENT_MAX = MOMENT_ACC_W'((64'(1) << (MOMENT_W - 1)) - 1);
+  localparam logic signed [MOMENT_ACC_W-1:0] MOMENT_MIN = -MOMENT_ACC_W'(64'(1) << (MOMENT_W - 1));
 
   typedef enum logic [1:0] {
     ST_IDLE    = 2'd0,
@@ -61,14 +66,15 @@ module prt_group
   // Set state
   // ===========================================================================
 
-  state_e            state_r;
-  state_e            state_nxt;
-  logic              clear;
-  logic        [1:0] drain_r;
-  logic              drain_done;
-  logic              queue_full;
-  logic              commit;
-  pulse_info_t       info_r;
+  state_e                          state_r;
+  state_e                          state_nxt;
+  logic                            clear;
+  logic        [              1:0] drain_r;
+  logic                            drain_done;
+  logic                            queue_full;
+  logic                            commit;
+  pulse_info_t                     info_r;
+  logic        [BETA_OFFSET_W-1:0] bin_mask_r;
 
   assign clear = i_compute.valid && (state_r == ST_IDLE);
   assign drain_done = (state_r == ST_DRAIN) && (drain_r == 2'(DRAIN_CLOCKS - 1));
@@ -110,11 +116,14 @@ module prt_group
     end
   end
 
+  // The mask keeps 16 bits, so a shift above the largest acts as the largest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       info_r <= '0;
+      bin_mask_r <= '0;
     end else if (clear) begin
       info_r <= i_compute.info;
+      bin_mask_r <= BETA_OFFSET_W'((32'(1) << i_rate_bin_shift) - 1);
     end
   end
 
@@ -124,12 +133,15 @@ module prt_group
   // Input register
   // ===========================================================================
 
-  logic [LANES_IN-1:0]                                  in_valid_r;
-  logic [LANES_IN-1:0]                                  in_out_of_window_r;
-  logic [LANES_IN-1:0][ DELAY_INT_W-1:0]                in_delay_r;
-  logic [LANES_IN-1:0][DELAY_FRAC_W-1:0]                in_frac_r;
-  logic [LANES_IN-1:0][MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_re_r;
-  logic [LANES_IN-1:0][MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_im_r;
+  logic [LANES_IN-1:0]                                   in_valid_r;
+  logic [LANES_IN-1:0]                                   in_out_of_window_r;
+  logic [LANES_IN-1:0][  DELAY_INT_W-1:0]                in_delay_r;
+  logic [LANES_IN-1:0][ DELAY_FRAC_W-1:0]                in_frac_r;
+  logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_re_r;
+  logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_im_r;
+  logic [LANES_IN-1:0][      ALPHA_W-1:0]                in_alpha_r;
+  logic [LANES_IN-1:0][       BETA_W-1:0]                in_beta_ref_r;
+  logic [LANES_IN-1:0][BETA_OFFSET_W-1:0]                in_beta_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,6 +161,9 @@ module prt_group
         in_frac_r[lane] <= i_contrib[lane].delay_frac;
         in_re_r[lane] <= i_contrib[lane].re;
         in_im_r[lane] <= i_contrib[lane].im;
+        in_alpha_r[lane] <= i_contrib[lane].alpha;
+        in_beta_ref_r[lane] <= i_contrib[lane].beta & ~BETA_W'(bin_mask_r);
+        in_beta_offset_r[lane] <= i_contrib[lane].beta[BETA_OFFSET_W-1:0] & bin_mask_r;
       end
     end
   end
@@ -157,13 +172,15 @@ module prt_group
   // Match and accumulate
   // ===========================================================================
 
-  logic        [LANES_IN-1:0]                  match_enable;
-  logic        [LANES_IN-1:0][TAP_INDEX_W-1:0] match_slot;
-  logic        [LANES_IN-1:0]                  match_drop;
-  logic        [    TAPS-1:0]                  tag_valid;
-  logic        [    TAPS-1:0][TAP_DELAY_W-1:0] tag;
-  logic signed [   ACC_W-1:0]                  acc           [TAPS][CHANNELS][2][2];
-  logic        [        31:0]                  dropped_power;
+  logic        [    LANES_IN-1:0]                  match_enable;
+  logic        [    LANES_IN-1:0][TAP_INDEX_W-1:0] match_slot;
+  logic        [    LANES_IN-1:0]                  match_drop;
+  logic        [        TAPS-1:0]                  tag_valid;
+  logic        [        TAPS-1:0][TAP_DELAY_W-1:0] tag;
+  logic        [        TAPS-1:0][     BETA_W-1:0] tag_beta;
+  logic signed [       ACC_W-1:0]                  acc           [TAPS][CHANNELS][      2][2];
+  logic signed [MOMENT_ACC_W-1:0]                  moment_acc    [TAPS][CHANNELS][MOMENTS][2];
+  logic        [            31:0]                  dropped_power;
 
   prt_group_match #(
       .BUILD        (BUILD),
@@ -176,18 +193,21 @@ module prt_group
       .i_valid        (in_valid_r),
       .i_out_of_window(in_out_of_window_r),
       .i_delay        (in_delay_r),
+      .i_beta_ref     (in_beta_ref_r),
       .o_enable       (match_enable),
       .o_slot         (match_slot),
       .o_drop         (match_drop),
       .o_tag_valid    (tag_valid),
-      .o_tag          (tag)
+      .o_tag          (tag),
+      .o_tag_beta     (tag_beta)
   );
 
   prt_group_slots #(
-      .BUILD   (BUILD),
-      .LANES_IN(LANES_IN),
-      .CHANNELS(CHANNELS),
-      .ACC_W   (ACC_W)
+      .BUILD       (BUILD),
+      .LANES_IN    (LANES_IN),
+      .CHANNELS    (CHANNELS),
+      .ACC_W       (ACC_W),
+      .MOMENT_ACC_W(MOMENT_ACC_W)
   ) u_slots (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -195,10 +215,13 @@ module prt_group
       .i_frac         (in_frac_r),
       .i_re           (in_re_r),
       .i_im           (in_im_r),
+      .i_alpha        (in_alpha_r),
+      .i_beta_offset  (in_beta_offset_r),
       .i_enable       (match_enable),
       .i_slot         (match_slot),
       .i_drop         (match_drop),
       .o_acc          (acc),
+      .o_moment_acc   (moment_acc),
       .o_dropped_power(dropped_power)
   );
 
@@ -241,19 +264,21 @@ module prt_group
   // Set write
   // ===========================================================================
 
-  logic                          advance;
-  logic        [    ISSUE_W-1:0] issue_r;
-  logic                          issuing;
-  logic                          row_valid_r;
-  logic        [TAP_INDEX_W-1:0] row_slot_r;
-  logic                          row_tag_valid_r;
-  logic        [TAP_DELAY_W-1:0] row_tag_r;
-  logic signed [      ACC_W-1:0] row_acc_r       [CHANNELS][2][2];
-  logic                          word_valid_r;
-  logic        [TAP_INDEX_W-1:0] word_slot_r;
-  slot_t                         word;
-  slot_t                         word_r;
-  set_header_t                   header;
+  logic                           advance;
+  logic        [     ISSUE_W-1:0] issue_r;
+  logic                           issuing;
+  logic                           row_valid_r;
+  logic        [ TAP_INDEX_W-1:0] row_slot_r;
+  logic                           row_tag_valid_r;
+  logic        [ TAP_DELAY_W-1:0] row_tag_r;
+  logic        [      BETA_W-1:0] row_tag_beta_r;
+  logic signed [       ACC_W-1:0] row_acc_r       [CHANNELS][      2][2];
+  logic signed [MOMENT_ACC_W-1:0] row_moment_r    [CHANNELS][MOMENTS][2];
+  logic                           word_valid_r;
+  logic        [ TAP_INDEX_W-1:0] word_slot_r;
+  slot_t                          word;
+  slot_t                          word_r;
+  set_header_t                    header;
 
   // The queue RAM has one port and the taps read without a ready, so the
   // whole write sequence holds in any clock with a read.
@@ -282,7 +307,9 @@ module prt_group
       row_slot_r <= issue_r[TAP_INDEX_W-1:0];
       row_tag_valid_r <= tag_valid[issue_r[TAP_INDEX_W-1:0]];
       row_tag_r <= tag[issue_r[TAP_INDEX_W-1:0]];
+      row_tag_beta_r <= tag_beta[issue_r[TAP_INDEX_W-1:0]];
       row_acc_r <= acc[issue_r[TAP_INDEX_W-1:0]];
+      row_moment_r <= moment_acc[issue_r[TAP_INDEX_W-1:0]];
     end
   end
 
@@ -290,12 +317,14 @@ module prt_group
   always_comb begin
     logic signed [          ACC_W:0] biased;
     logic signed [ACC_SHIFTED_W-1:0] shifted;
-    logic signed [       COEF_W-1:0] coef    [2][2];
+    logic signed [       COEF_W-1:0] coef    [      2][2];
+    logic signed [     MOMENT_W-1:0] moment  [MOMENTS][2];
 
     word = '0;
     row_saturations = '0;
     word.valid = row_tag_valid_r;
     word.delay = row_tag_valid_r ? row_tag_r : '0;
+    word.beta_ref = row_tag_valid_r ? row_tag_beta_r : '0;
 
     for (int ch = 0; ch < CHANNELS; ch++) begin
       for (int weight = 0; weight < 2; weight++) begin
@@ -318,6 +347,27 @@ module prt_group
       word.w0[ch].im = coef[0][1];
       word.w1[ch].re = coef[1][0];
       word.w1[ch].im = coef[1][1];
+
+      // Moments are saturated without rounding
+      for (int term = 0; term < MOMENTS; term++) begin
+        for (int part = 0; part < 2; part++) begin
+          if (row_moment_r[ch][term][part] > MOMENT_MAX) begin
+            moment[term][part] = MOMENT_W'(MOMENT_MAX);
+            row_saturations = row_saturations + 1'b1;
+          end else if (row_moment_r[ch][term][part] < MOMENT_MIN) begin
+            moment[term][part] = MOMENT_W'(MOMENT_MIN);
+            row_saturations = row_saturations + 1'b1;
+          end else begin
+            moment[term][part] = MOMENT_W'(row_moment_r[ch][term][part]);
+          end
+        end
+      end
+      word.c[ch].re  = moment[0][0];
+      word.c[ch].im  = moment[0][1];
+      word.b0[ch].re = moment[1][0];
+      word.b0[ch].im = moment[1][1];
+      word.b1[ch].re = moment[2][0];
+      word.b1[ch].im = moment[2][1];
     end
   end
 
@@ -420,6 +470,12 @@ module prt_group
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     i_compute.valid |-> (state_r == ST_IDLE)
+  );
+
+  a_bin_shift_range :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_compute.valid |-> (i_rate_bin_shift <= BIN_SHIFT_W'(BIN_SHIFT_MAX))
   );
 
   a_contrib_in_set :

@@ -1,5 +1,5 @@
 // =============================================================================
-// prt_group_match.sv : slot tag compare, allocation and forwarding
+// prt_group_match.sv : slot key compare, allocation and forwarding
 // =============================================================================
 
 module prt_group_match
@@ -17,6 +17,7 @@ module prt_group_match
     input logic [LANES_IN-1:0]                  i_valid,
     input logic [LANES_IN-1:0]                  i_out_of_window,
     input logic [LANES_IN-1:0][DELAY_INT_W-1:0] i_delay,
+    input logic [LANES_IN-1:0][     BETA_W-1:0] i_beta_ref,
 
     // Stage 2 result, valid two clocks after the input
     output logic [LANES_IN-1:0]                  o_enable,
@@ -25,7 +26,8 @@ module prt_group_match
 
     // Slot tags for the set write
     output logic [TAPS-1:0]                  o_tag_valid,
-    output logic [TAPS-1:0][TAP_DELAY_W-1:0] o_tag
+    output logic [TAPS-1:0][TAP_DELAY_W-1:0] o_tag,
+    output logic [TAPS-1:0][     BETA_W-1:0] o_tag_beta
 );
 
   localparam int USED_W = TAP_INDEX_W + 1;
@@ -43,11 +45,14 @@ module prt_group_match
   logic [  TAPS-1:0]                  tag_valid_nxt;
   logic [  TAPS-1:0][TAP_DELAY_W-1:0] tag_r;
   logic [  TAPS-1:0][TAP_DELAY_W-1:0] tag_nxt;
+  logic [  TAPS-1:0][     BETA_W-1:0] tag_beta_r;
+  logic [  TAPS-1:0][     BETA_W-1:0] tag_beta_nxt;
   logic [USED_W-1:0]                  used_r;
   logic [USED_W-1:0]                  used_nxt;
 
   assign o_tag_valid = tag_valid_r;
   assign o_tag = tag_r;
+  assign o_tag_beta = tag_beta_r;
 
   // ===========================================================================
   // Stage 1: compare
@@ -64,6 +69,7 @@ module prt_group_match
   logic [LANES_IN-1:0][   LANES_IN-1:0] s1_ahead_match_r;
   logic                                 s1_same_r;
   logic [LANES_IN-1:0][DELAY_INT_W-1:0] s1_delay_r;
+  logic [LANES_IN-1:0][     BETA_W-1:0] s1_beta_ref_r;
 
   always_comb begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
@@ -71,16 +77,18 @@ module prt_group_match
                      && (i_delay[lane] <= DELAY_INT_W'(TAP_DELAY_MAX));
 
       for (int slot = 0; slot < TAPS; slot++) begin
-        hit[lane][slot] = tag_valid_r[slot] && (tag_r[slot] == i_delay[lane][TAP_DELAY_W-1:0]);
+        hit[lane][slot] = tag_valid_r[slot] && (tag_r[slot] == i_delay[lane][TAP_DELAY_W-1:0])
+                          && (tag_beta_r[slot] == i_beta_ref[lane]);
       end
 
       // Pair one stage ahead, whose new tags are not written yet
       for (int ahead = 0; ahead < LANES_IN; ahead++) begin
-        ahead_match[lane][ahead] = s1_accept_r[ahead] && (s1_delay_r[ahead] == i_delay[lane]);
+        ahead_match[lane][ahead] = s1_accept_r[ahead] && (s1_delay_r[ahead] == i_delay[lane])
+                                   && (s1_beta_ref_r[ahead] == i_beta_ref[lane]);
       end
     end
 
-    same = (i_delay[0] == i_delay[1]);
+    same = (i_delay[0] == i_delay[1]) && (i_beta_ref[0] == i_beta_ref[1]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -98,6 +106,7 @@ module prt_group_match
     s1_ahead_match_r <= ahead_match;
     s1_same_r <= same;
     s1_delay_r <= i_delay;
+    s1_beta_ref_r <= i_beta_ref;
   end
 
   // ===========================================================================
@@ -151,7 +160,7 @@ module prt_group_match
     enable[0] = s1_accept_r[0] && (found[0] || take[0]);
     slot_sel[0] = found[0] ? found_slot[0] : used_r[TAP_INDEX_W-1:0];
 
-    // Lane 1, sharing lane 0's slot on equal delays
+    // Lane 1, sharing lane 0's slot on an equal key
     next_free = used_r + USED_W'(take[0]);
     if (s1_same_r && s1_accept_r[0]) begin
       take[1] = 1'b0;
@@ -172,12 +181,14 @@ module prt_group_match
   always_comb begin
     tag_valid_nxt = tag_valid_r;
     tag_nxt = tag_r;
+    tag_beta_nxt = tag_beta_r;
     used_nxt = used_r + USED_W'(take[0]) + USED_W'(take[1]);
 
     for (int lane = 0; lane < LANES_IN; lane++) begin
       if (take[lane]) begin
         tag_valid_nxt[slot_sel[lane]] = 1'b1;
         tag_nxt[slot_sel[lane]] = s1_delay_r[lane][TAP_DELAY_W-1:0];
+        tag_beta_nxt[slot_sel[lane]] = s1_beta_ref_r[lane];
       end
     end
 
@@ -205,6 +216,7 @@ module prt_group_match
 
   always_ff @(posedge i_clk) begin
     tag_r <= tag_nxt;
+    tag_beta_r <= tag_beta_nxt;
     taken_slot_r <= slot_sel;
     o_slot <= slot_sel;
   end
@@ -214,11 +226,18 @@ module prt_group_match
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Tag hits and forwarding sources of a lane, at most one of them set
+  logic [LANES_IN-1:0][TAPS+LANES_IN-1:0] hit_vector;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      hit_vector[lane] = {s1_ahead_match_r[lane] & taken_r, s1_hit_r[lane]};
+    end
+  end
+
   for (genvar lane = 0; lane < LANES_IN; lane++) begin : g_lane_checks
     a_hit_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        s1_hit_r[lane]
-    ) && !(tag_hit[lane] && forward_hit[lane]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vector[lane]));
 
     a_enable_or_drop :
     assert property (
@@ -242,7 +261,7 @@ module prt_group_match
       assert property (
         @(posedge i_clk) disable iff (!i_rst_n)
         !(tag_valid_r[first] && tag_valid_r[second]
-          && (tag_r[first] == tag_r[second]))
+          && (tag_r[first] == tag_r[second]) && (tag_beta_r[first] == tag_beta_r[second]))
       );
     end
   end

@@ -1,5 +1,5 @@
 // =============================================================================
-// prt_group_slots.sv : weight products and slot accumulators
+// prt_group_slots.sv : weight and moment products, slot accumulators
 // =============================================================================
 
 module prt_group_slots
@@ -8,16 +8,19 @@ module prt_group_slots
     parameter build_e BUILD = BUILD_W,
     parameter int LANES_IN = 2,
     parameter int CHANNELS = channels(BUILD),
-    parameter int ACC_W = 34
+    parameter int ACC_W = 34,
+    parameter int MOMENT_ACC_W = 44
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
 
     // Stage 1 input, registered by the parent
-    input logic [LANES_IN-1:0][DELAY_FRAC_W-1:0]                i_frac,
-    input logic [LANES_IN-1:0][MAX_CHANNELS-1:0][CONTRIB_W-1:0] i_re,
-    input logic [LANES_IN-1:0][MAX_CHANNELS-1:0][CONTRIB_W-1:0] i_im,
+    input logic [LANES_IN-1:0][ DELAY_FRAC_W-1:0]                i_frac,
+    input logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] i_re,
+    input logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] i_im,
+    input logic [LANES_IN-1:0][      ALPHA_W-1:0]                i_alpha,
+    input logic [LANES_IN-1:0][BETA_OFFSET_W-1:0]                i_beta_offset,
 
     // Slot decision from the matcher, aligned with stage 2
     input logic [LANES_IN-1:0]                  i_enable,
@@ -25,8 +28,9 @@ module prt_group_slots
     input logic [LANES_IN-1:0]                  i_drop,
 
     // Accumulators, indexed [slot][channel][weight][component]
-    output logic signed [ACC_W-1:0] o_acc          [TAPS][CHANNELS][2][2],
-    output logic        [     31:0] o_dropped_power
+    output logic signed [       ACC_W-1:0] o_acc          [TAPS][CHANNELS][2][2],
+    output logic signed [MOMENT_ACC_W-1:0] o_moment_acc   [TAPS][CHANNELS][3][2],
+    output logic        [            31:0] o_dropped_power
 );
 
   // ===========================================================================
@@ -45,6 +49,17 @@ module prt_group_slots
   localparam int POWER_W = SQUARE_W - POWER_SHIFT;
   localparam int POWER_PAIR_W = POWER_W + 1;
   localparam int DROPPED_POWER_W = 32;
+  localparam int MOMENTS = 3;
+  localparam int ALPHA_PROD_W = ALPHA_W + CONTRIB_W;
+  localparam int ALPHA_SHIFT = 17;
+  localparam int RATE_TERM_W = ALPHA_PROD_W - ALPHA_SHIFT;
+  localparam int BETA_PROD_W = BETA_OFFSET_W + 1 + ROUND_W;
+  localparam int BETA_SHIFT = 7;
+  localparam int PHASE_TERM_W = BETA_PROD_W - BETA_SHIFT;
+  localparam int MOMENT_TERM_W = (RATE_TERM_W > PHASE_TERM_W) ? RATE_TERM_W : PHASE_TERM_W;
+  localparam int MOMENT_PAIR_W = MOMENT_TERM_W + 1;
+  localparam int MOMENT_C = 0;
+  localparam int MOMENT_B0 = 1;
 
   // The pair sum and the adder select are written for two lanes
   if (LANES_IN != 2) begin : g_lanes_check
@@ -55,9 +70,11 @@ module prt_group_slots
   // Stage 1: products a·f and squares
   // ===========================================================================
 
-  logic signed [FRAC_PROD_W-1:0] s1_frac_prod_r[LANES_IN][CHANNELS] [PARTS];
-  logic signed [  CONTRIB_W-1:0] s1_amp_r      [LANES_IN][CHANNELS] [PARTS];
-  logic        [   SQUARE_W-1:0] s1_square_r   [LANES_IN][   PARTS];
+  logic signed [  FRAC_PROD_W-1:0] s1_frac_prod_r  [LANES_IN] [CHANNELS] [PARTS];
+  logic signed [    CONTRIB_W-1:0] s1_amp_r        [LANES_IN] [CHANNELS] [PARTS];
+  logic        [     SQUARE_W-1:0] s1_square_r     [LANES_IN] [   PARTS];
+  logic signed [      ALPHA_W-1:0] s1_alpha_r      [LANES_IN];
+  logic        [BETA_OFFSET_W-1:0] s1_beta_offset_r[LANES_IN];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
@@ -78,27 +95,40 @@ module prt_group_slots
 
       s1_square_r[lane][0] <= SQUARE_W'($signed(i_re[lane][0]) * $signed(i_re[lane][0]));
       s1_square_r[lane][1] <= SQUARE_W'($signed(i_im[lane][0]) * $signed(i_im[lane][0]));
+      s1_alpha_r[lane] <= $signed(i_alpha[lane]);
+      s1_beta_offset_r[lane] <= i_beta_offset[lane];
     end
   end
 
   // ===========================================================================
-  // Stage 2: a·(1 - f) and power terms
+  // Stage 2: rounded weight products and power terms
   // ===========================================================================
 
-  logic signed [ PROD_W-1:0] s2_prod_r [LANES_IN] [CHANNELS][WEIGHTS][PARTS];
-  logic        [POWER_W-1:0] s2_power_r[LANES_IN];
+  // The weight products are rounded here, one stage early, so that the phase
+  // moment products of stage 3 can start from them.
+  logic signed [      ROUND_W-1:0] s2_round_r      [LANES_IN] [CHANNELS][WEIGHTS] [PARTS];
+  logic signed [    CONTRIB_W-1:0] s2_amp_r        [LANES_IN] [CHANNELS][  PARTS];
+  logic        [      POWER_W-1:0] s2_power_r      [LANES_IN];
+  logic signed [      ALPHA_W-1:0] s2_alpha_r      [LANES_IN];
+  logic        [BETA_OFFSET_W-1:0] s2_beta_offset_r[LANES_IN];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         for (int part = 0; part < PARTS; part++) begin
-          s2_prod_r[lane][ch][0][part] <=
-            (PROD_W'(s1_amp_r[lane][ch][part]) <<< DELAY_FRAC_W)
-            - PROD_W'(s1_frac_prod_r[lane][ch][part]);
-          s2_prod_r[lane][ch][1][part] <= PROD_W'(s1_frac_prod_r[lane][ch][part]);
+          s2_round_r[lane][ch][0][part] <= ROUND_W'(
+            ((PROD_W'(s1_amp_r[lane][ch][part]) <<< DELAY_FRAC_W)
+             - PROD_W'(s1_frac_prod_r[lane][ch][part]) + PROD_W'(1 << (ROUND_SHIFT - 1)))
+            >>> ROUND_SHIFT);
+          s2_round_r[lane][ch][1][part] <= ROUND_W'(
+            (PROD_W'(s1_frac_prod_r[lane][ch][part]) + PROD_W'(1 << (ROUND_SHIFT - 1)))
+            >>> ROUND_SHIFT);
         end
       end
 
+      s2_amp_r[lane] <= s1_amp_r[lane];
+      s2_alpha_r[lane] <= s1_alpha_r[lane];
+      s2_beta_offset_r[lane] <= s1_beta_offset_r[lane];
       s2_power_r[lane] <= POWER_W'(
         ((SQUARE_W + 1)'(s1_square_r[lane][0]) + (SQUARE_W + 1)'(s1_square_r[lane][1]))
         >> POWER_SHIFT);
@@ -106,27 +136,36 @@ module prt_group_slots
   end
 
   // ===========================================================================
-  // Stage 3: product rounding and dropped power terms
+  // Stage 3: moment products and dropped power terms
   // ===========================================================================
 
-  logic signed [     ROUND_W-1:0]                  s3_round_r  [LANES_IN][CHANNELS][WEIGHTS][PARTS];
-  logic        [    LANES_IN-1:0]                  s3_enable_r;
-  logic        [    LANES_IN-1:0][TAP_INDEX_W-1:0] s3_slot_r;
-  logic        [POWER_PAIR_W-1:0]                  s3_power_r;
+  logic signed [ROUND_W-1:0] s3_round_r[LANES_IN][CHANNELS][WEIGHTS][PARTS];
+  logic signed [MOMENT_TERM_W-1:0] s3_moment_r[LANES_IN][CHANNELS][MOMENTS][PARTS];
+  logic [LANES_IN-1:0] s3_enable_r;
+  logic [LANES_IN-1:0][TAP_INDEX_W-1:0] s3_slot_r;
+  logic [POWER_PAIR_W-1:0] s3_power_r;
 
+  // Each rounding constant is added inside its product, which keeps the
+  // round-half-up of the specification at the cost of one more addend.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        for (int weight = 0; weight < WEIGHTS; weight++) begin
-          for (int part = 0; part < PARTS; part++) begin
-            s3_round_r[lane][ch][weight][part] <= ROUND_W'(
-              (s2_prod_r[lane][ch][weight][part] + PROD_W'(1 << (ROUND_SHIFT - 1)))
-              >>> ROUND_SHIFT);
+        for (int part = 0; part < PARTS; part++) begin
+          s3_moment_r[lane][ch][MOMENT_C][part] <= MOMENT_TERM_W'(
+            (ALPHA_PROD_W'(s2_alpha_r[lane]) * ALPHA_PROD_W'(s2_amp_r[lane][ch][part])
+             + ALPHA_PROD_W'(1 << (ALPHA_SHIFT - 1)))
+            >>> ALPHA_SHIFT);
+          for (int weight = 0; weight < WEIGHTS; weight++) begin
+            s3_moment_r[lane][ch][MOMENT_B0+weight][part] <=
+                MOMENT_TERM_W'((BETA_PROD_W'($signed({1'b0, s2_beta_offset_r[lane]})) *
+                                BETA_PROD_W'(s2_round_r[lane][ch][weight][part]) +
+                                BETA_PROD_W'(1 << (BETA_SHIFT - 1))) >>> BETA_SHIFT);
           end
         end
       end
     end
 
+    s3_round_r <= s2_round_r;
     s3_slot_r <= i_slot;
     s3_power_r <= (i_drop[0] ? POWER_PAIR_W'(s2_power_r[0]) : '0)
                   + (i_drop[1] ? POWER_PAIR_W'(s2_power_r[1]) : '0);
@@ -143,13 +182,22 @@ module prt_group_slots
   logic [DROPPED_POWER_W-1:0] dropped_power_r;
   logic [DROPPED_POWER_W:0] dropped_power_sum;
 
+  logic signed [MOMENT_TERM_W-1:0] s4_moment_single_r[LANES_IN][CHANNELS][MOMENTS][PARTS];
+  logic signed [MOMENT_PAIR_W-1:0] s4_moment_pair_r[CHANNELS][MOMENTS][PARTS];
+  logic [LANES_IN-1:0][TAPS-1:0] s4_moment_select[CHANNELS][MOMENTS];
+
   always_ff @(posedge i_clk) begin
     s4_single_r <= s3_round_r;
+    s4_moment_single_r <= s3_moment_r;
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      for (int weight = 0; weight < WEIGHTS; weight++) begin
-        for (int part = 0; part < PARTS; part++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        for (int weight = 0; weight < WEIGHTS; weight++) begin
           s4_pair_r[ch][weight][part] <= PAIR_W'(s3_round_r[0][ch][weight][part])
                                          + PAIR_W'(s3_round_r[1][ch][weight][part]);
+        end
+        for (int moment = 0; moment < MOMENTS; moment++) begin
+          s4_moment_pair_r[ch][moment][part] <= MOMENT_PAIR_W'(s3_moment_r[0][ch][moment][part])
+                                                + MOMENT_PAIR_W'(s3_moment_r[1][ch][moment][part]);
         end
       end
     end
@@ -171,7 +219,7 @@ module prt_group_slots
     end
   end
 
-  // One copy of the select per channel and weight keeps the fan-out into the
+  // One copy of the select per channel and term keeps the fan-out into the
   // accumulators local. The copies are kept apart, because synthesis would
   // otherwise join equal registers and restore the long nets.
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_select
@@ -187,6 +235,20 @@ module prt_group_slots
       end
 
       assign s4_select[ch][weight] = select_r;
+    end
+
+    for (genvar moment = 0; moment < MOMENTS; moment++) begin : g_moment_copy
+      (* keep *) logic [LANES_IN-1:0][TAPS-1:0] select_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          select_r <= '0;
+        end else begin
+          select_r <= s3_select;
+        end
+      end
+
+      assign s4_moment_select[ch][moment] = select_r;
     end
   end
 
@@ -244,6 +306,41 @@ module prt_group_slots
     end
   end
 
+  // Moments in the same form, with wider accumulators
+  logic signed [MOMENT_ACC_W-1:0] moment_acc_r[TAPS][CHANNELS][MOMENTS][PARTS];
+
+  for (genvar slot = 0; slot < TAPS; slot++) begin : g_moment_slot
+    for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_ch
+      for (genvar moment = 0; moment < MOMENTS; moment++) begin : g_moment
+        for (genvar part = 0; part < PARTS; part++) begin : g_part
+          logic signed [MOMENT_ACC_W-1:0] addend;
+
+          always_comb begin
+            unique case ({
+              s4_moment_select[ch][moment][1][slot], s4_moment_select[ch][moment][0][slot]
+            })
+              2'b11:   addend = MOMENT_ACC_W'(s4_moment_pair_r[ch][moment][part]);
+              2'b10:   addend = MOMENT_ACC_W'(s4_moment_single_r[1][ch][moment][part]);
+              2'b01:   addend = MOMENT_ACC_W'(s4_moment_single_r[0][ch][moment][part]);
+              default: addend = '0;
+            endcase
+          end
+
+          always_ff @(posedge i_clk) begin
+            if (i_clear) begin
+              moment_acc_r[slot][ch][moment][part] <= '0;
+            end else if (s4_moment_select[ch][moment][0][slot]
+                         || s4_moment_select[ch][moment][1][slot]) begin
+              moment_acc_r[slot][ch][moment][part] <= moment_acc_r[slot][ch][moment][part] + addend;
+            end
+          end
+
+          assign o_moment_acc[slot][ch][moment][part] = moment_acc_r[slot][ch][moment][part];
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -258,6 +355,14 @@ module prt_group_slots
     for (genvar weight = 0; weight < WEIGHTS; weight++) begin : g_weight
       a_select_copy :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_select[ch][weight] == s4_select[0][0]);
+    end
+
+    for (genvar moment = 0; moment < MOMENTS; moment++) begin : g_moment
+      a_select_copy :
+      assert property (
+        @(posedge i_clk) disable iff (!i_rst_n)
+        s4_moment_select[ch][moment] == s4_select[0][0]
+      );
     end
   end
 

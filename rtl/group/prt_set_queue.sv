@@ -35,9 +35,13 @@ module prt_set_queue
   // Word layout
   // ===========================================================================
 
-  // Only the channels of the build are stored, so W keeps 86 bits a slot
+  // Only the channels of the build are stored, so W keeps 306 bits a slot
+  // and M 1,098. Per channel the word holds W0, W1, C, B0 and B1.
   localparam int COEF_PAIR_W = $bits(coef_t);
-  localparam int WORD_W = 1 + TAP_DELAY_W + 2 * CHANNELS * COEF_PAIR_W;
+  localparam int MOMENT_PAIR_W = $bits(moment_t);
+  localparam int CHANNEL_W = 2 * COEF_PAIR_W + 3 * MOMENT_PAIR_W;
+  localparam int KEY_W = 1 + TAP_DELAY_W + BETA_W;
+  localparam int WORD_W = KEY_W + CHANNELS * CHANNEL_W;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int WORDS = DEPTH * TAPS;
@@ -50,9 +54,11 @@ module prt_set_queue
     wr_word = '0;
     wr_word[0] = i_wr_data.valid;
     wr_word[1+:TAP_DELAY_W] = i_wr_data.delay;
+    wr_word[1+TAP_DELAY_W+:BETA_W] = i_wr_data.beta_ref;
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      wr_word[1+TAP_DELAY_W+(2*ch)*COEF_PAIR_W+:COEF_PAIR_W]   = i_wr_data.w0[ch];
-      wr_word[1+TAP_DELAY_W+(2*ch+1)*COEF_PAIR_W+:COEF_PAIR_W] = i_wr_data.w1[ch];
+      wr_word[KEY_W+ch*CHANNEL_W+:CHANNEL_W] = {
+        i_wr_data.b1[ch], i_wr_data.b0[ch], i_wr_data.c[ch], i_wr_data.w1[ch], i_wr_data.w0[ch]
+      };
     end
   end
 
@@ -60,9 +66,10 @@ module prt_set_queue
     o_rd_data = '0;
     o_rd_data.valid = rd_word[0];
     o_rd_data.delay = rd_word[1+:TAP_DELAY_W];
+    o_rd_data.beta_ref = rd_word[1+TAP_DELAY_W+:BETA_W];
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      o_rd_data.w0[ch] = rd_word[1+TAP_DELAY_W+(2*ch)*COEF_PAIR_W+:COEF_PAIR_W];
-      o_rd_data.w1[ch] = rd_word[1+TAP_DELAY_W+(2*ch+1)*COEF_PAIR_W+:COEF_PAIR_W];
+      {o_rd_data.b1[ch], o_rd_data.b0[ch], o_rd_data.c[ch], o_rd_data.w1[ch], o_rd_data.w0[ch]} =
+          rd_word[KEY_W+ch*CHANNEL_W+:CHANNEL_W];
     end
   end
 

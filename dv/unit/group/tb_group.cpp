@@ -31,6 +31,10 @@ static const uint32_t DELAY_MAX = BUILD_M ? 2046 : 8190;
 static const int SLOTS = 32;
 static const int QUEUE_DEPTH = 8;
 static const int COEF_W = 18;
+static const int MOMENT_W = 32;
+static const int ALPHA_W = 30;
+static const int BETA_W = 28;
+static const int BIN_SHIFT_MAX = 16;
 static const int COUNT_MAX = 4095;
 static const uint64_t POWER_MAX = 0xFFFFFFFFull;
 static const int CNT_COEF_SAT = 17;
@@ -47,14 +51,16 @@ static const int64_t WATCHDOG_CLOCKS = 200000;
 // Port layout of the packed structs
 // =============================================================================
 
-// contrib_t, from bit 0: im[0..3], re[0..3], delay_frac, delay_int,
-// out_of_window, valid
-static const int CONTRIB_BITS = 180;
+// contrib_t, from bit 0: im[0..3], re[0..3], beta, alpha, delay_frac,
+// delay_int, out_of_window, valid
+static const int CONTRIB_BITS = 238;
 static const int CONTRIB_RE = 72;
-static const int CONTRIB_FRAC = 144;
-static const int CONTRIB_INT = 160;
-static const int CONTRIB_OOW = 178;
-static const int CONTRIB_VALID = 179;
+static const int CONTRIB_BETA = 144;
+static const int CONTRIB_ALPHA = 172;
+static const int CONTRIB_FRAC = 202;
+static const int CONTRIB_INT = 218;
+static const int CONTRIB_OOW = 236;
+static const int CONTRIB_VALID = 237;
 
 // set_header_t, from bit 0
 static const int HDR_SAT = 0;
@@ -64,10 +70,15 @@ static const int HDR_CONTRIB = 56;
 static const int HDR_INFO = 68;
 static const int INFO_BITS = 35;
 
-// slot_t, from bit 0: w0[0..3], w1[0..3], delay, valid
+// slot_t, from bit 0: w0[0..3], w1[0..3], c[0..3], b0[0..3], b1[0..3],
+// beta_ref, delay, valid
 static const int SLOT_W1 = 144;
-static const int SLOT_DELAY = 288;
-static const int SLOT_VALID = 301;
+static const int SLOT_C = 288;
+static const int SLOT_B0 = 544;
+static const int SLOT_B1 = 800;
+static const int SLOT_BETA = 1056;
+static const int SLOT_DELAY = 1084;
+static const int SLOT_VALID = 1097;
 
 template <typename W>
 static void put_bits(W& wide, int lsb, int width, uint64_t value) {
@@ -107,6 +118,8 @@ struct Contrib {
   bool out_of_window = false;
   uint32_t delay_int = 0;
   uint32_t delay_frac = 0;
+  int32_t alpha = 0;
+  int32_t beta = 0;
   std::array<int32_t, 4> re{};
   std::array<int32_t, 4> im{};
 };
@@ -125,13 +138,18 @@ struct Header {
   }
 };
 
+// Moment index: C, B0, B1; part: re, im
+using Moments = std::array<std::array<std::array<int32_t, 2>, 3>, 4>;
+
 struct SlotValue {
   bool valid = false;
   uint32_t delay = 0;
+  int32_t beta_ref = 0;
   std::array<int32_t, 4> w0_re{}, w0_im{}, w1_re{}, w1_im{};
+  Moments moment{};
   bool operator==(const SlotValue& o) const {
-    return valid == o.valid && delay == o.delay && w0_re == o.w0_re && w0_im == o.w0_im &&
-           w1_re == o.w1_re && w1_im == o.w1_im;
+    return valid == o.valid && delay == o.delay && beta_ref == o.beta_ref && w0_re == o.w0_re &&
+           w0_im == o.w0_im && w1_re == o.w1_re && w1_im == o.w1_im && moment == o.moment;
   }
 };
 
@@ -153,16 +171,25 @@ enum Cover {
   COV_HIT_AFTER_FULL,
   COV_DROP_FULL,
   COV_DROP_WINDOW,
+  COV_SAME_CLOCK_OTHER_BIN,
+  COV_PREV_CLOCK_OTHER_BIN,
+  COV_HELD_DELAY_OTHER_BIN,
+  COV_NEGATIVE_BIN_HIT,
+  COV_SHARED_BIN_OFFSETS,
+  COV_MOMENT_SATURATION,
   COV_COUNT
 };
 
 static const char* cover_name(int c) {
-  static const char* names[] = {"same-clock new slot", "same-clock old slot",
-                                "next clock l0->l0",   "next clock l0->l1",
-                                "next clock l1->l0",   "next clock l1->l1",
-                                "two clocks new slot", "back-to-back accumulate",
-                                "hit after full",      "drop full",
-                                "drop window"};
+  static const char* names[] = {"same-clock new slot",     "same-clock old slot",
+                                "next clock l0->l0",       "next clock l0->l1",
+                                "next clock l1->l0",       "next clock l1->l1",
+                                "two clocks new slot",     "back-to-back accumulate",
+                                "hit after full",          "drop full",
+                                "drop window",             "same clock, same delay, other bin",
+                                "next clock, same delay, other bin",
+                                "held delay, other bin",   "hit on a negative bin",
+                                "one bin, two offsets",    "moment saturation"};
   return names[c];
 }
 
@@ -185,15 +212,37 @@ static int32_t finish_coef(int64_t acc, uint32_t& saturations) {
   return int32_t(v);
 }
 
+static int32_t finish_moment(int64_t acc, uint32_t& saturations) {
+  const int64_t hi = (int64_t(1) << (MOMENT_W - 1)) - 1;
+  const int64_t lo = -(int64_t(1) << (MOMENT_W - 1));
+  if (acc > hi || acc < lo) {
+    ++saturations;
+    ++g_cover[COV_MOMENT_SATURATION];
+    return int32_t(acc > hi ? hi : lo);
+  }
+  return int32_t(acc);
+}
+
+// Reference rate and offset of a phase rate at bin shift s
+static int32_t beta_ref_of(int32_t beta, int shift) {
+  int s = std::min(shift, BIN_SHIFT_MAX);
+  return int32_t(uint32_t(beta) & ~((1u << s) - 1));
+}
+
+static int64_t beta_offset_of(int32_t beta, int shift) { return int64_t(beta) - beta_ref_of(beta, shift); }
+
 // Sequential allocation rule, one contribution at a time in arrival order
-static SetValue model_set(uint64_t info, const std::vector<ContribPair>& clocks) {
+static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPair>& clocks) {
   SetValue set;
   set.header.info = info;
   std::array<std::array<int64_t, 4>, SLOTS> a0re{}, a0im{}, a1re{}, a1im{};
+  std::array<std::array<std::array<std::array<int64_t, 2>, 3>, 4>, SLOTS> amom{};
   std::array<uint32_t, SLOTS> tag{};
+  std::array<int32_t, SLOTS> tag_beta{};
   std::array<int64_t, SLOTS> born{};
   std::array<int, SLOTS> born_lane{};
   std::array<int64_t, SLOTS> last_hit{};
+  std::array<int64_t, SLOTS> first_offset{};
   last_hit.fill(-10);
   int used = 0;
 
@@ -207,15 +256,28 @@ static SetValue model_set(uint64_t info, const std::vector<ContribPair>& clocks)
       int slot = -1;
       bool in_window = !c.out_of_window && c.delay_int <= DELAY_MAX;
       bool is_new = false;
+      int32_t key_beta = beta_ref_of(c.beta, shift);
+      int64_t offset = beta_offset_of(c.beta, shift);
       if (in_window) {
+        bool delay_held = false;
         for (int s = 0; s < used; ++s) {
-          if (tag[s] == c.delay_int) slot = s;
+          if (tag[s] == c.delay_int && tag_beta[s] == key_beta) slot = s;
+          if (tag[s] == c.delay_int && tag_beta[s] != key_beta) {
+            delay_held = true;
+            if (born[s] == int64_t(t) && born_lane[s] == 0 && lane == 1) {
+              ++g_cover[COV_SAME_CLOCK_OTHER_BIN];
+            }
+            if (born[s] == int64_t(t) - 1) ++g_cover[COV_PREV_CLOCK_OTHER_BIN];
+          }
         }
         if (slot < 0 && used < SLOTS) {
+          if (delay_held) ++g_cover[COV_HELD_DELAY_OTHER_BIN];
           slot = used++;
           tag[slot] = c.delay_int;
+          tag_beta[slot] = key_beta;
           born[slot] = int64_t(t);
           born_lane[slot] = lane;
+          first_offset[slot] = offset;
           is_new = true;
         } else if (slot >= 0) {
           if (used == SLOTS) ++g_cover[COV_HIT_AFTER_FULL];
@@ -227,6 +289,8 @@ static SetValue model_set(uint64_t info, const std::vector<ContribPair>& clocks)
           }
           if (born[slot] == int64_t(t) - 2) ++g_cover[COV_TWO_CLOCKS_NEW];
           if (last_hit[slot] == int64_t(t) - 1) ++g_cover[COV_BACK_TO_BACK_ACC];
+          if (key_beta < 0) ++g_cover[COV_NEGATIVE_BIN_HIT];
+          if (offset != first_offset[slot]) ++g_cover[COV_SHARED_BIN_OFFSETS];
         }
       }
       if (lane == 0) {
@@ -244,10 +308,16 @@ static SetValue model_set(uint64_t info, const std::vector<ContribPair>& clocks)
       int64_t w1 = c.delay_frac & 0xFFFF;
       int64_t w0 = 65536 - w1;
       for (int ch = 0; ch < CHANNELS; ++ch) {
-        a0re[slot][ch] += round_product(c.re[ch], w0);
-        a0im[slot][ch] += round_product(c.im[ch], w0);
-        a1re[slot][ch] += round_product(c.re[ch], w1);
-        a1im[slot][ch] += round_product(c.im[ch], w1);
+        const int64_t amp[2] = {c.re[ch], c.im[ch]};
+        for (int part = 0; part < 2; ++part) {
+          int64_t r0 = round_product(amp[part], w0);
+          int64_t r1 = round_product(amp[part], w1);
+          (part ? a0im : a0re)[slot][ch] += r0;
+          (part ? a1im : a1re)[slot][ch] += r1;
+          amom[slot][ch][0][part] += (int64_t(c.alpha) * amp[part] + (1 << 16)) >> 17;
+          amom[slot][ch][1][part] += (offset * r0 + (1 << 6)) >> 7;
+          amom[slot][ch][2][part] += (offset * r1 + (1 << 6)) >> 7;
+        }
       }
     }
   }
@@ -257,11 +327,17 @@ static SetValue model_set(uint64_t info, const std::vector<ContribPair>& clocks)
     SlotValue& v = set.slot[s];
     v.valid = true;
     v.delay = tag[s];
+    v.beta_ref = tag_beta[s];
     for (int ch = 0; ch < CHANNELS; ++ch) {
       v.w0_re[ch] = finish_coef(a0re[s][ch], saturations);
       v.w0_im[ch] = finish_coef(a0im[s][ch], saturations);
       v.w1_re[ch] = finish_coef(a1re[s][ch], saturations);
       v.w1_im[ch] = finish_coef(a1im[s][ch], saturations);
+      for (int m = 0; m < 3; ++m) {
+        for (int part = 0; part < 2; ++part) {
+          v.moment[ch][m][part] = finish_moment(amom[s][ch][m][part], saturations);
+        }
+      }
     }
   }
   set.header.coef_saturations = std::min<uint32_t>(saturations, COUNT_MAX);
@@ -276,6 +352,7 @@ struct Inputs {
   bool rst = false;
   bool compute = false;
   uint64_t info = 0;
+  int bin_shift = 0;
   ContribPair contrib{};
   bool set_end = false;
   bool flush = false;
@@ -300,6 +377,7 @@ struct PortModel {
   std::deque<SetValue> queue;
   bool collecting = false;
   uint64_t info = 0;
+  int bin_shift = 0;
   std::vector<ContribPair> clocks;
   bool job = false;
   int64_t job_end = 0;
@@ -343,6 +421,7 @@ struct PortModel {
     if (in.compute) {
       collecting = true;
       info = in.info;
+      bin_shift = in.bin_shift;
       clocks.clear();
       out.busy = true;
     }
@@ -352,7 +431,7 @@ struct PortModel {
       job_end = n;
       job_steps = 0;
       job_discard = false;
-      job_set = model_set(info, clocks);
+      job_set = model_set(info, bin_shift, clocks);
     }
 
     if (job && n == job_end + QUEUE_CHECK_OFFSET && held >= QUEUE_DEPTH) job_discard = true;
@@ -417,6 +496,8 @@ struct Bench {
       put_bits(d->i_contrib, base + 18 * ch, 18, uint64_t(uint32_t(c.im[ch])) & 0x3FFFF);
       put_bits(d->i_contrib, base + CONTRIB_RE + 18 * ch, 18, uint64_t(uint32_t(c.re[ch])) & 0x3FFFF);
     }
+    put_bits(d->i_contrib, base + CONTRIB_BETA, BETA_W, uint64_t(uint32_t(c.beta)));
+    put_bits(d->i_contrib, base + CONTRIB_ALPHA, ALPHA_W, uint64_t(uint32_t(c.alpha)));
     put_bits(d->i_contrib, base + CONTRIB_FRAC, 16, c.delay_frac);
     put_bits(d->i_contrib, base + CONTRIB_INT, 18, c.delay_int);
     put_bits(d->i_contrib, base + CONTRIB_OOW, 1, c.out_of_window);
@@ -443,6 +524,16 @@ struct Bench {
       v.w1_re[ch] = int32_t(sign_extend(get_bits(w, SLOT_W1 + 36 * ch, 18), 18));
       v.w1_im[ch] = int32_t(sign_extend(get_bits(w, SLOT_W1 + 36 * ch + 18, 18), 18));
     }
+    for (int ch = 0; ch < 4; ++ch) {
+      const int base[3] = {SLOT_C, SLOT_B0, SLOT_B1};
+      for (int m = 0; m < 3; ++m) {
+        for (int part = 0; part < 2; ++part) {
+          v.moment[ch][m][part] =
+              int32_t(get_bits(w, base[m] + 2 * MOMENT_W * ch + MOMENT_W * part, MOMENT_W));
+        }
+      }
+    }
+    v.beta_ref = int32_t(sign_extend(get_bits(w, SLOT_BETA, BETA_W), BETA_W));
     v.delay = uint32_t(get_bits(w, SLOT_DELAY, 13));
     v.valid = get_bits(w, SLOT_VALID, 1) != 0;
     return v;
@@ -457,10 +548,13 @@ struct Bench {
   }
 
   static std::string show(const SlotValue& s) {
-    char text[256];
-    std::snprintf(text, sizeof text, "{valid %d delay %u w0 (%d,%d) w1 (%d,%d)%s}", s.valid, s.delay,
-                  s.w0_re[0], s.w0_im[0], s.w1_re[0], s.w1_im[0],
-                  CHANNELS > 1 ? " ..." : "");
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "{valid %d delay %u beta_ref %d w0 (%d,%d) w1 (%d,%d) c (%d,%d) b0 (%d,%d) "
+                  "b1 (%d,%d)%s}",
+                  s.valid, s.delay, s.beta_ref, s.w0_re[0], s.w0_im[0], s.w1_re[0], s.w1_im[0],
+                  s.moment[0][0][0], s.moment[0][0][1], s.moment[0][1][0], s.moment[0][1][1],
+                  s.moment[0][2][0], s.moment[0][2][1], CHANNELS > 1 ? " ..." : "");
     return text;
   }
 
@@ -490,7 +584,8 @@ struct Bench {
         std::string detail = "o_setq_rd_data expected " + show(e.rd_data) + " seen " + show(s);
         for (int ch = 1; ch < 4; ++ch) {
           if (s.w0_re[ch] != e.rd_data.w0_re[ch] || s.w0_im[ch] != e.rd_data.w0_im[ch] ||
-              s.w1_re[ch] != e.rd_data.w1_re[ch] || s.w1_im[ch] != e.rd_data.w1_im[ch]) {
+              s.w1_re[ch] != e.rd_data.w1_re[ch] || s.w1_im[ch] != e.rd_data.w1_im[ch] ||
+              s.moment[ch] != e.rd_data.moment[ch]) {
             detail += " (channel " + std::to_string(ch) + " differs)";
             break;
           }
@@ -503,6 +598,7 @@ struct Bench {
   void step(const Inputs& in) {
     dut->i_rst_n = !in.rst;
     dut->i_compute = (uint64_t(in.compute) << INFO_BITS) | (in.info & ((1ull << INFO_BITS) - 1));
+    dut->i_rate_bin_shift = in.compute ? in.bin_shift : int(rng() % (BIN_SHIFT_MAX + 1));
     for (int lane = 0; lane < 2; ++lane) drive_contrib(dut.get(), lane, in.contrib[lane]);
     dut->i_set_end = in.set_end;
     dut->i_flush = in.flush;
@@ -529,6 +625,7 @@ struct Bench {
 
 struct SetPlan {
   uint64_t info = 0;
+  int bin_shift = 0;
   std::vector<ContribPair> clocks;
   int gap_before = 1;
 };
@@ -553,6 +650,8 @@ static Contrib junk(std::mt19937_64& rng) {
   c.out_of_window = rng() & 1;
   c.delay_int = uint32_t(rng() & 0x3FFFF);
   c.delay_frac = uint32_t(rng() & 0xFFFF);
+  c.alpha = int32_t(sign_extend(rng(), ALPHA_W));
+  c.beta = int32_t(sign_extend(rng(), BETA_W));
   for (int ch = 0; ch < 4; ++ch) {
     c.re[ch] = int32_t(sign_extend(rng(), 18));
     c.im[ch] = int32_t(sign_extend(rng(), 18));
@@ -565,6 +664,8 @@ static Contrib make(std::mt19937_64& rng, uint32_t delay, int32_t amplitude_bits
   c.valid = true;
   c.out_of_window = false;
   c.delay_int = delay;
+  c.alpha = 0;
+  c.beta = 0;
   for (int ch = 0; ch < 4; ++ch) {
     c.re[ch] = int32_t(sign_extend(rng(), amplitude_bits));
     c.im[ch] = int32_t(sign_extend(rng(), amplitude_bits));
@@ -575,6 +676,18 @@ static Contrib make(std::mt19937_64& rng, uint32_t delay, int32_t amplitude_bits
     }
   }
   return c;
+}
+
+static Contrib make_rated(std::mt19937_64& rng, uint32_t delay, int32_t beta, int32_t alpha,
+                          int32_t amplitude_bits = 18) {
+  Contrib c = make(rng, delay, amplitude_bits);
+  c.beta = beta;
+  c.alpha = alpha;
+  return c;
+}
+
+static int32_t random_alpha(std::mt19937_64& rng) {
+  return int32_t(sign_extend(rng(), 1 + int(rng() % ALPHA_W)));
 }
 
 static uint64_t random_info(std::mt19937_64& rng) { return rng() & ((1ull << INFO_BITS) - 1); }
@@ -629,6 +742,7 @@ static int run_scenario(Bench& b, const Scenario& sc) {
       if (gap >= sc.sets[next_set].gap_before) {
         in.compute = true;
         in.info = sc.sets[next_set].info;
+        in.bin_shift = sc.sets[next_set].bin_shift;
         issuing = true;
         clock_index = 0;
         compute_sent = true;
@@ -741,7 +855,7 @@ static void case_distinct33(Bench& b) {
   list.push_back(make(b.rng, 100 + 7 * 5));
   list.push_back(make(b.rng, 5000 % (DELAY_MAX + 1)));
   plan.clocks = pairs_from(list, b.rng);
-  SetValue expect = model_set(plan.info, plan.clocks);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
   sc.sets.push_back(plan);
   int errors = run_scenario(b, sc);
   char note[128];
@@ -862,7 +976,7 @@ static void case_saturation(Bench& b) {
   }
   list.push_back(single);
   plan.clocks = pairs_from(list, b.rng);
-  SetValue expect = model_set(plan.info, plan.clocks);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
   sc.sets.push_back(plan);
   int errors = run_scenario(b, sc);
   if (expect.header.coef_saturations == 0) ++errors;
@@ -1009,6 +1123,134 @@ static void case_full_pulse(Bench& b) {
   report("full_pulse_2048", run_scenario(b, sc));
 }
 
+// Equal delays in one rate bin and in neighbouring bins, in one clock and
+// the next, in both lane orders, with negative rates on the bin edges
+static void case_bins_same_and_next(Bench& b, int shift) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  plan.bin_shift = shift;
+  const int32_t width = int32_t(1) << std::min(shift, BIN_SHIFT_MAX);
+  const int32_t inside = (width > 1) ? 1 : 0;
+  const int32_t base = int32_t(sign_extend(b.rng(), 20)) & ~(width - 1);
+  const int32_t top = (int32_t(1) << (BETA_W - 1)) - 1;
+  auto rated = [&](uint32_t delay, int32_t beta) {
+    return make_rated(b.rng, delay, beta, random_alpha(b.rng));
+  };
+  plan.clocks.push_back({rated(10, base), rated(10, base + inside)});
+  plan.clocks.push_back({rated(10, base + width), rated(10, base)});
+  plan.clocks.push_back({rated(10, base + width + inside), rated(10, base + 2 * width)});
+  plan.clocks.push_back({rated(10, base + 2 * width), rated(11, base)});
+  plan.clocks.push_back({rated(11, base + width), rated(11, base + inside)});
+  plan.clocks.push_back({rated(12, -1), rated(12, -width)});
+  plan.clocks.push_back({rated(12, -width - 1), rated(12, 0)});
+  plan.clocks.push_back({rated(12, width - 1), rated(12, -1)});
+  plan.clocks.push_back({rated(13, -top - 1), rated(13, top)});
+  plan.clocks.push_back({rated(13, top - inside), rated(13, -top - 1 + inside)});
+  plan.clocks.push_back({junk(b.rng), rated(12, -2 * width)});
+  plan.clocks.push_back({rated(12, -width - inside), junk(b.rng)});
+  sc.sets.push_back(plan);
+  report("rate_bins_same_and_next_s" + std::to_string(shift), run_scenario(b, sc));
+}
+
+// 33 distinct keys on one delay, the last one dropped
+static void case_distinct33_keys(Bench& b, int shift) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  plan.bin_shift = shift;
+  const int32_t width = int32_t(1) << shift;
+  std::vector<Contrib> list;
+  for (int k = -16; k <= 16; ++k) {
+    int32_t offset = int32_t(b.rng() % uint64_t(width));
+    list.push_back(make_rated(b.rng, 77, k * width + offset, random_alpha(b.rng)));
+  }
+  // Late contributions: one on a held key, one on a new key
+  list.push_back(make_rated(b.rng, 77, 3 * width + width - 1, random_alpha(b.rng)));
+  list.push_back(make_rated(b.rng, 77, 40 * width, random_alpha(b.rng)));
+  plan.clocks = pairs_from(list, b.rng);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
+  sc.sets.push_back(plan);
+  int errors = run_scenario(b, sc);
+  if (expect.header.dropped != 2) ++errors;
+  report("distinct_33_keys_s" + std::to_string(shift), errors,
+         "dropped " + std::to_string(expect.header.dropped));
+}
+
+// Full-scale amplitudes at the largest rates and offsets into one slot
+static void case_moment_saturation(Bench& b) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  plan.bin_shift = BIN_SHIFT_MAX;
+  const int32_t alpha_max = (int32_t(1) << (ALPHA_W - 1)) - 1;
+  const int32_t full_pos = (1 << 17) - 1;
+  const int32_t full_neg = -(1 << 17);
+  std::vector<Contrib> list;
+  for (int i = 0; i < 5; ++i) {
+    for (int sign = 0; sign < 2; ++sign) {
+      Contrib c = make_rated(b.rng, 50 + sign, 0xFFFF, sign ? -alpha_max - 1 : alpha_max);
+      c.delay_frac = (i & 1) ? 0xFFFF : 0;
+      for (int ch = 0; ch < 4; ++ch) {
+        c.re[ch] = full_pos;
+        c.im[ch] = full_neg;
+      }
+      list.push_back(c);
+    }
+  }
+  // One such contribution alone stays within the moment range
+  Contrib single = make_rated(b.rng, 52, 0x1FFFF, alpha_max);
+  for (int ch = 0; ch < 4; ++ch) {
+    single.re[ch] = full_neg;
+    single.im[ch] = full_pos;
+  }
+  list.push_back(single);
+  plan.clocks = pairs_from(list, b.rng);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
+  sc.sets.push_back(plan);
+  int errors = run_scenario(b, sc);
+  if (expect.header.coef_saturations == 0) ++errors;
+  report("moment_saturation", errors,
+         "saturations " + std::to_string(expect.header.coef_saturations));
+}
+
+// Random sets from small key pools with random bin shifts and rates
+static void case_random_rates(Bench& b, int sets, int alphabet, const std::string& name) {
+  Scenario sc;
+  sc.reader = Reader::Random;
+  sc.read_percent = 25;
+  sc.pop_percent = 5;
+  for (int s = 0; s < sets; ++s) {
+    SetPlan plan;
+    plan.info = random_info(b.rng);
+    plan.gap_before = int(b.rng() % 4);
+    const int shifts[] = {0, 0, 1, 3, 8, 14, 16, 16};
+    plan.bin_shift = shifts[b.rng() % 8];
+    const int32_t width = int32_t(1) << plan.bin_shift;
+    std::vector<uint32_t> delays;
+    std::vector<int32_t> bins;
+    for (int i = 0; i < alphabet; ++i) delays.push_back(uint32_t(b.rng() % (DELAY_MAX + 1)));
+    for (int i = 0; i < 4; ++i) bins.push_back(int32_t(sign_extend(b.rng(), 6)) * width);
+    int count = 40 + int(b.rng() % 300);
+    std::vector<Contrib> list;
+    for (int i = 0; i < count; ++i) {
+      uint32_t d = delays[b.rng() % delays.size()];
+      int32_t beta = bins[b.rng() % bins.size()] + int32_t(b.rng() % uint64_t(width));
+      if (b.rng() % 8 == 0) beta = int32_t(sign_extend(b.rng(), BETA_W));
+      // Bias toward repeats of the last keys for forwarding
+      if (!list.empty() && b.rng() % 3 == 0) {
+        const Contrib& prev = list[list.size() - 1 - (b.rng() % std::min<size_t>(list.size(), 3))];
+        d = prev.delay_int;
+        if (b.rng() & 1) beta = prev.beta;
+      }
+      list.push_back(make_rated(b.rng, d, beta, random_alpha(b.rng), 14 + int(b.rng() % 5)));
+    }
+    plan.clocks = pairs_from(list, b.rng, 15);
+    sc.sets.push_back(plan);
+  }
+  report(name, run_scenario(b, sc));
+}
+
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
@@ -1035,6 +1277,15 @@ int main(int argc, char** argv) {
   case_reset_mid_set(b);
   case_reset_mid_write(b);
   case_full_pulse(b);
+  case_bins_same_and_next(b, 0);
+  case_bins_same_and_next(b, 1);
+  case_bins_same_and_next(b, 4);
+  case_bins_same_and_next(b, BIN_SHIFT_MAX);
+  case_distinct33_keys(b, 0);
+  case_distinct33_keys(b, BIN_SHIFT_MAX);
+  case_moment_saturation(b);
+  case_random_rates(b, 80, 3, "random_rates_dense");
+  case_random_rates(b, 60, 20, "random_rates_overflow");
 
   int missing = 0;
   for (int c = 0; c < COV_COUNT; ++c) {

@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Expected values follow the grouper specification, sections 3.3 (slot
-// order), 3.4 and 3.5 (weights and rounding) and 3.7 (flush wins over a pop).
+// order), 3.4 and 3.5 (weights and rounding), 3.7 (flush wins over a pop)
+// and 3.8 (rate bins and moments).
 
 module tb_group_cov
   import prt_pkg::*;
@@ -25,6 +26,7 @@ module tb_group_cov
   always #1 clk = ~clk;
 
   pulse_cmd_t compute = '0;
+  logic [BIN_SHIFT_W-1:0] bin_shift = '0;
   contrib_t [1:0] contrib = '0;
   logic set_end = 1'b0;
   logic flush = 1'b0;
@@ -45,7 +47,8 @@ module tb_group_cov
   ) u_group (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_compute     (compute),
+      .i_compute       (compute),
+      .i_rate_bin_shift(bin_shift),
       .i_contrib     (contrib),
       .i_set_end     (set_end),
       .i_flush       (flush),
@@ -93,6 +96,19 @@ module tb_group_cov
     if (value > 131071) return 131071;
     if (value < -131072) return -131072;
     return value;
+  endfunction
+
+  function automatic longint floor_shift(longint value, int shift);
+    longint divisor = longint'(1) << shift;
+    return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
+  endfunction
+
+  function automatic longint rate_term(longint alpha, longint amplitude);
+    return floor_shift(alpha * amplitude + 65536, 17);
+  endfunction
+
+  function automatic longint offset_term(longint offset, longint product);
+    return floor_shift(offset * product + 64, 7);
   endfunction
 
   // ===========================================================================
@@ -143,6 +159,14 @@ module tb_group_cov
   // ===========================================================================
   // Cases
   // ===========================================================================
+
+  function automatic contrib_t rated(int delay, int fraction, int re, int im, int beta,
+                                     int alpha);
+    contrib_t value = contribution(delay, fraction, re, im);
+    value.beta  = BETA_W'(beta);
+    value.alpha = ALPHA_W'(alpha);
+    return value;
+  endfunction
 
   initial begin
     bit done;
@@ -253,6 +277,59 @@ module tb_group_cov
     flush = 1'b0;
     setq_pop = 1'b0;
     check(setq_count == 4'd0 && !setq_valid, "flush empties the queue and wins over the pop");
+
+    // Rate bins of 16 LSB: rates -3 and -14 share the bin at -16, rate 2 takes
+    // its own slot on the same delay
+    compute = command(7);
+    bin_shift = BIN_SHIFT_W'(4);
+    @(negedge clk);
+    compute = '0;
+    bin_shift = BIN_SHIFT_W'(9);
+    contrib[0] = rated(300, 16384, 40000, -50000, -3, 1 << 27);
+    contrib[1] = rated(300, 49152, -60000, 70000, -14, -(1 << 25));
+    @(negedge clk);
+    contrib[0] = rated(300, 0, 1000, 2000, 2, 77);
+    contrib[1] = '0;
+    @(negedge clk);
+    contrib = '0;
+    set_end = 1'b1;
+    @(negedge clk);
+    set_end = 1'b0;
+    wait_done(done);
+    check(done, "rated set written");
+    check(set_header.coef_saturations == 12'd0, "rated set has no saturation");
+
+    read_slot(0, slot);
+    check(slot.valid && slot.delay == TAP_DELAY_W'(300) && slot.beta_ref == -BETA_W'(16), $sformatf(
+          "slot 0 holds delay 300 at rate -16, seen %0d at %0d", slot.delay, slot.beta_ref));
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      automatic longint re_a = 40000 + channel;
+      automatic longint re_b = -60000 + channel;
+      automatic longint im_b = 70000 - channel;
+      automatic longint c_re = rate_term(1 << 27, re_a) + rate_term(-(1 << 25), re_b);
+      automatic longint b0_re = offset_term(13, weight_product(re_a, 49152))
+                                + offset_term(2, weight_product(re_b, 16384));
+      automatic longint b1_im = offset_term(13, weight_product(-50000 - channel, 16384))
+                                + offset_term(2, weight_product(im_b, 49152));
+      check(longint'(slot.c[channel].re) == c_re && longint'(slot.b0[channel].re) == b0_re
+              && longint'(slot.b1[channel].im) == b1_im, $sformatf(
+            "slot 0 channel %0d: expected C re %0d B0 re %0d B1 im %0d, seen %0d %0d %0d",
+            channel, c_re, b0_re, b1_im, slot.c[channel].re, slot.b0[channel].re,
+            slot.b1[channel].im));
+    end
+
+    read_slot(1, slot);
+    check(slot.valid && slot.delay == TAP_DELAY_W'(300) && slot.beta_ref == BETA_W'(0),
+          "slot 1 holds delay 300 at rate 0");
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      automatic longint b0_re = offset_term(2, weight_product(1000 + channel, 65536));
+      check(longint'(slot.c[channel].im) == rate_term(77, 2000 - channel)
+              && longint'(slot.b0[channel].re) == b0_re && slot.b1[channel] == '0,
+            $sformatf("slot 1 channel %0d: C im %0d B0 re %0d, B1 zero at fraction 0",
+                      channel, slot.c[channel].im, slot.b0[channel].re));
+    end
+    read_slot(2, slot);
+    check(slot == '0, "slot 2 untaken and zero");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

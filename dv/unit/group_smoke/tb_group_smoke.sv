@@ -21,6 +21,7 @@ module tb_group_smoke;
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
   pulse_cmd_t             compute;
+  logic [BIN_SHIFT_W-1:0] bin_shift;
   contrib_t [1:0]         contrib;
   logic                   set_end;
   logic                   flush;
@@ -44,6 +45,7 @@ module tb_group_smoke;
     .i_clk          (clk),
     .i_rst_n        (rst_n),
     .i_compute      (compute),
+    .i_rate_bin_shift (bin_shift),
     .i_contrib      (contrib),
     .i_set_end      (set_end),
     .i_flush        (flush),
@@ -97,33 +99,53 @@ module tb_group_smoke;
     return COEF_W'(value);
   endfunction
 
-  function automatic set_t model_set(pulse_info_t info, beat_t beats[$]);
+  function automatic logic [MOMENT_W-1:0] clamp_moment(longint value, ref int saturations);
+    if (value > 64'sh7FFF_FFFF) begin
+      saturations++;
+      return MOMENT_W'(64'sh7FFF_FFFF);
+    end
+    if (value < -64'sh8000_0000) begin
+      saturations++;
+      return MOMENT_W'(-64'sh8000_0000);
+    end
+    return MOMENT_W'(value);
+  endfunction
+
+  function automatic set_t model_set(pulse_info_t info, int shift, beat_t beats[$]);
     set_t   result;
     int     used = 0;
     int     tags[TAPS];
+    longint tag_betas[TAPS];
     longint acc[TAPS][MAX_CHANNELS][2][2];
+    longint moments[TAPS][MAX_CHANNELS][3][2];
     int     contributions = 0;
     int     dropped = 0;
     longint power = 0;
     int     saturations = 0;
 
     foreach (acc[s, c, w, p]) acc[s][c][w][p] = 0;
+    foreach (moments[s, c, m, p]) moments[s][c][m][p] = 0;
 
     foreach (beats[b]) begin
       for (int lane = 0; lane < 2; lane++) begin
         contrib_t x = beats[b][lane];
         int slot = -1;
+        longint beta = longint'($signed(x.beta));
+        longint bin_width = longint'(1) << shift;
+        longint beta_ref = (beta >>> shift) * bin_width;
+        longint offset = beta - beta_ref;
 
         if (!x.valid) continue;
         contributions++;
 
         if (!x.out_of_window && (int'(x.delay_int) <= DMAX)) begin
           for (int s = 0; s < used; s++) begin
-            if (tags[s] == int'(x.delay_int)) slot = s;
+            if (tags[s] == int'(x.delay_int) && tag_betas[s] == beta_ref) slot = s;
           end
           if (slot < 0 && used < TAPS) begin
             slot = used;
             tags[used] = int'(x.delay_int);
+            tag_betas[used] = beta_ref;
             used++;
           end
         end
@@ -141,8 +163,13 @@ module tb_group_smoke;
             a[0] = longint'($signed(x.re[c]));
             a[1] = longint'($signed(x.im[c]));
             for (int p = 0; p < 2; p++) begin
-              acc[slot][c][0][p] += round_shift(a[p] * (65536 - f), 12);
-              acc[slot][c][1][p] += round_shift(a[p] * f, 12);
+              longint r0 = round_shift(a[p] * (65536 - f), 12);
+              longint r1 = round_shift(a[p] * f, 12);
+              acc[slot][c][0][p] += r0;
+              acc[slot][c][1][p] += r1;
+              moments[slot][c][0][p] += round_shift(longint'($signed(x.alpha)) * a[p], 17);
+              moments[slot][c][1][p] += round_shift(offset * r0, 7);
+              moments[slot][c][2][p] += round_shift(offset * r1, 7);
             end
           end
         end
@@ -154,11 +181,18 @@ module tb_group_smoke;
       if (s < used) begin
         result.slots[s].valid = 1'b1;
         result.slots[s].delay = TAP_DELAY_W'(tags[s]);
+        result.slots[s].beta_ref = BETA_W'(tag_betas[s]);
         for (int c = 0; c < CHANNELS; c++) begin
           result.slots[s].w0[c].re = clamp_coef(round_shift(acc[s][c][0][0], 4), saturations);
           result.slots[s].w0[c].im = clamp_coef(round_shift(acc[s][c][0][1], 4), saturations);
           result.slots[s].w1[c].re = clamp_coef(round_shift(acc[s][c][1][0], 4), saturations);
           result.slots[s].w1[c].im = clamp_coef(round_shift(acc[s][c][1][1], 4), saturations);
+          result.slots[s].c[c].re = clamp_moment(moments[s][c][0][0], saturations);
+          result.slots[s].c[c].im = clamp_moment(moments[s][c][0][1], saturations);
+          result.slots[s].b0[c].re = clamp_moment(moments[s][c][1][0], saturations);
+          result.slots[s].b0[c].im = clamp_moment(moments[s][c][1][1], saturations);
+          result.slots[s].b1[c].re = clamp_moment(moments[s][c][2][0], saturations);
+          result.slots[s].b1[c].im = clamp_moment(moments[s][c][2][1], saturations);
         end
       end
     end
@@ -200,7 +234,15 @@ module tb_group_smoke;
     return x;
   endfunction
 
-  function automatic contrib_t random_contrib(int delay_pool[$], bit full_scale);
+  function automatic contrib_t make_rated(int delay, int frac, int amplitude, int beta, int alpha);
+    contrib_t x = make_contrib(delay, frac, amplitude);
+    x.beta  = BETA_W'(beta);
+    x.alpha = ALPHA_W'(alpha);
+    return x;
+  endfunction
+
+  function automatic contrib_t random_contrib(int delay_pool[$], bit full_scale,
+                                             int beta_pool[$] = {}, int shift = 0);
     contrib_t x = '0;
     x.valid = ($urandom_range(0, 9) != 0);
     x.out_of_window = ($urandom_range(0, 40) == 0);
@@ -210,6 +252,11 @@ module tb_group_smoke;
       default: x.delay_int = DELAY_INT_W'(delay_pool[$urandom_range(0, delay_pool.size() - 1)]);
     endcase
     x.delay_frac = DELAY_FRAC_W'($urandom);
+    if (beta_pool.size() > 0) begin
+      x.beta = BETA_W'(beta_pool[$urandom_range(0, beta_pool.size() - 1)]
+                       + $urandom_range(0, (1 << shift) - 1));
+      x.alpha = ALPHA_W'($urandom);
+    end
     for (int c = 0; c < MAX_CHANNELS; c++) begin
       if (full_scale) begin
         x.re[c] = $urandom_range(0, 1) ? CONTRIB_W'(-131072) : CONTRIB_W'(131071);
@@ -231,7 +278,7 @@ module tb_group_smoke;
 
   // Drives one set and checks its report, with optional reads of the oldest
   // set from the taps side while it is written.
-  task automatic run_set(beat_t beats[$], string name, bit at_once = 1'b0);
+  task automatic run_set(beat_t beats[$], string name, bit at_once = 1'b0, int shift = 0);
     pulse_info_t info;
     set_t        model;
     int unsigned end_clock;
@@ -245,13 +292,15 @@ module tb_group_smoke;
     info.cpi_first = (pulse_number % 3 == 0);
     info.bank = pulse_number[0];
     pulse_number++;
-    model = model_set(info, beats);
+    model = model_set(info, shift, beats);
 
     if (!at_once) @(negedge clk);
     compute.valid = 1'b1;
     compute.info = info;
+    bin_shift = BIN_SHIFT_W'(shift);
     @(negedge clk);
     compute = '0;
+    bin_shift = BIN_SHIFT_W'($urandom_range(0, BIN_SHIFT_MAX));
     check(busy, {name, ": busy after compute"});
 
     foreach (beats[b]) begin
@@ -336,6 +385,7 @@ module tb_group_smoke;
 
     void'($urandom(SEED));
     compute = '0;
+    bin_shift = '0;
     contrib = '0;
     set_end = 1'b0;
     flush = 1'b0;
@@ -421,6 +471,78 @@ module tb_group_smoke;
     beats.delete();
     run_set(beats, "empty");
     drain_all("empty");
+
+    // Equal delays in one rate bin and in other bins, in one clock and the
+    // next, both lane orders, negative rates on the bin edges
+    for (int shift = 0; shift <= BIN_SHIFT_MAX; shift += 4) begin
+      automatic int width = 1 << shift;
+      automatic int nudge = (width > 1) ? 1 : 0;
+      beats.delete();
+      beat[0] = make_rated(60, 100, 3000, 5 * width, 1 << 20);
+      beat[1] = make_rated(60, 200, -4000, 5 * width + nudge, -(1 << 24));
+      beats.push_back(beat);
+      beat[0] = make_rated(60, 300, 5000, 6 * width, 12345);
+      beat[1] = make_rated(60, 400, 6000, 5 * width, -777);
+      beats.push_back(beat);
+      beat[0] = make_rated(60, 500, 7000, 6 * width + nudge, 1 << 28);
+      beat[1] = make_rated(61, 600, 8000, -1, -(1 << 29));
+      beats.push_back(beat);
+      beat[0] = make_rated(61, 700, -9000, -width, (1 << 29) - 1);
+      beat[1] = make_rated(61, 800, 1000, -width - 1, 5);
+      beats.push_back(beat);
+      beat[0] = make_rated(61, 900, 2000, width - 1, -5);
+      beat[1] = make_rated(61, 1000, 3000, 0, 99);
+      beats.push_back(beat);
+      beat[0] = make_rated(62, 1100, 131071, -(1 << 27), 1 << 29);
+      beat[1] = make_rated(62, 1200, -131072, (1 << 27) - 1, 1 << 29);
+      beats.push_back(beat);
+      run_set(beats, $sformatf("rate bins s%0d", shift), 1'b0, shift);
+      drain_all($sformatf("rate bins s%0d", shift));
+    end
+
+    // 33 distinct keys on one delay at shifts 0 and 16
+    for (int shift = 0; shift <= BIN_SHIFT_MAX; shift += BIN_SHIFT_MAX) begin
+      beats.delete();
+      for (int k = 0; k < 34; k += 2) begin
+        beat[0] = make_rated(90, 10 * k, 1000 + k, (k - 16) << shift, k << 20);
+        beat[1] = make_rated(90, 10 * k + 1, 2000 + k, ((k - 15) << shift) + 1, -k << 20);
+        beats.push_back(beat);
+      end
+      run_set(beats, $sformatf("distinct33 keys s%0d", shift), 1'b0, shift);
+      drain_all($sformatf("distinct33 keys s%0d", shift));
+    end
+
+    // Moments saturate
+    beats.delete();
+    for (int k = 0; k < 4; k++) begin
+      beat[0] = make_rated(8, 0, 131071 - 51, 65535, (1 << 29) - 1);
+      beat[1] = make_rated(8, 65535, -131072 + 51, 65535, -(1 << 29));
+      beats.push_back(beat);
+    end
+    run_set(beats, "moment saturation", 1'b0, BIN_SHIFT_MAX);
+    drain_all("moment saturation");
+
+    // Random sets with rates, with reads of the oldest set during the writes
+    read_noise = 1'b1;
+    for (int set = 0; set < 12; set++) begin
+      automatic int shift = $urandom_range(0, BIN_SHIFT_MAX);
+      automatic int betas[$];
+      pool.delete();
+      for (int k = 0; k < $urandom_range(1, 12); k++) pool.push_back($urandom_range(0, DMAX));
+      for (int k = 0; k < 3; k++) betas.push_back($signed($urandom_range(0, 15)) - 8 << shift);
+      beats.delete();
+      for (int b = 0; b < $urandom_range(0, 200); b++) begin
+        beat[0] = random_contrib(pool, set % 5 == 4, betas, shift);
+        beat[1] = random_contrib(pool, set % 5 == 4, betas, shift);
+        beats.push_back(beat);
+      end
+      run_set(beats, $sformatf("random rates %0d", set), 1'b0, shift);
+      if (expected_q.size() == 7 || set % 5 == 2) begin
+        while (expected_q.size() > 1) drain_one($sformatf("random rates %0d", set));
+      end
+    end
+    drain_all("random rates");
+    read_noise = 1'b0;
 
     // Random sets, with reads of the oldest set during the writes
     read_noise = 1'b1;
