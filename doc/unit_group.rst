@@ -15,14 +15,18 @@ Contributions whose integer delays are equal share one slot, and their
 interpolation weights are accumulated separately, as in "A Resource-Efficient
 Streaming FPGA Radar Channel Emulator for Real-Time HIL Testing of SAR/GMTI
 Systems", section 5.2. A slot holds the tap delay d and the weights W0 (for
-x[n−d]) and W1 (for x[n−d−1]) per channel.
+x[n−d]) and W1 (for x[n−d−1]) per channel. For intra-pulse Doppler a slot is
+keyed on the delay and a phase rate bin, and it also holds the reference rate
+β_ref of its bin and the delay and phase moments C, B0 and B1 per channel
+(3.8).
 
 The unit takes two contributions per clock without backpressure. A five-stage
-pipeline compares both delays with the 32 slot tags, allocates slots in
-arrival order, forms the weight products and adds them into one accumulator
-per slot, weight, channel and component. When the set ends, the accumulators
-are rounded and saturated slot by slot and written into the set queue, which
-holds ``SET_QUEUE_DEPTH`` (8) sets in one single-port RAM of 256 words.
+pipeline compares both keys with the 32 slot keys, allocates slots in
+arrival order, forms the weight and moment products and adds them into one
+accumulator per slot, term, channel and component. When the set ends, the
+accumulators are rounded and saturated slot by slot and written into the set
+queue, which holds ``SET_QUEUE_DEPTH`` (8) sets in one single-port RAM of 256
+words.
 
 The unit is made of four modules.
 
@@ -31,8 +35,9 @@ Module                    Contents
 ========================  ======================================================
 ``prt_group``             Set control, input register, header counts, set write
                           with rounding and saturation
-``prt_group_match``       Tag compare, slot allocation, forwarding
-``prt_group_slots``       Weight products, slot accumulators, dropped power
+``prt_group_match``       Key compare, slot allocation, forwarding
+``prt_group_slots``       Weight and moment products, slot accumulators,
+                          dropped power
 ``prt_set_queue``         Queue RAM, headers, pointers, read and pop
 ========================  ======================================================
 
@@ -205,7 +210,14 @@ discarded set, the clock in which ``o_busy`` falls). All other bits of
 -------------
 
 The queue holds up to 8 sets. Each set is 32 words of ``slot_t`` in the RAM,
-at word 32·q + slot for queue position q, with its header in flops.
+at word 32·q + slot for queue position q, with its header in flops. A RAM
+word holds ``valid``, ``delay`` and ``beta_ref``, followed per channel of the
+build by W0, W1, C, B0 and B1, so it is 306 bits wide in W and 1,098 bits in
+M. The fields of channels 1 to 3 are not stored in W and read as zero.
+
+The RAM wrapper tiles the 256 words in columns of ``fakeram7_256x256``
+macros, two in W (512 bits) and five in M (1,280 bits). Release 1.0 used one
+and two.
 
 The read side serves ``prt_taps``. ``o_setq_valid`` and ``o_setq_header``
 show the oldest set whenever ``o_setq_count`` is nonzero. A clock with
@@ -297,7 +309,8 @@ Last slot written to the RAM        e + 38
 
 Every clock from e + 5 to the last slot write in which ``i_setq_rd_en`` is
 high delays the writes that follow, ``o_set_done`` and the fall of
-``o_busy`` by one clock. The queue is checked in clock e + 4, and a discarded
+``o_busy`` by one clock. The moments of 3.8 are accumulated in the same
+pipeline stages as W0 and W1, so the timing is that of release 1.0. The queue is checked in clock e + 4, and a discarded
 set has its strobes and the fall of ``o_busy`` in clock e + 5.
 
 A set of 2,048 contributions at two per clock thus takes 1,024 clocks of
@@ -312,25 +325,41 @@ clock t. Each stage ends in a register.
 =====  ========  ==============================================================
 Stage  Clock     Work
 =====  ========  ==============================================================
-1      t + 1     Input register, window check, tag compare of both delays with
-                 the 32 tags, compare of the two delays with each other and with
-                 the pair one stage ahead, products a·f, squares for the power
-2      t + 2     Slot resolve and allocation, tag write, drop count, a·w0 =
-                 a·2^16 − a·f, power terms
-3      t + 3     Product rounding, dropped power selection
-4      t + 4     Pair sum for a shared slot, per-slot adder selection, dropped
+1      t + 1     Input register with β_ref and Δβ, window check, key compare
+                 of both contributions with the 32 slot keys, compare of the
+                 two keys with each other and with the pair one stage ahead,
+                 products a·f, squares for the power
+2      t + 2     Slot resolve and allocation, key write, drop count, rounded
+                 weight products r0 and r1, power terms
+3      t + 3     Moment products rC, rB0 and rB1 with their rounding,
+                 dropped power selection
+4      t + 4     Pair sums for a shared slot, per-slot adder selection, dropped
                  power accumulation
 5      t + 5     Accumulator update
 =====  ========  ==============================================================
 
-The tag compare in stage 1 does not see the slots taken by the pair that is
-in stage 2 in the same clock, because those tags are written at the end of
-that clock. Stage 1 therefore also compares its delays with the delays of
+The input register forms β_ref and Δβ by masking the low s bits of β, with
+a mask held from ``i_compute``. A key is the 13-bit delay and the 28-bit
+β_ref, and every compare of two keys is an equality on both.
+
+The key compare in stage 1 does not see the slots taken by the pair that is
+in stage 2 in the same clock, because those keys are written at the end of
+that clock. Stage 1 therefore also compares its keys with the keys of
 that pair, and stage 2 uses the slot that the pair was given if it took a
 new one. Each accumulator is a register with its own adder and is read and
 written in the same clock, so hits on one slot in consecutive clocks never
 lose an update. Two contributions of one clock into one slot are summed
 before the accumulator add.
+
+The weight products are rounded in stage 2, so that the phase moment
+products Δβ·r0 and Δβ·r1 (16 by 23 bits) can be formed in stage 3 beside
+the delay moment product α·a (30 by 18 bits). Each rounding constant is an
+addend of its product. These products are the longest paths of the unit, with
+one multiply and its rounding per stage. The W0 and W1 accumulators are 34
+bits wide. A 44-bit moment add does not fit the clock behind the slot
+select, so each moment accumulator is split at bit 28. The carry out of the
+low part is registered and added into the high part in the next clock, and
+the set write adds a carry that is still pending when it reads the slot.
 
 6 Reset
 =======
@@ -351,8 +380,10 @@ Property                    Meaning
 ==========================  ===================================================
 ``a_compute_idle``          ``i_compute`` only while ``o_busy`` is low
 ``a_contrib_in_set``        Contributions and ``i_set_end`` only inside a set
-``a_tags_unique``           No two slots in use have equal delays
-``a_hit_onehot``            A key hits at most one slot, by tag or forwarding
+``a_bin_shift_range``       ``i_rate_bin_shift`` at most 16 with ``i_compute``
+``a_tags_unique``           No two slots in use have equal keys
+``a_hit_onehot``            A key hits at most one slot, by key compare or
+                            forwarding
 ``a_slot_onehot``           A contribution is added into at most one slot
 ``a_every_contribution``    At the set end, contributions = accumulated +
                             dropped
@@ -362,14 +393,28 @@ Property                    Meaning
 ``a_flush_idle``            ``i_flush`` only while ``o_busy`` is low
 ==========================  ===================================================
 
-8 Unit smoke test
-=================
+8 Unit testbenches
+==================
 
-A short self-checking testbench (``dv/unit/group_smoke``) drives the unit
-against its own model of sections 3.2 to 3.6 and checks every header, every
-slot read back from the queue, the strobes and the ``o_set_done`` clock of
-section 4. The test list runs it as ``unit_group_w`` and ``unit_group_m``, with the
-assertions of section 7 enabled. The following table lists its cases.
+Three self-checking testbenches drive the unit against their own models of
+sections 3.2 to 3.8, and all run in both builds with the assertions of
+section 7 enabled. The following table lists them.
+
+=========================  ========================  =================================
+Testbench                  Test list entries         Checks
+=========================  ========================  =================================
+``dv/unit/group``          ``unit_group_w``,         Every output port in every clock
+                           ``unit_group_m``          against a port model, and the
+                                                     cover points of that model
+``dv/unit/group_smoke``    ``unit_group_smoke_w``,   Every header, every slot read
+                           ``unit_group_smoke_m``    back, the strobes and the
+                                                     ``o_set_done`` clock of section 4
+``dv/unit/group_cov``      ``unit_group_cases_w``,   Slot contents worked by hand,
+                           ``unit_group_cases_m``    empty set, flush over a pop
+=========================  ========================  =================================
+
+The following table lists the cases of the first two testbenches. Rates are
+zero, and the bin shift has no effect, unless the case names them.
 
 ========================  ======================================================
 Case                      Stimulus
@@ -382,12 +427,23 @@ Case                      Stimulus
 ``saturation``            Full-scale contributions into one slot
 ``power saturation``      928 full-scale drops, beyond the dropped power range
 ``empty``                 ``i_set_end`` with no contribution
-``random``                24 sets from small and large delay pools, idle lanes,
+``random``                Sets from small and large delay pools, idle lanes,
                           queue reads from the taps side during the writes
 ``largest``               2,048 contributions in 1,024 clocks
 ``flush``                 ``i_flush`` with two sets queued
 ``reset``                 Reset while collecting and while writing, and a set
                           started in the first clock after reset
+``rate bins``             Equal delays in one bin and in neighbouring bins, in
+                          one clock and the next, in both lane orders, with
+                          rates on both edges of negative bins and at the ends
+                          of the β range, at shifts 0, 1, 4 and 16 (0, 4, 8, 12
+                          and 16 in the smoke testbench)
+``distinct33 keys``       33 distinct keys on one delay at shifts 0 and 16, the
+                          last one dropped, then a late hit on a held key
+``moment saturation``     Full-scale amplitudes at the largest α and Δβ into one
+                          slot, so that C, B0 and B1 clamp
+``random rates``          Sets at random shifts from small delay and bin pools,
+                          with random α and β, and reads during the writes
 ========================  ======================================================
 
 The discard of a set on a full queue is not exercised, because it is covered

@@ -44,6 +44,7 @@ module prt_group
   localparam int ACC_ROUND_SHIFT = 4;
   localparam int ACC_SHIFTED_W = ACC_W + 1 - ACC_ROUND_SHIFT;
   localparam int MOMENT_ACC_W = 44;
+  localparam int MOMENT_LOW_W = 28;
   localparam int MOMENTS = 3;
   localparam int COUNT_FIELD_W = 12;
   localparam int DRAIN_CLOCKS = 4;
@@ -180,6 +181,7 @@ module prt_group
   logic        [        TAPS-1:0][     BETA_W-1:0] tag_beta;
   logic signed [       ACC_W-1:0]                  acc           [TAPS][CHANNELS][      2][2];
   logic signed [MOMENT_ACC_W-1:0]                  moment_acc    [TAPS][CHANNELS][MOMENTS][2];
+  logic                                            moment_carry  [TAPS][CHANNELS][MOMENTS][2];
   logic        [            31:0]                  dropped_power;
 
   prt_group_match #(
@@ -207,7 +209,8 @@ module prt_group
       .LANES_IN    (LANES_IN),
       .CHANNELS    (CHANNELS),
       .ACC_W       (ACC_W),
-      .MOMENT_ACC_W(MOMENT_ACC_W)
+      .MOMENT_ACC_W(MOMENT_ACC_W),
+      .MOMENT_LOW_W(MOMENT_LOW_W)
   ) u_slots (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -222,6 +225,7 @@ module prt_group
       .i_drop         (match_drop),
       .o_acc          (acc),
       .o_moment_acc   (moment_acc),
+      .o_moment_carry (moment_carry),
       .o_dropped_power(dropped_power)
   );
 
@@ -274,6 +278,7 @@ module prt_group
   logic        [      BETA_W-1:0] row_tag_beta_r;
   logic signed [       ACC_W-1:0] row_acc_r       [CHANNELS][      2][2];
   logic signed [MOMENT_ACC_W-1:0] row_moment_r    [CHANNELS][MOMENTS][2];
+  logic                           row_carry_r     [CHANNELS][MOMENTS][2];
   logic                           word_valid_r;
   logic        [ TAP_INDEX_W-1:0] word_slot_r;
   slot_t                          word;
@@ -310,6 +315,7 @@ module prt_group
       row_tag_beta_r <= tag_beta[issue_r[TAP_INDEX_W-1:0]];
       row_acc_r <= acc[issue_r[TAP_INDEX_W-1:0]];
       row_moment_r <= moment_acc[issue_r[TAP_INDEX_W-1:0]];
+      row_carry_r <= moment_carry[issue_r[TAP_INDEX_W-1:0]];
     end
   end
 
@@ -319,6 +325,7 @@ module prt_group
     logic signed [ACC_SHIFTED_W-1:0] shifted;
     logic signed [       COEF_W-1:0] coef    [      2][2];
     logic signed [     MOMENT_W-1:0] moment  [MOMENTS][2];
+    logic signed [ MOMENT_ACC_W-1:0] total;
 
     word = '0;
     row_saturations = '0;
@@ -351,14 +358,16 @@ module prt_group
       // Moments are saturated without rounding
       for (int term = 0; term < MOMENTS; term++) begin
         for (int part = 0; part < 2; part++) begin
-          if (row_moment_r[ch][term][part] > MOMENT_MAX) begin
+          total = row_moment_r[ch][term][part]
+                  + (MOMENT_ACC_W'(row_carry_r[ch][term][part]) << MOMENT_LOW_W);
+          if (total > MOMENT_MAX) begin
             moment[term][part] = MOMENT_W'(MOMENT_MAX);
             row_saturations = row_saturations + 1'b1;
-          end else if (row_moment_r[ch][term][part] < MOMENT_MIN) begin
+          end else if (total < MOMENT_MIN) begin
             moment[term][part] = MOMENT_W'(MOMENT_MIN);
             row_saturations = row_saturations + 1'b1;
           end else begin
-            moment[term][part] = MOMENT_W'(row_moment_r[ch][term][part]);
+            moment[term][part] = MOMENT_W'(total);
           end
         end
       end

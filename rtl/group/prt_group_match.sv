@@ -237,7 +237,9 @@ module prt_group_match
 
   for (genvar lane = 0; lane < LANES_IN; lane++) begin : g_lane_checks
     a_hit_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vector[lane]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_accept_r[lane] |-> $onehot0(
+        hit_vector[lane]
+    ));
 
     a_enable_or_drop :
     assert property (

@@ -9,7 +9,8 @@ module prt_group_slots
     parameter int LANES_IN = 2,
     parameter int CHANNELS = channels(BUILD),
     parameter int ACC_W = 34,
-    parameter int MOMENT_ACC_W = 44
+    parameter int MOMENT_ACC_W = 44,
+    parameter int MOMENT_LOW_W = 28
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,6 +31,7 @@ module prt_group_slots
     // Accumulators, indexed [slot][channel][weight][component]
     output logic signed [       ACC_W-1:0] o_acc          [TAPS][CHANNELS][2][2],
     output logic signed [MOMENT_ACC_W-1:0] o_moment_acc   [TAPS][CHANNELS][3][2],
+    output logic                           o_moment_carry [TAPS][CHANNELS][3][2],
     output logic        [            31:0] o_dropped_power
 );
 
@@ -58,6 +60,7 @@ module prt_group_slots
   localparam int PHASE_TERM_W = BETA_PROD_W - BETA_SHIFT;
   localparam int MOMENT_TERM_W = (RATE_TERM_W > PHASE_TERM_W) ? RATE_TERM_W : PHASE_TERM_W;
   localparam int MOMENT_PAIR_W = MOMENT_TERM_W + 1;
+  localparam int MOMENT_HIGH_W = MOMENT_ACC_W - MOMENT_LOW_W;
   localparam int MOMENT_C = 0;
   localparam int MOMENT_B0 = 1;
 
@@ -306,36 +309,57 @@ module prt_group_slots
     end
   end
 
-  // Moments in the same form, with wider accumulators
-  logic signed [MOMENT_ACC_W-1:0] moment_acc_r[TAPS][CHANNELS][MOMENTS][PARTS];
+  // Moments in the same form, with wider accumulators. A 44-bit add does not
+  // fit the clock behind the select, so each is split at bit 28 and the carry
+  // of the low part enters the high part one clock later. The set write adds
+  // a carry that is still pending.
+  logic        [ MOMENT_LOW_W-1:0] moment_low_r  [TAPS][CHANNELS][MOMENTS][PARTS];
+  logic signed [MOMENT_HIGH_W-1:0] moment_high_r [TAPS][CHANNELS][MOMENTS][PARTS];
+  logic                            moment_carry_r[TAPS][CHANNELS][MOMENTS][PARTS];
 
   for (genvar slot = 0; slot < TAPS; slot++) begin : g_moment_slot
     for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_ch
       for (genvar moment = 0; moment < MOMENTS; moment++) begin : g_moment
         for (genvar part = 0; part < PARTS; part++) begin : g_part
-          logic signed [MOMENT_ACC_W-1:0] addend;
+          logic signed [MOMENT_PAIR_W-1:0] addend;
+          logic        [   MOMENT_LOW_W:0] low_sum;
+          logic                            selected;
+
+          assign selected = s4_moment_select[ch][moment][0][slot]
+                            || s4_moment_select[ch][moment][1][slot];
 
           always_comb begin
             unique case ({
               s4_moment_select[ch][moment][1][slot], s4_moment_select[ch][moment][0][slot]
             })
-              2'b11:   addend = MOMENT_ACC_W'(s4_moment_pair_r[ch][moment][part]);
-              2'b10:   addend = MOMENT_ACC_W'(s4_moment_single_r[1][ch][moment][part]);
-              2'b01:   addend = MOMENT_ACC_W'(s4_moment_single_r[0][ch][moment][part]);
+              2'b11:   addend = s4_moment_pair_r[ch][moment][part];
+              2'b10:   addend = MOMENT_PAIR_W'(s4_moment_single_r[1][ch][moment][part]);
+              2'b01:   addend = MOMENT_PAIR_W'(s4_moment_single_r[0][ch][moment][part]);
               default: addend = '0;
             endcase
           end
 
+          assign low_sum = (MOMENT_LOW_W + 1)'(moment_low_r[slot][ch][moment][part])
+                           + (MOMENT_LOW_W + 1)'(addend[MOMENT_LOW_W-1:0]);
+
           always_ff @(posedge i_clk) begin
             if (i_clear) begin
-              moment_acc_r[slot][ch][moment][part] <= '0;
-            end else if (s4_moment_select[ch][moment][0][slot]
-                         || s4_moment_select[ch][moment][1][slot]) begin
-              moment_acc_r[slot][ch][moment][part] <= moment_acc_r[slot][ch][moment][part] + addend;
+              moment_low_r[slot][ch][moment][part]   <= '0;
+              moment_high_r[slot][ch][moment][part]  <= '0;
+              moment_carry_r[slot][ch][moment][part] <= 1'b0;
+            end else if (selected || moment_carry_r[slot][ch][moment][part]) begin
+              moment_low_r[slot][ch][moment][part] <= low_sum[MOMENT_LOW_W-1:0];
+              moment_carry_r[slot][ch][moment][part] <= low_sum[MOMENT_LOW_W];
+              moment_high_r[slot][ch][moment][part] <= moment_high_r[slot][ch][moment][part]
+                  + MOMENT_HIGH_W'(addend >>> MOMENT_LOW_W)
+                  + MOMENT_HIGH_W'(moment_carry_r[slot][ch][moment][part]);
             end
           end
 
-          assign o_moment_acc[slot][ch][moment][part] = moment_acc_r[slot][ch][moment][part];
+          assign o_moment_acc[slot][ch][moment][part] = {
+            moment_high_r[slot][ch][moment][part], moment_low_r[slot][ch][moment][part]
+          };
+          assign o_moment_carry[slot][ch][moment][part] = moment_carry_r[slot][ch][moment][part];
         end
       end
     end
