@@ -36,11 +36,14 @@ module fv_group
 
   localparam int ST_COLLECT = 1;
 
-  // The slot proof draws delays from 16 values, so hits and forwarding are
-  // frequent and the bound is reached in time
+  // The slot proof draws delays from 16 values and rates from 8, so hits and
+  // forwarding are frequent and the bound is reached in time
   localparam int NARROW_DELAY_W = 4;
+  localparam int NARROW_BETA_W = 3;
+  localparam int NARROW_SHIFT_W = 2;
 
   pulse_cmd_t                    compute;
+  logic        [BIN_SHIFT_W-1:0] bin_shift;
   contrib_t    [            1:0] contrib;
   logic                          set_end;
   logic                          flush;
@@ -74,10 +77,23 @@ module fv_group
       contrib[lane].delay_int = i_stim[64+lane*DELAY_INT_W+:DELAY_INT_W];
 `endif
       contrib[lane].delay_frac = i_stim[112+lane*DELAY_FRAC_W+:DELAY_FRAC_W];
+`ifdef NARROW_RATES
+      contrib[lane].beta = BETA_W'($signed(i_stim[256+lane*BETA_W+:NARROW_BETA_W]));
+`else
+      contrib[lane].beta = i_stim[256+lane*BETA_W+:BETA_W];
+`endif
+      contrib[lane].alpha = i_stim[312+lane*ALPHA_W+:ALPHA_W];
       contrib[lane].re[0] = i_stim[160+lane*CONTRIB_W+:CONTRIB_W];
       contrib[lane].im[0] = i_stim[200+lane*CONTRIB_W+:CONTRIB_W];
     end
   end
+
+`ifdef NARROW_RATES
+  assign bin_shift = BIN_SHIFT_W'(i_stim[372+:NARROW_SHIFT_W]);
+`else
+  assign bin_shift = (i_stim[372+:BIN_SHIFT_W] > BIN_SHIFT_W'(BIN_SHIFT_MAX)) ?
+      BIN_SHIFT_W'(BIN_SHIFT_MAX) : i_stim[372+:BIN_SHIFT_W];
+`endif
 
   assign set_end = i_stim[7] && i_stim[240] && collecting;
   assign flush = (&i_stim[244:241]) && !busy;
@@ -88,23 +104,24 @@ module fv_group
   prt_group #(
       .BUILD(BUILD_W)
   ) u_group (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_compute     (compute),
-      .i_contrib     (contrib),
-      .i_set_end     (set_end),
-      .i_flush       (flush),
-      .o_busy        (busy),
-      .o_setq_valid  (setq_valid),
-      .o_setq_header (setq_header),
-      .i_setq_rd_en  (setq_rd_en),
-      .i_setq_rd_slot(setq_rd_slot),
-      .o_setq_rd_data(setq_rd_data),
-      .i_setq_pop    (setq_pop),
-      .o_setq_count  (setq_count),
-      .o_set_done    (set_done),
-      .o_set_header  (set_header),
-      .o_count       (count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_compute       (compute),
+      .i_rate_bin_shift(bin_shift),
+      .i_contrib       (contrib),
+      .i_set_end       (set_end),
+      .i_flush         (flush),
+      .o_busy          (busy),
+      .o_setq_valid    (setq_valid),
+      .o_setq_header   (setq_header),
+      .i_setq_rd_en    (setq_rd_en),
+      .i_setq_rd_slot  (setq_rd_slot),
+      .o_setq_rd_data  (setq_rd_data),
+      .i_setq_pop      (setq_pop),
+      .o_setq_count    (setq_count),
+      .o_set_done      (set_done),
+      .o_set_header    (set_header),
+      .o_count         (count)
   );
 
 endmodule

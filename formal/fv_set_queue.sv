@@ -58,8 +58,17 @@ module fv_set_queue
   assign flush         = (&i_stim[10:5]) && !wr_en;
   assign rd_slot       = i_stim[15:11];
   assign wr_slot       = i_stim[20:16];
-  assign wr_data       = slot_t'(i_stim[21+:$bits(slot_t)]);
-  assign commit_header = set_header_t'(i_stim[21+$bits(slot_t)+:$bits(set_header_t)]);
+  assign commit_header = set_header_t'(i_stim[21+:$bits(set_header_t)]);
+
+  // Build W stores channel 0 only, so only its fields are driven
+  localparam int FIELDS_LSB = 21 + $bits(set_header_t);
+
+  always_comb begin
+    wr_data = '0;
+    {wr_data.valid, wr_data.delay, wr_data.beta_ref, wr_data.b1[0], wr_data.b0[0], wr_data.c[0],
+     wr_data.w1[0], wr_data.w0[0]} = i_stim[FIELDS_LSB+:1+TAP_DELAY_W+BETA_W+3*$bits(moment_t)+
+        2*$bits(coef_t)];
+  end
 
   prt_set_queue #(
       .BUILD(BUILD_W),

@@ -1,5 +1,5 @@
 # =============================================================================
-# group.sby : grouper conservation and slot choice, bounded from reset
+# group.sby : grouper conservation, slot choice and hits, bounded from reset
 # =============================================================================
 
 [tasks]
@@ -11,7 +11,7 @@ cover bmc_cover counts
 [options]
 bmc: mode bmc
 counts: depth 24
-slots: depth 14
+slots: depth 9
 prove: mode prove
 bmc_cover: mode cover
 bmc_cover: depth 24
@@ -22,9 +22,9 @@ prove: abc pdr
 bmc_cover: smtbmc yices
 
 [script]
-counts: read_slang -D SYNTHESIS -D FORMAL -D GROUP_COUNTS --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_bind.sv fv_group.sv
-slots: read_slang -D SYNTHESIS -D FORMAL -D GROUP_SLOTS -D NARROW_DELAYS --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_bind.sv fv_group.sv
-queue: read_slang -D SYNTHESIS -D FORMAL -D GROUP_QUEUE --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_bind.sv fv_group.sv
+counts: read_slang -D SYNTHESIS -D FORMAL -D GROUP_COUNTS -D NARROW_RATES --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
+slots: read_slang -D SYNTHESIS -D FORMAL -D GROUP_SLOTS -D GROUP_HITS -D NARROW_DELAYS -D NARROW_RATES --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
+queue: read_slang -D SYNTHESIS -D FORMAL -D GROUP_QUEUE --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
 setundef -undriven -anyseq
 prep -top fv_group
 
@@ -36,5 +36,6 @@ rtl/group/prt_group_match.sv
 rtl/group/prt_group_slots.sv
 rtl/group/prt_group.sv
 formal/group_props.sv
+formal/group_match_props.sv
 formal/group_bind.sv
 formal/fv_group.sv

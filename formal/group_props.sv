@@ -1,5 +1,5 @@
 // =============================================================================
-// group_props.sv : grouper conservation and set queue use properties
+// group_props.sv : grouper conservation, slot keys and set queue use
 // =============================================================================
 
 module prt_group_props
@@ -17,11 +17,13 @@ module prt_group_props
     input logic                                 queue_full,
     input logic [LANES_IN-1:0]                  in_valid_r,
     input logic [LANES_IN-1:0][DELAY_INT_W-1:0] in_delay_r,
+    input logic [LANES_IN-1:0][     BETA_W-1:0] in_beta_ref_r,
     input logic [LANES_IN-1:0]                  match_enable,
     input logic [LANES_IN-1:0][TAP_INDEX_W-1:0] match_slot,
     input logic [LANES_IN-1:0]                  match_drop,
     input logic [    TAPS-1:0]                  tag_valid,
     input logic [    TAPS-1:0][TAP_DELAY_W-1:0] tag,
+    input logic [    TAPS-1:0][     BETA_W-1:0] tag_beta,
     input logic [        11:0]                  contributions_r,
     input logic [        11:0]                  dropped_r
 );
@@ -42,6 +44,8 @@ module prt_group_props
   logic [LANES_IN-1:0]                  valid2_r;
   logic [LANES_IN-1:0][TAP_DELAY_W-1:0] delay1_r;
   logic [LANES_IN-1:0][TAP_DELAY_W-1:0] delay2_r;
+  logic [LANES_IN-1:0][     BETA_W-1:0] beta1_r;
+  logic [LANES_IN-1:0][     BETA_W-1:0] beta2_r;
   logic [        11:0]                  received_r;
   logic [        11:0]                  accumulated_r;
   logic [        11:0]                  dropped_total_r;
@@ -66,6 +70,8 @@ module prt_group_props
       delay1_r[lane] <= in_delay_r[lane][TAP_DELAY_W-1:0];
     end
     delay2_r <= delay1_r;
+    beta1_r  <= in_beta_ref_r;
+    beta2_r  <= beta1_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -96,12 +102,14 @@ module prt_group_props
       one_outcome[lane] = ((match_enable[lane] || match_drop[lane]) == valid2_r[lane])
                           && !(match_enable[lane] && match_drop[lane]);
       right_slot[lane] = !match_enable[lane]
-                         || (tag_valid[match_slot[lane]] && (tag[match_slot[lane]] == delay2_r[lane]));
+                         || (tag_valid[match_slot[lane]] && (tag[match_slot[lane]] == delay2_r[lane])
+                             && (tag_beta[match_slot[lane]] == beta2_r[lane]));
     end
     tags_unique = 1'b1;
     for (int first = 0; first < TAPS; first++) begin
       for (int second = first + 1; second < TAPS; second++) begin
-        if (tag_valid[first] && tag_valid[second] && (tag[first] == tag[second])) begin
+        if (tag_valid[first] && tag_valid[second] && (tag[first] == tag[second])
+            && (tag_beta[first] == tag_beta[second])) begin
           tags_unique = 1'b0;
         end
       end
