@@ -309,9 +309,10 @@ Last slot written to the RAM        e + 38
 
 Every clock from e + 5 to the last slot write in which ``i_setq_rd_en`` is
 high delays the writes that follow, ``o_set_done`` and the fall of
-``o_busy`` by one clock. The moments of 3.8 are accumulated in the same
-pipeline stages as W0 and W1, so the timing is that of release 1.0. The queue is checked in clock e + 4, and a discarded
-set has its strobes and the fall of ``o_busy`` in clock e + 5.
+``o_busy`` by one clock. The queue is checked in clock e + 4, and a
+discarded set has its strobes and the fall of ``o_busy`` in clock e + 5. The
+moments of 3.8 are accumulated in the same pipeline stages as W0 and W1, so
+this timing is that of release 1.0.
 
 A set of 2,048 contributions at two per clock thus takes 1,024 clocks of
 input plus 39 clocks and the read stalls.
