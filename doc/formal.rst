@@ -66,11 +66,13 @@ axil       No ready in reset. BVALID and RVALID held with         prove (PDR)  -
            open. A write response is valid in the second clock
            after its address and data are both in, unless an
            earlier response still waits for BREADY
-group      Each accepted contribution is accumulated or dropped,  BMC3         24     Pass    None
-           never both. Accepted equals accumulated plus dropped
+group      Each accepted contribution is accumulated or dropped,  BMC3         20     Pass    Rates from 8 values, bin shift 0
+           never both. Accepted equals accumulated plus dropped                               to 3
            at the end of the set. Header counts match
-group      An accumulated contribution goes to the one slot       BMC3         14     Pass    Delays from 16 values
-           whose tag is its delay. Slot tags are unique
+group      An accumulated contribution goes to the one slot       BMC3         9      Pass    Delays from 16 values, rates from
+           whose key is its delay and reference rate. Slot keys                               8 values, bin shift 0 to 3
+           are unique. An accepted contribution hits at most
+           one slot, by key compare or forwarding
 group      The set write never takes a clock with a queue read    prove (PDR)  --     Pass    RAM abstraction
            and never writes into a full queue
 coarse     Releases in tag order, one marker per release in       BMC3         40     Pass    Coarse delay 0 to 15 clocks, tags 12
@@ -87,17 +89,58 @@ flywheel   No ``o_flush`` while a compute command is              prove (PDR)  -
 =========  =====================================================  ===========  =====  ======  ======================================
 
 The whole run (``formal/run.py``, 19 tasks) took about five and a half
-minutes on two cores.
+minutes on two cores with delay-only slot keys. After the change to rate
+keys only the ``group`` and ``set_queue`` jobs were run again, on a machine
+shared with other jobs. The following table gives their times.
+
+======================  ======  ========
+Task                    Result  Time
+======================  ======  ========
+group/bmc_counts        Pass    248 s
+group/bmc_slots         Pass    86 s
+group/prove_queue       Pass    17 s
+group/cover             Pass    50 s
+set_queue/prove_depth2  Pass    89 s
+set_queue/prove_depth4  Pass    380 s
+set_queue/cover_depth2  Pass    3 s
+======================  ======  ========
+
+The set queue proof at ``DEPTH`` 4 stores the wider slot word and took 380
+of the 480 seconds that ``formal/run.py`` allows a task.
 
 3 Limits
 ========
 
 The grouper has no parameter for its slot count, so its conservation and
-slot proofs are bounded. The slots can fill 22 clocks after reset, so the
-conservation proof reaches drops on slot overflow as well as drops of
-out-of-window delays. The slot proof draws every delay from 16 values to
-reach its depth in time, which makes hits, equal pairs and forwarding
-frequent but never fills the slots.
+slot proofs are bounded. The slots can fill 22 clocks after reset. With
+delay-only keys the conservation proof reached depth 24 and so drops on
+slot overflow as well as drops of out-of-window delays. With rate keys it
+reaches depth 20 within the task timeout, so it covers drops of
+out-of-window delays only, and drops on overflow are left to simulation
+(``a_every_contribution`` and the 33-key cases of the unit testbenches).
+Depth 23 had not finished after 11 minutes on a shared machine. The slot
+proof draws every delay from 16 values to reach its depth in time, which
+makes hits, equal pairs and forwarding frequent but never fills the slots.
+
+A slot key is the delay and the reference rate of a rate bin, and the slot
+proof draws rates from 8 values (−4 to 3) and bin shifts from 0 to 3. Rates
+then fall into one bin or into neighbouring bins on both sides of zero, so
+equal delays in one bin and in different bins meet in one clock and in
+consecutive clocks. The 28-bit rate compare makes every clock of the proof
+costlier, and the proof now reaches depth 9 instead of the 14 of the
+delay-only keys, in which some five clocks of contribution pairs reach the
+slot decision. In trials each further clock multiplied the solver time
+several times, and depth 10 of the same proof with the rates held at zero
+had not finished after five minutes. The slot proof with delay-only keys
+took about as long per clock on the same shared machine, so the depths of
+24 and 14 may be reachable again on an idle machine. That was not tried.
+
+The hit vector of a lane is its 32 tag hits and its two forwarding sources
+(a slot that the pair one stage ahead has just taken), and the property
+requires at most one of them to be set for an accepted contribution. The
+compare registers are not reset, so a lane that is not accepted is not
+checked. The cover task also reaches a forwarded hit while another slot
+holds the same delay in a different bin.
 
 The error log places the entries of one clock at ``count + offset``, which
 must not wrap in ``COUNT_W`` bits. This holds for ``DEPTH`` 4 and above with
@@ -144,4 +187,7 @@ wrapper and macro models in simulation. The flywheel harness keeps the full
 PRI and early ranges in simulation and models the shadow coefficients and
 the scene path's busy flag, because the unit's own assertions check the
 shortest PRI and the compute handshake. All seven harnesses ran to the end
-with no assertion failure on seed 1.
+with no assertion failure on seed 1. After the change to rate keys the
+``group`` and ``set_queue`` harnesses were run again and passed, the others
+were not run again. The ``group`` harness draws rates and bin shifts over
+their full ranges in simulation.

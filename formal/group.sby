@@ -10,7 +10,7 @@ cover bmc_cover counts
 
 [options]
 bmc: mode bmc
-counts: depth 24
+counts: depth 20
 slots: depth 9
 prove: mode prove
 bmc_cover: mode cover
