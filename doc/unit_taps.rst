@@ -589,3 +589,86 @@ is updated once in every 4 clocks, that no result of the old set is written
 after the first result of the new one, and that a result is written for
 each tap before the first group of its segment reaches the MACs.
 
+
+11.7 Ports of prt_tap_rotator
+-----------------------------
+
+One ``prt_tap_rotator`` serves the eight taps of a window copy with its two
+lanes. It has the parameters ``BUILD`` and ``CHANNELS`` (1 in W, 4 in M) and
+the following ports. Tap t of the rotator is tap 8c + t of the bank in copy
+c, and its update phase is q = t mod 4.
+
+=====================  =====  ===============================  ===========================================================
+Port                   Dir    Type                             Meaning
+=====================  =====  ===============================  ===========================================================
+``i_clk``              in     logic                            Clock
+``i_rst_n``            in     logic                            Synchronous reset, active low
+``i_load``             in     logic                            Matching decision of a marker, one clock
+``i_found``            in     logic                            The pulse found its set, valid with ``i_load``
+``i_cpi``              in     ``CPI_W`` bits                   CPI of the pulse, valid with ``i_load``
+``i_slot``             in     ``slot_t [7:0]``                 Shadow slots of the eight taps, valid with ``i_load``
+``o_write``            out    8 bits                           Write strobe of tap t
+``o_w0``               out    ``coef_t [7:0][CHANNELS-1:0]``   W0 of tap t per channel, valid with ``o_write[t]``
+``o_w1``               out    ``coef_t [7:0][CHANNELS-1:0]``   W1 of tap t per channel, valid with ``o_write[t]``
+``o_saturations``      out    7 bits                           Counted saturations of the results written one clock before
+``o_report``           out    ``rotator_report_t``             Counted saturations of one pulse
+=====================  =====  ===============================  ===========================================================
+
+Every output is driven from a register. ``i_slot`` is read only in the clock
+of ``i_load``. Its ``valid`` bits are taken as they are, so the tap bank
+clears the valid bit of an M slot that it loads as invalid (section 3.4).
+In W only channel 0 of ``w0``, ``w1``, ``c``, ``b0`` and ``b1`` is read.
+
+The following table gives the timing. Clock l is a clock with ``i_load``
+high, and l' is the clock of the next ``i_load``. The constant ``ROT_LEAD``
+of ``prt_taps_pkg`` is 14.
+
+=========================================  ======================================================
+Clock                                      Event
+=========================================  ======================================================
+l                                          Base values of all eight taps taken from ``i_slot``,
+                                           valid bits ANDed with ``i_found``
+l + ``ROT_LEAD`` + a                       ``o_write[t]`` high with the result of tap t for the
+                                           segment that begins at group a, for every a ≥ −q
+                                           with (a + q) mod 4 = 0, up to clock l'
+l + 1 to l + ``ROT_LEAD`` − 4              ``o_write`` is zero
+c + 1                                      ``o_saturations`` counts the results written in clock c
+min(l + ``ROT_LEAD`` + 2049, l' + 2)       ``o_report.valid`` high for one clock
+=========================================  ======================================================
+
+The result for segment a is that of section 11.4 for the tap's base values
+and the local time m2 of section 11.3, in which g counts groups from the
+marker's group and saturates at 65,535, so a never exceeds 65,535 and m2
+stays clamped. Every tap is therefore written every 4 clocks from its first
+result until l', each lane writes exactly one of its taps in every clock from
+l + ``ROT_LEAD`` − 3 on, and the first result of a tap comes 3 − q clocks
+after the first result of the set. The results of the previous set in flight at clock l are
+dropped, so the last of them is written in clock l itself. A tap whose base
+slot is invalid is written with zero coefficients.
+
+``o_saturations`` is the number of clamp24 and clamp18 operations (section
+11.4) that changed their value in the results written in the clock before,
+counting only taps with a valid base slot and segments with a < 2,048. It is
+at most 16 × ``CHANNELS``. ``o_report`` carries the pulse's ``i_cpi`` and
+the sum of ``o_saturations`` from clock l + 1 up to the clock before the
+report, saturated at 65,535. A pulse cut short by the next load (markers
+closer than 2,064 clocks, which only a unit testbench gives) is reported
+with the count of the results written up to clock l'. No report is given
+before the first load after reset, and every load after it gives exactly one,
+a pulse without its set included (with a count of zero).
+
+Reset clears the base slots, stops the writes and drops the open report.
+``o_w0`` and ``o_w1`` are not reset and are meaningful only with their
+strobe.
+
+In ``prt_taps`` the load is the clock after the marker decision (l = n0 + 1),
+so segment a of a tap is written in clock n0 + 15 + a. The active
+coefficients of a tap are taken from the strobe at the end of that clock and
+are used by the product stage of group n0 + a and the three groups after
+it, which is the first clock in which they are needed. Group 0 of the pulse
+thus uses the result written in the switch clock (n0 + 15) for q = 0 and
+earlier ones for q > 0. The valid bit of the active coefficients still
+switches at the switch clock as in section 5.3. Writes between the decision
+and the switch only reach the groups masked by section 3.3. The tap bank
+adds the reports of its copies into ``o_rotator_report`` one clock later, in
+clock n0 + 2,065 for a pulse that is not cut short.
