@@ -36,6 +36,10 @@ coarse/prt_coarse.sv
 taps/prt_window.sv
 taps/prt_tap_prefetch.sv
 taps/prt_tap_shadow.sv
+taps/prt_tap_sine_rom.sv
+taps/prt_tap_rotator_channel.sv
+taps/prt_tap_rotator_lane.sv
+taps/prt_tap_rotator.sv
 taps/prt_tap_mac.sv
 taps/prt_tap_tree.sv
 taps/prt_taps.sv

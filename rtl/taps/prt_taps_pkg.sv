@@ -68,6 +68,39 @@ package prt_taps_pkg;
   localparam int TAP_SUM_W = PART_W + 1;
 
   // ===========================================================================
+  // Coefficient rotator
+  // ===========================================================================
+
+  // Segment a of a tap is written in clock load + ROT_LEAD + a, the clock
+  // before group a reaches the product stage, and leaves the lane pipeline
+  // ROT_DEPTH clocks after its issue
+  localparam int ROT_LEAD = SWITCH_STAGE - RESTART_STAGE;
+  localparam int ROT_DEPTH = 9;
+  localparam int ROT_LANES = 2;
+  localparam int LANE_TAPS = COPY_TAPS / ROT_LANES;
+  localparam int LANE_TAP_W = 2;
+
+  // Segment starts, saturating with the pulse group at 65,535
+  localparam int SEGMENT_W = 18;
+  localparam int SEGMENT_LAST = 65535;
+  localparam int COUNTED_SEGMENTS = 2048;
+
+  localparam int LOCAL_W = 19;
+  localparam int THETA_W = 24;
+  localparam int SINE_INDEX_W = 10;
+  localparam int SINE_FRAC_W = THETA_W - SINE_INDEX_W;
+  localparam int SINE_W = 22;
+  localparam int ANGLE_STEP_W = 25;
+  localparam int OPERAND_W = 24;
+  localparam int ROTATED_W = 23;
+  localparam int MPI_W = 25;
+  localparam int MOMENT_TERM_W = 32;
+  localparam int PHASE_TERM_W = 27;
+
+  localparam int ROT_SAT_W = 7;
+  localparam int REPORT_SAT_W = 16;
+
+  // ===========================================================================
   // Types
   // ===========================================================================
 

@@ -1,0 +1,353 @@
+// =============================================================================
+// prt_tap_rotator.sv : coefficient rotator of one window copy
+// =============================================================================
+
+module prt_tap_rotator
+  import prt_pkg::*;
+  import prt_taps_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W,
+    parameter int CHANNELS = channels(BUILD)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Matching decision
+    input logic                  i_load,
+    input logic                  i_found,
+    input logic  [    CPI_W-1:0] i_cpi,
+    input slot_t [COPY_TAPS-1:0] i_slot,
+
+    // Active coefficient writes
+    output logic  [COPY_TAPS-1:0]               o_write,
+    output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w0,
+    output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w1,
+
+    // Saturations
+    output logic            [ROT_SAT_W-1:0] o_saturations,
+    output rotator_report_t                 o_report
+);
+
+  // ===========================================================================
+  // Base values
+  // ===========================================================================
+
+  // An invalid slot is held as zero, which rotates to zero coefficients and
+  // never saturates
+  logic    [COPY_TAPS-1:0][TAP_DELAY_W-1:0] base_delay_r;
+  logic    [COPY_TAPS-1:0][     BETA_W-1:0] base_beta_r;
+  coef_t   [COPY_TAPS-1:0][   CHANNELS-1:0] base_w0_r;
+  coef_t   [COPY_TAPS-1:0][   CHANNELS-1:0] base_w1_r;
+  moment_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_c_r;
+  moment_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_b0_r;
+  moment_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_b1_r;
+  logic    [COPY_TAPS-1:0]                  take;
+
+  always_comb begin
+    for (int tap = 0; tap < COPY_TAPS; tap++) begin
+      take[tap] = i_found && i_slot[tap].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        base_delay_r[tap] <= i_slot[tap].delay;
+        base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          base_w0_r[tap][ch] <= take[tap] ? i_slot[tap].w0[ch] : '0;
+          base_w1_r[tap][ch] <= take[tap] ? i_slot[tap].w1[ch] : '0;
+          base_c_r[tap][ch]  <= take[tap] ? i_slot[tap].c[ch] : '0;
+          base_b0_r[tap][ch] <= take[tap] ? i_slot[tap].b0[ch] : '0;
+          base_b1_r[tap][ch] <= take[tap] ? i_slot[tap].b1[ch] : '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Segment counter and round robin
+  // ===========================================================================
+
+  // The counter holds the segment start whose result is issued now, so it
+  // reaches segment a ROT_DEPTH clocks before the write of a
+  localparam int ISSUE_LEAD = ROT_LEAD - ROT_DEPTH;
+  localparam int FIRST_SEGMENT = -(LANE_TAPS - 1);
+  localparam int SEGMENT_WRAP = SEGMENT_LAST + 1;
+  localparam int REPORT_SEGMENT = COUNTED_SEGMENTS + 1 + ROT_DEPTH;
+
+  logic                         started_r;
+  logic signed [ SEGMENT_W-1:0] segment_r;
+  logic signed [ SEGMENT_W-1:0] segment;
+  logic        [LANE_TAP_W-1:0] issue_tap;
+  logic                         issue;
+  logic                         counted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      segment_r <= '0;
+    end else if (i_load) begin
+      started_r <= 1'b1;
+      segment_r <= SEGMENT_W'(1 - ISSUE_LEAD);
+    end else if (segment_r == SEGMENT_W'(SEGMENT_WRAP + LANE_TAPS - 1)) begin
+      segment_r <= SEGMENT_W'(SEGMENT_WRAP);
+    end else begin
+      segment_r <= segment_r + 1'b1;
+    end
+  end
+
+  // Past group 65,535 every tap keeps the last segment of its phase
+  assign segment = (segment_r >= SEGMENT_W'(SEGMENT_WRAP))
+      ? SEGMENT_W'(SEGMENT_WRAP - LANE_TAPS) + SEGMENT_W'(segment_r[LANE_TAP_W-1:0])
+      : segment_r;
+  assign issue_tap = LANE_TAP_W'(-segment_r[LANE_TAP_W-1:0]);
+  assign issue = started_r && (segment_r >= SEGMENT_W'(FIRST_SEGMENT));
+  assign counted = (segment < SEGMENT_W'(COUNTED_SEGMENTS));
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  logic  [ROT_LANES-1:0]                      lane_write;
+  logic  [ROT_LANES-1:0][LANE_TAP_W-1:0]      lane_tap;
+  coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w0;
+  coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
+  logic  [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
+  logic  [ROT_LANES-1:0]                      lane_counted;
+
+  for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane
+    localparam int FIRST = lane * LANE_TAPS;
+
+    prt_tap_rotator_lane #(
+        .BUILD   (BUILD),
+        .CHANNELS(CHANNELS)
+    ) u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_kill       (i_load),
+        .i_delay      (base_delay_r[FIRST+:LANE_TAPS]),
+        .i_beta       (base_beta_r[FIRST+:LANE_TAPS]),
+        .i_w0         (base_w0_r[FIRST+:LANE_TAPS]),
+        .i_w1         (base_w1_r[FIRST+:LANE_TAPS]),
+        .i_c          (base_c_r[FIRST+:LANE_TAPS]),
+        .i_b0         (base_b0_r[FIRST+:LANE_TAPS]),
+        .i_b1         (base_b1_r[FIRST+:LANE_TAPS]),
+        .i_issue      (issue),
+        .i_tap        (issue_tap),
+        .i_segment    (segment),
+        .o_write      (lane_write[lane]),
+        .o_tap        (lane_tap[lane]),
+        .o_w0         (lane_w0[lane]),
+        .o_w1         (lane_w1[lane]),
+        .o_saturations(lane_saturations[lane])
+    );
+  end
+
+  // The counted flag leaves the lanes with the result
+  logic [ROT_DEPTH:1] counted_q;
+
+  always_ff @(posedge i_clk) begin
+    counted_q <= {counted_q[ROT_DEPTH-1:1], counted};
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      lane_counted[lane] = lane_write[lane] && counted_q[ROT_DEPTH];
+    end
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < COPY_TAPS; tap++) begin
+      o_write[tap] = lane_write[tap/LANE_TAPS]
+          && (lane_tap[tap/LANE_TAPS] == LANE_TAP_W'(tap % LANE_TAPS));
+      o_w0[tap] = lane_w0[tap/LANE_TAPS];
+      o_w1[tap] = lane_w1[tap/LANE_TAPS];
+    end
+  end
+
+  // ===========================================================================
+  // Saturation count
+  // ===========================================================================
+
+  logic [ROT_SAT_W-1:0] clock_saturations;
+  logic [ROT_SAT_W-1:0] saturations_r;
+
+  always_comb begin
+    clock_saturations = '0;
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (lane_counted[lane]) begin
+          clock_saturations = clock_saturations + ROT_SAT_W'(lane_saturations[lane][ch]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      saturations_r <= '0;
+    end else begin
+      saturations_r <= clock_saturations;
+    end
+  end
+
+  assign o_saturations = saturations_r;
+
+  // ===========================================================================
+  // Pulse report
+  // ===========================================================================
+
+  function automatic logic [REPORT_SAT_W-1:0] add_saturating(input logic [REPORT_SAT_W-1:0] total,
+                                                             input logic [ROT_SAT_W-1:0] step);
+    logic [REPORT_SAT_W:0] sum;
+    sum = {1'b0, total} + (REPORT_SAT_W + 1)'(step);
+    return sum[REPORT_SAT_W] ? '1 : sum[REPORT_SAT_W-1:0];
+  endfunction
+
+  // A pulse is open from its load until its report. The report comes after
+  // the last counted segment, or two clocks after the next load when that
+  // load cuts the pulse short.
+  logic                               open_r;
+  logic                               cut_r;
+  logic                               report_now;
+  logic                               report_due;
+  logic            [       CPI_W-1:0] cpi_r;
+  logic            [       CPI_W-1:0] cut_cpi_r;
+  logic            [REPORT_SAT_W-1:0] total_r;
+  logic            [REPORT_SAT_W-1:0] total_nxt;
+  rotator_report_t                    report_r;
+
+  assign report_due = open_r && (segment_r == SEGMENT_W'(REPORT_SEGMENT - 1));
+  assign report_now = report_due || cut_r;
+  assign total_nxt  = add_saturating(total_r, saturations_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+      cut_r <= 1'b0;
+      total_r <= '0;
+      report_r.valid <= 1'b0;
+    end else begin
+      cut_r <= i_load && open_r && !report_due;
+      if (i_load) begin
+        open_r <= 1'b1;
+      end else if (report_due) begin
+        open_r <= 1'b0;
+      end
+      total_r <= report_now ? '0 : total_nxt;
+      report_r.valid <= report_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      cpi_r <= i_cpi;
+      cut_cpi_r <= cpi_r;
+    end
+    if (report_now) begin
+      report_r.cpi <= cut_r ? cut_cpi_r : cpi_r;
+      report_r.saturations <= total_nxt;
+    end
+  end
+
+  assign o_report = report_r;
+
+  // Channels beyond the build's are zero from the shadow
+  if (CHANNELS < MAX_CHANNELS) begin : g_unused
+    logic unused_channels;
+    always_comb begin
+      unused_channels = 1'b0;
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        unused_channels ^= ^{i_slot[tap].w0[MAX_CHANNELS-1:CHANNELS],
+                             i_slot[tap].w1[MAX_CHANNELS-1:CHANNELS],
+                             i_slot[tap].c[MAX_CHANNELS-1:CHANNELS],
+                             i_slot[tap].b0[MAX_CHANNELS-1:CHANNELS],
+                             i_slot[tap].b1[MAX_CHANNELS-1:CHANNELS]};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (ISSUE_LEAD >= 1 - FIRST_SEGMENT)
+    else $fatal(1, "rotator pipeline too deep for its lead");
+    assert (LANE_TAPS == (1 << LANE_TAP_W))
+    else $fatal(1, "lane taps and tap index differ");
+  end
+
+  localparam int AGE_MAX = 255;
+
+  logic [          7:0]      since_load_r;
+  logic [COPY_TAPS-1:0]      tap_live_r;
+  logic [COPY_TAPS-1:0][2:0] tap_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_load_r <= 8'(AGE_MAX);
+      tap_live_r <= '0;
+      tap_age_r <= '0;
+    end else begin
+      if (i_load) begin
+        since_load_r <= '0;
+      end else if (since_load_r != 8'(AGE_MAX)) begin
+        since_load_r <= since_load_r + 1'b1;
+      end
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        tap_live_r[tap] <= !i_load && (tap_live_r[tap] || o_write[tap]);
+        tap_age_r[tap] <= o_write[tap] ? '0 : ((tap_age_r[tap] == '1) ? '1 : tap_age_r[tap] + 1'b1);
+      end
+    end
+  end
+
+  for (genvar tap = 0; tap < COPY_TAPS; tap++) begin : g_check
+    localparam int PHASE = tap % LANE_TAPS;
+
+    // Every tap is written once in every 4 clocks once it has started
+    a_tap_period :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      tap_live_r[tap] |-> (o_write[tap] == (tap_age_r[tap] == 3'(LANE_TAPS - 1)))
+    );
+
+    // The first result of a set is that of the tap's first segment, in time
+    // for the first group of that segment
+    a_first_write :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      o_write[tap] && !tap_live_r[tap] |-> (int'(since_load_r) == ROT_LEAD - PHASE - 1)
+    );
+  end
+
+  for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane_check
+    a_one_tap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_write[lane*LANE_TAPS+:LANE_TAPS]
+    ));
+  end
+
+  // No result of the previous set follows a load
+  a_old_set_dropped :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (int'(since_load_r) < ROT_LEAD - LANE_TAPS) |-> (o_write == '0)
+  );
+
+  a_load_spacing :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> (int'(since_load_r) >= MARKER_SPACING_MIN - 1)
+  );
+
+  a_report_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |=> !o_report.valid);
+
+  a_report_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_now |-> open_r || cut_r);
+`endif
+
+endmodule

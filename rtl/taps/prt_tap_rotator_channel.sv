@@ -1,0 +1,348 @@
+// =============================================================================
+// prt_tap_rotator_channel.sv : moment terms and rotation of one channel
+// =============================================================================
+
+module prt_tap_rotator_channel
+  import prt_pkg::*;
+  import prt_taps_pkg::*;
+(
+    input logic i_clk,
+
+    // Stage 1: local time and delay moment
+    input logic    [LOCAL_W-1:0] i_m2,
+    input moment_t               i_c,
+
+    // Stage 2: time factor and phase moments
+    input logic    [MPI_W-1:0] i_mpi,
+    input moment_t             i_b0,
+    input moment_t             i_b1,
+
+    // Stage 4: base coefficients
+    input coef_t i_w0,
+    input coef_t i_w1,
+
+    // Stage 6: rotation
+    input logic signed [SINE_W-1:0] i_cos,
+    input logic signed [SINE_W-1:0] i_sin,
+
+    // Stage 9: result and its clamps
+    output coef_t       o_w0,
+    output coef_t       o_w1,
+    output logic  [3:0] o_saturations
+);
+
+  localparam int HALF_W = 16;
+  localparam int SPLIT_W = 12;
+  localparam int MC_SHIFT = 20;
+  localparam int PB_SHIFT = 31;
+  localparam int ROT_SHIFT = 24;
+  localparam int W_SCALE_SHIFT = 4;
+
+  typedef logic signed [OPERAND_W-1:0] operand_t;
+
+  typedef struct packed {
+    operand_t re;
+    operand_t im;
+  } cplx_operand_t;
+
+  function automatic logic signed [HALF_W:0] low_part(input logic [HALF_W-1:0] bits);
+    return $signed({1'b0, bits});
+  endfunction
+
+  function automatic logic signed [HALF_W-1:0] high_part(input logic [HALF_W-1:0] bits);
+    return $signed(bits);
+  endfunction
+
+  localparam logic signed [MOMENT_TERM_W-1:0] OPERAND_TOP = (1 <<< (OPERAND_W - 1)) - 1;
+  localparam logic signed [MOMENT_TERM_W-1:0] OPERAND_BOTTOM = -(1 <<< (OPERAND_W - 1));
+  localparam logic signed [ROTATED_W-1:0] COEF_TOP = (1 <<< (COEF_W - 1)) - 1;
+  localparam logic signed [ROTATED_W-1:0] COEF_BOTTOM = -(1 <<< (COEF_W - 1));
+
+  function automatic operand_t clamp24(input logic signed [MOMENT_TERM_W-1:0] value);
+    if (value > OPERAND_TOP) begin
+      return OPERAND_TOP[OPERAND_W-1:0];
+    end else if (value < OPERAND_BOTTOM) begin
+      return OPERAND_BOTTOM[OPERAND_W-1:0];
+    end
+    return value[OPERAND_W-1:0];
+  endfunction
+
+  function automatic logic clamped24(input logic signed [MOMENT_TERM_W-1:0] value);
+    return (value > OPERAND_TOP) || (value < OPERAND_BOTTOM);
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] clamp18(input logic signed [ROTATED_W-1:0] value);
+    if (value > COEF_TOP) begin
+      return COEF_TOP[COEF_W-1:0];
+    end else if (value < COEF_BOTTOM) begin
+      return COEF_BOTTOM[COEF_W-1:0];
+    end
+    return value[COEF_W-1:0];
+  endfunction
+
+  function automatic logic clamped18(input logic signed [ROTATED_W-1:0] value);
+    return (value > COEF_TOP) || (value < COEF_BOTTOM);
+  endfunction
+
+  // ===========================================================================
+  // Stage 1: delay moment halves
+  // ===========================================================================
+
+  localparam int MC_PART_W = LOCAL_W + HALF_W + 2;
+
+  logic signed [LOCAL_W:0] m2_signed;
+  logic signed [MC_PART_W-1:0] mc_low_r[2];
+  logic signed [MC_PART_W-1:0] mc_high_r[2];
+
+  assign m2_signed = $signed({1'b0, i_m2});
+
+  always_ff @(posedge i_clk) begin
+    mc_low_r[0]  <= MC_PART_W'(m2_signed) * MC_PART_W'(low_part(i_c.re[HALF_W-1:0]));
+    mc_high_r[0] <= MC_PART_W'(m2_signed) * MC_PART_W'(high_part(i_c.re[MOMENT_W-1:HALF_W]));
+    mc_low_r[1]  <= MC_PART_W'(m2_signed) * MC_PART_W'(low_part(i_c.im[HALF_W-1:0]));
+    mc_high_r[1] <= MC_PART_W'(m2_signed) * MC_PART_W'(high_part(i_c.im[MOMENT_W-1:HALF_W]));
+  end
+
+  // ===========================================================================
+  // Stage 2: delay term, phase moment quarters
+  // ===========================================================================
+
+  // The time factor and each moment are split in two, so no product is
+  // wider than 13 by 16 bits
+  localparam int MC_FULL_W = LOCAL_W + MOMENT_W + 1;
+  localparam int MPI_SPLIT = 13;
+  localparam int PB_PART_W = MPI_SPLIT + HALF_W + 2;
+
+  logic signed [    MC_FULL_W-1:0] mc_full     [2];
+  logic signed [MOMENT_TERM_W-1:0] mc_r        [2];
+  logic signed [    PB_PART_W-1:0] mpi_low;
+  logic signed [    PB_PART_W-1:0] mpi_high;
+  logic signed [     MOMENT_W-1:0] phase_moment[4];
+  logic signed [    PB_PART_W-1:0] pb_part_r   [4] [4];
+
+  assign mpi_low = PB_PART_W'(i_mpi[MPI_SPLIT-1:0]);
+  assign mpi_high = PB_PART_W'(i_mpi[MPI_W-1:MPI_SPLIT]);
+  assign phase_moment[0] = i_b0.re;
+  assign phase_moment[1] = i_b0.im;
+  assign phase_moment[2] = i_b1.re;
+  assign phase_moment[3] = i_b1.im;
+
+  always_comb begin
+    for (int part = 0; part < 2; part++) begin
+      mc_full[part] = MC_FULL_W'(mc_low_r[part]) + (MC_FULL_W'(mc_high_r[part]) <<< HALF_W)
+          + MC_FULL_W'(1 <<< (MC_SHIFT - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < 2; part++) begin
+      mc_r[part] <= MOMENT_TERM_W'(mc_full[part] >>> MC_SHIFT);
+    end
+    for (int part = 0; part < 4; part++) begin
+      pb_part_r[part][0] <= mpi_low * PB_PART_W'(low_part(phase_moment[part][HALF_W-1:0]));
+      pb_part_r[part][1] <= mpi_low * PB_PART_W'(high_part(phase_moment[part][MOMENT_W-1:HALF_W]));
+      pb_part_r[part][2] <= mpi_high * PB_PART_W'(low_part(phase_moment[part][HALF_W-1:0]));
+      pb_part_r[part][3] <= mpi_high * PB_PART_W'(high_part(phase_moment[part][MOMENT_W-1:HALF_W]));
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: phase terms
+  // ===========================================================================
+
+  localparam int PB_FULL_W = MPI_W + MOMENT_W + 1;
+
+  logic signed [    PB_FULL_W-1:0] pb_full[4];
+  logic signed [ PHASE_TERM_W-1:0] pb_r   [4];
+  logic signed [MOMENT_TERM_W-1:0] mc_q   [2];
+
+  always_comb begin
+    for (int part = 0; part < 4; part++) begin
+      pb_full[part] = PB_FULL_W'(pb_part_r[part][0])
+          + (PB_FULL_W'(pb_part_r[part][1]) <<< HALF_W)
+          + (PB_FULL_W'(pb_part_r[part][2]) <<< MPI_SPLIT)
+          + (PB_FULL_W'(pb_part_r[part][3]) <<< (MPI_SPLIT + HALF_W))
+          + PB_FULL_W'(1 <<< (PB_SHIFT - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < 4; part++) begin
+      pb_r[part] <= PHASE_TERM_W'(pb_full[part] >>> PB_SHIFT);
+    end
+    mc_q <= mc_r;
+  end
+
+  // ===========================================================================
+  // Stage 4: operands
+  // ===========================================================================
+
+  // P0 = W0 - mC - j pB0 and P1 = W1 + mC - j pB1
+  logic signed   [MOMENT_TERM_W-1:0] operand_sum   [4];
+  cplx_operand_t                     operand       [2];
+  logic          [              3:0] operand_sat;
+  cplx_operand_t                     operand_r     [2];
+  logic          [              2:0] operand_sat_r;
+
+  always_comb begin
+    operand_sum[0] = (MOMENT_TERM_W'(i_w0.re) <<< W_SCALE_SHIFT) - mc_q[0]
+        + MOMENT_TERM_W'(pb_r[1]);
+    operand_sum[1] = (MOMENT_TERM_W'(i_w0.im) <<< W_SCALE_SHIFT) - mc_q[1]
+        - MOMENT_TERM_W'(pb_r[0]);
+    operand_sum[2] = (MOMENT_TERM_W'(i_w1.re) <<< W_SCALE_SHIFT) + mc_q[0]
+        + MOMENT_TERM_W'(pb_r[3]);
+    operand_sum[3] = (MOMENT_TERM_W'(i_w1.im) <<< W_SCALE_SHIFT) + mc_q[1]
+        - MOMENT_TERM_W'(pb_r[2]);
+    operand[0].re = clamp24(operand_sum[0]);
+    operand[0].im = clamp24(operand_sum[1]);
+    operand[1].re = clamp24(operand_sum[2]);
+    operand[1].im = clamp24(operand_sum[3]);
+    for (int part = 0; part < 4; part++) begin
+      operand_sat[part] = clamped24(operand_sum[part]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    operand_r <= operand;
+    operand_sat_r <= 3'(operand_sat[0]) + 3'(operand_sat[1]) + 3'(operand_sat[2])
+        + 3'(operand_sat[3]);
+  end
+
+  // ===========================================================================
+  // Stage 5: wait for the sine and cosine
+  // ===========================================================================
+
+  cplx_operand_t       operand_q     [2];
+  logic          [2:0] operand_sat_q;
+
+  always_ff @(posedge i_clk) begin
+    operand_q <= operand_r;
+    operand_sat_q <= operand_sat_r;
+  end
+
+  // ===========================================================================
+  // Stage 6: rotation products in two halves of the operand
+  // ===========================================================================
+
+  // P.e^(-j theta): re = P.re cos + P.im sin, im = P.im cos - P.re sin.
+  // Every product has its own register, because a sum of two products in
+  // this stage missed the clock.
+  localparam int ROT_PART_W = SPLIT_W + SINE_W + 1;
+
+  function automatic logic signed [SPLIT_W:0] operand_low(input logic [SPLIT_W-1:0] bits);
+    return $signed({1'b0, bits});
+  endfunction
+
+  function automatic logic signed [SPLIT_W-1:0] operand_high(input logic [SPLIT_W-1:0] bits);
+    return $signed(bits);
+  endfunction
+
+  logic signed [ROT_PART_W-1:0] cos_wide;
+  logic signed [ROT_PART_W-1:0] sin_wide;
+  operand_t                     rot_first [2][2];
+  operand_t                     rot_second[2][2];
+  logic signed [ROT_PART_W-1:0] rot_low_r [2][2] [2];
+  logic signed [ROT_PART_W-1:0] rot_high_r[2][2] [2];
+  logic        [           2:0] rot_sat_r;
+
+  assign cos_wide = ROT_PART_W'(i_cos);
+  assign sin_wide = ROT_PART_W'(i_sin);
+
+  always_comb begin
+    for (int term = 0; term < 2; term++) begin
+      rot_first[term][0]  = operand_q[term].re;
+      rot_second[term][0] = operand_q[term].im;
+      rot_first[term][1]  = operand_q[term].im;
+      rot_second[term][1] = operand_q[term].re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int term = 0; term < 2; term++) begin
+      for (int part = 0; part < 2; part++) begin
+        rot_low_r[term][part][0] <= ROT_PART_W'(operand_low(
+            rot_first[term][part][SPLIT_W-1:0]
+        )) * cos_wide;
+        rot_low_r[term][part][1] <= ROT_PART_W'(operand_low(
+            rot_second[term][part][SPLIT_W-1:0]
+        )) * sin_wide;
+        rot_high_r[term][part][0] <= ROT_PART_W'(operand_high(
+            rot_first[term][part][OPERAND_W-1:SPLIT_W]
+        )) * cos_wide;
+        rot_high_r[term][part][1] <= ROT_PART_W'(operand_high(
+            rot_second[term][part][OPERAND_W-1:SPLIT_W]
+        )) * sin_wide;
+      end
+    end
+    rot_sat_r <= operand_sat_q;
+  end
+
+  // ===========================================================================
+  // Stage 7: rounded rotation
+  // ===========================================================================
+
+  localparam int ROT_FULL_W = OPERAND_W + SINE_W + 2;
+
+  logic signed [ROT_FULL_W-1:0] rot_full      [2][2];
+  logic signed [ROT_FULL_W-1:0] rot_low_sum   [2][2];
+  logic signed [ROT_FULL_W-1:0] rot_high_sum  [2][2];
+  logic signed [ ROTATED_W-1:0] rotated_r     [2][2];
+  logic        [           2:0] rotated_sat_r;
+
+  always_comb begin
+    for (int term = 0; term < 2; term++) begin
+      rot_low_sum[term][0] = ROT_FULL_W'(rot_low_r[term][0][0])
+          + ROT_FULL_W'(rot_low_r[term][0][1]);
+      rot_high_sum[term][0] = ROT_FULL_W'(rot_high_r[term][0][0])
+          + ROT_FULL_W'(rot_high_r[term][0][1]);
+      rot_low_sum[term][1] = ROT_FULL_W'(rot_low_r[term][1][0])
+          - ROT_FULL_W'(rot_low_r[term][1][1]);
+      rot_high_sum[term][1] = ROT_FULL_W'(rot_high_r[term][1][0])
+          - ROT_FULL_W'(rot_high_r[term][1][1]);
+      for (int part = 0; part < 2; part++) begin
+        rot_full[term][part] = rot_low_sum[term][part] + (rot_high_sum[term][part] <<< SPLIT_W)
+            + ROT_FULL_W'(1 <<< (ROT_SHIFT - 1));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int term = 0; term < 2; term++) begin
+      for (int part = 0; part < 2; part++) begin
+        rotated_r[term][part] <= ROTATED_W'(rot_full[term][part] >>> ROT_SHIFT);
+      end
+    end
+    rotated_sat_r <= rot_sat_r;
+  end
+
+  // ===========================================================================
+  // Stage 8: result clamp
+  // ===========================================================================
+
+  coef_t       result        [2];
+  logic  [3:0] result_sat;
+  coef_t       w0_r;
+  coef_t       w1_r;
+  logic  [3:0] saturations_r;
+
+  always_comb begin
+    for (int term = 0; term < 2; term++) begin
+      result[term].re = clamp18(rotated_r[term][0]);
+      result[term].im = clamp18(rotated_r[term][1]);
+      result_sat[2*term] = clamped18(rotated_r[term][0]);
+      result_sat[2*term+1] = clamped18(rotated_r[term][1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    w0_r <= result[0];
+    w1_r <= result[1];
+    saturations_r <= 4'(rotated_sat_r) + 4'(result_sat[0]) + 4'(result_sat[1])
+        + 4'(result_sat[2]) + 4'(result_sat[3]);
+  end
+
+  assign o_w0 = w0_r;
+  assign o_w1 = w1_r;
+  assign o_saturations = saturations_r;
+
+endmodule

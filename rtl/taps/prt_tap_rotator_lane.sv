@@ -1,0 +1,293 @@
+// =============================================================================
+// prt_tap_rotator_lane.sv : phase, sine and cosine of one rotation lane
+// =============================================================================
+
+module prt_tap_rotator_lane
+  import prt_pkg::*;
+  import prt_taps_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W,
+    parameter int CHANNELS = channels(BUILD)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_kill,
+
+    // Base values of the lane's taps, zero for an invalid slot
+    input logic    [LANE_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
+    input logic    [LANE_TAPS-1:0][     BETA_W-1:0] i_beta,
+    input coef_t   [LANE_TAPS-1:0][   CHANNELS-1:0] i_w0,
+    input coef_t   [LANE_TAPS-1:0][   CHANNELS-1:0] i_w1,
+    input moment_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_c,
+    input moment_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_b0,
+    input moment_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_b1,
+
+    // Issue of one tap update
+    input logic                         i_issue,
+    input logic        [LANE_TAP_W-1:0] i_tap,
+    input logic signed [ SEGMENT_W-1:0] i_segment,
+
+    // Result, ROT_DEPTH clocks after the issue
+    output logic                        o_write,
+    output logic  [LANE_TAP_W-1:0]      o_tap,
+    output coef_t [  CHANNELS-1:0]      o_w0,
+    output coef_t [  CHANNELS-1:0]      o_w1,
+    output logic  [  CHANNELS-1:0][3:0] o_saturations
+);
+
+  localparam int SAMPLE_SHIFT = (BUILD == BUILD_W) ? 3 : 1;
+  localparam int SEGMENT_MIDDLE = (BUILD == BUILD_W) ? 15 : 3;
+  localparam int TIME_W = SEGMENT_W + SAMPLE_SHIFT + 2;
+  localparam int LOCAL_MAX = (1 << LOCAL_W) - 1;
+
+  // round(pi 2^16) and round(2 pi 2^16)
+  localparam int PI_FACTOR = 205_887;
+  localparam int TWO_PI_FACTOR = 411_775;
+
+  localparam int PHASE_SPLIT = 10;
+  localparam int QUARTER_W = 9;
+  localparam int TABLE_W = 21;
+  localparam int E_SPLIT = 13;
+
+  // ===========================================================================
+  // Control pipeline
+  // ===========================================================================
+
+  logic [ROT_DEPTH:1]                 valid_q;
+  logic [ROT_DEPTH:1][LANE_TAP_W-1:0] tap_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_q <= '0;
+    end else if (i_kill) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[ROT_DEPTH-1:1], i_issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tap_q <= {tap_q[ROT_DEPTH-1:1], i_tap};
+  end
+
+  // ===========================================================================
+  // Stage 0: local time at the segment middle
+  // ===========================================================================
+
+  logic signed [ TIME_W-1:0] local_time;
+  logic        [LOCAL_W-1:0] m2_r;
+
+  assign local_time = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(SEGMENT_MIDDLE) - $signed(
+      TIME_W'(i_delay[i_tap]) << 1
+  );
+
+  // Base values are selected a clock ahead of their products
+  logic    [  BETA_W-1:0] beta_r;
+  moment_t [CHANNELS-1:0] c_r;
+  moment_t [CHANNELS-1:0] b0_r;
+  moment_t [CHANNELS-1:0] b1_r;
+  coef_t   [CHANNELS-1:0] w0_r;
+  coef_t   [CHANNELS-1:0] w1_r;
+
+  always_ff @(posedge i_clk) begin
+    beta_r <= i_beta[i_tap];
+    c_r <= i_c[i_tap];
+    b0_r <= i_b0[tap_q[1]];
+    b1_r <= i_b1[tap_q[1]];
+    w0_r <= i_w0[tap_q[3]];
+    w1_r <= i_w1[tap_q[3]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (local_time < 0) begin
+      m2_r <= '0;
+    end else if (local_time > TIME_W'(LOCAL_MAX)) begin
+      m2_r <= LOCAL_W'(LOCAL_MAX);
+    end else begin
+      m2_r <= LOCAL_W'(local_time);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: phase halves and time factor
+  // ===========================================================================
+
+  // The phase is needed modulo one turn only, so the products keep the bits
+  // below 2^35 of beta m2
+  localparam int PHASE_SUM_W = THETA_W + 11;
+  localparam int PHASE_HIGH_W = PHASE_SUM_W - PHASE_SPLIT;
+  localparam int MPI_FULL_W = LOCAL_W + 18;
+
+  logic [ PHASE_SUM_W-1:0] beta_wide;
+  logic [ PHASE_SUM_W-1:0] phase_low_r;
+  logic [PHASE_HIGH_W-1:0] phase_high_r;
+  logic [  MPI_FULL_W-1:0] mpi_full;
+  logic [       MPI_W-1:0] mpi_r;
+
+  assign beta_wide = PHASE_SUM_W'($signed(beta_r));
+  assign mpi_full  = MPI_FULL_W'(m2_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
+
+  always_ff @(posedge i_clk) begin
+    phase_low_r <= beta_wide * PHASE_SUM_W'(m2_r[PHASE_SPLIT-1:0]);
+    phase_high_r <= beta_wide[PHASE_HIGH_W-1:0] * PHASE_HIGH_W'(m2_r[LOCAL_W-1:PHASE_SPLIT]);
+    mpi_r <= MPI_W'(mpi_full >> 12);
+  end
+
+  // ===========================================================================
+  // Stage 2: phase, offset by half a table step
+  // ===========================================================================
+
+  // theta + 2^13 = (beta m2 + 2^10 + 2^24) >> 11, kept modulo one turn
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PHASE_SUM_W-1:0] phase_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    THETA_W-1:0] theta_r;
+
+  assign phase_sum = phase_low_r + (PHASE_SUM_W'(phase_high_r) << PHASE_SPLIT)
+      + PHASE_SUM_W'((1 << 10) + (1 << 24));
+
+  always_ff @(posedge i_clk) begin
+    theta_r <= phase_sum[PHASE_SUM_W-1:11];
+  end
+
+  // ===========================================================================
+  // Stage 3: table lookup and angle step
+  // ===========================================================================
+
+  logic        [             1:0] quadrant;
+  logic        [   QUARTER_W-2:0] offset;
+  logic        [   QUARTER_W-1:0] sine_index;
+  logic        [   QUARTER_W-1:0] cosine_index;
+  logic        [     TABLE_W-1:0] sine_value;
+  logic        [     TABLE_W-1:0] cosine_value;
+  logic signed [ SINE_FRAC_W-1:0] delta;
+  logic signed [            33:0] step_full;
+  logic signed [      SINE_W-1:0] table_sin_r;
+  logic signed [      SINE_W-1:0] table_cos_r;
+  logic signed [ANGLE_STEP_W-1:0] step_r;
+
+  assign quadrant = theta_r[THETA_W-1-:2];
+  assign offset = theta_r[THETA_W-3-:QUARTER_W-1];
+  assign sine_index = quadrant[0] ? QUARTER_W'(256) - QUARTER_W'(offset) : QUARTER_W'(offset);
+  assign cosine_index = quadrant[0] ? QUARTER_W'(offset) : QUARTER_W'(256) - QUARTER_W'(offset);
+  assign delta = {~theta_r[SINE_FRAC_W-1], theta_r[SINE_FRAC_W-2:0]};
+  assign step_full = 34'(delta) * 34'(TWO_PI_FACTOR) + 34'(1 << 7);
+
+  prt_tap_sine_rom u_sine (
+      .i_index(sine_index),
+      .o_value(sine_value)
+  );
+
+  prt_tap_sine_rom u_cosine (
+      .i_index(cosine_index),
+      .o_value(cosine_value)
+  );
+
+  always_ff @(posedge i_clk) begin
+    table_sin_r <= quadrant[1] ? -SINE_W'(sine_value) : SINE_W'(sine_value);
+    table_cos_r <= (quadrant[1] ^ quadrant[0]) ? -SINE_W'(cosine_value) : SINE_W'(cosine_value);
+    step_r <= ANGLE_STEP_W'(step_full >>> 8);
+  end
+
+  // ===========================================================================
+  // Stage 4: first-order correction products
+  // ===========================================================================
+
+  localparam int CORR_PART_W = SINE_W + E_SPLIT + 1;
+
+  logic signed [CORR_PART_W-1:0] step_low;
+  logic signed [CORR_PART_W-1:0] step_high;
+  logic signed [CORR_PART_W-1:0] sin_step_low_r;
+  logic signed [CORR_PART_W-1:0] sin_step_high_r;
+  logic signed [CORR_PART_W-1:0] cos_step_low_r;
+  logic signed [CORR_PART_W-1:0] cos_step_high_r;
+  logic signed [     SINE_W-1:0] table_sin_q;
+  logic signed [     SINE_W-1:0] table_cos_q;
+
+  assign step_low  = CORR_PART_W'({1'b0, step_r[E_SPLIT-1:0]});
+  assign step_high = CORR_PART_W'($signed(step_r[ANGLE_STEP_W-1:E_SPLIT]));
+
+  always_ff @(posedge i_clk) begin
+    sin_step_low_r <= CORR_PART_W'(table_sin_r) * step_low;
+    sin_step_high_r <= CORR_PART_W'(table_sin_r) * step_high;
+    cos_step_low_r <= CORR_PART_W'(table_cos_r) * step_low;
+    cos_step_high_r <= CORR_PART_W'(table_cos_r) * step_high;
+    table_sin_q <= table_sin_r;
+    table_cos_q <= table_cos_r;
+  end
+
+  // ===========================================================================
+  // Stage 5: sine and cosine
+  // ===========================================================================
+
+  // cos = CT - ((ST e + 2^31) >> 32) is taken as one floor of
+  // (CT 2^32 - ST e + 2^31 - 1) >> 32, which saves a carry chain
+  localparam int TRIG_SUM_W = SINE_W + 32 + 2;
+
+  logic signed [TRIG_SUM_W-1:0] cos_sum;
+  logic signed [TRIG_SUM_W-1:0] sin_sum;
+  // One copy per channel keeps the fan-out of each register to one channel
+  logic signed [CHANNELS-1:0][SINE_W-1:0] cos_r;
+  logic signed [CHANNELS-1:0][SINE_W-1:0] sin_r;
+
+  assign cos_sum = (TRIG_SUM_W'(table_cos_q) <<< 32) + TRIG_SUM_W'((64'd1 << 31) - 64'd1)
+      - TRIG_SUM_W'(sin_step_low_r) - (TRIG_SUM_W'(sin_step_high_r) <<< E_SPLIT);
+  assign sin_sum = (TRIG_SUM_W'(table_sin_q) <<< 32) + TRIG_SUM_W'(64'd1 << 31)
+      + TRIG_SUM_W'(cos_step_low_r) + (TRIG_SUM_W'(cos_step_high_r) <<< E_SPLIT);
+
+  always_ff @(posedge i_clk) begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      cos_r[ch] <= SINE_W'(cos_sum >>> 32);
+      sin_r[ch] <= SINE_W'(sin_sum >>> 32);
+    end
+  end
+
+  // ===========================================================================
+  // Channels
+  // ===========================================================================
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
+    prt_tap_rotator_channel u_channel (
+        .i_clk        (i_clk),
+        .i_m2         (m2_r),
+        .i_c          (c_r[ch]),
+        .i_mpi        (mpi_r),
+        .i_b0         (b0_r[ch]),
+        .i_b1         (b1_r[ch]),
+        .i_w0         (w0_r[ch]),
+        .i_w1         (w1_r[ch]),
+        .i_cos        (cos_r[ch]),
+        .i_sin        (sin_r[ch]),
+        .o_w0         (o_w0[ch]),
+        .o_w1         (o_w1[ch]),
+        .o_saturations(o_saturations[ch])
+    );
+  end
+
+  assign o_write = valid_q[ROT_DEPTH];
+  assign o_tap   = tap_q[ROT_DEPTH];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (ROT_DEPTH == 9)
+    else $fatal(1, "lane stages do not match ROT_DEPTH");
+  end
+
+  a_result_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write |-> !$isunknown(
+      {o_w0, o_w1, o_saturations}
+  ));
+
+  // At a zero phase the table gives the cosine 2^20 and the sine 0 exactly
+  a_zero_phase :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    valid_q[3] && (theta_r == THETA_W'(1 << 13)) |-> ##3 (cos_r[0] == SINE_W'(1 << 20)) && (sin_r[0] == '0)
+  );
+`endif
+
+endmodule
