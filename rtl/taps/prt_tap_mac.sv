@@ -12,10 +12,11 @@ module prt_tap_mac
     input logic i_clk,
     input logic i_rst_n,
 
-    // Coefficient switch at the read point
+    // Valid switch at the read point, coefficients from the rotator
     input logic                 i_switch,
     input logic                 i_use,
     input logic                 i_valid,
+    input logic                 i_write,
     input coef_t [CHANNELS-1:0] i_w0,
     input coef_t [CHANNELS-1:0] i_w1,
 
@@ -45,7 +46,7 @@ module prt_tap_mac
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_switch) begin
+    if (i_write) begin
       active_w0_r <= i_w0;
       active_w1_r <= i_w1;
     end

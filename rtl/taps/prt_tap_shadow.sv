@@ -26,13 +26,17 @@ module prt_tap_shadow
     output logic                          o_setq_pop,
 
     // Shadow set
-    output logic  [TAPS-1:0]                  o_slot_valid,
-    output logic  [TAPS-1:0][TAP_DELAY_W-1:0] o_slot_delay,
-    output coef_t [TAPS-1:0][   CHANNELS-1:0] o_slot_w0,
-    output coef_t [TAPS-1:0][   CHANNELS-1:0] o_slot_w1,
-    output logic                              o_restart,
-    output logic                              o_match,
-    output logic                              o_shadow_valid,
+    output logic    [TAPS-1:0]                  o_slot_valid,
+    output logic    [TAPS-1:0][TAP_DELAY_W-1:0] o_slot_delay,
+    output coef_t   [TAPS-1:0][   CHANNELS-1:0] o_slot_w0,
+    output coef_t   [TAPS-1:0][   CHANNELS-1:0] o_slot_w1,
+    output logic    [TAPS-1:0][     BETA_W-1:0] o_slot_beta,
+    output moment_t [TAPS-1:0][   CHANNELS-1:0] o_slot_c,
+    output moment_t [TAPS-1:0][   CHANNELS-1:0] o_slot_b0,
+    output moment_t [TAPS-1:0][   CHANNELS-1:0] o_slot_b1,
+    output logic                                o_restart,
+    output logic                                o_match,
+    output logic                                o_shadow_valid,
 
     // Log and counters
     output log_evt_t   o_log,
@@ -266,13 +270,17 @@ module prt_tap_shadow
   // Shadow registers
   // ===========================================================================
 
-  logic                                     capture_q;
-  logic  [TAP_INDEX_W-1:0]                  capture_slot_q;
-  logic  [       TAPS-1:0]                  valid_r;
-  logic  [       TAPS-1:0][TAP_DELAY_W-1:0] delay_r;
-  coef_t [       TAPS-1:0][   CHANNELS-1:0] w0_r;
-  coef_t [       TAPS-1:0][   CHANNELS-1:0] w1_r;
-  logic                                     slot_in_range;
+  logic                                       capture_q;
+  logic    [TAP_INDEX_W-1:0]                  capture_slot_q;
+  logic    [       TAPS-1:0]                  valid_r;
+  logic    [       TAPS-1:0][TAP_DELAY_W-1:0] delay_r;
+  coef_t   [       TAPS-1:0][   CHANNELS-1:0] w0_r;
+  coef_t   [       TAPS-1:0][   CHANNELS-1:0] w1_r;
+  logic    [       TAPS-1:0][     BETA_W-1:0] beta_r;
+  moment_t [       TAPS-1:0][   CHANNELS-1:0] c_r;
+  moment_t [       TAPS-1:0][   CHANNELS-1:0] b0_r;
+  moment_t [       TAPS-1:0][   CHANNELS-1:0] b1_r;
+  logic                                       slot_in_range;
 
   // M slots past the window are loaded as invalid
   assign slot_in_range = (BUILD == BUILD_W) || (int'(i_setq_rd_data.delay) <= M_DELAY_MAX);
@@ -294,9 +302,13 @@ module prt_tap_shadow
   always_ff @(posedge i_clk) begin
     if (capture_q) begin
       delay_r[capture_slot_q] <= i_setq_rd_data.delay;
+      beta_r[capture_slot_q]  <= i_setq_rd_data.beta_ref;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         w0_r[capture_slot_q][ch] <= i_setq_rd_data.w0[ch];
         w1_r[capture_slot_q][ch] <= i_setq_rd_data.w1[ch];
+        c_r[capture_slot_q][ch]  <= i_setq_rd_data.c[ch];
+        b0_r[capture_slot_q][ch] <= i_setq_rd_data.b0[ch];
+        b1_r[capture_slot_q][ch] <= i_setq_rd_data.b1[ch];
       end
     end
   end
@@ -305,6 +317,10 @@ module prt_tap_shadow
   assign o_slot_delay = delay_r;
   assign o_slot_w0 = w0_r;
   assign o_slot_w1 = w1_r;
+  assign o_slot_beta = beta_r;
+  assign o_slot_c = c_r;
+  assign o_slot_b0 = b0_r;
+  assign o_slot_b1 = b1_r;
 
   // Header counts and the incoming presence flag are not used here
   logic unused_fields;
@@ -322,7 +338,10 @@ module prt_tap_shadow
   if (CHANNELS < MAX_CHANNELS) begin : g_unused
     logic unused_channels;
     assign unused_channels = ^{i_setq_rd_data.w0[MAX_CHANNELS-1:CHANNELS],
-                               i_setq_rd_data.w1[MAX_CHANNELS-1:CHANNELS]};
+                               i_setq_rd_data.w1[MAX_CHANNELS-1:CHANNELS],
+                               i_setq_rd_data.c[MAX_CHANNELS-1:CHANNELS],
+                               i_setq_rd_data.b0[MAX_CHANNELS-1:CHANNELS],
+                               i_setq_rd_data.b1[MAX_CHANNELS-1:CHANNELS]};
   end
 
   // ===========================================================================

@@ -30,10 +30,11 @@ module prt_taps
     output marker_t     o_marker,
 
     // Status
-    output logic       o_shadow_valid,
-    output logic       o_window_clear,
-    output log_evt_t   o_log,
-    output count_evt_t o_count
+    output logic            o_shadow_valid,
+    output logic            o_window_clear,
+    output log_evt_t        o_log,
+    output count_evt_t      o_count,
+    output rotator_report_t o_rotator_report
 );
 
   localparam int CHANNELS = channels(BUILD);
@@ -164,10 +165,15 @@ module prt_taps
   // Shadow set
   // ===========================================================================
 
-  logic  [TAPS-1:0]                  slot_valid;
-  logic  [TAPS-1:0][TAP_DELAY_W-1:0] slot_delay;
-  coef_t [TAPS-1:0][   CHANNELS-1:0] slot_w0;
-  coef_t [TAPS-1:0][   CHANNELS-1:0] slot_w1;
+  logic       [TAPS-1:0]                  slot_valid;
+  logic       [TAPS-1:0][TAP_DELAY_W-1:0] slot_delay;
+  coef_t      [TAPS-1:0][   CHANNELS-1:0] slot_w0;
+  coef_t      [TAPS-1:0][   CHANNELS-1:0] slot_w1;
+  logic       [TAPS-1:0][     BETA_W-1:0] slot_beta;
+  moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_c;
+  moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_b0;
+  moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_b1;
+  count_evt_t                             shadow_count;
 
   prt_tap_shadow #(
       .BUILD   (BUILD),
@@ -188,12 +194,35 @@ module prt_taps
       .o_slot_delay  (slot_delay),
       .o_slot_w0     (slot_w0),
       .o_slot_w1     (slot_w1),
+      .o_slot_beta   (slot_beta),
+      .o_slot_c      (slot_c),
+      .o_slot_b0     (slot_b0),
+      .o_slot_b1     (slot_b1),
       .o_restart     (restart),
       .o_match       (match),
       .o_shadow_valid(o_shadow_valid),
       .o_log         (o_log),
-      .o_count       (o_count)
+      .o_count       (shadow_count)
   );
+
+  // Slots as the rotators read them, with the range check of the shadow
+  slot_t [TAPS-1:0] slot;
+
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      slot[tap] = '0;
+      slot[tap].valid = slot_valid[tap];
+      slot[tap].delay = slot_delay[tap];
+      slot[tap].beta_ref = slot_beta[tap];
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        slot[tap].w0[ch] = slot_w0[tap][ch];
+        slot[tap].w1[ch] = slot_w1[tap][ch];
+        slot[tap].c[ch]  = slot_c[tap][ch];
+        slot[tap].b0[ch] = slot_b0[tap][ch];
+        slot[tap].b1[ch] = slot_b1[tap][ch];
+      end
+    end
+  end
 
   // ===========================================================================
   // Window copies and taps
@@ -203,11 +232,15 @@ module prt_taps
   // slots are loaded but never read
   localparam int BUILT_TAPS = COPIES * COPY_TAPS;
 
-  logic       [BUILT_TAPS-1:0][LAG_W-1:0] lag;
-  logic       [BUILT_TAPS-1:0]            broadcast;
-  lanes_t     [BUILT_TAPS-1:0]            x0;
-  lanes_t     [BUILT_TAPS-1:0]            x1;
-  tap_lanes_t [BUILT_TAPS-1:0]            tap_sum;
+  logic            [BUILT_TAPS-1:0]               write;
+  coef_t           [BUILT_TAPS-1:0][CHANNELS-1:0] rotated_w0;
+  coef_t           [BUILT_TAPS-1:0][CHANNELS-1:0] rotated_w1;
+  rotator_report_t [    COPIES-1:0]               copy_report;
+  logic            [BUILT_TAPS-1:0][   LAG_W-1:0] lag;
+  logic            [BUILT_TAPS-1:0]               broadcast;
+  lanes_t          [BUILT_TAPS-1:0]               x0;
+  lanes_t          [BUILT_TAPS-1:0]               x1;
+  tap_lanes_t      [BUILT_TAPS-1:0]               tap_sum;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     word_t                    bcast_word;
@@ -235,6 +268,28 @@ module prt_taps
         .o_read_index (read_index),
         .o_read_tap   (read_tap),
         .o_read_valid (read_valid)
+    );
+
+    // The per-clock count is read only by the rotator's own testbench
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ROT_SAT_W-1:0] copy_saturations;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    prt_tap_rotator #(
+        .BUILD   (BUILD),
+        .CHANNELS(CHANNELS)
+    ) u_rotator (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_load       (restart),
+        .i_found      (match),
+        .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
+        .i_slot       (slot[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_write      (write[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_w0         (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_w1         (rotated_w1[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_saturations(copy_saturations),
+        .o_report     (copy_report[copy])
     );
 
     for (genvar copy_tap = 0; copy_tap < COPY_TAPS; copy_tap++) begin : g_tap
@@ -275,8 +330,9 @@ module prt_taps
           .i_switch(marker_q[SWITCH_STAGE].valid),
           .i_use   (marker_q[SWITCH_STAGE].set_present),
           .i_valid (slot_valid[TAP]),
-          .i_w0    (slot_w0[TAP]),
-          .i_w1    (slot_w1[TAP]),
+          .i_write (write[TAP]),
+          .i_w0    (rotated_w0[TAP]),
+          .i_w1    (rotated_w1[TAP]),
           .i_x0    (x0[TAP]),
           .i_x1    (x1[TAP]),
           .o_sum   (tap_sum[TAP])
@@ -300,10 +356,7 @@ module prt_taps
 
   if (BUILT_TAPS < TAPS) begin : g_absent
     logic unused_slots;
-    assign unused_slots = ^{slot_valid[TAPS-1:BUILT_TAPS],
-                            slot_delay[TAPS-1:BUILT_TAPS],
-                            slot_w0[TAPS-1:BUILT_TAPS],
-                            slot_w1[TAPS-1:BUILT_TAPS]};
+    assign unused_slots = ^{slot[TAPS-1:BUILT_TAPS]};
   end
 
   // The MAC and tree registers are not reset, so the output is held at zero
@@ -324,6 +377,49 @@ module prt_taps
   end
 
   assign o_tree = primed_r ? tree : '0;
+
+  // ===========================================================================
+  // Rotated saturations
+  // ===========================================================================
+
+  // The copies report in the same clock, and their saturating counts add
+  // up to the saturating count of the whole bank
+  logic            [REPORT_SAT_W:0] report_sum;
+  rotator_report_t                  report_r;
+  logic                             coef_sat_r;
+
+  always_comb begin
+    report_sum = '0;
+    for (int copy = 0; copy < COPIES; copy++) begin
+      report_sum = report_sum + (REPORT_SAT_W + 1)'(copy_report[copy].saturations);
+      if (report_sum[REPORT_SAT_W]) begin
+        report_sum = {1'b0, {REPORT_SAT_W{1'b1}}};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_r   <= '0;
+      coef_sat_r <= 1'b0;
+    end else begin
+      report_r.valid <= copy_report[0].valid;
+      coef_sat_r <= copy_report[0].valid && (report_sum != '0);
+      if (copy_report[0].valid) begin
+        report_r.cpi <= copy_report[0].cpi;
+        report_r.saturations <= report_sum[REPORT_SAT_W-1:0];
+      end
+    end
+  end
+
+  assign o_rotator_report = report_r;
+
+  // The shadow never gives CNT_COEF_SAT, so every bit still comes from a
+  // register
+  always_comb begin
+    o_count = shadow_count;
+    o_count[CNT_COEF_SAT] = coef_sat_r;
+  end
 
   // ===========================================================================
   // Window clear
@@ -417,6 +513,25 @@ module prt_taps
     @(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> (marker_valid == '0) && !i_marker.valid
   );
+
+  // Every copy reports together, and the rotation is aligned with the
+  // switch: taps of phase 0 are written in the switch clock itself
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_report_check
+    a_copies_together :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      copy_report[copy].valid == copy_report[0].valid
+    );
+  end
+
+  a_first_segment_at_switch :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    marker_q[SWITCH_STAGE].valid |-> (write[0] && write[LANE_TAPS])
+  );
+
+  a_shadow_no_coef_sat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !shadow_count[CNT_COEF_SAT]);
 
   a_switch_stage :
   assert property (

@@ -61,8 +61,9 @@ static const int MARKER_PRESENT = 35;
 static const int MARKER_VALID = 36;
 static const int HDR_INFO = 68;
 static const int SLOT_W1 = 144;
-static const int SLOT_DELAY = 288;
-static const int SLOT_VALID = 301;
+static const int SLOT_MOMENTS = 288;
+static const int SLOT_DELAY = 1084;
+static const int SLOT_VALID = 1097;
 static const int TREE_LANE_BITS = 2 * TREE_W;
 static const int LOG_PULSE = 32;
 static const int LOG_CODE = 48;
@@ -262,6 +263,10 @@ struct Bench {
       put_bits(w, 36 * ch + 18, 18, uint32_t(s.w0[ch].im) & 0x3FFFF);
       put_bits(w, SLOT_W1 + 36 * ch, 18, uint32_t(s.w1[ch].re) & 0x3FFFF);
       put_bits(w, SLOT_W1 + 36 * ch + 18, 18, uint32_t(s.w1[ch].im) & 0x3FFFF);
+    }
+    // Rates and moments are zero: the rotation must then return W0 and W1
+    for (int bit = SLOT_MOMENTS; bit < SLOT_DELAY; bit += 32) {
+      put_bits(w, bit, std::min(32, SLOT_DELAY - bit), 0);
     }
     put_bits(w, SLOT_DELAY, 13, uint32_t(s.delay));
     put_bits(w, SLOT_VALID, 1, s.valid);

@@ -425,7 +425,8 @@ static void check(bool ok, const char* what, int clock) {
 
 static void pack_slot(Vprt_taps* dut, const Slot& slot) {
   auto& wide = dut->i_setq_rd_data;
-  for (int word = 0; word < 10; word++) {
+  // Rates and moments stay zero: the rotation must then return W0 and W1
+  for (int word = 0; word < 35; word++) {
     wide[word] = 0;
   }
   for (int ch = 0; ch < 4; ch++) {
@@ -434,8 +435,8 @@ static void pack_slot(Vprt_taps* dut, const Slot& slot) {
     put_bits(wide, 144 + 36 * ch, 18, static_cast<uint32_t>(slot.w1[ch].re));
     put_bits(wide, 144 + 36 * ch + 18, 18, static_cast<uint32_t>(slot.w1[ch].im));
   }
-  put_bits(wide, 288, 13, static_cast<uint32_t>(slot.delay));
-  put_bits(wide, 301, 1, slot.valid ? 1 : 0);
+  put_bits(wide, 1084, 13, static_cast<uint32_t>(slot.delay));
+  put_bits(wide, 1097, 1, slot.valid ? 1 : 0);
 }
 
 static VerilatedContext* context = nullptr;
