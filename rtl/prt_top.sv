@@ -160,12 +160,14 @@ module prt_top
   count_evt_t                           count_group;
   count_evt_t                           count_agc;
   count_evt_t                           count_all;
+  count_evt_t                           count_merged;
+  rotator_report_t                      rotator_report;
   timing_report_t                       timing_report;
   ingress_report_t                      ingress_report;
   logic                                 record_valid;
   status_rec_t                          record;
 
-  assign count_all = count_timing | count_ingress | count_taps | count_group | count_agc;
+  assign count_all = count_timing | count_ingress | count_merged | count_agc;
   assign log_evt[LOG_SRC_HOST] = '0;
 
   // ===========================================================================
@@ -323,24 +325,50 @@ module prt_top
       .BUILD (BUILD_KIND),
       .COPIES(TAP_COPIES)
   ) u_taps (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_data        (coarse_data),
-      .i_marker      (coarse_marker),
-      .i_flush       (flush),
-      .i_setq_valid  (setq_valid),
-      .i_setq_header (setq_header),
-      .o_setq_rd_en  (setq_rd_en),
-      .o_setq_rd_slot(setq_rd_slot),
-      .i_setq_rd_data(setq_rd_data),
-      .o_setq_pop    (setq_pop),
-      .o_tree        (tree),
-      .o_marker      (tree_marker),
-      .o_shadow_valid(shadow_valid),
-      .o_window_clear(window_clear),
-      .o_log         (log_evt[LOG_SRC_TAPS]),
-      .o_count       (count_taps)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_data          (coarse_data),
+      .i_marker        (coarse_marker),
+      .i_flush         (flush),
+      .i_setq_valid    (setq_valid),
+      .i_setq_header   (setq_header),
+      .o_setq_rd_en    (setq_rd_en),
+      .o_setq_rd_slot  (setq_rd_slot),
+      .i_setq_rd_data  (setq_rd_data),
+      .o_setq_pop      (setq_pop),
+      .o_tree          (tree),
+      .o_marker        (tree_marker),
+      .o_shadow_valid  (shadow_valid),
+      .o_window_clear  (window_clear),
+      .o_log           (log_evt[LOG_SRC_TAPS]),
+      .o_count         (count_taps),
+      .o_rotator_report(rotator_report)
   );
+
+  // Both the grouper and the tap bank count coefficient saturations. When
+  // their strobes meet, one is held and given in a later clock.
+  localparam int HELD_W = 2;
+
+  logic [HELD_W-1:0] coef_sat_held_r;
+  logic [HELD_W-1:0] coef_sat_waiting;
+  logic              coef_sat_strobe;
+
+  assign coef_sat_waiting = coef_sat_held_r + HELD_W'(count_group[CNT_COEF_SAT])
+      + HELD_W'(count_taps[CNT_COEF_SAT]);
+  assign coef_sat_strobe = (coef_sat_waiting != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coef_sat_held_r <= '0;
+    end else begin
+      coef_sat_held_r <= coef_sat_waiting - HELD_W'(coef_sat_strobe);
+    end
+  end
+
+  always_comb begin
+    count_merged = count_taps | count_group;
+    count_merged[CNT_COEF_SAT] = coef_sat_strobe;
+  end
 
   prt_agc #(
       .BUILD(BUILD_KIND)
@@ -480,6 +508,7 @@ module prt_top
       .i_ingress_report (ingress_report),
       .i_set_done       (set_done),
       .i_set_header     (set_header),
+      .i_rotator_report (rotator_report),
       .i_out_marker     (out_marker),
       .i_out_saturations(out_saturations),
       .i_gain_shift     (gain_shift),
@@ -508,6 +537,9 @@ module prt_top
     @(posedge i_clk) disable iff (!i_rst_n)
     int'(coarse_tag_count) <= SETS_IN_FLIGHT_MAX + 1
   );
+
+  a_coef_sat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coef_sat_held_r <= HELD_W'(1));
 
   a_sets_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(setq_count) <= SET_QUEUE_DEPTH);

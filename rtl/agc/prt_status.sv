@@ -16,6 +16,7 @@ module prt_status
     input timing_report_t                     i_timing_report,
     input ingress_report_t                    i_ingress_report,
     input logic                               i_set_done,
+    input rotator_report_t                    i_rotator_report,
     input marker_t                            i_out_marker,
     input logic            [             2:0] i_out_saturations,
     input logic            [GAIN_SHIFT_W-1:0] i_gain_shift,
@@ -72,13 +73,16 @@ module prt_status
   logic            [     11:0] set_dropped_r;
   logic            [     31:0] set_power_r;
   logic            [     11:0] set_coef_r;
+  rotator_report_t             rotator_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timing_r.valid <= 1'b0;
       ingress_r.valid <= 1'b0;
       set_done_r <= 1'b0;
+      rotator_r.valid <= 1'b0;
     end else begin
+      rotator_r.valid <= i_rotator_report.valid;
       timing_r.valid <= i_timing_report.valid;
       ingress_r.valid <= i_ingress_report.valid;
       set_done_r <= i_set_done;
@@ -99,6 +103,8 @@ module prt_status
     set_dropped_r <= i_set_header.dropped;
     set_power_r <= i_set_header.dropped_power;
     set_coef_r <= i_set_header.coef_saturations;
+    rotator_r.cpi <= i_rotator_report.cpi;
+    rotator_r.saturations <= i_rotator_report.saturations;
   end
 
   // ===========================================================================
@@ -207,6 +213,36 @@ module prt_status
   end
 
   // ===========================================================================
+  // Rotated saturation table
+  // ===========================================================================
+
+  logic [ENTRIES-1:0] rot_used_r;
+  logic [  TAG_W-1:0] rot_tag_r  [ENTRIES];
+  logic [       15:0] rot_coef_t [ENTRIES];
+  logic [INDEX_W-1:0] rot_index;
+  logic [  TAG_W-1:0] rot_tag;
+  logic               rot_same;
+
+  assign rot_index = rotator_r.cpi[INDEX_W-1:0];
+  assign rot_tag   = rotator_r.cpi[CPI_W-1:INDEX_W];
+  assign rot_same  = rot_used_r[rot_index] && (rot_tag_r[rot_index] == rot_tag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rot_used_r <= '0;
+    end else if (rotator_r.valid) begin
+      rot_used_r[rot_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rotator_r.valid) begin
+      rot_tag_r[rot_index]  <= rot_tag;
+      rot_coef_t[rot_index] <= add16(rot_same ? rot_coef_t[rot_index] : '0, rotator_r.saturations);
+    end
+  end
+
+  // ===========================================================================
   // Output CPI
   // ===========================================================================
 
@@ -295,15 +331,21 @@ module prt_status
   logic                      close_trig;
   logic                      close_gate;
   logic                      close_set;
+  logic                      close_rot;
+  logic        [       15:0] close_set_coef;
+  logic        [       15:0] close_rot_coef;
   status_rec_t               record_nxt;
   status_rec_t               record_r;
   logic                      record_valid_r;
 
   assign close_index = open_cpi_r[INDEX_W-1:0];
-  assign close_tag   = open_cpi_r[CPI_W-1:INDEX_W];
-  assign close_trig  = trig_used_r[close_index] && (trig_tag_r[close_index] == close_tag);
-  assign close_gate  = gate_used_r[close_index] && (gate_tag_r[close_index] == close_tag);
-  assign close_set   = set_used_r[close_index] && (set_tag_r[close_index] == close_tag);
+  assign close_tag = open_cpi_r[CPI_W-1:INDEX_W];
+  assign close_trig = trig_used_r[close_index] && (trig_tag_r[close_index] == close_tag);
+  assign close_gate = gate_used_r[close_index] && (gate_tag_r[close_index] == close_tag);
+  assign close_set = set_used_r[close_index] && (set_tag_r[close_index] == close_tag);
+  assign close_rot = rot_used_r[close_index] && (rot_tag_r[close_index] == close_tag);
+  assign close_set_coef = close_set ? set_coef_t[close_index] : '0;
+  assign close_rot_coef = close_rot ? rot_coef_t[close_index] : '0;
 
   always_comb begin
     record_nxt = '0;
@@ -326,8 +368,8 @@ module prt_status
     if (close_set) begin
       record_nxt.dropped = set_dropped_t[close_index];
       record_nxt.dropped_power = set_power_t[close_index];
-      record_nxt.coef_saturations = set_coef_t[close_index];
     end
+    record_nxt.coef_saturations = add16(close_set_coef, close_rot_coef);
   end
 
   always_ff @(posedge i_clk) begin
@@ -373,6 +415,13 @@ module prt_status
     @(posedge i_clk) disable iff (!i_rst_n)
     set_done_r && set_used_r[set_index] && !set_same && open_r
     |-> {set_tag_r[set_index], set_index} != open_cpi_r
+  );
+
+  a_rot_restart_closed :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    rotator_r.valid && rot_used_r[rot_index] && !rot_same && open_r
+    |-> {rot_tag_r[rot_index], rot_index} != open_cpi_r
   );
 
   a_close_needs_open :
