@@ -18,6 +18,7 @@ module tb_status;
   ingress_report_t                    ingress_report;
   logic                               set_done;
   set_header_t                        set_header;
+  rotator_report_t                    rotator_report;
   marker_t                            out_marker;
   logic            [             2:0] out_saturations;
   logic            [GAIN_SHIFT_W-1:0] gain_shift;
@@ -36,6 +37,7 @@ module tb_status;
       .i_ingress_report (ingress_report),
       .i_set_done       (set_done),
       .i_set_header     (set_header),
+      .i_rotator_report (rotator_report),
       .i_out_marker     (out_marker),
       .i_out_saturations(out_saturations),
       .i_gain_shift     (gain_shift),
@@ -80,6 +82,7 @@ module tb_status;
       ingress_report = '0;
       set_done = 1'b0;
       set_header = '0;
+      rotator_report = '0;
       out_marker = '0;
       out_saturations = '0;
     end
@@ -135,6 +138,18 @@ module tb_status;
     set_done = 1'b1;
     set_header.info.cpi = 16'd6;
     set_header.dropped = 12'd9;
+    set_header.coef_saturations = 12'd5;
+    rotator_report.valid = 1'b1;
+    rotator_report.cpi = 16'd5;
+    rotator_report.saturations = 16'd10;
+    step();
+    rotator_report.valid = 1'b1;
+    rotator_report.cpi = 16'd6;
+    rotator_report.saturations = 16'd100;
+    step();
+    rotator_report.valid = 1'b1;
+    rotator_report.cpi = 16'd5;
+    rotator_report.saturations = 16'd65530;
     step(10);
 
     // CPI 5 at the output: two pulses, one without its set, saturations
@@ -153,10 +168,18 @@ module tb_status;
     marker_out(6, 1'b1, 1'b1, 1'b1);
     step(5);
 
-    // A report for CPI 21 reuses the entry of CPI 5
+    // A report for CPI 21 reuses the entry of CPI 5, and the last rotated
+    // count of CPI 6 arrives after its first marker has left
     set_done = 1'b1;
     set_header.info.cpi = 16'd21;
     set_header.dropped = 12'd2;
+    rotator_report.valid = 1'b1;
+    rotator_report.cpi = 16'd21;
+    rotator_report.saturations = 16'd7;
+    step();
+    rotator_report.valid = 1'b1;
+    rotator_report.cpi = 16'd6;
+    rotator_report.saturations = 16'd200;
     step(5);
 
     // Drain with CPI 6 cut short after one pulse of three
@@ -175,7 +198,7 @@ module tb_status;
       check("gain fine", 16'h8123, seen[0].gain_fine);
       check("dropped", 8, seen[0].dropped);
       check("dropped power", 32'hFFFF_FFFF, seen[0].dropped_power);
-      check("coefficient saturations", 4, seen[0].coef_saturations);
+      check("coefficient saturations", 65535, seen[0].coef_saturations);
       check("output saturations", 7, seen[0].out_saturations);
       check("overrange", 16'hFFFF, seen[0].overrange);
       check("gaps", 2, seen[0].gaps);
@@ -189,6 +212,7 @@ module tb_status;
       check("broken", 1, seen[1].broken);
       check("gain shift", 25, seen[1].gain_shift);
       check("dropped", 9, seen[1].dropped);
+      check("coefficient saturations", 305, seen[1].coef_saturations);
       check("output saturations", 3, seen[1].out_saturations);
       check("trigger faults", 0, seen[1].trigger_faults);
       check("set faults", 0, seen[1].set_faults);
