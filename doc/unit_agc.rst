@@ -181,6 +181,7 @@ Port                    Dir    Type                   Description
 ``i_ingress_report``    in     ``ingress_report_t``   Gate counts of a pulse, at gate close
 ``i_set_done``          in     logic                  A set was queued
 ``i_set_header``        in     ``set_header_t``       Header of that set
+``i_rotator_report``    in     ``rotator_report_t``   Rotated saturations of a pulse
 ``i_out_marker``        in     ``marker_t``           Marker leaving the output
 ``i_out_saturations``   in     3 bits                 Lanes saturated at the output
 ``i_gain_shift``        in     6 bits                 Gain of the output group
@@ -198,7 +199,7 @@ Each count belongs to the CPI of the pulse it came from, taken from the
 ``info.cpi`` of the report, the set header or the marker. Several CPIs can
 be in flight at once, so the counts that arrive ahead of the output are kept
 in a table of 16 entries indexed by bits 3:0 of the CPI number. Each entry
-has three groups of fields, one per source, and each group remembers the CPI
+has four groups of fields, one per source, and each group remembers the CPI
 number that last wrote it. A report for a CPI whose number differs from the
 stored one restarts the group at zero before adding. The following table
 gives the sources.
@@ -213,6 +214,7 @@ Record field           Source                          Added
 ``dropped``            ``i_set_done``                  ``dropped``
 ``dropped_power``      ``i_set_done``                  ``dropped_power``
 ``coef_saturations``   ``i_set_done``                  ``coef_saturations``
+``coef_saturations``   ``i_rotator_report.valid``      ``saturations``
 ``pulses``             ``i_out_marker.valid``          1
 ``set_faults``         ``i_out_marker.valid``          1 when ``set_present`` is low
 ``out_saturations``    Every clock of the output CPI   ``i_out_saturations``
@@ -222,9 +224,19 @@ Record field           Source                          Added
 ``cpi``                First marker of the CPI         ``info.cpi``
 =====================  ==============================  ================================================
 
-Every count saturates at the largest value of its record field. A report
-takes two clocks to reach the table, so a report that arrives later than two
-clocks before its CPI's record is emitted is not counted in it.
+Every count saturates at the largest value of its record field. The record's
+``coef_saturations`` is the saturating sum of the grouper's and the rotator's
+groups. A report takes two clocks to reach the table, so a report that
+arrives later than two clocks before its CPI's record is emitted is not
+counted in it.
+
+The rotator's report of a pulse is the latest of them. In the top it arrives
+2,065 clocks after the pulse's marker enters the tap bank (Tap Bank
+specification, section 11.7), and reaches the table two clocks later. A CPI
+closes no earlier than the next CPI's first marker, at least one PRI (3,840
+clocks) later, or 2,084 idle clocks after the drain, which cannot begin
+before that marker has left the coarse delay. Either way the count of the
+CPI's last pulse is in its record.
 
 9.3 Output CPI and emission
 ---------------------------
