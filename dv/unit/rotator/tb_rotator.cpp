@@ -221,11 +221,11 @@ struct Bench {
     saturation_by_clock.emplace_back(clock, counted);
     if (saturation_by_clock.size() > 4) saturation_by_clock.pop_front();
 
-    // Each load's report sums o_saturations from the clock after it up to
-    // the clock before the report
+    // Each load's report sums o_saturations from the second clock after it,
+    // the first that counts its own writes, up to the clock before the report
     check_report();
     for (Load& l : loads) {
-      if (l.clock < clock && !l.reported) l.expected_report += expect_saturations;
+      if (l.clock + 1 < clock && !l.reported) l.expected_report += expect_saturations;
     }
   }
 
@@ -505,17 +505,21 @@ void case_saturation(Bench& b) {
   finish_case(b, "saturation", before);
 }
 
-// Loads in consecutive clocks and back to back within the lead
+// Loads at the smallest spacing of the tap bank's markers, 32 clocks, so a
+// pulse is cut short while its first results are still in the pipeline
 void case_close_loads(Bench& b) {
   int before = b.errors;
+  constexpr int kSpacing = 32;
   b.load(b.random_load(1));
+  b.run(kSpacing - 1);
   b.load(b.random_load(1));
+  b.run(kSpacing - 1);
   b.load(b.random_load(2));
-  b.run(5);
+  b.run(kSpacing + 4);
   b.load(b.random_load(1));
-  b.run(kRotLead);
+  b.run(kSpacing + kRotLead);
   b.load(b.random_load(2));
-  b.run(kRotLead + 3);
+  b.run(kSpacing - 1);
   b.load(b.random_load(1));
   b.run(2100);
   finish_case(b, "close_loads", before);
