@@ -29,6 +29,9 @@ constexpr int kFirstTriggerDelay = 9000;
 constexpr double kTriggerOffsetPs = 700.0;
 const Gain kUnity{17, 0x8000};
 
+// First trigger clock of the current run, from which periodic input counts
+int64_t run_origin = 0;
+
 constexpr double kCarrierHz = 10e9;
 constexpr double kFastSpeed = 425.0;
 constexpr double kPlatformSpeed = 250.0;
@@ -154,9 +157,6 @@ void tone(Env& env) {
     for (auto& lane : g.lane) lane = {kToneLevel, 0};
   };
 }
-
-// First trigger clock of the current run, from which periodic input counts
-int64_t run_origin = 0;
 
 // Random samples that depend on the clock from the first trigger modulo
 // period alone, so two runs see the same input in every pulse
