@@ -390,6 +390,73 @@ scene ends when its last window has left the output. Lines 0 and 1 (case
 The following table gives the draw. Ranges are uniform unless stated.
 
 ==============================  ========================================================
+3.8 Intra-pulse Doppler
+-----------------------
+
+The top-level tests of intra-pulse Doppler (case names ``doppler_*``) run in
+both builds on fixed seeds, with a few pulses each at a carrier of 10 GHz.
+Every one compares every output clock of the run bit-exactly with the
+bit-true model, and the echo with the double model on the contributions that
+the bit-true sets kept, within 1 % of the sample plus 5 LSB. The largest
+reference rate is a closing range rate of 425 m/s. Unless stated otherwise
+the input is a tone of 16,000 LSB on every lane, so that the phase of each
+output sample is that of the coefficients.
+
+The following table gives the tests and what each one measures.
+
+==============================  ==============================================================
+Test                            Stimulus and check
+==============================  ==============================================================
+``top_doppler_radial``          One target on the line of sight at 425 m/s, four pulses. The
+                                phase slope within each pulse (a least-squares fit over the
+                                echo) times the PRI in samples must equal the phase step to
+                                the next pulse within 10^-4 turn, and the slope must be the
+                                physical rate 2·fc·Ṙ/(c·Fs) within 0.1 %
+``top_doppler_d0``              One target at d = 0 and 425 m/s, three pulses. Per-sample
+                                phase error against the double model, over the first 16
+                                clocks of each window and over the whole echo, at most
+                                0.05° RMS each, and an echo in the first output clock
+``top_doppler_extended``        Three targets of four scatterers, each target's scatterers
+                                on a circle round the platform (250 m/s across them), so
+                                they share a range sample and differ in rate by up to about
+                                35 m/s. Run at bin shift 0 and at the widest recommended
+                                shift (14 in W, 16 in M) with the same input. Every sample of
+                                the difference between the two runs must stay within the
+                                bound of the Numbers specification, section 5.3, summed over
+                                the kept contributions at the sample's local time, plus
+                                3 LSB of rounding
+``top_doppler_keys``            Bin shift 12, 16 delays with rates in bins 0 and 3, a lead
+                                scatterer of four equal-key paths, and a third contribution
+                                per delay in bin 0, so equal delays in one bin and in
+                                different bins meet in one clock and in the next for either
+                                pairing. A 33rd key is dropped and a known key after it is
+                                still accumulated. The stimulus is checked on the bit-true
+                                grouping (33 keys, 16 delays, one drop), and each status
+                                record must show one drop per pulse
+``top_doppler_zero``            Three still targets, periodic random input, noise and clutter
+                                off, bin shift 6. Windows bit-identical from pulse to pulse,
+                                and bit-identical with a second run of the same scene with
+                                the feature off
+``top_doppler_swap``            Scenes of one CPI each with the feature off, on (bin shift 8)
+                                and off again, swapped at CPI boundaries, with two moving
+                                targets
+``top_doppler_reset``           Reset inside the second gate of a scene with the feature on,
+                                a ``VERSION`` read accepted in the first clock after it (the
+                                Doppler capability bit set), then an immediate reload and
+                                three pulses against the models
+``top_doppler_chirp``           A chirp of 1,024 clocks (40 MHz in W, 10 MHz in M) over 32
+                                pulses, with a target closing at 425 m/s nearest and two
+                                slower ones apart in range and Doppler. ``doppler_chirp.py``
+                                builds the echo of every target from its range and velocity
+                                alone, fits one complex scale per target over the CPI
+                                (residual at most 1 %), measures the phase slope of the fast
+                                echo within each pulse (within 1 % of the physical rate) and
+                                the move of its compressed peak from the still echo (within
+                                0.3 sample of the built echo, and within 20 % of f_D/k). It
+                                then checks every target within c/2B and one Doppler bin with
+                                the processing of ``range_doppler.py``
+==============================  ==============================================================
+
 4 Cover points
 ==============
 
