@@ -544,7 +544,12 @@ void test_keys(Env& env) {
     env.expect_eq("record dropped", uint64_t(s.cpi_len), record_field(rec, 128, 16));
   }
   if (records < 1) env.error("no status record");
-  env.expect_eq("DROPPED counter", 8, env.read(PRT_REG_COUNTER(PRT_CNT_DROPPED)));
+  // The set computed at the last strobe is flushed by the disable, and it
+  // may or may not have been finished by then
+  uint32_t dropped_sets = env.read(PRT_REG_COUNTER(PRT_CNT_DROPPED));
+  if (dropped_sets < 8 || dropped_sets > 9) {
+    env.error("DROPPED counter " + std::to_string(dropped_sets) + ", expected 8 or 9");
+  }
 }
 
 // =============================================================================
