@@ -544,8 +544,8 @@ void test_keys(Env& env) {
     env.expect_eq("record dropped", uint64_t(s.cpi_len), record_field(rec, 128, 16));
   }
   if (records < 1) env.error("no status record");
-  // The set computed at the last strobe is flushed by the disable, and it
-  // may or may not have been finished by then
+  // Sets are computed ahead of their pulses, so one set more than the pulses
+  // can be finished before the disable flushes it
   uint32_t dropped_sets = env.read(PRT_REG_COUNTER(PRT_CNT_DROPPED));
   if (dropped_sets < 8 || dropped_sets > 9) {
     env.error("DROPPED counter " + std::to_string(dropped_sets) + ", expected 8 or 9");
