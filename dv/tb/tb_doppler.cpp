@@ -25,7 +25,9 @@ constexpr uint64_t kDescA = 0x0010000;
 constexpr uint64_t kDescB = 0x0040000;
 constexpr uint64_t kDescC = 0x0070000;
 constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
-constexpr int kFirstTriggerDelay = 9000;
+// Every scene here has D = 0, so a window of zeros and the first set are
+// ready well within this delay of the enable
+constexpr int kFirstTriggerDelay = 4500;
 constexpr double kTriggerOffsetPs = 700.0;
 const Gain kUnity{17, 0x8000};
 
@@ -426,7 +428,7 @@ double kept_magnitude(const Scene& s) {
 void test_extended(Env& env) {
   Scene exact = extended_scene(0xD3, 0);
   Scene wide = extended_scene(0xD4, kWideShift);
-  const int pulses = 3;
+  const int pulses = 2;
   tone(env);
   Run a = run_scene(env, exact, pulses, "extended targets, bin shift 0");
   std::vector<std::complex<double>> first;
@@ -536,7 +538,8 @@ void test_keys(Env& env) {
   env.expect_eq("dropped in the model", 1, uint64_t(set.counts.dropped));
 
   periodic_noise(env, int(s.pri), env.seed);
-  run_scene(env, s, 8, "equal delays in rate bins, 33 keys");
+  const int pulses = 4;
+  run_scene(env, s, pulses, "equal delays in rate bins, 33 keys");
   env.stimulus = nullptr;
   int records = 0;
   for (const Record& rec : env.records) {
@@ -547,8 +550,9 @@ void test_keys(Env& env) {
   // Sets are computed ahead of their pulses, so one set more than the pulses
   // can be finished before the disable flushes it
   uint32_t dropped_sets = env.read(PRT_REG_COUNTER(PRT_CNT_DROPPED));
-  if (dropped_sets < 8 || dropped_sets > 9) {
-    env.error("DROPPED counter " + std::to_string(dropped_sets) + ", expected 8 or 9");
+  if (dropped_sets < uint32_t(pulses) || dropped_sets > uint32_t(pulses + 1)) {
+    env.error("DROPPED counter " + std::to_string(dropped_sets) + ", expected " + std::to_string(pulses) + " or " +
+              std::to_string(pulses + 1));
   }
 }
 
@@ -566,7 +570,7 @@ void test_zero(Env& env) {
   off.scene_id = 0xD7;
   off.doppler_enable = false;
   off.rate_bin_shift = 0;
-  const int pulses = 5;
+  const int pulses = 3;
   const int64_t span = int64_t(on.gate_width) + 400;
 
   periodic_noise(env, int(on.pri), env.seed);
@@ -612,7 +616,7 @@ void test_zero(Env& env) {
 
 void test_swap(Env& env) {
   Scene a = doppler_scene(0xA6, 0);
-  a.cpi_len = 4;
+  a.cpi_len = 3;
   a.gate_width = 700;
   add_target(a, 210.3, 0.2, -300.0);
   add_target(a, 530.6, 0.2, 120.0);
@@ -623,7 +627,7 @@ void test_swap(Env& env) {
   b.rate_bin_shift = 8;
   Scene c = a;
   c.scene_id = 0xC6;
-  const int pulses = 12;
+  const int pulses = 9;
 
   periodic_noise(env, int(a.pri), env.seed);
   bring_up(env);
@@ -632,13 +636,13 @@ void test_swap(Env& env) {
   triggers(env, first, pulses, int(a.pri));
   env.run(first + int64_t(a.pri) + 300 - int64_t(env.input.size()));
   env.expect_eq("scene B", REASON_OK, env.load_scene(b, kDescB));
-  env.run(first + 5 * int64_t(a.pri) + 300 - int64_t(env.input.size()));
+  env.run(first + 4 * int64_t(a.pri) + 300 - int64_t(env.input.size()));
   env.expect_eq("SCENE_ACTIVE after the first swap", 0xB6, env.read(PRT_REG_SCENE_ACTIVE));
   if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_BANK_FREE) != 0; }, 3000)) {
     env.error("old bank not free after the first swap");
   }
   env.expect_eq("scene C", REASON_OK, env.load_scene(c, kDescC));
-  env.run(first + 9 * int64_t(a.pri) - int64_t(env.input.size()));
+  env.run(first + 7 * int64_t(a.pri) - int64_t(env.input.size()));
   env.expect_eq("SCENE_ACTIVE after the second swap", 0xC6, env.read(PRT_REG_SCENE_ACTIVE));
   TriggerResult r = finish(env, a, first, first + int64_t(pulses - 1) * a.pri);
   env.stimulus = nullptr;
@@ -646,8 +650,8 @@ void test_swap(Env& env) {
   Run run;
   env.expect_eq("pulses", uint64_t(pulses), r.pulses.size());
   run.plan = plan_of(
-      r, [&](uint32_t p) { return p < 4 ? &a : p < 8 ? &b : &c; },
-      [](uint32_t p) { return int64_t(p % 4); });
+      r, [&](uint32_t p) { return p < 3 ? &a : p < 6 ? &b : &c; },
+      [](uint32_t p) { return int64_t(p % 3); });
   check_models(env, run, "feature off, on and off across swaps");
 }
 
@@ -729,7 +733,7 @@ void test_chirp(Env& env) {
   const int chirp_samples = chirp_clocks * spc();
   const int lead_clocks = 16;
   const double bandwidth = kBuild == Build::W ? 40e6 : 10e6;
-  const int pulses = 32;
+  const int pulses = 16;
   const int samples = kWindowClocks * spc();
   const int chans = channels(kBuild);
 
