@@ -444,7 +444,7 @@ Test                            Stimulus and check
                                 a ``VERSION`` read accepted in the first clock after it (the
                                 Doppler capability bit set), then an immediate reload and
                                 three pulses against the models
-``top_doppler_chirp``           A chirp of 1,024 clocks (40 MHz in W, 10 MHz in M) over 32
+``top_doppler_chirp``           A chirp of 1,024 clocks (40 MHz in W, 10 MHz in M) over 16
                                 pulses, with a target closing at 425 m/s nearest and two
                                 slower ones apart in range and Doppler. ``doppler_chirp.py``
                                 builds the echo of every target from its range and velocity
