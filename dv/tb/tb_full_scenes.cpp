@@ -8,6 +8,7 @@
 #include <limits>
 #include <random>
 
+#include "prt_rotator.h"
 #include "prt_scene_double.h"
 #include "tb_env.h"
 
@@ -48,6 +49,26 @@ constexpr int    kAttempts       = 400;
 constexpr uint32_t kRotateLimit  = 79593;
 constexpr double kPhaseTarget    = 0.05;
 constexpr double kNrmseTarget    = 0.0025;
+
+// Extended targets of the intra-pulse Doppler draw
+constexpr double kSpacingLow     = 1.0;
+constexpr double kSpacingHigh    = 4.0;
+constexpr int    kExtendedEvery  = 3;
+constexpr int    kWideTargets    = 4;
+constexpr int    kWidePaths      = 2;
+constexpr int    kWideScenes     = 10;
+constexpr double kAngleFloor     = 1024.0;
+constexpr double kWideFloor      = 16384.0;
+
+// RMS bound of the rate bin remainder over the window, as a fraction of the
+// member amplitudes, at the widest recommended bin
+constexpr double kBinBoundRms    = 5.4e-4;
+
+struct Variant {
+  bool doppler = false;
+  int bin_shift = 0;
+  bool wide = false;
+};
 
 struct Draw {
   Scene scene;
@@ -140,7 +161,52 @@ bool place(Scene& s, int pulses, bool* too_wide) {
 // Scene draw
 // =============================================================================
 
-Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi) {
+// Turns some targets into extended targets: two to four scatterers in a row
+// across the line of sight at pulse 0, pulled back by c^2/2R so that their
+// ranges stay within a millimetre, with one set of extra path lengths for
+// all of them. Their range rates then differ through the look angle alone.
+void extend(Scene& s, std::mt19937_64& rng, bool full, const Variant& variant) {
+  auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); };
+  auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
+
+  const double platform_x = double(s.platform_x) / kMetre;
+  const double platform_y = double(s.platform_y) / kMetre;
+  for (uint32_t t = 0; t < s.targets; ++t) {
+    if (!variant.wide && t % kExtendedEvery != 0) continue;
+    TargetRec& target = s.target[t];
+    double dx = double(target.x) / kMetre - platform_x;
+    double dy = double(target.y) / kMetre - platform_y;
+    double range = std::hypot(dx, dy);
+    double ux = dx / range;
+    double uy = dy / range;
+
+    int count = full ? kMaxScatterers : pick(2, kMaxScatterers);
+    uint32_t paths = s.scat[t * kMaxScatterers].paths;
+    if (variant.wide) paths = uint32_t(pick(1, kWidePaths));
+    target.scatterers = uint32_t(count);
+    double spacing = uniform(kSpacingLow, kSpacingHigh);
+    double range_offset = uniform(-kRangeOffset, kRangeOffset);
+    std::array<uint32_t, kMaxPaths> extra{};
+    for (uint32_t p = 0; p < paths; ++p) {
+      extra[p] = uint32_t(std::llround((kRangeOffset + range_offset + (p ? uniform(0.0, kExtraMax) : 0.0)) * kMetre));
+    }
+
+    for (int k = 0; k < count; ++k) {
+      double across = (k - 0.5 * (count - 1)) * spacing;
+      double back = across * across / (2.0 * range);
+      ScatRec& scat = s.scat[t * kMaxScatterers + uint32_t(k)];
+      scat.offset_x = int32_t(std::llround((-uy * across - ux * back) * kMetre));
+      scat.offset_y = int32_t(std::llround((ux * across - uy * back) * kMetre));
+      if (scat.rcs_amp == 0) scat.rcs_amp = uint32_t(pick(16384, 65535));
+      scat.paths = paths;
+      for (uint32_t p = 0; p < kMaxPaths; ++p) {
+        s.path_extra[(t * kMaxScatterers + uint32_t(k)) * kMaxPaths + p] = p < paths ? extra[p] : 0u;
+      }
+    }
+  }
+}
+
+Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi, const Variant& variant) {
   auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); };
   auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
 
@@ -208,7 +274,7 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi) {
     s.platform_vy = int32_t(std::llround(uniform(-kPlatformSpeed, kPlatformSpeed) * velocity_lsb));
 
     // Targets, scatterers and paths
-    s.targets = uint32_t(full ? kMaxTargets : pick(1, kMaxTargets));
+    s.targets = uint32_t(full ? kMaxTargets : pick(1, variant.wide ? kWideTargets : kMaxTargets));
     for (uint32_t t = 0; t < s.targets; ++t) {
       TargetRec& target = s.target[t];
       double x = 0.0, y = 0.0;
@@ -241,11 +307,276 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi) {
       }
     }
 
+    if (variant.doppler) {
+      s.doppler_enable = true;
+      s.rate_bin_shift = uint32_t(variant.bin_shift);
+      extend(s, rng, full, variant);
+    }
+
     bool too_wide = false;
     if (place(s, d.pulses, &too_wide)) return d;
     if (too_wide) half *= 0.9;
   }
   return Draw();
+}
+
+// =============================================================================
+// Intra-pulse Doppler measures
+// =============================================================================
+
+struct DopplerTotals {
+  int64_t phase_count = 0;
+  double phase_square = 0.0;
+  double phase_worst = 0.0;
+  int64_t angle_count = 0;
+  double angle_square = 0.0;
+  double angle_worst = 0.0;
+  int64_t slots = 0;
+  int64_t shared_delay_slots = 0;
+  int64_t mixed_rate_slots = 0;
+  double largest_rate = 0.0;
+
+  // Rate bin remainder at the wide shift, against the same pulse at shift 0
+  int64_t bin_count = 0;
+  double bin_square = 0.0;
+  double bin_worst = 0.0;
+  double bound_square = 0.0;
+  int64_t bound_checked = 0;
+  int64_t bound_misses = 0;
+  int pulses_compared = 0;
+  int pulses_skipped = 0;
+};
+
+// A kept contribution with its double value and the slot that holds it
+struct Member {
+  const BtContribution* word = nullptr;
+  const Contribution* value = nullptr;
+  const DoublePath* path = nullptr;
+  int slot = -1;
+  uint32_t offset = 0;
+  double fraction = 0.0;
+};
+
+double turns_to_degrees(double turns) { return 360.0 * (turns - std::floor(turns + 0.5)); }
+
+int slot_of(const CoefSet& set, uint32_t delay, int32_t beta_ref) {
+  for (int k = 0; k < kTaps; ++k) {
+    const Slot& slot = set.slot[size_t(k)];
+    if (slot.valid && uint32_t(slot.delay) == delay && slot.beta_ref == beta_ref) return k;
+  }
+  return -1;
+}
+
+// Members of every slot, in the order of the kept words
+std::vector<Member> members_of(const BtSet& set, const std::vector<Contribution>& values,
+                               const std::vector<DoublePath>& paths, int shift, int coarse, int* orphans) {
+  std::vector<Member> members;
+  size_t index = 0;
+  *orphans = 0;
+  for (size_t j = 0; j < set.contributions.size(); ++j) {
+    if (j >= set.kept.size() || !set.kept[j]) continue;
+    if (index >= values.size() || index >= paths.size()) break;
+    Member member;
+    member.word = &set.contributions[j];
+    member.value = &values[index];
+    member.path = &paths[index];
+    ++index;
+    int32_t beta_ref = 0;
+    rate_bin(member.word->word.beta, shift, &beta_ref, &member.offset);
+    member.slot = slot_of(set.set, member.word->word.delay_int, beta_ref);
+    if (member.slot < 0) {
+      ++*orphans;
+      continue;
+    }
+    member.fraction = member.value->delay - double(samples_per_clock(kBuild)) * coarse -
+                      double(set.set.slot[size_t(member.slot)].delay);
+    members.push_back(member);
+  }
+  return members;
+}
+
+// Walks the segments of tap t that hold transmit samples 0 to end - 1, and
+// gives each segment's local time and its first and last transmit sample
+template <typename Visit>
+void for_segments(int tap, int delay, int64_t end, Visit visit) {
+  const int64_t spc = samples_per_clock(kBuild);
+  const int64_t last = std::min<int64_t>(int64_t(delay) + end, spc * kWindowClocks);
+  for (int64_t start = segment_start(delay / spc, tap % kSegmentClocks); spc * start < last; start += kSegmentClocks) {
+    int64_t from = std::max<int64_t>(spc * start, delay);
+    int64_t to = std::min<int64_t>(spc * (start + kSegmentClocks), last);
+    if (from >= to) continue;
+    visit(segment_time(start, delay, kBuild), from - delay, to - delay);
+  }
+}
+
+// Carrier phase that the tap applies to each kept contribution at every
+// transmit sample of the gate, and the angle of the played coefficients
+// against the double coefficients of the slot's members
+void doppler_pulse(const BtSet& set, const std::vector<Member>& members, int64_t gate_samples,
+                   DopplerTotals* totals) {
+  // Phase of each contribution
+  for (const Member& member : members) {
+    const Slot& slot = set.set.slot[size_t(member.slot)];
+    const double word = std::ldexp(double(member.word->phase), -24);
+    const double offset = std::ldexp(double(member.offset), -34);
+    const double phase = member.path->path.phase;
+    const double beta = member.value->beta;
+    totals->largest_rate = std::max(totals->largest_rate, std::fabs(member.path->range_rate));
+    for_segments(member.slot, slot.delay, gate_samples, [&](uint32_t m2, int64_t from, int64_t to) {
+      double middle = 0.5 * double(m2);
+      double applied = word + std::ldexp(double(rotator_phase(slot.beta_ref, m2).theta), -24) +
+                       std::atan(2.0 * M_PI * offset * middle) / (2.0 * M_PI);
+      for (int64_t m = from; m < to; ++m) {
+        double degrees = turns_to_degrees(applied - phase - beta * double(m));
+        totals->phase_square += degrees * degrees;
+        totals->phase_worst = std::max(totals->phase_worst, std::fabs(degrees));
+        ++totals->phase_count;
+      }
+    });
+  }
+
+  // Played coefficients of each slot
+  for (int k = 0; k < kTaps; ++k) {
+    const Slot& slot = set.set.slot[size_t(k)];
+    if (!slot.valid) continue;
+    std::vector<const Member*> own;
+    for (const Member& member : members) {
+      if (member.slot == k) own.push_back(&member);
+    }
+    ++totals->slots;
+    bool mixed = false;
+    for (const Member* member : own) mixed |= member->word->word.beta != own.front()->word->word.beta;
+    totals->mixed_rate_slots += mixed;
+    for (int j = 0; j < kTaps; ++j) {
+      const Slot& other = set.set.slot[size_t(j)];
+      if (j != k && other.valid && other.delay == slot.delay) {
+        ++totals->shared_delay_slots;
+        break;
+      }
+    }
+    if (own.empty()) continue;
+
+    std::vector<std::complex<double>> phasor(own.size());
+    std::vector<std::complex<double>> step(own.size());
+    std::vector<double> fraction(own.size());
+    for (size_t i = 0; i < own.size(); ++i) {
+      step[i] = std::polar(1.0, -2.0 * M_PI * own[i]->value->beta);
+      fraction[i] = own[i]->fraction;
+    }
+    for_segments(k, slot.delay, gate_samples, [&](uint32_t m2, int64_t from, int64_t to) {
+      RotatedSlot played = rotate_slot(slot, m2, kBuild);
+      for (size_t i = 0; i < own.size(); ++i) phasor[i] = std::polar(1.0, -2.0 * M_PI * own[i]->value->beta * double(from));
+      for (int64_t m = from; m < to; ++m) {
+        for (int ch = 0; ch < channels(kBuild); ++ch) {
+          std::complex<double> w0 = 0.0;
+          std::complex<double> w1 = 0.0;
+          for (size_t i = 0; i < own.size(); ++i) {
+            std::complex<double> a = own[i]->value->amp[size_t(ch)] * kFullScale * phasor[i];
+            double f = fraction[i] + own[i]->value->alpha * double(m);
+            w0 += (1.0 - f) * a;
+            w1 += f * a;
+          }
+          const Coef* seen[2] = {&played.w0[size_t(ch)], &played.w1[size_t(ch)]};
+          const std::complex<double> expected[2] = {w0, w1};
+          for (int c = 0; c < 2; ++c) {
+            if (std::abs(expected[c]) < kAngleFloor) continue;
+            std::complex<double> value(seen[c]->re, seen[c]->im);
+            double degrees = std::arg(value * std::conj(expected[c])) * 180.0 / M_PI;
+            totals->angle_square += degrees * degrees;
+            totals->angle_worst = std::max(totals->angle_worst, std::fabs(degrees));
+            ++totals->angle_count;
+          }
+        }
+        for (size_t i = 0; i < own.size(); ++i) phasor[i] *= step[i];
+      }
+    });
+  }
+}
+
+// Rate bin remainder: every slot of the wide set against the slots of the
+// shift-0 set that hold the same contributions, both rotated at the local
+// times of the wide slot's tap over the whole window. Pulses whose two sets
+// keep different contributions are skipped and counted.
+void bin_remainder(const BtSet& wide, const BtSet& zero, int shift, DopplerTotals* totals) {
+  if (wide.kept != zero.kept || wide.contributions.size() != zero.contributions.size()) {
+    ++totals->pulses_skipped;
+    return;
+  }
+  ++totals->pulses_compared;
+  const int chans = channels(kBuild);
+  for (int k = 0; k < kTaps; ++k) {
+    const Slot& slot = wide.set.slot[size_t(k)];
+    if (!slot.valid) continue;
+    std::vector<int> parts;
+    for (int j = 0; j < kTaps; ++j) {
+      const Slot& part = zero.set.slot[size_t(j)];
+      int32_t beta_ref = 0;
+      uint32_t offset = 0;
+      rate_bin(part.beta_ref, shift, &beta_ref, &offset);
+      if (part.valid && part.delay == slot.delay && beta_ref == slot.beta_ref) parts.push_back(j);
+    }
+
+    // Member magnitudes per channel, and their rates for the bound
+    std::array<double, kMaxChannels> magnitude{};
+    struct Rates {
+      double magnitude;
+      double offset;
+      double alpha;
+    };
+    std::vector<Rates> rates;
+    for (size_t j = 0; j < wide.contributions.size(); ++j) {
+      const ContribWord& w = wide.contributions[j].word;
+      if (!wide.kept[j] || w.out_of_window || w.delay_int != uint32_t(slot.delay)) continue;
+      int32_t beta_ref = 0;
+      uint32_t offset = 0;
+      rate_bin(w.beta, shift, &beta_ref, &offset);
+      if (beta_ref != slot.beta_ref) continue;
+      double largest = 0.0;
+      for (int ch = 0; ch < chans; ++ch) {
+        double a = std::hypot(double(w.re[size_t(ch)]), double(w.im[size_t(ch)]));
+        magnitude[size_t(ch)] += a;
+        largest = std::max(largest, a);
+      }
+      rates.push_back({largest, std::ldexp(double(offset), -34), std::fabs(std::ldexp(double(w.alpha), -40))});
+    }
+
+    const double allowance = 3.2 * double(parts.size() + 1);
+    for (int64_t start = segment_start(0, k % kSegmentClocks); start < kWindowClocks; start += kSegmentClocks) {
+      uint32_t m2 = segment_time(start, slot.delay, kBuild);
+      double m = 0.5 * double(m2);
+      RotatedSlot played = rotate_slot(slot, m2, kBuild);
+      std::array<std::complex<double>, kMaxChannels> sum0{}, sum1{};
+      for (int j : parts) {
+        RotatedSlot exact = rotate_slot(zero.set.slot[size_t(j)], m2, kBuild);
+        for (int ch = 0; ch < chans; ++ch) {
+          sum0[size_t(ch)] += std::complex<double>(exact.w0[size_t(ch)].re, exact.w0[size_t(ch)].im);
+          sum1[size_t(ch)] += std::complex<double>(exact.w1[size_t(ch)].re, exact.w1[size_t(ch)].im);
+        }
+      }
+      double bound_fraction = 0.0;
+      double bound_total = 0.0;
+      for (const Rates& r : rates) {
+        double x = 2.0 * M_PI * r.offset * m;
+        double b = 0.5 * x * x + 2.0 * M_PI * r.alpha * r.offset * m * m;
+        bound_total += r.magnitude * b;
+      }
+      for (int ch = 0; ch < chans; ++ch) {
+        double error = std::abs(std::complex<double>(played.w0[size_t(ch)].re, played.w0[size_t(ch)].im) -
+                                sum0[size_t(ch)]) +
+                       std::abs(std::complex<double>(played.w1[size_t(ch)].re, played.w1[size_t(ch)].im) -
+                                sum1[size_t(ch)]);
+        ++totals->bound_checked;
+        if (error > bound_total + allowance) ++totals->bound_misses;
+        if (magnitude[size_t(ch)] < kWideFloor) continue;
+        double relative = error / magnitude[size_t(ch)];
+        bound_fraction = bound_total / magnitude[size_t(ch)];
+        totals->bin_square += relative * relative;
+        totals->bound_square += bound_fraction * bound_fraction;
+        totals->bin_worst = std::max(totals->bin_worst, relative);
+        ++totals->bin_count;
+      }
+    }
+  }
 }
 
 // =============================================================================
@@ -268,7 +599,8 @@ struct Totals {
   double angle_worst = 0.0;
 };
 
-void full_scenes(Env& env, bool whole_cpi) {
+void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
+  const int scenes = variant.wide ? kWideScenes : kScenesPerLine;
   std::mt19937_64 rng(uint64_t(env.seed) * 0x9E3779B97F4A7C15ull + 17);
   env.converter.config.amplitude = kInputAmplitude;
   env.memory.config.ar_ready_rate = 1.0;
@@ -279,14 +611,14 @@ void full_scenes(Env& env, bool whole_cpi) {
 
   // Scenes, each a segment of its own that ends idle
   std::vector<Draw> draws;
-  draws.reserve(kScenesPerLine);
+  draws.reserve(size_t(scenes));
   std::vector<std::pair<int64_t, int64_t>> segments;
   std::vector<int64_t> firsts;
   Totals totals;
-  for (int k = 0; k < kScenesPerLine; ++k) {
+  for (int k = 0; k < scenes; ++k) {
     bool cpi = whole_cpi && k == 0;
-    bool full = !cpi && k % kFullEvery == 1;
-    draws.push_back(draw_scene(rng, 0x5000 + uint32_t(k), full, cpi));
+    bool full = !cpi && !variant.wide && k % kFullEvery == 1;
+    draws.push_back(draw_scene(rng, 0x5000 + uint32_t(k), full, cpi, variant));
     const Draw& d = draws.back();
     const Scene& s = d.scene;
     if (d.pulses == 0) {
@@ -315,7 +647,7 @@ void full_scenes(Env& env, bool whole_cpi) {
   std::vector<int> scene_of;
   uint32_t next_pulse = 0;
   uint32_t next_cpi = 0;
-  for (int k = 0; k < kScenesPerLine; ++k) {
+  for (int k = 0; k < scenes; ++k) {
     const Scene& s = draws[size_t(k)].scene;
     std::vector<uint8_t> levels(size_t(segments[size_t(k)].second), 0);
     for (int64_t n = segments[size_t(k)].first; n < segments[size_t(k)].second; ++n) {
@@ -354,8 +686,16 @@ void full_scenes(Env& env, bool whole_cpi) {
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity, setting);
   if (bit.saturated_clocks != 0) env.error("bit-true model saturates the output");
 
-  // Scene path per pulse: saturation, alignment and phase of kept paths
+  // Scene path per pulse: saturation, alignment and phase of kept paths. The
+  // wide bin also runs each scene at shift 0 in the model alone.
   SceneBitTrue model(kBuild);
+  SceneBitTrue zero_model(kBuild);
+  std::vector<Scene> zero_scenes;
+  for (const Draw& d : draws) {
+    zero_scenes.push_back(d.scene);
+    zero_scenes.back().rate_bin_shift = 0;
+  }
+  DopplerTotals doppler;
   for (size_t i = 0; i < plan.size(); ++i) {
     const PlanPulse& p = plan[i];
     const Scene& s = *p.scene;
@@ -398,13 +738,27 @@ void full_scenes(Env& env, bool whole_cpi) {
     totals.angle_square += e.rms_degrees * e.rms_degrees * e.count;
     totals.angle_worst = std::max(totals.angle_worst, e.max_degrees);
     totals.angle_count += e.count;
+
+    // Within the pulse
+    if (variant.doppler) {
+      int orphans = 0;
+      std::vector<Member> members = members_of(set, kept, paths, int(s.rate_bin_shift), int(s.coarse_delay), &orphans);
+      if (orphans) env.error(where + ": a kept contribution finds no slot of its key");
+      if (rotator_saturations(set.set, kBuild)) env.error(where + ": rotated coefficients saturate");
+      doppler_pulse(set, members, int64_t(samples_per_clock(kBuild)) * s.gate_width, &doppler);
+      if (variant.wide) {
+        BtSet zero_set = zero_model.compute(zero_scenes[size_t(scene_of[i])], command);
+        bin_remainder(set, zero_set, int(s.rate_bin_shift), &doppler);
+      }
+    }
   }
 
   // Output against both models, scene by scene
-  for (int k = 0; k < kScenesPerLine; ++k) {
-    std::string what = "full-range scene " + std::to_string(k);
+  const std::string label = variant.doppler ? "full-range Doppler" : "full-range";
+  for (int k = 0; k < scenes; ++k) {
+    std::string what = label + " scene " + std::to_string(k);
     int64_t from = segments[size_t(k)].first;
-    int64_t to = k + 1 < kScenesPerLine ? segments[size_t(k) + 1].first : int64_t(env.output.size());
+    int64_t to = k + 1 < scenes ? segments[size_t(k) + 1].first : int64_t(env.output.size());
     env.compare(bit, from, to, what + ", bit-true");
 
     std::vector<std::complex<double>> reference;
@@ -444,28 +798,79 @@ void full_scenes(Env& env, bool whole_cpi) {
 
   double carrier_rms = totals.carrier_count ? std::sqrt(totals.carrier_square / double(totals.carrier_count)) : 0.0;
   double angle_rms = totals.angle_count ? std::sqrt(totals.angle_square / double(totals.angle_count)) : 0.0;
-  std::printf("full-range scenes: %d scenes (%d at 2,048 contributions), %d pulses, %lld of %lld contributions kept, "
+  const char* name = label.c_str();
+  std::printf("%s scenes: %d scenes (%d at 2,048 contributions), %d pulses, %lld of %lld contributions kept, "
               "%d records\n",
-              totals.scenes, totals.full, totals.pulses, (long long)totals.kept, (long long)totals.contributions,
-              records);
-  std::printf("full-range NRMSE: mean %.5f%%, worst %.5f%% over %d scenes (target at most 0.25%%)\n",
+              name, totals.scenes, totals.full, totals.pulses, (long long)totals.kept,
+              (long long)totals.contributions, records);
+  std::printf("%s NRMSE: mean %.5f%%, worst %.5f%% over %d scenes (target at most 0.25%%)\n", name,
               totals.scenes ? 100.0 * totals.nrmse_sum / totals.scenes : 0.0, 100.0 * totals.nrmse_worst,
               totals.scenes);
-  std::printf("full-range carrier phase: %lld kept contributions, %.5f deg RMS, %.5f deg worst\n",
+  std::printf("%s carrier phase: %lld kept contributions, %.5f deg RMS, %.5f deg worst\n", name,
               (long long)totals.carrier_count, carrier_rms, totals.carrier_worst);
-  std::printf("full-range contribution angle: %lld of at least 1,024 LSB, %.5f deg RMS, %.5f deg worst (target at "
+  std::printf("%s contribution angle: %lld of at least 1,024 LSB, %.5f deg RMS, %.5f deg worst (target at "
               "most 0.05 deg RMS)\n",
-              (long long)totals.angle_count, angle_rms, totals.angle_worst);
+              name, (long long)totals.angle_count, angle_rms, totals.angle_worst);
   if (totals.carrier_count == 0 || totals.angle_count == 0) env.error("no contribution to measure the phase on");
   if (carrier_rms > kPhaseTarget) env.error("carrier phase error above 0.05 deg RMS");
   if (angle_rms > kPhaseTarget) env.error("contribution angle error above 0.05 deg RMS");
+  if (!variant.doppler) return;
+
+  // Within the pulse
+  const DopplerTotals& d = doppler;
+  double phase_rms = d.phase_count ? std::sqrt(d.phase_square / double(d.phase_count)) : 0.0;
+  double played_rms = d.angle_count ? std::sqrt(d.angle_square / double(d.angle_count)) : 0.0;
+  std::printf("%s rate bin shift %d: %lld slots, %lld sharing a delay with another slot, %lld holding two or more "
+              "rates, largest range rate %.1f m/s\n",
+              name, variant.bin_shift, (long long)d.slots, (long long)d.shared_delay_slots,
+              (long long)d.mixed_rate_slots, d.largest_rate);
+  std::printf("%s phase within the pulse: %lld contribution samples, %.5f deg RMS, %.5f deg worst (target at most "
+              "0.05 deg RMS)\n",
+              name, (long long)d.phase_count, phase_rms, d.phase_worst);
+  std::printf("%s played coefficient angle: %lld samples of at least 1,024 LSB, %.5f deg RMS, %.5f deg worst "
+              "(target at most 0.05 deg RMS)\n",
+              name, (long long)d.angle_count, played_rms, d.angle_worst);
+  if (d.phase_count == 0 || d.angle_count == 0) env.error("no sample to measure the phase within the pulse on");
+  if (phase_rms > kPhaseTarget) env.error("phase within the pulse above 0.05 deg RMS");
+  if (played_rms > kPhaseTarget) env.error("played coefficient angle above 0.05 deg RMS");
+  if (!variant.wide) {
+    if (d.shared_delay_slots == 0) env.error("no two slots share a delay at different rates");
+    return;
+  }
+
+  double bin_rms = d.bin_count ? std::sqrt(d.bin_square / double(d.bin_count)) : 0.0;
+  double bound_rms = d.bin_count ? std::sqrt(d.bound_square / double(d.bin_count)) : 0.0;
+  std::printf("%s rate bin remainder: %d pulses compared with shift 0, %d skipped, %lld segments of at least "
+              "16,384 LSB, %.3g RMS and %.3g worst of the member amplitudes (bound %.3g RMS for these offsets, "
+              "%.3g for a full bin), %lld of %lld segments above the bound with rounding\n",
+              name, d.pulses_compared, d.pulses_skipped, (long long)d.bin_count, bin_rms, d.bin_worst, bound_rms,
+              kBinBoundRms, (long long)d.bound_misses, (long long)d.bound_checked);
+  if (d.mixed_rate_slots == 0) env.error("no slot holds two rates");
+  if (d.bin_count == 0) env.error("no segment to measure the rate bin remainder on");
+  if (d.bound_misses) env.error("rate bin remainder above its bound");
+  if (bin_rms > kBinBoundRms) env.error("rate bin remainder above its RMS bound");
+}
+
+Variant doppler_variant(bool wide) {
+  Variant v;
+  v.doppler = true;
+  v.wide = wide;
+  v.bin_shift = wide ? (kBuild == Build::W ? 14 : 16) : 0;
+  return v;
 }
 
 void test_full_scenes(Env& env) { full_scenes(env, false); }
 void test_full_scenes_cpi(Env& env) { full_scenes(env, true); }
 
+void test_full_doppler(Env& env) { full_scenes(env, false, doppler_variant(false)); }
+void test_full_doppler_cpi(Env& env) { full_scenes(env, true, doppler_variant(false)); }
+void test_full_doppler_wide(Env& env) { full_scenes(env, false, doppler_variant(true)); }
+
 Register r_full("full_scenes", test_full_scenes);
 Register r_full_cpi("full_scenes_cpi", test_full_scenes_cpi);
+Register r_full_doppler("full_doppler", test_full_doppler);
+Register r_full_doppler_cpi("full_doppler_cpi", test_full_doppler_cpi);
+Register r_full_doppler_wide("full_doppler_wide", test_full_doppler_wide);
 
 }  // namespace
 }  // namespace tb
