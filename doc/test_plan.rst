@@ -248,6 +248,44 @@ Isolated targets within c/2B in range and one          ``top_range_doppler``, ``
 Doppler bin
 =====================================================  ======================================================
 
+``top_moving_targets`` draws one scene per seed from the ranges of Table 2
+of "A Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time
+HIL Testing of SAR/GMTI Systems", section 3. The platform starts at 50 to
+1,000 m on each axis and moves at up to ±250 m/s on each. Eight targets start
+within half the scene width of the origin on each axis and move at up to
+±50 m/s on each. The scene width is 0.9 of the 800 m scene window, as in the
+paper's equation 2. The carrier is drawn from the quarter of the 1 to 10 GHz
+range that the seed modulo 4 selects, so the four lines of the test list,
+two per build, cover the whole range. The PRI is the shortest (10 µs), and
+the CPI has 128 pulses, doubled while a Doppler bin is wider than 60 m/s.
+The coarse delay centres the scene window on the range of the origin. A
+target is drawn again when its range leaves the scene window during the CPI,
+when it lies within 10 range cells of another target, or when its look angle
+is more than 69.5° from the y axis (|cos θ| below 0.35), where the aspect
+term nearly cancels the echo. Echo levels are made equal through the target
+amplitude. The input is an LFM chirp of 128 clocks (300 MHz in W, 150 MHz in
+M). The test compares the output with the double-precision model and then
+runs ``dv/tests/range_doppler.py``, which takes the expected range and radial
+velocity of every target from the scene geometry alone, and fails on any
+target that is not isolated in range and Doppler.
+
+3.7 Scenes over the full ranges
+-------------------------------
+
+The lines ``top_full_scenes_w_0`` to ``top_full_scenes_w_7`` and
+``top_full_scenes_m_0`` to ``top_full_scenes_m_7`` run 25 random scenes each,
+200 per build. The scenes are drawn from the radar and scene parameters of "A
+Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
+Testing of SAR/GMTI Systems", section 3 (Table 2), and from the block's own
+sizes. Each scene is loaded and enabled, triggered at its PRI and disabled
+after its last trigger. The next scene is loaded once the block is idle, so a
+scene ends when its last window has left the output. Lines 0 and 1 (case
+``full_scenes_cpi``) start with a whole CPI, and lines 2 to 7 (case
+``full_scenes``) have short scenes only.
+
+The following table gives the draw. Ranges are uniform unless stated.
+
+==============================  ===============================================================
 Quantity                        Draw
 ==============================  ===============================================================
 Platform position               50 to 1,000 m on each axis
@@ -351,45 +389,111 @@ The sixteen lines take about 26 CPU-minutes in the simulator (739 s for W and
 833 s for M). These figures are scaled from the user time of
 ``top_full_scenes_w_7`` and ``top_full_scenes_m_0``, each timed alone on a
 shared machine, at 7,100 and 6,700 clocks per second.
-=======
-``top_moving_targets`` draws one scene per seed from the ranges of Table 2
-of "A Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time
-HIL Testing of SAR/GMTI Systems", section 3. The platform starts at 50 to
-1,000 m on each axis and moves at up to ±250 m/s on each. Eight targets start
-within half the scene width of the origin on each axis and move at up to
-±50 m/s on each. The scene width is 0.9 of the 800 m scene window, as in the
-paper's equation 2. The carrier is drawn from the quarter of the 1 to 10 GHz
-range that the seed modulo 4 selects, so the four lines of the test list,
-two per build, cover the whole range. The PRI is the shortest (10 µs), and
-the CPI has 128 pulses, doubled while a Doppler bin is wider than 60 m/s.
-The coarse delay centres the scene window on the range of the origin. A
-target is drawn again when its range leaves the scene window during the CPI,
-when it lies within 10 range cells of another target, or when its look angle
-is more than 69.5° from the y axis (|cos θ| below 0.35), where the aspect
-term nearly cancels the echo. Echo levels are made equal through the target
-amplitude. The input is an LFM chirp of 128 clocks (300 MHz in W, 150 MHz in
-M). The test compares the output with the double-precision model and then
-runs ``dv/tests/range_doppler.py``, which takes the expected range and radial
-velocity of every target from the scene geometry alone, and fails on any
-target that is not isolated in range and Doppler.
 
-3.7 Scenes over the full ranges
--------------------------------
+3.8 Scenes over the full ranges with intra-pulse Doppler
+--------------------------------------------------------
 
-The lines ``top_full_scenes_w_0`` to ``top_full_scenes_w_7`` and
-``top_full_scenes_m_0`` to ``top_full_scenes_m_7`` run 25 random scenes each,
-200 per build. The scenes are drawn from the radar and scene parameters of "A
-Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
-Testing of SAR/GMTI Systems", section 3 (Table 2), and from the block's own
-sizes. Each scene is loaded and enabled, triggered at its PRI and disabled
-after its last trigger. The next scene is loaded once the block is idle, so a
-scene ends when its last window has left the output. Lines 0 and 1 (case
-``full_scenes_cpi``) start with a whole CPI, and lines 2 to 7 (case
-``full_scenes``) have short scenes only.
+The lines ``top_full_doppler_w_0`` to ``top_full_doppler_w_7`` and
+``top_full_doppler_m_0`` to ``top_full_doppler_m_7`` rerun the draw and the
+run of section 3.7 with ``doppler_enable`` at 1 and ``rate_bin_shift`` at 0,
+25 scenes a line and 200 per build. Lines 0 and 1 (case
+``full_doppler_cpi``) start with a whole CPI, and lines 2 to 7 (case
+``full_doppler``) have short scenes only. The lines
+``top_full_doppler_wide_w`` and ``top_full_doppler_wide_m`` (case
+``full_doppler_wide``) run 10 short scenes each at the widest recommended
+shift, 14 in W and 16 in M.
 
-The following table gives the draw. Ranges are uniform unless stated.
+The draw of section 3.7 is extended by extended targets, whose scatterers
+share a range sample at different range rates. Every third target (targets
+0, 3, 6 and so on) is extended, and in the wide lines every target is. The
+following table gives the changes to the draw.
 
-==============================  ========================================================
+==============================  ===============================================================
+Quantity                        Draw
+==============================  ===============================================================
+Scatterers of an extended       2 to 4, and 4 in the scenes of 2,048 contributions
+target
+Scatterer offsets               In a row across the line of sight from the platform at pulse 0,
+                                1 to 4 m apart and centred on the target, each pulled back along
+                                the line of sight by c²/2R so that the ranges agree within a
+                                millimetre
+Paths of an extended target     The same count and extra lengths for every scatterer, drawn as
+                                in section 3.7
+Wide lines                      1 to 4 targets, all extended, with 1 or 2 paths, so that at
+                                most 32 contributions exist and none is dropped at shift 0
+==============================  ===============================================================
+
+The range rates of the scatterers of an extended target differ by the
+relative velocity across the line of sight times their spacing over the
+range, about 1 to 10 m/s at the reference speeds. At shift 0 each such
+scatterer takes a slot of its own at a shared delay, and at the wide shift
+they mostly share one slot through its phase moments.
+
+Every output clock is compared bit for bit with the bit-true model, which
+includes the coefficient rotator. The NRMSE is taken per scene as in section
+3.7, against the double-precision model with every kept contribution moving
+within the pulse. Its delay is P + α·m and its phase φ + β·m at transmit
+sample m, with α and β in double from the exact range rate of its scatterer,
+and it keeps the integer delay of its bit-true slot. The fraction drifts
+past 0 or 1 in the same way as in the block.
+
+The carrier phase error within the pulse is measured per contribution and
+per sample. For every kept contribution i of every pulse, held in slot k at
+delay d, and for every transmit sample m of the gate (0 ≤ m < S·width, and
+m + d within the window), the sample n = m + d lies in a segment of tap k
+with local time m2 (Tap Bank specification, section 11.3). The error is
+
+  e_i(m) = φ_i + θ_k(m2)·2^-24 + atan(2π·Δβ_i·2^-34·m2/2)/2π − (φ_i' + β_i'·m)
+
+in turns, wrapped to ±0.5 turn and given in degrees. φ_i is the 24-bit
+carrier phase word of channel 0 in 2^-24 turn, θ_k(m2) the rotator phase of
+the slot's ``beta_ref`` (Tap Bank specification, section 11.4), Δβ_i the
+contribution's rate offset in its bin, and φ_i' and β_i' the double phase
+at the pulse and the double phase rate in turns per sample. The atan term
+is the angle of the first-order factor 1 − j2π·Δβ·m and is zero at shift 0.
+The RMS of e_i(m) over every contribution and sample of the line must be at
+most 0.05°. The measure contains the phase word rounding, the rate rounding,
+the 4-clock sawtooth and the rotator phase rounding. It excludes the
+amplitude rounding of the coefficients, which the next measure contains.
+
+The played coefficient angle is measured per slot and per sample. For every
+valid slot, channel and transmit sample m as above, the coefficients W0 and
+W1 that the tap plays in the segment holding m are compared in angle with
+the double coefficients of the slot's kept members,
+
+  W0'(m) = Σ a_i·(1 − f_i − α_i·m)·e^(−j2πβ_i·m),  W1'(m) = Σ a_i·(f_i + α_i·m)·e^(−j2πβ_i·m)
+
+where a_i is the double amplitude at the pulse and f_i the double fraction
+within the slot's delay. Each of W0 and W1 counts where its double
+magnitude is at least 1,024 LSB, and the RMS must be at most 0.05°. For a
+slot with one member this is the phase error of that contribution as the
+ports see it, second rounding included.
+
+The wide lines measure the remainder of the rate bins (Numbers
+specification, section 5.3) as the added error of the wide shift. Each pulse
+is also computed by the bit-true model at shift 0, which keeps the same
+contributions, because none is dropped. For every slot of the wide set, the
+slots of the shift-0 set with the same delay and a rate in the same bin
+hold exactly its members. At every segment of the wide slot's tap over the
+whole 2,048-clock window, both are rotated at the same local time m2, and
+the error per channel is
+
+  e = \|W0 − ΣW0_j\| + \|W1 − ΣW1_j\|
+
+with j over those shift-0 slots. At every segment e must stay within the
+bound Σ\|a_i\|·((2π·Δβ_i·m)²/2 + 2π·\|α_i\|·Δβ_i·m²) of the members plus
+3.2 LSB for each rounded slot (n + 1 for n shift-0 slots). The figure is the
+RMS of e over the member magnitude sum Σ\|a_i\|, over the segments of slots
+of at least 16,384 LSB, and it must be at most 5.4·10^-4, the RMS bound of
+a full bin over the window. A pulse whose two sets keep different
+contributions is skipped and counted. The wide lines also measure the NRMSE
+and both phase errors above and hold them to the same targets.
+
+Each line fails as the lines of section 3.7 do, and also when the model
+counts a rotated saturation, when a kept contribution finds no slot of its
+key, when no two slots share a delay (shift 0) or no slot holds two rates
+(wide shift), or when there is nothing to measure.
+
 4 Cover points
 ==============
 
