@@ -443,18 +443,20 @@ delay d, and for every transmit sample m of the gate (0 ≤ m < S·width, and
 m + d within the window), the sample n = m + d lies in a segment of tap k
 with local time m2 (Tap Bank specification, section 11.3). The error is
 
-  e_i(m) = φ_i + θ_k(m2)·2^-24 + atan(2π·Δβ_i·2^-34·m2/2)/2π − (φ_i' + β_i'·m)
+  e_i(m) = φ_i + ψ_k(m2) + atan(2π·Δβ_i·2^-34·m2/2)/2π − (φ_i' + β_i'·m)
 
 in turns, wrapped to ±0.5 turn and given in degrees. φ_i is the 24-bit
-carrier phase word of channel 0 in 2^-24 turn, θ_k(m2) the rotator phase of
-the slot's ``beta_ref`` (Tap Bank specification, section 11.4), Δβ_i the
+carrier phase word of channel 0 in turns, ψ_k(m2) the angle in turns of the
+interpolated cosine and sine that the rotator takes for the slot's
+``beta_ref`` at m2 (Tap Bank specification, section 11.4), Δβ_i the
 contribution's rate offset in its bin, and φ_i' and β_i' the double phase
 at the pulse and the double phase rate in turns per sample. The atan term
 is the angle of the first-order factor 1 − j2π·Δβ·m and is zero at shift 0.
 The RMS of e_i(m) over every contribution and sample of the line must be at
 most 0.05°. The measure contains the phase word rounding, the rate rounding,
-the 4-clock sawtooth and the rotator phase rounding. It excludes the
-amplitude rounding of the coefficients, which the next measure contains.
+the 4-clock sawtooth, the rotator phase rounding and the sine table. It
+excludes the amplitude rounding of the coefficients, which the next measure
+contains.
 
 The played coefficient angle is measured per slot and per sample. For every
 valid slot, channel and transmit sample m as above, the coefficients W0 and
@@ -482,10 +484,11 @@ the error per channel is
 
 with j over those shift-0 slots. At every segment e must stay within the
 bound Σ\|a_i\|·((2π·Δβ_i·m)²/2 + 2π·\|α_i\|·Δβ_i·m²) of the members plus
-3.2 LSB for each rounded slot (n + 1 for n shift-0 slots). The figure is the
-RMS of e over the member magnitude sum Σ\|a_i\|, over the segments of slots
-of at least 16,384 LSB, and it must be at most 5.4·10^-4, the RMS bound of
-a full bin over the window. A pulse whose two sets keep different
+4 LSB for each rounded slot (n + 1 for n shift-0 slots), which covers the
+rounding of W0 and W1 in the grouper and in the rotator and the error of the
+sine table on both. The figure is the RMS of e over the member magnitude
+sum Σ\|a_i\|, over the segments of slots of at least 16,384 LSB, and it must
+be at most 5.4·10^-4, the RMS bound of a full bin over the window. A pulse whose two sets keep different
 contributions is skipped and counted. The wide lines also measure the NRMSE
 and both phase errors above and hold them to the same targets.
 

@@ -424,8 +424,9 @@ void doppler_pulse(const BtSet& set, const std::vector<Member>& members, int64_t
     totals->largest_rate = std::max(totals->largest_rate, std::fabs(member.path->range_rate));
     for_segments(member.slot, slot.delay, gate_samples, [&](uint32_t m2, int64_t from, int64_t to) {
       double middle = 0.5 * double(m2);
-      double applied = word + std::ldexp(double(rotator_phase(slot.beta_ref, m2).theta), -24) +
-                       std::atan(2.0 * M_PI * offset * middle) / (2.0 * M_PI);
+      RotatorPhase turn = rotator_phase(slot.beta_ref, m2);
+      double applied = word + (std::atan2(double(turn.sin), double(turn.cos)) +
+                               std::atan(2.0 * M_PI * offset * middle)) / (2.0 * M_PI);
       for (int64_t m = from; m < to; ++m) {
         double degrees = turns_to_degrees(applied - phase - beta * double(m));
         totals->phase_square += degrees * degrees;
@@ -540,7 +541,7 @@ void bin_remainder(const BtSet& wide, const BtSet& zero, int shift, DopplerTotal
       rates.push_back({largest, std::ldexp(double(offset), -34), std::fabs(std::ldexp(double(w.alpha), -40))});
     }
 
-    const double allowance = 3.2 * double(parts.size() + 1);
+    const double allowance = 4.0 * double(parts.size() + 1);
     for (int64_t start = segment_start(0, k % kSegmentClocks); start < kWindowClocks; start += kSegmentClocks) {
       uint32_t m2 = segment_time(start, slot.delay, kBuild);
       double m = 0.5 * double(m2);
