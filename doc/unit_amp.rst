@@ -551,3 +551,26 @@ Build  Cells       Registers   Slack estimate
 W      59,154      11,783      19 ps
 M      89,525      20,622      15 ps
 =====  ==========  ==========  ================
+
+9 Layout
+========
+
+The unit was laid out in both builds with the rates of section 4.10, from
+the configuration and unit constraints of the Potto-RTS Implementation
+report (section 2), by the synthesis, layout and equivalence steps of
+``make pnr`` with ``PNR_UNITS`` set to ``prt_amp prt_geom``. Cells are standard cells
+after synthesis and after layout (tap cells included, fill cells left out),
+and slack is in ps from the routed layout with extracted parasitics at the
+slow (WC) and fast (BC) corners.
+
+The following table gives the results.
+
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+W         59,154   91,055    0         0    +136.5    +69.1    +943.2    +15.1
+M         89,525  141,914    0         0     +94.9    +78.2    +935.1    +13.0
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+
+The routed netlist of each build was proved equivalent to the RTL by the
+equivalence check of ``make pnr``, from two clocks of reset.

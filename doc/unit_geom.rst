@@ -475,3 +475,23 @@ With the rate a record is 132 bits, so a pair of records no longer fits one
 RAM of 32 × 8 bits, which the RAM wrapper builds from flops, rather than in a
 second macro. The synthesis took the CORDIC of two clocks an iteration
 (5.5).
+
+The unit was then laid out in both builds from the same RTL, with the
+configuration and unit constraints of the Potto-RTS Implementation report
+(section 2), by the synthesis, layout and equivalence steps of ``make pnr``
+with ``PNR_UNITS`` set to ``prt_amp prt_geom``. The two builds give the same
+netlist. Cells are standard cells after synthesis and after layout (tap
+cells included, fill cells left out), and slack is in ps from the routed
+layout with extracted parasitics at the slow (WC) and fast (BC) corners.
+
+The following table gives the layout results.
+
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+W         51,703   98,734    0         0    +122.8    +86.9    +930.6    +13.7
+M         51,703   98,734    0         0    +122.8    +86.9    +930.6    +13.7
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+
+The routed netlist of each build was proved equivalent to the RTL by the
+equivalence check of ``make pnr``, from two clocks of reset.
