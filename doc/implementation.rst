@@ -145,7 +145,8 @@ prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +1 ps 
 
 Build M of ``prt_amp`` also missed setup at WC by 7.3 ps in layout before
 that change. Laid out again on the present RTL, with its normalized
-amplitude products, it closes at +34.5 ps. No other path missed in
+amplitude products and the rates of intra-pulse Doppler, it closes at
++94.9 ps. No other path missed in
 layout, and no RTL was changed for timing in the runs of section 5.
 The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
 builds) and the smallest hold slack at BC that of ``prt_clutter`` W
@@ -229,9 +230,9 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_ingress``   32,358      0         0     +150.3      +48.9     +937.9      +12.3
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
-``prt_group``     60,810      0         0     +209.9      +82.4    +1045.8      +15.3
-``prt_amp``       76,927      0         0     +253.3      +81.4     +994.7      +15.0
-``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
+``prt_group``    173,009      0         0     +229.5      +81.1    +1019.1      +12.8
+``prt_amp``       91,055      0         0     +136.5      +69.1     +943.2      +15.1
+``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
 ``prt_host``     159,067      0         0      +27.8      +93.2     +481.2      +15.8
 ===============  =======  =====  ========  =========  =========  =========  =========
 
@@ -248,8 +249,8 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``    189,688      0         0     +242.4      +80.6    +1015.2      +15.8
-``prt_amp``      128,330      0         0      +34.5      +84.5     +893.8      +14.0
-``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
+``prt_amp``      141,914      0         0      +94.9      +78.2     +935.1      +13.0
+``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
 ``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
 ===============  =======  =====  ========  =========  =========  =========  =========
 

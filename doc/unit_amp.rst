@@ -557,11 +557,11 @@ M      89,525      20,622      15 ps
 
 The unit was laid out in both builds with the rates of section 4.10, from
 the configuration and unit constraints of the Potto-RTS Implementation
-report (section 2), by the synthesis, layout and equivalence steps of
-``make pnr`` with ``PNR_UNITS`` set to ``prt_amp prt_geom``. Cells are standard cells
-after synthesis and after layout (tap cells included, fill cells left out),
-and slack is in ps from the routed layout with extracted parasitics at the
-slow (WC) and fast (BC) corners.
+report (section 2), by the synthesis, layout and equivalence steps of ``make
+pnr`` with ``PNR_UNITS`` set to ``prt_amp prt_geom``. Cells are standard
+cells after synthesis and after layout (tap cells included, fill cells left
+out), and slack is in ps from the routed layout with extracted parasitics at
+the slow (WC) and fast (BC) corners.
 
 The following table gives the results.
 
