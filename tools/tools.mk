@@ -14,7 +14,7 @@ SYNTH_FULL := bash tools/synth.sh $(BUILD_DIR)/synth
 
 # Layout unit by unit for both builds, then equivalence of each routed netlist
 # The tap bank is laid out with one window copy and module by module
-PNR_TAPS  ?= prt_tap_mac prt_tap_prefetch prt_tap_tree prt_tap_shadow \
+PNR_TAPS  ?= prt_tap_mac prt_tap_prefetch prt_tap_tree prt_tap_shadow prt_tap_rotator \
   prt_window prt_taps:COPIES=1
 PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress \
   prt_clutter prt_noise prt_group prt_amp prt_geom prt_host $(PNR_TAPS)
