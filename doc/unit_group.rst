@@ -449,3 +449,34 @@ Case                      Stimulus
 
 The discard of a set on a full queue is not exercised, because it is covered
 by an assertion that fails whenever it happens.
+
+9 Layout
+========
+
+The unit with rate keys and moments was synthesized and laid out by the
+synthesis, layout and equivalence steps of ``make pnr`` for ``prt_group``,
+with the configuration and unit constraints of the Potto-RTS Implementation
+report (section 2), the two builds side by side. Cells are standard cells
+after synthesis and after layout (tap cells included, fill cells left out),
+and slack is in ps from the routed layout with extracted parasitics at the
+slow (WC) and fast (BC) corners.
+
+The following table gives the results.
+
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+W        110,567  173,009    0         0    +229.5    +81.1   +1019.1    +12.8
+M        397,397  --       --   --        --        --       --        --
+=====  =========  =======  ===  ========  ========  =======  ========  =======
+
+The routed netlist of build W was proved equivalent to the RTL by the
+equivalence check of ``make pnr``, from two clocks of reset. The synthesis
+estimate meets the clock by 48 ps in W and by 90 ps in M.
+
+The layout of build M was not completed. On a machine shared with other
+jobs it reached clock tree synthesis after one hour and was stopped there by
+the time limit of the layout script. After detailed placement it had 449,678
+cells and +105.8 ps of WC setup slack, with hold not yet repaired. With the moment
+accumulators of section 3.8 the unit in M has three times the cells of
+release 1.0 after synthesis (130,809).
