@@ -50,6 +50,12 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.45
 endif
 
+# The shadow of build M has some 36,000 ports with the rate moments, which
+# need a die perimeter of about 2,300 um for their pins
+ifeq ($(DESIGN_NAME),prt_tap_shadow)
+export CORE_UTILIZATION = 4
+endif
+
 # The tree registers each of its 9,216 input bits, and the bank at one copy
 # has some 56,000 registers, so the clock tree latency at their inputs is more than
 # hold buffers can cover. Their ports are timed at a register's clock pin.
