@@ -82,8 +82,13 @@ below is the synthesis estimate of the layout, which counts wires, the
 clock tree and the buffers that layout will add. A unit with no ``BUILD``
 parameter is built once (W/M).
 
-The following table gives the results of one ``make synth`` run on the
-RTL of this report.
+The following table gives the results of the synthesis script of ``make
+synth``. The rows of ``prt_geom``, ``prt_amp``, ``prt_group`` and ``prt_top`` are
+of the RTL with intra-pulse Doppler (section 8). Those of the units come
+from the synthesis step of ``make pnr``, which runs the same script, and
+those of ``prt_top`` from one run of the script per build with ``prt_top``
+as its only top. The other rows, ``prt_taps`` among them (without the
+coefficient rotator), are of release 1.0.
 
 ===============  =====  =========  ===========  ==========  ===========
 Top              Build  Cells      Area (um2)   Registers   Slack (ps)
@@ -102,24 +107,25 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_noise``    W         17,114      2,220.8       1,701           +1
 ``prt_noise``    M         17,114      2,220.8       1,701           +1
 ``prt_status``   W/M       11,301      1,655.9       2,821           +1
-``prt_geom``     W         40,453     10,888.4      11,482          +48
-``prt_geom``     M         40,453     10,888.4      11,482          +48
-``prt_amp``      W         50,670      7,596.0      10,038           +8
-``prt_amp``      M         80,948     12,662.6      18,873           +1
-``prt_group``    W         39,182      8,645.7       7,576           +3
-``prt_group``    M        130,809     25,091.5      24,402          +11
+``prt_geom``     W         51,703     12,783.5      15,858          +57
+``prt_geom``     M         51,703     12,783.5      15,858          +57
+``prt_amp``      W         59,154      8,888.7      11,783          +19
+``prt_amp``      M         89,525     13,966.9      20,622          +15
+``prt_group``    W        110,567     21,787.9      19,283          +48
+``prt_group``    M        397,397     72,358.8      67,111          +90
 ``prt_host``     W         68,181     46,042.9      16,874          +17
 ``prt_host``     M         68,101     46,046.1      16,874          +13
-``prt_top``      W      1,443,227    450,780.0     263,937           -6
-``prt_top``      M      1,659,591    485,548.1     313,314          +61
+``prt_top``      W      1,777,723    503,204.3     318,483           +1
+``prt_top``      M      2,786,410    662,108.3     489,042          +13
 ===============  =====  =========  ===========  ==========  ===========
 
-Area includes the macros (33 tiles in ``prt_coarse``).
-The tap bank holds 80% of the cells and 201,228 of the 263,937 registers of
-build W. Every row is from one run of the synthesis script of ``make synth``
-on the RTL of this report, which took 21 minutes on six cores beside other
-jobs. ``prt_top`` W misses the estimate by 6 ps in that run (section 4), so
-``make synth`` fails.
+Area includes the macros (33 tiles in ``prt_coarse``). The rows of
+release 1.0 are from one run of the synthesis script of ``make synth``,
+which took 21 minutes on six cores beside other jobs, and in which
+``prt_top`` W missed the estimate by 6 ps (section 4). With intra-pulse
+Doppler both tops meet it, W by 1 ps and M by 13 ps. Their synthesis took 8
+minutes (W) and 21 minutes (M) at a lower priority beside other jobs, and M
+needed some 11 GB of memory.
 
 4 Paths that missed the clock
 =============================
@@ -188,6 +194,13 @@ Synthesis trades every spare picosecond for area, so the latest path of the
 whole top moves between runs. Two changes were made to this top (the rows
 above), and the miss stands as an open item with its best figure, +20 ps.
 
+With intra-pulse Doppler the latest paths of both tops again lie outside
+the tap bank and start at registers with an enable: ``u_geom.bank_r`` to
+``u_geom.step_x_r`` in W (+1 ps) and ``u_clutter.clock_r`` to
+``u_clutter.base_r`` in M (+13 ps). The top grows by some 334,000 cells
+in W and 1,127,000 in M, of which the four coefficient rotators take some
+221,000 and 742,000 by their synthesis alone.
+
 Synthesis spends the slack that the shorter carry chains free on smaller
 adders and multipliers. The tap bank alone therefore meets the estimate by
 only 7 ps (W) and 11 ps (M), on the first stage of a MAC, with 1.5% less
@@ -208,12 +221,20 @@ track. Hold is repaired at both corners, with a second repair after clock
 tree synthesis (``syn/hold_repair.tcl``) because the flow caps hold buffers
 at a share that long shift registers exceed.
 
-Every unit but the tap bank was laid out in both builds from the RTL of
-this report, with the layout and equivalence scripts that ``make pnr``
-calls, one unit and build at a time and two runs at once on three cores.
-The largest run (``prt_host`` W) took 17 minutes, and no run needed more
-than 2.5 GB of memory. The stage databases of a unit take up to 4 GB of
-disk, so the layout script keeps only the final views.
+Every unit but the tap bank was laid out in both builds for release 1.0,
+with the layout and equivalence scripts that ``make pnr`` calls, one unit
+and build at a time and two runs at once on three cores. The largest run
+(``prt_host`` W) took 17 minutes, and no run needed more than 2.5 GB of
+memory. The stage databases of a unit take up to 4 GB of disk, so the
+layout script keeps only the final views.
+
+The units whose arithmetic intra-pulse Doppler changes were laid out again
+on the RTL with the feature (section 8), and their rows below replace those
+of release 1.0. These are ``prt_geom`` and ``prt_amp`` in both builds and
+``prt_group`` in W. The layout of ``prt_group`` M was not completed. The
+other rows are of release 1.0. ``prt_host`` and ``prt_status`` also changed
+with the feature (the descriptor fields and the rotated saturation count)
+but were not laid out again.
 
 The following table gives the layout results for build W. Cells are
 standard cells after layout, tap cells included and fill cells left out,
@@ -248,7 +269,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_ingress``   32,274      0         0     +107.3      +71.4     +920.1      +16.8
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
-``prt_group``    189,688      0         0     +242.4      +80.6    +1015.2      +15.8
+``prt_group``    --          --        --     --          --          --          --
 ``prt_amp``      141,914      0         0      +94.9      +78.2     +935.1      +13.0
 ``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
 ``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
@@ -258,13 +279,13 @@ The tap bank is laid out at one window copy (``prt_taps_c1``, one window
 copy with its two banks, eight taps with their prefetch buffers and MACs,
 the shadow and the adder tree) and module by module (``prt_window``,
 ``prt_tap_prefetch``, ``prt_tap_mac``, ``prt_tap_tree`` and
-``prt_tap_shadow``), in both builds where the module has a ``BUILD``
-parameter. Every one of these layouts has every net routed, no router DRC
-violation and no negative setup or hold slack at WC and BC, and every routed
-netlist is equivalent to its RTL. Their figures are given in the Tap bank
-specification, section 10. The smallest margins are +165.8 ps of WC setup
-(``prt_tap_mac`` M) and +1.9 ps of BC hold (``prt_taps_c1`` M). The full-size
-tap bank, with four window copies, was not laid out.
+``prt_tap_shadow``, and ``prt_tap_rotator`` with the feature), in both
+builds where the module has a ``BUILD`` parameter. Their figures are given
+in the Tap bank specification, section 10. Every module layout has every
+net routed, no router DRC violation and no negative setup or hold slack at
+WC and BC, and every routed netlist is equivalent to its RTL. The bank at
+one copy was laid out for release 1.0 only, without the rotator (section 8).
+The full-size tap bank, with four window copies, was not laid out.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -300,7 +321,7 @@ Unit             Build  Result
 ``prt_ingress``  M      Equivalent
 ``prt_clutter``  M      Equivalent
 ``prt_noise``    M      Equivalent
-``prt_group``    M      Equivalent
+``prt_group``    M      Not run
 ``prt_amp``      M      Equivalent
 ``prt_geom``     M      Equivalent
 ``prt_host``     M      Equivalent
@@ -342,13 +363,65 @@ X check, 407 clocks         Pass, 10 s      Pass, 16 s
 
 The timing unit smoke test passed all 132 checks with no assertion failure.
 
-8 Not run
+8 Intra-pulse Doppler
+=====================
+
+The feature adds the range rate to ``prt_geom``, the delay and phase rates
+to ``prt_amp``, rate keys and moments to ``prt_group``, and a coefficient
+rotator per window copy to the tap bank, with wider shadow slots. These
+designs were synthesized, laid out and checked for equivalence again on the
+RTL with the feature, with the scripts and settings of ``make pnr``.
+``prt_amp`` and ``prt_geom`` ran as one call of ``make pnr``. ``prt_group``
+and the tap bank designs ran the same steps with the two builds side by side.
+The machine was shared with other jobs, at a load average of 30 to 50 on
+eight cores, and the layout steps ran at a lower priority.
+
+The results of ``prt_geom``, ``prt_amp`` and ``prt_group`` W are in sections
+5 and 6. Those of ``prt_tap_rotator`` and ``prt_tap_mac`` in both builds and
+``prt_tap_shadow`` W are in the Tap bank specification, section 10. Every
+one of these layouts has every net routed, no router DRC violation and no
+negative setup or hold slack at WC and BC, and each routed netlist is
+equivalent to its RTL. The smallest margins are +94.9 ps of WC setup
+(``prt_amp`` M) and +10.1 ps of BC hold (``prt_tap_rotator`` W).
+
+The layout of ``prt_tap_rotator`` M (185,622 cells after synthesis) ran
+past the one-hour limit of the layout script. Its flow was let run to the
+end outside the limit, and the sign-off and equivalence steps of the
+scripts were then run on the result.
+
+Three runs did not complete:
+
+- ``prt_tap_shadow`` M failed pin placement at 40% utilization, with 36,462
+  ports. Its layout at 4% (``syn/config.mk``) reached global routing and did
+  not finish in this run.
+
+- ``prt_group`` M, with 397,397 cells after synthesis, reached clock tree
+  synthesis after one hour and was stopped by the one-hour limit of the
+  layout script. After detailed placement it had 449,678 cells and
+  +105.8 ps of WC setup slack, before hold repair.
+- ``prt_taps_c1`` M (495,670 cells after synthesis) was stopped in global
+  placement when the machine ran out of memory, and neither build was laid
+  out again. The synthesis estimate of ``prt_taps_c1`` W misses the clock
+  by 49 ps on a rotation product of the rotator (Tap bank specification,
+  section 10), and that of M meets it by 4 ps.
+
+The first synthesis of ``prt_top`` W was stopped after 25 minutes when the
+machine ran out of memory. It was run again alone and completed (section
+3).
+
+9 Not run
 =========
 
 The following were not run, and each stands as an open item:
 
-- ``make pnr`` as one call (section 5 lists how the same scripts were run);
+- ``make pnr`` as one call (sections 5 and 8 list how the same scripts were
+  run);
 - layout of the full-size tap bank and of the whole top;
+- with intra-pulse Doppler, the layout of ``prt_group`` M,
+  ``prt_tap_shadow`` M and ``prt_taps_c1`` in both builds (section 8), the
+  layout of ``prt_tap_shadow`` W at 4% utilization, the synthesis and layout of
+  ``prt_host`` and ``prt_status``, the synthesis of the full-size tap bank
+  alone, and ``make gate`` on the top netlists;
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic.
