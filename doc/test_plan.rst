@@ -564,6 +564,42 @@ Test                            Stimulus and check
                                 the processing of ``range_doppler.py``
 ==============================  ==============================================================
 
+The following table gives the figures of one run of these tests in the
+simulator (the test runner of ``make test``, on these test lines only), in
+which all 16 passed. Every output clock of
+every test was bit-exact with the bit-true model.
+
+==============================  ====================================  ====================================
+Test                            W                                     M
+==============================  ====================================  ====================================
+``top_doppler_radial``          Slope 1.8459·10^-5 turn per sample    Slope 7.3835·10^-5 turn per sample
+                                (physical value within 0.002 %),      (within 0.002 %), slope times PRI
+                                slope times PRI against step at most  against step at most 4.0·10^-5 turn
+                                4.1·10^-5 turn
+``top_doppler_d0``              0.0311° RMS over the first 16         0.0311° RMS over the first 16
+                                clocks, 0.0316° RMS over the echo     clocks, 0.0307° RMS over the echo
+``top_doppler_extended``        12 slots at shift 0 and 7 at 14.      12 slots at shift 0 and 6 at 16.
+                                Added error 1.12 LSB RMS, 4 LSB       Added error 1.86 LSB RMS, 5 LSB
+                                worst (6.0·10^-5 and 2.1·10^-4 of     worst (1.1·10^-4 and 3.0·10^-4 of
+                                the kept magnitudes), at most 0.47    the kept magnitudes), at most 0.47
+                                of the bound                          of the bound
+``top_doppler_keys``            33 keys on 16 delays, 32 slots, one   Same
+                                drop per pulse in each record
+``top_doppler_zero``            No window clock differs between       Same
+                                pulses or from the feature off
+``top_doppler_chirp``           Fit residual 0.025 %, slope within    Fit residual 0.021 %, slope within
+                                0.21 % of the physical rate, peak     0.054 %, peak moved −2.435 samples
+                                moved −2.801 samples as built         as built (formula −2.903), 12 of
+                                (formula −2.903), 3 of 3 targets      12 target channels within c/2B and
+                                within c/2B and one Doppler bin       one Doppler bin
+==============================  ====================================  ====================================
+
+The NRMSE against the double model was between 0.011 % and 0.057 % in
+every test. ``top_doppler_swap`` and ``top_doppler_reset`` give no figure
+beyond these comparisons. The 16 tests, with two release 1.0 tests beside
+them, took 8 minutes 15 seconds with four at a time (38 to 214 seconds
+each), on a machine shared with other jobs.
+
 4 Cover points
 ==============
 
