@@ -553,7 +553,9 @@ every 4 clocks from values at the middle of that time, as given in the Tap
 Bank specification, section 11. A ``rate_bin_shift`` of 0 makes the
 rotation exact apart from rounding and the 4-clock update, and larger bins
 trade a second-order error, bounded in the Numbers specification, section
-5.3, for fewer taps. The largest shift recommended is 14 in W and 16 in M.
+5.3, for fewer taps. The largest shift recommended is 14 in W and 16 in M
+for gates of up to 2,048 clocks, and one less for every doubling of a longer
+gate.
 
 A rotated coefficient that saturates is counted in the status record's
 ``coef_saturations``, and each pulse with at least one such saturation

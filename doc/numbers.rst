@@ -128,25 +128,34 @@ amplitude \|a\| at local time m the remainder is bounded by
 
 with Δβ < 2^(s − 34) turn per sample. The second term is the product of the
 delay drift and the phase offset, and is below 10^-4 of the first at the
-reference rates. With s = 14 in W and m up to 8,192, or s = 16 in M and m up
-to 2,048, 2π·Δβ·m stays below 0.049 rad, so \|e\| is below 1.2·10^-3·\|a\|
-at the end of a 2,048-clock window and 5.4·10^-4·\|a\| RMS over it. These
-are the largest recommended shifts. Each is a bin of 1,465 Hz of Doppler,
-22 m/s at 10 GHz. With s = 0 the offset is zero and the remainder vanishes.
+reference rates. Local time runs over the gate, so m reaches S times
+``gate_width``. For a gate of at most 2,048 clocks, s = 14 in W (m up to
+8,192) and s = 16 in M (m up to 2,048) keep 2π·Δβ·m below 0.049 rad, so
+\|e\| is below 1.2·10^-3·\|a\| at the end of the gate and 5.4·10^-4·\|a\|
+RMS over it. Each is a bin of 1,465 Hz of Doppler, 22 m/s at 10 GHz. The bound
+grows with the square of the gate, so the largest recommended shift is
+
+  s_max = 14 − ⌈log2(gate_width / 2,048)⌉ in W,  16 − ⌈log2(gate_width / 2,048)⌉ in M
+
+for gates longer than 2,048 clocks, and 14 and 16 for shorter ones. With
+s = 0 the offset is zero and the remainder vanishes.
 
 5.4 Fraction drift
 ------------------
 
 The integer delay of a tap is fixed for the pulse, and the fraction f + α·m
-may leave [0, 1] within the window (by 0.023 sample over 8,192 samples at
-425 m/s). The tap then extrapolates linearly from x[n − d] and
-x[n − d − 1]. For a signal of normalized bandwidth b (bandwidth over sample
-rate) and a fraction past the edge by δ, the error is bounded by
+may leave [0, 1] within the gate, by α times S·``gate_width`` at most (0.023
+sample over 8,192 samples at 425 m/s, and 0.41 sample over the longest gate
+that the WINDOW rule allows). The tap then extrapolates linearly from
+x[n − d] and x[n − d − 1]. For a signal of normalized bandwidth b (bandwidth
+over sample rate) and a fraction past the edge by δ, the error is bounded by
 
   \|e\| ≤ (δ·(1 + δ)/2) · (2πb)² · max \|x\|
 
 which at δ = 0.023 and b = 0.4 is 0.074·max \|x\|, the same size as the
-interpolation error of release 1.0 at f = 0.023.
+interpolation error of release 1.0 at f = 0.023. Long gates at high rates
+and wide bandwidths therefore fall outside the accuracy that the targets
+assume, and the full-range scene tests draw gates of at most 1,024 clocks.
 
 6 Unit specifications
 =====================
