@@ -497,6 +497,63 @@ counts a rotated saturation, when a kept contribution finds no slot of its
 key, when no two slots share a delay (shift 0) or no slot holds two rates
 (wide shift), or when there is nothing to measure.
 
+The figures below were measured with the runner (``dv/run_tests.py --sim
+simulator --only top_full_doppler_...``), four lines at a time on a shared
+machine. Lines ``top_full_doppler_w_0`` to ``_5`` and both wide lines
+finished and passed. Lines ``top_full_doppler_w_6``, ``_w_7`` and the eight
+M lines were still running when the table was written, so the W totals
+cover 150 scenes and M has no shift-0 figures yet. The NRMSE mean is taken
+over scenes, and the phase figures over contribution samples and
+coefficient samples. The following table gives the results at shift 0.
+
+========================================  ====================  ====================  ========
+Quantity                                  W (lines 0 to 5)      M                     Target
+========================================  ====================  ====================  ========
+Scenes, of them at 2,048 contributions    150, 24               not run               200
+Pulses                                    485                   --                    --
+Contributions kept, of those computed     15,327 of 269,561     --                    --
+Slots, of them sharing a delay            15,209, 5,139         --                    --
+Largest range rate                        324.9 m/s             --                    --
+Output clocks differing from bit-true     0                     --                    0
+NRMSE, mean over scenes                   0.0030 %              --                    --
+NRMSE, worst scene                        0.0101 %              --                    0.25 %
+Phase within the pulse, RMS               0.0083°               --                    0.05°
+Phase within the pulse, worst             0.051°                --                    --
+Played coefficient angle, RMS             0.0153°               --                    0.05°
+Played coefficient angle, worst           0.102°                --                    --
+Clocks simulated                          3,968,873             --                    --
+========================================  ====================  ====================  ========
+
+The following table gives the wide lines. The M line was run against the
+release RTL before the rotator was merged, so its figures are those of the
+bit-true model and its port comparison failed as expected. Its bit-exact run
+on the present RTL was still going when the table was written.
+
+========================================  ====================  ====================  ===========
+Quantity                                  W, shift 14           M, shift 16           Bound
+========================================  ====================  ====================  ===========
+Scenes, pulses, contributions kept        10, 23, 248           10, 23, 306           --
+Output clocks differing from bit-true     0                     not run               0
+Pulses compared with shift 0, skipped     23, 0                 23, 0                 --
+Segments measured (16,384 LSB or more)    25,629                77,928                --
+Rate bin remainder, RMS                   1.9·10^-4             2.5·10^-4             5.4·10^-4
+Bound for the drawn offsets, RMS          1.8·10^-4             2.5·10^-4             --
+Rate bin remainder, worst                 1.1·10^-3             1.2·10^-3             --
+Segments above the bound with rounding    0 of 43,572           0 of 200,968          0
+NRMSE, mean and worst scene               0.0016 %, 0.0025 %    --                    0.25 %
+Phase within the pulse, RMS               0.0071°               0.0067°               0.05°
+Played coefficient angle, RMS             0.0106°               0.0127°               0.05°
+========================================  ====================  ====================  ===========
+
+The remainder follows the second-order bound of the offsets that were
+drawn, and the worst segments lie at the end of the window, as the Numbers
+specification, section 5.3, states for a full bin. The W lines took 9 to 17
+minutes each of wall time under a load average near 30 on 8 cores. Timed
+against the release RTL under the same load, a line of ``full_doppler``
+took 295 s of user time and the matching line of section 3.7 took 311 s, so
+the draw and the measures add little. The rotator's own share of the
+simulation was not timed.
+
 3.9 Intra-pulse Doppler directed tests
 --------------------------------------
 
