@@ -546,9 +546,8 @@ Played coefficient angle, RMS             0.0106°               0.0127°       
 ========================================  ====================  ====================  ===========
 
 The remainder follows the second-order bound of the offsets that were
-drawn, and the worst segments lie at the end of the window, as the Numbers
-specification, section 5.3, states for a full bin. The W lines took 9 to 17
-minutes each of wall time under a load average near 30 on 8 cores. Timed
+drawn. The W lines took 15 to 23 minutes each of wall time under a load
+average near 30 on 8 cores. Timed
 against the release RTL under the same load, a line of ``full_doppler``
 took 295 s of user time and the matching line of section 3.7 took 311 s, so
 the draw and the measures add little. The rotator's own share of the
