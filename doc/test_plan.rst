@@ -499,29 +499,29 @@ key, when no two slots share a delay (shift 0) or no slot holds two rates
 
 The figures below were measured with the runner (``dv/run_tests.py --sim
 simulator --only top_full_doppler_...``), four lines at a time on a shared
-machine. Lines ``top_full_doppler_w_0`` to ``_5`` and both wide lines
-finished and passed. Lines ``top_full_doppler_w_6``, ``_w_7`` and the eight
-M lines were still running when the table was written, so the W totals
-cover 150 scenes and M has no shift-0 figures yet. The NRMSE mean is taken
+machine. Lines ``top_full_doppler_w_0`` to ``_6`` and the W wide line
+finished and passed. Line ``top_full_doppler_w_7`` and the eight M lines
+were still running when the table was written, so the W totals cover 175
+scenes and M has no shift-0 figures yet. The NRMSE mean is taken
 over scenes, and the phase figures over contribution samples and
 coefficient samples. The following table gives the results at shift 0.
 
 ========================================  ====================  ====================  ========
-Quantity                                  W (lines 0 to 5)      M                     Target
+Quantity                                  W (lines 0 to 6)      M                     Target
 ========================================  ====================  ====================  ========
-Scenes, of them at 2,048 contributions    150, 24               not run               200
-Pulses                                    485                   --                    --
-Contributions kept, of those computed     15,327 of 269,561     --                    --
-Slots, of them sharing a delay            15,209, 5,139         --                    --
-Largest range rate                        324.9 m/s             --                    --
+Scenes, of them at 2,048 contributions    175, 28               not finished          200
+Pulses                                    541                   --                    --
+Contributions kept, of those computed     17,135 of 303,857     --                    --
+Slots, of them sharing a delay            17,001, 6,099         --                    --
+Largest range rate                        374.6 m/s             --                    --
 Output clocks differing from bit-true     0                     --                    0
 NRMSE, mean over scenes                   0.0030 %              --                    --
-NRMSE, worst scene                        0.0101 %              --                    0.25 %
+NRMSE, worst scene                        0.0115 %              --                    0.25 %
 Phase within the pulse, RMS               0.0083°               --                    0.05°
 Phase within the pulse, worst             0.051°                --                    --
-Played coefficient angle, RMS             0.0153°               --                    0.05°
+Played coefficient angle, RMS             0.0154°               --                    0.05°
 Played coefficient angle, worst           0.102°                --                    --
-Clocks simulated                          3,968,873             --                    --
+Clocks simulated                          4,562,719             --                    --
 ========================================  ====================  ====================  ========
 
 The following table gives the wide lines. The M line was run against the
@@ -533,7 +533,7 @@ on the present RTL was still going when the table was written.
 Quantity                                  W, shift 14           M, shift 16           Bound
 ========================================  ====================  ====================  ===========
 Scenes, pulses, contributions kept        10, 23, 248           10, 23, 306           --
-Output clocks differing from bit-true     0                     not run               0
+Output clocks differing from bit-true     0                     not finished          0
 Pulses compared with shift 0, skipped     23, 0                 23, 0                 --
 Segments measured (16,384 LSB or more)    25,629                77,928                --
 Rate bin remainder, RMS                   1.9·10^-4             2.5·10^-4             5.4·10^-4
