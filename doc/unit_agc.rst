@@ -182,6 +182,7 @@ Port                    Dir    Type                   Description
 ``i_set_done``          in     logic                  A set was queued
 ``i_set_header``        in     ``set_header_t``       Header of that set
 ``i_rotator_report``    in     ``rotator_report_t``   Rotated saturations of a pulse
+``i_rotator_busy``      in     logic                  A rotating pulse is not yet reported
 ``i_out_marker``        in     ``marker_t``           Marker leaving the output
 ``i_out_saturations``   in     3 bits                 Lanes saturated at the output
 ``i_gain_shift``        in     6 bits                 Gain of the output group
@@ -230,13 +231,32 @@ groups. A report takes two clocks to reach the table, so a report that
 arrives later than two clocks before its CPI's record is emitted is not
 counted in it.
 
-The rotator's report of a pulse is the latest of them. In the top it arrives
-2,065 clocks after the pulse's marker enters the tap bank (Tap Bank
-specification, section 11.7), and reaches the table two clocks later. A CPI
-closes no earlier than the next CPI's first marker, at least one PRI (3,840
-clocks) later, or 2,084 idle clocks after the drain, which cannot begin
-before that marker has left the coarse delay. Either way the count of the
-CPI's last pulse is in its record.
+The rotator's report of a pulse is the latest of them. In the top it leaves
+the tap bank G + 2,065 clocks after the pulse's marker enters it, where G is
+``gate_width`` of the pulse's scene, or 4 clocks after the next marker enters
+it when that marker comes first (Tap Bank specification, section 11.7). It
+reaches the table two clocks later.
+
+When the next CPI's first marker closes the record, the marker leaves the
+output 36 clocks (``LAT_TAPS`` + ``LAT_AGC``) after it enters the tap bank.
+The scene rules keep the markers at least G + 2,112 clocks apart (G of the
+earlier pulse). Across a scene change STEP gives this spacing for any
+``arm_window``, also with ``arm_window`` 0 and ``gate_width`` 1 (2,113
+clocks). Within a scene WINDOW gives at least ``gate_delay`` + G + 2,112 at
+the shortest PRI_min of 3,456 clocks (G up to 1,344). The report is thus in
+the table at least 81 clocks before the record is taken, and a report is
+never cut short by the scene rules.
+
+When a drain closes the record, the idle count cannot start before the last
+gate group of the pulse has left the coarse delay. In trigger mode that is G
+clocks after the marker, so the 2,084 idle clocks leave at least 16 clocks
+of margin. In envelope mode the gate can close after ``ENV_MIN_WIDTH``
+clocks while G stays ``gate_width``, and the report could then miss the
+record. A drain close is therefore held while ``i_rotator_busy`` is high
+and for one clock after it, which lets the report reach the table first.
+The tap bank raises ``i_rotator_busy`` only for a pulse whose set has a
+nonzero rate or moment, so with the feature off, or with every velocity
+zero, the record comes exactly as in release 1.0.
 
 9.3 Output CPI and emission
 ---------------------------
@@ -253,7 +273,8 @@ the clock after that marker) or when the unit has been idle for 2,084
 consecutive clocks (``WINDOW_CLOCKS`` + ``LAT_TAPS`` + ``LAT_AGC``, the
 longest time the last window takes to leave the output after the pulses
 stop), in which case the record is valid in the clock after the last of
-them. The unit is idle while ``i_idle`` is high, and also from an
+them. While ``i_rotator_busy`` holds the close (section 9.2), the record is
+valid two clocks after ``i_rotator_busy`` falls. The unit is idle while ``i_idle`` is high, and also from an
 ``i_flush`` until the next marker leaves the output, because a loss of lock
 drains and flushes while the block stays enabled. ``broken`` is set when a lock loss was reported for the CPI or when
 ``pulses`` differs from the ``cpi_len`` of the CPI's scene, sampled at its

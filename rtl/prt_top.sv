@@ -162,6 +162,7 @@ module prt_top
   count_evt_t                           count_all;
   count_evt_t                           count_merged;
   rotator_report_t                      rotator_report;
+  logic                                 rotator_busy;
   timing_report_t                       timing_report;
   ingress_report_t                      ingress_report;
   logic                                 record_valid;
@@ -330,6 +331,7 @@ module prt_top
       .i_data          (coarse_data),
       .i_marker        (coarse_marker),
       .i_flush         (flush),
+      .i_gate_width    ({scene[1].gate_width, scene[0].gate_width}),
       .i_setq_valid    (setq_valid),
       .i_setq_header   (setq_header),
       .o_setq_rd_en    (setq_rd_en),
@@ -342,7 +344,8 @@ module prt_top
       .o_window_clear  (window_clear),
       .o_log           (log_evt[LOG_SRC_TAPS]),
       .o_count         (count_taps),
-      .o_rotator_report(rotator_report)
+      .o_rotator_report(rotator_report),
+      .o_rotator_busy  (rotator_busy)
   );
 
   // Both the grouper and the tap bank count coefficient saturations. When
@@ -510,6 +513,7 @@ module prt_top
       .i_set_done       (set_done),
       .i_set_header     (set_header),
       .i_rotator_report (rotator_report),
+      .i_rotator_busy   (rotator_busy),
       .i_out_marker     (out_marker),
       .i_out_saturations(out_saturations),
       .i_gain_shift     (gain_shift),

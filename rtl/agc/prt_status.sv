@@ -17,6 +17,7 @@ module prt_status
     input ingress_report_t                    i_ingress_report,
     input logic                               i_set_done,
     input rotator_report_t                    i_rotator_report,
+    input logic                               i_rotator_busy,
     input marker_t                            i_out_marker,
     input logic            [             2:0] i_out_saturations,
     input logic            [GAIN_SHIFT_W-1:0] i_gain_shift,
@@ -266,7 +267,34 @@ module prt_status
   assign open_bank = i_out_marker.info.bank;
   assign opens = i_out_marker.valid
                && (i_out_marker.info.cpi_first || !open_r || (i_out_marker.info.cpi != open_cpi_r));
-  assign drain_done = idle && (idle_count_r == DRAIN_W'(DRAIN_CLOCKS - 1));
+  // A drain close waits while the rotator may still report the last pulse,
+  // and one clock more for the report to reach its table
+  logic rotator_busy_q;
+  logic rotator_wait;
+  logic drain_due;
+  logic drain_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotator_busy_q <= 1'b0;
+    end else begin
+      rotator_busy_q <= i_rotator_busy;
+    end
+  end
+
+  assign rotator_wait = i_rotator_busy || rotator_busy_q;
+  assign drain_due = idle && (idle_count_r == DRAIN_W'(DRAIN_CLOCKS - 1));
+  assign drain_done = idle && (drain_due || drain_held_r) && !rotator_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_held_r <= 1'b0;
+    end else if (!idle || opens || drain_done) begin
+      drain_held_r <= 1'b0;
+    end else if (drain_due && open_r) begin
+      drain_held_r <= 1'b1;
+    end
+  end
   assign closes = open_r && (opens || drain_done);
 
   // A loss of lock drains and flushes while the block stays enabled, so the

@@ -16,6 +16,7 @@ module prt_tap_rotator
     input logic                  i_load,
     input logic                  i_found,
     input logic  [    CPI_W-1:0] i_cpi,
+    input logic  [   GATE_W-1:0] i_gate_width,
     input slot_t [COPY_TAPS-1:0] i_slot,
 
     // Active coefficient writes
@@ -25,7 +26,8 @@ module prt_tap_rotator
 
     // Saturations
     output logic            [ROT_SAT_W-1:0] o_saturations,
-    output rotator_report_t                 o_report
+    output rotator_report_t                 o_report,
+    output logic                            o_busy
 );
 
   // ===========================================================================
@@ -49,8 +51,11 @@ module prt_tap_rotator
     end
   end
 
+  logic [GATE_W-1:0] gate_width_r;
+
   always_ff @(posedge i_clk) begin
     if (i_load) begin
+      gate_width_r <= i_gate_width;
       for (int tap = 0; tap < COPY_TAPS; tap++) begin
         base_delay_r[tap] <= i_slot[tap].delay;
         base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
@@ -74,14 +79,12 @@ module prt_tap_rotator
   localparam int ISSUE_LEAD = ROT_LEAD - ROT_DEPTH;
   localparam int FIRST_SEGMENT = -(LANE_TAPS - 1);
   localparam int SEGMENT_WRAP = SEGMENT_LAST + 1;
-  localparam int REPORT_SEGMENT = COUNTED_SEGMENTS + 1 + ROT_DEPTH;
 
   logic                         started_r;
   logic signed [ SEGMENT_W-1:0] segment_r;
   logic signed [ SEGMENT_W-1:0] segment;
   logic        [LANE_TAP_W-1:0] issue_tap;
   logic                         issue;
-  logic                         counted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,7 +106,29 @@ module prt_tap_rotator
       : segment_r;
   assign issue_tap = LANE_TAP_W'(-segment_r[LANE_TAP_W-1:0]);
   assign issue = started_r && (segment_r >= SEGMENT_W'(FIRST_SEGMENT));
-  assign counted = (segment < SEGMENT_W'(COUNTED_SEGMENTS));
+
+  // ===========================================================================
+  // Counted segments
+  // ===========================================================================
+
+  // A segment counts while 2S.a + 4S - 1 - 2d < 2S.G, which for integers is
+  // a < G - 1 + floor(d / S). The bound is kept per tap, and the compare is
+  // made one clock after the issue from registered values.
+  localparam int DELAY_SHIFT = (BUILD == BUILD_W) ? 2 : 0;
+  localparam int BOUND_W = SEGMENT_W + 1;
+
+  logic signed [   BOUND_W-1:0] count_bound_r[COPY_TAPS];
+  logic signed [ SEGMENT_W-1:0] segment_q;
+  logic        [LANE_TAP_W-1:0] issue_tap_q;
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < COPY_TAPS; tap++) begin
+      count_bound_r[tap] <= BOUND_W'(gate_width_r) - BOUND_W'(1)
+          + BOUND_W'(base_delay_r[tap] >> DELAY_SHIFT);
+    end
+    segment_q   <= segment;
+    issue_tap_q <= issue_tap;
+  end
 
   // ===========================================================================
   // Lanes
@@ -115,6 +140,7 @@ module prt_tap_rotator
   coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
   logic  [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
   logic  [ROT_LANES-1:0]                      lane_counted;
+  logic  [ROT_LANES-1:0][ ROT_DEPTH:2]        counted_q;
 
   for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane
     localparam int FIRST = lane * LANE_TAPS;
@@ -144,16 +170,19 @@ module prt_tap_rotator
     );
   end
 
-  // The counted flag leaves the lanes with the result
-  logic [ROT_DEPTH:1] counted_q;
-
+  // The counted flag of each lane leaves with the result
   always_ff @(posedge i_clk) begin
-    counted_q <= {counted_q[ROT_DEPTH-1:1], counted};
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      counted_q[lane][2] <= BOUND_W'(segment_q) < count_bound_r[lane*LANE_TAPS+int'(issue_tap_q)];
+      for (int stage = 3; stage <= ROT_DEPTH; stage++) begin
+        counted_q[lane][stage] <= counted_q[lane][stage-1];
+      end
+    end
   end
 
   always_comb begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
-      lane_counted[lane] = lane_write[lane] && counted_q[ROT_DEPTH];
+      lane_counted[lane] = lane_write[lane] && counted_q[lane][ROT_DEPTH];
     end
   end
 
@@ -207,7 +236,13 @@ module prt_tap_rotator
 
   // A pulse is open from its load until its report. The report comes after
   // the last counted segment, or two clocks after the next load when that
-  // load cuts the pulse short.
+  // load cuts the pulse short. A long gate takes the wait past the segment
+  // counter's wrap, so the wait has a counter of its own.
+  localparam int REPORT_WAIT = ROT_LEAD + WINDOW_SEGMENTS - 2;
+  localparam int REPORT_WAIT_W = GATE_W + 1;
+
+  logic                               load_q;
+  logic            [REPORT_WAIT_W-1:0] report_wait_r;
   logic                               open_r;
   logic                               cut_r;
   logic                               report_now;
@@ -218,17 +253,25 @@ module prt_tap_rotator
   logic            [REPORT_SAT_W-1:0] total_nxt;
   rotator_report_t                    report_r;
 
-  assign report_due = open_r && (segment_r == SEGMENT_W'(REPORT_SEGMENT - 1));
+  assign report_due = open_r && !load_q && (report_wait_r == '0);
   assign report_now = report_due || cut_r;
   assign total_nxt  = add_saturating(total_r, saturations_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      load_q <= 1'b0;
+      report_wait_r <= '0;
       open_r <= 1'b0;
       cut_r <= 1'b0;
       total_r <= '0;
       report_r.valid <= 1'b0;
     end else begin
+      load_q <= i_load;
+      if (load_q) begin
+        report_wait_r <= REPORT_WAIT_W'(gate_width_r) + REPORT_WAIT_W'(REPORT_WAIT);
+      end else if (report_wait_r != '0) begin
+        report_wait_r <= report_wait_r - 1'b1;
+      end
       cut_r <= i_load && open_r && !report_due;
       if (i_load) begin
         open_r <= 1'b1;
@@ -252,6 +295,32 @@ module prt_tap_rotator
   end
 
   assign o_report = report_r;
+
+  // ===========================================================================
+  // Busy
+  // ===========================================================================
+
+  // Only a set with a nonzero rate or moment can saturate, so only such a
+  // pulse holds the status record's drain close until its report is out.
+  logic [COPY_TAPS-1:0] rotates_r;
+  logic                 busy_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < COPY_TAPS; tap++) begin
+      rotates_r[tap] <= (base_beta_r[tap] != '0) || (base_c_r[tap] != '0)
+          || (base_b0_r[tap] != '0) || (base_b1_r[tap] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= open_r && !load_q && (rotates_r != '0);
+    end
+  end
+
+  assign o_busy = busy_r;
 
   // Channels beyond the build's are zero from the shadow
   if (CHANNELS < MAX_CHANNELS) begin : g_unused

@@ -182,7 +182,7 @@ module prt_tap_rotator_channel
   cplx_operand_t                     operand       [2];
   logic          [              3:0] operand_sat;
   cplx_operand_t                     operand_r     [2];
-  logic          [              2:0] operand_sat_r;
+  logic          [              3:0] operand_sat_r;
 
   always_comb begin
     operand_sum[0] = (MOMENT_TERM_W'(i_w0.re) <<< W_SCALE_SHIFT) - mc_q[0]
@@ -204,8 +204,7 @@ module prt_tap_rotator_channel
 
   always_ff @(posedge i_clk) begin
     operand_r <= operand;
-    operand_sat_r <= 3'(operand_sat[0]) + 3'(operand_sat[1]) + 3'(operand_sat[2])
-        + 3'(operand_sat[3]);
+    operand_sat_r <= operand_sat;
   end
 
   // ===========================================================================
@@ -213,7 +212,7 @@ module prt_tap_rotator_channel
   // ===========================================================================
 
   cplx_operand_t       operand_q     [2];
-  logic          [2:0] operand_sat_q;
+  logic          [3:0] operand_sat_q;
 
   always_ff @(posedge i_clk) begin
     operand_q <= operand_r;
@@ -243,7 +242,7 @@ module prt_tap_rotator_channel
   operand_t                     rot_second[2][2];
   logic signed [ROT_PART_W-1:0] rot_low_r [2][2] [2];
   logic signed [ROT_PART_W-1:0] rot_high_r[2][2] [2];
-  logic        [           2:0] rot_sat_r;
+  logic        [           3:0] rot_sat_r;
 
   assign cos_wide = ROT_PART_W'(i_cos);
   assign sin_wide = ROT_PART_W'(i_sin);
@@ -287,7 +286,7 @@ module prt_tap_rotator_channel
   logic signed [ROT_FULL_W-1:0] rot_low_sum   [2][2];
   logic signed [ROT_FULL_W-1:0] rot_high_sum  [2][2];
   logic signed [ ROTATED_W-1:0] rotated_r     [2][2];
-  logic        [           2:0] rotated_sat_r;
+  logic        [           3:0] rotated_sat_r;
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin
@@ -323,6 +322,7 @@ module prt_tap_rotator_channel
   logic  [3:0] result_sat;
   coef_t       w0_r;
   coef_t       w1_r;
+  logic  [3:0] component_sat;
   logic  [3:0] saturations_r;
 
   always_comb begin
@@ -332,13 +332,16 @@ module prt_tap_rotator_channel
       result_sat[2*term] = clamped18(rotated_r[term][0]);
       result_sat[2*term+1] = clamped18(rotated_r[term][1]);
     end
+
+    // A component clamped twice counts once
+    component_sat = rotated_sat_r | result_sat;
   end
 
   always_ff @(posedge i_clk) begin
     w0_r <= result[0];
     w1_r <= result[1];
-    saturations_r <= 4'(rotated_sat_r) + 4'(result_sat[0]) + 4'(result_sat[1])
-        + 4'(result_sat[2]) + 4'(result_sat[3]);
+    saturations_r <= 4'(component_sat[0]) + 4'(component_sat[1]) + 4'(component_sat[2])
+        + 4'(component_sat[3]);
   end
 
   assign o_w0 = w0_r;

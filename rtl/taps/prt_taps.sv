@@ -17,6 +17,9 @@ module prt_taps
     input marker_t i_marker,
     input logic    i_flush,
 
+    // Gate width of each scene bank
+    input logic [1:0][GATE_W-1:0] i_gate_width,
+
     // Set queue
     input  logic                          i_setq_valid,
     input  set_header_t                   i_setq_header,
@@ -34,7 +37,8 @@ module prt_taps
     output logic            o_window_clear,
     output log_evt_t        o_log,
     output count_evt_t      o_count,
-    output rotator_report_t o_rotator_report
+    output rotator_report_t o_rotator_report,
+    output logic            o_rotator_busy
 );
 
   localparam int CHANNELS = channels(BUILD);
@@ -236,6 +240,7 @@ module prt_taps
   coef_t           [BUILT_TAPS-1:0][CHANNELS-1:0] rotated_w0;
   coef_t           [BUILT_TAPS-1:0][CHANNELS-1:0] rotated_w1;
   rotator_report_t [    COPIES-1:0]               copy_report;
+  logic            [    COPIES-1:0]               copy_busy;
   logic            [BUILT_TAPS-1:0][   LAG_W-1:0] lag;
   logic            [BUILT_TAPS-1:0]               broadcast;
   lanes_t          [BUILT_TAPS-1:0]               x0;
@@ -284,12 +289,14 @@ module prt_taps
         .i_load       (restart),
         .i_found      (match),
         .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
+        .i_gate_width (i_gate_width[marker_q[RESTART_STAGE].info.bank]),
         .i_slot       (slot[copy*COPY_TAPS+:COPY_TAPS]),
         .o_write      (write[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w0         (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w1         (rotated_w1[copy*COPY_TAPS+:COPY_TAPS]),
         .o_saturations(copy_saturations),
-        .o_report     (copy_report[copy])
+        .o_report     (copy_report[copy]),
+        .o_busy       (copy_busy[copy])
     );
 
     for (genvar copy_tap = 0; copy_tap < COPY_TAPS; copy_tap++) begin : g_tap
@@ -413,6 +420,19 @@ module prt_taps
   end
 
   assign o_rotator_report = report_r;
+
+  // Busy keeps its alignment with the report
+  logic rotator_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotator_busy_r <= 1'b0;
+    end else begin
+      rotator_busy_r <= (copy_busy != '0);
+    end
+  end
+
+  assign o_rotator_busy = rotator_busy_r;
 
   // The shadow never gives CNT_COEF_SAT, so every bit still comes from a
   // register

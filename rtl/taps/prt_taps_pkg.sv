@@ -83,7 +83,7 @@ package prt_taps_pkg;
   // Segment starts, saturating with the pulse group at 65,535
   localparam int SEGMENT_W = 18;
   localparam int SEGMENT_LAST = 65535;
-  localparam int COUNTED_SEGMENTS = 2048;
+  localparam int WINDOW_SEGMENTS = 2048;
 
   localparam int LOCAL_W = 19;
   localparam int THETA_W = 24;

@@ -19,6 +19,7 @@ module tb_status;
   logic                               set_done;
   set_header_t                        set_header;
   rotator_report_t                    rotator_report;
+  logic                               rotator_busy;
   marker_t                            out_marker;
   logic            [             2:0] out_saturations;
   logic            [GAIN_SHIFT_W-1:0] gain_shift;
@@ -38,6 +39,7 @@ module tb_status;
       .i_set_done       (set_done),
       .i_set_header     (set_header),
       .i_rotator_report (rotator_report),
+      .i_rotator_busy   (rotator_busy),
       .i_out_marker     (out_marker),
       .i_out_saturations(out_saturations),
       .i_gain_shift     (gain_shift),
@@ -106,6 +108,7 @@ module tb_status;
     gain_shift = 6'd19;
     gain_fine = 16'h8123;
     idle = 1'b0;
+    rotator_busy = 1'b0;
     step(4);
     rst_n = 1'b1;
     step(4);
@@ -188,7 +191,29 @@ module tb_status;
     idle = 1'b0;
     step(5);
 
-    check("records", 2, seen.size());
+    // Drain of CPI 7 while the rotator still counts its last pulse. The
+    // record waits for the report and takes it.
+    marker_out(7, 1'b1, 1'b1, 1'b0);
+    rotator_busy = 1'b1;
+    idle = 1'b1;
+    step(DRAIN_CLOCKS + 100);
+    check("records before the late report", 2, seen.size());
+    rotator_report.valid = 1'b1;
+    rotator_report.cpi = 16'd7;
+    rotator_report.saturations = 16'd9;
+    step();
+    rotator_busy = 1'b0;
+    check("records in the report clock", 2, seen.size());
+    step();
+    check("records one clock after the report", 2, seen.size());
+    step();
+    check("records two clocks after the report", 2, seen.size());
+    step();
+    check("records three clocks after the report", 3, seen.size());
+    idle = 1'b0;
+    step(5);
+
+    check("records", 3, seen.size());
     if (seen.size() >= 1) begin
       check("cpi", 5, seen[0].cpi);
       check("scene", 32'hABCD_0001, seen[0].scene_id);
@@ -216,6 +241,10 @@ module tb_status;
       check("output saturations", 3, seen[1].out_saturations);
       check("trigger faults", 0, seen[1].trigger_faults);
       check("set faults", 0, seen[1].set_faults);
+    end
+    if (seen.size() >= 3) begin
+      check("cpi", 7, seen[2].cpi);
+      check("coefficient saturations", 9, seen[2].coef_saturations);
     end
     $display("%s status_smoke", (failed == 0) ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed, failed);
