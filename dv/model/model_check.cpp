@@ -515,8 +515,16 @@ void check_rotator() {
   s = still_slot({131071, 0}, {0, 0});
   s.c[0].re = -(int64_t(1) << 31);
   r = rotate_slot(s, kLocalTimeMax, Build::W);
-  expect(same(r.w0[0], 131071, 0) && same(r.w1[0], -131072, 0) && r.saturations == 4,
-         "rotator: clamp24 and clamp18 both count");
+  expect(same(r.w0[0], 131071, 0) && same(r.w1[0], -131072, 0) && r.saturations == 2,
+         "rotator: W0.re and W1.re clamped at both stages count once each");
+
+  // B0.im at full scale moves P0.re alone: pB0.im is about 2.6e7, so clamp24
+  // and then clamp18 change W0.re, which counts one saturation
+  s = still_slot({0, 0}, {0, 0});
+  s.b0[0].im = 2147483647;
+  r = rotate_slot(s, kLocalTimeMax, Build::W);
+  expect(same(r.w0[0], 131071, 0) && same(r.w1[0], 0, 0) && r.saturations == 1,
+         "rotator: one component clamped at both stages counts 1");
 
   // Segments: the first segment of a tap with q > 0 is cut short by the marker
   expect(segment_start(0, 0) == 0 && segment_start(0, 1) == -1 && segment_start(5, 1) == 3 &&
@@ -527,17 +535,36 @@ void check_rotator() {
              segment_time(8, 3, Build::M) == 13 && segment_time(65532, 0, Build::W) == 524271,
          "rotator: local time and its clamp at 0");
 
-  // Pulse count: C = -2^31 at d = 0 in W gives m2 = 32j + 15 for j = 0 to
-  // 511; clamp18 hits from m2 = 1,024 (W0) and 1,025 (W1), 480 segments each,
-  // and clamp24 from m2 = 4,096, 384 segments each
+  // Pulse count: C = -2^31 at d = 0 in W and a gate of 2,048 clocks give
+  // m2 = 32j + 15 for j = 0 to 511. W0.re clamps from m2 = 1,024 and W1.re
+  // from 1,025, 480 segments each, and clamp24 adds nothing to either.
   CoefSet set;
   set.present = true;
   set.slot[0] = still_slot({0, 0}, {0, 0});
   set.slot[0].c[0].re = -(int64_t(1) << 31);
-  expect(rotator_saturations(set, Build::W) == 1728, "rotator: saturations of one pulse");
+  expect(rotator_saturations(set, 2048, Build::W) == 960, "rotator: saturations of one pulse");
   set.slot[0].c[0].re = 0;
   set.slot[0].w0[0] = {131071, -131072};
-  expect(!set.slot[0].moving() && rotator_saturations(set, Build::W) == 0, "rotator: a still set never saturates");
+  expect(!set.slot[0].moving() && rotator_saturations(set, 2048, Build::W) == 0,
+         "rotator: a still set never saturates");
+
+  // Gate edge: segment a of a tap at d counts while 2Sa + 4S - 1 - 2d < 2SG
+  expect(segment_counted(2044, 0, 2048, Build::W) && !segment_counted(2048, 0, 2048, Build::W) &&
+             segment_counted(4092, 8190, 2048, Build::W) && !segment_counted(4096, 8190, 2048, Build::W) &&
+             segment_counted(-1, 0, 1, Build::W) && !segment_counted(0, 0, 1, Build::W) &&
+             segment_counted(-1, 0, 1, Build::M) && !segment_counted(0, 0, 1, Build::M) &&
+             segment_counted(2045, 2046, 1, Build::M) && !segment_counted(2046, 2046, 1, Build::M),
+         "rotator: counted segments end with the gate");
+
+  // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re from
+  // m2 = 387, which is segment 2,096 for q = 0. A gate of 2,048 clocks counts
+  // segments up to 4,092 and one of 30,000 clocks up to 32,044.
+  set.slot[0] = still_slot({72, 0}, {131000, 0});
+  set.slot[0].delay = 8190;
+  set.slot[0].c[0].re = 3100000;
+  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 500 &&
+             rotator_saturations(set, 30000, Build::W) == 7488,
+         "rotator: late saturations of the largest delay in a long gate");
   expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&
              coef_sat_events({0, 3}, {0, 5}) == 2,
          "rotator: record and counter sums");

@@ -53,7 +53,6 @@ constexpr int kMomentW = 32;
 constexpr int kBinShiftMax = 16;
 constexpr int kBetaOffsetW = 16;
 constexpr int kSegmentClocks = 4;
-constexpr int kRotatorCountedGroups = 2048;
 constexpr double kClockHz = 384e6;
 constexpr double kLightSpeed = 299792458.0;
 

@@ -39,10 +39,10 @@ const Table& table() {
   return t;
 }
 
-int64_t clamp(int64_t value, int bits, int* saturations) {
-  bool hit = false;
-  int64_t r = sat_signed(value, bits, &hit);
-  if (hit) ++*saturations;
+int64_t clamp(int64_t value, int bits, bool* hit) {
+  bool changed = false;
+  int64_t r = sat_signed(value, bits, &changed);
+  *hit = *hit || changed;
   return r;
 }
 
@@ -100,9 +100,11 @@ RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, Build build) {
   const RotatorPhase p = rotator_phase(slot.beta_ref, m2);
   const int64_t m_pi = rotator_time_factor(m2);
   auto round_shift = [](int64_t value, int shift) { return (value + (int64_t(1) << (shift - 1))) >> shift; };
-  auto turn = [&](int64_t re, int64_t im, Coef* out) {
-    out->re = int32_t(clamp(round_shift(re * p.cos + im * p.sin, 24), kCoefW, &r.saturations));
-    out->im = int32_t(clamp(round_shift(im * p.cos - re * p.sin, 24), kCoefW, &r.saturations));
+  // A component counts once when its clamp24, its clamp18 or both change it
+  auto turn = [&](int64_t re, int64_t im, bool re_hit, bool im_hit, Coef* out) {
+    out->re = int32_t(clamp(round_shift(re * p.cos + im * p.sin, 24), kCoefW, &re_hit));
+    out->im = int32_t(clamp(round_shift(im * p.cos - re * p.sin, 24), kCoefW, &im_hit));
+    r.saturations += int(re_hit) + int(im_hit);
   };
   for (int ch = 0; ch < channels(build); ++ch) {
     const size_t c = size_t(ch);
@@ -114,13 +116,14 @@ RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, Build build) {
     const int64_t pb1_im = round_shift(m_pi * slot.b1[c].im, 31);
 
     // Operands in 2^-21 of full scale
-    int64_t p0_re = clamp(16 * int64_t(slot.w0[c].re) - mc_re + pb0_im, kOperandW, &r.saturations);
-    int64_t p0_im = clamp(16 * int64_t(slot.w0[c].im) - mc_im - pb0_re, kOperandW, &r.saturations);
-    int64_t p1_re = clamp(16 * int64_t(slot.w1[c].re) + mc_re + pb1_im, kOperandW, &r.saturations);
-    int64_t p1_im = clamp(16 * int64_t(slot.w1[c].im) + mc_im - pb1_re, kOperandW, &r.saturations);
+    bool hit[4] = {false, false, false, false};
+    int64_t p0_re = clamp(16 * int64_t(slot.w0[c].re) - mc_re + pb0_im, kOperandW, &hit[0]);
+    int64_t p0_im = clamp(16 * int64_t(slot.w0[c].im) - mc_im - pb0_re, kOperandW, &hit[1]);
+    int64_t p1_re = clamp(16 * int64_t(slot.w1[c].re) + mc_re + pb1_im, kOperandW, &hit[2]);
+    int64_t p1_im = clamp(16 * int64_t(slot.w1[c].im) + mc_im - pb1_re, kOperandW, &hit[3]);
 
-    turn(p0_re, p0_im, &r.w0[c]);
-    turn(p1_re, p1_im, &r.w1[c]);
+    turn(p0_re, p0_im, hit[0], hit[1], &r.w0[c]);
+    turn(p1_re, p1_im, hit[2], hit[3], &r.w1[c]);
   }
   return r;
 }
@@ -136,14 +139,21 @@ RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, Build b
 // Saturation counts
 // =============================================================================
 
-int rotator_saturations(const CoefSet& set, Build build) {
+bool segment_counted(int64_t start, int delay, uint32_t gate_width, Build build) {
+  const int64_t s = samples_per_clock(build);
+  return 2 * s * start + 4 * s - 1 - 2 * int64_t(delay) < 2 * s * int64_t(gate_width);
+}
+
+int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build) {
   if (!set.present) return 0;
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = set.slot[size_t(tap)];
     if (!slot.valid || !slot.moving()) continue;
     const int phase = tap % kSegmentClocks;
-    for (int64_t start = segment_start(0, phase); start < kRotatorCountedGroups; start += kSegmentClocks) {
+    const int64_t last = segment_start(kGroupMax, phase);
+    for (int64_t start = segment_start(0, phase);
+         start <= last && segment_counted(start, slot.delay, gate_width, build); start += kSegmentClocks) {
       count += rotate_slot(slot, segment_time(start, slot.delay, build), build).saturations;
     }
   }

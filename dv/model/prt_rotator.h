@@ -41,9 +41,9 @@ int64_t rotator_time_factor(uint32_t m2);
 int64_t segment_start(int64_t group, int phase);
 uint32_t segment_time(int64_t start, int delay, Build build);
 
-// Rotated coefficients of one slot at local time m2, with the number of
-// clamp24 and clamp18 steps that changed their value. An invalid slot gives
-// zero coefficients and no saturation.
+// Rotated coefficients of one slot at local time m2, with the number of real
+// components that a clamp24 or a clamp18 changed. An invalid slot gives zero
+// coefficients and no saturation.
 struct RotatedSlot {
   std::array<Coef, kMaxChannels> w0{};
   std::array<Coef, kMaxChannels> w1{};
@@ -59,9 +59,13 @@ RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, Build b
 // Saturation counts
 // =============================================================================
 
+// Segment a of a tap at delay d counts when its middle lies inside the gate
+// of gate_width clocks
+bool segment_counted(int64_t start, int delay, uint32_t gate_width, Build build);
+
 // Rotated saturations of the pulse that plays the set: every valid tap and
-// every segment that begins before group 2,048, saturating at 65,535
-int rotator_saturations(const CoefSet& set, Build build);
+// every counted segment, saturating at 65,535
+int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build);
 
 // Status record coef_saturations of a CPI, from the header counts of its sets
 // and the rotator counts of its pulses, saturating at 65,535

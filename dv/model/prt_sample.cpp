@@ -257,7 +257,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   for (size_t k = 0; k < pulses.size(); ++k) {
     moving[k] = set_moving(pulses[k].set);
     if (config.mode == Mode::BitTrue && pulses[k].set.present) {
-      result.rotator_saturations[pulses[k].pulse] = moving[k] ? rotator_saturations(pulses[k].set, config.build) : 0;
+      // The count runs over the scene's gate_width, also for an envelope gate
+      const uint32_t gate = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
+      result.rotator_saturations[pulses[k].pulse] = moving[k] ? rotator_saturations(pulses[k].set, gate, config.build) : 0;
     }
   }
   std::array<RotatedSlot, kTaps> rotated{};

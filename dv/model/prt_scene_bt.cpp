@@ -430,7 +430,7 @@ BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
   words.reserve(result.contributions.size());
   for (const BtContribution& b : result.contributions) words.push_back(b.word);
   result.set = group_words(words, build_, &result.counts, &result.kept, int(scene.rate_bin_shift));
-  result.rotator_saturations = rotator_saturations(result.set, build_);
+  result.rotator_saturations = rotator_saturations(result.set, scene.gate_width, build_);
   return result;
 }
 

@@ -745,7 +745,7 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
       int orphans = 0;
       std::vector<Member> members = members_of(set, kept, paths, int(s.rate_bin_shift), int(s.coarse_delay), &orphans);
       if (orphans) env.error(where + ": a kept contribution finds no slot of its key");
-      if (rotator_saturations(set.set, kBuild)) env.error(where + ": rotated coefficients saturate");
+      if (rotator_saturations(set.set, s.gate_width, kBuild)) env.error(where + ": rotated coefficients saturate");
       doppler_pulse(set, members, int64_t(samples_per_clock(kBuild)) * s.gate_width, &doppler);
       if (variant.wide) {
         BtSet zero_set = zero_model.compute(zero_scenes[size_t(scene_of[i])], command);
