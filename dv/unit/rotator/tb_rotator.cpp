@@ -35,6 +35,7 @@ constexpr int kChannels = ROTATOR_BUILD_M ? 4 : 1;
 constexpr int kCopyTaps = 8;
 constexpr int kRotLead = 14;
 constexpr int kReportAfter = kRotLead + 2049;
+constexpr uint32_t kLongGate = 30000;
 constexpr int kDelayMax = ROTATOR_BUILD_M ? 2046 : 8190;
 
 // slot_t field positions, from bit 0
@@ -105,10 +106,12 @@ void pack_slot(Wide& w, int tap, const Slot& s) {
 struct Load {
   int64_t clock = 0;
   uint32_t cpi = 0;
+  uint32_t gate_width = 2048;
   std::array<Slot, kCopyTaps> slot{};
   int64_t next = -1;  // clock of the next load, -1 while none
   uint32_t expected_report = 0;
   bool reported = false;
+  uint32_t seen_report = 0;
 };
 
 struct Bench {
@@ -178,7 +181,7 @@ struct Bench {
       const Slot& slot = governing->slot[size_t(tap)];
       RotatedSlot r = rotate_slot(slot, segment_time(start, slot.delay, kBuild), kBuild);
       ++writes_checked;
-      if (slot.valid && start < kRotatorCountedGroups) {
+      if (slot.valid && segment_counted(start, slot.delay, governing->gate_width, kBuild)) {
         counted += uint32_t(r.saturations);
         if (r.saturations) ++saturating_writes;
       }
@@ -235,7 +238,7 @@ struct Bench {
     Load* due = nullptr;
     for (Load& l : loads) {
       if (l.reported) continue;
-      int64_t at = l.clock + kReportAfter;
+      int64_t at = l.clock + kReportAfter + int64_t(l.gate_width);
       if (l.next >= 0) at = std::min(at, l.next + 2);
       if (at == clock) due = &l;
     }
@@ -249,6 +252,7 @@ struct Bench {
     uint32_t cpi = uint32_t((report >> 16) & 0xFFFF);
     uint32_t count = uint32_t(report & 0xFFFF);
     uint32_t expected = std::min<uint32_t>(due->expected_report, 65535);
+    due->seen_report = count;
     if (cpi != due->cpi || count != expected) {
       char text[160];
       std::snprintf(text, sizeof text, "report CPI %u count %u, expected CPI %u count %u (load at %lld)", cpi, count,
@@ -264,11 +268,13 @@ struct Bench {
     if (load) {
       dut->i_found = 1;
       dut->i_cpi = pending->cpi;
+      dut->i_gate_width = pending->gate_width;
       for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, pending->slot[size_t(t)]);
     } else {
       // Loose inputs outside the load clock, which the unit must not read
       dut->i_found = rng() & 1;
       dut->i_cpi = uint32_t(rng());
+      dut->i_gate_width = uint32_t(rng());
       if ((rng() & 63) == 0) {
         for (int i = 0; i < int(sizeof(dut->i_slot) / sizeof(dut->i_slot[0])); ++i) dut->i_slot[i] = uint32_t(rng());
       }
@@ -344,10 +350,20 @@ struct Bench {
     }
   }
 
+  uint32_t gate_width() {
+    switch (pick(0, 9)) {
+      case 0: return 1;
+      case 1: return 2048;
+      case 2: return uint32_t(pick(2049, kLongGate));
+      default: return uint32_t(pick(1, 2048));
+    }
+  }
+
   // A base set: still (zero rates and moments), realistic or wild
   Load random_load(int kind, bool found = true) {
     Load l;
     l.cpi = uint32_t(rng() & 0xFFFF);
+    l.gate_width = gate_width();
     for (int t = 0; t < kCopyTaps; ++t) {
       Slot& s = l.slot[size_t(t)];
       s.valid = found && pick(0, 7) != 0;
@@ -379,6 +395,7 @@ struct Bench {
     dut->i_load = 1;
     dut->i_found = found ? 1 : 0;
     dut->i_cpi = l.cpi;
+    dut->i_gate_width = l.gate_width;
     for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, l.slot[size_t(t)]);
     dut->i_clk = 0;
     dut->eval();
@@ -473,11 +490,12 @@ void case_random(Bench& b, int pulses) {
     } else {
       b.load(l);
     }
+    const int full = kReportAfter + int(l.gate_width);
     int gap;
     switch (b.pick(0, 9)) {
       case 0:
-      case 1: gap = int(b.pick(kRotLead + 8, 2062)); break;
-      default: gap = int(b.pick(2063, 2600)); break;
+      case 1: gap = int(b.pick(32, full - 1)); break;
+      default: gap = int(b.pick(full, full + 500)); break;
     }
     b.run(gap);
   }
@@ -503,6 +521,53 @@ void case_saturation(Bench& b) {
   }
   if (b.saturating_writes == writes) b.error("no saturating write in the saturation case");
   finish_case(b, "saturation", before);
+}
+
+// A slot at the largest delay whose W1 clamps only after group 2,048: the
+// report counts the clamped W1.re of every segment whose middle lies in the
+// gate, and a one-clock gate counts none
+void case_late_saturation(Bench& b) {
+  int before = b.errors;
+  const uint32_t gates[4] = {2048, 1, 2100, kLongGate};
+  for (uint32_t gate : gates) {
+    Load l;
+    l.cpi = 0x0D5A;
+    l.gate_width = gate;
+    Slot& s = l.slot[0];
+    s.valid = true;
+    s.delay = kDelayMax;
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      s.w0[size_t(ch)] = {72, 0};
+      s.w1[size_t(ch)] = {131000, 0};
+      s.c[size_t(ch)].re = 3100000;
+    }
+    CoefSet set;
+    set.present = true;
+    set.slot[0] = s;
+    const uint32_t expected = uint32_t(rotator_saturations(set, gate, kBuild));
+    if ((gate == 1) != (expected == 0)) b.error("late saturation case: model count " + std::to_string(expected));
+
+    b.load(l);
+    Load& loaded = b.loads.back();
+    b.run(kReportAfter + int(gate) + 8);
+    if (!loaded.reported || loaded.seen_report != expected) {
+      b.error("late saturation, gate " + std::to_string(gate) + ": report count " +
+              std::to_string(loaded.seen_report) + ", expected " + std::to_string(expected));
+    }
+  }
+  finish_case(b, "late_saturation", before);
+}
+
+// Gates longer than the scene window, each played to its report
+void case_long_gates(Bench& b) {
+  int before = b.errors;
+  for (int k = 0; k < 3; ++k) {
+    Load l = b.random_load(2);
+    l.gate_width = k == 0 ? kLongGate : uint32_t(b.pick(2049, kLongGate));
+    b.load(l);
+    b.run(kReportAfter + int(l.gate_width) + int(b.pick(0, 40)));
+  }
+  finish_case(b, "long_gates", before);
 }
 
 // Loads at the smallest spacing of the tap bank's markers, 32 clocks, so a
@@ -574,6 +639,8 @@ int main(int argc, char** argv) {
   case_long_pulse(b);
   case_reset(b);
   case_close_loads(b);
+  case_late_saturation(b);
+  case_long_gates(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
               (long long)b.saturating_writes, (long long)b.reports_checked);
