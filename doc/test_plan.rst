@@ -600,6 +600,75 @@ beyond these comparisons. The 16 tests, with two release 1.0 tests beside
 them, took 8 minutes 15 seconds with four at a time (38 to 214 seconds
 each), on a machine shared with other jobs.
 
+3.10 Update time and latency with intra-pulse Doppler
+-----------------------------------------------------
+
+The update time and latency targets are measured again with
+``doppler_enable`` at 1 and moving targets, in the same way as
+``top_update_time`` and ``top_latency`` measure them with the feature off.
+The carrier is 10 GHz, and every output clock of each run is compared
+bit-exactly with the bit-true model.
+
+The update time test loads a scene of 2,048 contributions (64 targets of 4
+scatterers of 8 paths), all inside the window. The targets form 16 delay
+groups of four that share position, priority, scatterer offsets and path
+lengths. The four targets of a group take range rates from the four
+quarters of ±425 m/s, at least 100 m/s apart, so that equal delays fall
+into different rate bins at every shift. The scatterers of a target lie
+across the line of sight and the platform moves across it at 250 m/s, so
+their rates differ slightly. The scene is run from reset at bin shift 0 and
+again at bin shift 16, each with 10 triggers in CPIs of 8 pulses. For every
+pulse strobe the test measures the clocks to the finished set of the next
+compute command, as the release 1.0 test does. The stimulus is first
+checked on the bit-true grouping of pulse 0: every contribution moves and
+lies in the window, at least 8 rate bins are used, all 32 slots are taken,
+and at least two slots share a delay.
+
+The latency test places one target at d = 0 and D = 0 (fraction 0.25),
+closing at 425 m/s, at bin shift 0. A full-scale impulse is given at the
+first gated clock, followed by 7 clocks of silence and random samples to the
+end of a 512-clock gate. The first nonzero output clock must come exactly Λ
+(the package constant) clocks after the impulse, carry the pulse marker and
+show the echo on every channel. The echo is also compared with the double
+model on the kept contributions, within 1 % of the sample plus 5 LSB.
+
+The following table gives the tests and their limits.
+
+=================================  ====================================================
+Test                               Limit
+=================================  ====================================================
+``top_update_time_doppler_w``,     Every set within 2,600 clocks of its pulse strobe at
+``top_update_time_doppler_m``      both shifts, at least 9 sets measured per shift, and
+                                   ``SET_LATE`` and ``SET_STALE`` at 0
+``top_latency_doppler_w``,         First echo exactly Λ clocks after its input and at
+``top_latency_doppler_m``          most 80 clocks
+=================================  ====================================================
+
+The following table gives the figures of one run of these four test lines in
+the simulator (the test runner of ``make test``, on these lines only), in
+which all four passed and every output clock was bit-exact with the bit-true
+model.
+
+==========================  ====================================  ====================================
+Quantity                    W                                     M
+==========================  ====================================  ====================================
+Update time, worst          1,168 clocks from the pulse strobe    1,168 clocks from the pulse strobe
+                            (1,167 from the compute command) at   (1,167 from the compute command) at
+                            shift 0 and at shift 16, 11 sets per  shift 0 and at shift 16, 11 sets per
+                            shift, the other sets 1,154           shift, the other sets 1,154
+Stimulus at shift 0         256 rate bins, 2,048 keys, 32 slots,  256 rate bins, 2,048 keys, 32 slots,
+                            all on shared delays                  all on shared delays
+Stimulus at shift 16        9 rate bins, 537 keys, 32 slots, all  21 rate bins, 562 keys, 32 slots,
+                            on shared delays                      all on shared delays
+Latency                     72 clocks, equal to Λ                 72 clocks, equal to Λ
+Latency echo NRMSE          0.063 %                               0.059 %
+against the double model
+==========================  ====================================  ====================================
+
+The worst update time equals that of release 1.0 in both builds. The four
+tests took 130, 166, 27 and 35 seconds (update time W and M, latency W and
+M), run four at a time on a machine shared with other jobs.
+
 4 Cover points
 ==============
 
