@@ -35,6 +35,11 @@ It runs on one 384 MHz clock, at 1,536 MS/s on one channel (build W) or
 - Grouping of up to 2,048 contributions onto 32 integer-delay slots with
   linear-interpolation weights, dropping by priority on overflow.
 - Coarse delay up to 16,384 clocks followed by a scene window of 2,048 clocks.
+- Intra-pulse Doppler, on per scene: every contribution's delay and carrier
+  phase move within the pulse at its own range rate. Taps are keyed on delay
+  and rate bin, and a coefficient rotator in the tap bank rewrites every
+  tap's coefficients every 4 clocks from the delay and phase moments of its
+  group. Off, the output is bit-identical to version 1.0.
 - AGC with coarse shift and fine gain, updated per CPI.
 - Error log, saturating counters and a per-CPI status record.
 
