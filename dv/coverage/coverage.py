@@ -209,7 +209,7 @@ def run_test_list(build_dir, jobs, taken):
     # no coverage, so it is left to the test target
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
-                     "--skip", "top_nrmse_200_w*", "--skip", ",".join(taken)], log, ROOT,
+                     "--skip", "top_rms_error_200_w*", "--skip", ",".join(taken)], log, ROOT,
                     env=env)
     return status, log
 

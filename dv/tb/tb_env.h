@@ -232,7 +232,8 @@ class Env {
   bool need_probes();
   int compare(const prt::SamplePathResult& expected, int64_t from, int64_t to, const std::string& what);
   // Markers exact, zero exactly where the double model is zero, and
-  // elsewhere within tolerance; returns the NRMSE over the echo clocks
+  // elsewhere within tolerance; returns the RMS error over the RMS signal of
+  // the echo clocks
   double compare_double(const prt::SamplePathResult& expected, int64_t from, int64_t to, double tolerance,
                         const std::string& what);
 

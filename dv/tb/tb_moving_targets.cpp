@@ -289,7 +289,7 @@ void test_moving_targets(Env& env) {
   }
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
   double nrmse = env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "moving targets");
-  std::printf("NRMSE against the double-precision model %.4f %%\n", 100.0 * nrmse);
+  std::printf("RMS error over RMS signal against the double-precision model %.4f %%\n", 100.0 * nrmse);
   if (plan.empty()) return;
 
   // Reference: the gated input of the first pulse

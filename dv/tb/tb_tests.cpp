@@ -524,7 +524,7 @@ EchoRun echo_run(Env& env, const Scene& scene, int pulses, double tolerance, con
   run.bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
   env.compare(run.bit, 0, int64_t(env.output.size()), std::string(what) + ", bit-true");
   run.nrmse = env.compare_double(run.dbl, 0, int64_t(env.output.size()), tolerance, what);
-  std::printf("%s: NRMSE %.5f%% against the double model\n", what, 100.0 * run.nrmse);
+  std::printf("%s: RMS error over RMS signal %.5f%% against the double model\n", what, 100.0 * run.nrmse);
   return run;
 }
 
@@ -765,7 +765,7 @@ void test_scene_change(Env& env) {
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
   compare_bit_true(env, plan, "echo");
   double nrmse = env.compare_double(dbl, 0, int64_t(env.output.size()), 0.01, "scene change at D = 16,384");
-  std::printf("scene change: NRMSE %.5f%% against the double model\n", 100.0 * nrmse);
+  std::printf("scene change: RMS error over RMS signal %.5f%% against the double model\n", 100.0 * nrmse);
 
   std::vector<LogEntry> log = expected_log(triggers, dbl);
   for (int64_t clock : busy_clocks) {
@@ -1022,7 +1022,7 @@ Scene random_scene(std::mt19937& rng, uint32_t id) {
   return s;
 }
 
-void random_scenes(Env& env, int count, int first = 0) {
+void rms_error_scenes(Env& env, int count, int first = 0) {
   std::mt19937 rng(env.seed * 977 + 5);
   env.converter.config.amplitude = 30000;
   bring_up(env);
@@ -1087,7 +1087,7 @@ void random_scenes(Env& env, int count, int first = 0) {
   SamplePathResult dbl = expected_output(env.input, plan, Mode::Double, kUnity);
   SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
 
-  // NRMSE per scene over its own echoes
+  // RMS error over RMS signal per scene, over its own echoes
   double worst = 0.0;
   double sum = 0.0;
   for (int k = 0; k < count; ++k) {
@@ -1095,27 +1095,27 @@ void random_scenes(Env& env, int count, int first = 0) {
     int64_t to = k + 1 < count ? segments[size_t(k) + 1].first : int64_t(env.output.size());
     const std::string label = "random scene " + std::to_string(first + k);
     env.compare(bit, from, to, label + ", bit-true");
-    double nrmse = env.compare_double(dbl, from, to, 0.01, label);
-    worst = std::max(worst, nrmse);
-    sum += nrmse;
+    double rms_error = env.compare_double(dbl, from, to, 0.01, label);
+    worst = std::max(worst, rms_error);
+    sum += rms_error;
   }
-  std::printf("random scenes: %d, NRMSE mean %.4f%%, worst %.4f%% (target at most 0.25%%)\n", count,
+  std::printf("random scenes: %d, RMS error over RMS signal mean %.4f%%, worst %.4f%% (limit 0.25%%)\n", count,
               100.0 * sum / count, 100.0 * worst);
-  if (worst > 0.0025) env.error("NRMSE above 0.25 %");
+  if (worst > 0.0025) env.error("RMS error over RMS signal above 0.25 %");
 }
 
-void test_random_scenes(Env& env) { random_scenes(env, 12); }
-void test_nrmse_200(Env& env) { random_scenes(env, 200); }
+void test_rms_error_12(Env& env) { rms_error_scenes(env, 12); }
+void test_rms_error_200(Env& env) { rms_error_scenes(env, 200); }
 
 // The 200 scenes also run as eight parts of 25 in test lines of their own
-constexpr int kNrmseParts = 8;
-constexpr int kNrmsePartScenes = 25;
+constexpr int kRmsErrorParts = 8;
+constexpr int kRmsErrorPartScenes = 25;
 
-struct NrmseParts {
-  NrmseParts() {
-    for (int part = 0; part < kNrmseParts; ++part) {
-      registry()["nrmse_200_" + std::to_string(part)] = [part](Env& env) {
-        random_scenes(env, kNrmsePartScenes, part * kNrmsePartScenes);
+struct RmsErrorParts {
+  RmsErrorParts() {
+    for (int part = 0; part < kRmsErrorParts; ++part) {
+      registry()["rms_error_200_" + std::to_string(part)] = [part](Env& env) {
+        rms_error_scenes(env, kRmsErrorPartScenes, part * kRmsErrorPartScenes);
       };
     }
   }
@@ -2079,9 +2079,9 @@ Register r22("ingress_faults", test_ingress_faults);
 Register r23("envelope_late_burst", test_envelope_late_burst);
 Register r24("reset_output_quiet", test_reset_output_quiet);
 Register r25("group_corners", test_group_corners);
-Register r26("random_scenes", test_random_scenes);
-Register r27("nrmse_200", test_nrmse_200);
-NrmseParts r27_parts;
+Register r26("rms_error_12", test_rms_error_12);
+Register r27("rms_error_200", test_rms_error_200);
+RmsErrorParts r27_parts;
 Register r28("update_time", test_update_time);
 Register r29("phase_error", test_phase_error);
 Register r30("range_doppler", test_range_doppler);
