@@ -58,13 +58,9 @@ No.   Item                                                            Reason or 
 13    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in
                                                                       flight
 14    The update-time test reads three signals inside the top         A metacomment keeps them visible to every simulator
-15    ``top_nrmse_200_w_*`` and ``top_random_scenes_*`` print the     Their figure is conservative. The NRMSE figures of the
-      RMS error over the RMS signal as NRMSE, not the measure of the  README come from ``top_full_scenes_*``, which use the
-      reference paper (section 5.4, equation 33)                      paper's measure. These older tests also group the double
-                                                                      model in double precision and leave out Swerling
-16    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
+15    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
       target, a flat antenna and look angles up to 69.5°              flat antenna, no Swerling, clutter or noise
-17    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
+16    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about
                                                                       9 GB while it runs
 ====  ==============================================================  ==========================================================

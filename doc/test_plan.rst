@@ -235,12 +235,14 @@ The following table maps the targets of the requirements to tests.
 =====================================================  ======================================================
 Target                                                 Test
 =====================================================  ======================================================
-NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w_0`` to ``top_nrmse_200_w_7`` (25
-                                                       scenes each, the worst scene of all eight decides),
-                                                       and over the full ranges ``top_full_scenes_w_*``
-                                                       and ``top_full_scenes_m_*`` (section 3.7)
+NRMSE at most 0.25 % over 200 random scenes            ``top_full_scenes_w_*`` and ``top_full_scenes_m_*``
+                                                       over the full ranges (section 3.7). The RMS error
+                                                       over the RMS signal, a more conservative figure, is held to
+                                                       the same 0.25 % by ``top_rms_error_200_w_0`` to
+                                                       ``top_rms_error_200_w_7`` (25 scenes each, the
+                                                       worst scene of all eight decides)
 Carrier phase error at most 0.05° RMS                  ``top_phase_error_*``, ``top_full_scenes_*``
-Bit-exact output against the bit-true model            ``top_random_scenes``
+Bit-exact output against the bit-true model            ``top_rms_error_12``, ``top_full_scenes_*``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
 Latency at most 80 clocks                              ``top_latency``
 Pulses bit-identical with all velocities zero          ``top_zero_velocity``
@@ -537,7 +539,7 @@ and register arms of a few addresses.
 ``bash .ci/run`` installs what the checks use and runs ``make ci``, whose
 steps run one after another with ``JOBS`` set to the number of cores. The
 runner builds the top-level harnesses first and starts each test as soon as
-its bench is built. The 200-scene NRMSE run is split into eight test lines,
+its bench is built. The 200-scene run of the RMS error is split into eight test lines,
 so that no single test is left running alone at the end. The coverage run
 builds each testbench once (section 1), mutants run their tests in the
 simulator, and Verilator builds go through a compiler cache in the build
