@@ -126,7 +126,8 @@ The following table gives the register map. Offsets are in bytes.
 Offset  Name                  Access  Reset        Fields
 ======  ====================  ======  ===========  ============================================
 0x000   ``ID``                RO      0x50525453   "PRTS"
-0x004   ``VERSION``           RO      0x00010000   Bit 31 is 1 in build M
+0x004   ``VERSION``           RO      0x00010000   Bits 23:16 major (1), 15:8 minor (0), bit 31
+                                                   is 1 in build M, other bits 0
 0x008   ``CTRL``              RW      0            See 3.3
 0x00C   ``STATUS``            RO      --           See 3.4
 0x010   ``DESC_ADDR_LO``      RW      0            Descriptor address bits 31:0

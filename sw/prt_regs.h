@@ -48,6 +48,14 @@
  * =============================================================================
  */
 
+/* VERSION */
+#define PRT_VERSION_MAJOR_SHIFT  16u
+#define PRT_VERSION_MAJOR_MASK   0x00FF0000u
+#define PRT_VERSION_MINOR_SHIFT  8u
+#define PRT_VERSION_MINOR_MASK   0x0000FF00u
+#define PRT_VERSION_MAJOR(v)     (((v) & PRT_VERSION_MAJOR_MASK) >> PRT_VERSION_MAJOR_SHIFT)
+#define PRT_VERSION_MINOR(v)     (((v) & PRT_VERSION_MINOR_MASK) >> PRT_VERSION_MINOR_SHIFT)
+
 /* CTRL */
 #define PRT_CTRL_ENABLE          0x00000001u
 #define PRT_CTRL_GATE_ENVELOPE   0x00000002u
