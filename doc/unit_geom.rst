@@ -412,19 +412,34 @@ Long motion                 40 pulses at full velocity and the largest PRI
 =================
 
 The unit was synthesized alone for ASAP7 at the slow corner with the block
-clock of 2,604 ps and 900 ps of delay on every port. The following table
-gives the result, whose timing is an estimate before placement.
+clock of 2,604 ps and 900 ps of delay on every port (``make synth``), and laid
+out in builds W and M with its equivalence check (``make pnr``). Both builds
+give the same netlist. The following table gives the synthesis result, whose
+slack is the estimate of the layout.
 
 =====================  =====================================================
 Item                   Result
 =====================  =====================================================
-Cells                  58,390, of which 16,680 are registers
-Area                   14,509 µm², of which 5,504 µm² are the two RAM macros
-Slack                  +66 ps, from ``i_scene`` (PRI) through the step multiply
-Motion RAM             Two 64 × 136 arrays, each on one 256 × 256 macro
+Cells                  41,365, of which 12,309 are registers
+Area                   11,125.4 µm², of which 4,552.2 µm² are the three
+                       ``fakeram7_64x256`` macros (motion state and queue)
+Slack                  +70 ps, from the motion step (``step_advance_r``) to
+                       the moved position (``moved_x_r``)
 =====================  =====================================================
 
-These figures were taken with the output queue in flops and have not been
-repeated since it moved to the RAM. The queue RAM is 32 × 200 bits, placed
-on one 64 × 256 macro by the RAM wrapper, and the queue keeps 12 records
-in flops.
+The two-clock CORDIC iterations added 827 registers and 237 µm² to the
+unit. Its latest path, at +368 ps in a synthesis of the CORDIC alone, now
+runs from a held direction through the 25-bit adders of U and V.
+
+The following table gives the layout result, the same in both builds. Slack
+is in ps at the slow (WC) and fast (BC) corners after routing, and DRC is the
+count of the detailed router.
+
+=======  =======  =====  ========  =========  =========  =========  =========
+Build    Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC hold
+=======  =======  =====  ========  =========  =========  =========  =========
+W        77,607       0         0     +103.3      +79.8     +924.1      +12.7
+M        77,607       0         0     +103.3      +79.8     +924.1      +12.7
+=======  =======  =====  ========  =========  =========  =========  =========
+
+The routed netlist of each build is equivalent to the RTL.
