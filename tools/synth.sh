@@ -64,7 +64,7 @@ for spec in "${tops[@]}"; do
     mkdir -p "$dir"
 
     log="$dir/synth.log"
-    timeout "${SYNTH_TIMEOUT:-1800}" gatesyn tools/synth.tcl "$top" "$spec_name" \
+    timeout "${SYNTH_TIMEOUT:-5400}" gatesyn tools/synth.tcl "$top" "$spec_name" \
       "$params" "$build" "$dir" "$out/files.f" "$sdc" "$threads" "${libs[@]}" \
       > "$log" 2>&1 \
       || { echo "$spec_name $name: synthesis failed"; grep -E 'ERROR' "$log" | head; status=1; continue; }
