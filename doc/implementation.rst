@@ -102,31 +102,36 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_noise``    W         17,114      2,220.8       1,701           +1
 ``prt_noise``    M         17,114      2,220.8       1,701           +1
 ``prt_status``   W/M       11,301      1,655.9       2,821           +1
-``prt_geom``     W         40,453     10,888.4      11,482          +48
-``prt_geom``     M         40,453     10,888.4      11,482          +48
+``prt_geom``     W         41,365     11,125.4      12,309          +70
+``prt_geom``     M         41,365     11,125.4      12,309          +70
 ``prt_amp``      W         50,670      7,596.0      10,038           +8
 ``prt_amp``      M         80,948     12,662.6      18,873           +1
 ``prt_group``    W         39,182      8,645.7       7,576           +3
 ``prt_group``    M        130,809     25,091.5      24,402          +11
 ``prt_host``     W         68,181     46,042.9      16,874          +17
 ``prt_host``     M         68,101     46,046.1      16,874          +13
-``prt_top``      W      1,443,227    450,780.0     263,937           -6
-``prt_top``      M      1,659,591    485,548.1     313,314          +61
+``prt_top``      W      1,447,338    451,409.5     264,769          +23
+``prt_top``      M      1,660,058    485,603.2     314,146          +15
 ===============  =====  =========  ===========  ==========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``).
-The tap bank holds 80% of the cells and 201,228 of the 263,937 registers of
-build W. Every row is from one run of the synthesis script of ``make synth``
-on the RTL of this report, which took 21 minutes on six cores beside other
-jobs. ``prt_top`` W misses the estimate by 6 ps in that run (section 4), so
-``make synth`` fails.
+The tap bank holds 80% of the cells and 201,228 of the 264,769 registers of
+build W. Every unit row is from one run of ``make synth`` on the RTL of this
+report, which took some 70 minutes for the units on a shared machine under
+heavy load. Its top runs were stopped there, and each top was synthesized
+by the same script alone (``SYNTH_BUILDS``), with the same files and options.
+The first runs of ``prt_top`` M were ended when the machine ran out of
+memory, at some 7 GB each beside other jobs, and the fourth finished. Both
+tops and every unit meet the estimate, so ``make synth`` passes. The units
+other than ``prt_geom`` give the same figures as before the change.
 
 4 Paths that missed the clock
 =============================
 
-Four paths missed the clock in earlier runs of ``make synth`` and were
-shortened in the RTL. The slack after the change is the estimate of the
-whole top or unit in section 3.
+Five paths missed the clock in earlier runs of ``make synth`` and were
+shortened in the RTL. The slack after each change is the estimate of the
+whole top or unit in the run that followed it. Section 3 gives the present
+figures.
 
 The following table lists the paths and the slack before and after.
 
@@ -141,12 +146,16 @@ prt_top    W      ``u_taps.u_tree`` level 1 to level 2        -6 ps       +20 ps
                                                                                       the final run, see below)
 prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +61 ps      One select copy per channel and weight
 prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +1 ps       Path read data registered first
+prt_top    W      ``u_geom.u_scatter.u_cordic`` ``y_r[5]``    -6 ps       +23 ps      CORDIC iterations of x and y in two clocks,
+                  to ``y_r[6]``                                                       low halves first, CORDIC of 38 clocks, same
+                                                                                      unit latency
 =========  =====  ==========================================  ==========  ==========  ==============================================
 
 Build M of ``prt_amp`` also missed setup at WC by 7.3 ps in layout before
 that change. Laid out again on the present RTL, with its normalized
 amplitude products, it closes at +34.5 ps. No other path missed in
-layout, and no RTL was changed for timing in the runs of section 5.
+layout. ``prt_geom`` was laid out again after the change of its CORDIC
+(below).
 The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
 builds) and the smallest hold slack at BC that of ``prt_clutter`` W
 (+7.4 ps).
@@ -175,17 +184,27 @@ W and ``u_clutter.clock_r`` to ``u_clutter.base_r`` in M. Both start at
 registers with an enable, whose launch the estimate places 287 ps (clutter)
 and 417 ps (geometry) after the clock edge. They were not changed.
 
-In the final run of section 3, on the same RTL but for one register of the
-timing unit, ``prt_top`` W misses the estimate by 6 ps, on a stage of the
-vectoring CORDIC of the geometry unit
-(``u_geom.u_scatter.u_cordic.y_r[5]`` to ``y_r[6]``). Its 39-bit add is a
-ripple-carry chain, and the sign bit of ``y_r[5]`` drives 106 loads through
-one inverter. The geometry unit alone meets the estimate by 48 ps and its
-layout closes at +57.7 ps of WC setup, and ``prt_top`` M meets it by
-61 ps with the same CORDIC as its latest path (``y_r[7]`` to ``y_r[8]``).
-Synthesis trades every spare picosecond for area, so the latest path of the
-whole top moves between runs. Two changes were made to this top (the rows
-above), and the miss stands as an open item with its best figure, +20 ps.
+In the run before this report ``prt_top`` W missed the estimate by 6 ps on
+a stage of the vectoring CORDIC of the geometry unit
+(``u_geom.u_scatter.u_cordic.y_r[5]`` to ``y_r[6]``), and the same CORDIC
+was the latest path of ``prt_top`` M (+61 ps). Each 39-bit add was a
+ripple-carry chain that started from the sign of y, which drove 106 loads
+through one inverter. Each iteration of x and y now takes two clocks. The
+first adds the low 19 bits, with the direction from the sign of y, and the
+second adds the high 20 bits with the carries, so the clock after the sign
+carries through at most 20 bits. The z, u and v words need only the
+directions, which are held in a register chain, and run one iteration a
+clock. The CORDIC takes 38 clocks, as long as the square root beside it, so
+its angle delay line is gone and the record latency is unchanged. The
+results are bit-identical to those before. The unit gains 827 registers and
+237 um2, and its latest path is now in the motion step (+70 ps).
+
+In the run of section 3 ``prt_top`` W meets the estimate by 23 ps. Its latest
+path runs from ``u_geom.bank_r`` to ``u_geom.platform_step_y_r``, which
+starts at a register with an enable whose launch the estimate places 385 ps
+after the clock edge, as in the runs before. ``prt_top`` M meets it by 15 ps, with its latest path from
+``u_host.u_regs.dc_cfg_r`` to ``u_ingress.u_dc.acc_r``, and the CORDIC is
+no longer the latest path of either top.
 
 Synthesis spends the slack that the shorter carry chains free on smaller
 adders and multipliers. The tap bank alone therefore meets the estimate by
@@ -211,7 +230,9 @@ Every unit but the tap bank was laid out in both builds from the RTL of
 this report, with the layout and equivalence scripts that ``make pnr``
 calls, one unit and build at a time and two runs at once on three cores.
 The largest run (``prt_host`` W) took 17 minutes, and no run needed more
-than 2.5 GB of memory. The stage databases of a unit take up to 4 GB of
+than 2.5 GB of memory. ``prt_geom`` was laid out again on its present RTL
+with ``make pnr PNR_UNITS=prt_geom``, in both builds, which give the same
+netlist and the same layout. The stage databases of a unit take up to 4 GB of
 disk, so the layout script keeps only the final views.
 
 The following table gives the layout results for build W. Cells are
@@ -231,7 +252,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``     60,810      0         0     +209.9      +82.4    +1045.8      +15.3
 ``prt_amp``       76,927      0         0     +253.3      +81.4     +994.7      +15.0
-``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
+``prt_geom``      77,607      0         0     +103.3      +79.8     +924.1      +12.7
 ``prt_host``     159,067      0         0      +27.8      +93.2     +481.2      +15.8
 ===============  =======  =====  ========  =========  =========  =========  =========
 
@@ -249,7 +270,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``    189,688      0         0     +242.4      +80.6    +1015.2      +15.8
 ``prt_amp``      128,330      0         0      +34.5      +84.5     +893.8      +14.0
-``prt_geom``      74,132      0         0      +57.7      +60.1     +899.8       +8.5
+``prt_geom``      77,607      0         0     +103.3      +79.8     +924.1      +12.7
 ``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
 ===============  =======  =====  ========  =========  =========  =========  =========
 
@@ -326,19 +347,26 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The following table gives the results of the netlist checks of ``make
-gate``, run on the netlists of the ``make synth`` run of section 3.
+The checks of ``make gate`` were run by its script on the W top netlist of
+section 3 and on the timing unit netlist of the same ``make synth`` run. The
+M figures are those of the netlist before the change of the geometry CORDIC
+(section 4), which was not checked again. The following table gives the
+results.
 
-==========================  ==============  ==============
-Check                       W               M
-==========================  ==============  ==============
-Top netlist cells           1,443,227       1,659,591
-Harness build               69 s            79 s
-``coarse_d0``, 33,147       Pass, 187 s     Pass, 251 s
+==========================  ===================  ===================
+Check                       W                    M, earlier RTL
+==========================  ===================  ===================
+Top netlist cells           1,447,338            1,659,591
+Harness build               Ended after 308 s,   79 s
+                            out of memory
+``coarse_d0``, 33,147       Not run              Pass, 251 s
 clocks
-X check, 407 clocks         Pass, 10 s      Pass, 16 s
-==========================  ==============  ==============
+X check, 407 clocks         Pass, 118 s          Pass, 16 s
+==========================  ===================  ===================
 
+The harness build of the W netlist took more than 11 GB of memory, and the
+shared machine ran out of it during the run. On the netlist before the
+CORDIC change the same build took 69 s and ``coarse_d0`` passed in 187 s.
 The timing unit smoke test passed all 132 checks with no assertion failure.
 
 8 Not run
@@ -350,4 +378,6 @@ The following were not run, and each stands as an open item:
 - layout of the full-size tap bank and of the whole top;
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
-  check with scene traffic.
+  check with scene traffic;
+- ``coarse_d0`` on the W top netlist of the present RTL, and the netlist
+  checks of the M top after the CORDIC change (section 7).

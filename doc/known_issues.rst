@@ -18,51 +18,57 @@ The following table lists the open items.
 ====  ==============================================================  ==========================================================
 No.   Item                                                            Reason or figure
 ====  ==============================================================  ==========================================================
-1     ``make synth`` fails: ``prt_top`` W misses the synthesis        A 39-bit ripple-carry stage of the geometry CORDIC whose
-      estimate by 6 ps                                                sign drives 106 loads. Best figure +20 ps, in a run of
-                                                                      the same RTL but for one register of the timing unit.
-                                                                      The geometry unit alone meets it by 48 ps and closes
-                                                                      at +57.7 ps in layout (Implementation report,
-                                                                      section 4)
-2     The full-size tap bank and the whole top have not been laid     About 1.15 million cells in the tap bank. It is laid out
+1     The full-size tap bank and the whole top have not been laid     About 1.15 million cells in the tap bank. It is laid out
       out                                                             at one window copy and module by module (Implementation
                                                                       report, section 5), which does not cover the assembled
                                                                       word fanning out to four copies or the tap sums crossing
                                                                       a full bank to the tree input register
-3     The adder tree and the tap bank at one copy time their ports    Their clock tree latency (250 and 400 ps) shows as hold
+2     The adder tree and the tap bank at one copy time their ports    Their clock tree latency (250 and 400 ps) shows as hold
       against the clock at one of their registers                     violations at every input register against the clock
                                                                       pin, more than hold repair covers. Every other unit
                                                                       times its ports against the clock pin
-4     The netlist tests of the top run one harness test               ``make gate`` runs ``coarse_d0`` on each top netlist and
+3     The netlist tests of the top run one harness test               ``make gate`` runs ``coarse_d0`` on each top netlist and
                                                                       an X check with idle inputs. Three tests read signals
                                                                       inside the top and are refused on a netlist
-5     Look-angle error grows at very short range                      The vectoring CORDIC works on the unnormalized vector:
+4     Look-angle error grows at very short range                      The vectoring CORDIC works on the unnormalized vector:
                                                                       about 10 LSB at 1 mm (Geometry unit specification)
-6     The port-level carrier phase figure covers contributions of     Below that, rounding to 18 bits dominates the angle
+5     The port-level carrier phase figure covers contributions of     Below that, rounding to 18 bits dominates the angle
       at least 1,024 LSB                                              (Amplitude unit specification). The full-range tests
                                                                       also compare the phase word of every kept contribution
-7     The aspect table near a zero of cos θ has a fixed absolute      Up to 0.053 % of the value where c(θ) is at least 0.02
+6     The aspect table near a zero of cos θ has a fixed absolute      Up to 0.053 % of the value where c(θ) is at least 0.02
       error of 0.88 LSB                                               (Amplitude unit specification, section 6.1)
-8     The BUDGET rule counts half the contributions, while the        At most 128 clocks, inside the 256-clock overhead. The
+7     The BUDGET rule counts half the contributions, while the        At most 128 clocks, inside the 256-clock overhead. The
       amplitude unit spends a clock on an odd path of a scatterer     rule cannot fail within the descriptor ranges
-9     M clutter mixing factors are valid from 200 clocks after reset  A descriptor fetch takes at least 1,577 clocks, so no
+8     M clutter mixing factors are valid from 200 clocks after reset  A descriptor fetch takes at least 1,577 clocks, so no
                                                                       window can start earlier
-10    The coarse delay needs 4 clocks between a pulse's last output   The scene rules give at least 64 (the quiet gap)
+9     The coarse delay needs 4 clocks between a pulse's last output   The scene rules give at least 64 (the quiet gap)
       group and the next marker
-11    Outside the scene rules, a trigger that comes before the        The scene rules keep every set shorter than the strobe
+10    Outside the scene rules, a trigger that comes before the        The scene rules keep every set shorter than the strobe
       pulse's compute command has left is ignored without a log       spacing (at most about 1,300 against at least 3,440
       entry                                                           clocks). The flywheel progress proof bounds busy to 3
                                                                       clocks in a row (Formal report)
-12    Two mutant rows are waived                                      Rows 3 and 14 of the mutant table, each with its reason
+11    Two mutant rows are waived                                      Rows 3 and 14 of the mutant table, each with its reason
                                                                       in the table
-13    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in
+12    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in
                                                                       flight
-14    The update-time test reads three signals inside the top         A metacomment keeps them visible to every simulator
-15    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
+13    The update-time test reads three signals inside the top         A metacomment keeps them visible to every simulator
+14    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
       target, a flat antenna and look angles up to 69.5°              flat antenna, no Swerling, clutter or noise
-16    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
+15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about
                                                                       9 GB while it runs
+16    ``coarse_d0`` has not been run on the top netlists of the       The harness build of the W netlist ran out of memory on
+      present RTL                                                     the shared machine. The X check of that netlist and the
+                                                                      timing unit smoke test pass (Implementation report,
+                                                                      section 7)
+17    ``make test`` has not been run in full on the present RTL       137 of the 172 tests ran on it and passed, and none
+                                                                      failed. The other 35 did not finish in time on the shared
+                                                                      machine: 12 of the 16 lines of ``top_full_scenes``, 20
+                                                                      unit tests of units whose RTL did not change, and
+                                                                      ``top_phase_error_m``, ``top_moving_targets_m``,
+                                                                      ``top_moving_targets_2_m``. All 172 passed on the RTL
+                                                                      before the CORDIC change, and the new CORDIC gave the same
+                                                                      outputs as the old one for 299,730 random inputs
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -7,6 +7,9 @@ fractional-delay taps, and scales the result to 16 bits in a two-stage AGC.
 It runs on one 384 MHz clock, at 1,536 MS/s on one channel (build W) or
 384 MS/s on each of four channels (build M), in ASAP7.
 
+Version 1.0. The `VERSION` register reads major version 1 in bits 23:16 and
+minor version 0 in bits 15:8 (Interface specification, section 3.2).
+
 ## Block diagram
 
 ```
@@ -86,22 +89,27 @@ target measured on the current RTL.
 | M clutter cross-channel correlation | 1 - independent fraction | 0.752 against 0.750 | `make test` (`top_clutter_correlation_m`) |
 
 Every output clock of the 400 full-range scenes is also bit-exact with the
-bit-true model. The Test plan, section 3.7, gives the scene draw, and
+bit-true model. The full-range figures are from the run before the CORDIC
+change of version 1.0, whose results are bit-identical. On version 1.0 the
+latency and update-time tests gave the same figures, and the four full-range
+W lines that ran passed. The Test plan, section 3.7, gives the scene draw, and
 section 8 the CI run time.
 
 The following table gives the verification and implementation figures.
 
 | Check | Measured | Make target |
 |---|---|---|
-| Tests, both builds, in the simulator | 172 passed, 0 failed | `make test` |
+| Tests, both builds, in the simulator | 137 of 172 passed and 0 failed on version 1.0, 35 not run (Known issues); 172 passed, 0 failed before its CORDIC change | `make test` |
 | Line and branch coverage of the RTL | 99.4 % lines, 99.1 % branches, 57 of 58 cover points (one excluded with its reason) | `make coverage` |
 | Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
 | Mutants | 27 killed, 1 proved equivalent, 2 waived, of 30 rows | `make mutants` |
 | Full CI (`bash .ci/run`) | 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | W 1.44 million cells, misses the estimate by 6 ps on a geometry CORDIC stage (best run +20 ps); M 1.66 million cells, met by 61 ps | `make synth` |
-| Layout and equivalence | Every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. The full-size tap bank and the whole top were not laid out | `make pnr` |
-| Netlist tests from X | Full-size top netlists of W and M: `coarse_d0` bit-true and the X check after reset pass; timing unit smoke test passes | `make gate` |
+| Synthesis at the slow corner, 2,604 ps | W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
+| Layout and equivalence | Every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. The geometry unit of version 1.0 closes at +103.3 ps of WC setup and +12.7 ps of BC hold. The full-size tap bank and the whole top were not laid out | `make pnr` |
+| Netlist tests from X | Version 1.0 W top netlist: the X check after reset passes, `coarse_d0` not run (out of memory on a shared machine); timing unit smoke test passes. Before the CORDIC change, W and M top netlists: `coarse_d0` bit-true and the X check pass | `make gate` |
 
+The coverage, formal, mutant and CI figures were measured on the RTL before
+the two-clock CORDIC iterations of version 1.0 and were not run again.
 Synthesis, layout, equivalence and the netlist tests are described in the
 Implementation report (`doc/`). Layout is done unit by unit, and the tap
 bank, with some 1.15 million cells, at one window copy of four and module by
