@@ -465,13 +465,9 @@ Area                   12,784 µm², with three 64 × 256 RAM macros
 Slack                  +57 ps, from ``i_scene`` (PRI) through the step multiply
 Motion RAM             Two 64 × 136 arrays, each on one 64 × 256 macro
 Queue RAM              32 × 264 bits, 256 on one 64 × 256 macro and 8 in flops
-=====================  =====================================================
-
-The range rate adds the 50-bit relative velocity to the target queue, to six
-stages of the scatterer pipeline and to the 38 stages of the CORDIC, and adds
-the two 43-bit products. Its paths are not among the twenty worst endpoints.
-With the rate a record is 132 bits, so a pair of records no longer fits one
-256-bit macro word. The queue keeps the top 8 bits of each pair in a second
-RAM of 32 × 8 bits, which the RAM wrapper builds from flops, rather than in a
-second macro. The synthesis took the CORDIC of two clocks an iteration
-(5.5).
+=====================  ==============================================
+Version 1.0, without the range rate, synthesized to 41,365 cells (12,309
+registers) with +70 ps of slack, and its layout closed in both builds at
++103.3 ps of WC setup, +79.8 ps of WC hold, +924.1 ps of BC setup and
++12.7 ps of BC hold, with no router DRC, every net routed and each routed
+netlist equivalent to its RTL (``make pnr``).
