@@ -7,8 +7,9 @@ fractional-delay taps, and scales the result to 16 bits in a two-stage AGC.
 It runs on one 384 MHz clock, at 1,536 MS/s on one channel (build W) or
 384 MS/s on each of four channels (build M), in ASAP7.
 
-Version 1.0. The `VERSION` register reads major version 1 in bits 23:16 and
-minor version 0 in bits 15:8 (Interface specification, section 3.2).
+Version 1.1, which adds intra-pulse Doppler to version 1.0. The `VERSION`
+register reads major version 1 in bits 23:16, minor version 1 in bits 15:8
+and the Doppler capability in bit 24 (Interface specification, section 3.2).
 
 ## Block diagram
 
