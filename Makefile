@@ -82,7 +82,9 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --table dv/mutants/mutants.tsv \
-	  --units "$(UNITS)" --count $(COUNT) --seed $(SEED)
+	  --units "$(UNITS)" --count $(COUNT) --seed $(SEED) \
+	  --files "$(FILES)" $(if $(CONTROL),--control $(CONTROL)) $(if $(SINCE),--since $(SINCE)) \
+	  --tests "$(TESTS)"
 
 # =============================================================================
 # Implementation, outside the per-landing CI

@@ -6,7 +6,8 @@
 
 draw: picks source lines with shuf from the named units, applies the first
 operator of a fixed list that changes the line, and appends rows to the
-table. Rows already in the table are never redrawn or rewritten.
+table. Rows already in the table are never redrawn or rewritten. A unit may
+be narrowed to some files (UNIT=GLOB) and to the lines added since a commit.
 
 run: applies each row of an enabled unit to a copy of rtl/, runs the row's
 test against the copy, and reports killed, survived or no-build. A build
@@ -15,6 +16,7 @@ error or a wall-clock time-out is never a kill.
 
 import argparse
 import csv
+import glob
 import os
 import re
 import shutil
@@ -91,25 +93,45 @@ def in_assertions(lines, index):
     return False
 
 
-def candidates(rtl_dir, unit):
+def added_lines(rtl_dir, relative, since):
+    """Line numbers of a file that are new or changed since a commit."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", since, "--", relative], cwd=rtl_dir,
+        capture_output=True, text=True, check=True,
+    ).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(rtl_dir, unit, patterns=None, since=None):
     found = []
-    unit_dir = os.path.join(rtl_dir, unit)
-    for name in sorted(os.listdir(unit_dir)):
-        if not name.endswith(".sv"):
+    if patterns:
+        names = sorted({os.path.relpath(p, rtl_dir) for pattern in patterns
+                        for p in glob.glob(os.path.join(rtl_dir, pattern))})
+    else:
+        names = sorted(os.path.join(unit, n) for n in os.listdir(os.path.join(rtl_dir, unit)))
+    for relative in names:
+        if not relative.endswith(".sv"):
             continue
-        path = os.path.join(unit_dir, name)
+        path = os.path.join(rtl_dir, relative)
         with open(path) as handle:
             lines = handle.read().split("\n")
+        changed = added_lines(rtl_dir, relative, since) if since else None
         for index, line in enumerate(lines):
             body = line.split("//")[0]
             if not body.strip() or SKIP.match(body):
                 continue
             if in_assertions(lines, index):
                 break
+            if changed is not None and index + 1 not in changed:
+                continue
             if mutate(body) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(body) else "data"
-            found.append((unit, os.path.join(unit, name), index + 1, kind, body.rstrip()))
+            found.append((unit, relative, index + 1, kind, body.rstrip()))
     return found
 
 
@@ -125,15 +147,21 @@ def shuf(items, count, seed):
 def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    taken |= {(row["file"], row["old"]) for row in rows}
 
     # Lines of rows that left the table are never drawn again
     removed = read_table(os.path.join(os.path.dirname(args.table), "removed.tsv"))
     gone = {(row["file"], row["old"]) for row in removed}
     tests = dict(item.split("=", 1) for item in args.tests.split()) if args.tests else {}
-    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    next_id = max([int(row["id"]) for row in rows + removed], default=0) + 1
+    files = {}
+    for item in args.files.split():
+        unit, _, pattern = item.partition("=")
+        files.setdefault(unit, []).append(pattern)
     for unit in args.units.split():
-        pool = [c for c in candidates(args.rtl_dir, unit)
-                if (c[1], str(c[2])) not in taken and (c[1], c[4].strip()) not in gone]
+        pool = [c for c in candidates(args.rtl_dir, unit, files.get(unit), args.since)
+                if (c[1], str(c[2])) not in taken and (c[1], c[4].strip()) not in taken
+                and (c[1], c[4].strip()) not in gone]
         control = [c for c in pool if c[3] == "control"]
         data = [c for c in pool if c[3] == "data"]
         want_control = args.control if args.control is not None else args.count // 2
@@ -276,6 +304,8 @@ def main():
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--control", type=int, default=None)
     draw_parser.add_argument("--tests", default="")
+    draw_parser.add_argument("--files", default="", help="UNIT=GLOB under the RTL root")
+    draw_parser.add_argument("--since", default=None, help="only lines added since this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--rtl-dir", default="rtl")
