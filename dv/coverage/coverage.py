@@ -63,6 +63,10 @@ def unit_benches():
              [unit / "taps_smoke" / "tb_taps_smoke.cpp"],
              [f"-GBUILD={value}", "-CFLAGS", f"-DTAPS_BUILD_M={value}"] + RANDOM_STATE,
              [[f"+test={t}", "+seed=1"] + RANDOM_RUN for t in ("impulse", "random", "fullscale", "flush", "reset")]),
+            ("rotator_" + name, "prt_tap_rotator",
+             [unit / "rotator" / "tb_rotator.cpp"] + sorted((ROOT / "dv" / "model").glob("prt_*.cpp")),
+             [f"-GBUILD={value}", "-CFLAGS", f"-DROTATOR_BUILD_M={value} -I{ROOT / 'dv' / 'model'}"] + RANDOM_STATE,
+             []),
             ("clutter_" + name, "tb_clutter",
              [unit / "clutter" / "tb_clutter.sv"],
              ["--binary", "--timing", f"-GBUILD={value}"],
@@ -389,6 +393,19 @@ def report(merged, exclusions, out_dir):
     missed_covers = [n for n in planned if covers.get(n, 0) == 0 and n not in waived]
     hit = sum(1 for n in planned if covers.get(n, 0) > 0)
     text.append(f"{hit} of {len(planned)} cover points hit, {len(waived)} excluded")
+
+    # Per file, for new files whose figures are compared with their unit
+    files = sorted({s for s, _ in lines} | {s for s, *_ in branches})
+    per_file = ["File                                  Lines                 Branches"]
+    for source in files:
+        line_keys = [k for k in lines if k[0] == source]
+        branch_keys = [k for k in branches if k[0] == source]
+        line_hit = sum(1 for k in line_keys if lines[k] > 0)
+        branch_hit = sum(1 for k in branch_keys if branches[k] > 0)
+        per_file.append(f"{source:<36}  {line_hit:>5}/{len(line_keys):<5} "
+                        f"{percent(line_hit, len(line_keys)):6.1f} %  {branch_hit:>5}/{len(branch_keys):<5} "
+                        f"{percent(branch_hit, len(branch_keys)):6.1f} %")
+    (out_dir / "coverage_files.txt").write_text("\n".join(per_file) + "\n")
 
     uncovered = [f"{s}:{n} line" for (s, n), c in sorted(lines.items()) if c == 0]
     uncovered += [f"{s}:{l} {comment}" for (s, l, _, comment), c in sorted(branches.items()) if c == 0]

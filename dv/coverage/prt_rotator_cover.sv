@@ -1,0 +1,69 @@
+// =============================================================================
+// prt_rotator_cover.sv : coefficient rotator cover points
+// =============================================================================
+
+module prt_rotator_cover
+  import prt_taps_pkg::*;
+#(
+    parameter int SAT_W = 7
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_load,
+    input logic             i_write,
+    input logic [SAT_W-1:0] i_saturations,
+    input logic             i_report
+);
+
+  // A segment counter of the rotator stops at group 65,535, so writes from
+  // this clock after a load all hold a segment at that limit.
+  localparam int SINCE_W = 17;
+  localparam logic [SINCE_W-1:0] GROUP_LIMIT = SINCE_W'(ROT_LEAD + 65536);
+
+  // ===========================================================================
+  // Open pulse and clocks since its load
+  // ===========================================================================
+
+  logic               open_r;
+  logic [SINCE_W-1:0] since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r  <= 1'b0;
+      since_r <= '0;
+    end else if (i_load) begin
+      open_r  <= 1'b1;
+      since_r <= '0;
+    end else begin
+      if (i_report) begin
+        open_r <= 1'b0;
+      end
+      if (since_r != '1) begin
+        since_r <= since_r + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  taps_rotated_saturation :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_saturations != '0);
+  taps_rotator_cut_short :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_load && open_r && !i_report);
+  taps_rotator_group_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_write && since_r >= GROUP_LIMIT);
+
+endmodule
+
+bind prt_tap_rotator prt_rotator_cover #(
+    .SAT_W($bits(o_saturations))
+) rotator_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_load       (i_load),
+    .i_write      (|o_write),
+    .i_saturations(o_saturations),
+    .i_report     (o_report.valid)
+);
