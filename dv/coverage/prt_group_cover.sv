@@ -2,30 +2,35 @@
 // prt_group_cover.sv : grouper and set queue cover points
 // =============================================================================
 
-module prt_group_cover
-  import prt_pkg::*;
-#(
-    parameter int DELAY_W = 18
+// The testbench lists its bind files ahead of the RTL package, so no package
+// name is used here and the widths come from the bind.
+module prt_group_cover #(
+    parameter int DELAY_W     = 18,
+    parameter int BIN_SHIFT_W = 5,
+    parameter int BETA_W      = 28,
+    parameter int MOMENT_W    = 32,
+    parameter int MOMENTS     = 24
 ) (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic                          i_compute,
-    input logic        [BIN_SHIFT_W-1:0] i_rate_bin_shift,
-    input logic        [            1:0] i_valid,
-    input logic        [            1:0] i_out_of_window,
-    input logic        [    DELAY_W-1:0] i_delay_0,
-    input logic        [    DELAY_W-1:0] i_delay_1,
-    input logic signed [     BETA_W-1:0] i_beta_0,
-    input logic signed [     BETA_W-1:0] i_beta_1,
-    input slot_t                         i_slot_read,
-    input logic                          i_queued,
-    input logic                          i_flush,
-    input logic                          i_set_done,
-    input logic                          i_set_empty,
-    input logic                          i_set_dropped,
-    input logic                          i_set_coef_sat,
-    input logic                          i_queue_full,
-    input logic                          i_pop
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_compute,
+    input logic        [     BIN_SHIFT_W-1:0] i_rate_bin_shift,
+    input logic        [                 1:0] i_valid,
+    input logic        [                 1:0] i_out_of_window,
+    input logic        [         DELAY_W-1:0] i_delay_0,
+    input logic        [         DELAY_W-1:0] i_delay_1,
+    input logic signed [          BETA_W-1:0] i_beta_0,
+    input logic signed [          BETA_W-1:0] i_beta_1,
+    input logic                               i_slot_valid,
+    input logic        [MOMENTS*MOMENT_W-1:0] i_slot_moments,
+    input logic                               i_queued,
+    input logic                               i_flush,
+    input logic                               i_set_done,
+    input logic                               i_set_empty,
+    input logic                               i_set_dropped,
+    input logic                               i_set_coef_sat,
+    input logic                               i_queue_full,
+    input logic                               i_pop
 );
 
   // ===========================================================================
@@ -110,10 +115,8 @@ module prt_group_cover
 
   always_comb begin
     moment_clamped = 1'b0;
-    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
-      moment_clamped |= clamped(i_slot_read.c[ch].re) | clamped(i_slot_read.c[ch].im) |
-          clamped(i_slot_read.b0[ch].re) | clamped(i_slot_read.b0[ch].im) |
-          clamped(i_slot_read.b1[ch].re) | clamped(i_slot_read.b1[ch].im);
+    for (int index = 0; index < MOMENTS; index++) begin
+      moment_clamped |= clamped(i_slot_moments[index*MOMENT_W+:MOMENT_W]);
     end
   end
 
@@ -148,12 +151,16 @@ module prt_group_cover
   group_key_other_lane :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) key_other_lane);
   group_moment_saturation :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_read.valid && moment_clamped);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_valid && moment_clamped);
 
 endmodule
 
 bind prt_group prt_group_cover #(
-    .DELAY_W($bits(i_contrib[0].delay_int))
+    .DELAY_W    ($bits(i_contrib[0].delay_int)),
+    .BIN_SHIFT_W($bits(i_rate_bin_shift)),
+    .BETA_W     ($bits(i_contrib[0].beta)),
+    .MOMENT_W   ($bits(o_setq_rd_data.c[0].re)),
+    .MOMENTS    (6 * $size(o_setq_rd_data.c))
 ) group_cover (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -165,7 +172,8 @@ bind prt_group prt_group_cover #(
     .i_delay_1       (i_contrib[1].delay_int),
     .i_beta_0        (i_contrib[0].beta),
     .i_beta_1        (i_contrib[1].beta),
-    .i_slot_read     (o_setq_rd_data),
+    .i_slot_valid    (o_setq_rd_data.valid),
+    .i_slot_moments  ({o_setq_rd_data.c, o_setq_rd_data.b0, o_setq_rd_data.b1}),
     .i_queued        (o_setq_count != '0),
     .i_flush         (i_flush),
     .i_set_done      (o_set_done),

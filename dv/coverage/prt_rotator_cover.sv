@@ -2,10 +2,9 @@
 // prt_rotator_cover.sv : coefficient rotator cover points
 // =============================================================================
 
-module prt_rotator_cover
-  import prt_taps_pkg::*;
-#(
-    parameter int SAT_W = 7
+module prt_rotator_cover #(
+    parameter int SAT_W = 7,
+    parameter int LEAD  = 14
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -18,7 +17,7 @@ module prt_rotator_cover
   // A segment counter of the rotator stops at group 65,535, so writes from
   // this clock after a load all hold a segment at that limit.
   localparam int SINCE_W = 17;
-  localparam logic [SINCE_W-1:0] GROUP_LIMIT = SINCE_W'(ROT_LEAD + 65536);
+  localparam logic [SINCE_W-1:0] GROUP_LIMIT = SINCE_W'(LEAD + 65536);
 
   // ===========================================================================
   // Open pulse and clocks since its load
@@ -58,7 +57,8 @@ module prt_rotator_cover
 endmodule
 
 bind prt_tap_rotator prt_rotator_cover #(
-    .SAT_W($bits(o_saturations))
+    .SAT_W($bits(o_saturations)),
+    .LEAD (prt_taps_pkg::ROT_LEAD)
 ) rotator_cover (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
