@@ -192,6 +192,9 @@ def legal(work):
 
 
 def eqy_job(work, module):
+    # Arrays are mapped to registers, because the sat strategy skips a
+    # partition that holds a memory, and unnamed read ports of arrays are
+    # paired wrongly across the gold and gate partitions
     sources = []
     with open(os.path.join(work, "gold", "prt_w.f")) as handle:
         for line in handle:
@@ -204,6 +207,7 @@ def eqy_job(work, module):
         sections.append(
             f"[{side}]\nread_slang {files} --top {module}\nhierarchy -top {module}\n"
             f"blackbox fakeram7_256x256 fakeram7_64x256\nprep -top {module}\n"
+            f"memory_map\nopt_clean\n"
         )
     return "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n"
 
