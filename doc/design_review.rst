@@ -104,7 +104,8 @@ The plan of intra-pulse Doppler by per-group resampling was reviewed before
 its specification by one reviewer who had only the requirements and the
 plan, and gave D1 to D5. Every one was taken into the plan. Working the
 specification's formulas through the phase convention of the amplitude unit
-added D6.
+added D6. The specification and the RTL were then reviewed in the same way,
+which gave D7 to D9, and the specification and the design were fixed.
 
 The following table gives the findings.
 
@@ -117,7 +118,7 @@ D1    High      W, 10 GHz, platform at 250 m/s, ten vehicles of    Slots keyed o
                 are needed and 88 contributions drop. A rate       order. The remainder is second order in the rate
                 tolerance of 0.75 m/s keeps 30 slots but leaves    offset and bounded by the bin (Numbers
                 0.055° RMS of phase error                          specification, section 5.3)
-D2    Medium    Rotator sized for 8 rotations per clock in W and   Sized for 16 rotations and 24 moment products per     ``make synth``,
+D2    Medium    Rotator sized for 8 rotations per clock in W and   Sized for 16 rotations and 24 moment products per     ``unit_rotator``,
                 32 in M updates a tap every 8 clocks, 0.061° RMS   clock in W, 64 and 96 in M, every tap updated every   ``top_full_doppler_*``
                 of sawtooth alone                                  4 clocks
 D3    Medium    α = 2Ṙ/(c·Fs) is 10^-15 per sample, not 2.8·10^-6, α and β are the scene's own delay and phase           ``top_doppler_radial``
@@ -137,5 +138,16 @@ D6    Medium    The plan rotates by e^(+j2πβ_ref·m). The           The rotato
                 target would gain phase within the pulse while     section 11.4)
                 it loses phase from pulse to pulse, the fault of
                 D3 again
+D7    High      W, one tap at d = 8,190 whose W1 saturates late    A segment counts while its middle lies inside the     ``unit_rotator``
+                in the pulse: rotated saturations were counted     pulse's gate, and the report waits for the last of    (late_saturation),
+                only for segments that begin before group 2,048,   them. A drain of the status record waits for the      ``top_doppler_saturation``
+                so the record showed none of its 198 clamped       report of a pulse that has rates or moments
+                writes
+D8    High      A gate of 36,000 clocks at 425 m/s and bin shift   The bounds are stated over the whole gate, and the    ``top_full_doppler_wide``
+                14: the rate bin remainder reaches 0.37 of the     recommended shift falls by one for every doubling of  (gates of up to 1,024
+                member, against a bound stated for 8,192 samples   a gate longer than 2,048 clocks (Numbers              clocks)
+                                                                   specification, sections 5.3 and 5.4)
+D9    Low       A component clamped by both the operand and the    A component counts once when either clamp acts        ``unit_rotator``,
+                result saturation counted twice, unlike the                                                              ``model_check``
+                grouper's count
 ====  ========  =================================================  ====================================================  ==========================
-
