@@ -33,29 +33,30 @@ write its data.
 
 The following table lists the testbenches that the coverage run uses.
 
-=====================  ==================  ======  ==========================================
-Testbench              Top                 Builds  Runs
-=====================  ==================  ======  ==========================================
-Top-level harness      ``prt_top``         W, M    Every top-level line of the test list
-Coarse delay           ``tb_coarse``       W       Every ``coarse_*`` line of the test list
-Grouper                ``prt_group``       W, M    One run, seed 1, every case
-Grouper smoke          ``tb_group_smoke``  W, M    One run, seed 1
-Tap bank               ``prt_taps``        W, M    One run, seed 1, every case
-Tap bank smoke         ``prt_taps``        W, M    impulse, random, fullscale, flush, reset
-Geometry               ``tb_geom``         W       One run, seed 1
-Amplitude              ``tb_amp``          W, M    One run, seed 20,261,220
-Host interface         ``prt_host``        W       One run
-Timing                 ``tb_timing``       W       One run
-Ingress                ``tb_ingress``      W, M    One run
-Clutter                ``tb_clutter``      W, M    One run
-Noise                  ``tb_noise``        W       One run
-AGC                    ``tb_agc``          W       One run
-AGC sum                ``tb_agc_sum``      W       One run
-Status record          ``tb_status``       W       One run
-Tables and rotation    ``tb_tables_cov``   W       One run
-Grouper coverage       ``tb_group_cov``    W, M    One run
-AGC coverage           ``tb_agc_cov``      W       One run
-=====================  ==================  ======  ==========================================
+=====================  ===================  ======  ==========================================
+Testbench              Top                  Builds  Runs
+=====================  ===================  ======  ==========================================
+Top-level harness      ``prt_top``          W, M    Every top-level line of the test list
+Coarse delay           ``tb_coarse``        W       Every ``coarse_*`` line of the test list
+Grouper                ``prt_group``        W, M    One run, seed 1, every case
+Grouper smoke          ``tb_group_smoke``   W, M    One run, seed 1
+Tap bank               ``prt_taps``         W, M    One run, seed 1, every case
+Tap bank smoke         ``prt_taps``         W, M    impulse, random, fullscale, flush, reset
+Geometry               ``tb_geom``          W       One run, seed 1
+Amplitude              ``tb_amp``           W, M    One run, seed 20,261,220
+Host interface         ``prt_host``         W       One run
+Timing                 ``tb_timing``        W       One run
+Ingress                ``tb_ingress``       W, M    One run
+Clutter                ``tb_clutter``       W, M    One run
+Noise                  ``tb_noise``         W       One run
+AGC                    ``tb_agc``           W       One run
+AGC sum                ``tb_agc_sum``       W       One run
+Status record          ``tb_status``        W       One run
+Coefficient rotator    ``prt_tap_rotator``  W, M    ``unit_rotator_w`` and ``unit_rotator_m``
+Tables and rotation    ``tb_tables_cov``    W       One run
+Grouper coverage       ``tb_group_cov``     W, M    One run
+AGC coverage           ``tb_agc_cov``       W       One run
+=====================  ===================  ======  ==========================================
 
 Each unit testbench also runs the unit lines of the test list that carry its
 name (``unit_taps_m`` on the build M tap bank, with seed 2).
@@ -575,68 +576,83 @@ used, because Verilator reports no coverage for them.
 
 The following table lists the cover points.
 
-============================  ================  ==============================================
-Cover point                   Bound into        Condition
-============================  ================  ==============================================
-``group_equal_same_clock``    ``prt_group``     Both lanes valid, in the window, equal delays
-``group_equal_then_next``     ``prt_group``     As above, then a hit on the same delay next clock
-``group_back_to_back_hit``    ``prt_group``     A lane hits a delay given in the previous clock
-``group_out_of_window``       ``prt_group``     A valid lane marked out of window
-``group_flush_with_sets``     ``prt_group``     Flush with sets in the queue
-``group_empty_set``           ``prt_group``     Set written without contributions
-``group_set_dropped``         ``prt_group``     Set with a dropped contribution
-``group_set_coef_sat``        ``prt_group``     Set with a saturated coefficient
-``group_queue_full``          ``prt_group``     Eight sets queued
-``group_pop_with_write``      ``prt_group``     Pop in the clock a set is written
-``timing_pulse``              ``prt_timing``    Pulse strobe
-``timing_trigger_accepted``   ``prt_timing``    Trigger in the accept window
-``timing_glitch``             ``prt_timing``    Glitch
-``timing_early``              ``prt_timing``    Early trigger
-``timing_missing``            ``prt_timing``    Flywheel pulse for a missing trigger
-``timing_late``               ``prt_timing``    Late trigger
-``timing_lock_lost``          ``prt_timing``    Loss of lock
-``timing_flush``              ``prt_timing``    Flush command
-``timing_scene_swap``         ``prt_timing``    Scene swap strobe
-``timing_scene_at_once``      ``prt_timing``    Scene activated at once
-``timing_cpi_first``          ``prt_timing``    Compute command of a CPI-first pulse
-``host_desc_accepted``        ``prt_host``      Descriptor accepted
-``host_reject_crc``           ``prt_host``      Rejected with CRC
-``host_reject_budget``        ``prt_host``      Rejected with BUDGET
-``host_reject_window``        ``prt_host``      Rejected with WINDOW
-``host_reject_step``          ``prt_host``      Rejected with STEP
-``host_reject_range``         ``prt_host``      Rejected with RANGE
-``host_reject_bus``           ``prt_host``      Rejected with BUS
-``host_reject_busy``          ``prt_host``      Rejected with BUSY
-``host_pending_swap``         ``prt_host``      Swap strobe with a scene pending
-``host_irq``                  ``prt_host``      Interrupt asserted
-``host_record``               ``prt_host``      Status record received
-``log_two_sources``           ``prt_log``       Two or more entries in one clock
-``log_push_and_pop``          ``prt_log``       Entry added in the clock of a pop
-``log_full``                  ``prt_log``       64 entries held
-``log_dropped``               ``prt_log``       Entry dropped on a full log
-``ingress_overrange_pulse``   ``prt_ingress``   Pulse with overrange in the gate
-``ingress_gap_pulse``         ``prt_ingress``   Pulse with a valid gap in the gate
-``ingress_envelope_miss``     ``prt_ingress``   Armed envelope gate that never opened
-``ingress_lane_mismatch``     ``prt_ingress``   Lane mismatch log entry
-``ingress_envelope_mode``     ``prt_ingress``   Tag issued in envelope mode
-``ingress_dc_tracking``       ``prt_ingress``   Tag issued with DC tracking on
-``coarse_release``            ``prt_coarse``    Release marker
-``coarse_empty_tag``          ``prt_coarse``    Empty tag accepted
-``coarse_seven_tags``         ``prt_coarse``    Seven or more tags held
-``coarse_flush``              ``prt_coarse``    Flush
-``coarse_release_d0``         ``prt_coarse``    Release at D = 0
-``coarse_release_dmax``       ``prt_coarse``    Release at D = 16,384
-``taps_marker_with_set``      ``prt_taps``      Marker with its set
-``taps_marker_without_set``   ``prt_taps``      Marker played with an empty set
-``taps_set_late``             ``prt_taps``      ``SET_LATE`` counted
-``taps_set_stale``            ``prt_taps``      ``SET_STALE`` counted
-``taps_flush``                ``prt_taps``      Flush
-``agc_saturation``            ``prt_agc``       Saturated output lane
-``agc_cpi_auto``              ``prt_agc``       CPI-first marker in automatic mode, not scene-first
-``agc_cpi_manual``            ``prt_agc``       CPI-first marker in manual mode
-``agc_cpi_frozen``            ``prt_agc``       CPI-first marker in frozen mode
-``agc_scene_first``           ``prt_agc``       CPI-first marker of a new scene
-============================  ================  ==============================================
+==============================  ===================  ====================================================
+Cover point                     Bound into           Condition
+==============================  ===================  ====================================================
+``group_equal_same_clock``      ``prt_group``        Both lanes valid, in the window, equal delays
+``group_equal_then_next``       ``prt_group``        As above, then a hit on the same delay next clock
+``group_back_to_back_hit``      ``prt_group``        A lane hits a delay given in the previous clock
+``group_out_of_window``         ``prt_group``        A valid lane marked out of window
+``group_flush_with_sets``       ``prt_group``        Flush with sets in the queue
+``group_empty_set``             ``prt_group``        Set written without contributions
+``group_set_dropped``           ``prt_group``        Set with a dropped contribution
+``group_set_coef_sat``          ``prt_group``        Set with a saturated coefficient
+``group_queue_full``            ``prt_group``        Eight sets queued
+``group_pop_with_write``        ``prt_group``        Pop in the clock a set is written
+``group_other_bin_same_clock``  ``prt_group``        Both lanes valid, in the window, equal delays in
+                                                     different rate bins
+``group_other_bin_next``        ``prt_group``        A lane on a delay given in the previous clock, in
+                                                     another rate bin
+``group_key_other_lane``        ``prt_group``        A lane on the key, with nonzero rates, that the
+                                                     other lane gave in the previous clock
+``group_moment_saturation``     ``prt_group``        Slot read from the queue with a moment at its clamp
+                                                     value
+``taps_rotated_saturation``     ``prt_tap_rotator``  Rotated saturation counted
+``taps_rotator_cut_short``      ``prt_tap_rotator``  Load before the report of the open pulse
+``taps_rotator_group_limit``    ``prt_tap_rotator``  Write at least ``ROT_LEAD`` + 65,536 clocks after
+                                                     the load, with the group count held at 65,535
+``status_rotated_report``       ``prt_status``       Rotated report with a nonzero count
+``status_record_rotated``       ``prt_status``       Record with coefficient saturations after such a
+                                                     report
+``timing_pulse``                ``prt_timing``       Pulse strobe
+``timing_trigger_accepted``     ``prt_timing``       Trigger in the accept window
+``timing_glitch``               ``prt_timing``       Glitch
+``timing_early``                ``prt_timing``       Early trigger
+``timing_missing``              ``prt_timing``       Flywheel pulse for a missing trigger
+``timing_late``                 ``prt_timing``       Late trigger
+``timing_lock_lost``            ``prt_timing``       Loss of lock
+``timing_flush``                ``prt_timing``       Flush command
+``timing_scene_swap``           ``prt_timing``       Scene swap strobe
+``timing_scene_at_once``        ``prt_timing``       Scene activated at once
+``timing_cpi_first``            ``prt_timing``       Compute command of a CPI-first pulse
+``host_desc_accepted``          ``prt_host``         Descriptor accepted
+``host_reject_crc``             ``prt_host``         Rejected with CRC
+``host_reject_budget``          ``prt_host``         Rejected with BUDGET
+``host_reject_window``          ``prt_host``         Rejected with WINDOW
+``host_reject_step``            ``prt_host``         Rejected with STEP
+``host_reject_range``           ``prt_host``         Rejected with RANGE
+``host_reject_bus``             ``prt_host``         Rejected with BUS
+``host_reject_busy``            ``prt_host``         Rejected with BUSY
+``host_pending_swap``           ``prt_host``         Swap strobe with a scene pending
+``host_irq``                    ``prt_host``         Interrupt asserted
+``host_record``                 ``prt_host``         Status record received
+``log_two_sources``             ``prt_log``          Two or more entries in one clock
+``log_push_and_pop``            ``prt_log``          Entry added in the clock of a pop
+``log_full``                    ``prt_log``          64 entries held
+``log_dropped``                 ``prt_log``          Entry dropped on a full log
+``ingress_overrange_pulse``     ``prt_ingress``      Pulse with overrange in the gate
+``ingress_gap_pulse``           ``prt_ingress``      Pulse with a valid gap in the gate
+``ingress_envelope_miss``       ``prt_ingress``      Armed envelope gate that never opened
+``ingress_lane_mismatch``       ``prt_ingress``      Lane mismatch log entry
+``ingress_envelope_mode``       ``prt_ingress``      Tag issued in envelope mode
+``ingress_dc_tracking``         ``prt_ingress``      Tag issued with DC tracking on
+``coarse_release``              ``prt_coarse``       Release marker
+``coarse_empty_tag``            ``prt_coarse``       Empty tag accepted
+``coarse_seven_tags``           ``prt_coarse``       Seven or more tags held
+``coarse_flush``                ``prt_coarse``       Flush
+``coarse_release_d0``           ``prt_coarse``       Release at D = 0
+``coarse_release_dmax``         ``prt_coarse``       Release at D = 16,384
+``taps_marker_with_set``        ``prt_taps``         Marker with its set
+``taps_marker_without_set``     ``prt_taps``         Marker played with an empty set
+``taps_set_late``               ``prt_taps``         ``SET_LATE`` counted
+``taps_set_stale``              ``prt_taps``         ``SET_STALE`` counted
+``taps_flush``                  ``prt_taps``         Flush
+``agc_saturation``              ``prt_agc``          Saturated output lane
+``agc_cpi_auto``                ``prt_agc``          CPI-first marker in automatic mode, not scene-first
+``agc_cpi_manual``              ``prt_agc``          CPI-first marker in manual mode
+``agc_cpi_frozen``              ``prt_agc``          CPI-first marker in frozen mode
+``agc_scene_first``             ``prt_agc``          CPI-first marker of a new scene
+==============================  ===================  ====================================================
 
 5 Line and branch coverage
 ==========================
@@ -705,6 +721,46 @@ uncovered are mostly clamps and saturations that the RANGE rule keeps out
 (the flywheel's early and late window clamps, the DC estimate saturation)
 and register arms of a few addresses.
 
+7.1 Intra-pulse Doppler
+-----------------------
+
+The cover points of intra-pulse Doppler and the rotator testbench were added
+after the run above. A full ``make coverage`` run with them (``JOBS=4``) was
+started but had not finished when these figures were taken. By then 68 of
+the build W top-level lines and the grouper, grouper smoke, tap bank, tap
+bank smoke and amplitude testbenches of build W had run. The rotator, grouper and status record
+testbenches of build W were also run through the same script
+(``coverage.py --only``). No build M line and no other unit testbench had run,
+so the figures below are partial and are not results of ``make coverage``.
+They were merged and reported by the same script (``--report-only``) with
+the exclusions of section 5.
+
+The following table gives the partial figures. New files are the rotator
+modules, the sine table and ``amp/prt_amp_rate.sv``. Changed files are the
+16 other RTL files that the feature changed.
+
+=========================  ====================  ====================
+Files                      Lines                 Branches
+=========================  ====================  ====================
+New files                  473 of 474, 99.8 %    318 of 320, 99.4 %
+Changed files              614 of 621, 98.9 %    503 of 516, 97.5 %
+Rest of the RTL            2,253 of 2,449,       1,962 of 2,165,
+                           92.0 %                90.6 %
+Total                      3,340 of 3,544,       2,783 of 3,001,
+                           94.2 %                92.7 %
+=========================  ====================  ====================
+
+Every one of the nine cover points of intra-pulse Doppler in section 4 was
+hit in that data, the grouper points by the grouper testbench, the rotator
+points by the rotator testbench and the status points by the status record
+testbench. The new RTL is left with one uncovered conditional arm of
+``prt_tap_rotator.sv`` and one line and branch of the sine table. The limit
+arms of the two clamp functions of ``prt_tap_rotator_channel.sv`` are
+excluded, because the simulator never counts an arm that ends in
+``return``. A function with every arm taken showed zero on those arms,
+while the rotator testbench counts 28,917 rotated saturations, each checked
+against the model.
+
 8 CI run time
 =============
 
@@ -738,3 +794,90 @@ The whole run also took 18:50 on 8 cores (``JOBS=8``), from a fresh clone
 with an empty home folder, with every step passing. Layout and synthesis jobs
 ran beside it at the lowest scheduling priority, so the figure is an upper
 bound for an idle machine. The steps of that run were not timed one by one.
+
+9 Mutants
+=========
+
+The mutant table holds one-line faults of the RTL, each with the test that
+must catch it. ``make mutants`` applies the rows of the units in
+``MUTANT_UNITS`` to a copy of the RTL and runs their tests. The drawing rule,
+the row rules and the survivor rule are those of the README of the mutant
+folder.
+
+9.1 Rows of intra-pulse Doppler
+-------------------------------
+
+Rows 35 to 50 were drawn from the lines that intra-pulse Doppler added to
+the rotator, the grouper, the amplitude unit and the geometry unit, and were
+committed before any of them was run. Rows 37, 42, 44, 45, 49 and 50 did not
+build and were moved to the removed rows. The following table gives the
+result of each remaining row.
+
+===  ======================================  =======  ==================================  ====================================
+Row  File                                    Kind     Fault                               Result
+===  ======================================  =======  ==================================  ====================================
+35   ``taps/prt_tap_rotator_lane.sv``        control  ``<`` to ``<=`` in the local time   Equivalent, ``prt_tap_rotator_lane``
+                                                      clamp
+36   ``taps/prt_tap_rotator_channel.sv``     control  ``>`` to ``>=`` in ``clamp18``      Equivalent,
+                                                                                          ``prt_tap_rotator_channel``
+38   ``taps/prt_tap_rotator_lane.sv``        data     W0 register array two elements      Equivalent, ``prt_tap_rotator_lane``
+                                                      wider
+39   ``group/prt_group.sv``                  control  ``>`` to ``>=`` in the moment       Survived ``unit_group_w``
+                                                      clamp
+40   ``group/prt_group_slots.sv``            data     B0 moment index ``+`` to ``-``      Killed by ``unit_group_w``
+41   ``group/prt_group_slots.sv``            data     Moment pair sum ``+`` to ``-``      Killed by ``unit_group_w``
+43   ``amp/prt_amp.sv``                      data     Rate delay line deeper              Killed by ``unit_amp_w``
+46   ``common/prt_cordic_vec.sv``            data     Sign of the y low operand           Killed by ``unit_geom``
+47   ``taps/prt_tap_rotator_channel.sv``     control  ``>`` to ``>=`` in ``clamp24``      Equivalent,
+                                                                                          ``prt_tap_rotator_channel``
+48   ``taps/prt_tap_rotator.sv``             control  Report strobe set by reset          Killed by ``unit_rotator_w``
+===  ======================================  =======  ==================================  ====================================
+
+9.2 Results
+-----------
+
+The clamp rows 35, 36 and 47 change a compare only where both arms give the
+same value, and row 38 adds two array elements that are never read, so no
+test can catch them. Each passed its own test and was then proved equivalent
+by eqy on the module named in its result, with the sat strategy at depth 5. The proof maps arrays to registers
+first, because the sat strategy of eqy skips a partition that holds a
+memory and paired the unnamed read ports of an array wrongly, which failed
+the first proofs of rows 36 and 47 on partitions that the change does not
+reach.
+
+Row 39 is not equivalent. A moment accumulator that ends at exactly
+2^31 − 1 is not clamped (Grouper specification, section 3.8), but the
+mutant counts it as a coefficient saturation. No grouper testbench drives a
+moment total onto that value, so ``unit_group_w``, ``unit_group_m``, the
+smoke and the hand-worked grouper testbenches of both builds all pass with
+the mutant. The row stays in the table and ``make mutants`` fails on it
+until the grouper testbench has a case that ends a moment exactly on its
+limit (for example eight contributions at α = 2^29 − 2 and a real part of
+2^16, which give rC = 2^28 − 1 each, and one at α = 14, for a total of
+2^31 − 1 with no saturation counted).
+
+The following table gives the results of the whole table in this run, per
+unit. Every row was run with ``dv/mutants/mutants.py run``, the units amp,
+geom, group and taps through ``make mutants`` and the others by the same
+script with their unit names.
+
+=======  ====  ======  ==========  ======  ========
+Unit     Rows  Killed  Equivalent  Waived  Survived
+=======  ====  ======  ==========  ======  ========
+agc      3     2       1           0       0
+amp      3     3       0           0       0
+clutter  2     2       0           0       0
+coarse   3     3       0           0       0
+geom     4     4       0           0       0
+group    7     6       0           0       1
+host     3     2       0           1       0
+ingress  3     3       0           0       0
+noise    1     1       0           0       0
+taps     8     3       4           1       0
+timing   3     3       0           0       0
+Total    40    32      5           2       1
+=======  ====  ======  ==========  ======  ========
+
+Row 13 of the tap bank matched two lines of ``prt_taps.sv`` once the line
+had moved, so the script reported it as gone. Its line number was set to
+the line that still holds the original statement, and it was killed.
