@@ -61,14 +61,20 @@ No.   Item                                                            Reason or 
       present RTL                                                     the shared machine. The X check of that netlist and the
                                                                       timing unit smoke test pass (Implementation report,
                                                                       section 7)
-17    ``make test`` has not been run in full on the present RTL       137 of the 172 tests ran on it and passed, and none
-                                                                      failed. The other 35 did not finish in time on the shared
-                                                                      machine: 12 of the 16 lines of ``top_full_scenes``, 20
-                                                                      unit tests of units whose RTL did not change, and
-                                                                      ``top_phase_error_m``, ``top_moving_targets_m``,
-                                                                      ``top_moving_targets_2_m``. All 172 passed on the RTL
-                                                                      before the CORDIC change, and the new CORDIC gave the same
-                                                                      outputs as the old one for 299,730 random inputs
+17    The grouper's proofs run to smaller depths than in version      The rate part of the slot key makes each step costlier.
+      1.0: the conservation proof to 20 clocks (was 24) and the       At depth 20 the conservation proof no longer reaches a
+      slot proof to 9 (was 14)                                        drop on slot overflow (Formal report). The one-hot hit
+                                                                      vector is proved to depth 9 and asserted in every
+                                                                      simulation
+18    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
+      length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
+      1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,
+                                                                      wideband pulses fall outside the accuracy that the
+                                                                      targets assume, and no test measures them
+19    Layout with intra-pulse Doppler covers ``prt_geom``,            The other designs did not finish on the shared machine
+      ``prt_amp`` and ``prt_group`` W only                            (Implementation report, section 8). ``make synth`` of the
+                                                                      tops with the feature was not run; the rotator alone
+                                                                      meets the estimate by 15 ps (W) and 2 ps (M)
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -1010,14 +1010,10 @@ reach.
 
 Row 39 is not equivalent. A moment accumulator that ends at exactly
 2^31 − 1 is not clamped (Grouper specification, section 3.8), but the
-mutant counts it as a coefficient saturation. No grouper testbench drives a
-moment total onto that value, so ``unit_group_w``, ``unit_group_m``, the
-smoke and the hand-worked grouper testbenches of both builds all pass with
-the mutant. The row stays in the table and ``make mutants`` fails on it
-until the grouper testbench has a case that ends a moment exactly on its
-limit (for example eight contributions at α = 2^29 − 2 and a real part of
-2^16, which give rC = 2^28 − 1 each, and one at α = 14, for a total of
-2^31 − 1 with no saturation counted).
+mutant counts it as a coefficient saturation. The grouper testbench case
+``moment_limits`` ends one delay moment exactly on 2^31 − 1 and another on
+−2^31, with pairs of opposite amplitude that cancel in W0, and
+``unit_group_w`` kills the row with it.
 
 The following table gives the results of the whole table in this run, per
 unit. Every row was run with ``dv/mutants/mutants.py run``, the units amp,

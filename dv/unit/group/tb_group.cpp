@@ -1214,6 +1214,44 @@ static void case_moment_saturation(Bench& b) {
          "saturations " + std::to_string(expect.header.coef_saturations));
 }
 
+// Delay moments that end exactly on both limits of the 32-bit slot word, so
+// neither is clamped. Pairs of opposite amplitude cancel in W0 and add in C.
+static void case_moment_limits(Bench& b) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  plan.bin_shift = 0;
+  const int32_t alpha_big = (int32_t(1) << (ALPHA_W - 1)) - 2;
+  const int32_t half = 1 << 16;
+  auto member = [&](uint32_t delay, int32_t alpha, int32_t re) {
+    Contrib c = make_rated(b.rng, delay, 0, alpha);
+    c.delay_frac = 0;
+    for (int ch = 0; ch < 4; ++ch) {
+      c.re[ch] = re;
+      c.im[ch] = 0;
+    }
+    return c;
+  };
+  std::vector<Contrib> list;
+  for (int i = 0; i < 4; ++i) {
+    // 2^28 - 1 each toward the upper limit
+    list.push_back(member(60, alpha_big, half));
+    list.push_back(member(60, -alpha_big, -half));
+    // -2^28 + 1 each toward the lower limit
+    list.push_back(member(61, alpha_big, -half));
+    list.push_back(member(61, -alpha_big, half));
+  }
+  list.push_back(member(60, 14, half));
+  list.push_back(member(61, 17, -half));
+  plan.clocks = pairs_from(list, b.rng);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
+  sc.sets.push_back(plan);
+  int errors = run_scenario(b, sc);
+  if (expect.header.coef_saturations != 0) ++errors;
+  if (expect.slot[0].moment[0][0][0] != INT32_MAX || expect.slot[1].moment[0][0][0] != INT32_MIN) ++errors;
+  report("moment_limits", errors);
+}
+
 // Random sets from small key pools with random bin shifts and rates
 static void case_random_rates(Bench& b, int sets, int alphabet, const std::string& name) {
   Scenario sc;
@@ -1284,6 +1322,7 @@ int main(int argc, char** argv) {
   case_distinct33_keys(b, 0);
   case_distinct33_keys(b, BIN_SHIFT_MAX);
   case_moment_saturation(b);
+  case_moment_limits(b);
   case_random_rates(b, 80, 3, "random_rates_dense");
   case_random_rates(b, 60, 20, "random_rates_overflow");
 
