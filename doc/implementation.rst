@@ -357,16 +357,18 @@ results.
 Check                       W                    M, earlier RTL
 ==========================  ===================  ===================
 Top netlist cells           1,447,338            1,659,591
-Harness build               Ended after 308 s,   79 s
-                            out of memory
-``coarse_d0``, 33,147       Not run              Pass, 251 s
+Harness build               381 s                79 s
+``coarse_d0``, 33,147       Pass                 Pass, 251 s
 clocks
 X check, 407 clocks         Pass, 118 s          Pass, 16 s
 ==========================  ===================  ===================
 
 The harness build of the W netlist took more than 11 GB of memory, and the
-shared machine ran out of it during the run. On the netlist before the
-CORDIC change the same build took 69 s and ``coarse_d0`` passed in 187 s.
+first attempt ran out of it on the shared machine. The second attempt built
+in 381 s, and ``coarse_d0`` was then run from that build with the seed of the
+test list. It passed with every output clock bit-true, on a loaded machine
+whose time is not given. On the netlist before the CORDIC change the same
+build took 69 s and ``coarse_d0`` passed in 187 s.
 The timing unit smoke test passed all 132 checks with no assertion failure.
 
 8 Not run
@@ -379,5 +381,5 @@ The following were not run, and each stands as an open item:
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
-- ``coarse_d0`` on the W top netlist of the present RTL, and the netlist
-  checks of the M top after the CORDIC change (section 7).
+- the netlist checks of the M top after the CORDIC change (section 7), and
+  the netlist checks of either top with intra-pulse Doppler.

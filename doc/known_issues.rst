@@ -57,10 +57,10 @@ No.   Item                                                            Reason or 
 15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about
                                                                       9 GB while it runs
-16    ``coarse_d0`` has not been run on the top netlists of the       The harness build of the W netlist ran out of memory on
-      present RTL                                                     the shared machine. The X check of that netlist and the
-                                                                      timing unit smoke test pass (Implementation report,
-                                                                      section 7)
+16    The netlist checks of ``make gate`` have not been run on the    Version 1.0 W (``coarse_d0`` and the X check) and M
+      M top of version 1.0, nor on either top with intra-pulse        before its CORDIC change passed (Implementation report,
+      Doppler                                                         section 7). The harness build of a top netlist needs
+                                                                      more than 11 GB
 17    The grouper's proofs run to smaller depths than in version      The rate part of the slot key makes each step costlier.
       1.0: the conservation proof to 20 clocks (was 24) and the       At depth 20 the conservation proof no longer reaches a
       slot proof to 9 (was 14)                                        drop on slot overflow (Formal report). The one-hot hit

@@ -112,7 +112,7 @@ The following table gives the verification and implementation figures.
 | Full CI (`bash .ci/run`) | 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
 | Layout and equivalence | Every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. The geometry unit of version 1.0 closes at +103.3 ps of WC setup and +12.7 ps of BC hold. The full-size tap bank and the whole top were not laid out | `make pnr` |
-| Netlist tests from X | Version 1.0 W top netlist: the X check after reset passes, `coarse_d0` not run (out of memory on a shared machine); timing unit smoke test passes. Before the CORDIC change, W and M top netlists: `coarse_d0` bit-true and the X check pass | `make gate` |
+| Netlist tests from X | Version 1.0 W top netlist: `coarse_d0` bit-true and the X check after reset pass; timing unit smoke test passes. M top netlist before the CORDIC change of version 1.0: `coarse_d0` bit-true and the X check pass. Netlists with intra-pulse Doppler were not run | `make gate` |
 
 The coverage, formal, mutant and CI figures were measured on the RTL before
 the two-clock CORDIC iterations of version 1.0 and were not run again.
