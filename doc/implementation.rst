@@ -120,19 +120,21 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ===============  =====  =========  ===========  ==========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``). The rows of
-release 1.0 are from one run of the synthesis script of ``make synth``,
-which took 21 minutes on six cores beside other jobs, and in which
-``prt_top`` W missed the estimate by 6 ps (section 4). With intra-pulse
-Doppler both tops meet it, W by 1 ps and M by 13 ps. Their synthesis took 8
+release 1.0 are from one run of ``make synth``, which took some 70 minutes
+for the units on a shared machine under heavy load, and in which both tops
+of release 1.0 met the estimate (W by 23 ps, M by 15 ps). With intra-pulse
+Doppler both tops meet it, W by 1 ps and M by 13 ps. Each top was
+synthesized alone by the same script (``SYNTH_BUILDS``), which took 8
 minutes (W) and 21 minutes (M) at a lower priority beside other jobs, and M
 needed some 11 GB of memory.
 
 4 Paths that missed the clock
 =============================
 
-Four paths missed the clock in earlier runs of ``make synth`` and were
-shortened in the RTL. The slack after the change is the estimate of the
-whole top or unit in section 3.
+Five paths missed the clock in earlier runs of ``make synth`` and were
+shortened in the RTL. The slack after each change is the estimate of the
+whole top or unit in the run that followed it. Section 3 gives the present
+figures.
 
 The following table lists the paths and the slack before and after.
 
@@ -147,13 +149,16 @@ prt_top    W      ``u_taps.u_tree`` level 1 to level 2        -6 ps       +20 ps
                                                                                       the final run, see below)
 prt_top    M      ``u_group.u_slots`` select to accumulator   -187 ps     +61 ps      One select copy per channel and weight
 prt_amp    M      ``i_path_rd_data`` to the range sum         -200 ps     +1 ps       Path read data registered first
+prt_top    W      ``u_geom.u_scatter.u_cordic`` ``y_r[5]``    -6 ps       +23 ps      CORDIC iterations of x and y in two clocks,
+                  to ``y_r[6]``                                                       low halves first, CORDIC of 38 clocks, same
+                                                                                      unit latency
 =========  =====  ==========================================  ==========  ==========  ==============================================
 
 Build M of ``prt_amp`` also missed setup at WC by 7.3 ps in layout before
 that change. Laid out again on the present RTL, with its normalized
 amplitude products and the rates of intra-pulse Doppler, it closes at
-+94.9 ps. No other path missed in
-layout, and no RTL was changed for timing in the runs of section 5.
++94.9 ps. No other path missed in layout. ``prt_geom`` was laid out again
+after the change of its CORDIC (below) and again with the range rate.
 The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
 builds) and the smallest hold slack at BC that of ``prt_clutter`` W
 (+7.4 ps).
@@ -182,22 +187,32 @@ W and ``u_clutter.clock_r`` to ``u_clutter.base_r`` in M. Both start at
 registers with an enable, whose launch the estimate places 287 ps (clutter)
 and 417 ps (geometry) after the clock edge. They were not changed.
 
-In the final run of section 3, on the same RTL but for one register of the
-timing unit, ``prt_top`` W misses the estimate by 6 ps, on a stage of the
-vectoring CORDIC of the geometry unit
-(``u_geom.u_scatter.u_cordic.y_r[5]`` to ``y_r[6]``). Its 39-bit add is a
-ripple-carry chain, and the sign bit of ``y_r[5]`` drives 106 loads through
-one inverter. The geometry unit alone meets the estimate by 48 ps and its
-layout closes at +57.7 ps of WC setup, and ``prt_top`` M meets it by
-61 ps with the same CORDIC as its latest path (``y_r[7]`` to ``y_r[8]``).
-Synthesis trades every spare picosecond for area, so the latest path of the
-whole top moves between runs. Two changes were made to this top (the rows
-above), and the miss stands as an open item with its best figure, +20 ps.
+In the run before this report ``prt_top`` W missed the estimate by 6 ps on
+a stage of the vectoring CORDIC of the geometry unit
+(``u_geom.u_scatter.u_cordic.y_r[5]`` to ``y_r[6]``), and the same CORDIC
+was the latest path of ``prt_top`` M (+61 ps). Each 39-bit add was a
+ripple-carry chain that started from the sign of y, which drove 106 loads
+through one inverter. Each iteration of x and y now takes two clocks. The
+first adds the low 19 bits, with the direction from the sign of y, and the
+second adds the high 20 bits with the carries, so the clock after the sign
+carries through at most 20 bits. The z, u and v words need only the
+directions, which are held in a register chain, and run one iteration a
+clock. The CORDIC takes 38 clocks, as long as the square root beside it, so
+its angle delay line is gone and the record latency is unchanged. The
+results are bit-identical to those before. The unit gains 827 registers and
+237 um2, and its latest path is now in the motion step (+70 ps).
+
+In the run of section 3 ``prt_top`` W meets the estimate by 23 ps. Its latest
+path runs from ``u_geom.bank_r`` to ``u_geom.platform_step_y_r``, which
+starts at a register with an enable whose launch the estimate places 385 ps
+after the clock edge, as in the runs before. ``prt_top`` M meets it by 15 ps, with its latest path from
+``u_host.u_regs.dc_cfg_r`` to ``u_ingress.u_dc.acc_r``, and the CORDIC is
+no longer the latest path of either top.
 
 With intra-pulse Doppler the latest paths of both tops again lie outside
 the tap bank and start at registers with an enable: ``u_geom.bank_r`` to
 ``u_geom.step_x_r`` in W (+1 ps) and ``u_clutter.clock_r`` to
-``u_clutter.base_r`` in M (+13 ps). The top grows by some 334,000 cells
+``u_clutter.base_r`` in M (+13 ps). The top grows by some 330,000 cells
 in W and 1,127,000 in M, of which the four coefficient rotators take some
 221,000 and 742,000 by their synthesis alone.
 
@@ -214,7 +229,8 @@ closes at +12.5 ps after layout), so they are not listed as failures.
 5 Layout
 ========
 
-Each unit is laid out at 40% core utilization (30% for ``prt_coarse``),
+Each unit is laid out at 40% core utilization (30% for ``prt_coarse`` and
+4% for ``prt_tap_shadow``),
 with the macros behind a 2 um halo. Unit ports outnumber what one pair of
 layers holds on so small a die, so pins are placed on M4 to M7 at every
 track. Hold is repaired at both corners, with a second repair after clock
@@ -222,11 +238,10 @@ tree synthesis (``syn/hold_repair.tcl``) because the flow caps hold buffers
 at a share that long shift registers exceed.
 
 Every unit but the tap bank was laid out in both builds for release 1.0,
-with the layout and equivalence scripts that ``make pnr`` calls, one unit
-and build at a time and two runs at once on three cores. The largest run
-(``prt_host`` W) took 17 minutes, and no run needed more than 2.5 GB of
-memory. The stage databases of a unit take up to 4 GB of disk, so the
-layout script keeps only the final views.
+with the layout and equivalence scripts that ``make pnr`` calls, one unit and build at a time and two runs at once on three cores.
+The largest run (``prt_host`` W) took 17 minutes, and no run needed more
+than 2.5 GB of memory. The stage databases of a unit take up to 4 GB of
+disk, so the layout script keeps only the final views.
 
 The units whose arithmetic intra-pulse Doppler changes were laid out again
 on the RTL with the feature (section 8), and their rows below replace those
@@ -348,19 +363,28 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The following table gives the results of the netlist checks of ``make
-gate``, run on the netlists of the ``make synth`` run of section 3.
+The checks of ``make gate`` were run by its script on the W top netlist of
+section 3 and on the timing unit netlist of the same ``make synth`` run. The
+M figures are those of the netlist before the change of the geometry CORDIC
+(section 4), which was not checked again. The following table gives the
+results.
 
-==========================  ==============  ==============
-Check                       W               M
-==========================  ==============  ==============
-Top netlist cells           1,443,227       1,659,591
-Harness build               69 s            79 s
-``coarse_d0``, 33,147       Pass, 187 s     Pass, 251 s
+==========================  ===================  ===================
+Check                       W                    M, earlier RTL
+==========================  ===================  ===================
+Top netlist cells           1,447,338            1,659,591
+Harness build               381 s                79 s
+``coarse_d0``, 33,147       Pass                 Pass, 251 s
 clocks
-X check, 407 clocks         Pass, 10 s      Pass, 16 s
-==========================  ==============  ==============
+X check, 407 clocks         Pass, 118 s          Pass, 16 s
+==========================  ===================  ===================
 
+The harness build of the W netlist took more than 11 GB of memory, and the
+first attempt ran out of it on the shared machine. The second attempt built
+in 381 s, and ``coarse_d0`` was then run from that build with the seed of the
+test list. It passed with every output clock bit-true, on a loaded machine
+whose time is not given. On the netlist before the CORDIC change the same
+build took 69 s and ``coarse_d0`` passed in 187 s.
 The timing unit smoke test passed all 132 checks with no assertion failure.
 
 8 Intra-pulse Doppler
@@ -424,4 +448,6 @@ The following were not run, and each stands as an open item:
   alone, and ``make gate`` on the top netlists;
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
-  check with scene traffic.
+  check with scene traffic;
+- the netlist checks of the M top after the CORDIC change (section 7), and
+  the netlist checks of either top with intra-pulse Doppler.

@@ -33,29 +33,30 @@ write its data.
 
 The following table lists the testbenches that the coverage run uses.
 
-=====================  ==================  ======  ==========================================
-Testbench              Top                 Builds  Runs
-=====================  ==================  ======  ==========================================
-Top-level harness      ``prt_top``         W, M    Every top-level line of the test list
-Coarse delay           ``tb_coarse``       W       Every ``coarse_*`` line of the test list
-Grouper                ``prt_group``       W, M    One run, seed 1, every case
-Grouper smoke          ``tb_group_smoke``  W, M    One run, seed 1
-Tap bank               ``prt_taps``        W, M    One run, seed 1, every case
-Tap bank smoke         ``prt_taps``        W, M    impulse, random, fullscale, flush, reset
-Geometry               ``tb_geom``         W       One run, seed 1
-Amplitude              ``tb_amp``          W, M    One run, seed 20,261,220
-Host interface         ``prt_host``        W       One run
-Timing                 ``tb_timing``       W       One run
-Ingress                ``tb_ingress``      W, M    One run
-Clutter                ``tb_clutter``      W, M    One run
-Noise                  ``tb_noise``        W       One run
-AGC                    ``tb_agc``          W       One run
-AGC sum                ``tb_agc_sum``      W       One run
-Status record          ``tb_status``       W       One run
-Tables and rotation    ``tb_tables_cov``   W       One run
-Grouper coverage       ``tb_group_cov``    W, M    One run
-AGC coverage           ``tb_agc_cov``      W       One run
-=====================  ==================  ======  ==========================================
+=====================  ===================  ======  ==========================================
+Testbench              Top                  Builds  Runs
+=====================  ===================  ======  ==========================================
+Top-level harness      ``prt_top``          W, M    Every top-level line of the test list
+Coarse delay           ``tb_coarse``        W       Every ``coarse_*`` line of the test list
+Grouper                ``prt_group``        W, M    One run, seed 1, every case
+Grouper smoke          ``tb_group_smoke``   W, M    One run, seed 1
+Tap bank               ``prt_taps``         W, M    One run, seed 1, every case
+Tap bank smoke         ``prt_taps``         W, M    impulse, random, fullscale, flush, reset
+Geometry               ``tb_geom``          W       One run, seed 1
+Amplitude              ``tb_amp``           W, M    One run, seed 20,261,220
+Host interface         ``prt_host``         W       One run
+Timing                 ``tb_timing``        W       One run
+Ingress                ``tb_ingress``       W, M    One run
+Clutter                ``tb_clutter``       W, M    One run
+Noise                  ``tb_noise``         W       One run
+AGC                    ``tb_agc``           W       One run
+AGC sum                ``tb_agc_sum``       W       One run
+Status record          ``tb_status``        W       One run
+Coefficient rotator    ``prt_tap_rotator``  W, M    ``unit_rotator_w`` and ``unit_rotator_m``
+Tables and rotation    ``tb_tables_cov``    W       One run
+Grouper coverage       ``tb_group_cov``     W, M    One run
+AGC coverage           ``tb_agc_cov``       W       One run
+=====================  ===================  ======  ==========================================
 
 Each unit testbench also runs the unit lines of the test list that carry its
 name (``unit_taps_m`` on the build M tap bank, with seed 2).
@@ -235,12 +236,14 @@ The following table maps the targets of the requirements to tests.
 =====================================================  ======================================================
 Target                                                 Test
 =====================================================  ======================================================
-NRMSE at most 0.25 % over 200 random scenes            ``top_nrmse_200_w_0`` to ``top_nrmse_200_w_7`` (25
-                                                       scenes each, the worst scene of all eight decides),
-                                                       and over the full ranges ``top_full_scenes_w_*``
-                                                       and ``top_full_scenes_m_*`` (section 3.7)
+NRMSE at most 0.25 % over 200 random scenes            ``top_full_scenes_w_*`` and ``top_full_scenes_m_*``
+                                                       over the full ranges (section 3.7). The RMS error
+                                                       over the RMS signal, a more conservative figure, is held to
+                                                       the same 0.25 % by ``top_rms_error_200_w_0`` to
+                                                       ``top_rms_error_200_w_7`` (25 scenes each, the
+                                                       worst scene of all eight decides)
 Carrier phase error at most 0.05° RMS                  ``top_phase_error_*``, ``top_full_scenes_*``
-Bit-exact output against the bit-true model            ``top_random_scenes``
+Bit-exact output against the bit-true model            ``top_rms_error_12``, ``top_full_scenes_*``
 Update time within 2,600 clocks of the pulse strobe    Geometry testbench, ``top_shortest_pri``
 Latency at most 80 clocks                              ``top_latency``
 Pulses bit-identical with all velocities zero          ``top_zero_velocity``
@@ -497,6 +500,62 @@ counts a rotated saturation, when a kept contribution finds no slot of its
 key, when no two slots share a delay (shift 0) or no slot holds two rates
 (wide shift), or when there is nothing to measure.
 
+The figures below were measured with the runner (``dv/run_tests.py --sim
+simulator --only top_full_doppler_...``), four lines at a time on a shared
+machine. Lines ``top_full_doppler_w_0`` to ``_6`` and the W wide line
+finished and passed. Line ``top_full_doppler_w_7`` and the eight M lines
+were still running when the table was written, so the W totals cover 175
+scenes and M has no shift-0 figures yet. The NRMSE mean is taken
+over scenes, and the phase figures over contribution samples and
+coefficient samples. The following table gives the results at shift 0.
+
+========================================  ====================  ====================  ========
+Quantity                                  W (lines 0 to 6)      M                     Target
+========================================  ====================  ====================  ========
+Scenes, of them at 2,048 contributions    175, 28               not finished          200
+Pulses                                    541                   --                    --
+Contributions kept, of those computed     17,135 of 303,857     --                    --
+Slots, of them sharing a delay            17,001, 6,099         --                    --
+Largest range rate                        374.6 m/s             --                    --
+Output clocks differing from bit-true     0                     --                    0
+NRMSE, mean over scenes                   0.0030 %              --                    --
+NRMSE, worst scene                        0.0115 %              --                    0.25 %
+Phase within the pulse, RMS               0.0083°               --                    0.05°
+Phase within the pulse, worst             0.051°                --                    --
+Played coefficient angle, RMS             0.0154°               --                    0.05°
+Played coefficient angle, worst           0.102°                --                    --
+Clocks simulated                          4,562,719             --                    --
+========================================  ====================  ====================  ========
+
+The following table gives the wide lines. The M line was run against the
+release RTL before the rotator was merged, so its figures are those of the
+bit-true model and its port comparison failed as expected. Its bit-exact run
+on the present RTL was still going when the table was written.
+
+========================================  ====================  ====================  ===========
+Quantity                                  W, shift 14           M, shift 16           Bound
+========================================  ====================  ====================  ===========
+Scenes, pulses, contributions kept        10, 23, 248           10, 23, 306           --
+Output clocks differing from bit-true     0                     not finished          0
+Pulses compared with shift 0, skipped     23, 0                 23, 0                 --
+Segments measured (16,384 LSB or more)    25,629                77,928                --
+Rate bin remainder, RMS                   1.9·10^-4             2.5·10^-4             5.4·10^-4
+Bound for the drawn offsets, RMS          1.8·10^-4             2.5·10^-4             --
+Rate bin remainder, worst                 1.1·10^-3             1.2·10^-3             --
+Segments above the bound with rounding    0 of 43,572           0 of 200,968          0
+NRMSE, mean and worst scene               0.0016 %, 0.0025 %    --                    0.25 %
+Phase within the pulse, RMS               0.0071°               0.0067°               0.05°
+Played coefficient angle, RMS             0.0106°               0.0127°               0.05°
+========================================  ====================  ====================  ===========
+
+The remainder follows the second-order bound of the offsets that were
+drawn. The W lines took 15 to 23 minutes each of wall time under a load
+average near 30 on 8 cores. Timed
+against the release RTL under the same load, a line of ``full_doppler``
+took 295 s of user time and the matching line of section 3.7 took 311 s, so
+the draw and the measures add little. The rotator's own share of the
+simulation was not timed.
+
 3.9 Intra-pulse Doppler directed tests
 --------------------------------------
 
@@ -564,6 +623,111 @@ Test                            Stimulus and check
                                 the processing of ``range_doppler.py``
 ==============================  ==============================================================
 
+The following table gives the figures of one run of these tests in the
+simulator (the test runner of ``make test``, on these test lines only), in
+which all 16 passed. Every output clock of
+every test was bit-exact with the bit-true model.
+
+==============================  ====================================  ====================================
+Test                            W                                     M
+==============================  ====================================  ====================================
+``top_doppler_radial``          Slope 1.8459·10^-5 turn per sample    Slope 7.3835·10^-5 turn per sample
+                                (physical value within 0.002 %),      (within 0.002 %), slope times PRI
+                                slope times PRI against step at most  against step at most 4.0·10^-5 turn
+                                4.1·10^-5 turn
+``top_doppler_d0``              0.0311° RMS over the first 16         0.0311° RMS over the first 16
+                                clocks, 0.0316° RMS over the echo     clocks, 0.0307° RMS over the echo
+``top_doppler_extended``        12 slots at shift 0 and 7 at 14.      12 slots at shift 0 and 6 at 16.
+                                Added error 1.12 LSB RMS, 4 LSB       Added error 1.86 LSB RMS, 5 LSB
+                                worst (6.0·10^-5 and 2.1·10^-4 of     worst (1.1·10^-4 and 3.0·10^-4 of
+                                the kept magnitudes), at most 0.47    the kept magnitudes), at most 0.47
+                                of the bound                          of the bound
+``top_doppler_keys``            33 keys on 16 delays, 32 slots, one   Same
+                                drop per pulse in each record
+``top_doppler_zero``            No window clock differs between       Same
+                                pulses or from the feature off
+``top_doppler_chirp``           Fit residual 0.025 %, slope within    Fit residual 0.021 %, slope within
+                                0.21 % of the physical rate, peak     0.054 %, peak moved −2.435 samples
+                                moved −2.801 samples as built         as built (formula −2.903), 12 of
+                                (formula −2.903), 3 of 3 targets      12 target channels within c/2B and
+                                within c/2B and one Doppler bin       one Doppler bin
+==============================  ====================================  ====================================
+
+The NRMSE against the double model was between 0.011 % and 0.057 % in
+every test. ``top_doppler_swap`` and ``top_doppler_reset`` give no figure
+beyond these comparisons. The 16 tests, with two release 1.0 tests beside
+them, took 8 minutes 15 seconds with four at a time (38 to 214 seconds
+each), on a machine shared with other jobs.
+
+3.10 Update time and latency with intra-pulse Doppler
+-----------------------------------------------------
+
+The update time and latency targets are measured again with
+``doppler_enable`` at 1 and moving targets, in the same way as
+``top_update_time`` and ``top_latency`` measure them with the feature off.
+The carrier is 10 GHz, and every output clock of each run is compared
+bit-exactly with the bit-true model.
+
+The update time test loads a scene of 2,048 contributions (64 targets of 4
+scatterers of 8 paths), all inside the window. The targets form 16 delay
+groups of four that share position, priority, scatterer offsets and path
+lengths. The four targets of a group take range rates from the four
+quarters of ±425 m/s, at least 100 m/s apart, so that equal delays fall
+into different rate bins at every shift. The scatterers of a target lie
+across the line of sight and the platform moves across it at 250 m/s, so
+their rates differ slightly. The scene is run from reset at bin shift 0 and
+again at bin shift 16, each with 10 triggers in CPIs of 8 pulses. For every
+pulse strobe the test measures the clocks to the finished set of the next
+compute command, as the release 1.0 test does. The stimulus is first
+checked on the bit-true grouping of pulse 0: every contribution moves and
+lies in the window, at least 8 rate bins are used, all 32 slots are taken,
+and at least two slots share a delay.
+
+The latency test places one target at d = 0 and D = 0 (fraction 0.25),
+closing at 425 m/s, at bin shift 0. A full-scale impulse is given at the
+first gated clock, followed by 7 clocks of silence and random samples to the
+end of a 512-clock gate. The first nonzero output clock must come exactly Λ
+(the package constant) clocks after the impulse, carry the pulse marker and
+show the echo on every channel. The echo is also compared with the double
+model on the kept contributions, within 1 % of the sample plus 5 LSB.
+
+The following table gives the tests and their limits.
+
+=================================  ====================================================
+Test                               Limit
+=================================  ====================================================
+``top_update_time_doppler_w``,     Every set within 2,600 clocks of its pulse strobe at
+``top_update_time_doppler_m``      both shifts, at least 9 sets measured per shift, and
+                                   ``SET_LATE`` and ``SET_STALE`` at 0
+``top_latency_doppler_w``,         First echo exactly Λ clocks after its input and at
+``top_latency_doppler_m``          most 80 clocks
+=================================  ====================================================
+
+The following table gives the figures of one run of these four test lines in
+the simulator (the test runner of ``make test``, on these lines only), in
+which all four passed and every output clock was bit-exact with the bit-true
+model.
+
+==========================  ====================================  ====================================
+Quantity                    W                                     M
+==========================  ====================================  ====================================
+Update time, worst          1,168 clocks from the pulse strobe    1,168 clocks from the pulse strobe
+                            (1,167 from the compute command) at   (1,167 from the compute command) at
+                            shift 0 and at shift 16, 11 sets per  shift 0 and at shift 16, 11 sets per
+                            shift, the other sets 1,154           shift, the other sets 1,154
+Stimulus at shift 0         256 rate bins, 2,048 keys, 32 slots,  256 rate bins, 2,048 keys, 32 slots,
+                            all on shared delays                  all on shared delays
+Stimulus at shift 16        9 rate bins, 537 keys, 32 slots, all  21 rate bins, 562 keys, 32 slots,
+                            on shared delays                      all on shared delays
+Latency                     72 clocks, equal to Λ                 72 clocks, equal to Λ
+Latency echo NRMSE          0.063 %                               0.059 %
+against the double model
+==========================  ====================================  ====================================
+
+The worst update time equals that of release 1.0 in both builds. The four
+tests took 130, 166, 27 and 35 seconds (update time W and M, latency W and
+M), run four at a time on a machine shared with other jobs.
+
 4 Cover points
 ==============
 
@@ -575,68 +739,83 @@ used, because Verilator reports no coverage for them.
 
 The following table lists the cover points.
 
-============================  ================  ==============================================
-Cover point                   Bound into        Condition
-============================  ================  ==============================================
-``group_equal_same_clock``    ``prt_group``     Both lanes valid, in the window, equal delays
-``group_equal_then_next``     ``prt_group``     As above, then a hit on the same delay next clock
-``group_back_to_back_hit``    ``prt_group``     A lane hits a delay given in the previous clock
-``group_out_of_window``       ``prt_group``     A valid lane marked out of window
-``group_flush_with_sets``     ``prt_group``     Flush with sets in the queue
-``group_empty_set``           ``prt_group``     Set written without contributions
-``group_set_dropped``         ``prt_group``     Set with a dropped contribution
-``group_set_coef_sat``        ``prt_group``     Set with a saturated coefficient
-``group_queue_full``          ``prt_group``     Eight sets queued
-``group_pop_with_write``      ``prt_group``     Pop in the clock a set is written
-``timing_pulse``              ``prt_timing``    Pulse strobe
-``timing_trigger_accepted``   ``prt_timing``    Trigger in the accept window
-``timing_glitch``             ``prt_timing``    Glitch
-``timing_early``              ``prt_timing``    Early trigger
-``timing_missing``            ``prt_timing``    Flywheel pulse for a missing trigger
-``timing_late``               ``prt_timing``    Late trigger
-``timing_lock_lost``          ``prt_timing``    Loss of lock
-``timing_flush``              ``prt_timing``    Flush command
-``timing_scene_swap``         ``prt_timing``    Scene swap strobe
-``timing_scene_at_once``      ``prt_timing``    Scene activated at once
-``timing_cpi_first``          ``prt_timing``    Compute command of a CPI-first pulse
-``host_desc_accepted``        ``prt_host``      Descriptor accepted
-``host_reject_crc``           ``prt_host``      Rejected with CRC
-``host_reject_budget``        ``prt_host``      Rejected with BUDGET
-``host_reject_window``        ``prt_host``      Rejected with WINDOW
-``host_reject_step``          ``prt_host``      Rejected with STEP
-``host_reject_range``         ``prt_host``      Rejected with RANGE
-``host_reject_bus``           ``prt_host``      Rejected with BUS
-``host_reject_busy``          ``prt_host``      Rejected with BUSY
-``host_pending_swap``         ``prt_host``      Swap strobe with a scene pending
-``host_irq``                  ``prt_host``      Interrupt asserted
-``host_record``               ``prt_host``      Status record received
-``log_two_sources``           ``prt_log``       Two or more entries in one clock
-``log_push_and_pop``          ``prt_log``       Entry added in the clock of a pop
-``log_full``                  ``prt_log``       64 entries held
-``log_dropped``               ``prt_log``       Entry dropped on a full log
-``ingress_overrange_pulse``   ``prt_ingress``   Pulse with overrange in the gate
-``ingress_gap_pulse``         ``prt_ingress``   Pulse with a valid gap in the gate
-``ingress_envelope_miss``     ``prt_ingress``   Armed envelope gate that never opened
-``ingress_lane_mismatch``     ``prt_ingress``   Lane mismatch log entry
-``ingress_envelope_mode``     ``prt_ingress``   Tag issued in envelope mode
-``ingress_dc_tracking``       ``prt_ingress``   Tag issued with DC tracking on
-``coarse_release``            ``prt_coarse``    Release marker
-``coarse_empty_tag``          ``prt_coarse``    Empty tag accepted
-``coarse_seven_tags``         ``prt_coarse``    Seven or more tags held
-``coarse_flush``              ``prt_coarse``    Flush
-``coarse_release_d0``         ``prt_coarse``    Release at D = 0
-``coarse_release_dmax``       ``prt_coarse``    Release at D = 16,384
-``taps_marker_with_set``      ``prt_taps``      Marker with its set
-``taps_marker_without_set``   ``prt_taps``      Marker played with an empty set
-``taps_set_late``             ``prt_taps``      ``SET_LATE`` counted
-``taps_set_stale``            ``prt_taps``      ``SET_STALE`` counted
-``taps_flush``                ``prt_taps``      Flush
-``agc_saturation``            ``prt_agc``       Saturated output lane
-``agc_cpi_auto``              ``prt_agc``       CPI-first marker in automatic mode, not scene-first
-``agc_cpi_manual``            ``prt_agc``       CPI-first marker in manual mode
-``agc_cpi_frozen``            ``prt_agc``       CPI-first marker in frozen mode
-``agc_scene_first``           ``prt_agc``       CPI-first marker of a new scene
-============================  ================  ==============================================
+==============================  ===================  ====================================================
+Cover point                     Bound into           Condition
+==============================  ===================  ====================================================
+``group_equal_same_clock``      ``prt_group``        Both lanes valid, in the window, equal delays
+``group_equal_then_next``       ``prt_group``        As above, then a hit on the same delay next clock
+``group_back_to_back_hit``      ``prt_group``        A lane hits a delay given in the previous clock
+``group_out_of_window``         ``prt_group``        A valid lane marked out of window
+``group_flush_with_sets``       ``prt_group``        Flush with sets in the queue
+``group_empty_set``             ``prt_group``        Set written without contributions
+``group_set_dropped``           ``prt_group``        Set with a dropped contribution
+``group_set_coef_sat``          ``prt_group``        Set with a saturated coefficient
+``group_queue_full``            ``prt_group``        Eight sets queued
+``group_pop_with_write``        ``prt_group``        Pop in the clock a set is written
+``group_other_bin_same_clock``  ``prt_group``        Both lanes valid, in the window, equal delays in
+                                                     different rate bins
+``group_other_bin_next``        ``prt_group``        A lane on a delay given in the previous clock, in
+                                                     another rate bin
+``group_key_other_lane``        ``prt_group``        A lane on the key, with nonzero rates, that the
+                                                     other lane gave in the previous clock
+``group_moment_saturation``     ``prt_group``        Slot read from the queue with a moment at its clamp
+                                                     value
+``taps_rotated_saturation``     ``prt_tap_rotator``  Rotated saturation counted
+``taps_rotator_cut_short``      ``prt_tap_rotator``  Load before the report of the open pulse
+``taps_rotator_group_limit``    ``prt_tap_rotator``  Write at least ``ROT_LEAD`` + 65,536 clocks after
+                                                     the load, with the group count held at 65,535
+``status_rotated_report``       ``prt_status``       Rotated report with a nonzero count
+``status_record_rotated``       ``prt_status``       Record with coefficient saturations after such a
+                                                     report
+``timing_pulse``                ``prt_timing``       Pulse strobe
+``timing_trigger_accepted``     ``prt_timing``       Trigger in the accept window
+``timing_glitch``               ``prt_timing``       Glitch
+``timing_early``                ``prt_timing``       Early trigger
+``timing_missing``              ``prt_timing``       Flywheel pulse for a missing trigger
+``timing_late``                 ``prt_timing``       Late trigger
+``timing_lock_lost``            ``prt_timing``       Loss of lock
+``timing_flush``                ``prt_timing``       Flush command
+``timing_scene_swap``           ``prt_timing``       Scene swap strobe
+``timing_scene_at_once``        ``prt_timing``       Scene activated at once
+``timing_cpi_first``            ``prt_timing``       Compute command of a CPI-first pulse
+``host_desc_accepted``          ``prt_host``         Descriptor accepted
+``host_reject_crc``             ``prt_host``         Rejected with CRC
+``host_reject_budget``          ``prt_host``         Rejected with BUDGET
+``host_reject_window``          ``prt_host``         Rejected with WINDOW
+``host_reject_step``            ``prt_host``         Rejected with STEP
+``host_reject_range``           ``prt_host``         Rejected with RANGE
+``host_reject_bus``             ``prt_host``         Rejected with BUS
+``host_reject_busy``            ``prt_host``         Rejected with BUSY
+``host_pending_swap``           ``prt_host``         Swap strobe with a scene pending
+``host_irq``                    ``prt_host``         Interrupt asserted
+``host_record``                 ``prt_host``         Status record received
+``log_two_sources``             ``prt_log``          Two or more entries in one clock
+``log_push_and_pop``            ``prt_log``          Entry added in the clock of a pop
+``log_full``                    ``prt_log``          64 entries held
+``log_dropped``                 ``prt_log``          Entry dropped on a full log
+``ingress_overrange_pulse``     ``prt_ingress``      Pulse with overrange in the gate
+``ingress_gap_pulse``           ``prt_ingress``      Pulse with a valid gap in the gate
+``ingress_envelope_miss``       ``prt_ingress``      Armed envelope gate that never opened
+``ingress_lane_mismatch``       ``prt_ingress``      Lane mismatch log entry
+``ingress_envelope_mode``       ``prt_ingress``      Tag issued in envelope mode
+``ingress_dc_tracking``         ``prt_ingress``      Tag issued with DC tracking on
+``coarse_release``              ``prt_coarse``       Release marker
+``coarse_empty_tag``            ``prt_coarse``       Empty tag accepted
+``coarse_seven_tags``           ``prt_coarse``       Seven or more tags held
+``coarse_flush``                ``prt_coarse``       Flush
+``coarse_release_d0``           ``prt_coarse``       Release at D = 0
+``coarse_release_dmax``         ``prt_coarse``       Release at D = 16,384
+``taps_marker_with_set``        ``prt_taps``         Marker with its set
+``taps_marker_without_set``     ``prt_taps``         Marker played with an empty set
+``taps_set_late``               ``prt_taps``         ``SET_LATE`` counted
+``taps_set_stale``              ``prt_taps``         ``SET_STALE`` counted
+``taps_flush``                  ``prt_taps``         Flush
+``agc_saturation``              ``prt_agc``          Saturated output lane
+``agc_cpi_auto``                ``prt_agc``          CPI-first marker in automatic mode, not scene-first
+``agc_cpi_manual``              ``prt_agc``          CPI-first marker in manual mode
+``agc_cpi_frozen``              ``prt_agc``          CPI-first marker in frozen mode
+``agc_scene_first``             ``prt_agc``          CPI-first marker of a new scene
+==============================  ===================  ====================================================
 
 5 Line and branch coverage
 ==========================
@@ -705,13 +884,53 @@ uncovered are mostly clamps and saturations that the RANGE rule keeps out
 (the flywheel's early and late window clamps, the DC estimate saturation)
 and register arms of a few addresses.
 
+7.1 Intra-pulse Doppler
+-----------------------
+
+The cover points of intra-pulse Doppler and the rotator testbench were added
+after the run above. A full ``make coverage`` run with them (``JOBS=4``) was
+started but had not finished when these figures were taken. By then 68 of
+the build W top-level lines and the grouper, grouper smoke, tap bank, tap
+bank smoke and amplitude testbenches of build W had run. The rotator, grouper and status record
+testbenches of build W were also run through the same script
+(``coverage.py --only``). No build M line and no other unit testbench had run,
+so the figures below are partial and are not results of ``make coverage``.
+They were merged and reported by the same script (``--report-only``) with
+the exclusions of section 5.
+
+The following table gives the partial figures. New files are the rotator
+modules, the sine table and ``amp/prt_amp_rate.sv``. Changed files are the
+16 other RTL files that the feature changed.
+
+=========================  ====================  ====================
+Files                      Lines                 Branches
+=========================  ====================  ====================
+New files                  473 of 474, 99.8 %    318 of 320, 99.4 %
+Changed files              614 of 621, 98.9 %    503 of 516, 97.5 %
+Rest of the RTL            2,253 of 2,449,       1,962 of 2,165,
+                           92.0 %                90.6 %
+Total                      3,340 of 3,544,       2,783 of 3,001,
+                           94.2 %                92.7 %
+=========================  ====================  ====================
+
+Every one of the nine cover points of intra-pulse Doppler in section 4 was
+hit in that data, the grouper points by the grouper testbench, the rotator
+points by the rotator testbench and the status points by the status record
+testbench. The new RTL is left with one uncovered conditional arm of
+``prt_tap_rotator.sv`` and one line and branch of the sine table. The limit
+arms of the two clamp functions of ``prt_tap_rotator_channel.sv`` are
+excluded, because the simulator never counts an arm that ends in
+``return``. A function with every arm taken showed zero on those arms,
+while the rotator testbench counts 28,917 rotated saturations, each checked
+against the model.
+
 8 CI run time
 =============
 
 ``bash .ci/run`` installs what the checks use and runs ``make ci``, whose
 steps run one after another with ``JOBS`` set to the number of cores. The
 runner builds the top-level harnesses first and starts each test as soon as
-its bench is built. The 200-scene NRMSE run is split into eight test lines,
+its bench is built. The 200-scene run of the RMS error is split into eight test lines,
 so that no single test is left running alone at the end. The coverage run
 builds each testbench once (section 1), mutants run their tests in the
 simulator, and Verilator builds go through a compiler cache in the build
@@ -738,3 +957,86 @@ The whole run also took 18:50 on 8 cores (``JOBS=8``), from a fresh clone
 with an empty home folder, with every step passing. Layout and synthesis jobs
 ran beside it at the lowest scheduling priority, so the figure is an upper
 bound for an idle machine. The steps of that run were not timed one by one.
+
+9 Mutants
+=========
+
+The mutant table holds one-line faults of the RTL, each with the test that
+must catch it. ``make mutants`` applies the rows of the units in
+``MUTANT_UNITS`` to a copy of the RTL and runs their tests. The drawing rule,
+the row rules and the survivor rule are those of the README of the mutant
+folder.
+
+9.1 Rows of intra-pulse Doppler
+-------------------------------
+
+Rows 35 to 50 were drawn from the lines that intra-pulse Doppler added to
+the rotator, the grouper, the amplitude unit and the geometry unit, and were
+committed before any of them was run. Rows 37, 42, 44, 45, 49 and 50 did not
+build and were moved to the removed rows. The following table gives the
+result of each remaining row.
+
+===  ======================================  =======  ==================================  ====================================
+Row  File                                    Kind     Fault                               Result
+===  ======================================  =======  ==================================  ====================================
+35   ``taps/prt_tap_rotator_lane.sv``        control  ``<`` to ``<=`` in the local time   Equivalent, ``prt_tap_rotator_lane``
+                                                      clamp
+36   ``taps/prt_tap_rotator_channel.sv``     control  ``>`` to ``>=`` in ``clamp18``      Equivalent,
+                                                                                          ``prt_tap_rotator_channel``
+38   ``taps/prt_tap_rotator_lane.sv``        data     W0 register array two elements      Equivalent, ``prt_tap_rotator_lane``
+                                                      wider
+39   ``group/prt_group.sv``                  control  ``>`` to ``>=`` in the moment       Survived ``unit_group_w``
+                                                      clamp
+40   ``group/prt_group_slots.sv``            data     B0 moment index ``+`` to ``-``      Killed by ``unit_group_w``
+41   ``group/prt_group_slots.sv``            data     Moment pair sum ``+`` to ``-``      Killed by ``unit_group_w``
+43   ``amp/prt_amp.sv``                      data     Rate delay line deeper              Killed by ``unit_amp_w``
+46   ``common/prt_cordic_vec.sv``            data     Sign of the y low operand           Killed by ``unit_geom``
+47   ``taps/prt_tap_rotator_channel.sv``     control  ``>`` to ``>=`` in ``clamp24``      Equivalent,
+                                                                                          ``prt_tap_rotator_channel``
+48   ``taps/prt_tap_rotator.sv``             control  Report strobe set by reset          Killed by ``unit_rotator_w``
+===  ======================================  =======  ==================================  ====================================
+
+9.2 Results
+-----------
+
+The clamp rows 35, 36 and 47 change a compare only where both arms give the
+same value, and row 38 adds two array elements that are never read, so no
+test can catch them. Each passed its own test and was then proved equivalent
+by eqy on the module named in its result, with the sat strategy at depth 5. The proof maps arrays to registers
+first, because the sat strategy of eqy skips a partition that holds a
+memory and paired the unnamed read ports of an array wrongly, which failed
+the first proofs of rows 36 and 47 on partitions that the change does not
+reach.
+
+Row 39 is not equivalent. A moment accumulator that ends at exactly
+2^31 − 1 is not clamped (Grouper specification, section 3.8), but the
+mutant counts it as a coefficient saturation. The grouper testbench case
+``moment_limits`` ends one delay moment exactly on 2^31 − 1 and another on
+−2^31, with pairs of opposite amplitude that cancel in W0, and
+``unit_group_w`` kills the row with it.
+
+The following table gives the results of the whole table in this run, per
+unit. Every row was run with ``dv/mutants/mutants.py run``, the units amp,
+geom, group and taps through ``make mutants`` and the others by the same
+script with their unit names.
+
+=======  ====  ======  ==========  ======  ========
+Unit     Rows  Killed  Equivalent  Waived  Survived
+=======  ====  ======  ==========  ======  ========
+agc      3     2       1           0       0
+amp      3     3       0           0       0
+clutter  2     2       0           0       0
+coarse   3     3       0           0       0
+geom     4     4       0           0       0
+group    7     6       0           0       1
+host     3     2       0           1       0
+ingress  3     3       0           0       0
+noise    1     1       0           0       0
+taps     8     3       4           1       0
+timing   3     3       0           0       0
+Total    40    32      5           2       1
+=======  ====  ======  ==========  ======  ========
+
+Row 13 of the tap bank matched two lines of ``prt_taps.sv`` once the line
+had moved, so the script reported it as gone. Its line number was set to
+the line that still holds the original statement, and it was killed.

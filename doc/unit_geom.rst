@@ -476,6 +476,12 @@ RAM of 32 × 8 bits, which the RAM wrapper builds from flops, rather than in a
 second macro. The synthesis took the CORDIC of two clocks an iteration
 (5.5).
 
+Version 1.0, without the range rate, synthesized to 41,365 cells (12,309
+registers) with +70 ps of slack, and its layout closed in both builds at
++103.3 ps of WC setup, +79.8 ps of WC hold, +924.1 ps of BC setup and
++12.7 ps of BC hold, with no router DRC, every net routed and each routed
+netlist equivalent to its RTL (``make pnr``).
+
 The unit was then laid out in both builds from the same RTL, with the
 configuration and unit constraints of the Potto-RTS Implementation report
 (section 2), by the synthesis, layout and equivalence steps of ``make pnr``
