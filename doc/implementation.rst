@@ -416,8 +416,9 @@ scripts were then run on the result.
 Three runs did not complete:
 
 - ``prt_tap_shadow`` M failed pin placement at 40% utilization, with 36,462
-  ports. Its layout at 4% (``syn/config.mk``) reached global routing and did
-  not finish in this run.
+  ports. At 4% (``syn/config.mk``) every pin was placed, but the layout
+  stopped in clock tree synthesis when hold repair reached the buffer limit
+  of the flow (Tap bank specification, section 10).
 
 - ``prt_group`` M, with 397,397 cells after synthesis, reached clock tree
   synthesis after one hour and was stopped by the one-hour limit of the
