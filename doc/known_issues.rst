@@ -71,10 +71,16 @@ No.   Item                                                            Reason or 
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,
                                                                       wideband pulses fall outside the accuracy that the
                                                                       targets assume, and no test measures them
-19    Layout with intra-pulse Doppler covers ``prt_geom``,            The other designs did not finish on the shared machine
-      ``prt_amp`` and ``prt_group`` W only                            (Implementation report, section 8). ``make synth`` of the
-                                                                      tops with the feature was not run; the rotator alone
-                                                                      meets the estimate by 15 ps (W) and 2 ps (M)
+19    Layout with intra-pulse Doppler is incomplete: ``prt_group``    The runs stopped on the shared machine at the layout's
+      M, ``prt_tap_shadow`` M and the tap bank at one window copy     one-hour limit, in clock tree synthesis or for lack of
+      were not laid out, and ``prt_host`` and ``prt_status`` were     memory (Implementation report, sections 8 and 9).
+      not laid out again                                              ``prt_group`` M had +105.8 ps of WC setup slack after
+                                                                      detailed placement. Every design that finished closed
+                                                                      with no DRC and no negative slack, and is equivalent
+20    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
+      misses the clock by 49 ps in W                                  through a rotation product. The rotator alone meets it by
+                                                                      3 ps and closes at +315.7 ps in layout, and both tops
+                                                                      meet it (W +1 ps, M +13 ps)
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -110,8 +110,8 @@ The following table gives the verification and implementation figures.
 | Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
 | Mutants | 27 killed, 1 proved equivalent, 2 waived, of 30 rows | `make mutants` |
 | Full CI (`bash .ci/run`) | 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
-| Layout and equivalence | Every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. The geometry unit of version 1.0 closes at +103.3 ps of WC setup and +12.7 ps of BC hold. The full-size tap bank and the whole top were not laid out | `make pnr` |
+| Synthesis at the slow corner, 2,604 ps | Version 1.1: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
+| Layout and equivalence | Version 1.0: every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. Version 1.1: `prt_geom`, `prt_amp`, `prt_tap_rotator` and `prt_tap_mac` in W and M, `prt_group` and `prt_tap_shadow` in W, with the same results; the others are open (Known issues). The full-size tap bank and the whole top were not laid out | `make pnr` |
 | Netlist tests from X | Version 1.0 W top netlist: `coarse_d0` bit-true and the X check after reset pass; timing unit smoke test passes. M top netlist before the CORDIC change of version 1.0: `coarse_d0` bit-true and the X check pass. Netlists with intra-pulse Doppler were not run | `make gate` |
 
 The coverage, formal, mutant and CI figures were measured on the RTL before
