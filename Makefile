@@ -22,7 +22,7 @@ export OBJCACHE   := ccache
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint test elab mutants mutants-draw coverage formal synth pnr gate clean
+.PHONY: all ci lint test accuracy elab mutants mutants-draw coverage formal synth pnr gate clean
 
 all: lint test elab
 
@@ -43,9 +43,18 @@ lint-%:
 # Simulation
 # =============================================================================
 
+# The 400 full-range scenes with intra-pulse Doppler take about as long as
+# the rest of the test list, so they run outside the per-landing CI
+ACCURACY_TESTS := top_full_doppler_[wm]_*
+
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
-	  --jobs $(JOBS)
+	  --jobs $(JOBS) --skip "$(ACCURACY_TESTS)"
+
+accuracy:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
+	  --jobs $(JOBS) --only "$$(awk '$$1 ~ /^top_full_doppler_[wm]_[0-9]$$/ {print $$1}' \
+	  dv/tests/tests.txt | paste -sd, -)"
 
 coverage:
 	$(PYTHON) dv/coverage/coverage.py --build-dir $(BUILD_DIR)/cov \

@@ -210,10 +210,13 @@ def run_test_list(build_dir, jobs, taken):
     env = dict(os.environ, VERILATOR_CMD=" ".join(shlex.quote(c) for c in command))
     log = build_dir / "tests.log"
     # The 200-scene run repeats the random-scene test on more seeds and adds
-    # no coverage, so it is left to the test target
+    # no coverage, so it is left to the test target. The full-range scenes
+    # with intra-pulse Doppler are left to the accuracy target for the same
+    # reason.
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
-                     "--skip", "top_rms_error_200_w*", "--skip", ",".join(taken)], log, ROOT,
+                     "--skip", "top_rms_error_200_w*", "--skip", "top_full_doppler_[wm]_*",
+                     "--skip", ",".join(taken)], log, ROOT,
                     env=env)
     return status, log
 
