@@ -81,6 +81,11 @@ No.   Item                                                            Reason or 
       misses the clock by 49 ps in W                                  through a rotation product. The rotator alone meets it by
                                                                       3 ps and closes at +315.7 ps in layout, and both tops
                                                                       meet it (W +1 ps, M +13 ps)
+21    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
+      ``make accuracy``, outside the per-landing CI, and only lines   CI must finish within its time on 2 cores. Lines
+      0 to 6 of W and line 2 of M have been run                       ``top_full_doppler_w_7`` and ``_m_0`` to ``_m_7`` but
+                                                                      ``_m_2`` did not finish on the shared machine. Every line
+                                                                      that ran passed, bit-exact (README, measured results)
 ====  ==============================================================  ==========================================================
 
 2 CI run time
