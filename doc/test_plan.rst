@@ -396,6 +396,11 @@ shared machine, at 7,100 and 6,700 clocks per second.
 3.8 Scenes over the full ranges with intra-pulse Doppler
 --------------------------------------------------------
 
+The sixteen lines ``top_full_doppler_w_0`` to ``_m_7`` run under ``make
+accuracy`` and are left out of ``make test`` and ``make coverage``, because
+they take about as long as the rest of the test list and CI must finish
+within its time on 2 cores. The two wide lines run in ``make test``.
+
 The lines ``top_full_doppler_w_0`` to ``top_full_doppler_w_7`` and
 ``top_full_doppler_m_0`` to ``top_full_doppler_m_7`` rerun the draw and the
 run of section 3.7 with ``doppler_enable`` at 1 and ``rate_bin_shift`` at 0,

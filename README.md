@@ -70,6 +70,7 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit and top-level tests, directed and random, on fixed seeds |
+| `make accuracy` | The 400 full-range scenes with intra-pulse Doppler, outside the per-landing CI |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Mutant rows of the units whose own tests pass |
 | `make coverage` | The tests under Verilator with line and branch coverage |
