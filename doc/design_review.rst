@@ -113,17 +113,18 @@ The following table gives the findings.
 ID    Severity  Failing case                                       Fix                                                   Test
 ====  ========  =================================================  ====================================================  ==========================
 D1    High      W, 10 GHz, platform at 250 m/s, ten vehicles of    Slots keyed on delay and a rate bin. Each slot sums   ``top_doppler_extended``,
-                four scatterers 2 m apart broadside at 2 km, three the delay moment, exact for every member, and two     ``top_full_doppler_*``,
-                paths each. Keyed on the exact rate, 120 slots     phase moments that the rotator applies to first       ``top_full_doppler_wide``
-                are needed and 88 contributions drop. A rate       order. The remainder is second order in the rate
-                tolerance of 0.75 m/s keeps 30 slots but leaves    offset and bounded by the bin (Numbers
-                0.055° RMS of phase error                          specification, section 5.3)
+                four scatterers 2 m apart broadside at 2 km,       the delay moment, exact for every member, and two     ``top_doppler_keys``,
+                three paths each. Keyed on the exact rate, 120     phase moments that the rotator applies to first       ``top_full_doppler_wide``
+                slots are needed and 88 contributions drop. A      order. The remainder is second order in the rate
+                rate tolerance of 0.75 m/s keeps 30 slots but      offset and bounded by the bin (Numbers
+                leaves 0.055° RMS of phase error                   specification, section 5.3)
 D2    Medium    Rotator sized for 8 rotations per clock in W and   Sized for 16 rotations and 24 moment products per     ``unit_rotator``,
-                32 in M updates a tap every 8 clocks, 0.061° RMS   clock in W, 64 and 96 in M, every tap updated every   ``top_full_doppler_*``
+                32 in M updates a tap every 8 clocks, 0.061° RMS   clock in W, 64 and 96 in M, every tap updated every   ``top_doppler_d0``
                 of sawtooth alone                                  4 clocks
-D3    Medium    α = 2Ṙ/(c·Fs) is 10^-15 per sample, not 2.8·10^-6, α and β are the scene's own delay and phase           ``top_doppler_radial``
-                and β with a minus sign turns the phase within a   constants times the range rate in range LSBs per
-                pulse against the step between pulses              sample (Amplitude unit specification, section 4.10)
+D3    Medium    α = 2Ṙ/(c·Fs) is 10^-15 per sample, not            α and β are the scene's own delay and phase           ``top_doppler_radial``
+                2.8·10^-6, and β with a minus sign turns the       constants times the range rate in range LSBs per
+                phase within a pulse against the step between      sample (Amplitude unit specification, section 4.10)
+                pulses
 D4    Medium    d = 0 at 425 m/s: first rotated values some 20     The rotator starts on the shadow set at the matching  ``top_doppler_d0``,
                 clocks after the switch, 0.5° late, 0.04° RMS      decision, 14 clocks ahead of the read point, so the   ``unit_rotator``
                 over the window                                    first values are in place for the first group. The

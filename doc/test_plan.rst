@@ -264,7 +264,7 @@ the CPI has 128 pulses, doubled while a Doppler bin is wider than 60 m/s.
 The coarse delay centres the scene window on the range of the origin. A
 target is drawn again when its range leaves the scene window during the CPI,
 when it lies within 10 range cells of another target, or when its look angle
-is more than 69.5° from the y axis (|cos θ| below 0.35), where the aspect
+is more than 69.5° from the y axis (\|cos θ\| below 0.35), where the aspect
 term nearly cancels the echo. Echo levels are made equal through the target
 amplitude. The input is an LFM chirp of 128 clocks (300 MHz in W, 150 MHz in
 M). The test compares the output with the double-precision model and then
