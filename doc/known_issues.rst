@@ -91,6 +91,7 @@ No.   Item                                                            Reason or 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) took 49 minutes 12 seconds on 2 cores, and
-18 minutes 50 seconds on 8 cores, with layout jobs at the lowest priority
-beside it. The Test plan, section 8, gives the time of each step.
+The full CI (``bash .ci/run``) of version 1.0 took 49 minutes 12 seconds on
+2 cores and 18 minutes 50 seconds on 8 cores. With intra-pulse Doppler its
+test step took 28 minutes on 8 cores, and the 2-core time has not been
+measured (Test plan, section 8).

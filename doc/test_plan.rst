@@ -959,7 +959,16 @@ Total     ``bash .ci/run``    49:12
 ========  ==================  ==========
 
 The whole run also took 18:50 on 8 cores (``JOBS=8``), from a fresh clone
-with an empty home folder, with every step passing. Layout and synthesis jobs
+with an empty home folder, with every step passing.
+
+With intra-pulse Doppler (version 1.1) one run of ``bash .ci/run`` on 8 cores
+(``JOBS=8``), from a fresh clone with an empty home folder and nothing else
+running, took 28 minutes in ``make test`` (198 tests, all passing). The later steps were not timed to their end before the session closed. A top-level test takes 21 % (W) and
+40 % (M) more processor time than on version 1.0 (``top_coarse_d0``), and
+the tests of the feature add about 950 seconds of test time to the list. The
+run was not repeated on 2 cores. Scaled from the 2-core run above, it is
+expected near 80 minutes, within the 120 that CI allows, but that figure is
+an estimate and not a measurement. Layout and synthesis jobs
 ran beside it at the lowest scheduling priority, so the figure is an upper
 bound for an idle machine. The steps of that run were not timed one by one.
 

@@ -120,16 +120,17 @@ The following table gives the verification and implementation figures.
 | Check | Measured | Make target |
 |---|---|---|
 | Tests, both builds, in the simulator | Version 1.1: 198 passed, 0 failed. Version 1.0: 141 of 172 passed and 0 failed, 31 not run; 172 passed, 0 failed before its CORDIC change | `make test` |
-| Line and branch coverage of the RTL | 99.4 % lines, 99.1 % branches, 57 of 58 cover points (one excluded with its reason) | `make coverage` |
+| Line and branch coverage of the RTL | Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 cover points (one excluded with its reason). Version 1.1, from a partial run (W top tests and the unit benches): new RTL files 99.8 % lines and 99.4 % branches, all 9 new cover points hit; the full run was not completed | `make coverage` |
 | Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
 | Mutants | 33 killed, 5 proved equivalent, 2 waived, of 40 rows (10 rows drawn from the lines of intra-pulse Doppler) | `make mutants` |
-| Full CI (`bash .ci/run`) | 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
+| Full CI (`bash .ci/run`) | Version 1.1: the test step took 28 minutes on 8 cores, the whole run was not timed; 2 cores not measured. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Version 1.1: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
 | Layout and equivalence | Version 1.0: every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. Version 1.1: `prt_geom`, `prt_amp`, `prt_tap_rotator` and `prt_tap_mac` in W and M, `prt_group` and `prt_tap_shadow` in W, with the same results; the others are open (Known issues). The full-size tap bank and the whole top were not laid out | `make pnr` |
 | Netlist tests from X | Version 1.0 W top netlist: `coarse_d0` bit-true and the X check after reset pass; timing unit smoke test passes. M top netlist before the CORDIC change of version 1.0: `coarse_d0` bit-true and the X check pass. Netlists with intra-pulse Doppler were not run | `make gate` |
 
-The coverage, formal, mutant and CI figures were measured on the RTL before
-the two-clock CORDIC iterations of version 1.0 and were not run again.
+The coverage and formal figures are those of version 1.0 before its
+two-clock CORDIC iterations; with intra-pulse Doppler the grouper's proofs
+run to smaller depths (Known issues).
 Synthesis, layout, equivalence and the netlist tests are described in the
 Implementation report (`doc/`). Layout is done unit by unit, and the tap
 bank, with some 1.15 million cells, at one window copy of four and module by
