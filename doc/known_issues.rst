@@ -86,10 +86,10 @@ No.   Item                                                            Reason or 
       0 to 6 of W and line 2 of M have been run                       ``top_full_doppler_w_7`` and ``_m_0`` to ``_m_7`` but
                                                                       ``_m_2`` did not finish on the shared machine. Every line
                                                                       that ran passed, bit-exact (README, measured results)
-22    ``make coverage``, ``make formal`` and ``make mutants`` have    ``make test`` passed in full (198 tests). The coverage run
-      not been run to their end on version 1.1                        was cut short, the grouper and set queue proofs and the
-                                                                      ten new mutant rows ran one by one and passed (Formal
-                                                                      report, Test plan sections 5 and 9)
+22    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
+      their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
+                                                                      it. The grouper and set queue proofs and the ten new
+                                                                      mutant rows ran one by one and passed
 ====  ==============================================================  ==========================================================
 
 2 CI run time

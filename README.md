@@ -120,7 +120,7 @@ The following table gives the verification and implementation figures.
 | Check | Measured | Make target |
 |---|---|---|
 | Tests, both builds, in the simulator | Version 1.1: 198 passed, 0 failed. Version 1.0: 141 of 172 passed and 0 failed, 31 not run; 172 passed, 0 failed before its CORDIC change | `make test` |
-| Line and branch coverage of the RTL | Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 cover points (one excluded with its reason). Version 1.1, from a partial run (W top tests and the unit benches): new RTL files 99.8 % lines and 99.4 % branches, all 9 new cover points hit; the full run was not completed | `make coverage` |
+| Line and branch coverage of the RTL | Version 1.1: 99.4 % lines, 99.2 % branches, 66 of 67 cover points (one excluded with its reason). Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 | `make coverage` |
 | Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
 | Mutants | 33 killed, 5 proved equivalent, 2 waived, of 40 rows (10 rows drawn from the lines of intra-pulse Doppler) | `make mutants` |
 | Full CI (`bash .ci/run`) | Version 1.1: the test step took 28 minutes on 8 cores, the whole run was not timed; 2 cores not measured. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
