@@ -33,6 +33,7 @@ ci: lint elab test coverage formal mutants
 # =============================================================================
 
 lint: $(addprefix lint-,$(BUILDS))
+	$(PYTHON) dv/mutants/mutants.py check --table dv/mutants/mutants.tsv --rtl-dir $(RTL_DIR)
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) \

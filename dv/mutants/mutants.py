@@ -297,6 +297,20 @@ def run(args):
     return 0 if failed == 0 else 1
 
 
+def check(args):
+    """Every row's text must stand at its line, so that a run mutates that line"""
+    stale = 0
+    for row in read_table(args.table):
+        with open(os.path.join(args.rtl_dir, row["file"])) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or row["old"] not in lines[index]:
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']}: text not on its line")
+            stale += 1
+    print(f"mutant table: {stale} stale rows")
+    return 0 if stale == 0 else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -317,7 +331,12 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=900)
+    check_parser = sub.add_parser("check")
+    check_parser.add_argument("--table", required=True)
+    check_parser.add_argument("--rtl-dir", default="rtl")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     if args.command == "draw":
         draw(args)
         return 0
