@@ -21,11 +21,11 @@ module prt_tap_rotator_channel
     input coef_t i_w0,
     input coef_t i_w1,
 
-    // Stage 6: rotation
+    // Stage 6: sine and cosine
     input logic signed [SINE_W-1:0] i_cos,
     input logic signed [SINE_W-1:0] i_sin,
 
-    // Stage 9: result and its clamps
+    // Stage 10: result and its clamps
     output coef_t       o_w0,
     output coef_t       o_w1,
     output logic  [3:0] o_saturations
@@ -44,6 +44,13 @@ module prt_tap_rotator_channel
     operand_t re;
     operand_t im;
   } cplx_operand_t;
+
+  typedef struct packed {
+    operand_t                 first;
+    operand_t                 second;
+    logic signed [SINE_W-1:0] cos;
+    logic signed [SINE_W-1:0] sin;
+  } rot_pair_t;
 
   function automatic logic signed [HALF_W:0] low_part(input logic [HALF_W-1:0] bits);
     return $signed({1'b0, bits});
@@ -220,10 +227,50 @@ module prt_tap_rotator_channel
   end
 
   // ===========================================================================
-  // Stage 6: rotation products in two halves of the operand
+  // Stage 6: operand and sine copies
   // ===========================================================================
 
   // P.e^(-j theta): re = P.re cos + P.im sin, im = P.im cos - P.re sin.
+  // Each pair of products reads copies of its own of the operands, sine and
+  // cosine. They are kept, because synthesis would otherwise join the equal
+  // registers and bring back the long nets.
+  operand_t        rot_first  [2][2];
+  operand_t        rot_second [2][2];
+  rot_pair_t       pair       [2][2];
+  logic      [3:0] copy_sat_r;
+
+  always_comb begin
+    for (int term = 0; term < 2; term++) begin
+      rot_first[term][0]  = operand_q[term].re;
+      rot_second[term][0] = operand_q[term].im;
+      rot_first[term][1]  = operand_q[term].im;
+      rot_second[term][1] = operand_q[term].re;
+    end
+  end
+
+  for (genvar term = 0; term < 2; term++) begin : g_term
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      (* keep *) rot_pair_t pair_r;
+
+      always_ff @(posedge i_clk) begin
+        pair_r.first  <= rot_first[term][part];
+        pair_r.second <= rot_second[term][part];
+        pair_r.cos    <= i_cos;
+        pair_r.sin    <= i_sin;
+      end
+
+      assign pair[term][part] = pair_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    copy_sat_r <= operand_sat_q;
+  end
+
+  // ===========================================================================
+  // Stage 7: rotation products in two halves of the operand
+  // ===========================================================================
+
   // Every product has its own register, because a sum of two products in
   // this stage missed the clock.
   localparam int ROT_PART_W = SPLIT_W + SINE_W + 1;
@@ -236,48 +283,32 @@ module prt_tap_rotator_channel
     return $signed(bits);
   endfunction
 
-  logic signed [ROT_PART_W-1:0] cos_wide;
-  logic signed [ROT_PART_W-1:0] sin_wide;
-  operand_t                     rot_first [2][2];
-  operand_t                     rot_second[2][2];
-  logic signed [ROT_PART_W-1:0] rot_low_r [2][2] [2];
-  logic signed [ROT_PART_W-1:0] rot_high_r[2][2] [2];
+  logic signed [ROT_PART_W-1:0] rot_low_r [2][2][2];
+  logic signed [ROT_PART_W-1:0] rot_high_r[2][2][2];
   logic        [           3:0] rot_sat_r;
-
-  assign cos_wide = ROT_PART_W'(i_cos);
-  assign sin_wide = ROT_PART_W'(i_sin);
-
-  always_comb begin
-    for (int term = 0; term < 2; term++) begin
-      rot_first[term][0]  = operand_q[term].re;
-      rot_second[term][0] = operand_q[term].im;
-      rot_first[term][1]  = operand_q[term].im;
-      rot_second[term][1] = operand_q[term].re;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     for (int term = 0; term < 2; term++) begin
       for (int part = 0; part < 2; part++) begin
         rot_low_r[term][part][0] <= ROT_PART_W'(operand_low(
-            rot_first[term][part][SPLIT_W-1:0]
-        )) * cos_wide;
+            pair[term][part].first[SPLIT_W-1:0]
+        )) * ROT_PART_W'(pair[term][part].cos);
         rot_low_r[term][part][1] <= ROT_PART_W'(operand_low(
-            rot_second[term][part][SPLIT_W-1:0]
-        )) * sin_wide;
+            pair[term][part].second[SPLIT_W-1:0]
+        )) * ROT_PART_W'(pair[term][part].sin);
         rot_high_r[term][part][0] <= ROT_PART_W'(operand_high(
-            rot_first[term][part][OPERAND_W-1:SPLIT_W]
-        )) * cos_wide;
+            pair[term][part].first[OPERAND_W-1:SPLIT_W]
+        )) * ROT_PART_W'(pair[term][part].cos);
         rot_high_r[term][part][1] <= ROT_PART_W'(operand_high(
-            rot_second[term][part][OPERAND_W-1:SPLIT_W]
-        )) * sin_wide;
+            pair[term][part].second[OPERAND_W-1:SPLIT_W]
+        )) * ROT_PART_W'(pair[term][part].sin);
       end
     end
-    rot_sat_r <= operand_sat_q;
+    rot_sat_r <= copy_sat_r;
   end
 
   // ===========================================================================
-  // Stage 7: rounded rotation
+  // Stage 8: rounded rotation
   // ===========================================================================
 
   localparam int ROT_FULL_W = OPERAND_W + SINE_W + 2;
@@ -315,7 +346,7 @@ module prt_tap_rotator_channel
   end
 
   // ===========================================================================
-  // Stage 8: result clamp
+  // Stage 9: result clamp
   // ===========================================================================
 
   coef_t       result        [2];

@@ -75,6 +75,7 @@ module prt_tap_rotator_lane
   // ===========================================================================
 
   logic signed [ TIME_W-1:0] local_time;
+  logic        [LOCAL_W-1:0] m2;
   logic        [LOCAL_W-1:0] m2_r;
 
   assign local_time = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(SEGMENT_MIDDLE) - $signed(
@@ -98,14 +99,34 @@ module prt_tap_rotator_lane
     w1_r <= i_w1[tap_q[3]];
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (local_time < 0) begin
-      m2_r <= '0;
+      m2 = '0;
     end else if (local_time > TIME_W'(LOCAL_MAX)) begin
-      m2_r <= LOCAL_W'(LOCAL_MAX);
+      m2 = LOCAL_W'(LOCAL_MAX);
     end else begin
-      m2_r <= LOCAL_W'(local_time);
+      m2 = LOCAL_W'(local_time);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    m2_r <= m2;
+  end
+
+  // Each channel reads copies of its own of the local time and the time
+  // factor. They are kept, because synthesis would otherwise join the equal
+  // registers and bring back the long nets.
+  logic [CHANNELS-1:0][LOCAL_W-1:0] channel_m2;
+  logic [CHANNELS-1:0][  MPI_W-1:0] channel_mpi;
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_m2_copy
+    (* keep *) logic [LOCAL_W-1:0] m2_copy_r;
+
+    always_ff @(posedge i_clk) begin
+      m2_copy_r <= m2;
+    end
+
+    assign channel_m2[ch] = m2_copy_r;
   end
 
   // ===========================================================================
@@ -122,15 +143,23 @@ module prt_tap_rotator_lane
   logic [ PHASE_SUM_W-1:0] phase_low_r;
   logic [PHASE_HIGH_W-1:0] phase_high_r;
   logic [  MPI_FULL_W-1:0] mpi_full;
-  logic [       MPI_W-1:0] mpi_r;
 
   assign beta_wide = PHASE_SUM_W'($signed(beta_r));
   assign mpi_full  = MPI_FULL_W'(m2_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
 
   always_ff @(posedge i_clk) begin
-    phase_low_r <= beta_wide * PHASE_SUM_W'(m2_r[PHASE_SPLIT-1:0]);
+    phase_low_r  <= beta_wide * PHASE_SUM_W'(m2_r[PHASE_SPLIT-1:0]);
     phase_high_r <= beta_wide[PHASE_HIGH_W-1:0] * PHASE_HIGH_W'(m2_r[LOCAL_W-1:PHASE_SPLIT]);
-    mpi_r <= MPI_W'(mpi_full >> 12);
+  end
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_mpi_copy
+    (* keep *) logic [MPI_W-1:0] mpi_r;
+
+    always_ff @(posedge i_clk) begin
+      mpi_r <= MPI_W'(mpi_full >> 12);
+    end
+
+    assign channel_mpi[ch] = mpi_r;
   end
 
   // ===========================================================================
@@ -226,9 +255,8 @@ module prt_tap_rotator_lane
 
   logic signed [TRIG_SUM_W-1:0] cos_sum;
   logic signed [TRIG_SUM_W-1:0] sin_sum;
-  // One copy per channel keeps the fan-out of each register to one channel
-  logic signed [CHANNELS-1:0][SINE_W-1:0] cos_r;
-  logic signed [CHANNELS-1:0][SINE_W-1:0] sin_r;
+  logic signed [    SINE_W-1:0] cos_r;
+  logic signed [    SINE_W-1:0] sin_r;
 
   assign cos_sum = (TRIG_SUM_W'(table_cos_q) <<< 32) + TRIG_SUM_W'((64'd1 << 31) - 64'd1)
       - TRIG_SUM_W'(sin_step_low_r) - (TRIG_SUM_W'(sin_step_high_r) <<< E_SPLIT);
@@ -236,10 +264,8 @@ module prt_tap_rotator_lane
       + TRIG_SUM_W'(cos_step_low_r) + (TRIG_SUM_W'(cos_step_high_r) <<< E_SPLIT);
 
   always_ff @(posedge i_clk) begin
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      cos_r[ch] <= SINE_W'(cos_sum >>> 32);
-      sin_r[ch] <= SINE_W'(sin_sum >>> 32);
-    end
+    cos_r <= SINE_W'(cos_sum >>> 32);
+    sin_r <= SINE_W'(sin_sum >>> 32);
   end
 
   // ===========================================================================
@@ -249,15 +275,15 @@ module prt_tap_rotator_lane
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
     prt_tap_rotator_channel u_channel (
         .i_clk        (i_clk),
-        .i_m2         (m2_r),
+        .i_m2         (channel_m2[ch]),
         .i_c          (c_r[ch]),
-        .i_mpi        (mpi_r),
+        .i_mpi        (channel_mpi[ch]),
         .i_b0         (b0_r[ch]),
         .i_b1         (b1_r[ch]),
         .i_w0         (w0_r[ch]),
         .i_w1         (w1_r[ch]),
-        .i_cos        (cos_r[ch]),
-        .i_sin        (sin_r[ch]),
+        .i_cos        (cos_r),
+        .i_sin        (sin_r),
         .o_w0         (o_w0[ch]),
         .o_w1         (o_w1[ch]),
         .o_saturations(o_saturations[ch])
@@ -273,7 +299,7 @@ module prt_tap_rotator_lane
 
 `ifndef SYNTHESIS
   initial begin
-    assert (ROT_DEPTH == 9)
+    assert (ROT_DEPTH == 10)
     else $fatal(1, "lane stages do not match ROT_DEPTH");
   end
 
@@ -286,7 +312,7 @@ module prt_tap_rotator_lane
   a_zero_phase :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    valid_q[3] && (theta_r == THETA_W'(1 << 13)) |-> ##3 (cos_r[0] == SINE_W'(1 << 20)) && (sin_r[0] == '0)
+    valid_q[3] && (theta_r == THETA_W'(1 << 13)) |-> ##3 (cos_r == SINE_W'(1 << 20)) && (sin_r == '0)
   );
 `endif
 

@@ -75,7 +75,7 @@ package prt_taps_pkg;
   // before group a reaches the product stage, and leaves the lane pipeline
   // ROT_DEPTH clocks after its issue
   localparam int ROT_LEAD = SWITCH_STAGE - RESTART_STAGE;
-  localparam int ROT_DEPTH = 9;
+  localparam int ROT_DEPTH = 10;
   localparam int ROT_LANES = 2;
   localparam int LANE_TAPS = COPY_TAPS / ROT_LANES;
   localparam int LANE_TAP_W = 2;
