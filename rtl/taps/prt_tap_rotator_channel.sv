@@ -92,52 +92,76 @@ module prt_tap_rotator_channel
   endfunction
 
   // ===========================================================================
-  // Stage 1: delay moment halves
+  // Stage 1: delay moment products
   // ===========================================================================
 
-  localparam int MC_PART_W = LOCAL_W + HALF_W + 2;
+  // m2 and each moment are split in two, and the time factor in three, so
+  // no product of stages 1 and 2 is wider than 27 bits. Each short product
+  // leaves synthesis no room for a carry chain as long as the clock.
+  localparam int TIME_SPLIT = 10;
+  localparam int MC_PART_W = TIME_SPLIT + HALF_W + 1;
 
-  logic signed [LOCAL_W:0] m2_signed;
-  logic signed [MC_PART_W-1:0] mc_low_r[2];
-  logic signed [MC_PART_W-1:0] mc_high_r[2];
+  logic signed [MC_PART_W-1:0] time_half [2];
+  logic signed [MC_PART_W-1:0] delay_half[2] [2];
+  logic signed [MC_PART_W-1:0] mc_part_r [2] [2] [2];
 
-  assign m2_signed = $signed({1'b0, i_m2});
+  assign time_half[0] = MC_PART_W'($signed({1'b0, i_m2[TIME_SPLIT-1:0]}));
+  assign time_half[1] = MC_PART_W'($signed({1'b0, i_m2[LOCAL_W-1:TIME_SPLIT]}));
+  assign delay_half[0][0] = MC_PART_W'(low_part(i_c.re[HALF_W-1:0]));
+  assign delay_half[0][1] = MC_PART_W'(high_part(i_c.re[MOMENT_W-1:HALF_W]));
+  assign delay_half[1][0] = MC_PART_W'(low_part(i_c.im[HALF_W-1:0]));
+  assign delay_half[1][1] = MC_PART_W'(high_part(i_c.im[MOMENT_W-1:HALF_W]));
 
   always_ff @(posedge i_clk) begin
-    mc_low_r[0]  <= MC_PART_W'(m2_signed) * MC_PART_W'(low_part(i_c.re[HALF_W-1:0]));
-    mc_high_r[0] <= MC_PART_W'(m2_signed) * MC_PART_W'(high_part(i_c.re[MOMENT_W-1:HALF_W]));
-    mc_low_r[1]  <= MC_PART_W'(m2_signed) * MC_PART_W'(low_part(i_c.im[HALF_W-1:0]));
-    mc_high_r[1] <= MC_PART_W'(m2_signed) * MC_PART_W'(high_part(i_c.im[MOMENT_W-1:HALF_W]));
+    for (int part = 0; part < 2; part++) begin
+      for (int time_part = 0; time_part < 2; time_part++) begin
+        for (int half = 0; half < 2; half++) begin
+          mc_part_r[part][time_part][half] <= time_half[time_part] * delay_half[part][half];
+        end
+      end
+    end
   end
 
   // ===========================================================================
-  // Stage 2: delay term, phase moment quarters
+  // Stage 2: delay term, phase moment products
   // ===========================================================================
 
-  // The time factor and each moment are split in two, so no product is
-  // wider than 13 by 16 bits
   localparam int MC_FULL_W = LOCAL_W + MOMENT_W + 1;
-  localparam int MPI_SPLIT = 13;
-  localparam int PB_PART_W = MPI_SPLIT + HALF_W + 2;
+  localparam int MPI_PIECE_W = 8;
+  localparam int MPI_PIECES = 3;
+  localparam int PB_PART_W = MPI_PIECE_W + HALF_W + 3;
 
-  logic signed [    MC_FULL_W-1:0] mc_full     [2];
-  logic signed [MOMENT_TERM_W-1:0] mc_r        [2];
-  logic signed [    PB_PART_W-1:0] mpi_low;
-  logic signed [    PB_PART_W-1:0] mpi_high;
-  logic signed [     MOMENT_W-1:0] phase_moment[4];
-  logic signed [    PB_PART_W-1:0] pb_part_r   [4] [4];
+  logic signed [    MC_FULL_W-1:0] mc_full     [         2];
+  logic signed [MOMENT_TERM_W-1:0] mc_r        [         2];
+  logic signed [    PB_PART_W-1:0] mpi_piece   [MPI_PIECES];
+  logic signed [     MOMENT_W-1:0] phase_moment[         4];
+  logic signed [    PB_PART_W-1:0] moment_half [         4] [         2];
+  logic signed [    PB_PART_W-1:0] pb_part_r   [         4] [MPI_PIECES] [2];
 
-  assign mpi_low = PB_PART_W'(i_mpi[MPI_SPLIT-1:0]);
-  assign mpi_high = PB_PART_W'(i_mpi[MPI_W-1:MPI_SPLIT]);
+  assign mpi_piece[0] = PB_PART_W'($signed({1'b0, i_mpi[MPI_PIECE_W-1:0]}));
+  assign mpi_piece[1] = PB_PART_W'($signed({1'b0, i_mpi[2*MPI_PIECE_W-1:MPI_PIECE_W]}));
+  assign mpi_piece[2] = PB_PART_W'($signed({1'b0, i_mpi[MPI_W-1:2*MPI_PIECE_W]}));
   assign phase_moment[0] = i_b0.re;
   assign phase_moment[1] = i_b0.im;
   assign phase_moment[2] = i_b1.re;
   assign phase_moment[3] = i_b1.im;
 
   always_comb begin
+    for (int part = 0; part < 4; part++) begin
+      moment_half[part][0] = PB_PART_W'(low_part(phase_moment[part][HALF_W-1:0]));
+      moment_half[part][1] = PB_PART_W'(high_part(phase_moment[part][MOMENT_W-1:HALF_W]));
+    end
+  end
+
+  always_comb begin
     for (int part = 0; part < 2; part++) begin
-      mc_full[part] = MC_FULL_W'(mc_low_r[part]) + (MC_FULL_W'(mc_high_r[part]) <<< HALF_W)
-          + MC_FULL_W'(1 <<< (MC_SHIFT - 1));
+      mc_full[part] = MC_FULL_W'(1 <<< (MC_SHIFT - 1));
+      for (int time_part = 0; time_part < 2; time_part++) begin
+        for (int half = 0; half < 2; half++) begin
+          mc_full[part] = mc_full[part] + (MC_FULL_W'(mc_part_r[part][time_part][half])
+              <<< (time_part * TIME_SPLIT + half * HALF_W));
+        end
+      end
     end
   end
 
@@ -146,10 +170,11 @@ module prt_tap_rotator_channel
       mc_r[part] <= MOMENT_TERM_W'(mc_full[part] >>> MC_SHIFT);
     end
     for (int part = 0; part < 4; part++) begin
-      pb_part_r[part][0] <= mpi_low * PB_PART_W'(low_part(phase_moment[part][HALF_W-1:0]));
-      pb_part_r[part][1] <= mpi_low * PB_PART_W'(high_part(phase_moment[part][MOMENT_W-1:HALF_W]));
-      pb_part_r[part][2] <= mpi_high * PB_PART_W'(low_part(phase_moment[part][HALF_W-1:0]));
-      pb_part_r[part][3] <= mpi_high * PB_PART_W'(high_part(phase_moment[part][MOMENT_W-1:HALF_W]));
+      for (int piece = 0; piece < MPI_PIECES; piece++) begin
+        for (int half = 0; half < 2; half++) begin
+          pb_part_r[part][piece][half] <= mpi_piece[piece] * moment_half[part][half];
+        end
+      end
     end
   end
 
@@ -165,11 +190,13 @@ module prt_tap_rotator_channel
 
   always_comb begin
     for (int part = 0; part < 4; part++) begin
-      pb_full[part] = PB_FULL_W'(pb_part_r[part][0])
-          + (PB_FULL_W'(pb_part_r[part][1]) <<< HALF_W)
-          + (PB_FULL_W'(pb_part_r[part][2]) <<< MPI_SPLIT)
-          + (PB_FULL_W'(pb_part_r[part][3]) <<< (MPI_SPLIT + HALF_W))
-          + PB_FULL_W'(1 <<< (PB_SHIFT - 1));
+      pb_full[part] = PB_FULL_W'(1 <<< (PB_SHIFT - 1));
+      for (int piece = 0; piece < MPI_PIECES; piece++) begin
+        for (int half = 0; half < 2; half++) begin
+          pb_full[part] = pb_full[part] + (PB_FULL_W'(pb_part_r[part][piece][half])
+              <<< (piece * MPI_PIECE_W + half * HALF_W));
+        end
+      end
     end
   end
 
@@ -268,40 +295,52 @@ module prt_tap_rotator_channel
   end
 
   // ===========================================================================
-  // Stage 7: rotation products in two halves of the operand
+  // Stage 7: rotation products in halves of the operand and the sine
   // ===========================================================================
 
-  // Every product has its own register, because a sum of two products in
-  // this stage missed the clock.
-  localparam int ROT_PART_W = SPLIT_W + SINE_W + 1;
+  // Each product of two halves has its own register. A wider product let
+  // synthesis fill the whole clock with one long carry chain, which missed
+  // once the tap bank was timed as a whole.
+  localparam int TRIG_SPLIT_W = 11;
+  localparam int PIECE_W = SPLIT_W + TRIG_SPLIT_W + 2;
 
-  function automatic logic signed [SPLIT_W:0] operand_low(input logic [SPLIT_W-1:0] bits);
-    return $signed({1'b0, bits});
+  function automatic logic signed [PIECE_W-1:0] operand_half(input operand_t value,
+                                                             input logic high);
+    if (high) begin
+      return PIECE_W'($signed(value[OPERAND_W-1:SPLIT_W]));
+    end
+    return PIECE_W'($signed({1'b0, value[SPLIT_W-1:0]}));
   endfunction
 
-  function automatic logic signed [SPLIT_W-1:0] operand_high(input logic [SPLIT_W-1:0] bits);
-    return $signed(bits);
+  function automatic logic signed [PIECE_W-1:0] trig_half(input logic signed [SINE_W-1:0] value,
+                                                          input logic high);
+    if (high) begin
+      return PIECE_W'($signed(value[SINE_W-1:TRIG_SPLIT_W]));
+    end
+    return PIECE_W'($signed({1'b0, value[TRIG_SPLIT_W-1:0]}));
   endfunction
 
-  logic signed [ROT_PART_W-1:0] rot_low_r [2][2][2];
-  logic signed [ROT_PART_W-1:0] rot_high_r[2][2][2];
-  logic        [           3:0] rot_sat_r;
+  // Indexes: term, part, cosine or sine product, operand half, sine half
+  logic signed [PIECE_W-1:0] piece_r   [2][2][2][2][2];
+  logic        [        3:0] rot_sat_r;
 
   always_ff @(posedge i_clk) begin
     for (int term = 0; term < 2; term++) begin
       for (int part = 0; part < 2; part++) begin
-        rot_low_r[term][part][0] <= ROT_PART_W'(operand_low(
-            pair[term][part].first[SPLIT_W-1:0]
-        )) * ROT_PART_W'(pair[term][part].cos);
-        rot_low_r[term][part][1] <= ROT_PART_W'(operand_low(
-            pair[term][part].second[SPLIT_W-1:0]
-        )) * ROT_PART_W'(pair[term][part].sin);
-        rot_high_r[term][part][0] <= ROT_PART_W'(operand_high(
-            pair[term][part].first[OPERAND_W-1:SPLIT_W]
-        )) * ROT_PART_W'(pair[term][part].cos);
-        rot_high_r[term][part][1] <= ROT_PART_W'(operand_high(
-            pair[term][part].second[OPERAND_W-1:SPLIT_W]
-        )) * ROT_PART_W'(pair[term][part].sin);
+        for (int half = 0; half < 2; half++) begin
+          for (int trig = 0; trig < 2; trig++) begin
+            piece_r[term][part][0][half][trig] <= operand_half(
+                pair[term][part].first, half[0]
+            ) * trig_half(
+                pair[term][part].cos, trig[0]
+            );
+            piece_r[term][part][1][half][trig] <= operand_half(
+                pair[term][part].second, half[0]
+            ) * trig_half(
+                pair[term][part].sin, trig[0]
+            );
+          end
+        end
       end
     end
     rot_sat_r <= copy_sat_r;
@@ -314,24 +353,28 @@ module prt_tap_rotator_channel
   localparam int ROT_FULL_W = OPERAND_W + SINE_W + 2;
 
   logic signed [ROT_FULL_W-1:0] rot_full      [2][2];
-  logic signed [ROT_FULL_W-1:0] rot_low_sum   [2][2];
-  logic signed [ROT_FULL_W-1:0] rot_high_sum  [2][2];
+  logic signed [ROT_FULL_W-1:0] cos_piece;
+  logic signed [ROT_FULL_W-1:0] sin_piece;
   logic signed [ ROTATED_W-1:0] rotated_r     [2][2];
   logic        [           3:0] rotated_sat_r;
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin
-      rot_low_sum[term][0] = ROT_FULL_W'(rot_low_r[term][0][0])
-          + ROT_FULL_W'(rot_low_r[term][0][1]);
-      rot_high_sum[term][0] = ROT_FULL_W'(rot_high_r[term][0][0])
-          + ROT_FULL_W'(rot_high_r[term][0][1]);
-      rot_low_sum[term][1] = ROT_FULL_W'(rot_low_r[term][1][0])
-          - ROT_FULL_W'(rot_low_r[term][1][1]);
-      rot_high_sum[term][1] = ROT_FULL_W'(rot_high_r[term][1][0])
-          - ROT_FULL_W'(rot_high_r[term][1][1]);
       for (int part = 0; part < 2; part++) begin
-        rot_full[term][part] = rot_low_sum[term][part] + (rot_high_sum[term][part] <<< SPLIT_W)
-            + ROT_FULL_W'(1 <<< (ROT_SHIFT - 1));
+        rot_full[term][part] = ROT_FULL_W'(1 <<< (ROT_SHIFT - 1));
+        for (int half = 0; half < 2; half++) begin
+          for (int trig = 0; trig < 2; trig++) begin
+            cos_piece = ROT_FULL_W'(piece_r[term][part][0][half][trig])
+                <<< (half * SPLIT_W + trig * TRIG_SPLIT_W);
+            sin_piece = ROT_FULL_W'(piece_r[term][part][1][half][trig])
+                <<< (half * SPLIT_W + trig * TRIG_SPLIT_W);
+            if (part == 0) begin
+              rot_full[term][part] = rot_full[term][part] + cos_piece + sin_piece;
+            end else begin
+              rot_full[term][part] = rot_full[term][part] + cos_piece - sin_piece;
+            end
+          end
+        end
       end
     end
   end

@@ -45,9 +45,11 @@ module prt_tap_rotator_lane
   localparam int TWO_PI_FACTOR = 411_775;
 
   localparam int PHASE_SPLIT = 10;
+  localparam int BETA_SPLIT = 14;
   localparam int QUARTER_W = 9;
   localparam int TABLE_W = 21;
   localparam int E_SPLIT = 13;
+  localparam int TABLE_SPLIT = 11;
 
   // ===========================================================================
   // Control pipeline
@@ -133,23 +135,30 @@ module prt_tap_rotator_lane
   // Stage 1: phase halves and time factor
   // ===========================================================================
 
-  // The phase is needed modulo one turn only, so the products keep the bits
-  // below 2^35 of beta m2
-  localparam int PHASE_SUM_W = THETA_W + 11;
-  localparam int PHASE_HIGH_W = PHASE_SUM_W - PHASE_SPLIT;
+  // beta and m2 are both split in two, so no product of the stage is wider
+  // than 25 bits. Each short product leaves synthesis no room for a carry
+  // chain as long as the clock, which misses once the tap bank is timed
+  // as a whole.
+  localparam int PHASE_PART_W = BETA_SPLIT + PHASE_SPLIT + 1;
   localparam int MPI_FULL_W = LOCAL_W + 18;
 
-  logic [ PHASE_SUM_W-1:0] beta_wide;
-  logic [ PHASE_SUM_W-1:0] phase_low_r;
-  logic [PHASE_HIGH_W-1:0] phase_high_r;
-  logic [  MPI_FULL_W-1:0] mpi_full;
+  logic signed [PHASE_PART_W-1:0] beta_half   [2];
+  logic signed [PHASE_PART_W-1:0] m2_half     [2];
+  logic signed [PHASE_PART_W-1:0] phase_part_r[2] [2];
+  logic        [  MPI_FULL_W-1:0] mpi_full;
 
-  assign beta_wide = PHASE_SUM_W'($signed(beta_r));
-  assign mpi_full  = MPI_FULL_W'(m2_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
+  assign beta_half[0] = PHASE_PART_W'($signed({1'b0, beta_r[BETA_SPLIT-1:0]}));
+  assign beta_half[1] = PHASE_PART_W'($signed(beta_r[BETA_W-1:BETA_SPLIT]));
+  assign m2_half[0] = PHASE_PART_W'($signed({1'b0, m2_r[PHASE_SPLIT-1:0]}));
+  assign m2_half[1] = PHASE_PART_W'($signed({1'b0, m2_r[LOCAL_W-1:PHASE_SPLIT]}));
+  assign mpi_full = MPI_FULL_W'(m2_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
 
   always_ff @(posedge i_clk) begin
-    phase_low_r  <= beta_wide * PHASE_SUM_W'(m2_r[PHASE_SPLIT-1:0]);
-    phase_high_r <= beta_wide[PHASE_HIGH_W-1:0] * PHASE_HIGH_W'(m2_r[LOCAL_W-1:PHASE_SPLIT]);
+    for (int beta = 0; beta < 2; beta++) begin
+      for (int time_half = 0; time_half < 2; time_half++) begin
+        phase_part_r[beta][time_half] <= beta_half[beta] * m2_half[time_half];
+      end
+    end
   end
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_mpi_copy
@@ -167,13 +176,22 @@ module prt_tap_rotator_lane
   // ===========================================================================
 
   // theta + 2^13 = (beta m2 + 2^10 + 2^24) >> 11, kept modulo one turn
+  localparam int PHASE_SUM_W = THETA_W + 11;
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PHASE_SUM_W-1:0] phase_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [    THETA_W-1:0] theta_r;
 
-  assign phase_sum = phase_low_r + (PHASE_SUM_W'(phase_high_r) << PHASE_SPLIT)
-      + PHASE_SUM_W'((1 << 10) + (1 << 24));
+  always_comb begin
+    phase_sum = PHASE_SUM_W'((1 << 10) + (1 << 24));
+    for (int beta = 0; beta < 2; beta++) begin
+      for (int time_half = 0; time_half < 2; time_half++) begin
+        phase_sum = phase_sum + (PHASE_SUM_W'(phase_part_r[beta][time_half])
+            << (beta * BETA_SPLIT + time_half * PHASE_SPLIT));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     theta_r <= phase_sum[PHASE_SUM_W-1:11];
@@ -222,25 +240,32 @@ module prt_tap_rotator_lane
   // Stage 4: first-order correction products
   // ===========================================================================
 
-  localparam int CORR_PART_W = SINE_W + E_SPLIT + 1;
+  // The table values and the step are split in two, which keeps every
+  // product at 25 bits
+  localparam int CORR_PART_W = TABLE_SPLIT + E_SPLIT + 1;
 
-  logic signed [CORR_PART_W-1:0] step_low;
-  logic signed [CORR_PART_W-1:0] step_high;
-  logic signed [CORR_PART_W-1:0] sin_step_low_r;
-  logic signed [CORR_PART_W-1:0] sin_step_high_r;
-  logic signed [CORR_PART_W-1:0] cos_step_low_r;
-  logic signed [CORR_PART_W-1:0] cos_step_high_r;
+  logic signed [CORR_PART_W-1:0] step_half   [2];
+  logic signed [CORR_PART_W-1:0] sin_half    [2];
+  logic signed [CORR_PART_W-1:0] cos_half    [2];
+  logic signed [CORR_PART_W-1:0] sin_step_r  [2] [2];
+  logic signed [CORR_PART_W-1:0] cos_step_r  [2] [2];
   logic signed [     SINE_W-1:0] table_sin_q;
   logic signed [     SINE_W-1:0] table_cos_q;
 
-  assign step_low  = CORR_PART_W'({1'b0, step_r[E_SPLIT-1:0]});
-  assign step_high = CORR_PART_W'($signed(step_r[ANGLE_STEP_W-1:E_SPLIT]));
+  assign step_half[0] = CORR_PART_W'($signed({1'b0, step_r[E_SPLIT-1:0]}));
+  assign step_half[1] = CORR_PART_W'($signed(step_r[ANGLE_STEP_W-1:E_SPLIT]));
+  assign sin_half[0]  = CORR_PART_W'($signed({1'b0, table_sin_r[TABLE_SPLIT-1:0]}));
+  assign sin_half[1]  = CORR_PART_W'($signed(table_sin_r[SINE_W-1:TABLE_SPLIT]));
+  assign cos_half[0]  = CORR_PART_W'($signed({1'b0, table_cos_r[TABLE_SPLIT-1:0]}));
+  assign cos_half[1]  = CORR_PART_W'($signed(table_cos_r[SINE_W-1:TABLE_SPLIT]));
 
   always_ff @(posedge i_clk) begin
-    sin_step_low_r <= CORR_PART_W'(table_sin_r) * step_low;
-    sin_step_high_r <= CORR_PART_W'(table_sin_r) * step_high;
-    cos_step_low_r <= CORR_PART_W'(table_cos_r) * step_low;
-    cos_step_high_r <= CORR_PART_W'(table_cos_r) * step_high;
+    for (int table_half = 0; table_half < 2; table_half++) begin
+      for (int step = 0; step < 2; step++) begin
+        sin_step_r[table_half][step] <= sin_half[table_half] * step_half[step];
+        cos_step_r[table_half][step] <= cos_half[table_half] * step_half[step];
+      end
+    end
     table_sin_q <= table_sin_r;
     table_cos_q <= table_cos_r;
   end
@@ -258,10 +283,18 @@ module prt_tap_rotator_lane
   logic signed [    SINE_W-1:0] cos_r;
   logic signed [    SINE_W-1:0] sin_r;
 
-  assign cos_sum = (TRIG_SUM_W'(table_cos_q) <<< 32) + TRIG_SUM_W'((64'd1 << 31) - 64'd1)
-      - TRIG_SUM_W'(sin_step_low_r) - (TRIG_SUM_W'(sin_step_high_r) <<< E_SPLIT);
-  assign sin_sum = (TRIG_SUM_W'(table_sin_q) <<< 32) + TRIG_SUM_W'(64'd1 << 31)
-      + TRIG_SUM_W'(cos_step_low_r) + (TRIG_SUM_W'(cos_step_high_r) <<< E_SPLIT);
+  always_comb begin
+    cos_sum = (TRIG_SUM_W'(table_cos_q) <<< 32) + TRIG_SUM_W'((64'd1 << 31) - 64'd1);
+    sin_sum = (TRIG_SUM_W'(table_sin_q) <<< 32) + TRIG_SUM_W'(64'd1 << 31);
+    for (int table_half = 0; table_half < 2; table_half++) begin
+      for (int step = 0; step < 2; step++) begin
+        cos_sum = cos_sum - (TRIG_SUM_W'(sin_step_r[table_half][step])
+            <<< (table_half * TABLE_SPLIT + step * E_SPLIT));
+        sin_sum = sin_sum + (TRIG_SUM_W'(cos_step_r[table_half][step])
+            <<< (table_half * TABLE_SPLIT + step * E_SPLIT));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     cos_r <= SINE_W'(cos_sum >>> 32);
