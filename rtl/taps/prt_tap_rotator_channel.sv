@@ -96,8 +96,9 @@ module prt_tap_rotator_channel
   // ===========================================================================
 
   // m2 and each moment are split in two, and the time factor in three, so
-  // no product of stages 1 and 2 is wider than 27 bits. Each short product
-  // leaves synthesis no room for a carry chain as long as the clock.
+  // no product of stages 1 and 2 is wider than 27 bits. Synthesis built a
+  // whole product as one carry chain of nearly a clock, which missed when
+  // the tap bank was timed as a whole.
   localparam int TIME_SPLIT = 10;
   localparam int MC_PART_W = TIME_SPLIT + HALF_W + 1;
 
@@ -298,9 +299,8 @@ module prt_tap_rotator_channel
   // Stage 7: rotation products in halves of the operand and the sine
   // ===========================================================================
 
-  // Each product of two halves has its own register. A wider product let
-  // synthesis fill the whole clock with one long carry chain, which missed
-  // once the tap bank was timed as a whole.
+  // Each product of two halves has its own register, which keeps it at 25
+  // bits
   localparam int TRIG_SPLIT_W = 11;
   localparam int PIECE_W = SPLIT_W + TRIG_SPLIT_W + 2;
 

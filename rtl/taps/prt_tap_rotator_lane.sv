@@ -132,13 +132,12 @@ module prt_tap_rotator_lane
   end
 
   // ===========================================================================
-  // Stage 1: phase halves and time factor
+  // Stage 1: phase parts and time factor
   // ===========================================================================
 
-  // beta and m2 are both split in two, so no product of the stage is wider
-  // than 25 bits. Each short product leaves synthesis no room for a carry
-  // chain as long as the clock, which misses once the tap bank is timed
-  // as a whole.
+  // beta and m2 are both split in two, so no product here is wider than 25
+  // bits. Synthesis built a whole product as one carry chain of nearly a
+  // clock, which missed when the tap bank was timed as a whole.
   localparam int PHASE_PART_W = BETA_SPLIT + PHASE_SPLIT + 1;
   localparam int MPI_FULL_W = LOCAL_W + 18;
 
