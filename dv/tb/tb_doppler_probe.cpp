@@ -909,22 +909,18 @@ void test_envelope(Env& env) {
 // Drain close in envelope mode while the rotator still counts
 // =============================================================================
 
-// The envelope gate closes after a short burst while the rotator counts
-// over the scene's gate_width, so its report of the last pulse comes long
-// after the drain's idle count could close the record
-void test_envelope_drain(Env& env) {
-  Scene s = probe_scene(0xF17, kBinShiftMax, 10e9);
-  s.cpi_len = 3;
-  s.arm_window = 600;
-  s.gate_width = 3000;
-  s.pri = s.gate_delay + s.arm_window + s.gate_width + kWindowClocks + kGuardClocks + s.early + 56;
+// A few delays of 64 equal full-scale contributions closing at the largest
+// relative velocity, so that the rotated coefficients saturate in most
+// segments while a pulse's count stays well below 65,535 (four delays in W,
+// one in M)
+void add_saturating(Scene& s, double first_delay) {
   s.path_ratio = 65535;
   s.platform_vy = kVelocityMax;
   const int delays = kBuild == Build::W ? 4 : 1;
-  scale_for(s, 400.5 + 51.0 * (delays - 1), 0.9);
+  scale_for(s, first_delay + 51.0 * (delays - 1), 0.9);
   for (int k = 0; k < delays; ++k) {
     for (int j = 0; j < 2; ++j) {
-      int t = add_point(s, 400.5 + 51.0 * k, 0.9, 0.0, 1.0, 0, kVelocityMin);
+      int t = add_point(s, first_delay + 51.0 * k, 0.9, 0.0, 1.0, 0, kVelocityMin);
       s.target[t].scatterers = kMaxScatterers;
       for (int sc = 0; sc < kMaxScatterers; ++sc) {
         s.scat[t * kMaxScatterers + sc].rcs_amp = 0xFFFF;
@@ -932,7 +928,21 @@ void test_envelope_drain(Env& env) {
       }
     }
   }
-  const int pulses = 2;
+}
+
+// The envelope gate closes after a short burst while the rotator counts
+// over the scene's gate_width, so its report of the last pulse comes long
+// after the drain's idle count could close the record. The middle pulse
+// has no burst, and its empty gate is still counted over gate_width.
+void test_envelope_drain(Env& env) {
+  Scene s = probe_scene(0xF17, kBinShiftMax, 10e9);
+  s.cpi_len = 4;
+  s.arm_window = 600;
+  s.gate_width = 3000;
+  s.pri = s.gate_delay + s.arm_window + s.gate_width + kWindowClocks + kGuardClocks + s.early + 56;
+  add_saturating(s, 400.5);
+  const int pulses = 3;
+  const int missed = 1;
   const int high = 12000;
   const int low = 6000;
   const int min_width = 32;
@@ -956,6 +966,7 @@ void test_envelope_drain(Env& env) {
   int64_t first = enable(env, control);
   triggers(env, first, pulses, int(s.pri));
   for (int k = 0; k < pulses; ++k) {
+    if (k == missed) continue;
     int64_t burst = first + int64_t(k) * s.pri + s.gate_delay + burst_offset;
     env.run(burst - int64_t(env.input.size()));
     tone(env);
@@ -1018,6 +1029,96 @@ void test_envelope_drain(Env& env) {
   env.expect_eq("record coef_saturations after the drain", expected, seen);
   env.expect_eq("record pulses", uint64_t(pulses), record_field(rec, 167, 11));
   env.expect_eq("record broken", 1, record_field(rec, 166, 1));
+  env.expect_eq("ENV_MISSING", 1, counter(env, PRT_CNT_ENV_MISSING));
+  if (rotated_counts[size_t(missed)] == 0) env.error("stimulus: the missed gate counts no rotated saturation");
+}
+
+// =============================================================================
+// Rotated saturations across a swap to a scene of another gate width
+// =============================================================================
+
+// The pending scene becomes active at the strobe that starts the set of the
+// next CPI, before the last pulse of the old scene plays, so that pulse must
+// still count over the old gate_width
+void test_swap_saturation(Env& env) {
+  Scene a = probe_scene(0xA57, kBinShiftMax, 10e9);
+  a.cpi_len = 1;
+  a.gate_width = 3000;
+  a.pri = a.gate_delay + a.gate_width + kWindowClocks + kGuardClocks + a.early + 56;
+  add_saturating(a, 300.5);
+  Scene b = probe_scene(0xB57, kBinShiftMax, 10e9);
+  b.cpi_len = 1;
+  b.gate_width = 1000;
+  b.coarse_delay = a.gate_delay + a.gate_width + kWindowClocks + kGuardClocks - uint32_t(b.pri_min()) -
+                   b.gate_delay + 12;
+  add_saturating(b, 600.5);
+  CheckContext running;
+  running.scene_active = true;
+  running.active = a;
+  env.expect_eq("model, B after A", REASON_OK, uint64_t(check(encode(b), running)));
+
+  const int a_pulses = 2;
+  const int b_pulses = 2;
+  tone(env);
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, env.load_scene(a, kDescA));
+  int64_t first = enable(env);
+  env.trigger.at_cycle(first, kTriggerOffsetPs, 6);
+  env.trigger.at_cycle(first + a.pri, kTriggerOffsetPs, 6);
+  const int64_t b_first = first + int64_t(a.pri) + b.pri_min();
+  triggers(env, b_first, b_pulses, int(b.pri));
+  env.run(first + 100 - int64_t(env.input.size()));
+  env.expect_eq("scene B", REASON_OK, env.load_scene(b, kDescB));
+  if (int64_t(env.input.size()) >= first + int64_t(a.pri)) env.error("scene B was not pending before pulse 1");
+  finish(env, b, b_first, b_first + int64_t(b_pulses - 1) * b.pri);
+  env.stimulus = nullptr;
+  env.expect_eq("SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+
+  const int64_t split = first + int64_t(a.pri) + 1000;
+  std::vector<uint8_t> before(env.trigger_levels.begin(), env.trigger_levels.begin() + split);
+  TriggerResult all = decide_triggers(before, trigger_config(a, first));
+  TriggerConfig config = trigger_config(b, split);
+  config.first_pulse = a_pulses;
+  config.first_cpi = a_pulses;
+  const int64_t disabled = b_first + int64_t(b_pulses) * b.pri - b.early - 40;
+  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + disabled);
+  TriggerResult tail = decide_triggers(levels, config);
+  all.pulses.insert(all.pulses.end(), tail.pulses.begin(), tail.pulses.end());
+  if (all.pulses.size() != size_t(a_pulses + b_pulses) || tail.pulses.empty() || tail.pulses[0].ref != b_first) {
+    env.error("trigger plan does not give two pulses of A and two of B");
+    return;
+  }
+  auto plan = plan_of(
+      all, [&](uint32_t p) { return p < uint32_t(a_pulses) ? &a : &b; },
+      [&](uint32_t p) { return p < uint32_t(a_pulses) ? int64_t(p) : int64_t(p) - a_pulses; });
+  SamplePathResult bit = check_bit_true(env, plan, "rotated saturations across a swap of gate width");
+
+  // One record per pulse, each with its own set and rotated counts
+  SceneBitTrue model_a(kBuild);
+  SceneBitTrue model_b(kBuild);
+  env.expect_eq("records", uint64_t(a_pulses + b_pulses), env.records.size());
+  for (const PlanPulse& p : plan) {
+    PulseCommand command;
+    command.pulse = p.event.pulse & 0xFFFF;
+    command.cpi_first = p.event.cpi_first;
+    command.scene_first = p.scene_index == 0;
+    BtSet pulse_set = (p.scene == &a ? model_a : model_b).compute(*p.scene, command);
+    auto rotated = bit.rotator_saturations.find(p.event.pulse);
+    int rotated_count = rotated == bit.rotator_saturations.end() ? 0 : rotated->second;
+    uint32_t expected = record_coef_saturations({pulse_set.counts.coef_saturations}, {rotated_count});
+    std::printf("pulse %u (scene %X, gate %u): %d set saturations, %d rotated saturations\n", p.event.pulse,
+                p.scene->scene_id, p.scene->gate_width, pulse_set.counts.coef_saturations, rotated_count);
+    bool found = false;
+    for (const Record& rec : env.records) {
+      if (record_field(rec, kCpiLsb, 16) != p.event.cpi) continue;
+      found = true;
+      uint64_t seen = record_field(rec, kCoefSatLsb, 16);
+      std::printf("  record of CPI %u: coef_saturations %llu, model %u\n", p.event.cpi, (unsigned long long)seen,
+                  expected);
+      env.expect_eq("coef_saturations of CPI " + std::to_string(p.event.cpi), expected, seen);
+    }
+    if (!found) env.error("no record of CPI " + std::to_string(p.event.cpi));
+  }
 }
 
 Register r1("doppler_probe_shift_range", test_shift_range);
@@ -1029,6 +1130,7 @@ Register r6("doppler_probe_step_swap", test_step_swap);
 Register r7("doppler_probe_busy", test_busy);
 Register r8("doppler_probe_envelope", test_envelope);
 Register r9("doppler_probe_envelope_drain", test_envelope_drain);
+Register r10("doppler_probe_swap_saturation", test_swap_saturation);
 
 }  // namespace
 }  // namespace tb
