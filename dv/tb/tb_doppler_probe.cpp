@@ -1121,6 +1121,66 @@ void test_swap_saturation(Env& env) {
   }
 }
 
+// =============================================================================
+// Rotator products at the longest local time
+// =============================================================================
+
+// The largest rates at the largest carrier and shift 16 over the longest
+// gate, so that beta_ref times m2 and the moment products use their full
+// widths; a W segment then turns by about 8 degrees, beyond the accuracy
+// that the targets assume, so only the bit-true model is compared
+void test_long_products(Env& env) {
+  Scene s = probe_scene(0xF18, kBinShiftMax, 40e9);
+  s.k_phase = kPhaseScaleMax;
+  s.pri = 38400;
+  s.cpi_len = 1;
+  s.gate_width = s.pri - s.early - s.gate_delay - kWindowClocks - kGuardClocks;
+  s.platform_vx = kVelocityMax;
+  s.platform_vy = kVelocityMax;
+  const double far = kBuild == Build::W ? 4000.6 : 1000.6;
+  scale_for(s, far, 0.3);
+  add_point(s, 40.3, 0.3, 1.0, 1.0, kVelocityMin, kVelocityMin);
+  add_point(s, far, 0.3, -1.0, -1.0, kVelocityMin, kVelocityMin);
+
+  // Two scatterers at one position and nearly one rate share a slot
+  const double shared = kBuild == Build::W ? 2000.2 : 500.2;
+  add_point(s, shared, 0.3, 0.0, 1.0, kVelocityMin, kVelocityMin);
+  add_point(s, shared, 0.3, 0.0, 1.0, kVelocityMin, kVelocityMin + 1000);
+  const int pulses = 1;
+
+  BtSet set = first_set(s);
+  int used = 0;
+  double largest_product = 0.0;
+  const double m2_max = 2.0 * spc() * (double(s.gate_width) + kWindowClocks);
+  for (const Slot& slot : set.set.slot) {
+    if (!slot.valid) continue;
+    ++used;
+    largest_product = std::max(largest_product, std::fabs(double(slot.beta_ref)) * (m2_max - 2.0 * slot.delay));
+  }
+  std::printf("%zu contributions in %d slots, largest beta_ref times m2 2^%.2f\n", set.contributions.size(), used,
+              std::log2(largest_product));
+  if (set.contributions.size() != 4 || used != 3) env.error("stimulus: two scatterers must share a slot");
+
+  tone(env);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env);
+  triggers(env, first, pulses, int(s.pri));
+  TriggerResult r = finish(env, s, first, first + int64_t(pulses - 1) * s.pri);
+  env.stimulus = nullptr;
+  env.expect_eq("pulses", uint64_t(pulses), r.pulses.size());
+  auto plan = plan_of(r, [&](uint32_t) { return &s; }, [](uint32_t p) { return int64_t(p); });
+  SamplePathResult bit = check_bit_true(env, plan, "rotator products at the longest local time");
+
+  std::vector<int> set_counts{set.counts.coef_saturations};
+  std::vector<int> rotated_counts{bit.rotator_saturations.empty() ? 0 : bit.rotator_saturations.begin()->second};
+  env.expect_eq("records", 1, env.records.size());
+  if (!env.records.empty()) {
+    env.expect_eq("record coef_saturations", record_coef_saturations(set_counts, rotated_counts),
+                  record_field(env.records.front(), kCoefSatLsb, 16));
+  }
+}
+
 Register r1("doppler_probe_shift_range", test_shift_range);
 Register r2("doppler_probe_rate_limits", test_rate_limits);
 Register r3("doppler_probe_drift", test_drift);
@@ -1131,6 +1191,7 @@ Register r7("doppler_probe_busy", test_busy);
 Register r8("doppler_probe_envelope", test_envelope);
 Register r9("doppler_probe_envelope_drain", test_envelope_drain);
 Register r10("doppler_probe_swap_saturation", test_swap_saturation);
+Register r11("doppler_probe_long_products", test_long_products);
 
 }  // namespace
 }  // namespace tb
