@@ -44,6 +44,7 @@ constexpr int kWideShift = PRT_BUILD ? 16 : 14;
 
 // Record fields from bit 0
 constexpr int kCoefSatLsb = 80;
+constexpr int kDroppedLsb = 128;
 constexpr int kGainFineLsb = 144;
 constexpr int kGainShiftLsb = 160;
 constexpr int kCpiLsb = 210;
@@ -1181,6 +1182,121 @@ void test_long_products(Env& env) {
   }
 }
 
+// =============================================================================
+// Re-enable with a silent input: the rotator report cut short
+// =============================================================================
+
+// Segment a of a tap is written 15 + a clocks after its marker, and the next
+// load comes one clock after the next marker
+constexpr int kRotatorLead = 14;
+
+// Rotated saturations of a pulse whose rotator is cut short by the next
+// marker, spacing clocks after its own: the segments written up to the load
+int cut_short_saturations(const CoefSet& set, uint32_t gate_width, int64_t spacing) {
+  int64_t count = 0;
+  for (int tap = 0; tap < kTaps; ++tap) {
+    const Slot& slot = set.slot[size_t(tap)];
+    if (!slot.valid) continue;
+    for (int64_t a = segment_start(0, tap % kSegmentClocks); a <= spacing - kRotatorLead; a += kSegmentClocks) {
+      if (!segment_counted(a, slot.delay, gate_width, kBuild)) continue;
+      count += rotate_slot(slot, segment_time(a, slot.delay, kBuild), kBuild).saturations;
+    }
+  }
+  return int(std::min<int64_t>(count, 65535));
+}
+
+// With no input the window memory stays clear, so after a disable the block
+// re-arms as soon as it is idle and its priming set is ready. The next
+// marker then comes less than G + 2,064 clocks after the last one, and the
+// rotator of the last pulse is cut short at the new load (Tap Bank
+// specification, section 11.7). Saturating taps near the largest delay
+// count past that point.
+void test_quick_rearm(Env& env) {
+  if (!env.need_probes()) return;
+  Scene s = probe_scene(0xF19, kBinShiftMax, 10e9);
+  s.cpi_len = 1;
+  s.gate_width = 3000;
+  s.pri = s.gate_delay + s.gate_width + kWindowClocks + kGuardClocks + s.early + 56;
+  add_saturating(s, kBuild == Build::W ? 7800.5 : 1990.5);
+  add_radial(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1, 0.0);
+  const int64_t rearm_trigger = 1500;
+
+  env.converter.config.amplitude = 0;
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env);
+  env.trigger.at_cycle(first, kTriggerOffsetPs, 6);
+  env.run(first + 300 - int64_t(env.input.size()));
+  env.write(PRT_REG_CTRL, kManual);
+  const int64_t disabled = int64_t(env.input.size());
+  if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 20000)) {
+    env.error("block not idle after the disable");
+  }
+  int64_t second = enable(env, kManual, rearm_trigger);
+  env.trigger.at_cycle(second, kTriggerOffsetPs, 6);
+  finish(env, s, second, second);
+
+  std::vector<uint8_t> before(env.trigger_levels.begin(), env.trigger_levels.begin() + disabled);
+  TriggerResult all = decide_triggers(before, trigger_config(s, first));
+  TriggerConfig config = trigger_config(s, second);
+  config.first_pulse = 1;
+  config.first_cpi = 1;
+  const int64_t end = second + int64_t(s.pri) - s.early - 40;
+  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + end);
+  TriggerResult tail = decide_triggers(levels, config);
+  all.pulses.insert(all.pulses.end(), tail.pulses.begin(), tail.pulses.end());
+  if (all.pulses.size() != 2 || all.pulses[1].ref != second) {
+    env.error("trigger plan does not give one pulse on each trigger");
+    return;
+  }
+  auto plan = plan_of(all, [&](uint32_t) { return &s; }, [](uint32_t p) { return int64_t(p); });
+  SamplePathResult bit = check_bit_true(env, plan, "re-enable with a silent input");
+
+  const int64_t spacing = bit.marker_clocks[1] - bit.marker_clocks[0];
+  std::printf("markers %lld clocks apart, G + 2,064 is %u\n", (long long)spacing, s.gate_width + 2064);
+  if (spacing >= int64_t(s.gate_width) + 2064) env.error("stimulus: the second marker does not cut the first pulse short");
+
+  SceneBitTrue model(kBuild);
+  std::vector<uint32_t> expected;
+  int lost = 0;
+  for (size_t k = 0; k < plan.size(); ++k) {
+    PulseCommand command;
+    command.pulse = plan[k].event.pulse;
+    command.cpi_first = true;
+    command.scene_first = k == 0;
+    BtSet pulse_set = model.compute(s, command);
+    int full = pulse_set.rotator_saturations;
+    int played = k == 0 ? cut_short_saturations(pulse_set.set, s.gate_width, spacing) : full;
+    if (k == 0) lost = full - played;
+    expected.push_back(record_coef_saturations({pulse_set.counts.coef_saturations}, {played}));
+    std::printf("pulse %u: %d set saturations, %d rotated saturations over the gate, %d written before the "
+                "next load\n",
+                plan[k].event.pulse, pulse_set.counts.coef_saturations, full, played);
+  }
+  if (lost <= 0) env.error("stimulus: the cut loses no rotated saturation");
+  // The set of pulse 1 is computed after the strobe of pulse 0, flushed by
+  // the disable, and computed again by the priming after the enable; the
+  // record of CPI 1 holds the header counts of the set that was played
+  std::printf("sets finished: %zu, at clocks", env.set_done_clocks.size());
+  for (int64_t c : env.set_done_clocks) std::printf(" %lld", (long long)c);
+  std::printf(" (disable at %lld, enable at %lld)\n", (long long)disabled, (long long)(second - rearm_trigger));
+  env.expect_eq("records", 2, env.records.size());
+  for (const Record& rec : env.records) {
+    uint64_t cpi = record_field(rec, kCpiLsb, 16);
+    if (cpi > 1) {
+      env.error("record of CPI " + std::to_string(cpi));
+      continue;
+    }
+    uint64_t seen = record_field(rec, kCoefSatLsb, 16);
+    uint64_t dropped = record_field(rec, kDroppedLsb, 16);
+    std::printf("record of CPI %llu: coef_saturations %llu, expected %u; dropped %llu, expected 1\n",
+                (unsigned long long)cpi, (unsigned long long)seen, expected[size_t(cpi)],
+                (unsigned long long)dropped);
+    env.expect_eq("coef_saturations of CPI " + std::to_string(cpi), expected[size_t(cpi)], seen);
+    env.expect_eq("dropped of CPI " + std::to_string(cpi), 1, dropped);
+  }
+}
+
 Register r1("doppler_probe_shift_range", test_shift_range);
 Register r2("doppler_probe_rate_limits", test_rate_limits);
 Register r3("doppler_probe_drift", test_drift);
@@ -1192,6 +1308,7 @@ Register r8("doppler_probe_envelope", test_envelope);
 Register r9("doppler_probe_envelope_drain", test_envelope_drain);
 Register r10("doppler_probe_swap_saturation", test_swap_saturation);
 Register r11("doppler_probe_long_products", test_long_products);
+Register r12("doppler_probe_quick_rearm", test_quick_rearm);
 
 }  // namespace
 }  // namespace tb
