@@ -664,6 +664,139 @@ beyond these comparisons. The 16 tests, with two release 1.0 tests beside
 them, took 8 minutes 15 seconds with four at a time (38 to 214 seconds
 each), on a machine shared with other jobs.
 
+The tests ``top_doppler_probe_*`` (case names ``doppler_probe_*``) aim at
+the ends of the formats and scene rules, which the tests above stay inside.
+Each one first checks its stimulus on the bit-true scene path, and compares
+every output clock of the run bit-exactly with the bit-true model. Where the
+Numbers specification bounds the error for the stimulus, the echo is also
+compared with the double model on the kept contributions, within 1 % of the
+sample plus 5 LSB (marked "both models" below). The following table gives
+the tests.
+
+=====================================  ==============================================================
+Test                                   Stimulus and check
+=====================================  ==============================================================
+``top_doppler_probe_shift_range``      A scene at bin shift 16 with three moving targets over two
+                                       CPIs, with a gate of 300 clocks in W, where 16 is beyond the
+                                       recommended shift, and 800 in M. While it runs, descriptors at
+                                       shift 17, at 31 and at 17 with the feature off are rejected
+                                       with RANGE (``DESC_RESULT``, ``IRQ_STATUS.DESC_REJECT``,
+                                       ``DESC_REJECTED`` and one ``DESC_REJECT`` log entry each),
+                                       and the active scene keeps running. A second scene at shift 16
+                                       then swaps in at the CPI boundary. Both models
+``top_doppler_probe_rate_limits``      Platform and targets at the ends of the velocity format on
+                                       both axes and ``k_phase`` at 2^40 − 1 (38.4 GHz), which gives
+                                       range rates of ±8,286 m/s (0.71 of the range rate format, and
+                                       0.71 of the β format in M). The phase slope of each echo must
+                                       be the physical rate within 0.1 % in every pulse and channel
+``top_doppler_probe_drift``            Gate of 8,000 clocks with targets closing and receding at
+                                       5,859 m/s, so that the fractions run from 0.15 to below 0 and
+                                       from 0.85 to above 1 within the gate (by 1.25 samples in W and
+                                       0.31 in M), under a slow complex tone. Both models
+``top_doppler_probe_long_gate``        The longest gate that WINDOW accepts (36,256 clocks at a PRI
+                                       of 38,400) at its recommended shift (9 in W, 11 in M), with two
+                                       rates in one bin on one delay and a third target near the
+                                       largest tap delay, under a slow complex tone. Both models, and
+                                       ``COEF_SAT`` at zero
+``top_doppler_probe_long_products``    The longest gate at shift 16 and the largest carrier, with
+                                       targets at ±8,286 m/s and two scatterers that share a slot, so
+                                       that the rotator's products of β_ref, C, B0 and B1 with the
+                                       local time reach their full widths. Bit-true model and the
+                                       record's ``coef_saturations``
+``top_doppler_probe_moments``          32 delays of 64 equal full-scale contributions closing at
+                                       5,859 m/s at shift 16, with the carrier chosen so that the
+                                       rate offset lies in the upper part of its bin. W0, W1, C, B0
+                                       and B1 clamp, and the rotated count of each pulse and the
+                                       record's ``coef_saturations`` saturate at 65,535. The record,
+                                       the ``COEF_SAT`` counter and ``RECORD[0..7]`` read over
+                                       AXI4-Lite are checked against the models
+``top_doppler_probe_step_swap``        A scene at shift 0 with D = 3,000 and an echo near the largest
+                                       tap delay, then a scene at the widest recommended shift that
+                                       meets both STEP terms and WINDOW with equality (D = 2,888,
+                                       gate of 1,696 clocks), whose first trigger comes at the start
+                                       of its accept window. The markers are then G + 2,112 clocks
+                                       apart. A descriptor one clock short of STEP is rejected
+                                       first. Both models, and the marker spacing
+``top_doppler_probe_swap_saturation``  Saturating scenes of one pulse per CPI with gates of 3,000 and
+                                       1,000 clocks, swapped at a CPI boundary, so that the new scene
+                                       is active while the last pulse of the old one plays. The
+                                       ``coef_saturations`` of every record must be counted over the
+                                       gate of the pulse's own scene
+``top_doppler_probe_busy``             The widest recommended shift with clutter, noise, automatic
+                                       AGC, channel and clutter phases in M, an extended target whose
+                                       four scatterers share a delay at four rates, and two targets
+                                       off the axis, with the input stepped between CPIs. Both
+                                       models, and the gain of every record
+``top_doppler_probe_envelope``         Envelope gate with bursts of a slow tone at the first, middle
+                                       and last clock of the arming window, and one longer than the
+                                       gate. Both models
+``top_doppler_probe_envelope_drain``   Envelope gate with saturating moving taps and a
+                                       ``gate_width`` of 3,000 clocks. Bursts close the gate after 40
+                                       clocks, the middle pulse has none, and the block is disabled
+                                       200 clocks after the last gate, so the drain closes the record
+                                       while the rotator still counts. The record's
+                                       ``coef_saturations`` must hold both played gates, the empty
+                                       gate counted over ``gate_width``, and the header count of the
+                                       next pulse's set when it finished before the flush, with
+                                       ``pulses``, ``broken`` and ``ENV_MISSING``
+``top_doppler_probe_quick_rearm``      Saturating taps near the largest delay and no input, so that
+                                       the window memory stays clear. The block is disabled after one
+                                       pulse and enabled again as soon as it is idle, and the next
+                                       trigger comes 1,500 clocks later, less than G + 2,064 clocks
+                                       after the last marker, which cuts the rotator of that pulse
+                                       short at the new load (Tap Bank specification, section 11.7).
+                                       Each record's ``coef_saturations`` must hold the results
+                                       written up to the load
+=====================================  ==============================================================
+
+The following table gives one run of these 24 test lines in the simulator
+(the test runner of ``make test``, on these lines only), with the figures
+that each one prints and its processor time (user and system time of the
+test alone, run two at a time on a machine shared with other jobs). Every
+output clock of every run was bit-exact with the bit-true model.
+
+=====================================  ====================================  ====================================
+Test                                   W                                     M
+=====================================  ====================================  ====================================
+``top_doppler_probe_shift_range``      Pass, NRMSE 0.058 %, three RANGE      Pass, NRMSE 0.053 %, same, 28 s
+                                       rejects, 20 s
+``top_doppler_probe_rate_limits``      Pass, range rate 0.71 and β 0.18 of   Pass, range rate and β 0.71 of their
+                                       their formats, slope within           formats, slope within 5.1·10^-5 of
+                                       4.4·10^-5 of the physical rate, 12 s  the physical rate, 19 s
+``top_doppler_probe_drift``            Pass, fractions −1.10 and 2.10 at     Pass, fractions −0.26 and 1.26,
+                                       the gate end, NRMSE 0.036 %, 15 s     NRMSE 0.038 %, 24 s
+``top_doppler_probe_long_gate``        Pass, shift 9, NRMSE 0.044 %, 28 s    Pass, shift 11, NRMSE 0.042 %, 43 s
+``top_doppler_probe_long_products``    Pass, β_ref·m2 up to 2^42.7, 24 s     Pass, same, 35 s
+``top_doppler_probe_moments``          Pass, C clamped in 22 slots, B0 and   Pass, C clamped in 24 slots, B0 and
+                                       B1 in 32, record at 65,535, 17 s      B1 in 32, record at 65,535, 21 s
+``top_doppler_probe_step_swap``        Pass, markers 3,712 clocks apart      Pass, same, NRMSE 0.053 %, 23 s
+                                       (G + 2,112), NRMSE 0.055 %, 21 s
+``top_doppler_probe_swap_saturation``  Pass, four records as counted over    Pass, same, 25 s
+                                       each pulse's own gate, 17 s
+``top_doppler_probe_busy``             Pass, four rates on one delay,        Pass, same, NRMSE 0.029 %, 27 s
+                                       NRMSE 0.034 %, 16 s
+``top_doppler_probe_envelope``         Pass, NRMSE 0.053 %, 19 s             Pass, NRMSE 0.052 %, 29 s
+``top_doppler_probe_envelope_drain``   Pass, record 4,857 clocks after the   Pass, same, 27 s
+                                       disable with every count, 16 s
+``top_doppler_probe_quick_rearm``      Known failure, 6 s. Markers 4,563     Known failure, 13 s, as in W
+                                       clocks apart, and CPI 0 holds the     (``dropped`` 2, ``coef_saturations``
+                                       9,067 saturations written before the  28 above the played set)
+                                       load, as specified. CPI 1 holds
+                                       ``dropped`` 2 where 1 is expected,
+                                       and ``coef_saturations`` 29 above
+                                       the played set (Known issues)
+=====================================  ====================================  ====================================
+
+The 24 lines take 529 seconds of processor time (211 in W and 318 in M), about
+66 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
+on follow the unit specifications but are not stated in the Interface
+specification. A record closed by a disable also counts the header of the
+set that was computed for the CPI's next pulse before the flush, and the
+tests accept that set in ``COEF_SAT`` and in the record. The rotated count
+of a pulse cut short by the next marker holds only the results written up
+to the next load, which the bit-true model's ``rotator_saturations`` does
+not apply, so ``top_doppler_probe_quick_rearm`` computes it itself.
+
 3.10 Update time and latency with intra-pulse Doppler
 -----------------------------------------------------
 
