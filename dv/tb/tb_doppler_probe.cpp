@@ -1040,8 +1040,9 @@ void test_envelope_drain(Env& env) {
 
 // The pending scene becomes active at the strobe that starts the set of the
 // next CPI, before the last pulse of the old scene plays, so that pulse must
-// still count over the old gate_width
-void test_swap_saturation(Env& env) {
+// still count over the old gate_width. With still_after the new scene has
+// the feature off, so its sets take the release 1.0 path.
+void swap_saturation(Env& env, bool still_after) {
   Scene a = probe_scene(0xA57, kBinShiftMax, 10e9);
   a.cpi_len = 1;
   a.gate_width = 3000;
@@ -1053,6 +1054,11 @@ void test_swap_saturation(Env& env) {
   b.coarse_delay = a.gate_delay + a.gate_width + kWindowClocks + kGuardClocks - uint32_t(b.pri_min()) -
                    b.gate_delay + 12;
   add_saturating(b, 600.5);
+  if (still_after) {
+    b.scene_id = 0xB58;
+    b.doppler_enable = false;
+    b.rate_bin_shift = 0;
+  }
   CheckContext running;
   running.scene_active = true;
   running.active = a;
@@ -1119,8 +1125,12 @@ void test_swap_saturation(Env& env) {
       env.expect_eq("coef_saturations of CPI " + std::to_string(p.event.cpi), expected, seen);
     }
     if (!found) env.error("no record of CPI " + std::to_string(p.event.cpi));
+    if (still_after && p.scene == &b && rotated_count != 0) env.error("rotated saturations with the feature off");
   }
 }
+
+void test_swap_saturation(Env& env) { swap_saturation(env, false); }
+void test_swap_to_still(Env& env) { swap_saturation(env, true); }
 
 // =============================================================================
 // Rotator products at the longest local time
@@ -1309,6 +1319,7 @@ Register r9("doppler_probe_envelope_drain", test_envelope_drain);
 Register r10("doppler_probe_swap_saturation", test_swap_saturation);
 Register r11("doppler_probe_long_products", test_long_products);
 Register r12("doppler_probe_quick_rearm", test_quick_rearm);
+Register r13("doppler_probe_swap_to_still", test_swap_to_still);
 
 }  // namespace
 }  // namespace tb
