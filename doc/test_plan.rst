@@ -722,6 +722,9 @@ Test                                   Stimulus and check
                                        is active while the last pulse of the old one plays. The
                                        ``coef_saturations`` of every record must be counted over the
                                        gate of the pulse's own scene
+``top_doppler_probe_swap_to_still``    As ``top_doppler_probe_swap_saturation``, with the feature
+                                       off in the new scene, whose sets take the release 1.0 path
+                                       while the old scene's last rotator report is still on its way
 ``top_doppler_probe_busy``             The widest recommended shift with clutter, noise, automatic
                                        AGC, channel and clutter phases in M, an extended target whose
                                        four scatterers share a delay at four rates, and two targets
@@ -749,7 +752,7 @@ Test                                   Stimulus and check
                                        written up to the load
 =====================================  ==============================================================
 
-The following table gives one run of these 24 test lines in the simulator
+The following table gives one run of these 26 test lines in the simulator
 (the test runner of ``make test``, on these lines only), with the figures
 that each one prints and its processor time (user and system time of the
 test alone, run two at a time on a machine shared with other jobs). Every
@@ -773,6 +776,9 @@ Test                                   W                                     M
                                        (G + 2,112), NRMSE 0.055 %, 21 s
 ``top_doppler_probe_swap_saturation``  Pass, four records as counted over    Pass, same, 25 s
                                        each pulse's own gate, 17 s
+``top_doppler_probe_swap_to_still``    Pass, records of the old scene as     Pass, same, 21 s
+                                       counted over its gate, no rotated
+                                       saturation in the new one, 16 s
 ``top_doppler_probe_busy``             Pass, four rates on one delay,        Pass, same, NRMSE 0.029 %, 27 s
                                        NRMSE 0.034 %, 16 s
 ``top_doppler_probe_envelope``         Pass, NRMSE 0.053 %, 19 s             Pass, NRMSE 0.052 %, 29 s
@@ -787,8 +793,8 @@ Test                                   W                                     M
                                        the played set (Known issues)
 =====================================  ====================================  ====================================
 
-The 24 lines take 529 seconds of processor time (211 in W and 318 in M), about
-66 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
+The 26 lines take 566 seconds of processor time (227 in W and 339 in M),
+about 71 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
 on follow the unit specifications but are not stated in the Interface
 specification. A record closed by a disable also counts the header of the
 set that was computed for the CPI's next pulse before the flush, and the
