@@ -94,13 +94,16 @@ No.   Item                                                            Reason or 
                                                                       mutant rows ran one by one and passed
 23    After a disable and a new enable, the status record of the      ``top_doppler_probe_quick_rearm_w`` and ``_m`` fail and are
       first CPI also counts the grouper's header counts of a set      listed as known. The set of the pulse after the disable is
-      that was flushed                                                computed at the last strobe and flushed. The priming after
-                                                                      the enable computes the same pulse again under the same
-                                                                      pulse and CPI number, and ``dropped``, ``dropped_power``
-                                                                      and ``coef_saturations`` of that CPI hold both sets
-                                                                      (``dropped`` 2 where one pulse dropped 1). The Status
-                                                                      unit specification, section 9.2, adds every finished set
-                                                                      to the CPI of its header, and the Interface
+      that was flushed                                                computed at the last strobe and flushed. When that pulse
+                                                                      would have started a CPI, the priming after the enable
+                                                                      computes it again under the same pulse and CPI number,
+                                                                      and ``dropped``, ``dropped_power`` and
+                                                                      ``coef_saturations`` of that CPI hold both sets
+                                                                      (``dropped`` 2 where one pulse dropped 1). The test uses
+                                                                      one pulse per CPI. By the same rule a disable in the last
+                                                                      pulse of any CPI would do the same, which was not run.
+                                                                      The Status unit specification, section 9.2, adds every
+                                                                      finished set to the CPI of its header, and the Interface
                                                                       specification, section 3.8, gives the counts of the
                                                                       CPI's pulses, so one of them must change
 ====  ==============================================================  ==========================================================
