@@ -1307,6 +1307,67 @@ void test_quick_rearm(Env& env) {
   }
 }
 
+// =============================================================================
+// Disable in the last pulse of a CPI and enable again
+// =============================================================================
+
+// The set of the next CPI's first pulse is computed at the strobe of the
+// last pulse and flushed by the disable, and the enable primes the same
+// pulse and CPI again. Each record must count the drop of each played pulse
+// once.
+void test_rearm_cpi(Env& env) {
+  if (!env.need_probes()) return;
+  Scene s = probe_scene(0xF1A, 8, 10e9);
+  s.cpi_len = 2;
+  s.gate_width = 600;
+  scale_for(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1);
+  add_radial(s, kBuild == Build::W ? 900.3 : 230.3, 0.1, -300.0);
+  add_radial(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1, 0.0);
+  const int per_run = 2;
+
+  tone(env);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env);
+  triggers(env, first, per_run, int(s.pri));
+  env.run(first + int64_t(s.pri) + 300 - int64_t(env.input.size()));
+  env.write(PRT_REG_CTRL, kManual);
+  const int64_t disabled = int64_t(env.input.size());
+  if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 20000)) {
+    env.error("block not idle after the disable");
+  }
+  int64_t second = enable(env);
+  triggers(env, second, per_run, int(s.pri));
+  finish(env, s, second, second + int64_t(per_run - 1) * s.pri);
+  env.stimulus = nullptr;
+
+  std::vector<uint8_t> before(env.trigger_levels.begin(), env.trigger_levels.begin() + disabled);
+  TriggerResult all = decide_triggers(before, trigger_config(s, first));
+  TriggerConfig config = trigger_config(s, second);
+  config.first_pulse = per_run;
+  config.first_cpi = 1;
+  const int64_t end = second + int64_t(per_run) * s.pri - s.early - 40;
+  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + end);
+  TriggerResult tail = decide_triggers(levels, config);
+  all.pulses.insert(all.pulses.end(), tail.pulses.begin(), tail.pulses.end());
+  env.expect_eq("pulses", uint64_t(2 * per_run), all.pulses.size());
+  auto plan = plan_of(all, [&](uint32_t) { return &s; }, [](uint32_t p) { return int64_t(p); });
+  SamplePathResult bit = check_bit_true(env, plan, "disable in the last pulse of a CPI");
+
+  BtSet set = first_set(s);
+  std::printf("%zu contributions, %d dropped per set; sets finished: %zu\n", set.contributions.size(),
+              set.counts.dropped, env.set_done_clocks.size());
+  if (set.counts.dropped != 1) env.error("stimulus: one contribution must be dropped");
+  env.expect_eq("records", 2, env.records.size());
+  for (const Record& rec : env.records) {
+    uint64_t cpi = record_field(rec, kCpiLsb, 16);
+    uint64_t dropped = record_field(rec, kDroppedLsb, 16);
+    std::printf("record of CPI %llu: dropped %llu, expected %d\n", (unsigned long long)cpi,
+                (unsigned long long)dropped, per_run);
+    env.expect_eq("dropped of CPI " + std::to_string(cpi), uint64_t(per_run), dropped);
+  }
+}
+
 Register r1("doppler_probe_shift_range", test_shift_range);
 Register r2("doppler_probe_rate_limits", test_rate_limits);
 Register r3("doppler_probe_drift", test_drift);
@@ -1320,6 +1381,7 @@ Register r10("doppler_probe_swap_saturation", test_swap_saturation);
 Register r11("doppler_probe_long_products", test_long_products);
 Register r12("doppler_probe_quick_rearm", test_quick_rearm);
 Register r13("doppler_probe_swap_to_still", test_swap_to_still);
+Register r14("doppler_probe_rearm_cpi", test_rearm_cpi);
 
 }  // namespace
 }  // namespace tb
