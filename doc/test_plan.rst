@@ -750,9 +750,12 @@ Test                                   Stimulus and check
                                        short at the new load (Tap Bank specification, section 11.7).
                                        Each record's ``coef_saturations`` must hold the results
                                        written up to the load
+``top_doppler_probe_rearm_cpi``        Two pulses per CPI with one contribution out of the window,
+                                       a disable in the last pulse of CPI 0 and a new enable. Each
+                                       record's ``dropped`` must count each played pulse once
 =====================================  ==============================================================
 
-The following table gives one run of these 26 test lines in the simulator
+The following table gives one run of these 28 test lines in the simulator
 (the test runner of ``make test``, on these lines only), with the figures
 that each one prints and its processor time (user and system time of the
 test alone, run two at a time on a machine shared with other jobs). Every
@@ -791,10 +794,13 @@ Test                                   W                                     M
                                        ``dropped`` 2 where 1 is expected,
                                        and ``coef_saturations`` 29 above
                                        the played set (Known issues)
+``top_doppler_probe_rearm_cpi``        Known failure, 12 s. CPI 0 holds      Known failure, 24 s, as in W
+                                       ``dropped`` 2, and CPI 1 holds 3
+                                       where 2 is expected (Known issues)
 =====================================  ====================================  ====================================
 
-The 26 lines take 566 seconds of processor time (227 in W and 339 in M),
-about 71 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
+The 28 lines take 602 seconds of processor time (239 in W and 363 in M),
+about 75 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
 on follow the unit specifications but are not stated in the Interface
 specification. A record closed by a disable also counts the header of the
 set that was computed for the CPI's next pulse before the flush, and the
