@@ -799,7 +799,7 @@ Test                                   W                                     M
                                        where 2 is expected (Known issues)
 =====================================  ====================================  ====================================
 
-The 28 lines take 602 seconds of processor time (239 in W and 363 in M),
+The 28 lines take 599 seconds of processor time (239 in W and 360 in M),
 about 75 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
 on follow the unit specifications but are not stated in the Interface
 specification. A record closed by a disable also counts the header of the
