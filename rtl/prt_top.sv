@@ -512,6 +512,7 @@ module prt_top
       .i_ingress_report (ingress_report),
       .i_set_done       (set_done),
       .i_set_header     (set_header),
+      .i_gate_cmd       (gate_cmd),
       .i_rotator_report (rotator_report),
       .i_rotator_busy   (rotator_busy),
       .i_out_marker     (out_marker),

@@ -8,10 +8,11 @@ module prt_status
     input logic i_clk,
     input logic i_rst_n,
 
-    // Only a few fields of the scenes and the set header are read
+    // Only a few fields of the scenes, the set header and the gate command are read
     /* verilator lint_off UNUSEDSIGNAL */
     input scene_t          [             1:0] i_scene,
     input set_header_t                        i_set_header,
+    input pulse_cmd_t                         i_gate_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input timing_report_t                     i_timing_report,
     input ingress_report_t                    i_ingress_report,
@@ -67,26 +68,34 @@ module prt_status
   // Report registers
   // ===========================================================================
 
-  timing_report_t              timing_r;
-  ingress_report_t             ingress_r;
-  logic                        set_done_r;
-  logic            [CPI_W-1:0] set_cpi_r;
-  logic            [     11:0] set_dropped_r;
-  logic            [     31:0] set_power_r;
-  logic            [     11:0] set_coef_r;
-  rotator_report_t             rotator_r;
+  timing_report_t                timing_r;
+  ingress_report_t               ingress_r;
+  logic                          set_done_r;
+  logic            [  CPI_W-1:0] set_cpi_r;
+  logic            [PULSE_W-1:0] set_pulse_r;
+  logic                          gate_valid_r;
+  logic            [PULSE_W-1:0] gate_pulse_r;
+  logic                          flush_r;
+  logic            [       11:0] set_dropped_r;
+  logic            [       31:0] set_power_r;
+  logic            [       11:0] set_coef_r;
+  rotator_report_t               rotator_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timing_r.valid <= 1'b0;
       ingress_r.valid <= 1'b0;
       set_done_r <= 1'b0;
+      gate_valid_r <= 1'b0;
+      flush_r <= 1'b0;
       rotator_r.valid <= 1'b0;
     end else begin
       rotator_r.valid <= i_rotator_report.valid;
       timing_r.valid <= i_timing_report.valid;
       ingress_r.valid <= i_ingress_report.valid;
       set_done_r <= i_set_done;
+      gate_valid_r <= i_gate_cmd.valid;
+      flush_r <= i_flush;
     end
   end
 
@@ -101,6 +110,8 @@ module prt_status
     ingress_r.overrange <= i_ingress_report.overrange;
     ingress_r.gaps <= i_ingress_report.gaps;
     set_cpi_r <= i_set_header.info.cpi;
+    set_pulse_r <= i_set_header.info.pulse;
+    gate_pulse_r <= i_gate_cmd.info.pulse;
     set_dropped_r <= i_set_header.dropped;
     set_power_r <= i_set_header.dropped_power;
     set_coef_r <= i_set_header.coef_saturations;
@@ -178,6 +189,97 @@ module prt_status
   end
 
   // ===========================================================================
+  // Set hold
+  // ===========================================================================
+
+  // A set that finishes ahead of its pulse waits for the pulse's gate command.
+  // The set computed at the last strobe before a drain is flushed unplayed and
+  // primed again after it, so its counts must not reach the table twice.
+  logic               hold_valid_r;
+  logic [  CPI_W-1:0] hold_cpi_r;
+  logic [PULSE_W-1:0] hold_pulse_r;
+  logic [       11:0] hold_dropped_r;
+  logic [       31:0] hold_power_r;
+  logic [       11:0] hold_coef_r;
+  logic               gated_seen_r;
+  logic [PULSE_W-1:0] gated_pulse_r;
+  logic               gated_seen;
+  logic [PULSE_W-1:0] gated_pulse;
+  logic [PULSE_W-1:0] set_lead;
+  logic               set_ahead;
+  logic               set_hold;
+  logic               set_pass;
+  logic               hold_release;
+  logic               add_valid_r;
+  logic [  CPI_W-1:0] add_cpi_r;
+  logic [PULSE_W-1:0] add_pulse_r;
+  logic [       11:0] add_dropped_r;
+  logic [       31:0] add_power_r;
+  logic [       11:0] add_coef_r;
+
+  assign gated_seen = gated_seen_r || gate_valid_r;
+  assign gated_pulse = gate_valid_r ? gate_pulse_r : gated_pulse_r;
+  assign set_lead = set_pulse_r - gated_pulse;
+  assign set_ahead = !gated_seen || ((set_lead != '0) && !set_lead[PULSE_W-1]);
+  assign set_hold = set_done_r && set_ahead && !flush_r;
+  assign set_pass = set_done_r && !set_ahead;
+  assign hold_release = hold_valid_r && !flush_r && gate_valid_r && (gate_pulse_r == hold_pulse_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gated_seen_r  <= 1'b0;
+      gated_pulse_r <= '0;
+    end else if (gate_valid_r) begin
+      gated_seen_r  <= 1'b1;
+      gated_pulse_r <= gate_pulse_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+    end else if (set_hold) begin
+      hold_valid_r <= 1'b1;
+    end else if (hold_release || flush_r) begin
+      hold_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (set_hold) begin
+      hold_cpi_r <= set_cpi_r;
+      hold_pulse_r <= set_pulse_r;
+      hold_dropped_r <= set_dropped_r;
+      hold_power_r <= set_power_r;
+      hold_coef_r <= set_coef_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_valid_r <= 1'b0;
+    end else begin
+      add_valid_r <= set_pass || hold_release;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_release) begin
+      add_cpi_r <= hold_cpi_r;
+      add_pulse_r <= hold_pulse_r;
+      add_dropped_r <= hold_dropped_r;
+      add_power_r <= hold_power_r;
+      add_coef_r <= hold_coef_r;
+    end else begin
+      add_cpi_r <= set_cpi_r;
+      add_pulse_r <= set_pulse_r;
+      add_dropped_r <= set_dropped_r;
+      add_power_r <= set_power_r;
+      add_coef_r <= set_coef_r;
+    end
+  end
+
+  // ===========================================================================
   // Set count table
   // ===========================================================================
 
@@ -190,26 +292,26 @@ module prt_status
   logic [  TAG_W-1:0] set_tag;
   logic               set_same;
 
-  assign set_index = set_cpi_r[INDEX_W-1:0];
-  assign set_tag   = set_cpi_r[CPI_W-1:INDEX_W];
+  assign set_index = add_cpi_r[INDEX_W-1:0];
+  assign set_tag   = add_cpi_r[CPI_W-1:INDEX_W];
   assign set_same  = set_used_r[set_index] && (set_tag_r[set_index] == set_tag);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       set_used_r <= '0;
-    end else if (set_done_r) begin
+    end else if (add_valid_r) begin
       set_used_r[set_index] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (set_done_r) begin
+    if (add_valid_r) begin
       set_tag_r[set_index] <= set_tag;
       set_dropped_t[set_index] <= add16(
-          set_same ? set_dropped_t[set_index] : '0, 16'(set_dropped_r)
+          set_same ? set_dropped_t[set_index] : '0, 16'(add_dropped_r)
       );
-      set_power_t[set_index] <= add32(set_same ? set_power_t[set_index] : '0, set_power_r);
-      set_coef_t[set_index] <= add16(set_same ? set_coef_t[set_index] : '0, 16'(set_coef_r));
+      set_power_t[set_index] <= add32(set_same ? set_power_t[set_index] : '0, add_power_r);
+      set_coef_t[set_index] <= add16(set_same ? set_coef_t[set_index] : '0, 16'(add_coef_r));
     end
   end
 
@@ -441,9 +543,26 @@ module prt_status
   a_set_restart_closed :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    set_done_r && set_used_r[set_index] && !set_same && open_r
+    add_valid_r && set_used_r[set_index] && !set_same && open_r
     |-> {set_tag_r[set_index], set_index} != open_cpi_r
   );
+
+  // Only the set of a pulse that has had its gate command reaches the table
+  logic [PULSE_W-1:0] add_lag;
+
+  assign add_lag = gated_pulse_r - add_pulse_r;
+
+  a_set_added_gated :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    add_valid_r |-> gated_seen_r && !add_lag[PULSE_W-1]
+  );
+
+  a_set_one_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_pass && hold_release));
+
+  a_hold_not_replaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_hold && hold_valid_r |-> hold_release);
 
   a_rot_restart_closed :
   assert property (
