@@ -311,7 +311,9 @@ void test_shift_range(Env& env) {
   running.scene_active = true;
   running.active = a;
   env.expect_eq("model, shift 16", REASON_OK, uint64_t(check(encode(e), running)));
-  for (const Scene* s : {&b, &c, &d}) env.expect_eq("model, shift above 16", REASON_RANGE, uint64_t(check(encode(*s), running)));
+  for (const Scene* s : {&b, &c, &d}) {
+    env.expect_eq("model, shift above 16", REASON_RANGE, uint64_t(check(encode(*s), running)));
+  }
 
   // Four fetches must finish within the first CPI
   env.memory.config.ar_ready_rate = 1.0;
@@ -387,7 +389,9 @@ void test_rate_limits(Env& env) {
   BtSet set = first_set(s);
   int32_t largest_beta = 0;
   int64_t largest_rate = 0;
-  for (const ScatRecord& record : set.records) largest_rate = std::max<int64_t>(largest_rate, std::llabs(record.range_rate));
+  for (const ScatRecord& record : set.records) {
+    largest_rate = std::max<int64_t>(largest_rate, std::llabs(record.range_rate));
+  }
   for (const BtContribution& c : set.contributions) largest_beta = std::max(largest_beta, std::abs(c.word.beta));
   std::printf("largest range rate %lld LSB (%.4f of the format), largest beta %d LSB (%.4f of the format)\n",
               (long long)largest_rate, double(largest_rate) * std::ldexp(1.0, -31), largest_beta,
@@ -581,7 +585,9 @@ void test_moments(Env& env) {
     for (const Slot& slot : set.set.slot) {
       if (!slot.valid) continue;
       c_clamped += clamped(slot.c[0].re) || clamped(slot.c[0].im);
-      b_clamped += (clamped(slot.b0[0].re) || clamped(slot.b0[0].im)) && (clamped(slot.b1[0].re) || clamped(slot.b1[0].im));
+      bool b0 = clamped(slot.b0[0].re) || clamped(slot.b0[0].im);
+      bool b1 = clamped(slot.b1[0].re) || clamped(slot.b1[0].im);
+      b_clamped += b0 && b1;
     }
     int32_t edge = 0;
     uint32_t offset = 0;
@@ -694,7 +700,7 @@ void test_step_swap(Env& env) {
   env.trigger.at_cycle(first + a.pri, kTriggerOffsetPs, 6);
   const int64_t b_first = first + int64_t(a.pri) + b.pri_min();
   triggers(env, b_first, b_pulses, int(b.pri));
-  TriggerResult tail = finish(env, b, b_first, b_first + int64_t(b_pulses - 1) * b.pri);
+  finish(env, b, b_first, b_first + int64_t(b_pulses - 1) * b.pri);
   env.stimulus = nullptr;
   env.expect_eq("SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 
@@ -704,11 +710,11 @@ void test_step_swap(Env& env) {
   TriggerConfig config = trigger_config(b, split);
   config.first_pulse = 2;
   config.first_cpi = 1;
+  const int64_t disabled = b_first + int64_t(b_pulses) * b.pri - b.early - 40;
   std::vector<uint8_t> levels(env.trigger_levels.begin(),
-                              env.trigger_levels.begin() + std::min<int64_t>(int64_t(env.trigger_levels.size()),
-                                                                              b_first + int64_t(b_pulses) * b.pri - b.early - 40));
+                              env.trigger_levels.begin() +
+                                  std::min<int64_t>(int64_t(env.trigger_levels.size()), disabled));
   TriggerResult two = decide_triggers(levels, config);
-  (void)tail;
   all.pulses.insert(all.pulses.end(), two.pulses.begin(), two.pulses.end());
   if (all.pulses.size() != size_t(2 + b_pulses) || two.pulses.empty() || two.pulses[0].ref != b_first) {
     env.error("trigger plan does not give two pulses of A and B's first on its trigger");
@@ -717,8 +723,9 @@ void test_step_swap(Env& env) {
   auto plan = plan_of(
       all, [&](uint32_t p) { return p < 2 ? &a : &b; },
       [&](uint32_t p) { return p < 2 ? int64_t(p) : int64_t(p) - 2; });
-  SamplePathResult bit = check_bit_true(env, plan, "shift 0 to shift " + std::to_string(kWideShift) + " at the STEP limit");
-  check_double(env, plan, bit, "shift 0 to shift " + std::to_string(kWideShift) + " at the STEP limit");
+  const std::string what = "shift 0 to shift " + std::to_string(kWideShift) + " at the STEP limit";
+  SamplePathResult bit = check_bit_true(env, plan, what);
+  check_double(env, plan, bit, what);
   const int64_t spacing = bit.marker_clocks[2] - bit.marker_clocks[1];
   std::printf("marker spacing across the swap %lld clocks (gate of A plus %lld)\n", (long long)spacing,
               (long long)(spacing - a.gate_width));
@@ -1264,7 +1271,9 @@ void test_quick_rearm(Env& env) {
 
   const int64_t spacing = bit.marker_clocks[1] - bit.marker_clocks[0];
   std::printf("markers %lld clocks apart, G + 2,064 is %u\n", (long long)spacing, s.gate_width + 2064);
-  if (spacing >= int64_t(s.gate_width) + 2064) env.error("stimulus: the second marker does not cut the first pulse short");
+  if (spacing >= int64_t(s.gate_width) + 2064) {
+    env.error("stimulus: the second marker does not cut the first pulse short");
+  }
 
   SceneBitTrue model(kBuild);
   std::vector<uint32_t> expected;
