@@ -1377,6 +1377,59 @@ void test_rearm_cpi(Env& env) {
   }
 }
 
+// =============================================================================
+// Loss of lock with one pulse per CPI
+// =============================================================================
+
+// Triggers stop after pulse 2, pulses 3 and 4 come from the flywheel and
+// the third missing trigger loses lock. The set of pulse 5 is computed at
+// the strobe of pulse 4 and flushed by the drain, and the block primes
+// pulse 5 again at once. Each record must count the drop of its pulse once.
+void test_lock_rearm(Env& env) {
+  if (!env.need_probes()) return;
+  Scene s = probe_scene(0xF1B, 8, 10e9);
+  s.cpi_len = 1;
+  s.gate_width = 600;
+  scale_for(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1);
+  add_radial(s, kBuild == Build::W ? 900.3 : 230.3, 0.1, -300.0);
+  add_radial(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1, 0.0);
+  const int before_loss = 3;
+  const int after_loss = 2;
+  const int64_t resume_after = 12000;
+  const int64_t rearm_clocks = 6000;
+
+  tone(env);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env);
+  triggers(env, first, before_loss, int(s.pri));
+  const int64_t lost = first + int64_t(before_loss + 2) * s.pri + s.late;
+  const int64_t resume = lost + resume_after;
+  triggers(env, resume, after_loss, int(s.pri));
+  finish(env, s, first, resume + int64_t(after_loss - 1) * s.pri);
+  env.stimulus = nullptr;
+
+  TriggerConfig config = trigger_config(s, first);
+  config.rearm_clocks = rearm_clocks;
+  const int64_t end = resume + int64_t(after_loss) * s.pri - s.early - 40;
+  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + end);
+  TriggerResult all = decide_triggers(levels, config);
+  env.expect_eq("lock lost", 1, uint64_t(all.lock_lost));
+  env.expect_eq("pulses", uint64_t(before_loss + 2 + after_loss), all.pulses.size());
+  auto plan = plan_of(all, [&](uint32_t) { return &s; }, [](uint32_t p) { return int64_t(p); });
+  SamplePathResult bit = check_bit_true(env, plan, "loss of lock with one pulse per CPI");
+
+  std::printf("sets finished: %zu, records: %zu\n", env.set_done_clocks.size(), env.records.size());
+  env.expect_eq("records", all.pulses.size(), env.records.size());
+  for (const Record& rec : env.records) {
+    uint64_t cpi = record_field(rec, kCpiLsb, 16);
+    uint64_t dropped = record_field(rec, kDroppedLsb, 16);
+    std::printf("record of CPI %llu: dropped %llu, expected 1\n", (unsigned long long)cpi,
+                (unsigned long long)dropped);
+    env.expect_eq("dropped of CPI " + std::to_string(cpi), 1, dropped);
+  }
+}
+
 Register r1("doppler_probe_shift_range", test_shift_range);
 Register r2("doppler_probe_rate_limits", test_rate_limits);
 Register r3("doppler_probe_drift", test_drift);
@@ -1391,6 +1444,7 @@ Register r11("doppler_probe_long_products", test_long_products);
 Register r12("doppler_probe_quick_rearm", test_quick_rearm);
 Register r13("doppler_probe_swap_to_still", test_swap_to_still);
 Register r14("doppler_probe_rearm_cpi", test_rearm_cpi);
+Register r15("doppler_probe_lock_rearm", test_lock_rearm);
 
 }  // namespace
 }  // namespace tb
