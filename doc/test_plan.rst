@@ -753,9 +753,14 @@ Test                                   Stimulus and check
 ``top_doppler_probe_rearm_cpi``        Two pulses per CPI with one contribution out of the window,
                                        a disable in the last pulse of CPI 0 and a new enable. Each
                                        record's ``dropped`` must count each played pulse once
+``top_doppler_probe_lock_rearm``       One pulse per CPI with one contribution out of the window.
+                                       Triggers stop after pulse 2, two flywheel pulses follow, the
+                                       third missing trigger loses lock, and triggers resume after
+                                       the block has primed again. Each record's ``dropped`` must
+                                       count its pulse once
 =====================================  ==============================================================
 
-The following table gives one run of these 28 test lines in the simulator
+The following table gives one run of these 30 test lines in the simulator
 (the test runner of ``make test``, on these lines only), with the figures
 that each one prints and its processor time (user and system time of the
 test alone, run two at a time on a machine shared with other jobs). Every
@@ -797,10 +802,15 @@ Test                                   W                                     M
 ``top_doppler_probe_rearm_cpi``        Known failure, 12 s. CPI 0 holds      Known failure, 24 s, as in W
                                        ``dropped`` 2, and CPI 1 holds 3
                                        where 2 is expected (Known issues)
+``top_doppler_probe_lock_rearm``       Known failure, 29 s. CPI 5, the       Known failure, 41 s, as in W
+                                       first after the loss of lock, holds
+                                       ``dropped`` 2 where 1 is expected,
+                                       the other six records 1 (Known
+                                       issues)
 =====================================  ====================================  ====================================
 
-The 28 lines take 599 seconds of processor time (239 in W and 360 in M),
-about 75 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
+The 30 lines take 669 seconds of processor time (269 in W and 401 in M),
+about 84 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
 on follow the unit specifications but are not stated in the Interface
 specification. A record closed by a disable also counts the header of the
 set that was computed for the CPI's next pulse before the flush, and the
