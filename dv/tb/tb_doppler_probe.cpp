@@ -311,7 +311,9 @@ void test_shift_range(Env& env) {
   running.scene_active = true;
   running.active = a;
   env.expect_eq("model, shift 16", REASON_OK, uint64_t(check(encode(e), running)));
-  for (const Scene* s : {&b, &c, &d}) env.expect_eq("model, shift above 16", REASON_RANGE, uint64_t(check(encode(*s), running)));
+  for (const Scene* s : {&b, &c, &d}) {
+    env.expect_eq("model, shift above 16", REASON_RANGE, uint64_t(check(encode(*s), running)));
+  }
 
   // Four fetches must finish within the first CPI
   env.memory.config.ar_ready_rate = 1.0;
@@ -387,7 +389,9 @@ void test_rate_limits(Env& env) {
   BtSet set = first_set(s);
   int32_t largest_beta = 0;
   int64_t largest_rate = 0;
-  for (const ScatRecord& record : set.records) largest_rate = std::max<int64_t>(largest_rate, std::llabs(record.range_rate));
+  for (const ScatRecord& record : set.records) {
+    largest_rate = std::max<int64_t>(largest_rate, std::llabs(record.range_rate));
+  }
   for (const BtContribution& c : set.contributions) largest_beta = std::max(largest_beta, std::abs(c.word.beta));
   std::printf("largest range rate %lld LSB (%.4f of the format), largest beta %d LSB (%.4f of the format)\n",
               (long long)largest_rate, double(largest_rate) * std::ldexp(1.0, -31), largest_beta,
@@ -581,7 +585,9 @@ void test_moments(Env& env) {
     for (const Slot& slot : set.set.slot) {
       if (!slot.valid) continue;
       c_clamped += clamped(slot.c[0].re) || clamped(slot.c[0].im);
-      b_clamped += (clamped(slot.b0[0].re) || clamped(slot.b0[0].im)) && (clamped(slot.b1[0].re) || clamped(slot.b1[0].im));
+      bool b0 = clamped(slot.b0[0].re) || clamped(slot.b0[0].im);
+      bool b1 = clamped(slot.b1[0].re) || clamped(slot.b1[0].im);
+      b_clamped += b0 && b1;
     }
     int32_t edge = 0;
     uint32_t offset = 0;
@@ -694,7 +700,7 @@ void test_step_swap(Env& env) {
   env.trigger.at_cycle(first + a.pri, kTriggerOffsetPs, 6);
   const int64_t b_first = first + int64_t(a.pri) + b.pri_min();
   triggers(env, b_first, b_pulses, int(b.pri));
-  TriggerResult tail = finish(env, b, b_first, b_first + int64_t(b_pulses - 1) * b.pri);
+  finish(env, b, b_first, b_first + int64_t(b_pulses - 1) * b.pri);
   env.stimulus = nullptr;
   env.expect_eq("SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 
@@ -704,11 +710,11 @@ void test_step_swap(Env& env) {
   TriggerConfig config = trigger_config(b, split);
   config.first_pulse = 2;
   config.first_cpi = 1;
+  const int64_t disabled = b_first + int64_t(b_pulses) * b.pri - b.early - 40;
   std::vector<uint8_t> levels(env.trigger_levels.begin(),
-                              env.trigger_levels.begin() + std::min<int64_t>(int64_t(env.trigger_levels.size()),
-                                                                              b_first + int64_t(b_pulses) * b.pri - b.early - 40));
+                              env.trigger_levels.begin() +
+                                  std::min<int64_t>(int64_t(env.trigger_levels.size()), disabled));
   TriggerResult two = decide_triggers(levels, config);
-  (void)tail;
   all.pulses.insert(all.pulses.end(), two.pulses.begin(), two.pulses.end());
   if (all.pulses.size() != size_t(2 + b_pulses) || two.pulses.empty() || two.pulses[0].ref != b_first) {
     env.error("trigger plan does not give two pulses of A and B's first on its trigger");
@@ -717,8 +723,9 @@ void test_step_swap(Env& env) {
   auto plan = plan_of(
       all, [&](uint32_t p) { return p < 2 ? &a : &b; },
       [&](uint32_t p) { return p < 2 ? int64_t(p) : int64_t(p) - 2; });
-  SamplePathResult bit = check_bit_true(env, plan, "shift 0 to shift " + std::to_string(kWideShift) + " at the STEP limit");
-  check_double(env, plan, bit, "shift 0 to shift " + std::to_string(kWideShift) + " at the STEP limit");
+  const std::string what = "shift 0 to shift " + std::to_string(kWideShift) + " at the STEP limit";
+  SamplePathResult bit = check_bit_true(env, plan, what);
+  check_double(env, plan, bit, what);
   const int64_t spacing = bit.marker_clocks[2] - bit.marker_clocks[1];
   std::printf("marker spacing across the swap %lld clocks (gate of A plus %lld)\n", (long long)spacing,
               (long long)(spacing - a.gate_width));
@@ -1264,7 +1271,9 @@ void test_quick_rearm(Env& env) {
 
   const int64_t spacing = bit.marker_clocks[1] - bit.marker_clocks[0];
   std::printf("markers %lld clocks apart, G + 2,064 is %u\n", (long long)spacing, s.gate_width + 2064);
-  if (spacing >= int64_t(s.gate_width) + 2064) env.error("stimulus: the second marker does not cut the first pulse short");
+  if (spacing >= int64_t(s.gate_width) + 2064) {
+    env.error("stimulus: the second marker does not cut the first pulse short");
+  }
 
   SceneBitTrue model(kBuild);
   std::vector<uint32_t> expected;
@@ -1368,6 +1377,59 @@ void test_rearm_cpi(Env& env) {
   }
 }
 
+// =============================================================================
+// Loss of lock with one pulse per CPI
+// =============================================================================
+
+// Triggers stop after pulse 2, pulses 3 and 4 come from the flywheel and
+// the third missing trigger loses lock. The set of pulse 5 is computed at
+// the strobe of pulse 4 and flushed by the drain, and the block primes
+// pulse 5 again at once. Each record must count the drop of its pulse once.
+void test_lock_rearm(Env& env) {
+  if (!env.need_probes()) return;
+  Scene s = probe_scene(0xF1B, 8, 10e9);
+  s.cpi_len = 1;
+  s.gate_width = 600;
+  scale_for(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1);
+  add_radial(s, kBuild == Build::W ? 900.3 : 230.3, 0.1, -300.0);
+  add_radial(s, kBuild == Build::W ? 8300.5 : 2100.5, 0.1, 0.0);
+  const int before_loss = 3;
+  const int after_loss = 2;
+  const int64_t resume_after = 12000;
+  const int64_t rearm_clocks = 6000;
+
+  tone(env);
+  bring_up(env);
+  env.expect_eq("scene", REASON_OK, env.load_scene(s, kDescA));
+  int64_t first = enable(env);
+  triggers(env, first, before_loss, int(s.pri));
+  const int64_t lost = first + int64_t(before_loss + 2) * s.pri + s.late;
+  const int64_t resume = lost + resume_after;
+  triggers(env, resume, after_loss, int(s.pri));
+  finish(env, s, first, resume + int64_t(after_loss - 1) * s.pri);
+  env.stimulus = nullptr;
+
+  TriggerConfig config = trigger_config(s, first);
+  config.rearm_clocks = rearm_clocks;
+  const int64_t end = resume + int64_t(after_loss) * s.pri - s.early - 40;
+  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + end);
+  TriggerResult all = decide_triggers(levels, config);
+  env.expect_eq("lock lost", 1, uint64_t(all.lock_lost));
+  env.expect_eq("pulses", uint64_t(before_loss + 2 + after_loss), all.pulses.size());
+  auto plan = plan_of(all, [&](uint32_t) { return &s; }, [](uint32_t p) { return int64_t(p); });
+  SamplePathResult bit = check_bit_true(env, plan, "loss of lock with one pulse per CPI");
+
+  std::printf("sets finished: %zu, records: %zu\n", env.set_done_clocks.size(), env.records.size());
+  env.expect_eq("records", all.pulses.size(), env.records.size());
+  for (const Record& rec : env.records) {
+    uint64_t cpi = record_field(rec, kCpiLsb, 16);
+    uint64_t dropped = record_field(rec, kDroppedLsb, 16);
+    std::printf("record of CPI %llu: dropped %llu, expected 1\n", (unsigned long long)cpi,
+                (unsigned long long)dropped);
+    env.expect_eq("dropped of CPI " + std::to_string(cpi), 1, dropped);
+  }
+}
+
 Register r1("doppler_probe_shift_range", test_shift_range);
 Register r2("doppler_probe_rate_limits", test_rate_limits);
 Register r3("doppler_probe_drift", test_drift);
@@ -1382,6 +1444,7 @@ Register r11("doppler_probe_long_products", test_long_products);
 Register r12("doppler_probe_quick_rearm", test_quick_rearm);
 Register r13("doppler_probe_swap_to_still", test_swap_to_still);
 Register r14("doppler_probe_rearm_cpi", test_rearm_cpi);
+Register r15("doppler_probe_lock_rearm", test_lock_rearm);
 
 }  // namespace
 }  // namespace tb
