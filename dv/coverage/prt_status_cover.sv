@@ -7,7 +7,8 @@ module prt_status_cover (
     input logic i_rst_n,
     input logic i_rotated_report,
     input logic i_record,
-    input logic i_record_coef_sat
+    input logic i_record_coef_sat,
+    input logic i_hold_flushed
 );
 
   logic pending_r;
@@ -31,6 +32,8 @@ module prt_status_cover (
   status_record_rotated :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_record && pending_r
                   && i_record_coef_sat);
+  status_hold_flushed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_flushed);
 
 endmodule
 
@@ -39,5 +42,6 @@ bind prt_status prt_status_cover status_cover (
     .i_rst_n          (i_rst_n),
     .i_rotated_report (i_rotator_report.valid && i_rotator_report.saturations != '0),
     .i_record         (o_record_valid),
-    .i_record_coef_sat(o_record.coef_saturations != '0)
+    .i_record_coef_sat(o_record.coef_saturations != '0),
+    .i_hold_flushed   (hold_valid_r && flush_r)
 );

@@ -1013,16 +1013,15 @@ void test_envelope_drain(Env& env) {
   }
 
   // The set of the next pulse of the same CPI can finish before the disable
-  // flushes it, and its header counts then go to this CPI's record
+  // flushes it. That pulse is never played, so the record leaves it out.
   if (!env.need_probes()) return;
   const int64_t extra_sets = int64_t(env.set_done_clocks.size()) - int64_t(plan.size());
   if (extra_sets < 0 || extra_sets > 1) env.error("finished sets: " + std::to_string(env.set_done_clocks.size()));
   if (extra_sets == 1) {
     PulseCommand command;
     command.pulse = uint32_t(pulses);
-    set_counts.push_back(model.compute(s, command).counts.coef_saturations);
-    rotated_counts.push_back(0);
-    std::printf("set of pulse %d finished before the flush: %d set saturations\n", pulses, set_counts.back());
+    std::printf("set of pulse %d finished before the flush: %d set saturations, not in the record\n", pulses,
+                model.compute(s, command).counts.coef_saturations);
   }
   env.expect_eq("records", 1, env.records.size());
   if (env.records.empty()) return;

@@ -18,6 +18,8 @@ module tb_status;
   ingress_report_t                    ingress_report;
   logic                               set_done;
   set_header_t                        set_header;
+  pulse_cmd_t                         gate_cmd;
+  logic                               flush;
   rotator_report_t                    rotator_report;
   logic                               rotator_busy;
   marker_t                            out_marker;
@@ -38,6 +40,7 @@ module tb_status;
       .i_ingress_report (ingress_report),
       .i_set_done       (set_done),
       .i_set_header     (set_header),
+      .i_gate_cmd       (gate_cmd),
       .i_rotator_report (rotator_report),
       .i_rotator_busy   (rotator_busy),
       .i_out_marker     (out_marker),
@@ -45,7 +48,7 @@ module tb_status;
       .i_gain_shift     (gain_shift),
       .i_gain_fine      (gain_fine),
       .i_idle           (idle),
-      .i_flush          (1'b0),
+      .i_flush          (flush),
       .o_record_valid   (record_valid),
       .o_record         (record)
   );
@@ -84,10 +87,26 @@ module tb_status;
       ingress_report = '0;
       set_done = 1'b0;
       set_header = '0;
+      gate_cmd = '0;
+      flush = 1'b0;
       rotator_report = '0;
       out_marker = '0;
       out_saturations = '0;
     end
+  endtask
+
+  task automatic set_out(int cpi, int pulse, int dropped, int power, int coef);
+    set_done = 1'b1;
+    set_header.info.cpi = 16'(cpi);
+    set_header.info.pulse = 16'(pulse);
+    set_header.dropped = 12'(dropped);
+    set_header.dropped_power = 32'(power);
+    set_header.coef_saturations = 12'(coef);
+  endtask
+
+  task automatic gate_out(int pulse);
+    gate_cmd.valid = 1'b1;
+    gate_cmd.info.pulse = 16'(pulse);
   endtask
 
   task automatic marker_out(int cpi, logic first, logic set_present, logic bank);
@@ -123,25 +142,20 @@ module tb_status;
     ingress_report.info.cpi = 16'd5;
     ingress_report.overrange = 16'd3;
     ingress_report.gaps = 16'd2;
-    set_done = 1'b1;
-    set_header.info.cpi = 16'd5;
-    set_header.dropped = 12'd7;
-    set_header.dropped_power = 32'd1000;
-    set_header.coef_saturations = 12'd4;
+    gate_out(10);
+    set_out(5, 10, 7, 1000, 4);
     step();
-    set_done = 1'b1;
-    set_header.info.cpi = 16'd5;
-    set_header.dropped = 12'd1;
-    set_header.dropped_power = 32'hFFFF_FF00;
+
+    // The sets of pulses 11 and 12 finish ahead of their gate commands and
+    // are held, the second one arriving with the gate of the first
+    set_out(5, 11, 1, 32'hFFFF_FF00, 0);
     step();
     ingress_report.valid = 1'b1;
     ingress_report.info.cpi = 16'd5;
     ingress_report.overrange = 16'hFFFF;
-    step();
-    set_done = 1'b1;
-    set_header.info.cpi = 16'd6;
-    set_header.dropped = 12'd9;
-    set_header.coef_saturations = 12'd5;
+    step(3);
+    gate_out(11);
+    set_out(6, 12, 9, 0, 5);
     rotator_report.valid = 1'b1;
     rotator_report.cpi = 16'd5;
     rotator_report.saturations = 16'd10;
@@ -153,6 +167,8 @@ module tb_status;
     rotator_report.valid = 1'b1;
     rotator_report.cpi = 16'd5;
     rotator_report.saturations = 16'd65530;
+    step(4);
+    gate_out(12);
     step(10);
 
     // CPI 5 at the output: two pulses, one without its set, saturations
@@ -173,9 +189,8 @@ module tb_status;
 
     // A report for CPI 21 reuses the entry of CPI 5, and the last rotated
     // count of CPI 6 arrives after its first marker has left
-    set_done = 1'b1;
-    set_header.info.cpi = 16'd21;
-    set_header.dropped = 12'd2;
+    gate_out(13);
+    set_out(21, 13, 2, 0, 0);
     rotator_report.valid = 1'b1;
     rotator_report.cpi = 16'd21;
     rotator_report.saturations = 16'd7;
@@ -185,15 +200,29 @@ module tb_status;
     rotator_report.saturations = 16'd200;
     step(5);
 
-    // Drain with CPI 6 cut short after one pulse of three
+    // Drain with CPI 6 cut short after one pulse of three. The set of the
+    // next pulse is flushed unplayed and never reaches a record.
+    set_out(6, 14, 100, 5000, 50);
+    step(4);
+    flush = 1'b1;
+    step();
     idle = 1'b1;
     step(DRAIN_CLOCKS + 10);
     idle = 1'b0;
     step(5);
 
+    // The prime after the drain computes pulse 14 again, in CPI 7
+    set_out(7, 14, 3, 300, 0);
+    step(4);
+    gate_out(14);
+    step(5);
+
     // Drain of CPI 7 while the rotator still counts its last pulse. The
     // record waits for the report and takes it.
+    // The flush keeps the unit idle up to this marker, so the idle count
+    // restarts only in the clock after it
     marker_out(7, 1'b1, 1'b1, 1'b0);
+    step();
     rotator_busy = 1'b1;
     idle = 1'b1;
     step(DRAIN_CLOCKS + 100);
@@ -237,6 +266,7 @@ module tb_status;
       check("broken", 1, seen[1].broken);
       check("gain shift", 25, seen[1].gain_shift);
       check("dropped", 9, seen[1].dropped);
+      check("dropped power", 0, seen[1].dropped_power);
       check("coefficient saturations", 305, seen[1].coef_saturations);
       check("output saturations", 3, seen[1].out_saturations);
       check("trigger faults", 0, seen[1].trigger_faults);
@@ -245,6 +275,8 @@ module tb_status;
     if (seen.size() >= 3) begin
       check("cpi", 7, seen[2].cpi);
       check("coefficient saturations", 9, seen[2].coef_saturations);
+      check("dropped", 3, seen[2].dropped);
+      check("dropped power", 300, seen[2].dropped_power);
     end
     $display("%s status_smoke", (failed == 0) ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed, failed);
