@@ -312,6 +312,12 @@ Field                     Bits   Meaning
 ``set_faults``            8      Pulses released without their set
 ========================  =====  ==================================================
 
+``dropped``, ``dropped_power`` and the set part of ``coef_saturations`` are
+summed over the coefficient sets of the pulses issued in the CPI, one set per
+pulse, including a set that finished too late to be played. A set that was
+computed but flushed by a drain is never counted, also when the priming after
+the drain computes the same pulse number again.
+
 4 Descriptor
 ============
 

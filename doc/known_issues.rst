@@ -10,10 +10,8 @@ Potto-RTS Known Issues
 ============
 
 Each line below is an open item with its reason, and each names the make
-target or document that shows it where one exists. Items 1 to 22 hold no
-failing test of ``make test`` and no known data corruption or hang. Item 23
-holds failing tests, listed as known in the test list, in which the status
-record counts the header of a flushed set.
+target or document that shows it where one exists. None of them holds a
+failing test of ``make test`` or a known data corruption or hang.
 
 The following table lists the open items.
 
@@ -92,23 +90,6 @@ No.   Item                                                            Reason or 
       their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
                                                                       it. The grouper and set queue proofs and the ten new
                                                                       mutant rows ran one by one and passed
-23    After a disable and a new enable, or a loss of lock, the        ``top_doppler_probe_quick_rearm``,
-      status record of the first CPI also counts the grouper's        ``top_doppler_probe_rearm_cpi`` and
-      header counts of a set that was flushed                         ``top_doppler_probe_lock_rearm`` fail in both builds and
-                                                                      are listed as known. The set of the pulse after the drain
-                                                                      is computed at the last strobe and flushed. When that
-                                                                      pulse would have started a CPI, the priming after the
-                                                                      enable or the loss of lock computes it again under the
-                                                                      same pulse and CPI number, and ``dropped``,
-                                                                      ``dropped_power`` and ``coef_saturations`` of that CPI
-                                                                      hold both sets. With one pulse per CPI ``dropped`` is 2
-                                                                      where one pulse dropped 1, and with two pulses per CPI
-                                                                      and a disable in the last pulse of CPI 0 it is 3 where
-                                                                      two pulses dropped 2. The Status unit specification,
-                                                                      section 9.2, adds every finished set to the CPI of its
-                                                                      header, and the Interface specification, section 3.8,
-                                                                      gives the counts of the CPI's pulses, so one of them
-                                                                      must change
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -100,6 +100,10 @@ Log read while entries arrive, none lost or added      ``top_log_read_while_fill
 Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``,
                                                        ``top_record_snapshot`` (RECORD[0] read from 8
                                                        clocks before to 3 after a record strobe)
+Record set counts of issued pulses only, never of a    Status testbench, ``top_doppler_probe_rearm_cpi``,
+set flushed by a disable or a loss of lock             ``top_doppler_probe_lock_rearm``,
+                                                       ``top_doppler_probe_quick_rearm``;
+                                                       ``status_hold_flushed``
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -738,9 +742,9 @@ Test                                   Stimulus and check
                                        clocks, the middle pulse has none, and the block is disabled
                                        200 clocks after the last gate, so the drain closes the record
                                        while the rotator still counts. The record's
-                                       ``coef_saturations`` must hold both played gates, the empty
-                                       gate counted over ``gate_width``, and the header count of the
-                                       next pulse's set when it finished before the flush, with
+                                       ``coef_saturations`` must hold both played gates and the
+                                       empty gate counted over ``gate_width``, never the header count
+                                       of the next pulse's set, which is flushed unplayed, with
                                        ``pulses``, ``broken`` and ``ENV_MISSING``
 ``top_doppler_probe_quick_rearm``      Saturating taps near the largest delay and no input, so that
                                        the window memory stays clear. The block is disabled after one
@@ -790,31 +794,29 @@ Test                                   W                                     M
 ``top_doppler_probe_busy``             Pass, four rates on one delay,        Pass, same, NRMSE 0.029 %, 27 s
                                        NRMSE 0.034 %, 16 s
 ``top_doppler_probe_envelope``         Pass, NRMSE 0.053 %, 19 s             Pass, NRMSE 0.052 %, 29 s
-``top_doppler_probe_envelope_drain``   Pass, record 4,857 clocks after the   Pass, same, 27 s
-                                       disable with every count, 16 s
-``top_doppler_probe_quick_rearm``      Known failure, 6 s. Markers 4,563     Known failure, 13 s, as in W
-                                       clocks apart, and CPI 0 holds the     (``dropped`` 2, ``coef_saturations``
-                                       9,067 saturations written before the  28 above the played set)
-                                       load, as specified. CPI 1 holds
-                                       ``dropped`` 2 where 1 is expected,
-                                       and ``coef_saturations`` 29 above
-                                       the played set (Known issues)
-``top_doppler_probe_rearm_cpi``        Known failure, 12 s. CPI 0 holds      Known failure, 24 s, as in W
-                                       ``dropped`` 2, and CPI 1 holds 3
-                                       where 2 is expected (Known issues)
-``top_doppler_probe_lock_rearm``       Known failure, 29 s. CPI 5, the       Known failure, 41 s, as in W
-                                       first after the loss of lock, holds
-                                       ``dropped`` 2 where 1 is expected,
-                                       the other six records 1 (Known
-                                       issues)
+``top_doppler_probe_envelope_drain``   Pass, record 4,857 clocks after the   Pass, same, 25 s
+                                       disable with every count, without
+                                       the flushed set of pulse 3, 18 s
+``top_doppler_probe_quick_rearm``      Pass, 10 s. Markers 4,563 clocks      Pass, 16 s. Markers 4,564 clocks
+                                       apart, and CPI 0 holds the 9,067      apart, CPI 0 holds the 6,464
+                                       saturations written before the load,  written before the load, each
+                                       as specified. Each record holds       record ``dropped`` 1
+                                       ``dropped`` 1 and the header count
+                                       of its played set
+``top_doppler_probe_rearm_cpi``        Pass, 12 s. Both records hold         Pass, 24 s, as in W
+                                       ``dropped`` 2
+``top_doppler_probe_lock_rearm``       Pass, 28 s. Each of the seven         Pass, 38 s, as in W
+                                       records holds ``dropped`` 1, also
+                                       CPI 5, the first after the loss of
+                                       lock
 =====================================  ====================================  ====================================
 
-The 30 lines take 669 seconds of processor time (269 in W and 401 in M),
+The 30 lines take 673 seconds of processor time (274 in W and 399 in M),
 about 84 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
 on follow the unit specifications but are not stated in the Interface
-specification. A record closed by a disable also counts the header of the
-set that was computed for the CPI's next pulse before the flush, and the
-tests accept that set in ``COEF_SAT`` and in the record. The rotated count
+specification. The ``COEF_SAT`` and ``DROPPED`` counters also count the set
+that was computed for the next pulse before a flush, and the tests accept
+that set in them, while the record leaves it out. The rotated count
 of a pulse cut short by the next marker holds only the results written up
 to the next load, which the bit-true model's ``rotator_saturations`` does
 not apply, so ``top_doppler_probe_quick_rearm`` computes it itself.
@@ -927,6 +929,8 @@ Cover point                     Bound into           Condition
 ``status_rotated_report``       ``prt_status``       Rotated report with a nonzero count
 ``status_record_rotated``       ``prt_status``       Record with coefficient saturations after such a
                                                      report
+``status_hold_flushed``         ``prt_status``       Set header held ahead of its pulse and discarded
+                                                     by a flush
 ``timing_pulse``                ``prt_timing``       Pulse strobe
 ``timing_trigger_accepted``     ``prt_timing``       Trigger in the accept window
 ``timing_glitch``               ``prt_timing``       Glitch

@@ -181,6 +181,7 @@ Port                    Dir    Type                   Description
 ``i_ingress_report``    in     ``ingress_report_t``   Gate counts of a pulse, at gate close
 ``i_set_done``          in     logic                  A set was queued
 ``i_set_header``        in     ``set_header_t``       Header of that set
+``i_gate_cmd``          in     ``pulse_cmd_t``        Gate command of an issued pulse
 ``i_rotator_report``    in     ``rotator_report_t``   Rotated saturations of a pulse
 ``i_rotator_busy``      in     logic                  A rotating pulse is not yet reported
 ``i_out_marker``        in     ``marker_t``           Marker leaving the output
@@ -212,9 +213,9 @@ Record field           Source                          Added
 ``broken``             ``i_timing_report.valid``       Set by ``lock_lost``
 ``overrange``          ``i_ingress_report.valid``      ``overrange``
 ``gaps``               ``i_ingress_report.valid``      ``gaps``
-``dropped``            ``i_set_done``                  ``dropped``
-``dropped_power``      ``i_set_done``                  ``dropped_power``
-``coef_saturations``   ``i_set_done``                  ``coef_saturations``
+``dropped``            ``i_set_done``, see below       ``dropped``
+``dropped_power``      ``i_set_done``, see below       ``dropped_power``
+``coef_saturations``   ``i_set_done``, see below       ``coef_saturations``
 ``coef_saturations``   ``i_rotator_report.valid``      ``saturations``
 ``pulses``             ``i_out_marker.valid``          1
 ``set_faults``         ``i_out_marker.valid``          1 when ``set_present`` is low
@@ -227,9 +228,22 @@ Record field           Source                          Added
 
 Every count saturates at the largest value of its record field. The record's
 ``coef_saturations`` is the saturating sum of the grouper's and the rotator's
-groups. A report takes two clocks to reach the table, so a report that
-arrives later than two clocks before its CPI's record is emitted is not
-counted in it.
+groups. A report takes two clocks to reach the table and a set header three,
+so a report that arrives later than that before its CPI's record is emitted
+is not counted in it.
+
+A set header counts only for a pulse that has been issued, which the unit
+sees as the pulse's gate command (``i_gate_cmd``). Sets are computed one
+pulse ahead, so the set computed at the last strobe before a drain is
+flushed unplayed, and the prime after the drain computes the same pulse
+again. A header whose ``info.pulse`` is newer than that of the last gate
+command, or that arrives before any gate command since reset, is therefore
+held in one register. It is added to the table three clocks after the gate
+command of its pulse, and ``i_flush`` discards it. Any other header, such as
+that of a late or stale set, goes to the table directly. Pulse numbers are
+compared modulo 2^16. At most one header is held, because the next compute
+command leaves only at the next strobe. The gate command leaves at most 16
+clocks after the strobe, long before the pulse's marker reaches the output.
 
 The rotator's report of a pulse is the latest of them. In the top it leaves
 the tap bank G + 2,065 clocks after the pulse's marker enters it, where G is
@@ -280,8 +294,8 @@ drains and flushes while the block stays enabled. ``broken`` is set when a lock 
 ``pulses`` differs from the ``cpi_len`` of the CPI's scene, sampled at its
 first marker. ``o_record`` holds its value until the next record.
 
-Reset closes the open CPI without a record and marks every table group
-unused. ``o_record`` is zero after reset.
+Reset closes the open CPI without a record, marks every table group unused
+and discards a held set header. ``o_record`` is zero after reset.
 
 10 Implementation results
 =========================
@@ -293,9 +307,10 @@ Each unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
 Unit            Cells   Registers  Area (µm²)   Setup slack estimate
 ==============  ======  =========  ===========  ====================
 ``prt_agc``     26,277  5,433      3,974        67 ps
-``prt_status``  11,328  2,820      1,655        9 ps
+``prt_status``  14,091  3,533      2,072        73 ps
 ==============  ======  =========  ===========  ====================
 
-Synthesis trades spare time for area, so the slack is small. Its estimate
-without loads leaves about 1.4 ns of slack in both units when built for
-speed.
+The ``prt_status`` row is of the unit with its set header hold, from the
+synthesis script of ``make synth`` run on that unit alone. Synthesis trades
+spare time for area, so the slack is small. Its estimate without loads
+leaves about 1.2 to 1.4 ns of slack in both units when built for speed.
