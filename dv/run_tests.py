@@ -10,6 +10,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -80,12 +81,67 @@ def verilator_command(sim):
     return shlex.split(command)
 
 
+# =============================================================================
+# Processes and their CPU time
+# =============================================================================
+
+class Usage:
+    def __init__(self, wall=0.0, cpu=0.0, memory=0):
+        self.wall = wall
+        self.cpu = cpu
+        self.memory = memory
+
+
+def run_measured(command, handle, cwd, timeout=None):
+    """Run a command to its end and return its exit status and usage.
+
+    The CPU time is that of the process and of every process below it. A
+    command still running at its time-out is killed and returns None.
+    """
+    start = time.time()
+    process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    measured = Usage(time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss)
+    return (None if expired.is_set() else process.returncode), measured
+
+
+USAGE = {}
+USAGE_LOCK = threading.Lock()
+
+
+def record_usage(kind, name, usage):
+    with USAGE_LOCK:
+        USAGE[(kind, name)] = usage
+
+
+def write_usage(path):
+    rows = ["kind\tname\twall_s\tcpu_s\tmax_rss_mb"]
+    for (kind, name), usage in sorted(USAGE.items()):
+        rows.append(f"{kind}\t{name}\t{usage.wall:.1f}\t{usage.cpu:.1f}\t{usage.memory // 1024}")
+    path.write_text("\n".join(rows) + "\n")
+
+
 def run_logged(command, log, cwd):
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
         handle.flush()
-        result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0
+        status, usage = run_measured(command, handle, cwd)
+    record_usage("build", log.parent.name, usage)
+    return status == 0
 
 
 def build_model(build_dir, jobs):
@@ -199,15 +255,12 @@ def run_test(test, binary, build_dir, coverage):
         if coverage:
             command += [f"+coverage={work / (test.name + '.dat')}",
                         f"+verilator+coverage+file+{work / (test.name + '.dat')}"]
-    start = time.time()
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=TIMEOUT_SECONDS)
-        passed = result.returncode == 0
-        detail = "" if passed else f"exit {result.returncode}"
-    except subprocess.TimeoutExpired:
-        passed = False
+    with open(log, "w") as handle:
+        status, usage = run_measured(command, handle, work, TIMEOUT_SECONDS)
+    record_usage("test", test.name, usage)
+    passed = status == 0
+    detail = "" if passed else f"exit {status}"
+    if status is None:
         detail = f"timeout after {TIMEOUT_SECONDS} s"
     if passed:
         text = log.read_text(errors="replace")
@@ -220,7 +273,7 @@ def run_test(test, binary, build_dir, coverage):
         lines = [l for l in log.read_text(errors="replace").splitlines() if l.strip()]
         errors = [l for l in lines if "ERROR" in l or "FAIL" in l or "Error" in l]
         detail += ": " + (errors[0] if errors else (lines[-1] if lines else "no output"))
-    return passed, time.time() - start, detail
+    return passed, usage, detail
 
 
 def main():
@@ -297,11 +350,12 @@ def main():
             failed += 1
             print(f"FAIL   {test.name}: bench {test.target} did not build", flush=True)
             continue
-        ok, seconds, detail = results[test.name]
+        ok, usage, detail = results[test.name]
+        seconds = usage.wall
         if ok:
             passed += 1
             note = " (listed as known, now passes)" if test.known else ""
-            print(f"PASS   {test.name} ({seconds:.1f} s){note}", flush=True)
+            print(f"PASS   {test.name} ({seconds:.1f} s, CPU {usage.cpu:.1f} s){note}", flush=True)
         elif test.known:
             known.append(test)
             print(f"KNOWN  {test.name}: {test.reason} ({detail.strip(': ')})", flush=True)
@@ -309,6 +363,7 @@ def main():
             failed += 1
             print(f"FAIL   {test.name} ({seconds:.1f} s) {detail.strip(': ')}", flush=True)
 
+    write_usage(build_dir / "usage.tsv")
     for test in known:
         print(f"known: {test.name}: {test.reason}")
     print(f"{passed} passed, {failed} failed")
