@@ -4,20 +4,34 @@
 # =============================================================================
 
 import argparse
+import fcntl
 import fnmatch
+import heapq
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import tempfile
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
 TIMEOUT_SECONDS = 1800
+COST_TABLE = ROOT / "dv" / "tests" / "costs.txt"
+COST_BANNER = """\
+# =============================================================================
+# costs.txt : CPU seconds of each job, for longest-first order
+# =============================================================================
+#
+# Written by the runners with --record-costs (make RECORD_COSTS=1) from the
+# run they end. Columns: mode (simulator, verilator, coverage, formal or
+# mutants), build or test, name, CPU seconds. A job missing here runs at the
+# mean cost of its bench, or last."""
 
 MODEL_SOURCES = sorted(str(p) for p in (ROOT / "dv" / "model").glob("prt_*.cpp"))
 
@@ -92,14 +106,16 @@ class Usage:
         self.memory = memory
 
 
-def run_measured(command, handle, cwd, timeout=None):
+def run_measured(command, handle, cwd, timeout=None, jobserver=False):
     """Run a command to its end and return its exit status and usage.
 
     The CPU time is that of the process and of every process below it. A
     command still running at its time-out is killed and returns None.
     """
     start = time.time()
-    process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+    # Builds keep their own compile jobs, apart from the job server
+    env = {k: v for k, v in os.environ.items() if k != "MAKEFLAGS" or jobserver}
+    process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env)
     expired = threading.Event()
 
     def expire():
@@ -121,18 +137,22 @@ def run_measured(command, handle, cwd, timeout=None):
 
 USAGE = {}
 USAGE_LOCK = threading.Lock()
+USAGE_FILE = []
 
 
 def record_usage(kind, name, usage):
+    """Keep the usage for the cost table and add it to the run's usage.tsv at once."""
     with USAGE_LOCK:
         USAGE[(kind, name)] = usage
+        if USAGE_FILE:
+            with open(USAGE_FILE[0], "a") as handle:
+                handle.write(f"{kind}\t{name}\t{usage.wall:.1f}\t{usage.cpu:.1f}\t{usage.memory // 1024}\n")
 
 
-def write_usage(path):
-    rows = ["kind\tname\twall_s\tcpu_s\tmax_rss_mb"]
-    for (kind, name), usage in sorted(USAGE.items()):
-        rows.append(f"{kind}\t{name}\t{usage.wall:.1f}\t{usage.cpu:.1f}\t{usage.memory // 1024}")
-    path.write_text("\n".join(rows) + "\n")
+def start_usage(path):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("kind\tname\twall_s\tcpu_s\tmax_rss_mb\n")
+    USAGE_FILE[:] = [path]
 
 
 def run_logged(command, log, cwd):
@@ -241,6 +261,177 @@ def build_top(build_dir, rtl_dir, build, sim, coverage, jobs):
 
 
 # =============================================================================
+# Schedule
+# =============================================================================
+
+def read_costs(mode):
+    """CPU seconds of each test and bench build in this mode, from the cost table."""
+    costs = {}
+    if not COST_TABLE.exists():
+        return costs
+    for line in COST_TABLE.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            row_mode, kind, name, seconds = line.split()
+            if row_mode == mode:
+                costs[(kind, name)] = float(seconds)
+    return costs
+
+
+def write_costs(mode):
+    """Replace the rows of this run in the cost table and keep the others.
+
+    Steps that run side by side may end together, so the table is locked.
+    """
+    with open(COST_TABLE, "a+") as table:
+        fcntl.flock(table, fcntl.LOCK_EX)
+        table.seek(0)
+        rows = {}
+        for line in table.read().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                row_mode, kind, name, seconds = line.split()
+                rows[(row_mode, kind, name)] = seconds
+        for (kind, name), usage in USAGE.items():
+            rows[(mode, kind, name)] = f"{usage.cpu:.0f}"
+        text = [COST_BANNER]
+        for (row_mode, kind, name), seconds in sorted(rows.items()):
+            text.append(f"{row_mode:<10}  {kind:<5}  {name:<40}  {seconds:>6}")
+        table.seek(0)
+        table.truncate()
+        table.write("\n".join(text) + "\n")
+
+
+class Slots:
+    """Worker slots, at most jobs at once.
+
+    Under make -j a slot beyond the first is a token of make's job server, so
+    every step of the CI shares the cores that make was given. Elsewhere the
+    first caller opens a job server of its own for the processes below it.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.used = 0
+        self.tokens = []
+        self.fifo = None
+        self.own = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                self.fifo = None
+        if self.fifo is None and jobs > 1:
+            self.own = Path(tempfile.mkdtemp(prefix="prt-jobs-")) / "fifo"
+            os.mkfifo(self.own)
+            self.fifo = os.open(self.own, os.O_RDWR | os.O_NONBLOCK)
+            os.write(self.fifo, b"+" * (jobs - 1))
+            os.environ["MAKEFLAGS"] = f"-j{jobs} --jobserver-auth=fifo:{self.own}"
+
+    def take(self):
+        """Take a slot if one is free now, without waiting."""
+        if self.used >= self.jobs:
+            return False
+        if self.used > 0 and self.fifo is not None:
+            try:
+                token = os.read(self.fifo, 1)
+            except BlockingIOError:
+                return False
+            if not token:
+                return False
+            self.tokens.append(token)
+        self.used += 1
+        return True
+
+    def give(self):
+        self.used -= 1
+        while self.tokens and len(self.tokens) > max(self.used - 1, 0):
+            os.write(self.fifo, self.tokens.pop())
+
+    def close(self):
+        while self.tokens:
+            os.write(self.fifo, self.tokens.pop())
+        if self.own:
+            os.close(self.fifo)
+            shutil.rmtree(self.own.parent, ignore_errors=True)
+            del os.environ["MAKEFLAGS"]
+
+
+def run_jobs(initial, jobs):
+    """Run jobs on up to jobs workers, the highest priority first.
+
+    A job is a pair of priority and function. The function returns the jobs
+    that its end makes ready.
+    """
+    slots = Slots(jobs)
+    ready = []
+    order = 0
+    for priority, function in initial:
+        heapq.heappush(ready, (-priority, order, function))
+        order += 1
+    try:
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            running = set()
+            while ready or running:
+                while ready and slots.take():
+                    running.add(pool.submit(heapq.heappop(ready)[2]))
+                # Poll for a token of the job server while jobs are waiting
+                waiting = ready and slots.used < jobs
+                done, _ = wait(running, timeout=0.5 if waiting else None, return_when=FIRST_COMPLETED)
+                for future in done:
+                    running.remove(future)
+                    slots.give()
+                    for priority, function in future.result():
+                        heapq.heappush(ready, (-priority, order, function))
+                        order += 1
+    finally:
+        slots.close()
+
+
+def schedule(tests, build, run, jobs, costs, build_dir):
+    """Build the benches and run the tests, longest first.
+
+    A test is ready once its bench is built. A build goes by its own cost and
+    that of its longest test, a test by its own cost. A test missing from the
+    cost table takes the mean cost of its bench.
+    """
+    by_target = {}
+    for test in tests:
+        by_target.setdefault(test.target, []).append(test)
+
+    known = [costs[("test", t.name)] for t in tests if ("test", t.name) in costs]
+    fallback = sum(known) / len(known) if known else 0.0
+
+    def test_cost(test):
+        if ("test", test.name) in costs:
+            return costs[("test", test.name)]
+        same = [costs[("test", t.name)] for t in by_target[test.target] if ("test", t.name) in costs]
+        return sum(same) / len(same) if same else fallback
+
+    results = {}
+    failed_builds = []
+
+    def run_one(test, binary):
+        results[test.name] = run(test, binary)
+        return []
+
+    def build_one(target):
+        binary = build(target, by_target[target][0])
+        state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
+        print(f"{target}: {state}", flush=True)
+        if not binary:
+            failed_builds.append(target)
+            return []
+        return [(test_cost(test), lambda test=test: run_one(test, binary)) for test in by_target[target]]
+
+    run_jobs([(costs.get(("build", target), 0.0) + max(test_cost(t) for t in members),
+               lambda target=target: build_one(target))
+              for target, members in by_target.items()], jobs)
+    return results, bool(failed_builds)
+
+
+# =============================================================================
 # Runs
 # =============================================================================
 
@@ -287,6 +478,8 @@ def main():
     parser.add_argument("--skip", action="append", default=[],
                         help="leave out this test, a comma list or a pattern; may repeat")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--record-costs", action="store_true",
+                        help="write the CPU times of this run into the cost table")
     args = parser.parse_args()
 
     if args.coverage and args.sim != "verilator":
@@ -318,30 +511,12 @@ def main():
             return build_unit(build_dir, rtl_dir, test.bench, test.build, args.sim, args.coverage, 2)
         return None
 
-    # Top-level benches build first, because their tests are the longest. Each
-    # test starts as soon as its bench is built.
-    targets = {}
-    for test in tests:
-        targets.setdefault(test.target, test)
-    order = sorted(targets, key=lambda target: not target.startswith("top_"))
-    binaries = {}
-    runs = {}
-    build_failed = False
-    with ThreadPoolExecutor(max_workers=jobs) as run_pool:
-        with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as build_pool:
-            futures = {build_pool.submit(build, target, targets[target]): target for target in order}
-            for future in as_completed(futures):
-                target = futures[future]
-                binary = future.result()
-                binaries[target] = binary
-                if binary is None:
-                    build_failed = True
-                state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
-                print(f"{target}: {state}", flush=True)
-                for test in tests:
-                    if binary and test.target == target:
-                        runs[test.name] = run_pool.submit(run_test, test, binary, build_dir, args.coverage)
-        results = {name: future.result() for name, future in runs.items()}
+    mode = "coverage" if args.coverage else args.sim
+    start_usage(build_dir / "usage.tsv")
+    results, build_failed = schedule(tests, build, lambda test, binary: run_test(
+        test, binary, build_dir, args.coverage), jobs, read_costs(mode), build_dir)
+    if args.record_costs:
+        write_costs(mode)
 
     passed = failed = 0
     known = []
@@ -363,7 +538,6 @@ def main():
             failed += 1
             print(f"FAIL   {test.name} ({seconds:.1f} s) {detail.strip(': ')}", flush=True)
 
-    write_usage(build_dir / "usage.tsv")
     for test in known:
         print(f"known: {test.name}: {test.reason}")
     print(f"{passed} passed, {failed} failed")
