@@ -11,7 +11,6 @@ import subprocess
 import sys
 import time
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -142,10 +141,17 @@ def cover_sources():
     return sorted(str(p) for p in COVERAGE_DIR.glob("prt_*_cover.sv"))
 
 
-def logged(command, log, cwd, timeout=None, env=None):
+def logged(command, log, cwd, timeout=None, env=None, usage=None):
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(str(c)) for c in command) + "\n")
         handle.flush()
+        if usage:
+            status, measured = run_tests.run_measured([str(c) for c in command], handle, cwd, timeout)
+            run_tests.record_usage(usage[0], usage[1], measured)
+            if status is None:
+                handle.write(f"timeout after {timeout} s\n")
+                return 124
+            return status
         try:
             result = subprocess.run([str(c) for c in command], cwd=cwd, stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=timeout, env=env)
@@ -173,7 +179,7 @@ def build_unit(bench, build_dir, rtl, jobs):
     command += cover_sources()
     command += [COVERAGE_DIR / "prt_cov_hook.sv", COVERAGE_DIR / "prt_cov_hook.cpp"]
     command += sources
-    status = logged(command, work / "build.log", ROOT)
+    status = logged(command, work / "build.log", ROOT, usage=("build", "unit:" + name))
     binary = work / "obj" / "sim"
     return binary if status == 0 and binary.exists() else None
 
@@ -187,7 +193,8 @@ def run_unit(bench, binary, build_dir):
         if data.exists():
             data.unlink()
         log = work / f"run{index}.log"
-        status = logged([binary] + plusargs + [f"+coverage={data}"], log, work, RUN_TIMEOUT)
+        status = logged([binary] + plusargs + [f"+coverage={data}"], log, work, RUN_TIMEOUT,
+                        usage=("test", f"unit:{name}/run{index}"))
         text = log.read_text(errors="replace")
         counts = re.findall(r"^\s*(\d+) passed, (\d+) failed", text, re.M)
         passed = status == 0 and bool(counts) and int(counts[-1][1]) == 0
@@ -201,7 +208,7 @@ def run_unit(bench, binary, build_dir):
     return results
 
 
-def run_test_list(build_dir, jobs, taken):
+def run_test_list(build_dir, jobs, taken, record_costs):
     """The other lines of the test list through the runner, with the hook bound into prt_top."""
     command = ["verilator", "+define+PRT_COV_TOP=prt_top"] + cover_sources()
     command += [str(COVERAGE_DIR / "prt_cov_hook.sv"), str(COVERAGE_DIR / "prt_cov_hook.cpp")]
@@ -216,8 +223,8 @@ def run_test_list(build_dir, jobs, taken):
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
                      "--skip", "top_rms_error_200_w*", "--skip", "top_full_doppler_[wm]_*",
-                     "--skip", ",".join(taken)], log, ROOT,
-                    env=env)
+                     "--skip", ",".join(taken)] + (["--record-costs"] if record_costs else []),
+                    log, ROOT, env=env)
     return status, log
 
 
@@ -433,6 +440,8 @@ def main():
     parser.add_argument("--skip-test-list", action="store_true",
                         help="unit benches only, for a quick look")
     parser.add_argument("--only", default="", help="comma list of unit bench names")
+    parser.add_argument("--record-costs", action="store_true",
+                        help="write the CPU times of this run into the cost table")
     args = parser.parse_args()
 
     jobs = max(1, args.jobs)
@@ -452,33 +461,47 @@ def main():
             wanted = set(args.only.split(","))
             benches = [b for b in benches if b[0] in wanted]
 
-        # The test list and the unit benches run side by side, two compile
-        # jobs a build
+        # The test list and the unit benches share the workers, the test list
+        # first because it holds the longest runs, then the unit benches by
+        # their cost in the table
+        costs = run_tests.read_costs("coverage")
+        status_log = []
+
+        def test_list():
+            status_log.append(run_test_list(build_dir, jobs, taken, args.record_costs))
+            return []
+
         def unit(bench):
             binary = build_unit(bench, build_dir, rtl, 2)
-            return bench, binary, run_unit(bench, binary, build_dir) if binary else []
+            if binary is None:
+                failures.append(f"{bench[0]}: build failed, see {build_dir / 'unit' / bench[0] / 'build.log'}")
+                print(f"BUILD FAILED {bench[0]}", flush=True)
+                return []
+            for run, passed, has_data, log in run_unit(bench, binary, build_dir):
+                state = "PASS" if passed else "FAIL"
+                print(f"{state:<6} {run}{'' if has_data else ' (no coverage data)'}", flush=True)
+                if not passed:
+                    failures.append(f"{run}: failed, see {log}")
+                if not has_data:
+                    failures.append(f"{run}: wrote no coverage data")
+            return []
 
-        with ThreadPoolExecutor(max_workers=1) as list_pool:
-            test_list = None
-            if not args.skip_test_list and not args.only:
-                test_list = list_pool.submit(run_test_list, build_dir, jobs, taken)
-            with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-                for bench, binary, results in pool.map(unit, benches):
-                    if binary is None:
-                        failures.append(f"{bench[0]}: build failed, see {build_dir / 'unit' / bench[0] / 'build.log'}")
-                        print(f"BUILD FAILED {bench[0]}", flush=True)
-                    for run, passed, has_data, log in results:
-                        state = "PASS" if passed else "FAIL"
-                        print(f"{state:<6} {run}{'' if has_data else ' (no coverage data)'}", flush=True)
-                        if not passed:
-                            failures.append(f"{run}: failed, see {log}")
-                        if not has_data:
-                            failures.append(f"{run}: wrote no coverage data")
-            if test_list is not None:
-                status, log = test_list.result()
-                print(log.read_text(errors="replace").split("\n", 1)[-1], end="", flush=True)
-                if status != 0:
-                    failures.append(f"test list: runner exit {status}, see {log}")
+        def unit_cost(bench):
+            return costs.get(("build", "unit:" + bench[0]), 0.0) + sum(
+                costs.get(("test", f"unit:{bench[0]}/run{index}"), 0.0) for index in range(len(bench[4])))
+
+        work = [(unit_cost(bench), lambda bench=bench: unit(bench)) for bench in benches]
+        if not args.skip_test_list and not args.only:
+            work.append((float("inf"), test_list))
+        run_tests.start_usage(build_dir / "usage.tsv")
+        run_tests.run_jobs(work, jobs)
+        if status_log:
+            status, log = status_log[0]
+            print(log.read_text(errors="replace").split("\n", 1)[-1], end="", flush=True)
+            if status != 0:
+                failures.append(f"test list: runner exit {status}, see {log}")
+        if args.record_costs:
+            run_tests.write_costs("coverage")
         print(f"runs took {time.time() - start:.0f} s")
 
     dat_files = sorted(build_dir.rglob("*.dat"))
