@@ -9,15 +9,17 @@ passes; a failure, an error, a timeout or an undecided result fails it.
 """
 
 import argparse
-import concurrent.futures
 import os
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 FORMAL = ROOT / "formal"
 RUNNING = set()
 
@@ -53,14 +55,25 @@ def run_task(job, task, build_dir, timeout):
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         RUNNING.add(process.pid)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return job, task, "TIMEOUT", time.monotonic() - start, log_path
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            _, wait_status, usage = os.wait4(process.pid, 0)
         finally:
+            timer.cancel()
             RUNNING.discard(process.pid)
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+    seconds = time.monotonic() - start
+    run_tests.record_usage("test", f"{job}/{task}", run_tests.Usage(
+        seconds, usage.ru_utime + usage.ru_stime, usage.ru_maxrss))
+    if expired.is_set():
+        return job, task, "TIMEOUT", seconds, log_path
     status_file = workdir / "status"
     status = "ERROR"
     if status_file.exists():
@@ -69,7 +82,7 @@ def run_task(job, task, build_dir, timeout):
             status = words[0]
     if process.returncode != 0 and status == "PASS":
         status = "ERROR"
-    return job, task, status, time.monotonic() - start, log_path
+    return job, task, status, seconds, log_path
 
 
 def main():
@@ -78,6 +91,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=480.0,
                         help="seconds per task before it counts as failed")
+    parser.add_argument("--record-costs", action="store_true",
+                        help="write the CPU time of each task into the cost table")
     parser.add_argument("only", nargs="*", help="job names to run, all by default")
     args = parser.parse_args()
     signal.signal(signal.SIGTERM, stop_all)
@@ -99,19 +114,24 @@ def main():
         print("no proof tasks found")
         return 2
 
-    passed = 0
-    failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_task, job, task, build_dir, args.timeout)
-                   for job, task in work]
-        for future in concurrent.futures.as_completed(futures):
-            job, task, status, seconds, log_path = future.result()
-            if status == "PASS":
-                passed += 1
-            else:
-                failed += 1
-            note = "" if status == "PASS" else f"  (see {os.path.relpath(log_path, ROOT)})"
-            print(f"{job + '/' + task:32s} {status:8s} {seconds:6.1f} s{note}", flush=True)
+    # Tasks run longest first, by the cost of their last run
+    costs = run_tests.read_costs("formal")
+    statuses = []
+
+    def one(job, task):
+        job, task, status, seconds, log_path = run_task(job, task, build_dir, args.timeout)
+        statuses.append(status)
+        note = "" if status == "PASS" else f"  (see {os.path.relpath(log_path, ROOT)})"
+        print(f"{job + '/' + task:32s} {status:8s} {seconds:6.1f} s{note}", flush=True)
+        return []
+
+    run_tests.start_usage(build_dir / "usage.tsv")
+    run_tests.run_jobs([(costs.get(("test", f"{job}/{task}"), 0.0), lambda job=job, task=task: one(job, task))
+                        for job, task in work], args.jobs)
+    if args.record_costs:
+        run_tests.write_costs("formal")
+    passed = statuses.count("PASS")
+    failed = len(statuses) - passed
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
