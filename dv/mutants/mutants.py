@@ -22,7 +22,10 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import run_tests  # noqa: E402
 
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
@@ -241,29 +244,26 @@ def run_one(args, row):
         os.rename(os.path.join(work, "rtl"), os.path.join(work, "gate"))
         with open(os.path.join(work, "mutant.eqy"), "w") as handle:
             handle.write(eqy_job(work, module))
-        try:
-            result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
-                                    text=True, timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            return row, "timeout"
         with open(os.path.join(work, "run.log"), "w") as handle:
-            handle.write(result.stdout + result.stderr)
-        return row, "equivalent" if result.returncode == 0 else "survived"
+            status, usage = run_tests.run_measured(["eqy", "-f", "mutant.eqy"], handle, work, args.timeout)
+        run_tests.record_usage("test", f"m{int(row['id']):03d}", usage)
+        if status is None:
+            return row, "timeout"
+        return row, "equivalent" if status == 0 else "survived"
 
     command = [
         sys.executable, "dv/run_tests.py", "--rtl-dir", os.path.join(work, "rtl"),
         "--build-dir", os.path.join(work, "build"), "--only", row["test"], "--jobs", "2",
         "--sim", "simulator",
     ]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return row, "timeout"
     with open(os.path.join(work, "run.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    if result.returncode == 0:
+        status, usage = run_tests.run_measured(command, handle, None, args.timeout, jobserver=True)
+    run_tests.record_usage("test", f"m{int(row['id']):03d}", usage)
+    if status is None:
+        return row, "timeout"
+    if status == 0:
         return row, "survived"
-    if result.returncode == 1:
+    if status == 1:
         return row, "killed"
     return row, "no-build"
 
@@ -275,8 +275,20 @@ def run(args):
     if not chosen:
         print("no mutant rows to run")
         return 1
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(args, r), chosen))
+    # Rows run longest first, by the cost of their last run
+    costs = run_tests.read_costs("mutants")
+    outcomes = {}
+
+    def one(row):
+        outcomes[row["id"]] = run_one(args, row)
+        return []
+
+    run_tests.start_usage(Path(args.work).resolve() / "usage.tsv")
+    run_tests.run_jobs([(costs.get(("test", f"m{int(r['id']):03d}"), 0.0), lambda r=r: one(r))
+                        for r in chosen], args.jobs)
+    if args.record_costs:
+        run_tests.write_costs("mutants")
+    results = [outcomes[r["id"]] for r in chosen]
     resolved = 0
     failed = 0
     waived = []
@@ -317,6 +329,8 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--record-costs", action="store_true",
+                            help="write the CPU time of each row into the cost table")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
