@@ -9,6 +9,10 @@ PYTHON    ?= python3
 
 BUILDS    := w m
 
+# RECORD_COSTS=1 writes the CPU time of every test, build, proof and mutant
+# of the run into dv/tests/costs.txt, which orders the next runs longest first
+RECORD    := $(if $(RECORD_COSTS),--record-costs)
+
 # Units whose own tests pass, so their mutant rows run in CI
 MUTANT_UNITS ?= host timing ingress coarse taps agc geom amp group clutter noise
 TOP       := prt_top
@@ -22,11 +26,18 @@ export OBJCACHE   := ccache
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint test accuracy elab mutants mutants-draw coverage formal synth pnr gate clean
+.PHONY: all ci lint test accuracy elab mutants mutants-draw coverage formal formal-proofs \
+  formal-sim synth pnr gate clean
 
 all: lint test elab
 
-ci: lint elab test coverage formal mutants
+# The steps of the CI run side by side and share JOBS workers through the job
+# server of make, so the long tests of one step overlap the short ones of the
+# others. Each step's output is printed whole when it ends.
+CI_STEPS := lint elab test coverage formal mutants
+
+ci:
+	+$(MAKE) -j$(JOBS) --jobserver-style=fifo --output-sync=target --no-print-directory --keep-going $(CI_STEPS)
 
 # =============================================================================
 # Lint
@@ -49,7 +60,7 @@ ACCURACY_TESTS := top_full_doppler_[wm]_*
 
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
-	  --jobs $(JOBS) --skip "$(ACCURACY_TESTS)"
+	  --jobs $(JOBS) --skip "$(ACCURACY_TESTS)" $(RECORD)
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
@@ -58,14 +69,18 @@ accuracy:
 
 coverage:
 	$(PYTHON) dv/coverage/coverage.py --build-dir $(BUILD_DIR)/cov \
-	  --rtl-dir $(RTL_DIR) --jobs $(JOBS)
+	  --rtl-dir $(RTL_DIR) --jobs $(JOBS) $(RECORD)
 
 # =============================================================================
 # Formal proofs, and the same properties as assertions in simulation
 # =============================================================================
 
-formal:
-	$(PYTHON) formal/run.py --build-dir $(BUILD_DIR)/formal --jobs $(JOBS)
+formal: formal-proofs formal-sim
+
+formal-proofs:
+	$(PYTHON) formal/run.py --build-dir $(BUILD_DIR)/formal --jobs $(JOBS) $(RECORD)
+
+formal-sim:
 	$(FORMAL_SIM)
 
 # =============================================================================
@@ -87,7 +102,7 @@ elab-%:
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --table dv/mutants/mutants.tsv \
 	  --work $(BUILD_DIR)/mutants --jobs $(JOBS) \
-	  --units "$(MUTANT_UNITS)"
+	  --units "$(MUTANT_UNITS)" $(RECORD)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --table dv/mutants/mutants.tsv \
