@@ -30,8 +30,8 @@ COST_BANNER = """\
 #
 # Written by the runners with --record-costs (make RECORD_COSTS=1) from the
 # run they end. Columns: mode (simulator, verilator, coverage, formal or
-# mutants), build or test, name, CPU seconds. A job missing here runs at the
-# mean cost of its bench, or last."""
+# mutants), build or test, name, CPU seconds. A test missing here takes the
+# mean cost of the other tests of its bench, and any other job runs last."""
 
 MODEL_SOURCES = sorted(str(p) for p in (ROOT / "dv" / "model").glob("prt_*.cpp"))
 
