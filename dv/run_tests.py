@@ -31,7 +31,7 @@ COST_BANNER = """\
 # Written by the runners with --record-costs (make RECORD_COSTS=1) from the
 # run they end. Columns: mode (simulator, verilator, coverage, formal or
 # mutants), build or test, name, CPU seconds. A test missing here takes the
-# mean cost of the other tests of its bench, and any other job runs last."""
+# mean cost of its like tests on its bench, and any other job runs last."""
 
 MODEL_SOURCES = sorted(str(p) for p in (ROOT / "dv" / "model").glob("prt_*.cpp"))
 
@@ -394,7 +394,9 @@ def schedule(tests, build, run, jobs, costs, build_dir):
 
     A test is ready once its bench is built. A build goes by its own cost and
     that of its longest test, a test by its own cost. A test missing from the
-    cost table takes the mean cost of its bench.
+    cost table takes the mean cost of the tests of its bench that run the same
+    case, or a case of the same name but for a number at its end, or else of
+    every test of its bench.
     """
     by_target = {}
     for test in tests:
@@ -403,11 +405,18 @@ def schedule(tests, build, run, jobs, costs, build_dir):
     known = [costs[("test", t.name)] for t in tests if ("test", t.name) in costs]
     fallback = sum(known) / len(known) if known else 0.0
 
+    def kind(test):
+        return re.sub(r"_\d+$", "", test.case)
+
     def test_cost(test):
         if ("test", test.name) in costs:
             return costs[("test", test.name)]
-        same = [costs[("test", t.name)] for t in by_target[test.target] if ("test", t.name) in costs]
-        return sum(same) / len(same) if same else fallback
+        for alike in (lambda t: t.case == test.case, lambda t: kind(t) == kind(test), lambda t: True):
+            same = [costs[("test", t.name)] for t in by_target[test.target]
+                    if ("test", t.name) in costs and alike(t)]
+            if same:
+                return sum(same) / len(same)
+        return fallback
 
     results = {}
     failed_builds = []
