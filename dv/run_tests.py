@@ -265,16 +265,25 @@ def build_top(build_dir, rtl_dir, build, sim, coverage, jobs):
 # =============================================================================
 
 def read_costs(mode):
-    """CPU seconds of each test and bench build in this mode, from the cost table."""
-    costs = {}
-    if not COST_TABLE.exists():
-        return costs
-    for line in COST_TABLE.read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            row_mode, kind, name, seconds = line.split()
-            if row_mode == mode:
-                costs[(kind, name)] = float(seconds)
+    """CPU seconds of each test and bench build in this mode, from the cost table.
+
+    A test timed only in the simulator takes that time, scaled by the ratio of
+    the two modes over the tests timed in both.
+    """
+    rows = {}
+    if COST_TABLE.exists():
+        for line in COST_TABLE.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                row_mode, kind, name, seconds = line.split()
+                rows.setdefault(row_mode, {})[(kind, name)] = float(seconds)
+    costs = dict(rows.get(mode, {}))
+    simulator = {key: value for key, value in rows.get("simulator", {}).items() if key[0] == "test"}
+    both = [key for key in simulator if key in costs]
+    if mode != "simulator" and both:
+        ratio = sum(costs[key] for key in both) / max(sum(simulator[key] for key in both), 1.0)
+        for key, value in simulator.items():
+            costs.setdefault(key, value * ratio)
     return costs
 
 
