@@ -932,19 +932,38 @@ against the model.
 8 CI run time
 =============
 
-``bash .ci/run`` installs what the checks use and runs ``make ci``, whose
-steps run one after another with ``JOBS`` set to the number of cores. The
-runner builds the top-level harnesses first and starts each test as soon as
-its bench is built. The 200-scene run of the RMS error is split into eight test lines,
-so that no single test is left running alone at the end. The coverage run
-builds each testbench once (section 1), mutants run their tests in the
-simulator, and Verilator builds go through a compiler cache in the build
-folder, which a fresh clone starts without.
+``bash .ci/run`` installs what the checks use and runs ``make ci`` with
+``JOBS`` set to the number of cores. ``make ci`` starts the six steps (lint,
+elab, test, coverage, formal and mutants) in one make with ``JOBS`` job
+slots, so the long runs of one step overlap the short runs and the tails of
+the others. Each runner (``dv/run_tests.py``, ``dv/coverage/coverage.py``,
+``formal/run.py`` and ``dv/mutants/mutants.py``) runs its first job on the
+slot that make started it with and takes a slot from the job server of make
+for every further job at the same time, so at most ``JOBS`` builds, tests,
+proofs and mutant rows run at once. A build holds one slot and compiles with
+two jobs. Each step prints its output when it ends, and the run goes on to
+the end of every step when one fails, and then fails.
+
+Within a step a free slot takes the ready job with the most CPU time ahead
+of it, from the cost table ``dv/tests/costs.txt``: a test, a proof or a
+mutant row by its own cost, and a build by its own cost and that of its
+longest test. The tests of a bench start as soon as it is built. A test
+timed only in the simulator takes that time under Verilator, scaled by the
+ratio over the tests timed in both, and a test missing from the table takes
+the cost of the like tests of its bench (the same case, or the same case
+name but for a final number). ``make ci RECORD_COSTS=1`` writes the CPU time
+of every job of the run into the table. Verilator and the simulator compile
+through a compiler cache in the build folder, which a fresh clone starts
+without, so the cache helps only between the builds of one run, where they
+share the Verilator run-time library and the testbench sources.
+
+8.1 Version 1.0
+---------------
 
 The following table gives the time of each step in one run of
 ``bash .ci/run`` on 2 cores (under ``taskset -c 6,7``, so ``JOBS=2``), from a
-fresh clone with an empty home folder, in minutes and seconds. Every step
-passed in that run.
+fresh clone with an empty home folder, in minutes and seconds, with the steps
+one after another. Every step passed in that run.
 
 ========  ==================  ==========
 Step      Target              2 cores
@@ -961,16 +980,97 @@ Total     ``bash .ci/run``    49:12
 The whole run also took 18:50 on 8 cores (``JOBS=8``), from a fresh clone
 with an empty home folder, with every step passing.
 
-With intra-pulse Doppler (version 1.1) one run of ``bash .ci/run`` on 8 cores
-(``JOBS=8``), from a fresh clone with an empty home folder and nothing else
-running, took 28 minutes in ``make test`` (198 tests, all passing). The later steps were not timed to their end before the session closed. A top-level test takes 21 % (W) and
-40 % (M) more processor time than on version 1.0 (``top_coarse_d0``), and
-the tests of the feature add about 950 seconds of test time to the list. The
-run was not repeated on 2 cores. Scaled from the 2-core run above, it is
-expected near 80 minutes, within the 120 that CI allows, but that figure is
-an estimate and not a measurement. Layout and synthesis jobs
-ran beside it at the lowest scheduling priority, so the figure is an upper
-bound for an idle machine. The steps of that run were not timed one by one.
+8.2 Version 1.1, estimated
+--------------------------
+
+The run time of version 1.1 under the schedule above has not been measured.
+With the steps one after another, one run of ``bash .ci/run`` on the 2-core
+CI machine took 4,073 s to the end of the mutant step, and one run on 8 cores
+took 28 minutes in ``make test`` alone, on a machine loaded by layout jobs.
+
+The estimate below starts from the CPU time of each job (user and system
+time of the process and every process below it, as each runner writes it to
+``usage.tsv``). The jobs were timed in sample runs of the runners with at
+most three jobs at a time, on an 8-core machine that other jobs kept at a
+load average of 22 to 38. The following jobs were timed:
+
+- in the simulator, 92 of the 198 tests of ``make test``: every unit and
+  coarse delay test, 34 of the 99 directed top-level tests (every third of
+  each build), 4 of the 16 full-range scene lines, one of the eight
+  200-scene lines, 6 tests of intra-pulse Doppler, and every bench build;
+- under Verilator with coverage, the harness build of W, 6 top-level tests
+  and 5 unit benches;
+- all 19 proof tasks, the simulation of their properties, lint and elab;
+- 4 mutant rows, one of them proved by eqy.
+
+Every other job took the cost of a timed job of its kind:
+
+- a top-level test, the mean of the timed tests of its build and kind
+  (directed, full-range scene, CPI or 200-scene line);
+- a test of intra-pulse Doppler, its wall time in an earlier run of four at a
+  time on the same machine, times 0.26, the ratio of CPU to wall time
+  of ``top_full_doppler_wide_w``, which was timed in both runs;
+- a top-level test under Verilator with coverage, its time in the simulator
+  times 0.31, the ratio over the tests timed in both, and the harness
+  build of M as that of W;
+- a coverage unit bench, the mean build of the timed benches with a
+  testbench of the same language, and its runs as in the simulator;
+- a mutant row, its bench build and test in the simulator, and a row proved
+  by eqy as the one timed.
+
+A model of both schedules then ran these jobs on 8 and on 2 workers, every
+running job taking an equal share of the cores and a build using up to 1.7
+of them. The old schedule runs the steps one after another, the test runner
+with a pool of half as many build workers as test workers and its tests in
+the order their benches were built, and the coverage unit benches in a pool
+of their own beside the test list. The new one is that of this section.
+CPU time on the shared machine came to about three times that of the CI
+machine, so every figure was scaled by one factor, 0.30, set so that the
+old schedule on 2 workers gives the 4,073 s of the CI machine.
+
+The following table gives the CPU time of each step on the shared machine
+and its share, and the wall time of each step of the old schedule in the
+model, in minutes and seconds after scaling.
+
+=============  ==================  ============  =====  =========  =========
+Step           Target              CPU time (s)  Share  8 workers  2 workers
+=============  ==================  ============  =====  =========  =========
+Lint and elab  ``make lint elab``  71            0 %    0:21       0:21
+Test           ``make test``       16,058        59 %   10:40      39:44
+Coverage       ``make coverage``   8,748         32 %   5:38       21:38
+Formal         ``make formal``     668           2 %    1:08       2:11
+Mutants        ``make mutants``    1,461         5 %    1:20       3:58
+Total          ``make ci``         27,006        100 %  19:07      67:53
+=============  ==================  ============  =====  =========  =========
+
+The following table gives the whole run in the model, in minutes and
+seconds after scaling, against the limits of the requirements.
+
+=============================  =========  =========
+Schedule                       8 workers  2 workers
+=============================  =========  =========
+Steps one after another (old)  19:07      67:53
+Steps side by side (new)       16:16      65:04
+Limit                          30:00      100:00
+=============================  =========  =========
+
+The longest chain of one build and one test (the harness build of M in the
+simulator and its longest full-range scene line) takes about a fifth of the
+run on 8 workers, so both schedules are bound by the total CPU time on
+either core count. The new schedule gains on 8 workers by filling the tail
+of each step with the work of the next, and by running no more jobs than
+cores, where the old one slowed the builds that the tests waited for. On 2
+workers it gains only the tails. The coverage unit benches now compile at
+``-O1``, which took 31 % off the build of the grouper bench and 16 % off
+that of the noise bench against the default ``-Os``. Both ran no slower, and
+the grouper bench wrote the same coverage data. The figures of the new
+schedule include this, at the mean of the two.
+
+The whole run from a fresh clone under the new schedule was not measured
+on either core count. The estimate carries the error of the samples and of
+the single scaling factor. Tests added to the list after the 4,073 s run
+are in the model, so the factor, and every figure with it, is low by their
+share.
 
 9 Mutants
 =========
