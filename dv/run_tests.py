@@ -28,8 +28,8 @@ COST_BANNER = """\
 # costs.txt : CPU seconds of each job, for longest-first order
 # =============================================================================
 #
-# Written by the runners with --record-costs (make RECORD_COSTS=1) from the
-# run they end. Columns: mode (simulator, verilator, coverage, formal or
+# A runner with --record-costs (make RECORD_COSTS=1) replaces the rows of the
+# jobs it ran. Columns: mode (simulator, verilator, coverage, formal or
 # mutants), build or test, name, CPU seconds. A test missing here takes the
 # mean cost of its like tests on its bench, and any other job runs last."""
 
