@@ -33,14 +33,15 @@ all: lint test elab
 
 # The steps of the CI run side by side and share JOBS workers through the job
 # server of make, so the long tests of one step overlap the short ones of the
-# others. Each step's output is printed whole when it ends. The runners find
-# the job server by its named pipe, which make has offered since 4.4, so an
-# older make runs the steps one after another.
+# others. Their output is interleaved line by line as it comes, and each
+# runner prints its results as one block. The runners find the job server by
+# its named pipe, which make has offered since 4.4, so an older make runs the
+# steps one after another.
 CI_STEPS := lint elab test coverage formal mutants
 
 ifneq ($(filter jobserver-fifo,$(.FEATURES)),)
 ci:
-	+$(MAKE) -j$(JOBS) --jobserver-style=fifo --output-sync=target --no-print-directory --keep-going $(CI_STEPS)
+	+$(MAKE) -j$(JOBS) --jobserver-style=fifo --output-sync=line --no-print-directory --keep-going $(CI_STEPS)
 else
 ci: $(CI_STEPS)
 endif

@@ -941,8 +941,9 @@ the others. Each runner (``dv/run_tests.py``, ``dv/coverage/coverage.py``,
 slot that make started it with and takes a slot from the job server of make
 for every further job at the same time, so at most ``JOBS`` builds, tests,
 proofs and mutant rows run at once. A build holds one slot and compiles with
-two jobs. Each step prints its output when it ends, and the run goes on to
-the end of every step when one fails, and then fails.
+two jobs. The output of the steps is interleaved line by line, and each
+runner prints its results as one block. When a step fails, the run goes on
+to the end of every other step and then fails.
 
 Within a step a free slot takes the ready job with the most CPU time ahead
 of it, from the cost table ``dv/tests/costs.txt``: a test, a proof or a
