@@ -33,23 +33,50 @@ module prt_tap_mac
   // Active coefficients
   // ===========================================================================
 
-  logic                 active_valid_r;
-  coef_t [CHANNELS-1:0] active_w0_r;
-  coef_t [CHANNELS-1:0] active_w1_r;
+  typedef logic signed [COEF_W:0] wide_coef_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_valid_r <= 1'b0;
-    end else if (i_switch) begin
-      active_valid_r <= i_use && i_valid;
-    end
-  end
+  logic       [LANES-1:0] lane_valid;
+  coef_t      [LANES-1:0] lane_w0;
+  coef_t      [LANES-1:0] lane_w1;
+  wide_coef_t [LANES-1:0] lane_neg_im0;
+  wide_coef_t [LANES-1:0] lane_neg_im1;
 
-  always_ff @(posedge i_clk) begin
-    if (i_write) begin
-      active_w0_r <= i_w0;
-      active_w1_r <= i_w1;
+  // Every lane holds its own active set, which in W repeats channel 0. The
+  // copies are kept, because joined they would drive the products of all
+  // four lanes and reach the product stage too late. The real part subtracts
+  // the product of the imaginary parts, so the negated imaginary parts are
+  // held as well, one bit wider, and no negation runs in the product stage.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_active
+    localparam int CHANNEL = lane % CHANNELS;
+
+    (* keep *) logic active_valid_r;
+    (* keep *) coef_t active_w0_r;
+    (* keep *) coef_t active_w1_r;
+    (* keep *) wide_coef_t active_neg_im0_r;
+    (* keep *) wide_coef_t active_neg_im1_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        active_valid_r <= 1'b0;
+      end else if (i_switch) begin
+        active_valid_r <= i_use && i_valid;
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (i_write) begin
+        active_w0_r      <= i_w0[CHANNEL];
+        active_w1_r      <= i_w1[CHANNEL];
+        active_neg_im0_r <= -wide_coef_t'(i_w0[CHANNEL].im);
+        active_neg_im1_r <= -wide_coef_t'(i_w1[CHANNEL].im);
+      end
+    end
+
+    assign lane_valid[lane]   = active_valid_r;
+    assign lane_w0[lane]      = active_w0_r;
+    assign lane_w1[lane]      = active_w1_r;
+    assign lane_neg_im0[lane] = active_neg_im0_r;
+    assign lane_neg_im1[lane] = active_neg_im1_r;
   end
 
   // ===========================================================================
@@ -58,94 +85,116 @@ module prt_tap_mac
 
   // An invalid slot multiplies by zero, which also keeps unloaded
   // coefficients out of the tree after reset.
-  coef_t   [LANES-1:0][TERMS-1:0] coef;
-  cplx16_t [LANES-1:0][TERMS-1:0] sample;
+  coef_t      [LANES-1:0][TERMS-1:0] coef;
+  wide_coef_t [LANES-1:0][TERMS-1:0] neg_im;
+  cplx16_t    [LANES-1:0][TERMS-1:0] sample;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (BUILD == BUILD_W) begin
-        coef[lane][0] = active_valid_r ? active_w0_r[0] : '0;
-        coef[lane][1] = active_valid_r ? active_w1_r[0] : '0;
-      end else begin
-        coef[lane][0] = active_valid_r ? active_w0_r[lane%CHANNELS] : '0;
-        coef[lane][1] = active_valid_r ? active_w1_r[lane%CHANNELS] : '0;
-      end
+      coef[lane][0]   = lane_valid[lane] ? lane_w0[lane] : '0;
+      coef[lane][1]   = lane_valid[lane] ? lane_w1[lane] : '0;
+      neg_im[lane][0] = lane_valid[lane] ? lane_neg_im0[lane] : '0;
+      neg_im[lane][1] = lane_valid[lane] ? lane_neg_im1[lane] : '0;
       sample[lane][0] = i_x0[lane];
       sample[lane][1] = i_x1[lane];
     end
   end
 
   // ===========================================================================
-  // Half products
+  // Part products
   // ===========================================================================
 
-  // Each sample is split into a signed high byte and an unsigned low byte,
-  // and the two products that meet in a complex part are summed per half.
-  // That halves the carry chain of this stage, which otherwise misses the
-  // clock once the taps are placed together.
+  // Samples and coefficients are each split into a signed high part and an
+  // unsigned low part, and the two products that meet in a complex part are
+  // summed per pair of parts. The carry chains of this stage stay within 19
+  // bits, because the sample and coefficient registers reach it late through
+  // their fan-out once the taps are placed together.
+  localparam int HALVES = 2;
+  localparam int LOW = 0;
+  localparam int HIGH = 1;
   localparam int HALF_W = SAMPLE_W / 2;
-  localparam int HALF_SUM_W = COEF_W + HALF_W + 1;
+  localparam int COEF_LOW_W = COEF_W / 2;
+
+  // The largest part is two low-by-low products added, 2 * 511 * 255, so
+  // 19 bits hold every part with its sign. The high half of a negated
+  // imaginary part reaches +256 and takes the same 10 bits.
+  localparam int PART_PRODUCT_W = COEF_LOW_W + HALF_W + 2;
 
   typedef logic signed [HALF_W:0] half_t;
-  typedef logic signed [HALF_SUM_W-1:0] half_sum_t;
+  typedef logic signed [COEF_LOW_W:0] coef_half_t;
+  typedef logic signed [PART_PRODUCT_W-1:0] part_t;
+  typedef half_t [HALVES-1:0] sample_halves_t;
+  typedef coef_half_t [HALVES-1:0] coef_halves_t;
 
-  function automatic half_t high_half(input logic [SAMPLE_W-1:HALF_W] bits);
-    return half_t'($signed(bits));
+  function automatic sample_halves_t split_sample(input logic [SAMPLE_W-1:0] bits);
+    sample_halves_t halves;
+    halves[LOW]  = half_t'({1'b0, bits[HALF_W-1:0]});
+    halves[HIGH] = half_t'($signed(bits[SAMPLE_W-1:HALF_W]));
+    return halves;
   endfunction
 
-  function automatic half_t low_half(input logic [HALF_W-1:0] bits);
-    return half_t'({1'b0, bits});
+  function automatic coef_halves_t split_coef(input logic [COEF_W:0] bits);
+    coef_halves_t halves;
+    halves[LOW]  = coef_half_t'({1'b0, bits[COEF_LOW_W-1:0]});
+    halves[HIGH] = coef_half_t'($signed(bits[COEF_W:COEF_LOW_W]));
+    return halves;
   endfunction
 
-  half_sum_t [LANES-1:0][TERMS-1:0] coef_re;
-  half_sum_t [LANES-1:0][TERMS-1:0] coef_im;
-  half_t     [LANES-1:0][TERMS-1:0] x_re_high;
-  half_t     [LANES-1:0][TERMS-1:0] x_re_low;
-  half_t     [LANES-1:0][TERMS-1:0] x_im_high;
-  half_t     [LANES-1:0][TERMS-1:0] x_im_low;
+  coef_halves_t   [LANES-1:0][TERMS-1:0] coef_re;
+  coef_halves_t   [LANES-1:0][TERMS-1:0] coef_im;
+  coef_halves_t   [LANES-1:0][TERMS-1:0] coef_neg_im;
+  sample_halves_t [LANES-1:0][TERMS-1:0] x_re;
+  sample_halves_t [LANES-1:0][TERMS-1:0] x_im;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int term = 0; term < TERMS; term++) begin
-        coef_re[lane][term]   = half_sum_t'(coef[lane][term].re);
-        coef_im[lane][term]   = half_sum_t'(coef[lane][term].im);
-        x_re_high[lane][term] = high_half(sample[lane][term].re[SAMPLE_W-1:HALF_W]);
-        x_re_low[lane][term]  = low_half(sample[lane][term].re[HALF_W-1:0]);
-        x_im_high[lane][term] = high_half(sample[lane][term].im[SAMPLE_W-1:HALF_W]);
-        x_im_low[lane][term]  = low_half(sample[lane][term].im[HALF_W-1:0]);
+        coef_re[lane][term]     = split_coef(wide_coef_t'(coef[lane][term].re));
+        coef_im[lane][term]     = split_coef(wide_coef_t'(coef[lane][term].im));
+        coef_neg_im[lane][term] = split_coef(neg_im[lane][term]);
+        x_re[lane][term]        = split_sample(sample[lane][term].re);
+        x_im[lane][term]        = split_sample(sample[lane][term].im);
       end
     end
   end
 
-  half_sum_t re_high_r[LANES][TERMS];
-  half_sum_t re_low_r [LANES][TERMS];
-  half_sum_t im_high_r[LANES][TERMS];
-  half_sum_t im_low_r [LANES][TERMS];
+  // Indexed by lane, term, sample half and coefficient half
+  part_t re_part_r[LANES][TERMS][HALVES][HALVES];
+  part_t im_part_r[LANES][TERMS][HALVES][HALVES];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int term = 0; term < TERMS; term++) begin
-        re_high_r[lane][term] <= coef_re[lane][term] * x_re_high[lane][term]
-            - coef_im[lane][term] * x_im_high[lane][term];
-        re_low_r[lane][term] <= coef_re[lane][term] * x_re_low[lane][term]
-            - coef_im[lane][term] * x_im_low[lane][term];
-        im_high_r[lane][term] <= coef_re[lane][term] * x_im_high[lane][term]
-            + coef_im[lane][term] * x_re_high[lane][term];
-        im_low_r[lane][term] <= coef_re[lane][term] * x_im_low[lane][term]
-            + coef_im[lane][term] * x_re_low[lane][term];
+        for (int x_half = 0; x_half < HALVES; x_half++) begin
+          for (int c_half = 0; c_half < HALVES; c_half++) begin
+            re_part_r[lane][term][x_half][c_half] <=
+                part_t'(coef_re[lane][term][c_half]) * part_t'(x_re[lane][term][x_half])
+                + part_t'(coef_neg_im[lane][term][c_half]) * part_t'(x_im[lane][term][x_half]);
+            im_part_r[lane][term][x_half][c_half] <=
+                part_t'(coef_re[lane][term][c_half]) * part_t'(x_im[lane][term][x_half])
+                + part_t'(coef_im[lane][term][c_half]) * part_t'(x_re[lane][term][x_half]);
+          end
+        end
       end
     end
   end
 
   // ===========================================================================
-  // Term sums per half
+  // Term sums per sample half
   // ===========================================================================
 
-  // The W0 and W1 terms are added before the halves are joined, so neither
-  // this stage nor the join carries across more than 28 bits
-  localparam int TERM_SUM_W = HALF_SUM_W + 1;
+  // The coefficient halves and the W0 and W1 terms are added before the
+  // sample halves are joined, so neither this stage nor the join carries
+  // across more than 28 bits
+  localparam int TERM_SUM_W = COEF_W + HALF_W + 2;
 
   typedef logic signed [TERM_SUM_W-1:0] term_sum_t;
+
+  function automatic term_sum_t join_terms(input part_t high_0, input part_t low_0,
+                                           input part_t high_1, input part_t low_1);
+    return (term_sum_t'(high_0) <<< COEF_LOW_W) + term_sum_t'(low_0)
+        + (term_sum_t'(high_1) <<< COEF_LOW_W) + term_sum_t'(low_1);
+  endfunction
 
   term_sum_t re_high_sum_r[LANES];
   term_sum_t re_low_sum_r [LANES];
@@ -154,10 +203,30 @@ module prt_tap_mac
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      re_high_sum_r[lane] <= TERM_SUM_W'(re_high_r[lane][0]) + TERM_SUM_W'(re_high_r[lane][1]);
-      re_low_sum_r[lane]  <= TERM_SUM_W'(re_low_r[lane][0]) + TERM_SUM_W'(re_low_r[lane][1]);
-      im_high_sum_r[lane] <= TERM_SUM_W'(im_high_r[lane][0]) + TERM_SUM_W'(im_high_r[lane][1]);
-      im_low_sum_r[lane]  <= TERM_SUM_W'(im_low_r[lane][0]) + TERM_SUM_W'(im_low_r[lane][1]);
+      re_high_sum_r[lane] <= join_terms(
+          re_part_r[lane][0][HIGH][HIGH],
+          re_part_r[lane][0][HIGH][LOW],
+          re_part_r[lane][1][HIGH][HIGH],
+          re_part_r[lane][1][HIGH][LOW]
+      );
+      re_low_sum_r[lane] <= join_terms(
+          re_part_r[lane][0][LOW][HIGH],
+          re_part_r[lane][0][LOW][LOW],
+          re_part_r[lane][1][LOW][HIGH],
+          re_part_r[lane][1][LOW][LOW]
+      );
+      im_high_sum_r[lane] <= join_terms(
+          im_part_r[lane][0][HIGH][HIGH],
+          im_part_r[lane][0][HIGH][LOW],
+          im_part_r[lane][1][HIGH][HIGH],
+          im_part_r[lane][1][HIGH][LOW]
+      );
+      im_low_sum_r[lane] <= join_terms(
+          im_part_r[lane][0][LOW][HIGH],
+          im_part_r[lane][0][LOW][LOW],
+          im_part_r[lane][1][LOW][HIGH],
+          im_part_r[lane][1][LOW][LOW]
+      );
     end
   end
 
@@ -188,10 +257,12 @@ module prt_tap_mac
     else $fatal(1, "term sums do not fill the tap sum");
   end
 
-  a_coef_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_valid_r |-> !$isunknown(
-      {active_w0_r, active_w1_r}
-  ));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_coef_known
+    a_coef_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[lane] |-> !$isunknown(
+        {lane_w0[lane], lane_w1[lane], lane_neg_im0[lane], lane_neg_im1[lane]}
+    ));
+  end
 `endif
 
 endmodule
