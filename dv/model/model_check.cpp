@@ -565,6 +565,48 @@ void check_rotator() {
   expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 500 &&
              rotator_saturations(set, 30000, Build::W) == 7488,
          "rotator: late saturations of the largest delay in a long gate");
+
+  // Report cut short by the next load, D clocks after the pulse's own: the
+  // results written up to that load are segments a <= D - 14. The slot of
+  // the pulse count above sits on tap 0 (a = 4j, m2 = 32j + 15) and tap 3
+  // (a = 4j - 3, m2 = 32j - 9), which clamp two components from j = 32 and
+  // j = 33 up to the gate end at j = 511 and j = 512, 1,920 in all.
+  set.slot[0] = still_slot({0, 0}, {0, 0});
+  set.slot[0].c[0].re = -(int64_t(1) << 31);
+  set.slot[3] = set.slot[0];
+  const int full = rotator_saturations(set, 2048, Build::W);
+  expect(full == 1920, "rotator cut: whole pulse on taps 0 and 3");
+  expect(rotator_saturations(set, 2048, Build::W, 32) == 0 && rotator_saturations(set, 2048, Build::W, 141) == 0 &&
+             rotator_saturations(set, 2048, Build::W, 142) == 2 && rotator_saturations(set, 2048, Build::W, 146) == 6 &&
+             rotator_saturations(set, 2048, Build::W, 1014) == 438 + 436,
+         "rotator cut: segments written up to the next load");
+  expect(rotator_saturations(set, 2048, Build::W, 2057) == 958 + 958 &&
+             rotator_saturations(set, 2048, Build::W, 2058) == 960 + 958 &&
+             rotator_saturations(set, 2048, Build::W, 2061) == full,
+         "rotator cut: the last counted segments of each phase");
+
+  // The full report of a gate of 2,048 clocks is due at D = G + 2,061, so a
+  // next load at or after it cuts nothing
+  expect(rotator_saturations(set, 2048, Build::W, 2048 + 2061) == full &&
+             rotator_saturations(set, 2048, Build::W, 2048 + 2062) == full &&
+             rotator_saturations(set, 2048, Build::W, 40000) == full,
+         "rotator cut: a next load after the full report");
+
+  // In M, m2 = 8j + 3 on tap 0 clamps both components from j = 128, and the
+  // largest delay in W keeps its late clamps of W1.re from segment 2,096
+  set.slot[3] = Slot{};
+  expect(rotator_saturations(set, 2048, Build::M) == 768 && rotator_saturations(set, 2048, Build::M, 525) == 0 &&
+             rotator_saturations(set, 2048, Build::M, 526) == 2 && rotator_saturations(set, 2048, Build::M, 1038) == 258,
+         "rotator cut: build M");
+  set.slot[0] = still_slot({72, 0}, {131000, 0});
+  set.slot[0].delay = 8190;
+  set.slot[0].c[0].re = 3100000;
+  expect(rotator_saturations(set, 30000, Build::W, 2109) == 0 && rotator_saturations(set, 30000, Build::W, 2110) == 1 &&
+             rotator_saturations(set, 30000, Build::W, 4110) == 501 &&
+             rotator_saturations(set, 30000, Build::W, 32057) == 7487 &&
+             rotator_saturations(set, 30000, Build::W, 32058) == 7488,
+         "rotator cut: late saturations of the largest delay");
+
   expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&
              coef_sat_events({0, 3}, {0, 5}) == 2,
          "rotator: record and counter sums");

@@ -144,14 +144,19 @@ bool segment_counted(int64_t start, int delay, uint32_t gate_width, Build build)
   return 2 * s * start + 4 * s - 1 - 2 * int64_t(delay) < 2 * s * int64_t(gate_width);
 }
 
-int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build) {
+int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, int64_t next_load) {
   if (!set.present) return 0;
+
+  // Segment a is written kRotatorLead + a clocks after the load, and the
+  // write in the clock of the next load still counts
+  const int64_t written = next_load == kNoNextLoad ? kGroupMax : next_load - kRotatorLead;
+
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = set.slot[size_t(tap)];
     if (!slot.valid || !slot.moving()) continue;
     const int phase = tap % kSegmentClocks;
-    const int64_t last = segment_start(kGroupMax, phase);
+    const int64_t last = std::min(segment_start(kGroupMax, phase), written);
     for (int64_t start = segment_start(0, phase);
          start <= last && segment_counted(start, slot.delay, gate_width, build); start += kSegmentClocks) {
       count += rotate_slot(slot, segment_time(start, slot.delay, build), build).saturations;

@@ -6,6 +6,7 @@
 
 #include <array>
 #include <cstdint>
+#include <limits>
 #include <vector>
 
 #include "prt_model.h"
@@ -19,6 +20,9 @@ namespace prt {
 constexpr int kRotatorTableSize = 1024;
 constexpr uint32_t kLocalTimeMax = (uint32_t(1) << 19) - 1;
 constexpr int64_t kGroupMax = 65535;
+
+// Clocks from a load to the write of segment 0 (ROT_LEAD)
+constexpr int64_t kRotatorLead = 14;
 
 // Table entries CT[k] and ST[k], 2^20
 int32_t rotator_cos_table(int k);
@@ -64,8 +68,11 @@ RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, Build b
 bool segment_counted(int64_t start, int delay, uint32_t gate_width, Build build);
 
 // Rotated saturations of the pulse that plays the set: every valid tap and
-// every counted segment, saturating at 65,535
-int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build);
+// every counted segment written up to the next load, next_load clocks after
+// the pulse's own, saturating at 65,535. A pulse whose next load is not
+// known counts over its whole gate.
+constexpr int64_t kNoNextLoad = std::numeric_limits<int64_t>::max();
+int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, int64_t next_load = kNoNextLoad);
 
 // Status record coef_saturations of a CPI, from the header counts of its sets
 // and the rotator counts of its pulses, saturating at 65,535
