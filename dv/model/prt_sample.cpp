@@ -257,9 +257,15 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   for (size_t k = 0; k < pulses.size(); ++k) {
     moving[k] = set_moving(pulses[k].set);
     if (config.mode == Mode::BitTrue && pulses[k].set.present) {
-      // The count runs over the scene's gate_width, also for an envelope gate
+      // The count runs over the scene's gate_width, also for an envelope
+      // gate. Loads keep the spacing of their markers, so the next marker
+      // of the plan can cut the count short, and the last pulse of the plan
+      // counts whole.
       const uint32_t gate = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
-      result.rotator_saturations[pulses[k].pulse] = moving[k] ? rotator_saturations(pulses[k].set, gate, config.build) : 0;
+      const int64_t next_load =
+          k + 1 < pulses.size() ? result.marker_clocks[k + 1] - result.marker_clocks[k] : kNoNextLoad;
+      result.rotator_saturations[pulses[k].pulse] =
+          moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
     }
   }
   std::array<RotatedSlot, kTaps> rotated{};

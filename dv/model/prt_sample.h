@@ -75,7 +75,8 @@ struct SamplePathResult {
   std::vector<uint64_t> cpi_peaks;
   // Clutter of every output clock and lane, when clutter or noise is on
   std::vector<std::array<std::complex<int64_t>, kLanes>> clutter;
-  // Rotated coefficient saturations of each pulse with a set, by pulse number
+  // Rotated coefficient saturations of each pulse with a set, by pulse
+  // number, counted up to the load of the next marker of the plan
   std::map<uint32_t, int> rotator_saturations;
 };
 
