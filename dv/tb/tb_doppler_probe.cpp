@@ -1202,25 +1202,6 @@ void test_long_products(Env& env) {
 // Re-enable with a silent input: the rotator report cut short
 // =============================================================================
 
-// Segment a of a tap is written 15 + a clocks after its marker, and the next
-// load comes one clock after the next marker
-constexpr int kRotatorLead = 14;
-
-// Rotated saturations of a pulse whose rotator is cut short by the next
-// marker, spacing clocks after its own: the segments written up to the load
-int cut_short_saturations(const CoefSet& set, uint32_t gate_width, int64_t spacing) {
-  int64_t count = 0;
-  for (int tap = 0; tap < kTaps; ++tap) {
-    const Slot& slot = set.slot[size_t(tap)];
-    if (!slot.valid) continue;
-    for (int64_t a = segment_start(0, tap % kSegmentClocks); a <= spacing - kRotatorLead; a += kSegmentClocks) {
-      if (!segment_counted(a, slot.delay, gate_width, kBuild)) continue;
-      count += rotate_slot(slot, segment_time(a, slot.delay, kBuild), kBuild).saturations;
-    }
-  }
-  return int(std::min<int64_t>(count, 65535));
-}
-
 // With no input the window memory stays clear, so after a disable the block
 // re-arms as soon as it is idle and its priming set is ready. The next
 // marker then comes less than G + 2,064 clocks after the last one, and the
@@ -1284,8 +1265,10 @@ void test_quick_rearm(Env& env) {
     command.scene_first = k == 0;
     BtSet pulse_set = model.compute(s, command);
     int full = pulse_set.rotator_saturations;
-    int played = k == 0 ? cut_short_saturations(pulse_set.set, s.gate_width, spacing) : full;
+    auto rotated = bit.rotator_saturations.find(plan[k].event.pulse);
+    int played = rotated == bit.rotator_saturations.end() ? 0 : rotated->second;
     if (k == 0) lost = full - played;
+    if (k == 1 && played != full) env.error("model: pulse 1 is not counted over its whole gate");
     expected.push_back(record_coef_saturations({pulse_set.counts.coef_saturations}, {played}));
     std::printf("pulse %u: %d set saturations, %d rotated saturations over the gate, %d written before the "
                 "next load\n",
