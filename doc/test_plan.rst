@@ -753,7 +753,7 @@ Test                                   Stimulus and check
                                        after the last marker, which cuts the rotator of that pulse
                                        short at the new load (Tap Bank specification, section 11.7).
                                        Each record's ``coef_saturations`` must hold the results
-                                       written up to the load
+                                       written up to the load, as the bit-true model counts them
 ``top_doppler_probe_rearm_cpi``        Two pulses per CPI with one contribution out of the window,
                                        a disable in the last pulse of CPI 0 and a new enable. Each
                                        record's ``dropped`` must count each played pulse once
@@ -818,8 +818,9 @@ specification. The ``COEF_SAT`` and ``DROPPED`` counters also count the set
 that was computed for the next pulse before a flush, and the tests accept
 that set in them, while the record leaves it out. The rotated count
 of a pulse cut short by the next marker holds only the results written up
-to the next load, which the bit-true model's ``rotator_saturations`` does
-not apply, so ``top_doppler_probe_quick_rearm`` computes it itself.
+to the next load. The bit-true sample path model cuts each pulse's count at
+the next marker of the test's plan, and ``top_doppler_probe_quick_rearm``
+takes its expected counts from that model.
 
 3.10 Update time and latency with intra-pulse Doppler
 -----------------------------------------------------
