@@ -37,24 +37,60 @@ read of the kept word therefore holds at every address of the real RAM.
 
 The harnesses start in reset and may reset again in any clock. A task passes
 only when the engine ends with PASS. A failure, an error, a timeout or an
-undecided result fails it. The unbounded proofs use ABC's PDR engine. The
+undecided result fails it. Most unbounded proofs use ABC's PDR engine. The
 bounded ones use ABC's BMC3 engine and check every clock up to the stated
 depth from reset. Each job also has a cover task that reaches the deepest
 case of its properties, to show that they are not vacuous.
 
+The grouper's conservation proof and the set queue proof are unbounded
+proofs by k-induction (SymbiYosys ``smtbmc`` with Yices, depth 2). The base
+case checks every property in the first two clocks from reset, and the step
+shows that two clocks in which every property holds, from any state, are
+followed by a third in which they hold too. PDR finds no short clauses for
+wide data held in several places, so the property modules add helper
+properties that state how the unit's long-lived state matches its pipeline
+and the trackers. Each helper is proved like any other property, is
+asserted in simulation as well, and is listed in the following table.
+
+==========================  ==========  ================================================
+Helper property             Job         States that
+==========================  ==========  ================================================
+``a_quiet``                 group       The contribution pipeline empties one stage a
+                                        clock of the drain and is empty while idle or
+                                        writing a set
+``a_aligned``               group       The property module's copies of the pipeline
+                                        registers equal the match registers of the same
+                                        stage, keys for valid lanes only
+``a_in_flight``             group       Contributions received equal those accumulated,
+                                        dropped and still in the two match stages
+``a_accept_valid``          group       An accepted lane in the match is a valid lane
+``a_pointers_apart``        set_queue   The write pointer is ``count_r`` sets ahead of
+                                        the read pointer
+``a_header_stored``         set_queue   A tracked header sits in the entry that its
+                                        place in the queue names
+``a_slot_one_state``        set_queue   A tracked slot is written or queued, never both
+``a_kept_slot``             set_queue   The word that the RAM abstraction keeps is the
+                                        tracked slot, at its set's place in the queue
+                                        (proof only, as it names the abstraction)
+==========================  ==========  ================================================
+
+The match properties of the grouper bind the match registers into the
+property module by hierarchical names in the bind statement, which both
+Yosys and the simulator accept.
+
 2 Results
 =========
 
-The following table lists the jobs, their properties, methods and results as
-run on two cores. A depth is given for bounded proofs only.
+The following table lists the jobs, their properties, methods and results.
+A depth is given for bounded proofs only.
 
 =========  =====================================================  ===========  =====  ======  ======================================
 Job        Property                                               Method       Depth  Result  Reductions
 =========  =====================================================  ===========  =====  ======  ======================================
 fifo       Tracked word leaves once, in order, unchanged. Count   prove (PDR)  --     Pass    ``DEPTH`` 3 and 4, ``WIDTH`` 4
            equals pushes less pops and agrees with the pointers
-set_queue  Headers leave in commit order. A slot read of the      prove (PDR)  --     Pass    ``DEPTH`` 2 and 4, RAM abstraction
-           oldest set returns the last word written to that
+set_queue  Headers leave in commit order. A slot read of the      k-induction  --     Pass    ``DEPTH`` 2, 4 and 8 (shipped),
+           oldest set returns the last word written to that                                   RAM abstraction
            slot for that set. No write in a read clock, count
            within the depth
 log        Tracked entry leaves in source and arrival order.      prove (PDR)  --     Pass    ``DEPTH`` 4
@@ -66,13 +102,14 @@ axil       No ready in reset. BVALID and RVALID held with         prove (PDR)  -
            open. A write response is valid in the second clock
            after its address and data are both in, unless an
            earlier response still waits for BREADY
-group      Each accepted contribution is accumulated or dropped,  BMC3         20     Pass    Rates from 8 values, bin shift 0
-           never both. Accepted equals accumulated plus dropped                               to 3
+group      Each accepted contribution is accumulated or dropped,  k-induction  --     Pass    None
+           never both. Accepted equals accumulated plus dropped
            at the end of the set. Header counts match
 group      An accumulated contribution goes to the one slot       BMC3         9      Pass    Delays from 16 values, rates from
            whose key is its delay and reference rate. Slot keys                               8 values, bin shift 0 to 3
            are unique. An accepted contribution hits at most
-           one slot, by key compare or forwarding
+           one slot, by key compare or forwarding. The match
+           state invariants of section 3 hold
 group      The set write never takes a clock with a queue read    prove (PDR)  --     Pass    RAM abstraction
            and never writes into a full queue
 coarse     Releases in tag order, one marker per release in       BMC3         40     Pass    Coarse delay 0 to 15 clocks, tags 12
@@ -88,52 +125,71 @@ flywheel   No ``o_flush`` while a compute command is              prove (PDR)  -
            yet seen high after it and then low
 =========  =====================================================  ===========  =====  ======  ======================================
 
-The whole run (``formal/run.py``, 19 tasks) took about five and a half
-minutes on two cores with delay-only slot keys. After the change to rate
-keys only the ``group`` and ``set_queue`` jobs were run again, on a machine
-shared with other jobs. The following table gives their times.
+``make formal`` passed with ``JOBS=4`` in 140 seconds of wall time: all
+20 proof and cover tasks, then the seven harnesses in the simulator. Other
+jobs kept the load average of the 8-core machine between 25 and 35 during
+the run. The following table gives the time of each task in that run.
 
-======================  ======  ========
-Task                    Result  Time
-======================  ======  ========
-group/bmc_counts        Pass    248 s
-group/bmc_slots         Pass    86 s
-group/prove_queue       Pass    17 s
-group/cover             Pass    50 s
-set_queue/prove_depth2  Pass    89 s
-set_queue/prove_depth4  Pass    380 s
-set_queue/cover_depth2  Pass    3 s
-======================  ======  ========
+==========================  ======  ========
+Task                        Result  Time
+==========================  ======  ========
+``axil/cover``              Pass    2 s
+``axil/prove``              Pass    6 s
+``coarse/bmc``              Pass    132 s
+``coarse/cover``            Pass    11 s
+``fifo/cover_depth3``       Pass    1 s
+``fifo/prove_depth3``       Pass    2 s
+``fifo/prove_depth4``       Pass    4 s
+``flywheel/cover``          Pass    3 s
+``flywheel/prove``          Pass    10 s
+``flywheel/single``         Pass    4 s
+``group/bmc_slots``         Pass    78 s
+``group/cover``             Pass    39 s
+``group/prove_counts``      Pass    13 s
+``group/prove_queue``       Pass    22 s
+``log/cover_depth4``        Pass    2 s
+``log/prove_depth4``        Pass    51 s
+``set_queue/cover_depth2``  Pass    2 s
+``set_queue/prove_depth2``  Pass    24 s
+``set_queue/prove_depth4``  Pass    36 s
+``set_queue/prove_depth8``  Pass    36 s
+==========================  ======  ========
 
-The set queue proof at ``DEPTH`` 4 stores the wider slot word and took 380
-of the 480 seconds that ``formal/run.py`` allows a task.
+The longest task (``coarse/bmc``) bounds the run on 8 cores with one task a
+core. The task times add up to 8 minutes, which bounds the run on 2
+cores. Neither case was timed on an idle machine.
 
 3 Limits
 ========
 
-The grouper has no parameter for its slot count, so its conservation and
-slot proofs are bounded. The slots can fill 22 clocks after reset. With
-delay-only keys the conservation proof reached depth 24 and so drops on
-slot overflow as well as drops of out-of-window delays. With rate keys it
-reaches depth 20 within the task timeout, so it covers drops of
-out-of-window delays only, and drops on overflow are left to simulation
-(``a_every_contribution`` and the 33-key cases of the unit testbenches).
-Depth 23 had not finished after 11 minutes on a shared machine. The slot
-proof draws every delay from 16 values to reach its depth in time, which
-makes hits, equal pairs and forwarding frequent but never fills the slots.
+The grouper has no parameter for its slot count. Its conservation proof is
+unbounded, over the full delay and rate ranges, so it covers drops on slot
+overflow as well as drops of out-of-window delays. The cover task reaches a
+drop with all 32 slots taken (``c_slots_full_drop``).
 
-A slot key is the delay and the reference rate of a rate bin, and the slot
+The slot proof is bounded at 9 clocks. It draws every delay from 16 values,
+which makes hits, equal pairs and forwarding frequent but never fills the
+slots. A slot key is the delay and the reference rate of a rate bin, and the
 proof draws rates from 8 values (−4 to 3) and bin shifts from 0 to 3. Rates
 then fall into one bin or into neighbouring bins on both sides of zero, so
 equal delays in one bin and in different bins meet in one clock and in
-consecutive clocks. The 28-bit rate compare makes every clock of the proof
-costlier, and the proof now reaches depth 9 instead of the 14 of the
-delay-only keys, in which some five clocks of contribution pairs reach the
-slot decision. In trials each further clock multiplied the solver time
-several times, and depth 10 of the same proof with the rates held at zero
-had not finished after five minutes. The slot proof with delay-only keys
-took about as long per clock on the same shared machine, so the depths of
-24 and 14 may be reachable again on an idle machine. That was not tried.
+consecutive clocks. A BMC3 run toward depth 14 under the load of section 2
+reached depth 9 after about 4 minutes and had not finished depth 10 after 13,
+so the 14 clocks of the delay-only keys are out of reach within the CI time.
+
+The slot proof also checks the invariants of the match state that an
+unbounded proof needs: the valid slots are the first ``used_r``, the slots
+taken last clock are the newest and hold the keys of the pair that took
+them, stage 1 compared against the tags before those slots and against that
+pair's keys, an accepted key lies inside the window, and every enabled
+result names a valid slot holding its contribution's key. An unbounded slot
+proof by k-induction with these invariants, and with uniqueness stated for a
+free pair of slots, was tried and did not close. Most invariants were
+proved in under a minute with the others assumed. The one that carries a
+valid tag row from one clock to the next, across the tag write at a slot
+index known only at run time, had not finished after 5 minutes, and the
+whole step had not finished after 5 to 10 minutes with Yices, Bitwuzla,
+Boolector or ABC's PDR.
 
 The hit vector of a lane is its 32 tag hits and its two forwarding sources
 (a slot that the pair one stage ahead has just taken), and the property
@@ -187,7 +243,6 @@ wrapper and macro models in simulation. The flywheel harness keeps the full
 PRI and early ranges in simulation and models the shadow coefficients and
 the scene path's busy flag, because the unit's own assertions check the
 shortest PRI and the compute handshake. All seven harnesses ran to the end
-with no assertion failure on seed 1. After the change to rate keys the
-``group`` and ``set_queue`` harnesses were run again and passed, the others
-were not run again. The ``group`` harness draws rates and bin shifts over
-their full ranges in simulation.
+with no assertion failure on seed 1 in the run of section 2, with the helper
+properties of section 1 as concurrent assertions. The ``group`` harness
+draws delays, rates and bin shifts over their full ranges in simulation.

@@ -61,11 +61,11 @@ No.   Item                                                            Reason or 
       M top of version 1.0, nor on either top with intra-pulse        before its CORDIC change passed (Implementation report,
       Doppler                                                         section 7). The harness build of a top netlist needs
                                                                       more than 11 GB
-17    The grouper's proofs run to smaller depths than in version      The rate part of the slot key makes each step costlier.
-      1.0: the conservation proof to 20 clocks (was 24) and the       At depth 20 the conservation proof no longer reaches a
-      slot proof to 9 (was 14)                                        drop on slot overflow (Formal report). The one-hot hit
-                                                                      vector is proved to depth 9 and asserted in every
-                                                                      simulation
+17    The grouper's slot and one-hot proof runs to 9 clocks, not      The rate part of the slot key makes each clock costlier:
+      the 14 of version 1.0                                           depth 9 took 247 s under load. An unbounded slot proof by
+                                                                      k-induction did not close (Formal report, section 3).
+                                                                      The conservation and set queue proofs are unbounded, and
+                                                                      the hit vector is asserted in every simulation
 18    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
       length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,

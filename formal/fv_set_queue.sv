@@ -99,6 +99,22 @@ module fv_set_queue
       assume (u_queue.ram_addr == u_queue.u_ram.watched_r);
     end
   end
+
+  // The kept word is the tracked slot, at its set's place in the queue. This
+  // ties the abstraction to the tracker, so it is checked in the proof only.
+  logic kept_slot;
+
+  assign kept_slot = !(u_queue.u_set_queue_props.slot_writing_r
+                       || u_queue.u_set_queue_props.slot_queued_r)
+                     || ((u_queue.u_ram.watched_r == {u_queue.u_set_queue_props.slot_set,
+                                                      u_queue.u_set_queue_props.slot_r})
+                         && (u_queue.u_ram.stored_r == u_queue.u_set_queue_props.slot_word_r));
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      a_kept_slot : assert (kept_slot);
+    end
+  end
 `endif
 
 endmodule

@@ -1,30 +1,33 @@
 # =============================================================================
-# group.sby : grouper conservation, slot choice and hits, bounded from reset
+# group.sby : grouper conservation, slot choice, hits and set queue use
 # =============================================================================
 
 [tasks]
-bmc_counts bmc counts
+prove_counts prove counts
 bmc_slots bmc slots
-prove_queue prove queue
-cover bmc_cover counts
+prove_queue pdr queue
+cover cover_mode narrow
 
 [options]
-bmc: mode bmc
-counts: depth 20
-slots: depth 9
 prove: mode prove
-bmc_cover: mode cover
-bmc_cover: depth 24
+prove: depth 2
+bmc: mode bmc
+bmc: depth 9
+pdr: mode prove
+cover_mode: mode cover
+cover_mode: depth 24
 
 [engines]
+prove: smtbmc yices
 bmc: abc bmc3
-prove: abc pdr
-bmc_cover: smtbmc yices
+pdr: abc pdr
+cover_mode: smtbmc yices
 
 [script]
-counts: read_slang -D SYNTHESIS -D FORMAL -D GROUP_COUNTS -D NARROW_RATES --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
+counts: read_slang -D SYNTHESIS -D FORMAL -D GROUP_COUNTS --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
 slots: read_slang -D SYNTHESIS -D FORMAL -D GROUP_SLOTS -D GROUP_HITS -D NARROW_DELAYS -D NARROW_RATES --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
 queue: read_slang -D SYNTHESIS -D FORMAL -D GROUP_QUEUE --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
+narrow: read_slang -D SYNTHESIS -D FORMAL -D NARROW_RATES --top fv_group prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv prt_group_match.sv prt_group_slots.sv prt_group.sv group_props.sv group_match_props.sv group_bind.sv fv_group.sv
 setundef -undriven -anyseq
 prep -top fv_group
 

@@ -5,20 +5,29 @@
 module prt_group_match_props
   import prt_pkg::*;
 #(
-    parameter int LANES_IN = 2
+    parameter int LANES_IN = 2,
+    parameter int TAP_DELAY_MAX = 8190
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic [LANES_IN-1:0][       TAPS-1:0] s1_hit_r,
-    input logic [LANES_IN-1:0][   LANES_IN-1:0] s1_ahead_match_r,
-    input logic [LANES_IN-1:0]                  s1_accept_r,
-    input logic [LANES_IN-1:0]                  taken_r,
-    input logic [LANES_IN-1:0][DELAY_INT_W-1:0] s1_delay_r,
-    input logic [LANES_IN-1:0][     BETA_W-1:0] s1_beta_ref_r,
-    input logic [    TAPS-1:0]                  tag_valid_r,
-    input logic [    TAPS-1:0][TAP_DELAY_W-1:0] tag_r,
-    input logic [    TAPS-1:0][     BETA_W-1:0] tag_beta_r
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic [ LANES_IN-1:0][       TAPS-1:0] s1_hit_r,
+    input logic [ LANES_IN-1:0][   LANES_IN-1:0] s1_ahead_match_r,
+    input logic [ LANES_IN-1:0]                  s1_valid_r,
+    input logic [ LANES_IN-1:0]                  s1_accept_r,
+    input logic                                  s1_same_r,
+    input logic [ LANES_IN-1:0]                  taken_r,
+    input logic [ LANES_IN-1:0][TAP_INDEX_W-1:0] taken_slot_r,
+    input logic [ LANES_IN-1:0][DELAY_INT_W-1:0] s1_delay_r,
+    input logic [ LANES_IN-1:0][     BETA_W-1:0] s1_beta_ref_r,
+    input logic [     TAPS-1:0]                  tag_valid_r,
+    input logic [     TAPS-1:0][TAP_DELAY_W-1:0] tag_r,
+    input logic [     TAPS-1:0][     BETA_W-1:0] tag_beta_r,
+    input logic [TAP_INDEX_W:0]                  used_r,
+    input logic [ LANES_IN-1:0]                  o_enable,
+    input logic [ LANES_IN-1:0][TAP_INDEX_W-1:0] o_slot
 );
+
+  localparam int USED_W = TAP_INDEX_W + 1;
 
   // ===========================================================================
   // Hit vectors
@@ -54,14 +63,154 @@ module prt_group_match_props
   end
 
   // ===========================================================================
+  // Pair in stage 2
+  // ===========================================================================
+
+  // The pair that left stage 1 last clock, whose slots are in taken_r and
+  // whose result is in o_enable and o_slot
+  logic [LANES_IN-1:0]                  s2_accept_r;
+  logic [LANES_IN-1:0][DELAY_INT_W-1:0] s2_delay_r;
+  logic [LANES_IN-1:0][     BETA_W-1:0] s2_beta_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_accept_r <= '0;
+    end else begin
+      s2_accept_r <= s1_accept_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_delay_r    <= s1_delay_r;
+    s2_beta_ref_r <= s1_beta_ref_r;
+  end
+
+  // ===========================================================================
+  // Match state
+  // ===========================================================================
+
+  // Invariants the slot properties rest on
+  logic                accept_valid;
+  logic                slots_in_order;
+  logic                keys_in_range;
+  logic                same_key;
+  logic [    TAPS-1:0] taken_mask;
+  logic                taken_last;
+  logic                taken_keys;
+  logic                stage1_hits;
+  logic                stage1_ahead;
+  logic                result_slots;
+  logic [LANES_IN-1:0] result_right;
+
+  // Slots fill from zero up, so the valid tags are the first used_r
+  always_comb begin
+    slots_in_order = (used_r <= USED_W'(TAPS));
+    for (int slot = 0; slot < TAPS; slot++) begin
+      if (tag_valid_r[slot] != (USED_W'(slot) < used_r)) begin
+        slots_in_order = 1'b0;
+      end
+    end
+  end
+
+  assign accept_valid = ((s1_accept_r & ~s1_valid_r) == '0);
+
+  always_comb begin
+    keys_in_range = 1'b1;
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      if (s1_accept_r[lane] && (s1_delay_r[lane] > DELAY_INT_W'(TAP_DELAY_MAX))) begin
+        keys_in_range = 1'b0;
+      end
+      if (s2_accept_r[lane] && (s2_delay_r[lane] > DELAY_INT_W'(TAP_DELAY_MAX))) begin
+        keys_in_range = 1'b0;
+      end
+    end
+  end
+
+  assign same_key = !(s1_accept_r[0] && s1_accept_r[1])
+                    || (s1_same_r == ((s1_delay_r[0] == s1_delay_r[1])
+                                      && (s1_beta_ref_r[0] == s1_beta_ref_r[1])));
+
+  // Slots taken last clock are the newest ones and hold their pair's keys
+  always_comb begin
+    taken_mask = '0;
+    taken_keys = 1'b1;
+    for (int ahead = 0; ahead < LANES_IN; ahead++) begin
+      if (taken_r[ahead]) begin
+        taken_mask[taken_slot_r[ahead]] = 1'b1;
+        if (!s2_accept_r[ahead] || !tag_valid_r[taken_slot_r[ahead]]
+            || (tag_r[taken_slot_r[ahead]] != s2_delay_r[ahead][TAP_DELAY_W-1:0])
+            || (tag_beta_r[taken_slot_r[ahead]] != s2_beta_ref_r[ahead])) begin
+          taken_keys = 1'b0;
+        end
+      end
+    end
+
+    unique case (taken_r)
+      2'b00: taken_last = 1'b1;
+      2'b01: taken_last = (USED_W'(taken_slot_r[0]) == used_r - 1'b1);
+      2'b10: taken_last = (USED_W'(taken_slot_r[1]) == used_r - 1'b1);
+      default:
+      taken_last = (USED_W'(taken_slot_r[0]) == used_r - 2'd2)
+                            && (USED_W'(taken_slot_r[1]) == used_r - 1'b1);
+    endcase
+  end
+
+  // Stage 1 compared against the tags before last clock's new slots, and
+  // against the keys of the pair that took them
+  always_comb begin
+    stage1_hits  = 1'b1;
+    stage1_ahead = 1'b1;
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      if (s1_accept_r[lane]) begin
+        for (int slot = 0; slot < TAPS; slot++) begin
+          if (s1_hit_r[lane][slot] != (tag_valid_r[slot] && !taken_mask[slot]
+                                       && (tag_r[slot] == s1_delay_r[lane][TAP_DELAY_W-1:0])
+                                       && (tag_beta_r[slot] == s1_beta_ref_r[lane]))) begin
+            stage1_hits = 1'b0;
+          end
+        end
+        for (int ahead = 0; ahead < LANES_IN; ahead++) begin
+          if ((s1_ahead_match_r[lane][ahead] && taken_r[ahead])
+              != (taken_r[ahead] && (s2_delay_r[ahead] == s1_delay_r[lane])
+                  && (s2_beta_ref_r[ahead] == s1_beta_ref_r[lane]))) begin
+            stage1_ahead = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Each enabled result names a valid slot with its pair's keys
+  always_comb begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      result_right[lane] = !o_enable[lane]
+                           || (s2_accept_r[lane] && tag_valid_r[o_slot[lane]]
+                               && (tag_r[o_slot[lane]] == s2_delay_r[lane][TAP_DELAY_W-1:0])
+                               && (tag_beta_r[o_slot[lane]] == s2_beta_ref_r[lane]));
+    end
+    result_slots = &result_right;
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
 `ifdef FORMAL
   always @(posedge i_clk) begin
     if (i_rst_n) begin
+      a_accept_valid : assert (accept_valid);
 `ifdef GROUP_HITS
       a_hit_onehot : assert (hits_onehot);
+`endif
+`ifdef GROUP_SLOTS
+      a_slots_in_order : assert (slots_in_order);
+      a_keys_in_range : assert (keys_in_range);
+      a_same_key : assert (same_key);
+      a_taken_last : assert (taken_last);
+      a_taken_keys : assert (taken_keys);
+      a_stage1_hits : assert (stage1_hits);
+      a_stage1_ahead : assert (stage1_ahead);
+      a_result_slots : assert (result_slots);
 `endif
       c_forward_other_bin : cover (forward_other_bin);
     end
@@ -69,6 +218,33 @@ module prt_group_match_props
 `else
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hits_onehot);
+
+  a_accept_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_valid);
+
+  a_slots_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_in_order);
+
+  a_keys_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keys_in_range);
+
+  a_same_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_key);
+
+  a_taken_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_last);
+
+  a_taken_keys :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_keys);
+
+  a_stage1_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage1_hits);
+
+  a_stage1_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage1_ahead);
+
+  a_result_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_slots);
 
   c_forward_other_bin :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) forward_other_bin);

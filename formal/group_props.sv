@@ -10,6 +10,8 @@ module prt_group_props
     input logic                                 i_clk,
     input logic                                 i_rst_n,
     input logic                                 i_setq_rd_en,
+    input logic [         1:0]                  state_r,
+    input logic [         1:0]                  drain_r,
     input logic                                 clear,
     input logic                                 drain_done,
     input logic                                 write_en,
@@ -25,8 +27,16 @@ module prt_group_props
     input logic [    TAPS-1:0][TAP_DELAY_W-1:0] tag,
     input logic [    TAPS-1:0][     BETA_W-1:0] tag_beta,
     input logic [        11:0]                  contributions_r,
-    input logic [        11:0]                  dropped_r
+    input logic [        11:0]                  dropped_r,
+    input logic [LANES_IN-1:0]                  match_valid,
+    input logic [LANES_IN-1:0][DELAY_INT_W-1:0] match_delay,
+    input logic [LANES_IN-1:0][     BETA_W-1:0] match_beta_ref,
+    input logic [LANES_IN-1:0][DELAY_INT_W-1:0] match_s2_delay,
+    input logic [LANES_IN-1:0][     BETA_W-1:0] match_s2_beta_ref
 );
+
+  localparam logic [1:0] ST_COLLECT = 2'd1;
+  localparam logic [1:0] ST_DRAIN = 2'd2;
 
   function automatic logic [11:0] add_saturate(input logic [11:0] count,
                                                input logic [1:0] increment);
@@ -51,6 +61,9 @@ module prt_group_props
   logic [        11:0]                  dropped_total_r;
   logic [        11:0]                  received_count_r;
   logic [        11:0]                  dropped_count_r;
+  logic [        11:0]                  in_flight;
+  logic                                 quiet;
+  logic                                 aligned;
   logic [LANES_IN-1:0]                  one_outcome;
   logic [LANES_IN-1:0]                  right_slot;
   logic                                 tags_unique;
@@ -97,6 +110,42 @@ module prt_group_props
     end
   end
 
+  // The pipeline empties one stage a clock of the drain and stays empty
+  // between sets. This ties the long idle and write phases to the pipeline
+  // in the inductive proofs.
+  logic [2:0] empty_stages;
+
+  always_comb begin
+    unique case (state_r)
+      ST_COLLECT: empty_stages = 3'd0;
+      ST_DRAIN:   empty_stages = 3'(drain_r);
+      default:    empty_stages = 3'd3;
+    endcase
+    quiet = ((empty_stages < 3'd1) || (in_valid_r == '0))
+            && ((empty_stages < 3'd2) || (valid1_r == '0))
+            && ((empty_stages < 3'd3)
+                || ((valid2_r == '0) && (match_enable == '0) && (match_drop == '0)));
+  end
+
+  // The copies here follow the match registers of the same stage. Keys are
+  // compared for valid lanes only, because a reset leaves them as they are.
+  always_comb begin
+    aligned = (valid1_r == match_valid);
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      if (valid1_r[lane] && ((delay1_r[lane] != match_delay[lane][TAP_DELAY_W-1:0])
+                             || (beta1_r[lane] != match_beta_ref[lane]))) begin
+        aligned = 1'b0;
+      end
+      if (valid2_r[lane] && ((delay2_r[lane] != match_s2_delay[lane][TAP_DELAY_W-1:0])
+                             || (beta2_r[lane] != match_s2_beta_ref[lane]))) begin
+        aligned = 1'b0;
+      end
+    end
+  end
+
+  // Counted in, not yet out
+  assign in_flight = 12'(valid1_r[0]) + 12'(valid1_r[1]) + 12'(valid2_r[0]) + 12'(valid2_r[1]);
+
   always_comb begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
       one_outcome[lane] = ((match_enable[lane] || match_drop[lane]) == valid2_r[lane])
@@ -123,15 +172,18 @@ module prt_group_props
 `ifdef FORMAL
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-`ifdef GROUP_COUNTS
-      a_one_outcome : assert (&one_outcome);
-      a_conserved : assert (!drain_done || (received_r == accumulated_r + dropped_total_r));
-      a_drops_counted : assert (dropped_r == dropped_count_r);
-      a_received_counted : assert (contributions_r == received_count_r);
-`endif
+      a_quiet : assert (quiet);
+      a_aligned : assert (aligned);
 `ifdef GROUP_SLOTS
       a_right_slot : assert (&right_slot);
       a_tags_unique : assert (tags_unique);
+`endif
+`ifdef GROUP_COUNTS
+      a_one_outcome : assert (&one_outcome);
+      a_in_flight : assert (received_r == accumulated_r + dropped_total_r + in_flight);
+      a_conserved : assert (!drain_done || (received_r == accumulated_r + dropped_total_r));
+      a_drops_counted : assert (dropped_r == dropped_count_r);
+      a_received_counted : assert (contributions_r == received_count_r);
 `endif
 `ifdef GROUP_QUEUE
       a_port_exclusive : assert (!(write_en && i_setq_rd_en));
@@ -141,6 +193,12 @@ module prt_group_props
     end
   end
 `else
+  a_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet);
+
+  a_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aligned);
+
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &one_outcome);
 
@@ -149,6 +207,12 @@ module prt_group_props
 
   a_tags_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tags_unique);
+
+  a_in_flight :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    received_r == accumulated_r + dropped_total_r + in_flight
+  );
 
   a_conserved :
   assert property (

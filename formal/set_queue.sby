@@ -5,20 +5,22 @@
 [tasks]
 prove_depth2 prove d2
 prove_depth4 prove d4
+prove_depth8 prove d8
 cover_depth2 cover d2
 
 [options]
 prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 d2: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=2 --top fv_set_queue prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv set_queue_props.sv set_queue_bind.sv fv_set_queue.sv
 d4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 --top fv_set_queue prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv set_queue_props.sv set_queue_bind.sv fv_set_queue.sv
+d8: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=8 --top fv_set_queue prt_pkg.sv fv_ram_sp.sv prt_set_queue.sv set_queue_props.sv set_queue_bind.sv fv_set_queue.sv
 setundef -undriven -anyseq
 prep -top fv_set_queue
 

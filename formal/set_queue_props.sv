@@ -26,7 +26,10 @@ module prt_set_queue_props
     input logic        [     WORD_W-1:0] wr_word,
     input logic        [     WORD_W-1:0] rd_word,
     input logic                          ram_we,
-    input logic        [    COUNT_W-1:0] count_r
+    input logic        [    COUNT_W-1:0] count_r,
+    input logic        [      PTR_W-1:0] wr_ptr_r,
+    input logic        [      PTR_W-1:0] rd_ptr_r,
+    input set_header_t                   header_r       [DEPTH]
 );
 
   // The proof leaves both arm signals undriven, so they are free
@@ -119,6 +122,22 @@ module prt_set_queue_props
   end
 
   // ===========================================================================
+  // Queue state
+  // ===========================================================================
+
+  // The pointers are count apart, and a tracked header sits in the entry that
+  // its place in the queue names. With these the proof is inductive.
+  logic [PTR_W-1:0] header_entry;
+  logic [PTR_W-1:0] slot_set;
+  logic             pointers_apart;
+  logic             header_stored;
+
+  assign header_entry   = rd_ptr_r + PTR_W'(header_ahead_r);
+  assign slot_set       = slot_writing_r ? wr_ptr_r : rd_ptr_r + PTR_W'(slot_ahead_r);
+  assign pointers_apart = (wr_ptr_r == rd_ptr_r + PTR_W'(count_r));
+  assign header_stored  = !header_tracking_r || (header_r[header_entry] == header_tracked_r);
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -131,6 +150,9 @@ module prt_set_queue_props
       a_slot_kept : assert (!slot_queued_r || (slot_ahead_r < count_r));
       a_exclusive : assert (!(ram_we && i_rd_en));
       a_no_overflow : assert (count_r <= COUNT_W'(DEPTH));
+      a_pointers_apart : assert (pointers_apart);
+      a_header_stored : assert (header_stored);
+      a_slot_one_state : assert (!(slot_writing_r && slot_queued_r));
       c_slot_checked : cover (slot_check_r && (count_r == COUNT_W'(DEPTH)));
       c_header_last : cover (header_at_head && i_pop && (count_r == COUNT_W'(DEPTH)));
     end
@@ -159,6 +181,15 @@ module prt_set_queue_props
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+  a_pointers_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pointers_apart);
+
+  a_header_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_stored);
+
+  a_slot_one_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_writing_r && slot_queued_r));
 
   c_slot_checked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_read && count_r == COUNT_W'(DEPTH));
