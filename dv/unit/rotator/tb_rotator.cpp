@@ -523,6 +523,29 @@ void case_saturation(Bench& b) {
   finish_case(b, "saturation", before);
 }
 
+// Every slot clamped in every segment of the longest gate, so the report
+// count stops at 65,535
+void case_report_limit(Bench& b) {
+  int before = b.errors;
+  Load l = b.random_load(2);
+  l.gate_width = kLongGate;
+  for (Slot& s : l.slot) {
+    s.valid = true;
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      s.w0[size_t(ch)] = {131071, -131072};
+      s.w1[size_t(ch)] = {-131072, 131071};
+      s.c[size_t(ch)] = {2147483647, -2147483648LL};
+    }
+  }
+  b.load(l);
+  Load& loaded = b.loads.back();
+  b.run(kReportAfter + int(l.gate_width) + 8);
+  if (!loaded.reported || loaded.seen_report != 65535) {
+    b.error("report count " + std::to_string(loaded.seen_report) + " did not stop at 65,535");
+  }
+  finish_case(b, "report_limit", before);
+}
+
 // A slot at the largest delay whose W1 clamps only after group 2,048: the
 // report counts the clamped W1.re of every segment whose middle lies in the
 // gate, and a one-clock gate counts none
@@ -640,6 +663,7 @@ int main(int argc, char** argv) {
   case_reset(b);
   case_close_loads(b);
   case_late_saturation(b);
+  case_report_limit(b);
   case_long_gates(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
