@@ -420,6 +420,53 @@ def report(merged, exclusions, out_dir):
     return (percent(line_hit, line_total), percent(branch_hit, branch_total), missed_covers)
 
 
+def changed_lines(rtl, revision):
+    """Lines of each RTL file added or changed since a revision, by git diff."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", str(rtl)],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"git diff against {revision} failed: {result.stderr.strip()}")
+    changed = defaultdict(set)
+    source = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            name = line[4:]
+            source = None if name == "/dev/null" else str((ROOT / name[2:]).resolve().relative_to(rtl))
+        elif line.startswith("@@") and source:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed[source].update(range(first, first + count))
+    return changed
+
+
+def report_new(merged, exclusions, out_dir, rtl, revision):
+    """Lines and branches on lines changed since the revision against the rest."""
+    lines, branches, _ = summarize(merged, exclusions)
+    changed = changed_lines(rtl, revision)
+    groups = {"new": [0, 0, 0, 0], "rest": [0, 0, 0, 0]}
+    for (source, number), count in lines.items():
+        group = groups["new" if number in changed.get(source, ()) else "rest"]
+        group[0] += count > 0
+        group[1] += 1
+    for (source, number, _, _), count in branches.items():
+        group = groups["new" if number in changed.get(source, ()) else "rest"]
+        group[2] += count > 0
+        group[3] += 1
+    text = [f"RTL changed since {revision}",
+            "Part   Lines                 Branches",
+            "-----  --------------------  --------------------"]
+    for name, (line_hit, line_total, branch_hit, branch_total) in groups.items():
+        text.append(f"{name:<5}  {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):6.1f} %"
+                    f"  {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):6.1f} %")
+    uncovered = [f"{s}:{n} line" for (s, n), c in sorted(lines.items())
+                 if c == 0 and n in changed.get(s, ())]
+    uncovered += [f"{s}:{n} {comment}" for (s, n, _, comment), c in sorted(branches.items())
+                  if c == 0 and n in changed.get(s, ())]
+    text += ["", "Uncovered in the changed lines"] + (uncovered or ["none"])
+    (out_dir / "coverage_new.txt").write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -433,6 +480,8 @@ def main():
     parser.add_argument("--skip-test-list", action="store_true",
                         help="unit benches only, for a quick look")
     parser.add_argument("--only", default="", help="comma list of unit bench names")
+    parser.add_argument("--new-since", default="", metavar="REV",
+                        help="also report the lines changed since this git revision against the rest")
     args = parser.parse_args()
 
     jobs = max(1, args.jobs)
@@ -488,6 +537,8 @@ def main():
     merged = merge(dat_files, rtl)
     exclusions = read_exclusions(COVERAGE_DIR / "exclusions.txt", rtl)
     line_total, branch_total, missed_covers = report(merged, exclusions, build_dir)
+    if args.new_since:
+        report_new(merged, exclusions, build_dir, rtl, args.new_since)
 
     if line_total < LINE_GOAL:
         failures.append(f"line coverage {line_total:.1f} % is below {LINE_GOAL:.0f} %")
