@@ -623,6 +623,19 @@ void case_long_pulse(Bench& b) {
   finish_case(b, "group_saturates", before);
 }
 
+// The same on delays 0 to 3, whose local time at the last segment passes
+// the largest m2 in W, so m2 holds at that value
+void case_long_pulse_near(Bench& b) {
+  int before = b.errors;
+  Load l = b.random_load(1);
+  for (Slot& s : l.slot) s.delay = int(b.pick(0, 3));
+  b.load(l);
+  b.run(66000);
+  b.load(b.random_load(0));
+  b.run(2100);
+  finish_case(b, "group_saturates_near", before);
+}
+
 // Reset mid-pulse stops the writes and drops the report, and a load in the
 // first clock after reset is taken
 void case_reset(Bench& b) {
@@ -660,6 +673,7 @@ int main(int argc, char** argv) {
   case_random(b, 40);
   case_saturation(b);
   case_long_pulse(b);
+  case_long_pulse_near(b);
   case_reset(b);
   case_close_loads(b);
   case_late_saturation(b);
