@@ -833,15 +833,21 @@ that Verilator records on it was executed. A branch is one arm of an ``if``,
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
 reason, and name the excluded lines by their text so that they follow edits
 of the RTL. They cover the RAM macro simulation models, a constant function
-that runs only at elaboration, default arms of fully decoded cases, the set
-discard on a full queue that an assertion rules out, the failure action of
-an assertion that the simulator counts as lines, and the unreachable BUDGET
-check of section 6. The run stops when an exclusion has no reason or
+that runs only at elaboration, default arms of fully decoded cases, the
+default arm of the quarter-wave sine table, whose index never exceeds 256,
+the set discard on a full queue that an assertion rules out, the failure
+action of an assertion that the simulator counts as lines, the limit arms of
+two clamp functions that the simulator does not count, and the unreachable
+BUDGET check of section 6. The run stops when an exclusion has no reason or
 its text is no longer found.
 
 The report is printed per unit (the folder under ``rtl/``) and in total, and
 written to ``coverage.txt`` in the build folder with the uncovered lines and
-branches in ``uncovered.txt``.
+branches in ``uncovered.txt``. With ``--new-since REV`` the script also
+splits the figures into the lines added or changed since that git revision
+and the rest of the RTL, found by ``git diff``, and writes the split with
+the uncovered changed lines to ``coverage_new.txt``. With ``--report-only``
+it merges the data already in the build folder without running anything.
 
 6 Known gaps
 ============
@@ -892,42 +898,52 @@ and register arms of a few addresses.
 7.1 Intra-pulse Doppler
 -----------------------
 
-The cover points of intra-pulse Doppler and the rotator testbench were added
-after the run above. A full ``make coverage`` run with them (``JOBS=4``) was
-started but had not finished when these figures were taken. By then 68 of
-the build W top-level lines and the grouper, grouper smoke, tap bank, tap
-bank smoke and amplitude testbenches of build W had run. The rotator, grouper and status record
-testbenches of build W were also run through the same script
-(``coverage.py --only``). No build M line and no other unit testbench had run,
-so the figures below are partial and are not results of ``make coverage``.
-They were merged and reported by the same script (``--report-only``) with
-the exclusions of section 5.
+The RTL of intra-pulse Doppler is taken as every line added or changed since
+release 1.0 (commit ``ffff37a``), in the new files (the rotator modules, the
+sine table and ``amp/prt_amp_rate.sv``) and in the 17 source files that the feature
+changed. Its line and branch coverage must be no lower than that of the rest
+of the RTL, and each of its nine cover points of section 4 must be hit or
+excluded with its reason.
 
-The following table gives the partial figures. New files are the rotator
-modules, the sine table and ``amp/prt_amp_rate.sv``. Changed files are the
-16 other RTL files that the feature changed.
+``make coverage`` (``JOBS=3``) was started once for these figures, on the
+8-core machine shared with other jobs, and had not finished when they were
+taken. By then it had run the amplitude, grouper, grouper smoke and tap bank
+testbenches of build W and 51 of the build W top-level lines, and no build M
+line. The rotator testbench (W and M) and the status record testbench were
+then run through the same script (``coverage.py --only``) into a second
+folder. The data of both folders were merged by ``coverage.py --report-only
+--new-since ffff37a`` with the exclusions of section 5. The figures are
+therefore partial, and the rest of the RTL in particular lacks the build M
+lines and most unit testbenches. The complete figure for the whole RTL is
+that of the CI run (Known issues).
 
-=========================  ====================  ====================
-Files                      Lines                 Branches
-=========================  ====================  ====================
-New files                  473 of 474, 99.8 %    318 of 320, 99.4 %
-Changed files              614 of 621, 98.9 %    503 of 516, 97.5 %
-Rest of the RTL            2,253 of 2,449,       1,962 of 2,165,
-                           92.0 %                90.6 %
-Total                      3,340 of 3,544,       2,783 of 3,001,
-                           94.2 %                92.7 %
-=========================  ====================  ====================
+The following table gives the partial figures.
 
-Every one of the nine cover points of intra-pulse Doppler in section 4 was
-hit in that data, the grouper points by the grouper testbench, the rotator
-points by the rotator testbench and the status points by the status record
-testbench. The new RTL is left with one uncovered conditional arm of
-``prt_tap_rotator.sv`` and one line and branch of the sine table. The limit
-arms of the two clamp functions of ``prt_tap_rotator_channel.sv`` are
-excluded, because the simulator never counts an arm that ends in
-``return``. A function with every arm taken showed zero on those arms,
-while the rotator testbench counts 28,917 rotated saturations, each checked
-against the model.
+==================================  ====================  ====================
+Part of the RTL                     Lines                 Branches
+==================================  ====================  ====================
+Added or changed since release 1.0  595 of 595, 100.0 %   369 of 369, 100.0 %
+Rest of the RTL                     2,684 of 2,968,       2,347 of 2,644,
+                                    90.4 %                88.8 %
+Total                               3,279 of 3,563,       2,716 of 3,013,
+                                    92.0 %                90.1 %
+==================================  ====================  ====================
+
+Every line and branch of the new RTL was covered in that data, and each of
+the nine cover points of intra-pulse Doppler was hit: the grouper points by
+the grouper testbench and the top-level lines, the rotator points by the
+rotator testbench and the status points by the status record testbench. Two
+rotator testbench cases were added for it. ``report_limit`` holds every slot
+at its clamps over the longest gate, so the 16-bit report count stops at
+65,535, which no earlier case reached. ``group_saturates_near`` plays a pulse
+past the last segment on delays 0 to 3, where the local time of build W
+passes the largest ``m2`` and is clamped, which the random long pulse reaches
+only on some seeds. The default arm of the sine table is excluded (section
+5). The limit arms of the two clamp functions of
+``prt_tap_rotator_channel.sv`` are excluded, because the simulator never
+counts an arm that ends in ``return``. A function with every arm taken
+showed zero on those arms, while the rotator testbench counts over 300,000
+rotated saturations, each checked against the model.
 
 8 CI run time
 =============
