@@ -88,8 +88,13 @@ No.   Item                                                            Reason or 
                                                                       that ran passed, bit-exact (README, measured results)
 22    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
       their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
-                                                                      it. The grouper and set queue proofs and the ten new
-                                                                      mutant rows ran one by one and passed
+                                                                      it. ``make formal`` passed on its own with the unbounded
+                                                                      proofs (Formal report, section 2), and the ten new mutant
+                                                                      rows ran one by one and passed
+23    The coverage of the RTL of intra-pulse Doppler against the      ``make coverage`` did not finish on the shared machine.
+      rest was measured on partial data                               With the rotator and status record testbenches added, the
+                                                                      new lines were all covered (Test plan, section 7.1), but
+                                                                      no build M line had run for the rest
 ====  ==============================================================  ==========================================================
 
 2 CI run time
