@@ -42,15 +42,15 @@ bounded ones use ABC's BMC3 engine and check every clock up to the stated
 depth from reset. Each job also has a cover task that reaches the deepest
 case of its properties, to show that they are not vacuous.
 
-The grouper's conservation proof and the set queue proof are unbounded
-proofs by k-induction (SymbiYosys ``smtbmc`` with Yices, depth 2). The base
-case checks every property in the first two clocks from reset, and the step
-shows that two clocks in which every property holds, from any state, are
-followed by a third in which they hold too. PDR finds no short clauses for
-wide data held in several places, so the property modules add helper
-properties that state how the unit's long-lived state matches its pipeline
-and the trackers. Each helper is proved like any other property, is
-asserted in simulation as well, and is listed in the following table.
+The grouper and set queue proofs are unbounded proofs by k-induction
+(SymbiYosys ``smtbmc`` with Yices, depth 2). The base case checks every
+property in the first two clocks from reset, and the step shows that two
+clocks in which every property holds, from any state, are followed by a
+third in which they hold too. PDR finds no short clauses for wide data held
+in several places, so the property modules add helper properties that state
+how the unit's long-lived state matches its pipeline and the trackers. Each
+helper is proved like any other property and, unless marked as proof only,
+is also asserted in simulation. The following table lists them.
 
 ==========================  ==========  ================================================
 Helper property             Job         States that
@@ -64,6 +64,17 @@ Helper property             Job         States that
 ``a_in_flight``             group       Contributions received equal those accumulated,
                                         dropped and still in the two match stages
 ``a_accept_valid``          group       An accepted lane in the match is a valid lane
+``a_slots_in_order``        group       The valid slots are the first ``used_r``
+``a_keys_in_range``         group       An accepted key lies inside the window
+``a_same_key``              group       The equal-key flag of a pair matches its keys
+``a_taken_last``            group       The slots taken last clock are the newest
+``a_taken_keys``            group       The slots taken last clock hold the keys of the
+                                        pair that took them
+``a_stage1_ahead``          group       A forwarding match of stage 1 equals a key
+                                        compare with that pair
+``a_seen_rows``             group       Last clock's tag rows, which stage 1 compared
+                                        against, equal the rows now but for the slots
+                                        taken since (proof only)
 ``a_pointers_apart``        set_queue   The write pointer is ``count_r`` sets ahead of
                                         the read pointer
 ``a_header_stored``         set_queue   A tracked header sits in the entry that its
@@ -77,6 +88,22 @@ Helper property             Job         States that
 The match properties of the grouper bind the match registers into the
 property module by hierarchical names in the bind statement, which both
 Yosys and the simulator accept.
+
+The slot proof is split in two tasks. ``prove_pairs`` picks two free slot
+indices, held for the whole run, and proves that they never hold the same
+key and that no lane hits both. Because the pair is free, both hold for
+every pair. With ``a_seen_rows`` and ``a_taken_last`` this gives the one-hot
+hit vector (``a_hit_onehot``) and the stage 1 tag hits (``a_stage1_hits``)
+for every slot. ``prove_results`` assumes those two and proves that every
+accumulated contribution goes to the slot holding its key
+(``a_result_slots``, ``a_right_slot``). ``prove_pairs`` assumes nothing of
+the grouper, so what it proves may be assumed by ``prove_results``. Both
+tasks map the design to an and-inverter graph with ABC (``techmap`` and
+``abc -g AND``) before the proof. On the word-level model a tag write at a
+slot index known only at run time becomes a wide shift, and there the
+induction step had not finished within 5 to 10 minutes with Yices, Bitwuzla,
+Boolector or ABC's PDR. ``formal/run.py`` runs every job with ``TMPDIR`` set
+to ``/tmp``, because the abc pass of Yosys can hang under a long one.
 
 2 Results
 =========
@@ -105,11 +132,10 @@ axil       No ready in reset. BVALID and RVALID held with         prove (PDR)  -
 group      Each accepted contribution is accumulated or dropped,  k-induction  --     Pass    None
            never both. Accepted equals accumulated plus dropped
            at the end of the set. Header counts match
-group      An accumulated contribution goes to the one slot       BMC3         9      Pass    Delays from 16 values, rates from
-           whose key is its delay and reference rate. Slot keys                               8 values, bin shift 0 to 3
+group      An accumulated contribution goes to the one slot       k-induction  --     Pass    None
+           whose key is its delay and reference rate. Slot keys
            are unique. An accepted contribution hits at most
-           one slot, by key compare or forwarding. The match
-           state invariants of section 3 hold
+           one slot, by key compare or forwarding
 group      The set write never takes a clock with a queue read    prove (PDR)  --     Pass    RAM abstraction
            and never writes into a full queue
 coarse     Releases in tag order, one marker per release in       BMC3         40     Pass    Coarse delay 0 to 15 clocks, tags 12
@@ -125,39 +151,40 @@ flywheel   No ``o_flush`` while a compute command is              prove (PDR)  -
            yet seen high after it and then low
 =========  =====================================================  ===========  =====  ======  ======================================
 
-``make formal`` passed with ``JOBS=4`` in 140 seconds of wall time: all
-20 proof and cover tasks, then the seven harnesses in the simulator. Other
-jobs kept the load average of the 8-core machine between 25 and 35 during
-the run. The following table gives the time of each task in that run.
+``make formal`` passed with ``JOBS=4`` in 154 seconds of wall time: all
+21 proof and cover tasks, then the seven harnesses in the simulator.
+Other jobs kept the load average of the 8-core machine between 25 and 30
+during the run. The following table gives the time of each task in that run.
 
 ==========================  ======  ========
 Task                        Result  Time
 ==========================  ======  ========
 ``axil/cover``              Pass    2 s
-``axil/prove``              Pass    6 s
-``coarse/bmc``              Pass    132 s
-``coarse/cover``            Pass    11 s
+``axil/prove``              Pass    5 s
+``coarse/bmc``              Pass    112 s
+``coarse/cover``            Pass    8 s
 ``fifo/cover_depth3``       Pass    1 s
 ``fifo/prove_depth3``       Pass    2 s
-``fifo/prove_depth4``       Pass    4 s
-``flywheel/cover``          Pass    3 s
-``flywheel/prove``          Pass    10 s
-``flywheel/single``         Pass    4 s
-``group/bmc_slots``         Pass    78 s
-``group/cover``             Pass    39 s
-``group/prove_counts``      Pass    13 s
-``group/prove_queue``       Pass    22 s
+``fifo/prove_depth4``       Pass    3 s
+``flywheel/cover``          Pass    2 s
+``flywheel/prove``          Pass    4 s
+``flywheel/single``         Pass    2 s
+``group/cover``             Pass    30 s
+``group/prove_counts``      Pass    14 s
+``group/prove_pairs``       Pass    118 s
+``group/prove_queue``       Pass    17 s
+``group/prove_results``     Pass    126 s
 ``log/cover_depth4``        Pass    2 s
-``log/prove_depth4``        Pass    51 s
+``log/prove_depth4``        Pass    40 s
 ``set_queue/cover_depth2``  Pass    2 s
-``set_queue/prove_depth2``  Pass    24 s
-``set_queue/prove_depth4``  Pass    36 s
-``set_queue/prove_depth8``  Pass    36 s
+``set_queue/prove_depth2``  Pass    15 s
+``set_queue/prove_depth4``  Pass    28 s
+``set_queue/prove_depth8``  Pass    23 s
 ==========================  ======  ========
 
-The longest task (``coarse/bmc``) bounds the run on 8 cores with one task a
-core. The task times add up to 8 minutes, which bounds the run on 2
-cores. Neither case was timed on an idle machine.
+The longest task (``group/prove_results``) bounds the run on 8 cores with
+one task a core. The task times add up to 9 minutes, which bounds the
+run on 2 cores. Neither case was timed on an idle machine.
 
 3 Limits
 ========
@@ -167,29 +194,9 @@ unbounded, over the full delay and rate ranges, so it covers drops on slot
 overflow as well as drops of out-of-window delays. The cover task reaches a
 drop with all 32 slots taken (``c_slots_full_drop``).
 
-The slot proof is bounded at 9 clocks. It draws every delay from 16 values,
-which makes hits, equal pairs and forwarding frequent but never fills the
-slots. A slot key is the delay and the reference rate of a rate bin, and the
-proof draws rates from 8 values (−4 to 3) and bin shifts from 0 to 3. Rates
-then fall into one bin or into neighbouring bins on both sides of zero, so
-equal delays in one bin and in different bins meet in one clock and in
-consecutive clocks. A BMC3 run toward depth 14 under the load of section 2
-reached depth 9 after about 4 minutes and had not finished depth 10 after 13,
-so the 14 clocks of the delay-only keys are out of reach within the CI time.
-
-The slot proof also checks the invariants of the match state that an
-unbounded proof needs: the valid slots are the first ``used_r``, the slots
-taken last clock are the newest and hold the keys of the pair that took
-them, stage 1 compared against the tags before those slots and against that
-pair's keys, an accepted key lies inside the window, and every enabled
-result names a valid slot holding its contribution's key. An unbounded slot
-proof by k-induction with these invariants, and with uniqueness stated for a
-free pair of slots, was tried and did not close. Most invariants were
-proved in under a minute with the others assumed. The one that carries a
-valid tag row from one clock to the next, across the tag write at a slot
-index known only at run time, had not finished after 5 minutes, and the
-whole step had not finished after 5 to 10 minutes with Yices, Bitwuzla,
-Boolector or ABC's PDR.
+The slot proof is unbounded as well, over the full delay and rate ranges,
+so it covers all 32 slots taken, equal keys in one clock and in consecutive
+clocks, and equal delays in different rate bins.
 
 The hit vector of a lane is its 32 tag hits and its two forwarding sources
 (a slot that the pair one stage ahead has just taken), and the property

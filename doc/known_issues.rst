@@ -61,37 +61,32 @@ No.   Item                                                            Reason or 
       M top of version 1.0, nor on either top with intra-pulse        before its CORDIC change passed (Implementation report,
       Doppler                                                         section 7). The harness build of a top netlist needs
                                                                       more than 11 GB
-17    The grouper's slot and one-hot proof runs to 9 clocks, not      The rate part of the slot key makes each clock costlier:
-      the 14 of version 1.0                                           depth 9 took 247 s under load. An unbounded slot proof by
-                                                                      k-induction did not close (Formal report, section 3).
-                                                                      The conservation and set queue proofs are unbounded, and
-                                                                      the hit vector is asserted in every simulation
-18    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
+17    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
       length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,
                                                                       wideband pulses fall outside the accuracy that the
                                                                       targets assume, and no test measures them
-19    Layout with intra-pulse Doppler is incomplete: ``prt_group``    The runs stopped on the shared machine at the layout's
+18    Layout with intra-pulse Doppler is incomplete: ``prt_group``    The runs stopped on the shared machine at the layout's
       M, ``prt_tap_shadow`` M and the tap bank at one window copy     one-hour limit, in clock tree synthesis or for lack of
       were not laid out, and ``prt_host`` and ``prt_status`` were     memory (Implementation report, sections 8 and 9).
       not laid out again                                              ``prt_group`` M had +105.8 ps of WC setup slack after
                                                                       detailed placement. Every design that finished closed
                                                                       with no DRC and no negative slack, and is equivalent
-20    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
+19    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
       misses the clock by 49 ps in W                                  through a rotation product. The rotator alone meets it by
                                                                       3 ps and closes at +315.7 ps in layout, and both tops
                                                                       meet it (W +1 ps, M +13 ps)
-21    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
+20    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
       ``make accuracy``, outside the per-landing CI, and only lines   CI must finish within its time on 2 cores. Lines
       0 to 6 of W and line 2 of M have been run                       ``top_full_doppler_w_7`` and ``_m_0`` to ``_m_7`` but
                                                                       ``_m_2`` did not finish on the shared machine. Every line
                                                                       that ran passed, bit-exact (README, measured results)
-22    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
+21    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
       their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
                                                                       it. ``make formal`` passed on its own with the unbounded
                                                                       proofs (Formal report, section 2), and the ten new mutant
                                                                       rows ran one by one and passed
-23    The coverage of the RTL of intra-pulse Doppler against the      ``make coverage`` did not finish on the shared machine.
+22    The coverage of the RTL of intra-pulse Doppler against the      ``make coverage`` did not finish on the shared machine.
       rest was measured on partial data                               With the rotator and status record testbenches added, the
                                                                       new lines were all covered (Test plan, section 7.1), but
                                                                       no build M line had run for the rest

@@ -36,9 +36,8 @@ module fv_group
 
   localparam int ST_COLLECT = 1;
 
-  // The slot proof draws delays from 16 values and rates from 8, so hits and
-  // forwarding are frequent and the bound is reached in time
-  localparam int NARROW_DELAY_W = 4;
+  // The cover task draws rates from 8 values, so keys in different bins on
+  // the same delay are frequent
   localparam int NARROW_BETA_W = 3;
   localparam int NARROW_SHIFT_W = 2;
 
@@ -71,11 +70,7 @@ module fv_group
       contrib[lane] = '0;
       contrib[lane].valid = i_stim[1+lane] && collecting;
       contrib[lane].out_of_window = i_stim[3+lane] && i_stim[5+lane];
-`ifdef NARROW_DELAYS
-      contrib[lane].delay_int = DELAY_INT_W'(i_stim[64+lane*DELAY_INT_W+:NARROW_DELAY_W]);
-`else
       contrib[lane].delay_int = i_stim[64+lane*DELAY_INT_W+:DELAY_INT_W];
-`endif
       contrib[lane].delay_frac = i_stim[112+lane*DELAY_FRAC_W+:DELAY_FRAC_W];
 `ifdef NARROW_RATES
       contrib[lane].beta = BETA_W'($signed(i_stim[256+lane*BETA_W+:NARROW_BETA_W]));

@@ -10,6 +10,7 @@ module prt_group_match_props
 ) (
     input logic                                  i_clk,
     input logic                                  i_rst_n,
+    input logic                                  i_clear,
     input logic [ LANES_IN-1:0][       TAPS-1:0] s1_hit_r,
     input logic [ LANES_IN-1:0][   LANES_IN-1:0] s1_ahead_match_r,
     input logic [ LANES_IN-1:0]                  s1_valid_r,
@@ -89,18 +90,18 @@ module prt_group_match_props
   // Match state
   // ===========================================================================
 
-  // Invariants the slot properties rest on
-  logic                accept_valid;
-  logic                slots_in_order;
-  logic                keys_in_range;
-  logic                same_key;
-  logic [    TAPS-1:0] taken_mask;
-  logic                taken_last;
-  logic                taken_keys;
-  logic                stage1_hits;
-  logic                stage1_ahead;
-  logic                result_slots;
-  logic [LANES_IN-1:0] result_right;
+  // Together with the unique keys these make the match state inductive, so
+  // the slot properties hold in every clock and not only up to a depth.
+  logic            accept_valid;
+  logic            slots_in_order;
+  logic            keys_in_range;
+  logic            same_key;
+  logic [TAPS-1:0] taken_mask;
+  logic            taken_last;
+  logic            taken_keys;
+  logic            stage1_hits;
+  logic            stage1_ahead;
+  logic            result_slots;
 
   // Slots fill from zero up, so the valid tags are the first used_r
   always_comb begin
@@ -181,6 +182,8 @@ module prt_group_match_props
   end
 
   // Each enabled result names a valid slot with its pair's keys
+  logic [LANES_IN-1:0] result_right;
+
   always_comb begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
       result_right[lane] = !o_enable[lane]
@@ -191,6 +194,87 @@ module prt_group_match_props
     result_slots = &result_right;
   end
 
+`ifdef FORMAL
+  // ===========================================================================
+  // Tracked slot pair
+  // ===========================================================================
+
+  // The proof picks two free slot indices, held for the whole run, and
+  // states key uniqueness and the one-hot hit vector for that pair. Because
+  // the pair is free, both hold for every pair, and the solver never
+  // compares all 496 pairs at once.
+  logic [TAP_INDEX_W-1:0]                  pair_r        [2];
+  logic                                    pair_unique;
+  logic                                    pair_onehot;
+  logic [   LANES_IN-1:0]                  pair_taken    [2];
+  logic [   LANES_IN-1:0]                  pair_effective[2];
+
+  // Last clock's rows, the rows that stage 1 compared against. They match
+  // the rows now unless the slots were cleared in between, and no accepted
+  // contribution follows a clear.
+  logic [       TAPS-1:0]                  seen_valid_r;
+  logic [       TAPS-1:0][TAP_DELAY_W-1:0] seen_delay_r;
+  logic [       TAPS-1:0][     BETA_W-1:0] seen_beta_r;
+  logic                                    cleared_r;
+  logic                                    seen_rows;
+  logic                                    seen_hits;
+
+  always_ff @(posedge i_clk) begin
+    pair_r       <= pair_r;
+    cleared_r    <= !i_rst_n || i_clear;
+    seen_valid_r <= tag_valid_r;
+    seen_delay_r <= tag_r;
+    seen_beta_r  <= tag_beta_r;
+  end
+
+  always_comb begin
+    seen_rows = !cleared_r || (s1_accept_r == '0);
+    for (int slot = 0; slot < TAPS; slot++) begin
+      if (!cleared_r && ((seen_valid_r[slot] != (tag_valid_r[slot] && !taken_mask[slot]))
+                         || (seen_valid_r[slot] && ((seen_delay_r[slot] != tag_r[slot])
+                                                    || (seen_beta_r[slot] != tag_beta_r[slot]))))) begin
+        seen_rows = 1'b0;
+      end
+    end
+    seen_hits = 1'b1;
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      for (int slot = 0; slot < TAPS; slot++) begin
+        if (s1_accept_r[lane]
+            && (s1_hit_r[lane][slot] != (seen_valid_r[slot]
+                                         && (seen_delay_r[slot] == s1_delay_r[lane][TAP_DELAY_W-1:0])
+                                         && (seen_beta_r[slot] == s1_beta_ref_r[lane])))) begin
+          seen_hits = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pair_unique = (pair_r[0] == pair_r[1]) || !tag_valid_r[pair_r[0]] || !tag_valid_r[pair_r[1]]
+                  || (tag_r[pair_r[0]] != tag_r[pair_r[1]])
+                  || (tag_beta_r[pair_r[0]] != tag_beta_r[pair_r[1]]);
+    pair_onehot = 1'b1;
+    for (int member = 0; member < 2; member++) begin
+      for (int lane = 0; lane < LANES_IN; lane++) begin
+        pair_taken[member][lane] = 1'b0;
+        for (int ahead = 0; ahead < LANES_IN; ahead++) begin
+          if (s1_ahead_match_r[lane][ahead] && taken_r[ahead]
+              && (taken_slot_r[ahead] == pair_r[member])) begin
+            pair_taken[member][lane] = 1'b1;
+          end
+        end
+        pair_effective[member][lane] = s1_hit_r[lane][pair_r[member]] || pair_taken[member][lane];
+      end
+    end
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      if (s1_accept_r[lane] && (pair_r[0] != pair_r[1]) && pair_effective[0][lane]
+          && pair_effective[1][lane]) begin
+        pair_onehot = 1'b0;
+      end
+    end
+  end
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -199,18 +283,25 @@ module prt_group_match_props
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       a_accept_valid : assert (accept_valid);
-`ifdef GROUP_HITS
-      a_hit_onehot : assert (hits_onehot);
-`endif
 `ifdef GROUP_SLOTS
       a_slots_in_order : assert (slots_in_order);
       a_keys_in_range : assert (keys_in_range);
       a_same_key : assert (same_key);
       a_taken_last : assert (taken_last);
       a_taken_keys : assert (taken_keys);
-      a_stage1_hits : assert (stage1_hits);
       a_stage1_ahead : assert (stage1_ahead);
+`endif
+`ifdef GROUP_PAIRS
+      a_tags_unique : assert (pair_unique);
+      a_stage1_hits : assert (seen_hits);
+      a_seen_rows : assert (seen_rows);
+      a_hit_onehot : assert (pair_onehot);
+`endif
+`ifdef GROUP_RESULTS
       a_result_slots : assert (result_slots);
+      // Proved for a free pair of slots and for every slot by the pair task
+      u_hit_onehot : assume (hits_onehot);
+      u_stage1_hits : assume (stage1_hits);
 `endif
       c_forward_other_bin : cover (forward_other_bin);
     end

@@ -174,9 +174,8 @@ module prt_group_props
     if (i_rst_n) begin
       a_quiet : assert (quiet);
       a_aligned : assert (aligned);
-`ifdef GROUP_SLOTS
+`ifdef GROUP_RESULTS
       a_right_slot : assert (&right_slot);
-      a_tags_unique : assert (tags_unique);
 `endif
 `ifdef GROUP_COUNTS
       a_one_outcome : assert (&one_outcome);

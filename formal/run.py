@@ -50,8 +50,9 @@ def run_task(job, task, build_dir, timeout):
     start = time.monotonic()
     log_path = build_dir / f"{job}_{task}.log"
     with open(log_path, "w") as log:
+        # The abc pass of Yosys can hang under a long TMPDIR, so every job uses /tmp
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
         RUNNING.add(process.pid)
         try:
             process.wait(timeout=timeout)
