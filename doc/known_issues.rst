@@ -89,7 +89,7 @@ No.   Item                                                            Reason or 
 22    The coverage of the RTL of intra-pulse Doppler against the      ``make coverage`` did not finish on the shared machine.
       rest was measured on partial data                               With the rotator and status record testbenches added, the
                                                                       new lines were all covered (Test plan, section 7.1), but
-                                                                      no build M line had run for the rest
+                                                                      most build M lines had not run for the rest
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -907,13 +907,13 @@ excluded with its reason.
 
 ``make coverage`` (``JOBS=3``) was started once for these figures, on the
 8-core machine shared with other jobs, and had not finished when they were
-taken. By then it had run the amplitude, grouper, grouper smoke and tap bank
-testbenches of build W and 51 of the build W top-level lines, and no build M
-line. The rotator testbench (W and M) and the status record testbench were
+taken. By then it had run the amplitude, grouper and grouper smoke
+testbenches of build W, 71 of the build W top-level lines and 9 of the build
+M lines. The rotator testbench (W and M) and the status record testbench were
 then run through the same script (``coverage.py --only``) into a second
 folder. The data of both folders were merged by ``coverage.py --report-only
 --new-since ffff37a`` with the exclusions of section 5. The figures are
-therefore partial, and the rest of the RTL in particular lacks the build M
+therefore partial, and the rest of the RTL in particular lacks most build M
 lines and most unit testbenches. The complete figure for the whole RTL is
 that of the CI run (Known issues).
 
@@ -923,10 +923,10 @@ The following table gives the partial figures.
 Part of the RTL                     Lines                 Branches
 ==================================  ====================  ====================
 Added or changed since release 1.0  595 of 595, 100.0 %   369 of 369, 100.0 %
-Rest of the RTL                     2,684 of 2,968,       2,347 of 2,644,
-                                    90.4 %                88.8 %
-Total                               3,279 of 3,563,       2,716 of 3,013,
-                                    92.0 %                90.1 %
+Rest of the RTL                     2,865 of 3,060,       2,499 of 2,699,
+                                    93.6 %                92.6 %
+Total                               3,460 of 3,655,       2,868 of 3,068,
+                                    94.7 %                93.5 %
 ==================================  ====================  ====================
 
 Every line and branch of the new RTL was covered in that data, and each of
