@@ -363,29 +363,45 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The checks of ``make gate`` were run by its script on the W top netlist of
-section 3 and on the timing unit netlist of the same ``make synth`` run. The
-M figures are those of the netlist before the change of the geometry CORDIC
-(section 4), which was not checked again. The following table gives the
-results.
+The top netlists of version 1.1 checked so far are those of the first
+synthesis of each top with intra-pulse Doppler (section 3). They were
+synthesized from the RTL before two later changes of the tap bank: the count
+of rotated segments limited to the pulse's gate, which also brings a busy
+flag of the rotators to the status record, and the extra stage of the
+rotator lane. Each was run with the harness, model and macro models of that
+same RTL. The timing unit netlist was synthesized from the present RTL
+(1,954 cells), and its smoke test passed all 132 checks with no assertion
+failure.
 
-==========================  ===================  ===================
-Check                       W                    M, earlier RTL
-==========================  ===================  ===================
-Top netlist cells           1,447,338            1,659,591
-Harness build               381 s                79 s
-``coarse_d0``, 33,147       Pass                 Pass, 251 s
-clocks
-X check, 407 clocks         Pass, 118 s          Pass, 16 s
-==========================  ===================  ===================
+The following table gives the results of the scripts of ``make gate`` for
+each top netlist. Times are wall-clock times at a lower priority on the
+shared machine.
 
-The harness build of the W netlist took more than 11 GB of memory, and the
-first attempt ran out of it on the shared machine. The second attempt built
-in 381 s, and ``coarse_d0`` was then run from that build with the seed of the
-test list. It passed with every output clock bit-true, on a loaded machine
-whose time is not given. On the netlist before the CORDIC change the same
+============================  =========  ==============  ===============  ===========
+Netlist                       Cells      Harness build   ``coarse_d0``    X check
+============================  =========  ==============  ===============  ===========
+W, version 1.1, first         1,777,723  468 s           Pass, 435 s      Pass, 90 s
+M, version 1.1, first         2,786,410  Stopped         Not run          Pass, 165 s
+W, version 1.0                1,447,338  381 s           Pass             Pass, 118 s
+M, version 1.0 before the     1,659,591  79 s            Pass, 251 s      Pass, 16 s
+CORDIC change
+============================  =========  ==============  ===============  ===========
+
+``coarse_d0`` runs 33,147 clocks at the seed of the test list, and the X
+check 407 clocks. A pass of ``coarse_d0`` means every output clock was
+bit-true with the model.
+
+The harness build holds the whole netlist in memory. It peaked at 13.6 GB
+for the W netlist of version 1.1, about 7.7 kB per cell. The build of the M
+netlist was stopped at 15.4 GB, when less than 4 GB of the 23 GB machine
+was left, and at the same rate it needs some 21 GB. ``coarse_d0`` was
+therefore not run on the M netlist of version 1.1, and the harness build of
+that size needs a machine with more memory than this one.
+
+The W netlist of version 1.0 was built in 381 s on the second attempt,
+after the first ran out of memory, and its ``coarse_d0`` time on a loaded
+machine is not given. On the W netlist before the CORDIC change the same
 build took 69 s and ``coarse_d0`` passed in 187 s.
-The timing unit smoke test passed all 132 checks with no assertion failure.
 
 8 Intra-pulse Doppler
 =====================

@@ -126,7 +126,7 @@ The following table gives the verification and implementation figures.
 | Full CI (`bash .ci/run`) | Version 1.1: the test step took 28 minutes on 8 cores, the whole run was not timed; 2 cores not measured. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Version 1.1: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
 | Layout and equivalence | Version 1.0: every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. Version 1.1: `prt_geom`, `prt_amp`, `prt_tap_rotator` and `prt_tap_mac` in W and M, `prt_group` and `prt_tap_shadow` in W, with the same results; the others are open (Known issues). The full-size tap bank and the whole top were not laid out | `make pnr` |
-| Netlist tests from X | Version 1.0 W top netlist: `coarse_d0` bit-true and the X check after reset pass; timing unit smoke test passes. M top netlist before the CORDIC change of version 1.0: `coarse_d0` bit-true and the X check pass. Netlists with intra-pulse Doppler were not run | `make gate` |
+| Netlist tests from X | Version 1.1, first top netlists (before the gate-limited rotated segment count and the rotator lane stage): W `coarse_d0` bit-true and the X check after reset pass; M X check passes, `coarse_d0` not run because its harness build needs some 21 GB. Timing unit smoke test passes on the present RTL. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
 
 The coverage and formal figures are those of version 1.0 before its
 two-clock CORDIC iterations; with intra-pulse Doppler the grouper's proofs
