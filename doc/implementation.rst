@@ -83,12 +83,11 @@ clock tree and the buffers that layout will add. A unit with no ``BUILD``
 parameter is built once (W/M).
 
 The following table gives the results of the synthesis script of ``make
-synth``. The rows of ``prt_geom``, ``prt_amp``, ``prt_group`` and ``prt_top`` are
-of the RTL with intra-pulse Doppler (section 8). Those of the units come
-from the synthesis step of ``make pnr``, which runs the same script, and
-those of ``prt_top`` from one run of the script per build with ``prt_top``
-as its only top. The other rows, ``prt_taps`` among them (without the
-coefficient rotator), are of release 1.0.
+synth`` for the units. The rows of ``prt_geom``, ``prt_amp`` and
+``prt_group`` are of the RTL with intra-pulse Doppler (section 8) and come
+from the synthesis step of ``make pnr``, which runs the same script. The
+other rows, ``prt_taps`` among them (without the coefficient rotator), are
+of release 1.0. The top is given in the second table.
 
 ===============  =====  =========  ===========  ==========  ===========
 Top              Build  Cells      Area (um2)   Registers   Slack (ps)
@@ -115,18 +114,39 @@ Top              Build  Cells      Area (um2)   Registers   Slack (ps)
 ``prt_group``    M        397,397     72,358.8      67,111          +90
 ``prt_host``     W         68,181     46,042.9      16,874          +17
 ``prt_host``     M         68,101     46,046.1      16,874          +13
-``prt_top``      W      1,777,723    503,204.3     318,483           +1
-``prt_top``      M      2,786,410    662,108.3     489,042          +13
 ===============  =====  =========  ===========  ==========  ===========
 
 Area includes the macros (33 tiles in ``prt_coarse``). The rows of
 release 1.0 are from one run of ``make synth``, which took some 70 minutes
 for the units on a shared machine under heavy load, and in which both tops
-of release 1.0 met the estimate (W by 23 ps, M by 15 ps). With intra-pulse
-Doppler both tops meet it, W by 1 ps and M by 13 ps. Each top was
-synthesized alone by the same script (``SYNTH_BUILDS``), which took 8
-minutes (W) and 21 minutes (M) at a lower priority beside other jobs, and M
-needed some 11 GB of memory.
+of release 1.0 met the estimate (W by 23 ps, M by 15 ps).
+
+With intra-pulse Doppler each top was synthesized alone by the same script,
+with ``prt_top`` as its only top and one build at a time (``SYNTH_BUILDS``),
+at a lower priority beside other jobs. Two versions of the RTL were built.
+The first is the RTL with the feature before two later changes of the tap
+bank. The present RTL counts rotated segments only inside the pulse's gate,
+with a busy flag of the rotators to the status record, and has the
+ten-stage coefficient rotator with split products (Tap bank specification,
+section 11).
+
+The following table gives the synthesis results of ``prt_top``, by the
+synthesis script of ``make synth``.
+
+=======  =====  =========  ===========  ==========  ==========  ===========
+RTL      Build  Cells      Area (um2)   Registers   Slack (ps)  Run time
+=======  =====  =========  ===========  ==========  ==========  ===========
+Present  W      1,810,398    507,498.0     326,065         +50  15 min
+Present  M      --         --           --          --          Stopped
+First    W      1,777,723    503,204.3     318,483          +1  8 min
+First    M      2,786,410    662,108.3     489,042         +13  21 min
+=======  =====  =========  ===========  ==========  ==========  ===========
+
+The synthesis of M on the present RTL was stopped twice when the shared
+machine ran out of memory, at 13.0 GB after 14 minutes and at 13.9 GB after
+19 minutes, before the netlist was written. The first M needed some 11 GB. No
+figure of M is therefore given for the present RTL, and whether it meets the
+clock is open.
 
 4 Paths that missed the clock
 =============================
@@ -209,12 +229,18 @@ after the clock edge, as in the runs before. ``prt_top`` M meets it by 15 ps, wi
 ``u_host.u_regs.dc_cfg_r`` to ``u_ingress.u_dc.acc_r``, and the CORDIC is
 no longer the latest path of either top.
 
-With intra-pulse Doppler the latest paths of both tops again lie outside
-the tap bank and start at registers with an enable: ``u_geom.bank_r`` to
-``u_geom.step_x_r`` in W (+1 ps) and ``u_clutter.clock_r`` to
-``u_clutter.base_r`` in M (+13 ps). The top grows by some 330,000 cells
-in W and 1,127,000 in M, of which the four coefficient rotators take some
-221,000 and 742,000 by their synthesis alone.
+On the first RTL with intra-pulse Doppler (section 3) the latest paths of
+both tops again lie outside the tap bank and start at registers with an
+enable: ``u_geom.bank_r`` to ``u_geom.step_x_r`` in W (+1 ps) and
+``u_clutter.clock_r`` to ``u_clutter.base_r`` in M (+13 ps). The top grows
+by some 330,000 cells in W and 1,127,000 in M, of which the four coefficient
+rotators take some 221,000 and 742,000 by their synthesis alone.
+
+On the present RTL the latest path of ``prt_top`` W runs from
+``u_geom.platform_y_r[0]`` to ``u_geom.platform_y_r[56]`` (+50 ps), the
+platform position add of the motion step. It is a carry chain of 55 cells,
+27 of them full adders. No path of the rotator is the latest, and the two
+changes of the tap bank add some 33,000 cells to W.
 
 Synthesis spends the slack that the shorter carry chains free on smaller
 adders and multipliers. The tap bank alone therefore meets the estimate by
@@ -363,15 +389,12 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The top netlists of version 1.1 checked so far are those of the first
-synthesis of each top with intra-pulse Doppler (section 3). They were
-synthesized from the RTL before two later changes of the tap bank: the count
-of rotated segments limited to the pulse's gate, which also brings a busy
-flag of the rotators to the status record, and the extra stage of the
-rotator lane. Each was run with the harness, model and macro models of that
-same RTL. The timing unit netlist was synthesized from the present RTL
-(1,954 cells), and its smoke test passed all 132 checks with no assertion
-failure.
+The top netlists of version 1.1 are those of section 3, of the first RTL
+with intra-pulse Doppler in both builds and of the present RTL in W. Each
+was run with the harness, model and macro models of the RTL that it was
+synthesized from. The timing unit netlist was synthesized from the present
+RTL (1,954 cells), and its smoke test passed all 132 checks with no
+assertion failure.
 
 The following table gives the results of the scripts of ``make gate`` for
 each top netlist. Times are wall-clock times at a lower priority on the
@@ -380,6 +403,7 @@ shared machine.
 ============================  =========  ==============  ===============  ===========
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
+W, version 1.1, present       1,810,398  Not run         Not run          Pass, 98 s
 W, version 1.1, first         1,777,723  468 s           Pass, 435 s      Pass, 90 s
 M, version 1.1, first         2,786,410  Stopped         Not run          Pass, 165 s
 W, version 1.0                1,447,338  381 s           Pass             Pass, 118 s
@@ -392,11 +416,16 @@ check 407 clocks. A pass of ``coarse_d0`` means every output clock was
 bit-true with the model.
 
 The harness build holds the whole netlist in memory. It peaked at 13.6 GB
-for the W netlist of version 1.1, about 7.7 kB per cell. The build of the M
-netlist was stopped at 15.4 GB, when less than 4 GB of the 23 GB machine
+for the first W netlist of version 1.1, about 7.7 kB per cell. The build of
+the first M netlist was stopped at 15.4 GB, when less than 4 GB of the 23 GB machine
 was left, and at the same rate it needs some 21 GB. ``coarse_d0`` was
 therefore not run on the M netlist of version 1.1, and the harness build of
 that size needs a machine with more memory than this one.
+
+The X check of the present W netlist was run alone, with the file list and
+command of the script. Its harness build was not started, because the
+shared machine did not have the memory free before this report, and the
+present M netlist does not exist (section 3).
 
 The W netlist of version 1.0 was built in 381 s on the second attempt,
 after the first ran out of memory, and its ``coarse_d0`` time on a loaded
