@@ -142,11 +142,11 @@ First    W      1,777,723    503,204.3     318,483          +1  8 min
 First    M      2,786,410    662,108.3     489,042         +13  21 min
 =======  =====  =========  ===========  ==========  ==========  ===========
 
-The synthesis of M on the present RTL was stopped twice when the shared
-machine ran out of memory, at 13.0 GB after 14 minutes and at 13.9 GB after
-19 minutes, before the netlist was written. The first M needed some 11 GB. No
-figure of M is therefore given for the present RTL, and whether it meets the
-clock is open.
+The synthesis of M on the present RTL was stopped three times when the
+shared machine ran out of memory, at 13.0 GB after 14 minutes, at 13.9 GB
+after 19 minutes and at 12.9 GB after 6 minutes, each time before the
+netlist was written. The first M needed some 11 GB. No figure of M is
+therefore given for the present RTL, and whether it meets the clock is open.
 
 4 Paths that missed the clock
 =============================
@@ -403,7 +403,7 @@ shared machine.
 ============================  =========  ==============  ===============  ===========
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
-W, version 1.1, present       1,810,398  Not run         Not run          Pass, 98 s
+W, version 1.1, present       1,810,398  217 s           Pass, 384 s      Pass, 172 s
 W, version 1.1, first         1,777,723  468 s           Pass, 435 s      Pass, 90 s
 M, version 1.1, first         2,786,410  Stopped         Not run          Pass, 165 s
 W, version 1.0                1,447,338  381 s           Pass             Pass, 118 s
@@ -422,10 +422,10 @@ was left, and at the same rate it needs some 21 GB. ``coarse_d0`` was
 therefore not run on the M netlist of version 1.1, and the harness build of
 that size needs a machine with more memory than this one.
 
-The X check of the present W netlist was run alone, with the file list and
-command of the script. Its harness build was not started, because the
-shared machine did not have the memory free before this report, and the
-present M netlist does not exist (section 3).
+The harness build of the present W netlist peaked at 13.8 GB. Its first
+attempt was stopped at 13.5 GB when the shared machine ran out of memory,
+and the second built and ran as in the table. The present M netlist does not
+exist (section 3), so neither check was run on it.
 
 The W netlist of version 1.0 was built in 381 s on the second attempt,
 after the first ran out of memory, and its ``coarse_d0`` time on a loaded

@@ -124,9 +124,9 @@ The following table gives the verification and implementation figures.
 | Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
 | Mutants | 33 killed, 5 proved equivalent, 2 waived, of 40 rows (10 rows drawn from the lines of intra-pulse Doppler) | `make mutants` |
 | Full CI (`bash .ci/run`) | Version 1.1: the test step took 28 minutes on 8 cores, the whole run was not timed; 2 cores not measured. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | Version 1.1, present RTL: W 1.81 million cells, met by 50 ps; M not completed, stopped twice when the machine ran out of memory. Version 1.1 before the rotator stage and the gate-limited rotated segment count: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
+| Synthesis at the slow corner, 2,604 ps | Version 1.1, present RTL: W 1.81 million cells, met by 50 ps; M not completed, stopped three times when the machine ran out of memory. Version 1.1 before the rotator stage and the gate-limited rotated segment count: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
 | Layout and equivalence | Version 1.0: every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. Version 1.1: `prt_geom`, `prt_amp`, `prt_tap_rotator` and `prt_tap_mac` in W and M, `prt_group` and `prt_tap_shadow` in W, with the same results; the others are open (Known issues). The full-size tap bank and the whole top were not laid out | `make pnr` |
-| Netlist tests from X | Version 1.1, present RTL: W X check after reset passes, its harness test not run for lack of memory. Version 1.1, first top netlists (before the gate-limited rotated segment count and the rotator lane stage): W `coarse_d0` bit-true and the X check after reset pass; M X check passes, `coarse_d0` not run because its harness build needs some 21 GB. Timing unit smoke test passes on the present RTL. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
+| Netlist tests from X | Version 1.1, present RTL: W `coarse_d0` bit-true and the X check after reset pass; no M netlist. Version 1.1, first top netlists (before the gate-limited rotated segment count and the rotator lane stage): W `coarse_d0` bit-true and the X check after reset pass; M X check passes, `coarse_d0` not run because its harness build needs some 21 GB. Timing unit smoke test passes on the present RTL. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
 
 The coverage and formal figures are those of version 1.0 before its
 two-clock CORDIC iterations; with intra-pulse Doppler the grouper's proofs
