@@ -50,7 +50,7 @@ for spec in "${units[@]}"; do
         SYNTH_NETLIST_FILES="$root/$netlist" NUM_CORES="$cores")
 
   # Layout to GDS
-  if ! timeout "${PNR_TIMEOUT:-3600}" "${flow[@]}" > "$work/flow.log" 2>&1; then
+  if ! timeout "${PNR_TIMEOUT:-14400}" "${flow[@]}" > "$work/flow.log" 2>&1; then
     echo "$unit: layout flow failed, see $work/flow.log"
     status=1
     continue
