@@ -43,6 +43,7 @@ export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 export POST_CTS_TCL       = $(PROJECT_DIR)/syn/hold_repair.tcl
+export HOLD_BUFFER_PERCENT ?= 60
 
 # Per-unit settings
 ifeq ($(DESIGN_NAME),prt_coarse)
@@ -50,10 +51,13 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.45
 endif
 
-# The shadow of build M has some 36,000 ports with the rate moments, which
-# need a die perimeter of about 2,300 um for their pins
+# The shadow of build M has 36,462 ports with the rate moments. At 40% its
+# perimeter holds 29,560 pin positions, and at 15% about 47,000. Nearly every
+# input feeds a register directly, so hold repair needs more buffers than the
+# usual cap allows.
 ifeq ($(DESIGN_NAME),prt_tap_shadow)
-export CORE_UTILIZATION = 4
+export CORE_UTILIZATION    = 15
+export HOLD_BUFFER_PERCENT = 100
 endif
 
 # The tree registers each of its 9,216 input bits, and the bank at one copy
