@@ -43,7 +43,6 @@ export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 export POST_CTS_TCL       = $(PROJECT_DIR)/syn/hold_repair.tcl
-export HOLD_BUFFER_PERCENT ?= 60
 
 # Per-unit settings
 ifeq ($(DESIGN_NAME),prt_coarse)
@@ -52,17 +51,15 @@ export PLACE_DENSITY    = 0.45
 endif
 
 # The shadow of build M has 36,462 ports with the rate moments. At 40% its
-# perimeter holds 29,560 pin positions, and at 15% about 47,000. Nearly every
-# input feeds a register directly, so hold repair needs more buffers than the
-# usual cap allows.
+# perimeter holds 29,560 pin positions, and at 15% about 47,000.
 ifeq ($(DESIGN_NAME),prt_tap_shadow)
-export CORE_UTILIZATION    = 15
-export HOLD_BUFFER_PERCENT = 100
+export CORE_UTILIZATION = 15
 endif
 
-# The tree registers each of its 9,216 input bits, and the bank at one copy
-# has some 56,000 registers, so the clock tree latency at their inputs is more than
-# hold buffers can cover. Their ports are timed at a register's clock pin.
-ifneq ($(filter prt_tap_tree prt_taps_c1,$(DESIGN_NAME)),)
+# The tree registers each of its 9,216 input bits, the shadow nearly all of
+# its inputs, and the bank at one copy has some 56,000 registers, so the clock
+# tree latency at their inputs is more than hold buffers can cover. Their
+# ports are timed at a register's clock pin.
+ifneq ($(filter prt_tap_tree prt_tap_shadow prt_taps_c1,$(DESIGN_NAME)),)
 export PORTS_AT_REGISTERS = 1
 endif

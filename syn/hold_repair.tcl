@@ -4,7 +4,6 @@
 
 # The flow stops hold repair at a fixed share of buffers, which shift
 # registers exceed at the fast corner, so repair runs again with room to finish.
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) \
-  -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
 detailed_placement
 check_placement
