@@ -63,8 +63,9 @@ False path                 from port      ``i_trigger`` (asynchronous, enters
 False path                 from port      ``i_rst_n``, synthesis only (the
                                           reset is unbuffered before
                                           placement)
-Port delay reference       register       ``prt_tap_tree`` and
-                           clock pin      ``prt_taps_c1``, whose clock tree
+Port delay reference       register       ``prt_tap_tree``,
+                           clock pin      ``prt_tap_shadow`` and
+                                          ``prt_taps_c1``, whose clock tree
                                           latency exceeds what hold repair
                                           covers (``PORTS_AT_REGISTERS``)
 =========================  =============  ====================================
@@ -230,26 +231,24 @@ closes at +12.5 ps after layout), so they are not listed as failures.
 ========
 
 Each unit is laid out at 40% core utilization (30% for ``prt_coarse`` and
-4% for ``prt_tap_shadow``),
-with the macros behind a 2 um halo. Unit ports outnumber what one pair of
-layers holds on so small a die, so pins are placed on M4 to M7 at every
-track. Hold is repaired at both corners, with a second repair after clock
-tree synthesis (``syn/hold_repair.tcl``) because the flow caps hold buffers
-at a share that long shift registers exceed.
+15% for ``prt_tap_shadow``), with the macros behind a 2 um halo. Unit ports
+outnumber what one pair of layers holds on so small a die, so pins are
+placed on M4 to M7 at every track. Hold is repaired at both corners, with a
+second repair after clock tree synthesis (``syn/hold_repair.tcl``) because
+the flow caps hold buffers at a share that long shift registers exceed.
 
 Every unit but the tap bank was laid out in both builds for release 1.0,
-with the layout and equivalence scripts that ``make pnr`` calls, one unit and build at a time and two runs at once on three cores.
-The largest run (``prt_host`` W) took 17 minutes, and no run needed more
-than 2.5 GB of memory. The stage databases of a unit take up to 4 GB of
-disk, so the layout script keeps only the final views.
+with the layout and equivalence scripts that ``make pnr`` calls, one unit
+and build at a time and two runs at once on three cores. The stage
+databases of a unit take up to 4 GB of disk, so the layout script keeps only
+the final views.
 
-The units whose arithmetic intra-pulse Doppler changes were laid out again
-on the RTL with the feature (section 8), and their rows below replace those
-of release 1.0. These are ``prt_geom`` and ``prt_amp`` in both builds and
-``prt_group`` in W. The layout of ``prt_group`` M was not completed. The
-other rows are of release 1.0. ``prt_host`` and ``prt_status`` also changed
-with the feature (the descriptor fields and the rotated saturation count)
-but were not laid out again.
+The units that changed with intra-pulse Doppler were laid out again on the
+RTL with the feature (section 8), and their rows below replace those of
+release 1.0. These are ``prt_geom``, ``prt_amp`` and ``prt_group`` in both
+builds, ``prt_status``, and ``prt_host`` in W. The rows of the other units,
+and that of ``prt_host`` M, are of release 1.0, because ``prt_host`` M did
+not finish its layout with the feature.
 
 The following table gives the layout results for build W. Cells are
 standard cells after layout, tap cells included and fill cells left out,
@@ -262,14 +261,14 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_timing``     2,961      0         0     +394.3      +29.0    +1045.5      +18.8
 ``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
 ``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_status``    18,663      0         0     +241.5      +42.8     +994.4      +18.8
+``prt_status``    22,546      0         0     +325.6      +44.1    +1036.4      +19.0
 ``prt_ingress``   32,358      0         0     +150.3      +48.9     +937.9      +12.3
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``    173,009      0         0     +229.5      +81.1    +1019.1      +12.8
 ``prt_amp``       91,055      0         0     +136.5      +69.1     +943.2      +15.1
 ``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
-``prt_host``     159,067      0         0      +27.8      +93.2     +481.2      +15.8
+``prt_host``     158,385      0         0      +95.6      +87.7     +504.8      +17.2
 ===============  =======  =====  ========  =========  =========  =========  =========
 
 The following table gives the layout results for build M. A unit with no
@@ -284,7 +283,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_ingress``   32,274      0         0     +107.3      +71.4     +920.1      +16.8
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
-``prt_group``    --          --        --     --          --          --          --
+``prt_group``    564,495      0         0     +197.4      +52.6     +992.1      +11.7
 ``prt_amp``      141,914      0         0      +94.9      +78.2     +935.1      +13.0
 ``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
 ``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
@@ -299,8 +298,9 @@ builds where the module has a ``BUILD`` parameter. Their figures are given
 in the Tap bank specification, section 10. Every module layout has every
 net routed, no router DRC violation and no negative setup or hold slack at
 WC and BC, and every routed netlist is equivalent to its RTL. The bank at
-one copy was laid out for release 1.0 only, without the rotator (section 8).
-The full-size tap bank, with four window copies, was not laid out.
+one copy with the rotator was laid out in W only, and misses hold at BC by
+5.6 ps (section 8). The full-size tap bank, with four window copies, was not
+laid out.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -315,7 +315,7 @@ of its unit. Both start from two clocks of reset, and synthesis may merge
 or move registers. Only a proof counts as equivalent.
 
 The following table gives the equivalence results of the layouts of
-section 5.
+section 5. As in section 5, the row of ``prt_host`` M is of release 1.0.
 
 ===============  =====  ==============
 Unit             Build  Result
@@ -336,7 +336,7 @@ Unit             Build  Result
 ``prt_ingress``  M      Equivalent
 ``prt_clutter``  M      Equivalent
 ``prt_noise``    M      Equivalent
-``prt_group``    M      Not run
+``prt_group``    M      Equivalent
 ``prt_amp``      M      Equivalent
 ``prt_geom``     M      Equivalent
 ``prt_host``     M      Equivalent
@@ -401,34 +401,58 @@ The machine was shared with other jobs, at a load average of 30 to 50 on
 eight cores, and the layout steps ran at a lower priority.
 
 The results of ``prt_geom``, ``prt_amp`` and ``prt_group`` W are in sections
-5 and 6. Those of ``prt_tap_rotator`` and ``prt_tap_mac`` in both builds and
-``prt_tap_shadow`` W are in the Tap bank specification, section 10. Every
-one of these layouts has every net routed, no router DRC violation and no
-negative setup or hold slack at WC and BC, and each routed netlist is
-equivalent to its RTL. The smallest margins are +94.9 ps of WC setup
-(``prt_amp`` M) and +10.1 ps of BC hold (``prt_tap_rotator`` W).
+5 and 6. Those of ``prt_tap_rotator`` and ``prt_tap_mac`` in both builds are
+in the Tap bank specification, section 10. Every one of these layouts has
+every net routed, no router DRC violation and no negative setup or hold
+slack at WC and BC, and each routed netlist is equivalent to its RTL. The
+smallest margins are +94.9 ps of WC setup (``prt_amp`` M) and +10.1 ps of BC
+hold (``prt_tap_rotator`` W).
 
 The layout of ``prt_tap_rotator`` M (185,622 cells after synthesis) ran
 past the one-hour limit of the layout script. Its flow was let run to the
 end outside the limit, and the sign-off and equivalence steps of the
 scripts were then run on the result.
 
-Three runs did not complete:
+In a later run the remaining designs were synthesized, laid out and checked
+by the same scripts, one design and build at a time and at most two layouts
+at once. These are ``prt_group`` M, ``prt_status``, ``prt_host``,
+``prt_tap_shadow`` in both builds and ``prt_taps_c1`` W with the ten-stage
+rotator. The layout script now stops a layout after four hours instead of
+one, which is a limit of the script and not a layout setting (tool notes in
+``tools/``). The following table gives the time and peak memory of each
+layout, from the logs of the layout step of ``make pnr``.
 
-- ``prt_tap_shadow`` M failed pin placement at 40% utilization, with 36,462
-  ports. At 4% (``syn/config.mk``) every pin was placed, but the layout
-  stopped in clock tree synthesis when hold repair reached the buffer limit
-  of the flow (Tap bank specification, section 10).
+==================  =====  ===========  ===========
+Design              Build  Time (min)   Peak (GB)
+==================  =====  ===========  ===========
+``prt_status``      W/M              4          0.5
+``prt_host``        W               42          2.2
+``prt_group``       M               91          6.4
+``prt_tap_shadow``  M               20          2.9
+``prt_tap_shadow``  W                3          1.0
+``prt_taps_c1``     W               62          6.2
+==================  =====  ===========  ===========
 
-- ``prt_group`` M, with 397,397 cells after synthesis, reached clock tree
-  synthesis after one hour and was stopped by the one-hour limit of the
-  layout script. After detailed placement it had 449,678 cells and
-  +105.8 ps of WC setup slack, before hold repair.
-- ``prt_taps_c1`` M (495,670 cells after synthesis) was stopped in global
-  placement when the machine ran out of memory, and neither build was laid
-  out again. The synthesis estimate of ``prt_taps_c1`` W misses the clock
-  by 49 ps on a rotation product of the rotator (Tap bank specification,
-  section 10), and that of M meets it by 4 ps.
+The equivalence check of ``prt_group`` M took 25 minutes.
+
+The shadow of build M closed in its third layout, at 15% utilization with
+its ports timed at a register's clock pin (Tap bank specification, section
+10). At 4%, and at 15% with its ports timed against the clock pin, hold
+repair stopped at the buffer limit of the flow, because the clock reached
+the input registers some 480 ps after the clock pin.
+
+One layout misses its target, and two were not completed:
+
+- ``prt_taps_c1`` W has every net routed and no router DRC violation, and
+  closes setup at both corners, but misses hold at BC by 5.6 ps from the
+  broadcast register of the window copy to the write data pins of a window
+  RAM macro (Tap bank specification, section 10). Its equivalence check had
+  not finished when this report was written.
+- ``prt_taps_c1`` M (532,545 cells after synthesis) was not laid out. It
+  needs some 14 GB of memory with nothing else large beside it, for two
+  hours or more, and that was not free on the shared machine.
+- ``prt_host`` M was started last and had not finished when this report
+  was written.
 
 The first synthesis of ``prt_top`` W was stopped after 25 minutes when the
 machine ran out of memory. It was run again alone and completed (section
@@ -442,11 +466,11 @@ The following were not run, and each stands as an open item:
 - ``make pnr`` as one call (sections 5 and 8 list how the same scripts were
   run);
 - layout of the full-size tap bank and of the whole top;
-- with intra-pulse Doppler, the layout of ``prt_group`` M,
-  ``prt_tap_shadow`` M and ``prt_taps_c1`` in both builds (section 8), the
-  layout of ``prt_tap_shadow`` W at 4% utilization, the synthesis and layout of
-  ``prt_host`` and ``prt_status``, the synthesis of the full-size tap bank
-  alone, and ``make gate`` on the top netlists;
+- with intra-pulse Doppler, the layout of ``prt_taps_c1`` M and
+  ``prt_host`` M (section 8), the equivalence check of ``prt_taps_c1`` W,
+  the layout of ``prt_tap_rotator`` alone with the ten-stage rotator, the
+  synthesis of the full-size tap bank alone, and ``make gate`` on the top
+  netlists;
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;

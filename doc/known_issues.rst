@@ -23,8 +23,8 @@ No.   Item                                                            Reason or 
                                                                       report, section 5), which does not cover the assembled
                                                                       word fanning out to four copies or the tap sums crossing
                                                                       a full bank to the tree input register
-2     The adder tree and the tap bank at one copy time their ports    Their clock tree latency (250 and 400 ps) shows as hold
-      against the clock at one of their registers                     violations at every input register against the clock
+2     The adder tree, the tap shadow and the tap bank at one copy     Their clock tree latency (250, 480 and 400 ps) shows as
+      time their ports against the clock at one of their registers    hold violations at every input register against the clock
                                                                       pin, more than hold repair covers. Every other unit
                                                                       times its ports against the clock pin
 3     The netlist tests of the top run one harness test               ``make gate`` runs ``coarse_d0`` on each top netlist and
@@ -71,12 +71,12 @@ No.   Item                                                            Reason or 
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,
                                                                       wideband pulses fall outside the accuracy that the
                                                                       targets assume, and no test measures them
-19    Layout with intra-pulse Doppler is incomplete: ``prt_group``    The runs stopped on the shared machine at the layout's
-      M, ``prt_tap_shadow`` M and the tap bank at one window copy     one-hour limit, in clock tree synthesis or for lack of
-      were not laid out, and ``prt_host`` and ``prt_status`` were     memory (Implementation report, sections 8 and 9).
-      not laid out again                                              ``prt_group`` M had +105.8 ps of WC setup slack after
-                                                                      detailed placement. Every design that finished closed
-                                                                      with no DRC and no negative slack, and is equivalent
+19    Layout with intra-pulse Doppler is incomplete: the tap bank     ``prt_taps_c1`` W misses BC hold by 5.6 ps, from the
+      at one window copy misses hold in W and was not laid out in     broadcast register to a window RAM's write data pins. M
+      M, and ``prt_host`` M was not laid out again                    needs some 14 GB free for two hours or more (Implementation
+                                                                      report, sections 8 and 9). Every other design that was laid
+                                                                      out closed with no DRC and no negative slack, and is
+                                                                      equivalent
 20    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
       misses the clock by 49 ps in W                                  through a rotation product. The rotator alone meets it by
                                                                       3 ps and closes at +315.7 ps in layout, and both tops

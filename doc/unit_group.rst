@@ -453,13 +453,13 @@ by an assertion that fails whenever it happens.
 9 Layout
 ========
 
-The unit with rate keys and moments was synthesized and laid out by the
-synthesis, layout and equivalence steps of ``make pnr`` for ``prt_group``,
-with the configuration and unit constraints of the Potto-RTS Implementation
-report (section 2), the two builds side by side. Cells are standard cells
-after synthesis and after layout (tap cells included, fill cells left out),
-and slack is in ps from the routed layout with extracted parasitics at the
-slow (WC) and fast (BC) corners.
+The unit with rate keys and moments was synthesized, laid out and checked
+for equivalence by the steps of ``make pnr`` for ``prt_group``, one build
+at a time, with the configuration and unit constraints of the Potto-RTS
+Implementation report (section 2). Cells are standard cells after synthesis
+and after layout (tap cells included, fill cells left out), and slack is in
+ps from the routed layout with extracted parasitics at the slow (WC) and
+fast (BC) corners.
 
 The following table gives the results.
 
@@ -467,16 +467,12 @@ The following table gives the results.
 Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
 =====  =========  =======  ===  ========  ========  =======  ========  =======
 W        110,567  173,009    0         0    +229.5    +81.1   +1019.1    +12.8
-M        397,397  --       --   --        --        --       --        --
+M        397,397  564,495    0         0    +197.4    +52.6    +992.1    +11.7
 =====  =========  =======  ===  ========  ========  =======  ========  =======
 
-The routed netlist of build W was proved equivalent to the RTL by the
-equivalence check of ``make pnr``, from two clocks of reset. The synthesis
-estimate meets the clock by 48 ps in W and by 90 ps in M.
-
-The layout of build M was not completed. On a machine shared with other
-jobs it reached clock tree synthesis after one hour and was stopped there by
-the time limit of the layout script. After detailed placement it had 449,678
-cells and +105.8 ps of WC setup slack, with hold not yet repaired. With the moment
-accumulators of section 3.8 the unit in M has three times the cells of
-release 1.0 after synthesis (130,809).
+The synthesis estimate meets the clock by 48 ps in W and by 90 ps in M.
+With the moment accumulators of section 3.8 the unit in M has three times
+the cells of release 1.0 after synthesis (130,809). The layout of M took
+91 minutes on four cores, with a peak of 6.4 GB of memory, and timing
+repair added some 151,000 buffers and inverters, most of them for hold. The routed netlists of both builds were proved equivalent to the RTL by the
+equivalence check of ``make pnr``, from two clocks of reset.
