@@ -245,10 +245,9 @@ the final views.
 
 The units that changed with intra-pulse Doppler were laid out again on the
 RTL with the feature (section 8), and their rows below replace those of
-release 1.0. These are ``prt_geom``, ``prt_amp`` and ``prt_group`` in both
-builds, ``prt_status``, and ``prt_host`` in W. The rows of the other units,
-and that of ``prt_host`` M, are of release 1.0, because ``prt_host`` M did
-not finish its layout with the feature.
+release 1.0. These are ``prt_geom``, ``prt_amp``, ``prt_group``,
+``prt_host`` and ``prt_status``. The rows of the other units are of release
+1.0.
 
 The following table gives the layout results for build W. Cells are
 standard cells after layout, tap cells included and fill cells left out,
@@ -286,7 +285,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_group``    564,495      0         0     +197.4      +52.6     +992.1      +11.7
 ``prt_amp``      141,914      0         0      +94.9      +78.2     +935.1      +13.0
 ``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
-``prt_host``     165,766      0         0     +110.6      +95.1     +439.3      +16.7
+``prt_host``     157,530      0         0      +33.4      +92.6     +436.1      +16.1
 ===============  =======  =====  ========  =========  =========  =========  =========
 
 The tap bank is laid out at one window copy (``prt_taps_c1``, one window
@@ -315,7 +314,7 @@ of its unit. Both start from two clocks of reset, and synthesis may merge
 or move registers. Only a proof counts as equivalent.
 
 The following table gives the equivalence results of the layouts of
-section 5. As in section 5, the row of ``prt_host`` M is of release 1.0.
+section 5.
 
 ===============  =====  ==============
 Unit             Build  Result
@@ -427,6 +426,7 @@ Design              Build  Time (min)   Peak (GB)
 ==================  =====  ===========  ===========
 ``prt_status``      W/M              4          0.5
 ``prt_host``        W               42          2.2
+``prt_host``        M               16          2.1
 ``prt_group``       M               91          6.4
 ``prt_tap_shadow``  M               20          2.9
 ``prt_tap_shadow``  W                3          1.0
@@ -441,7 +441,7 @@ its ports timed at a register's clock pin (Tap bank specification, section
 repair stopped at the buffer limit of the flow, because the clock reached
 the input registers some 480 ps after the clock pin.
 
-One layout misses its target, and two were not completed:
+One layout misses its target, and one was not completed:
 
 - ``prt_taps_c1`` W has every net routed and no router DRC violation, and
   closes setup at both corners, but misses hold at BC by 5.6 ps from the
@@ -451,8 +451,6 @@ One layout misses its target, and two were not completed:
 - ``prt_taps_c1`` M (532,545 cells after synthesis) was not laid out. It
   needs some 14 GB of memory with nothing else large beside it, for two
   hours or more, and that was not free on the shared machine.
-- ``prt_host`` M was started last and had not finished when this report
-  was written.
 
 The first synthesis of ``prt_top`` W was stopped after 25 minutes when the
 machine ran out of memory. It was run again alone and completed (section
@@ -466,8 +464,8 @@ The following were not run, and each stands as an open item:
 - ``make pnr`` as one call (sections 5 and 8 list how the same scripts were
   run);
 - layout of the full-size tap bank and of the whole top;
-- with intra-pulse Doppler, the layout of ``prt_taps_c1`` M and
-  ``prt_host`` M (section 8), the equivalence check of ``prt_taps_c1`` W,
+- with intra-pulse Doppler, the layout of ``prt_taps_c1`` M (section 8),
+  the equivalence check of ``prt_taps_c1`` W,
   the layout of ``prt_tap_rotator`` alone with the ten-stage rotator, the
   synthesis of the full-size tap bank alone, and ``make gate`` on the top
   netlists;

@@ -73,7 +73,7 @@ No.   Item                                                            Reason or 
                                                                       targets assume, and no test measures them
 19    Layout with intra-pulse Doppler is incomplete: the tap bank     ``prt_taps_c1`` W misses BC hold by 5.6 ps, from the
       at one window copy misses hold in W and was not laid out in     broadcast register to a window RAM's write data pins. M
-      M, and ``prt_host`` M was not laid out again                    needs some 14 GB free for two hours or more (Implementation
+      M                                                               needs some 14 GB free for two hours or more (Implementation
                                                                       report, sections 8 and 9). Every other design that was laid
                                                                       out closed with no DRC and no negative slack, and is
                                                                       equivalent
