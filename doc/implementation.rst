@@ -446,8 +446,8 @@ One layout misses its target, and one was not completed:
 - ``prt_taps_c1`` W has every net routed and no router DRC violation, and
   closes setup at both corners, but misses hold at BC by 5.6 ps from the
   broadcast register of the window copy to the write data pins of a window
-  RAM macro (Tap bank specification, section 10). Its equivalence check had
-  not finished when this report was written.
+  RAM macro (Tap bank specification, section 10). Its routed netlist is
+  equivalent to its RTL, which took 12 minutes to prove.
 - ``prt_taps_c1`` M (532,545 cells after synthesis) was not laid out. It
   needs some 14 GB of memory with nothing else large beside it, for two
   hours or more, and that was not free on the shared machine.
@@ -465,7 +465,6 @@ The following were not run, and each stands as an open item:
   run);
 - layout of the full-size tap bank and of the whole top;
 - with intra-pulse Doppler, the layout of ``prt_taps_c1`` M (section 8),
-  the equivalence check of ``prt_taps_c1`` W,
   the layout of ``prt_tap_rotator`` alone with the ten-stage rotator, the
   synthesis of the full-size tap bank alone, and ``make gate`` on the top
   netlists;
