@@ -50,15 +50,16 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.45
 endif
 
-# The shadow of build M has some 36,000 ports with the rate moments, which
-# need a die perimeter of about 2,300 um for their pins
+# The shadow of build M has 36,462 ports with the rate moments. At 40% its
+# perimeter holds 29,560 pin positions, and at 15% about 47,000.
 ifeq ($(DESIGN_NAME),prt_tap_shadow)
-export CORE_UTILIZATION = 4
+export CORE_UTILIZATION = 15
 endif
 
-# The tree registers each of its 9,216 input bits, and the bank at one copy
-# has some 56,000 registers, so the clock tree latency at their inputs is more than
-# hold buffers can cover. Their ports are timed at a register's clock pin.
-ifneq ($(filter prt_tap_tree prt_taps_c1,$(DESIGN_NAME)),)
+# The tree registers each of its 9,216 input bits, the shadow nearly all of
+# its inputs, and the bank at one copy has some 56,000 registers, so the clock
+# tree latency at their inputs is more than hold buffers can cover. Their
+# ports are timed at a register's clock pin.
+ifneq ($(filter prt_tap_tree prt_tap_shadow prt_taps_c1,$(DESIGN_NAME)),)
 export PORTS_AT_REGISTERS = 1
 endif
