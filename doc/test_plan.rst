@@ -505,61 +505,76 @@ counts a rotated saturation, when a kept contribution finds no slot of its
 key, when no two slots share a delay (shift 0) or no slot holds two rates
 (wide shift), or when there is nothing to measure.
 
-The figures below were measured with the runner (``dv/run_tests.py --sim
-simulator --only top_full_doppler_...``), four lines at a time on a shared
-machine. Lines ``top_full_doppler_w_0`` to ``_6`` and the W wide line
-finished and passed. Line ``top_full_doppler_w_7`` and the eight M lines
-were still running when the table was written, so the W totals cover 175
-scenes and M has no shift-0 figures yet. The NRMSE mean is taken
-over scenes, and the phase figures over contribution samples and
-coefficient samples. The following table gives the results at shift 0.
+The figures below are those of the sixteen lines of ``make accuracy``, run
+with the runner (``dv/run_tests.py --sim simulator --only
+top_full_doppler_...``) up to three lines at a time on a shared machine.
+Every line passed, and no output clock differed from the bit-true model.
+The eight W lines, M lines 0 and 2 and the W wide line ran on the present
+RTL, with the ten-stage rotator of the Tap Bank specification, section
+11.8. M lines 1 and 3 to 7 and the M wide line ran on the RTL before it,
+with a rotator of nine stages. W lines 0, 2 and 7, M lines 0 and 2 and the
+W wide line ran on both and printed the same figures, so the new pipeline
+leaves the outputs bit-identical. The NRMSE mean is taken over scenes, and the
+phase figures over contribution samples and coefficient samples. The
+following table gives the results at shift 0.
 
 ========================================  ====================  ====================  ========
-Quantity                                  W (lines 0 to 6)      M                     Target
+Quantity                                  W                     M                     Target
 ========================================  ====================  ====================  ========
-Scenes, of them at 2,048 contributions    175, 28               not finished          200
-Pulses                                    541                   --                    --
-Contributions kept, of those computed     17,135 of 303,857     --                    --
-Slots, of them sharing a delay            17,001, 6,099         --                    --
-Largest range rate                        374.6 m/s             --                    --
-Output clocks differing from bit-true     0                     --                    0
-NRMSE, mean over scenes                   0.0030 %              --                    --
-NRMSE, worst scene                        0.0115 %              --                    0.25 %
-Phase within the pulse, RMS               0.0083°               --                    0.05°
-Phase within the pulse, worst             0.051°                --                    --
-Played coefficient angle, RMS             0.0154°               --                    0.05°
-Played coefficient angle, worst           0.102°                --                    --
-Clocks simulated                          4,562,719             --                    --
+Scenes, of them at 2,048 contributions    200, 32               200, 32               200
+Pulses                                    601                   581                   --
+Contributions kept, of those computed     18,942 of 343,535     19,011 of 352,590     --
+Slots, of them sharing a delay            18,793, 6,941         18,226, 9,245         --
+Largest range rate                        374.6 m/s             352.3 m/s             --
+Output clocks differing from bit-true     0                     0                     0
+NRMSE, mean over scenes                   0.0030 %              0.0033 %              --
+NRMSE, worst scene                        0.0115 %              0.0137 %              0.25 %
+Phase within the pulse, RMS               0.0082°               0.0091°               0.05°
+Phase within the pulse, worst             0.051°                0.047°                --
+Played coefficient angle, RMS             0.0154°               0.0164°               0.05°
+Played coefficient angle, worst           0.102°                0.121°                --
+Clocks simulated                          5,212,983             5,365,915             --
 ========================================  ====================  ====================  ========
 
-The following table gives the wide lines. The M line was run against the
-release RTL before the rotator was merged, so its figures are those of the
-bit-true model and its port comparison failed as expected. Its bit-exact run
-on the present RTL was still going when the table was written.
+No scene missed a target. The worst NRMSE scenes are in ``top_full_doppler_w_6``
+and ``top_full_doppler_m_1``, and the largest played angle errors in
+``top_full_doppler_w_0`` and ``top_full_doppler_m_7``. Each line also prints
+the carrier phase word and contribution angle measures of section 3.7. Over
+the eight lines of each build they are 0.0055° and 0.0093° RMS in W and
+0.0064° and 0.0106° RMS in M.
+
+The following table gives the wide lines, both of which compare every
+output clock bit-exactly with the bit-true model that includes the rotator.
 
 ========================================  ====================  ====================  ===========
 Quantity                                  W, shift 14           M, shift 16           Bound
 ========================================  ====================  ====================  ===========
 Scenes, pulses, contributions kept        10, 23, 248           10, 23, 306           --
-Output clocks differing from bit-true     0                     not finished          0
+Output clocks differing from bit-true     0                     0                     0
 Pulses compared with shift 0, skipped     23, 0                 23, 0                 --
 Segments measured (16,384 LSB or more)    25,629                77,928                --
 Rate bin remainder, RMS                   1.9·10^-4             2.5·10^-4             5.4·10^-4
 Bound for the drawn offsets, RMS          1.8·10^-4             2.5·10^-4             --
 Rate bin remainder, worst                 1.1·10^-3             1.2·10^-3             --
 Segments above the bound with rounding    0 of 43,572           0 of 200,968          0
-NRMSE, mean and worst scene               0.0016 %, 0.0025 %    --                    0.25 %
+NRMSE, mean and worst scene               0.0016 %, 0.0025 %    0.0031 %, 0.019 %     0.25 %
 Phase within the pulse, RMS               0.0071°               0.0067°               0.05°
 Played coefficient angle, RMS             0.0106°               0.0127°               0.05°
 ========================================  ====================  ====================  ===========
 
 The remainder follows the second-order bound of the offsets that were
-drawn. The W lines took 15 to 23 minutes each of wall time under a load
-average near 30 on 8 cores. Timed
-against the release RTL under the same load, a line of ``full_doppler``
-took 295 s of user time and the matching line of section 3.7 took 311 s, so
-the draw and the measures add little. The rotator's own share of the
-simulation was not timed.
+drawn. The W figure is above the bound's RMS for its offsets because it
+also holds the rounding of W0 and W1, which the segment check allows for.
+
+Each line was timed by sampling the processor time of its simulation every
+20 s. A W line of ``full_doppler`` took 4.6 to 5.4 minutes, a W line of
+``full_doppler_cpi`` 7.7 to 7.9, ``top_full_doppler_m_2`` 6.4,
+``top_full_doppler_m_0`` 13.2 and the W wide line 2.0. The other M lines
+were not timed. Under a load average of 18 to 40 on 8 cores a line took 5 to
+28 minutes of wall time. Timed against the release RTL, a line of
+``full_doppler`` took 295 s of user time and the matching line of section
+3.7 took 311 s, so the draw and the measures add little. The rotator's own
+share of the simulation was not timed.
 
 3.9 Intra-pulse Doppler directed tests
 --------------------------------------

@@ -106,9 +106,9 @@ bit-exactly with the bit-true model.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets | at most 0.25 % over 200 random scenes | W: 0.0030 % mean, 0.0115 % worst over the 175 scenes of lines 0 to 6; M: 0.0039 % mean, 0.0112 % worst over the 25 scenes of line 2; the other lines were not run (Known issues) | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
-| Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | W 0.0083 degrees RMS, M 0.0087 (same scenes); played coefficient angle of at least 1,024 LSB 0.0154 (W), 0.0159 (M) | `make accuracy` (`top_full_doppler_*`) |
-| Added error of the widest recommended bin (shift 14 in W, 16 in M) | within the bound of the Numbers specification, section 5.3 (5.4·10^-4 RMS of the member amplitudes for a full bin) | W 1.9·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets | `make test` (`top_full_doppler_wide_w`, `_m`) |
+| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets | at most 0.25 % over 200 random scenes | W: 0.0030 % mean, 0.0115 % worst over 200 scenes; M: 0.0033 % mean, 0.0137 % worst over 200 scenes; no scene above the target | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
+| Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | W 0.0082 degrees RMS, M 0.0091 (same scenes); played coefficient angle of at least 1,024 LSB 0.0154 (W), 0.0164 (M) | `make accuracy` (`top_full_doppler_*`) |
+| Added error of the widest recommended bin (shift 14 in W, 16 in M) | within the bound of the Numbers specification, section 5.3 (5.4·10^-4 RMS of the member amplitudes for a full bin) | W 1.9·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.019 % | `make test` (`top_full_doppler_wide_w`, `_m`) |
 | Phase at d = 0 and 425 m/s, first 16 clocks of the window | at most 0.05 degrees RMS | 0.0311 degrees RMS (W and M) | `make test` (`top_doppler_d0_w`, `_m`) |
 | Phase slope within the pulse against the step between pulses (radial target) | equal within rounding | within 4.1·10^-5 turn over a PRI (W and M) | `make test` (`top_doppler_radial_w`, `_m`) |
 | Update time of 2,048 moving contributions, bin shift 0 and 16 | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_doppler_w`, `_m`) |
