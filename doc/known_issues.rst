@@ -10,10 +10,8 @@ Potto-RTS Known Issues
 ============
 
 Each line below is an open item with its reason, and each names the make
-target or document that shows it where one exists. Items 1 to 22 hold no
-failing test of ``make test`` and no known data corruption or hang. Item 23
-holds failing tests, listed as known in the test list, in which the status
-record counts the header of a flushed set.
+target or document that shows it where one exists. None of them holds a
+failing test of ``make test`` or a known data corruption or hang.
 
 The following table lists the open items.
 
@@ -63,52 +61,36 @@ No.   Item                                                            Reason or 
       M top of version 1.0, nor on either top with intra-pulse        before its CORDIC change passed (Implementation report,
       Doppler                                                         section 7). The harness build of a top netlist needs
                                                                       more than 11 GB
-17    The grouper's proofs run to smaller depths than in version      The rate part of the slot key makes each step costlier.
-      1.0: the conservation proof to 20 clocks (was 24) and the       At depth 20 the conservation proof no longer reaches a
-      slot proof to 9 (was 14)                                        drop on slot overflow (Formal report). The one-hot hit
-                                                                      vector is proved to depth 9 and asserted in every
-                                                                      simulation
-18    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
+17    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
       length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,
                                                                       wideband pulses fall outside the accuracy that the
                                                                       targets assume, and no test measures them
-19    Layout with intra-pulse Doppler is incomplete: ``prt_group``    The runs stopped on the shared machine at the layout's
+18    Layout with intra-pulse Doppler is incomplete: ``prt_group``    The runs stopped on the shared machine at the layout's
       M, ``prt_tap_shadow`` M and the tap bank at one window copy     one-hour limit, in clock tree synthesis or for lack of
       were not laid out, and ``prt_host`` and ``prt_status`` were     memory (Implementation report, sections 8 and 9).
       not laid out again                                              ``prt_group`` M had +105.8 ps of WC setup slack after
                                                                       detailed placement. Every design that finished closed
                                                                       with no DRC and no negative slack, and is equivalent
-20    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
+19    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
       misses the clock by 49 ps in W                                  through a rotation product. The rotator alone meets it by
                                                                       3 ps and closes at +315.7 ps in layout, and both tops
                                                                       meet it (W +1 ps, M +13 ps)
-21    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
+20    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
       ``make accuracy``, outside the per-landing CI                   CI must finish within its time on 2 cores. Every line has
                                                                       been run and passed, bit-exact (Test plan, section 3.8). M
                                                                       lines 1 and 3 to 7 and the M wide line ran only before the
                                                                       ten-stage rotator, which left the lines run on both
                                                                       bit-identical
-22    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
+21    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
       their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
-                                                                      it. The grouper and set queue proofs and the ten new
-                                                                      mutant rows ran one by one and passed
-23    After a disable and a new enable, the status record of the      ``top_doppler_probe_quick_rearm`` and
-      first CPI also counts the grouper's header counts of a set      ``top_doppler_probe_rearm_cpi`` fail in both builds and are
-      that was flushed                                                listed as known. The set of the pulse after the disable is
-                                                                      computed at the last strobe and flushed. When that pulse
-                                                                      would have started a CPI, the priming after the enable
-                                                                      computes it again under the same pulse and CPI number,
-                                                                      and ``dropped``, ``dropped_power`` and
-                                                                      ``coef_saturations`` of that CPI hold both sets. With one
-                                                                      pulse per CPI ``dropped`` is 2 where one pulse dropped 1,
-                                                                      and with two pulses per CPI and a disable in the last
-                                                                      pulse of CPI 0 it is 3 where two pulses dropped 2. A loss
-                                                                      of lock, which flushes and primes in the same way, was
-                                                                      not run. The Status unit specification, section 9.2,
-                                                                      adds every finished set to the CPI of its header, and
-                                                                      the Interface specification, section 3.8, gives the
-                                                                      counts of the CPI's pulses, so one of them must change
+                                                                      it. ``make formal`` passed on its own with the unbounded
+                                                                      proofs (Formal report, section 2), and the ten new mutant
+                                                                      rows ran one by one and passed
+22    The coverage of the RTL of intra-pulse Doppler against the      ``make coverage`` did not finish on the shared machine.
+      rest was measured on partial data                               With the rotator and status record testbenches added, the
+                                                                      new lines were all covered (Test plan, section 7.1), but
+                                                                      most build M lines had not run for the rest
 ====  ==============================================================  ==========================================================
 
 2 CI run time

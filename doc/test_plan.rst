@@ -100,6 +100,10 @@ Log read while entries arrive, none lost or added      ``top_log_read_while_fill
 Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``,
                                                        ``top_record_snapshot`` (RECORD[0] read from 8
                                                        clocks before to 3 after a record strobe)
+Record set counts of issued pulses only, never of a    Status testbench, ``top_doppler_probe_rearm_cpi``,
+set flushed by a disable or a loss of lock             ``top_doppler_probe_lock_rearm``,
+                                                       ``top_doppler_probe_quick_rearm``;
+                                                       ``status_hold_flushed``
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -753,9 +757,9 @@ Test                                   Stimulus and check
                                        clocks, the middle pulse has none, and the block is disabled
                                        200 clocks after the last gate, so the drain closes the record
                                        while the rotator still counts. The record's
-                                       ``coef_saturations`` must hold both played gates, the empty
-                                       gate counted over ``gate_width``, and the header count of the
-                                       next pulse's set when it finished before the flush, with
+                                       ``coef_saturations`` must hold both played gates and the
+                                       empty gate counted over ``gate_width``, never the header count
+                                       of the next pulse's set, which is flushed unplayed, with
                                        ``pulses``, ``broken`` and ``ENV_MISSING``
 ``top_doppler_probe_quick_rearm``      Saturating taps near the largest delay and no input, so that
                                        the window memory stays clear. The block is disabled after one
@@ -764,13 +768,18 @@ Test                                   Stimulus and check
                                        after the last marker, which cuts the rotator of that pulse
                                        short at the new load (Tap Bank specification, section 11.7).
                                        Each record's ``coef_saturations`` must hold the results
-                                       written up to the load
+                                       written up to the load, as the bit-true model counts them
 ``top_doppler_probe_rearm_cpi``        Two pulses per CPI with one contribution out of the window,
                                        a disable in the last pulse of CPI 0 and a new enable. Each
                                        record's ``dropped`` must count each played pulse once
+``top_doppler_probe_lock_rearm``       One pulse per CPI with one contribution out of the window.
+                                       Triggers stop after pulse 2, two flywheel pulses follow, the
+                                       third missing trigger loses lock, and triggers resume after
+                                       the block has primed again. Each record's ``dropped`` must
+                                       count its pulse once
 =====================================  ==============================================================
 
-The following table gives one run of these 28 test lines in the simulator
+The following table gives one run of these 30 test lines in the simulator
 (the test runner of ``make test``, on these lines only), with the figures
 that each one prints and its processor time (user and system time of the
 test alone, run two at a time on a machine shared with other jobs). Every
@@ -800,29 +809,33 @@ Test                                   W                                     M
 ``top_doppler_probe_busy``             Pass, four rates on one delay,        Pass, same, NRMSE 0.029 %, 27 s
                                        NRMSE 0.034 %, 16 s
 ``top_doppler_probe_envelope``         Pass, NRMSE 0.053 %, 19 s             Pass, NRMSE 0.052 %, 29 s
-``top_doppler_probe_envelope_drain``   Pass, record 4,857 clocks after the   Pass, same, 27 s
-                                       disable with every count, 16 s
-``top_doppler_probe_quick_rearm``      Known failure, 6 s. Markers 4,563     Known failure, 13 s, as in W
-                                       clocks apart, and CPI 0 holds the     (``dropped`` 2, ``coef_saturations``
-                                       9,067 saturations written before the  28 above the played set)
-                                       load, as specified. CPI 1 holds
-                                       ``dropped`` 2 where 1 is expected,
-                                       and ``coef_saturations`` 29 above
-                                       the played set (Known issues)
-``top_doppler_probe_rearm_cpi``        Known failure, 12 s. CPI 0 holds      Known failure, 24 s, as in W
-                                       ``dropped`` 2, and CPI 1 holds 3
-                                       where 2 is expected (Known issues)
+``top_doppler_probe_envelope_drain``   Pass, record 4,857 clocks after the   Pass, same, 25 s
+                                       disable with every count, without
+                                       the flushed set of pulse 3, 18 s
+``top_doppler_probe_quick_rearm``      Pass, 10 s. Markers 4,563 clocks      Pass, 16 s. Markers 4,564 clocks
+                                       apart, and CPI 0 holds the 9,067      apart, CPI 0 holds the 6,464
+                                       saturations written before the load,  written before the load, each
+                                       as specified. Each record holds       record ``dropped`` 1
+                                       ``dropped`` 1 and the header count
+                                       of its played set
+``top_doppler_probe_rearm_cpi``        Pass, 12 s. Both records hold         Pass, 24 s, as in W
+                                       ``dropped`` 2
+``top_doppler_probe_lock_rearm``       Pass, 28 s. Each of the seven         Pass, 38 s, as in W
+                                       records holds ``dropped`` 1, also
+                                       CPI 5, the first after the loss of
+                                       lock
 =====================================  ====================================  ====================================
 
-The 28 lines take 599 seconds of processor time (239 in W and 360 in M),
-about 75 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
+The 30 lines take 673 seconds of processor time (274 in W and 399 in M),
+about 84 seconds of ``make test`` on 8 cores. Two behaviours that the tests rely
 on follow the unit specifications but are not stated in the Interface
-specification. A record closed by a disable also counts the header of the
-set that was computed for the CPI's next pulse before the flush, and the
-tests accept that set in ``COEF_SAT`` and in the record. The rotated count
+specification. The ``COEF_SAT`` and ``DROPPED`` counters also count the set
+that was computed for the next pulse before a flush, and the tests accept
+that set in them, while the record leaves it out. The rotated count
 of a pulse cut short by the next marker holds only the results written up
-to the next load, which the bit-true model's ``rotator_saturations`` does
-not apply, so ``top_doppler_probe_quick_rearm`` computes it itself.
+to the next load. The bit-true sample path model cuts each pulse's count at
+the next marker of the test's plan, and ``top_doppler_probe_quick_rearm``
+takes its expected counts from that model.
 
 3.10 Update time and latency with intra-pulse Doppler
 -----------------------------------------------------
@@ -932,6 +945,8 @@ Cover point                     Bound into           Condition
 ``status_rotated_report``       ``prt_status``       Rotated report with a nonzero count
 ``status_record_rotated``       ``prt_status``       Record with coefficient saturations after such a
                                                      report
+``status_hold_flushed``         ``prt_status``       Set header held ahead of its pulse and discarded
+                                                     by a flush
 ``timing_pulse``                ``prt_timing``       Pulse strobe
 ``timing_trigger_accepted``     ``prt_timing``       Trigger in the accept window
 ``timing_glitch``               ``prt_timing``       Glitch
@@ -993,15 +1008,21 @@ that Verilator records on it was executed. A branch is one arm of an ``if``,
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
 reason, and name the excluded lines by their text so that they follow edits
 of the RTL. They cover the RAM macro simulation models, a constant function
-that runs only at elaboration, default arms of fully decoded cases, the set
-discard on a full queue that an assertion rules out, the failure action of
-an assertion that the simulator counts as lines, and the unreachable BUDGET
-check of section 6. The run stops when an exclusion has no reason or
+that runs only at elaboration, default arms of fully decoded cases, the
+default arm of the quarter-wave sine table, whose index never exceeds 256,
+the set discard on a full queue that an assertion rules out, the failure
+action of an assertion that the simulator counts as lines, the limit arms of
+two clamp functions that the simulator does not count, and the unreachable
+BUDGET check of section 6. The run stops when an exclusion has no reason or
 its text is no longer found.
 
 The report is printed per unit (the folder under ``rtl/``) and in total, and
 written to ``coverage.txt`` in the build folder with the uncovered lines and
-branches in ``uncovered.txt``.
+branches in ``uncovered.txt``. With ``--new-since REV`` the script also
+splits the figures into the lines added or changed since that git revision
+and the rest of the RTL, found by ``git diff``, and writes the split with
+the uncovered changed lines to ``coverage_new.txt``. With ``--report-only``
+it merges the data already in the build folder without running anything.
 
 6 Known gaps
 ============
@@ -1052,59 +1073,89 @@ and register arms of a few addresses.
 7.1 Intra-pulse Doppler
 -----------------------
 
-The cover points of intra-pulse Doppler and the rotator testbench were added
-after the run above. A full ``make coverage`` run with them (``JOBS=4``) was
-started but had not finished when these figures were taken. By then 68 of
-the build W top-level lines and the grouper, grouper smoke, tap bank, tap
-bank smoke and amplitude testbenches of build W had run. The rotator, grouper and status record
-testbenches of build W were also run through the same script
-(``coverage.py --only``). No build M line and no other unit testbench had run,
-so the figures below are partial and are not results of ``make coverage``.
-They were merged and reported by the same script (``--report-only``) with
-the exclusions of section 5.
+The RTL of intra-pulse Doppler is taken as every line added or changed since
+release 1.0 (commit ``ffff37a``), in the new files (the rotator modules, the
+sine table and ``amp/prt_amp_rate.sv``) and in the 17 source files that the feature
+changed. Its line and branch coverage must be no lower than that of the rest
+of the RTL, and each of its nine cover points of section 4 must be hit or
+excluded with its reason.
 
-The following table gives the partial figures. New files are the rotator
-modules, the sine table and ``amp/prt_amp_rate.sv``. Changed files are the
-16 other RTL files that the feature changed.
+``make coverage`` (``JOBS=3``) was started once for these figures, on the
+8-core machine shared with other jobs, and had not finished when they were
+taken. By then it had run the amplitude, grouper and grouper smoke
+testbenches of build W, 71 of the build W top-level lines and 9 of the build
+M lines. The rotator testbench (W and M) and the status record testbench were
+then run through the same script (``coverage.py --only``) into a second
+folder. The data of both folders were merged by ``coverage.py --report-only
+--new-since ffff37a`` with the exclusions of section 5. The figures are
+therefore partial, and the rest of the RTL in particular lacks most build M
+lines and most unit testbenches. The complete figure for the whole RTL is
+that of the CI run (Known issues).
 
-=========================  ====================  ====================
-Files                      Lines                 Branches
-=========================  ====================  ====================
-New files                  473 of 474, 99.8 %    318 of 320, 99.4 %
-Changed files              614 of 621, 98.9 %    503 of 516, 97.5 %
-Rest of the RTL            2,253 of 2,449,       1,962 of 2,165,
-                           92.0 %                90.6 %
-Total                      3,340 of 3,544,       2,783 of 3,001,
-                           94.2 %                92.7 %
-=========================  ====================  ====================
+The following table gives the partial figures.
 
-Every one of the nine cover points of intra-pulse Doppler in section 4 was
-hit in that data, the grouper points by the grouper testbench, the rotator
-points by the rotator testbench and the status points by the status record
-testbench. The new RTL is left with one uncovered conditional arm of
-``prt_tap_rotator.sv`` and one line and branch of the sine table. The limit
-arms of the two clamp functions of ``prt_tap_rotator_channel.sv`` are
-excluded, because the simulator never counts an arm that ends in
-``return``. A function with every arm taken showed zero on those arms,
-while the rotator testbench counts 28,917 rotated saturations, each checked
-against the model.
+==================================  ====================  ====================
+Part of the RTL                     Lines                 Branches
+==================================  ====================  ====================
+Added or changed since release 1.0  595 of 595, 100.0 %   369 of 369, 100.0 %
+Rest of the RTL                     2,865 of 3,060,       2,499 of 2,699,
+                                    93.6 %                92.6 %
+Total                               3,460 of 3,655,       2,868 of 3,068,
+                                    94.7 %                93.5 %
+==================================  ====================  ====================
+
+Every line and branch of the new RTL was covered in that data, and each of
+the nine cover points of intra-pulse Doppler was hit: the grouper points by
+the grouper testbench and the top-level lines, the rotator points by the
+rotator testbench and the status points by the status record testbench. Two
+rotator testbench cases were added for it. ``report_limit`` holds every slot
+at its clamps over the longest gate, so the 16-bit report count stops at
+65,535, which no earlier case reached. ``group_saturates_near`` plays a pulse
+past the last segment on delays 0 to 3, where the local time of build W
+passes the largest ``m2`` and is clamped, which the random long pulse reaches
+only on some seeds. The default arm of the sine table is excluded (section
+5). The limit arms of the two clamp functions of
+``prt_tap_rotator_channel.sv`` are excluded, because the simulator never
+counts an arm that ends in ``return``. A function with every arm taken
+showed zero on those arms, while the rotator testbench counts over 300,000
+rotated saturations, each checked against the model.
 
 8 CI run time
 =============
 
-``bash .ci/run`` installs what the checks use and runs ``make ci``, whose
-steps run one after another with ``JOBS`` set to the number of cores. The
-runner builds the top-level harnesses first and starts each test as soon as
-its bench is built. The 200-scene run of the RMS error is split into eight test lines,
-so that no single test is left running alone at the end. The coverage run
-builds each testbench once (section 1), mutants run their tests in the
-simulator, and Verilator builds go through a compiler cache in the build
-folder, which a fresh clone starts without.
+``bash .ci/run`` installs what the checks use and runs ``make ci`` with
+``JOBS`` set to the number of cores. ``make ci`` starts the six steps (lint,
+elab, test, coverage, formal and mutants) in one make with ``JOBS`` job
+slots, so the long runs of one step overlap the short runs and the tails of
+the others. Each runner (``dv/run_tests.py``, ``dv/coverage/coverage.py``,
+``formal/run.py`` and ``dv/mutants/mutants.py``) runs its first job on the
+slot that make started it with and takes a slot from the job server of make
+for every further job at the same time, so at most ``JOBS`` builds, tests,
+proofs and mutant rows run at once. A build holds one slot and compiles with
+two jobs. The output of the steps is interleaved line by line, and each
+runner prints its results as one block. When a step fails, the run goes on
+to the end of every other step and then fails.
+
+Within a step a free slot takes the ready job with the most CPU time ahead
+of it, from the cost table ``dv/tests/costs.txt``: a test, a proof or a
+mutant row by its own cost, and a build by its own cost and that of its
+longest test. The tests of a bench start as soon as it is built. A test
+timed only in the simulator takes that time under Verilator, scaled by the
+ratio over the tests timed in both, and a test missing from the table takes
+the cost of the like tests of its bench (the same case, or the same case
+name but for a final number). ``make ci RECORD_COSTS=1`` writes the CPU time
+of every job of the run into the table. Verilator and the simulator compile
+through a compiler cache in the build folder, which a fresh clone starts
+without, so the cache helps only between the builds of one run, where they
+share the Verilator run-time library and the testbench sources.
+
+8.1 Version 1.0
+---------------
 
 The following table gives the time of each step in one run of
 ``bash .ci/run`` on 2 cores (under ``taskset -c 6,7``, so ``JOBS=2``), from a
-fresh clone with an empty home folder, in minutes and seconds. Every step
-passed in that run.
+fresh clone with an empty home folder, in minutes and seconds, with the steps
+one after another. Every step passed in that run.
 
 ========  ==================  ==========
 Step      Target              2 cores
@@ -1121,16 +1172,97 @@ Total     ``bash .ci/run``    49:12
 The whole run also took 18:50 on 8 cores (``JOBS=8``), from a fresh clone
 with an empty home folder, with every step passing.
 
-With intra-pulse Doppler (version 1.1) one run of ``bash .ci/run`` on 8 cores
-(``JOBS=8``), from a fresh clone with an empty home folder and nothing else
-running, took 28 minutes in ``make test`` (198 tests, all passing). The later steps were not timed to their end before the session closed. A top-level test takes 21 % (W) and
-40 % (M) more processor time than on version 1.0 (``top_coarse_d0``), and
-the tests of the feature add about 950 seconds of test time to the list. The
-run was not repeated on 2 cores. Scaled from the 2-core run above, it is
-expected near 80 minutes, within the 120 that CI allows, but that figure is
-an estimate and not a measurement. Layout and synthesis jobs
-ran beside it at the lowest scheduling priority, so the figure is an upper
-bound for an idle machine. The steps of that run were not timed one by one.
+8.2 Version 1.1, estimated
+--------------------------
+
+The run time of version 1.1 under the schedule above has not been measured.
+With the steps one after another, one run of ``bash .ci/run`` on the 2-core
+CI machine took 4,073 s to the end of the mutant step, and one run on 8 cores
+took 28 minutes in ``make test`` alone, on a machine loaded by layout jobs.
+
+The estimate below starts from the CPU time of each job (user and system
+time of the process and every process below it, as each runner writes it to
+``usage.tsv``). The jobs were timed in sample runs of the runners with at
+most three jobs at a time, on an 8-core machine that other jobs kept at a
+load average of 22 to 38. The following jobs were timed:
+
+- in the simulator, 92 of the 198 tests of ``make test``: every unit and
+  coarse delay test, 34 of the 99 directed top-level tests (every third of
+  each build), 4 of the 16 full-range scene lines, one of the eight
+  200-scene lines, 6 tests of intra-pulse Doppler, and every bench build;
+- under Verilator with coverage, the harness build of W, 6 top-level tests
+  and 5 unit benches;
+- all 19 proof tasks, the simulation of their properties, lint and elab;
+- 4 mutant rows, one of them proved by eqy.
+
+Every other job took the cost of a timed job of its kind:
+
+- a top-level test, the mean of the timed tests of its build and kind
+  (directed, full-range scene, CPI or 200-scene line);
+- a test of intra-pulse Doppler, its wall time in an earlier run of four at a
+  time on the same machine, times 0.26, the ratio of CPU to wall time
+  of ``top_full_doppler_wide_w``, which was timed in both runs;
+- a top-level test under Verilator with coverage, its time in the simulator
+  times 0.31, the ratio over the tests timed in both, and the harness
+  build of M as that of W;
+- a coverage unit bench, the mean build of the timed benches with a
+  testbench of the same language, and its runs as in the simulator;
+- a mutant row, its bench build and test in the simulator, and a row proved
+  by eqy as the one timed.
+
+A model of both schedules then ran these jobs on 8 and on 2 workers, every
+running job taking an equal share of the cores and a build using up to 1.7
+of them. The old schedule runs the steps one after another, the test runner
+with a pool of half as many build workers as test workers and its tests in
+the order their benches were built, and the coverage unit benches in a pool
+of their own beside the test list. The new one is that of this section.
+CPU time on the shared machine came to about three times that of the CI
+machine, so every figure was scaled by one factor, 0.30, set so that the
+old schedule on 2 workers gives the 4,073 s of the CI machine.
+
+The following table gives the CPU time of each step on the shared machine
+and its share, and the wall time of each step of the old schedule in the
+model, in minutes and seconds after scaling.
+
+=============  ==================  ============  =====  =========  =========
+Step           Target              CPU time (s)  Share  8 workers  2 workers
+=============  ==================  ============  =====  =========  =========
+Lint and elab  ``make lint elab``  71            0 %    0:21       0:21
+Test           ``make test``       16,058        59 %   10:40      39:44
+Coverage       ``make coverage``   8,748         32 %   5:38       21:38
+Formal         ``make formal``     668           2 %    1:08       2:11
+Mutants        ``make mutants``    1,461         5 %    1:20       3:58
+Total          ``make ci``         27,006        100 %  19:07      67:53
+=============  ==================  ============  =====  =========  =========
+
+The following table gives the whole run in the model, in minutes and
+seconds after scaling, against the limits of the requirements.
+
+=============================  =========  =========
+Schedule                       8 workers  2 workers
+=============================  =========  =========
+Steps one after another (old)  19:07      67:53
+Steps side by side (new)       16:16      65:04
+Limit                          30:00      100:00
+=============================  =========  =========
+
+The longest chain of one build and one test (the harness build of M in the
+simulator and its longest full-range scene line) takes about a fifth of the
+run on 8 workers, so both schedules are bound by the total CPU time on
+either core count. The new schedule gains on 8 workers by filling the tail
+of each step with the work of the next, and by running no more jobs than
+cores, where the old one slowed the builds that the tests waited for. On 2
+workers it gains only the tails. The coverage unit benches now compile at
+``-O1``, which took 31 % off the build of the grouper bench and 16 % off
+that of the noise bench against the default ``-Os``. Both ran no slower, and
+the grouper bench wrote the same coverage data. The figures of the new
+schedule include this, at the mean of the two.
+
+The whole run from a fresh clone under the new schedule was not measured
+on either core count. The estimate carries the error of the samples and of
+the single scaling factor. Tests added to the list after the 4,073 s run
+are in the model, so the factor, and every figure with it, is low by their
+share.
 
 9 Mutants
 =========

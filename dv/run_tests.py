@@ -4,19 +4,34 @@
 # =============================================================================
 
 import argparse
+import fcntl
 import fnmatch
+import heapq
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
 TIMEOUT_SECONDS = 1800
+COST_TABLE = ROOT / "dv" / "tests" / "costs.txt"
+COST_BANNER = """\
+# =============================================================================
+# costs.txt : CPU seconds of each job, for longest-first order
+# =============================================================================
+#
+# A runner with --record-costs (make RECORD_COSTS=1) replaces the rows of the
+# jobs it ran. Columns: mode (simulator, verilator, coverage, formal or
+# mutants), build or test, name, CPU seconds. A test missing here takes the
+# mean cost of its like tests on its bench, and any other job runs last."""
 
 MODEL_SOURCES = sorted(str(p) for p in (ROOT / "dv" / "model").glob("prt_*.cpp"))
 
@@ -80,12 +95,73 @@ def verilator_command(sim):
     return shlex.split(command)
 
 
+# =============================================================================
+# Processes and their CPU time
+# =============================================================================
+
+class Usage:
+    def __init__(self, wall=0.0, cpu=0.0, memory=0):
+        self.wall = wall
+        self.cpu = cpu
+        self.memory = memory
+
+
+def run_measured(command, handle, cwd, timeout=None, jobserver=False):
+    """Run a command to its end and return its exit status and usage.
+
+    The CPU time is that of the process and of every process below it. A
+    command still running at its time-out is killed and returns None.
+    """
+    start = time.time()
+    # Builds keep their own compile jobs, apart from the job server
+    env = {k: v for k, v in os.environ.items() if k != "MAKEFLAGS" or jobserver}
+    process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    measured = Usage(time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss)
+    return (None if expired.is_set() else process.returncode), measured
+
+
+USAGE = {}
+USAGE_LOCK = threading.Lock()
+USAGE_FILE = []
+
+
+def record_usage(kind, name, usage):
+    """Keep the usage for the cost table and add it to the run's usage.tsv at once."""
+    with USAGE_LOCK:
+        USAGE[(kind, name)] = usage
+        if USAGE_FILE:
+            with open(USAGE_FILE[0], "a") as handle:
+                handle.write(f"{kind}\t{name}\t{usage.wall:.1f}\t{usage.cpu:.1f}\t{usage.memory // 1024}\n")
+
+
+def start_usage(path):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("kind\tname\twall_s\tcpu_s\tmax_rss_mb\n")
+    USAGE_FILE[:] = [path]
+
+
 def run_logged(command, log, cwd):
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
         handle.flush()
-        result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0
+        status, usage = run_measured(command, handle, cwd)
+    record_usage("build", log.parent.name, usage)
+    return status == 0
 
 
 def build_model(build_dir, jobs):
@@ -185,6 +261,195 @@ def build_top(build_dir, rtl_dir, build, sim, coverage, jobs):
 
 
 # =============================================================================
+# Schedule
+# =============================================================================
+
+def read_costs(mode):
+    """CPU seconds of each test and bench build in this mode, from the cost table.
+
+    A test timed only in the simulator takes that time, scaled by the ratio of
+    the two modes over the tests timed in both.
+    """
+    rows = {}
+    if COST_TABLE.exists():
+        for line in COST_TABLE.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                row_mode, kind, name, seconds = line.split()
+                rows.setdefault(row_mode, {})[(kind, name)] = float(seconds)
+    costs = dict(rows.get(mode, {}))
+    simulator = {key: value for key, value in rows.get("simulator", {}).items() if key[0] == "test"}
+    both = [key for key in simulator if key in costs]
+    if mode != "simulator" and both:
+        ratio = sum(costs[key] for key in both) / max(sum(simulator[key] for key in both), 1.0)
+        for key, value in simulator.items():
+            costs.setdefault(key, value * ratio)
+    return costs
+
+
+def write_costs(mode):
+    """Replace the rows of this run in the cost table and keep the others.
+
+    Steps that run side by side may end together, so the table is locked.
+    """
+    with open(COST_TABLE, "a+") as table:
+        fcntl.flock(table, fcntl.LOCK_EX)
+        table.seek(0)
+        rows = {}
+        for line in table.read().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                row_mode, kind, name, seconds = line.split()
+                rows[(row_mode, kind, name)] = seconds
+        for (kind, name), usage in USAGE.items():
+            rows[(mode, kind, name)] = f"{usage.cpu:.0f}"
+        text = [COST_BANNER]
+        for (row_mode, kind, name), seconds in sorted(rows.items()):
+            text.append(f"{row_mode:<10}  {kind:<5}  {name:<40}  {seconds:>6}")
+        table.seek(0)
+        table.truncate()
+        table.write("\n".join(text) + "\n")
+
+
+class Slots:
+    """Worker slots, at most jobs at once.
+
+    Under make -j a slot beyond the first is a token of make's job server, so
+    every step of the CI shares the cores that make was given. Elsewhere the
+    first caller opens a job server of its own for the processes below it.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.used = 0
+        self.tokens = []
+        self.fifo = None
+        self.own = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                self.fifo = None
+        if self.fifo is None and jobs > 1:
+            self.own = Path(tempfile.mkdtemp(prefix="prt-jobs-")) / "fifo"
+            os.mkfifo(self.own)
+            self.fifo = os.open(self.own, os.O_RDWR | os.O_NONBLOCK)
+            os.write(self.fifo, b"+" * (jobs - 1))
+            os.environ["MAKEFLAGS"] = f"-j{jobs} --jobserver-auth=fifo:{self.own}"
+
+    def take(self):
+        """Take a slot if one is free now, without waiting."""
+        if self.used >= self.jobs:
+            return False
+        if self.used > 0 and self.fifo is not None:
+            try:
+                token = os.read(self.fifo, 1)
+            except BlockingIOError:
+                return False
+            if not token:
+                return False
+            self.tokens.append(token)
+        self.used += 1
+        return True
+
+    def give(self):
+        self.used -= 1
+        while self.tokens and len(self.tokens) > max(self.used - 1, 0):
+            os.write(self.fifo, self.tokens.pop())
+
+    def close(self):
+        while self.tokens:
+            os.write(self.fifo, self.tokens.pop())
+        if self.own:
+            os.close(self.fifo)
+            shutil.rmtree(self.own.parent, ignore_errors=True)
+            del os.environ["MAKEFLAGS"]
+
+
+def run_jobs(initial, jobs):
+    """Run jobs on up to jobs workers, the highest priority first.
+
+    A job is a pair of priority and function. The function returns the jobs
+    that its end makes ready.
+    """
+    slots = Slots(jobs)
+    ready = []
+    order = 0
+    for priority, function in initial:
+        heapq.heappush(ready, (-priority, order, function))
+        order += 1
+    try:
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            running = set()
+            while ready or running:
+                while ready and slots.take():
+                    running.add(pool.submit(heapq.heappop(ready)[2]))
+                # Poll for a token of the job server while jobs are waiting
+                waiting = ready and slots.used < jobs
+                done, _ = wait(running, timeout=0.5 if waiting else None, return_when=FIRST_COMPLETED)
+                for future in done:
+                    running.remove(future)
+                    slots.give()
+                    for priority, function in future.result():
+                        heapq.heappush(ready, (-priority, order, function))
+                        order += 1
+    finally:
+        slots.close()
+
+
+def schedule(tests, build, run, jobs, costs, build_dir):
+    """Build the benches and run the tests, longest first.
+
+    A test is ready once its bench is built. A build goes by its own cost and
+    that of its longest test, a test by its own cost. A test missing from the
+    cost table takes the mean cost of the tests of its bench that run the same
+    case, or a case of the same name but for a number at its end, or else of
+    every test of its bench.
+    """
+    by_target = {}
+    for test in tests:
+        by_target.setdefault(test.target, []).append(test)
+
+    known = [costs[("test", t.name)] for t in tests if ("test", t.name) in costs]
+    fallback = sum(known) / len(known) if known else 0.0
+
+    def kind(test):
+        return re.sub(r"_\d+$", "", test.case)
+
+    def test_cost(test):
+        if ("test", test.name) in costs:
+            return costs[("test", test.name)]
+        for alike in (lambda t: t.case == test.case, lambda t: kind(t) == kind(test), lambda t: True):
+            same = [costs[("test", t.name)] for t in by_target[test.target]
+                    if ("test", t.name) in costs and alike(t)]
+            if same:
+                return sum(same) / len(same)
+        return fallback
+
+    results = {}
+    failed_builds = []
+
+    def run_one(test, binary):
+        results[test.name] = run(test, binary)
+        return []
+
+    def build_one(target):
+        binary = build(target, by_target[target][0])
+        state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
+        print(f"{target}: {state}", flush=True)
+        if not binary:
+            failed_builds.append(target)
+            return []
+        return [(test_cost(test), lambda test=test: run_one(test, binary)) for test in by_target[target]]
+
+    run_jobs([(costs.get(("build", target), 0.0) + max(test_cost(t) for t in members),
+               lambda target=target: build_one(target))
+              for target, members in by_target.items()], jobs)
+    return results, bool(failed_builds)
+
+
+# =============================================================================
 # Runs
 # =============================================================================
 
@@ -199,15 +464,12 @@ def run_test(test, binary, build_dir, coverage):
         if coverage:
             command += [f"+coverage={work / (test.name + '.dat')}",
                         f"+verilator+coverage+file+{work / (test.name + '.dat')}"]
-    start = time.time()
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=TIMEOUT_SECONDS)
-        passed = result.returncode == 0
-        detail = "" if passed else f"exit {result.returncode}"
-    except subprocess.TimeoutExpired:
-        passed = False
+    with open(log, "w") as handle:
+        status, usage = run_measured(command, handle, work, TIMEOUT_SECONDS)
+    record_usage("test", test.name, usage)
+    passed = status == 0
+    detail = "" if passed else f"exit {status}"
+    if status is None:
         detail = f"timeout after {TIMEOUT_SECONDS} s"
     if passed:
         text = log.read_text(errors="replace")
@@ -220,7 +482,7 @@ def run_test(test, binary, build_dir, coverage):
         lines = [l for l in log.read_text(errors="replace").splitlines() if l.strip()]
         errors = [l for l in lines if "ERROR" in l or "FAIL" in l or "Error" in l]
         detail += ": " + (errors[0] if errors else (lines[-1] if lines else "no output"))
-    return passed, time.time() - start, detail
+    return passed, usage, detail
 
 
 def main():
@@ -234,6 +496,8 @@ def main():
     parser.add_argument("--skip", action="append", default=[],
                         help="leave out this test, a comma list or a pattern; may repeat")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--record-costs", action="store_true",
+                        help="write the CPU times of this run into the cost table")
     args = parser.parse_args()
 
     if args.coverage and args.sim != "verilator":
@@ -265,30 +529,12 @@ def main():
             return build_unit(build_dir, rtl_dir, test.bench, test.build, args.sim, args.coverage, 2)
         return None
 
-    # Top-level benches build first, because their tests are the longest. Each
-    # test starts as soon as its bench is built.
-    targets = {}
-    for test in tests:
-        targets.setdefault(test.target, test)
-    order = sorted(targets, key=lambda target: not target.startswith("top_"))
-    binaries = {}
-    runs = {}
-    build_failed = False
-    with ThreadPoolExecutor(max_workers=jobs) as run_pool:
-        with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as build_pool:
-            futures = {build_pool.submit(build, target, targets[target]): target for target in order}
-            for future in as_completed(futures):
-                target = futures[future]
-                binary = future.result()
-                binaries[target] = binary
-                if binary is None:
-                    build_failed = True
-                state = "built" if binary else "BUILD FAILED, see " + str(build_dir / target / "build.log")
-                print(f"{target}: {state}", flush=True)
-                for test in tests:
-                    if binary and test.target == target:
-                        runs[test.name] = run_pool.submit(run_test, test, binary, build_dir, args.coverage)
-        results = {name: future.result() for name, future in runs.items()}
+    mode = "coverage" if args.coverage else args.sim
+    start_usage(build_dir / "usage.tsv")
+    results, build_failed = schedule(tests, build, lambda test, binary: run_test(
+        test, binary, build_dir, args.coverage), jobs, read_costs(mode), build_dir)
+    if args.record_costs:
+        write_costs(mode)
 
     passed = failed = 0
     known = []
@@ -297,11 +543,12 @@ def main():
             failed += 1
             print(f"FAIL   {test.name}: bench {test.target} did not build", flush=True)
             continue
-        ok, seconds, detail = results[test.name]
+        ok, usage, detail = results[test.name]
+        seconds = usage.wall
         if ok:
             passed += 1
             note = " (listed as known, now passes)" if test.known else ""
-            print(f"PASS   {test.name} ({seconds:.1f} s){note}", flush=True)
+            print(f"PASS   {test.name} ({seconds:.1f} s, CPU {usage.cpu:.1f} s){note}", flush=True)
         elif test.known:
             known.append(test)
             print(f"KNOWN  {test.name}: {test.reason} ({detail.strip(': ')})", flush=True)

@@ -523,6 +523,29 @@ void case_saturation(Bench& b) {
   finish_case(b, "saturation", before);
 }
 
+// Every slot clamped in every segment of the longest gate, so the report
+// count stops at 65,535
+void case_report_limit(Bench& b) {
+  int before = b.errors;
+  Load l = b.random_load(2);
+  l.gate_width = kLongGate;
+  for (Slot& s : l.slot) {
+    s.valid = true;
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      s.w0[size_t(ch)] = {131071, -131072};
+      s.w1[size_t(ch)] = {-131072, 131071};
+      s.c[size_t(ch)] = {2147483647, -2147483648LL};
+    }
+  }
+  b.load(l);
+  Load& loaded = b.loads.back();
+  b.run(kReportAfter + int(l.gate_width) + 8);
+  if (!loaded.reported || loaded.seen_report != 65535) {
+    b.error("report count " + std::to_string(loaded.seen_report) + " did not stop at 65,535");
+  }
+  finish_case(b, "report_limit", before);
+}
+
 // A slot at the largest delay whose W1 clamps only after group 2,048: the
 // report counts the clamped W1.re of every segment whose middle lies in the
 // gate, and a one-clock gate counts none
@@ -600,6 +623,19 @@ void case_long_pulse(Bench& b) {
   finish_case(b, "group_saturates", before);
 }
 
+// The same on delays 0 to 3, whose local time at the last segment passes
+// the largest m2 in W, so m2 holds at that value
+void case_long_pulse_near(Bench& b) {
+  int before = b.errors;
+  Load l = b.random_load(1);
+  for (Slot& s : l.slot) s.delay = int(b.pick(0, 3));
+  b.load(l);
+  b.run(66000);
+  b.load(b.random_load(0));
+  b.run(2100);
+  finish_case(b, "group_saturates_near", before);
+}
+
 // Reset mid-pulse stops the writes and drops the report, and a load in the
 // first clock after reset is taken
 void case_reset(Bench& b) {
@@ -637,9 +673,11 @@ int main(int argc, char** argv) {
   case_random(b, 40);
   case_saturation(b);
   case_long_pulse(b);
+  case_long_pulse_near(b);
   case_reset(b);
   case_close_loads(b);
   case_late_saturation(b);
+  case_report_limit(b);
   case_long_gates(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
