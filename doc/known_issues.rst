@@ -78,10 +78,8 @@ No.   Item                                                            Reason or 
                                                                       meet it (W +1 ps, M +13 ps)
 20    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
       ``make accuracy``, outside the per-landing CI                   CI must finish within its time on 2 cores. Every line has
-                                                                      been run and passed, bit-exact (Test plan, section 3.8). M
-                                                                      lines 1 and 3 to 7 and the M wide line ran only before the
-                                                                      ten-stage rotator, which left the lines run on both
-                                                                      bit-identical
+                                                                      been run and passed, bit-exact, on the RTL with the
+                                                                      ten-stage rotator (Test plan, section 3.8)
 21    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
       their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
                                                                       it. ``make formal`` passed on its own with the unbounded

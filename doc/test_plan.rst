@@ -513,12 +513,11 @@ The figures below are those of the sixteen lines of ``make accuracy``, run
 with the runner (``dv/run_tests.py --sim simulator --only
 top_full_doppler_...``) up to three lines at a time on a shared machine.
 Every line passed, and no output clock differed from the bit-true model.
-The eight W lines, M lines 0 and 2 and the W wide line ran on the present
-RTL, with the ten-stage rotator of the Tap Bank specification, section
-11.8. M lines 1 and 3 to 7 and the M wide line ran on the RTL before it,
-with a rotator of nine stages. W lines 0, 2 and 7, M lines 0 and 2 and the
-W wide line ran on both and printed the same figures, so the new pipeline
-leaves the outputs bit-identical. The NRMSE mean is taken over scenes, and the
+Every line and both wide lines ran on the RTL with the ten-stage rotator of
+the Tap Bank specification, section 11.8. The eight M lines, W lines 0, 2
+and 7 and both wide lines had also run on the RTL before it, with a rotator
+of nine stages, and printed the same figures, so the new pipeline leaves the
+outputs bit-identical. The NRMSE mean is taken over scenes, and the
 phase figures over contribution samples and coefficient samples. The
 following table gives the results at shift 0.
 
