@@ -511,15 +511,17 @@ key, when no two slots share a delay (shift 0) or no slot holds two rates
 
 The figures below are those of the sixteen lines of ``make accuracy``, run
 with the runner (``dv/run_tests.py --sim simulator --only
-top_full_doppler_...``) up to three lines at a time on a shared machine.
-Every line passed, and no output clock differed from the bit-true model.
-Every line and both wide lines ran on the RTL with the ten-stage rotator of
-the Tap Bank specification, section 11.8. The eight M lines, W lines 0, 2
-and 7 and both wide lines had also run on the RTL before it, with a rotator
-of nine stages, and printed the same figures, so the new pipeline leaves the
-outputs bit-identical. The NRMSE mean is taken over scenes, and the
-phase figures over contribution samples and coefficient samples. The
-following table gives the results at shift 0.
+top_full_doppler_...``) up to three lines at a time on a shared machine. Every line passed, and no output
+clock differed from the bit-true model. Every line and both wide lines ran
+on the RTL with the ten-stage rotator of the Tap Bank specification, section
+11.8. The eight M lines, W lines 0, 2 and 7 and both wide lines had also run
+on the RTL before it, with a rotator of nine stages, and printed the same
+figures, so the new pipeline leaves the outputs bit-identical. After the MAC
+product stage was split into coefficient halves (Tap Bank specification,
+section 4), W line 0 and M line 0 ran again on the present RTL and printed
+the same figures. The NRMSE mean is taken over scenes, and the phase figures
+over contribution samples and coefficient samples. The following table gives
+the results at shift 0.
 
 ========================================  ====================  ====================  ========
 Quantity                                  W                     M                     Target
@@ -573,11 +575,13 @@ Each line was timed by sampling the processor time of its simulation every
 20 s. A W line of ``full_doppler`` took 4.6 to 5.4 minutes, a W line of
 ``full_doppler_cpi`` 7.7 to 7.9, ``top_full_doppler_m_2`` 6.4,
 ``top_full_doppler_m_0`` 13.2 and the W wide line 2.0. The other M lines
-were not timed. Under a load average of 18 to 40 on 8 cores a line took 5 to
-28 minutes of wall time. Timed against the release RTL, a line of
-``full_doppler`` took 295 s of user time and the matching line of section
-3.7 took 311 s, so the draw and the measures add little. The rotator's own
-share of the simulation was not timed.
+were not timed. On the present RTL under a lighter load, the runner gave
+392 s for ``top_full_doppler_w_0`` and 522 s for ``top_full_doppler_m_0``. Under
+a load average of 18 to 40 on 8 cores a line took 5 to 28 minutes of wall
+time. Timed against the release RTL, a line of ``full_doppler`` took 295 s
+of user time and the matching line of section 3.7 took 311 s, so the draw
+and the measures add little. The rotator's own share of the simulation was
+not timed.
 
 3.9 Intra-pulse Doppler directed tests
 --------------------------------------
