@@ -576,9 +576,9 @@ Each line was timed by sampling the processor time of its simulation every
 ``full_doppler_cpi`` 7.7 to 7.9, ``top_full_doppler_m_2`` 6.4,
 ``top_full_doppler_m_0`` 13.2 and the W wide line 2.0. The other M lines
 were not timed. On the present RTL under a lighter load, the runner gave
-392 s for ``top_full_doppler_w_0`` and 522 s for ``top_full_doppler_m_0``. Under
-a load average of 18 to 40 on 8 cores a line took 5 to 28 minutes of wall
-time. Timed against the release RTL, a line of ``full_doppler`` took 295 s
+392 s for ``top_full_doppler_w_0`` and 522 s for ``top_full_doppler_m_0``.
+Under a load average of 18 to 40 on 8 cores a line took 5 to 28 minutes of
+wall time. Timed against the release RTL, a line of ``full_doppler`` took 295 s
 of user time and the matching line of section 3.7 took 311 s, so the draw
 and the measures add little. The rotator's own share of the simulation was
 not timed.
