@@ -62,9 +62,11 @@ lint-%:
 # Simulation
 # =============================================================================
 
-# The 400 full-range scenes with intra-pulse Doppler take about as long as
-# the rest of the test list, so they run outside the per-landing CI
-ACCURACY_TESTS := top_full_doppler_[wm]_*
+# The full-range scene lines take most of the simulation time since the
+# coefficient rotators joined the tap bank, so the per-landing CI keeps line 0
+# of each build and the other lines run under make accuracy
+ACCURACY_TESTS := top_full_doppler_[wm]_*,top_full_scenes_[wm]_[1-7],top_rms_error_200_w_[1-7]
+ACCURACY_LINES := ^(top_full_doppler_[wm]_[0-9]|top_full_scenes_[wm]_[1-7]|top_rms_error_200_w_[1-7])$$
 
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
@@ -72,7 +74,7 @@ test:
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
-	  --jobs $(JOBS) --only "$$(awk '$$1 ~ /^top_full_doppler_[wm]_[0-9]$$/ {print $$1}' \
+	  --jobs $(JOBS) --only "$$(awk '$$1 ~ /$(ACCURACY_LINES)/ {print $$1}' \
 	  dv/tests/tests.txt | paste -sd, -)"
 
 coverage:
