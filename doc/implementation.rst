@@ -511,10 +511,12 @@ The following were not run, and each stands as an open item:
 - layout of the full-size tap bank and of the whole top;
 - with intra-pulse Doppler, the layout of ``prt_taps_c1`` M (section 8),
   the layout of ``prt_tap_rotator`` alone with the ten-stage rotator, the
-  synthesis of the full-size tap bank alone, and ``make gate`` on the top
-  netlists;
+  layout of the MAC with split coefficients, the layout of ``prt_status``
+  with the set hold, and the synthesis of the full-size tap bank alone;
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
-- the netlist checks of the M top after the CORDIC change (section 7), and
-  the netlist checks of either top with intra-pulse Doppler.
+- ``make synth`` of the M top on the RTL with the ten-stage rotator, and
+  ``coarse_d0`` on an M top netlist (section 7);
+- synthesis and netlist checks of either top on the RTL with the split MAC
+  and the set hold of the status unit.

@@ -57,44 +57,53 @@ No.   Item                                                            Reason or 
 15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about
                                                                       9 GB while it runs
-16    The netlist checks of ``make gate`` have not been run on the    Version 1.0 W (``coarse_d0`` and the X check) and M
-      M top of version 1.0, nor on either top with intra-pulse        before its CORDIC change passed (Implementation report,
-      Doppler                                                         section 7). The harness build of a top netlist needs
-                                                                      more than 11 GB
+16    The netlist check ``coarse_d0`` has not run on an M top         The harness build of an M top netlist needs some 21 GB.
+      netlist of version 1.1, and the top netlists checked predate    ``coarse_d0`` and the X check pass on the W netlists of
+      the split MAC and the status set hold                           both RTL versions of version 1.1 that were synthesized,
+                                                                      and the X check passes on the first M netlist
+                                                                      (Implementation report, section 7)
 17    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
       length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
-      1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast,
-                                                                      wideband pulses fall outside the accuracy that the
-                                                                      targets assume, and no test measures them
-18    Layout with intra-pulse Doppler is incomplete: the tap bank     ``prt_taps_c1`` W misses BC hold by 5.6 ps, from the
-      at one window copy misses hold in W and was not laid out in     broadcast register to a window RAM's write data pins. M
-      M                                                               needs some 14 GB free for two hours or more (Implementation
-                                                                      report, sections 8 and 9). Every other design that was laid
-                                                                      out closed with no DRC and no negative slack, and is
-                                                                      equivalent
-19    The synthesis estimate of the tap bank at one window copy       From the sine register of a rotator lane (about 70 loads)
-      misses the clock by 49 ps in W                                  through a rotation product. The rotator alone meets it by
-                                                                      3 ps and closes at +315.7 ps in layout, and both tops
-                                                                      meet it (W +1 ps, M +13 ps)
-20    The 400 full-range scenes with intra-pulse Doppler run under    They take about as long as the rest of the test list, and
-      ``make accuracy``, outside the per-landing CI                   CI must finish within its time on 2 cores. Every line has
-                                                                      been run and passed, bit-exact, on the RTL with the
-                                                                      ten-stage rotator (Test plan, section 3.8)
-21    ``make formal`` and ``make mutants`` have not been seen to      ``make test`` (198 tests) and ``make coverage`` (99.4 %
-      their end in one CI run of version 1.1                          lines, 99.2 % branches, 66 of 67 cover points) passed in
-                                                                      it. ``make formal`` passed on its own with the unbounded
-                                                                      proofs (Formal report, section 2), and the ten new mutant
-                                                                      rows ran one by one and passed
-22    The coverage of the RTL of intra-pulse Doppler against the      ``make coverage`` did not finish on the shared machine.
-      rest was measured on partial data                               With the rotator and status record testbenches added, the
-                                                                      new lines were all covered (Test plan, section 7.1), but
-                                                                      most build M lines had not run for the rest
+      1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast, wideband
+                                                                      pulses fall outside the accuracy that the targets assume,
+                                                                      and no test measures them
+18    Layout with intra-pulse Doppler is incomplete: the tap bank at  ``prt_taps_c1`` W (ten-stage rotator, MAC before the
+      one window copy misses hold in W and was not laid out in M,     split) misses BC hold by 5.6 ps, from the broadcast
+      and the ten-stage rotator and the split MAC were not laid out   register to a window RAM's write data pins, in one
+                                                                      attempt. M needs some 14 GB free for two hours or more
+                                                                      (Implementation report, sections 8 and 9). Every other
+                                                                      design that was laid out closed with no DRC and no
+                                                                      negative slack, and is equivalent
+19    ``make synth`` of the M top has not completed on the RTL with   Three runs were stopped when the shared machine ran out of
+      the ten-stage rotator                                           memory, at up to 13.9 GB. The M top met the estimate by 13
+                                                                      ps on the first RTL of version 1.1, and the W top meets it
+                                                                      by 50 ps with the ten-stage rotator. It was not run again
+                                                                      in this session
+20    The full-range scene lines of both builds but line 0, lines 1   Since the coefficient rotators joined the tap bank, a
+      to 7 of the 200-scene W test, and the 400 full-range scenes     full-range line of M simulates at some 1,400 clocks per
+      with intra-pulse Doppler run under ``make accuracy``, outside   second against 6,700 in version 1.0, and these lines took
+      the per-landing CI                                              most of the CI time. Every line of make accuracy passed on
+                                                                      the first RTL of version 1.1, and the lines with intra-
+                                                                      pulse Doppler also on the ten-stage rotator. Lines 1 and 2
+                                                                      of the release M lines passed on the final RTL; the other
+                                                                      release lines were not run on it
+21    The full CI misses its time on 8 cores (42 minutes 4 seconds,   Measured in one run of ``bash .ci/run`` from a fresh clone
+      target 30) and has not been measured on 2 cores                 with an empty home folder (Test plan, section 8), in which
+                                                                      three simulations of a stopped run went on for its first
+                                                                      11 minutes. The coefficient rotators are evaluated in
+                                                                      every clock of every top-level test, also with the feature
+                                                                      off. The planned change holds the rotators of a set whose
+                                                                      slots all have zero rates and moments, which also saves
+                                                                      their power
+22    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
+      set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
+                                                                      counters count every set the grouper and the rotators
+                                                                      finished
 ====  ==============================================================  ==========================================================
 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) of version 1.0 took 49 minutes 12 seconds on
-2 cores and 18 minutes 50 seconds on 8 cores. With intra-pulse Doppler its
-test step took 28 minutes on 8 cores, and the 2-core time has not been
-measured (Test plan, section 8).
+The full CI (``bash .ci/run``) of version 1.1 took 42 minutes 4 seconds on
+8 cores, with every step passing (Test plan, section 8). Version 1.0 took
+18 minutes 50 seconds on 8 cores and 49 minutes 12 seconds on 2 cores.

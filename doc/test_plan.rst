@@ -1267,6 +1267,27 @@ the single scaling factor. Tests added to the list after the 4,073 s run
 are in the model, so the factor, and every figure with it, is low by their
 share.
 
+8.3 Version 1.1, measured
+-------------------------
+
+One run of ``bash .ci/run`` on 8 cores (``JOBS=8``), from a fresh clone with
+an empty build folder, compiler cache and home folder, took 42 minutes 4
+seconds (2,524 s), with every step passing: 207 tests, 21 proof and cover
+tasks, coverage and 38 resolved mutant rows. Three simulations of a run
+stopped just before it went on beside it for its first 11 minutes, so the
+figure is an upper bound. The steps ran side by side, so no time per step
+is given. The run misses the 30-minute target, and the run on 2 cores was
+not measured (Known issues).
+
+The estimate of section 8.2 assumed that the 4,073 s run of the CI machine
+used 2 cores. The figure measured here matches a CI machine of 8 cores
+instead. A full-range scene line of M simulates at some 1,400 clocks per
+second against 6,700 in version 1.0, because the coefficient rotators are
+evaluated in every clock, also with the feature off. The full-range scene
+lines 1 to 7 of each build and lines 1 to 7 of the 200-scene W test
+therefore run under ``make accuracy`` with the 16 lines of intra-pulse
+Doppler, and line 0 of each stays in ``make test``.
+
 9 Mutants
 =========
 

@@ -87,8 +87,8 @@ target measured on the current RTL.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency at zero programmed delay | at most 80 clocks | 72 clocks in W and M, equal to the package constant | `make test` (`top_latency_w`, `top_latency_m`) |
-| NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make test` (`top_full_scenes_w_0` to `_7`, `top_full_scenes_m_0` to `_7`) |
-| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M) | `make test` (`top_full_scenes_*`) |
+| NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make test` (`top_full_scenes_w_0`, `top_full_scenes_m_0`) and `make accuracy` (lines 1 to 7 of each build) |
+| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M) | `make test` and `make accuracy` (`top_full_scenes_*`) |
 | Carrier phase error at the ports, 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M) | `make test` (`top_phase_error_w`, `top_phase_error_m`) |
 | Update time of 2,048 contributions | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_w`, `top_update_time_m`) |
 | Range and Doppler of isolated targets | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M) | `make test` (`top_range_doppler_w`, `top_range_doppler_m`) |
@@ -119,18 +119,16 @@ The following table gives the verification and implementation figures.
 
 | Check | Measured | Make target |
 |---|---|---|
-| Tests, both builds, in the simulator | Version 1.1: 198 passed, 0 failed. Version 1.0: 141 of 172 passed and 0 failed, 31 not run; 172 passed, 0 failed before its CORDIC change | `make test` |
-| Line and branch coverage of the RTL | Version 1.1: 99.4 % lines, 99.2 % branches, 66 of 67 cover points (one excluded with its reason). Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 | `make coverage` |
-| Formal proofs at reduced sizes | 19 of 19 proof and cover tasks, and their 7 properties in simulation | `make formal` |
+| Tests, both builds, in the simulator | Version 1.1: 207 passed, 0 failed, in the CI run of this version (the lines under `make accuracy` left out). Version 1.0: 172 passed, 0 failed before its CORDIC change | `make test` |
+| Full-range scene lines outside CI | Version 1.1: the 16 lines with intra-pulse Doppler, 400 scenes, passed on the RTL with the ten-stage rotator (line 0 of each build again on the split MAC); the release lines 1 to 7 of each build and lines 1 to 7 of the 200-scene W test were not run again on the final RTL: M lines 1 and 2 passed on it in a stopped CI run, and every line passed on the first RTL of version 1.1 | `make accuracy` |
+| Line and branch coverage of the RTL | Version 1.1: 99.5 % lines, 99.2 % branches, 67 of 68 cover points (one excluded with its reason); the lines added or changed since release 1.0: 100.0 % lines, 99.5 % branches, against 99.3 % and 99.1 % for the rest. Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 | `make coverage` |
+| Formal proofs | 21 of 21 proof and cover tasks, the grouper and set queue proofs unbounded by k-induction or PDR, and their 7 properties in simulation | `make formal` |
 | Mutants | 33 killed, 5 proved equivalent, 2 waived, of 40 rows (10 rows drawn from the lines of intra-pulse Doppler) | `make mutants` |
-| Full CI (`bash .ci/run`) | Version 1.1: the test step took 28 minutes on 8 cores, the whole run was not timed; 2 cores not measured. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | Version 1.1, present RTL: W 1.81 million cells, met by 50 ps; M not completed, stopped three times when the machine ran out of memory. Version 1.1 before the rotator stage and the gate-limited rotated segment count: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps; every unit met | `make synth` |
-| Layout and equivalence | Version 1.0: every unit but the tap bank in W and M, and the tap bank at one window copy and module by module: every net routed, no router DRC, no negative setup or hold slack at WC and BC, every routed netlist equivalent to its RTL. Version 1.1: `prt_geom`, `prt_amp`, `prt_tap_rotator` and `prt_tap_mac` in W and M, `prt_group` and `prt_tap_shadow` in W, with the same results; the others are open (Known issues). The full-size tap bank and the whole top were not laid out | `make pnr` |
-| Netlist tests from X | Version 1.1, present RTL: W `coarse_d0` bit-true and the X check after reset pass; no M netlist. Version 1.1, first top netlists (before the gate-limited rotated segment count and the rotator lane stage): W `coarse_d0` bit-true and the X check after reset pass; M X check passes, `coarse_d0` not run because its harness build needs some 21 GB. Timing unit smoke test passes on the present RTL. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
+| Full CI (`bash .ci/run`) | Version 1.1: 42 minutes 4 seconds on 8 cores (`JOBS=8`), every step passing, against the 30-minute target (Known issues); 2 cores not measured on this RTL. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
+| Synthesis at the slow corner, 2,604 ps | Version 1.1 with the ten-stage rotator: W 1.81 million cells, met by 50 ps; M not completed, stopped three times when the shared machine ran out of memory. First RTL of version 1.1: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. The tap bank at one window copy with the split MAC meets the estimate by 7 ps (W) and 21 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
+| Layout and equivalence | Every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit of version 1.1 in W and M but the tap bank: `prt_geom`, `prt_amp`, `prt_group` and `prt_host` (W and M) and `prt_status` with intra-pulse Doppler before its set hold, the others as in version 1.0. Tap bank modules: `prt_tap_rotator` (nine stages), `prt_tap_mac` (before the split) and `prt_tap_shadow` in W and M. The tap bank at one window copy in W routes clean, is equivalent and meets setup but misses BC hold by 5.6 ps; M was not laid out. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
+| Netlist tests from X | Version 1.1 W top netlists (first RTL and ten-stage rotator): `coarse_d0` bit-true and the X check after reset pass. First M top netlist: X check passes, `coarse_d0` not run because its harness build needs some 21 GB. Timing unit smoke test passes. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
 
-The coverage and formal figures are those of version 1.0 before its
-two-clock CORDIC iterations; with intra-pulse Doppler the grouper's proofs
-run to smaller depths (Known issues).
 Synthesis, layout, equivalence and the netlist tests are described in the
 Implementation report (`doc/`). Layout is done unit by unit, and the tap
 bank, with some 1.15 million cells, at one window copy of four and module by
