@@ -17,9 +17,15 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 COVERAGE_DIR = ROOT / "dv" / "coverage"
+LEFT_OUT = COVERAGE_DIR / "left_out.txt"
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 RUN_TIMEOUT = 600
+
+# The grouper benches of the coverage flow compile their model unoptimized,
+# which takes a third off their long builds and adds seconds to their runs.
+# The other benches run several times slower so, for little gain.
+QUICK_BENCHES = {"group_smoke_w", "group_smoke_m", "group_cov_w", "group_cov_m"}
 
 # Decision arms that Verilator records as line points
 BRANCH_KINDS = ("if", "else", "elsif", "case")
@@ -168,9 +174,10 @@ def build_unit(bench, build_dir, rtl, jobs):
     binary_main = "--binary" in options
     # At -O1 the unit benches compiled 16 to 31 % faster than at the default
     # -Os and ran no slower, with the same coverage data
+    level = "-O0" if name in QUICK_BENCHES else "-O1"
     command = ["verilator", "--assert", "-j", str(jobs), "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--coverage-line", "--coverage-user", "--top-module", top,
-               "--Mdir", work / "obj", "-o", "sim", "-MAKEFLAGS", f"-j{jobs} OPT_FAST=-O1 OPT_GLOBAL=-O1",
+               "--Mdir", work / "obj", "-o", "sim", "-MAKEFLAGS", f"-j{jobs} OPT_FAST={level} OPT_GLOBAL=-O1",
                f"+define+PRT_COV_TOP={top}", "-I" + str(rtl / "common")]
     if not binary_main:
         command += ["--cc", "--exe", "--build", "-CFLAGS", "-std=c++17"]
@@ -210,7 +217,20 @@ def run_unit(bench, binary, build_dir):
     return results
 
 
-def run_test_list(build_dir, jobs, taken, record_costs):
+def read_left_out():
+    """Tests whose points the rest of the run also hits, one name a line."""
+    names = []
+    for line in LEFT_OUT.read_text().splitlines():
+        name = line.split("#", 1)[0].strip()
+        if name:
+            names.append(name)
+    unknown = set(names) - {t.name for t in run_tests.read_tests()}
+    if unknown:
+        sys.exit(f"{LEFT_OUT}: not in the test list: {', '.join(sorted(unknown))}")
+    return names
+
+
+def run_test_list(build_dir, jobs, taken, left_out, record_costs):
     """The other lines of the test list through the runner, with the hook bound into prt_top."""
     command = ["verilator", "+define+PRT_COV_TOP=prt_top"] + cover_sources()
     command += [str(COVERAGE_DIR / "prt_cov_hook.sv"), str(COVERAGE_DIR / "prt_cov_hook.cpp")]
@@ -226,7 +246,7 @@ def run_test_list(build_dir, jobs, taken, record_costs):
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
                      "--skip", "top_rms_error_200_w*", "--skip", "top_full_doppler_[wm]_*",
                      "--skip", "top_full_scenes_[wm]_[1-7]",
-                     "--skip", ",".join(taken)] + (["--record-costs"] if record_costs else []),
+                     "--skip", ",".join(taken + left_out)] + (["--record-costs"] if record_costs else []),
                     log, ROOT, env=env)
     return status, log
 
@@ -430,6 +450,35 @@ def report(merged, exclusions, out_dir):
     return (percent(line_hit, line_total), percent(branch_hit, branch_total), missed_covers)
 
 
+def file_figures(merged, exclusions):
+    """Lines and branches hit and in total per file, and the cover points hit."""
+    lines, branches, covers = summarize(merged, exclusions)
+    figures = defaultdict(lambda: [0, 0, 0, 0])
+    for (source, _), count in lines.items():
+        figures[source][0] += count > 0
+        figures[source][1] += 1
+    for (source, *_), count in branches.items():
+        figures[source][2] += count > 0
+        figures[source][3] += 1
+    return {s: tuple(f) for s, f in figures.items()}, {n for n, c in covers.items() if c > 0}
+
+
+def check_left_out(dat_files, merged, exclusions, rtl):
+    """Where the data holds the left-out tests, the figures without them must be the same."""
+    names = set(read_left_out())
+    left = [d for d in dat_files if d.parent.name == "runs" and d.stem in names]
+    if not left:
+        return []
+    rest = merge([d for d in dat_files if d not in left], rtl)
+    full_files, full_covers = file_figures(merged, exclusions)
+    rest_files, rest_covers = file_figures(rest, exclusions)
+    changed = [s for s in full_files if full_files[s] != rest_files.get(s)]
+    changed += sorted(full_covers - rest_covers)
+    print(f"left-out tests: {len(left)} of {len(names)} ran, "
+          + ("figures the same without them" if not changed else "they add " + ", ".join(changed)))
+    return [f"left-out tests add coverage in {name}" for name in changed]
+
+
 def changed_lines(rtl, revision):
     """Lines of each RTL file added or changed since a revision, by git diff."""
     result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", str(rtl)],
@@ -492,6 +541,8 @@ def main():
     parser.add_argument("--only", default="", help="comma list of unit bench names")
     parser.add_argument("--record-costs", action="store_true",
                         help="write the CPU times of this run into the cost table")
+    parser.add_argument("--with-left-out", action="store_true",
+                        help="also run the tests of left_out.txt and check that they add no point")
     parser.add_argument("--new-since", default="", metavar="REV",
                         help="also report the lines changed since this git revision against the rest")
     args = parser.parse_args()
@@ -509,6 +560,7 @@ def main():
                 stale.unlink()
         benches = unit_benches()
         taken = take_listed_runs(benches)
+        left_out = [] if args.with_left_out else read_left_out()
         if args.only:
             wanted = set(args.only.split(","))
             benches = [b for b in benches if b[0] in wanted]
@@ -520,7 +572,7 @@ def main():
         status_log = []
 
         def test_list():
-            status_log.append(run_test_list(build_dir, jobs, taken, args.record_costs))
+            status_log.append(run_test_list(build_dir, jobs, taken, left_out, args.record_costs))
             return []
 
         def unit(bench):
@@ -542,7 +594,14 @@ def main():
             return costs.get(("build", "unit:" + bench[0]), 0.0) + sum(
                 costs.get(("test", f"unit:{bench[0]}/run{index}"), 0.0) for index in range(len(bench[4])))
 
-        work = [(unit_cost(bench), lambda bench=bench: unit(bench)) for bench in benches]
+        # Benches of one top and the same options verilate to the same model,
+        # so they build one after another and the later ones compile from the
+        # compiler cache
+        alike = {}
+        for bench in benches:
+            alike.setdefault((bench[1], tuple(bench[3])), []).append(bench)
+        work = [(sum(unit_cost(b) for b in group), lambda group=group: [j for b in group for j in unit(b)])
+                for group in alike.values()]
         if not args.skip_test_list and not args.only:
             work.append((float("inf"), test_list))
         run_tests.start_usage(build_dir / "usage.tsv")
@@ -565,6 +624,7 @@ def main():
     line_total, branch_total, missed_covers = report(merged, exclusions, build_dir)
     if args.new_since:
         report_new(merged, exclusions, build_dir, rtl, args.new_since)
+    failures += check_left_out(dat_files, merged, exclusions, rtl)
 
     if line_total < LINE_GOAL:
         failures.append(f"line coverage {line_total:.1f} % is below {LINE_GOAL:.0f} %")
