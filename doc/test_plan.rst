@@ -1288,6 +1288,113 @@ lines 1 to 7 of each build and lines 1 to 7 of the 200-scene W test
 therefore run under ``make accuracy`` with the 16 lines of intra-pulse
 Doppler, and line 0 of each stays in ``make test``.
 
+8.4 CPU time by step
+--------------------
+
+Every runner of the run of section 8.3 wrote the CPU time of each of its
+jobs to ``usage.tsv``. The following table gives the CPU time of each step
+in that run of ``bash .ci/run`` and the time from the start of the run to
+the end of the step. The three simulations of the stopped run are left out.
+
+===================================  ============  ====================  ==========
+Step                                 CPU time (s)  Jobs                  Ended (s)
+===================================  ============  ====================  ==========
+Lint and elab                        65            4                     about 80
+Test                                 8,265         34 builds, 207 tests  2,067
+Coverage, unit benches               2,906         27 builds, 65 runs    1,062
+Coverage, test list under Verilator  5,168         7 builds, 174 tests   2,470
+Formal                               571           21 tasks              235
+Mutants                              1,418         38 rows               1,882
+Total                                18,393                              2,524
+===================================  ============  ====================  ==========
+
+The jobs used 91 % of what 8 cores give in 2,524 s, so the run is bound by
+its CPU time. On 2 cores it needs at least half the total, 9,197 s, and the
+coverage report of 54 s after the last run, some 154 minutes in all. Four
+rotator mutants proved by eqy took 1,112 s of the mutant step, and the
+Verilator builds of the two harnesses with coverage took 551 s (W) and
+640 s (M).
+
+8.5 Cuts of CPU time
+--------------------
+
+Three changes cut the CPU time of the coverage step and keep every check.
+
+A test leaves the coverage run when the figures of the run without it are
+exactly the same, which means the lines and branches hit and in total of
+every RTL file and the cover points hit. The tests run in ``make test`` as
+before. ``dv/coverage/left_out.txt`` lists them, and
+``python3 dv/coverage/coverage.py --with-left-out`` runs them as well and
+fails when the figures without them differ. On the per-test data of the run
+of section 8.3, ``coverage.py --report-only`` found the figures of every file
+and the cover points hit the same without the 53 top-level tests below.
+They were picked longest first among the tests that take more than 15 s and
+do not turn on intra-pulse Doppler. ``model_check``, ``unit_taps_c1_w`` and
+``unit_taps_c1_m`` leave it as well, because they write no coverage data.
+The model check holds no RTL, and the coverage hook binds only to
+``prt_top``.
+
+The following tests leave the coverage run for this reason:
+``top_agc_auto_clutter_m``, ``top_agc_auto_m``,
+``top_axil_after_reset_mid_scene_m``, ``top_axil_after_reset_mid_scene_w``,
+``top_bad_desc_mid_cpi_m``, ``top_clutter_correlation_m``,
+``top_coarse_d16383_m``, ``top_coarse_d16383_w``, ``top_coarse_d16384_m``,
+``top_coarse_d16384_w``, ``top_dc_offset_m``, ``top_disable_new_scene_m``,
+``top_disable_new_scene_w``, ``top_doorbell_bank_in_use_m``,
+``top_enable_toggle_m``, ``top_enable_toggle_w``, ``top_full_scenes_m_0``,
+``top_full_scenes_w_0``, ``top_ingress_faults_m``, ``top_jitter_quiet_m``,
+``top_jitter_quiet_w``, ``top_lock_loss_trigger_train_m``,
+``top_lock_loss_trigger_train_w``, ``top_lock_lost_rearm_m``,
+``top_log_overflow_m``, ``top_log_overflow_w``,
+``top_log_read_while_filling_m``, ``top_moving_targets_2_m``,
+``top_moving_targets_2_w``, ``top_moving_targets_m``,
+``top_moving_targets_w``, ``top_phase_error_m``, ``top_phase_error_w``,
+``top_rearm_trigger_train_m``, ``top_rearm_trigger_train_w``,
+``top_record_after_lock_loss_m``, ``top_record_snapshot_m``,
+``top_reset_mid_fetch_m``, ``top_reset_mid_pulse_m``,
+``top_rms_error_12_m``, ``top_rms_error_12_w``,
+``top_scene_change_clutter_m``, ``top_scene_change_m``,
+``top_scene_change_w``, ``top_scene_first_after_drain_m``,
+``top_scene_first_after_lock_loss_m``, ``top_shortest_pri_m``,
+``top_shortest_pri_w``, ``top_step_new_pri_m``, ``top_step_new_pri_w``,
+``top_trigger_faults_m``, ``top_update_time_m``, ``top_zero_velocity_m``.
+
+The grouper benches of the coverage flow (``group_smoke_w``,
+``group_smoke_m``, ``group_cov_w`` and ``group_cov_m``) compile their model
+at ``-O0`` instead of ``-O1``, with the same coverage data in every run.
+Benches of one top and the same options verilate to the same model, so
+``taps_smoke_w`` and ``taps_smoke_m`` now build after ``taps_w`` and
+``taps_m`` and take their objects from the compiler cache.
+
+The following table gives the CPU time that each change saves against the
+run of section 8.3. The builds at ``-O0`` were timed by
+``dv/coverage/coverage.py --only`` without the compiler cache, on a machine
+at a load average of about 20.
+
+=====================================  ==========  =========================================
+Change                                 Saved (s)   Measured
+=====================================  ==========  =========================================
+53 top-level tests left out            2,692       their runs under Verilator in section 8.3
+3 tests with no coverage data          164         their builds and runs in section 8.3
+``group_smoke_m`` at ``-O0``           217         build 406 s against 638 s, runs 17 s
+                                                   against 3 s
+``group_cov_m`` at ``-O0``             71          build 144 s against 215 s, runs 1.5 s
+                                                   against 1.3 s
+Benches of one model built in turn     about 150   ``taps_smoke_w`` took 178 s, built beside
+                                                   ``taps_w``, and ``taps_smoke_m`` 26 s from
+                                                   the cache
+Total                                  3,294
+=====================================  ==========  =========================================
+
+``group_smoke_w`` and ``group_cov_w`` at ``-O0`` were not timed. At ``-O0``
+the grouper bench with a C++ harness (``group_m``) ran ten times slower
+(176 s against 18.5 s for its two runs), and ``clutter_m`` built no faster
+and ran three times slower, so every other bench stays at ``-O1``.
+
+With these cuts the run of section 8.3 comes to about 15,100 s of CPU time,
+or some 127 minutes on 2 cores and 35 minutes on 8 cores at the same use of
+the cores. The whole run with the cuts has not been measured.
+
 9 Mutants
 =========
 
