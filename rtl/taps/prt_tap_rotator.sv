@@ -80,6 +80,7 @@ module prt_tap_rotator
   localparam int FIRST_SEGMENT = -(LANE_TAPS - 1);
   localparam int SEGMENT_WRAP = SEGMENT_LAST + 1;
 
+  logic                         still;
   logic                         started_r;
   logic signed [ SEGMENT_W-1:0] segment_r;
   logic signed [ SEGMENT_W-1:0] segment;
@@ -105,7 +106,8 @@ module prt_tap_rotator
       ? SEGMENT_W'(SEGMENT_WRAP - LANE_TAPS) + SEGMENT_W'(segment_r[LANE_TAP_W-1:0])
       : segment_r;
   assign issue_tap = LANE_TAP_W'(-segment_r[LANE_TAP_W-1:0]);
-  assign issue = started_r && (segment_r >= SEGMENT_W'(FIRST_SEGMENT));
+  assign issue = started_r && (segment_r >= SEGMENT_W'(FIRST_SEGMENT))
+      && (!still || (segment_r <= SEGMENT_W'(0)));
 
   // ===========================================================================
   // Counted segments
@@ -140,7 +142,7 @@ module prt_tap_rotator
   coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
   logic  [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
   logic  [ROT_LANES-1:0]                      lane_counted;
-  logic  [ROT_LANES-1:0][ ROT_DEPTH:2]        counted_q;
+  logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      counted_q;
 
   for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane
     localparam int FIRST = lane * LANE_TAPS;
@@ -241,17 +243,17 @@ module prt_tap_rotator
   localparam int REPORT_WAIT = ROT_LEAD + WINDOW_SEGMENTS - 2;
   localparam int REPORT_WAIT_W = GATE_W + 1;
 
-  logic                               load_q;
+  logic                                load_q;
   logic            [REPORT_WAIT_W-1:0] report_wait_r;
-  logic                               open_r;
-  logic                               cut_r;
-  logic                               report_now;
-  logic                               report_due;
-  logic            [       CPI_W-1:0] cpi_r;
-  logic            [       CPI_W-1:0] cut_cpi_r;
-  logic            [REPORT_SAT_W-1:0] total_r;
-  logic            [REPORT_SAT_W-1:0] total_nxt;
-  rotator_report_t                    report_r;
+  logic                                open_r;
+  logic                                cut_r;
+  logic                                report_now;
+  logic                                report_due;
+  logic            [        CPI_W-1:0] cpi_r;
+  logic            [        CPI_W-1:0] cut_cpi_r;
+  logic            [ REPORT_SAT_W-1:0] total_r;
+  logic            [ REPORT_SAT_W-1:0] total_nxt;
+  rotator_report_t                     report_r;
 
   assign report_due = open_r && !load_q && (report_wait_r == '0);
   assign report_now = report_due || cut_r;
@@ -297,11 +299,13 @@ module prt_tap_rotator
   assign o_report = report_r;
 
   // ===========================================================================
-  // Busy
+  // Still sets and busy
   // ===========================================================================
 
-  // Only a set with a nonzero rate or moment can saturate, so only such a
-  // pulse holds the status record's drain close until its report is out.
+  // A set with no nonzero rate or moment rotates to W0 and W1 in every
+  // segment. Its taps are written once, and the lanes then hold, which
+  // saves their power. The flag is known from the third clock after the
+  // load, before the first repeated update is issued.
   logic [COPY_TAPS-1:0] rotates_r;
   logic                 busy_r;
 
@@ -312,6 +316,10 @@ module prt_tap_rotator
     end
   end
 
+  assign still = (rotates_r == '0);
+
+  // Only a set with a nonzero rate or moment can saturate, so only such a
+  // pulse holds the status record's drain close until its report is out.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
@@ -376,12 +384,16 @@ module prt_tap_rotator
   for (genvar tap = 0; tap < COPY_TAPS; tap++) begin : g_check
     localparam int PHASE = tap % LANE_TAPS;
 
-    // Every tap is written once in every 4 clocks once it has started
+    // Every tap is written once in every 4 clocks once it has started, and
+    // a tap of a still set only once
     a_tap_period :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      tap_live_r[tap] |-> (o_write[tap] == (tap_age_r[tap] == 3'(LANE_TAPS - 1)))
+      tap_live_r[tap] && !still |-> (o_write[tap] == (tap_age_r[tap] == 3'(LANE_TAPS - 1)))
     );
+
+    a_still_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_live_r[tap] && still |-> !o_write[tap]);
 
     // The first result of a set is that of the tap's first segment, in time
     // for the first group of that segment

@@ -84,7 +84,9 @@ module prt_tap_rotator_lane
       TIME_W'(i_delay[i_tap]) << 1
   );
 
-  // Base values are selected a clock ahead of their products
+  // Base values are selected a clock ahead of their products. The input
+  // registers load only with an update, so the lane holds still between
+  // updates.
   logic    [  BETA_W-1:0] beta_r;
   moment_t [CHANNELS-1:0] c_r;
   moment_t [CHANNELS-1:0] b0_r;
@@ -93,12 +95,18 @@ module prt_tap_rotator_lane
   coef_t   [CHANNELS-1:0] w1_r;
 
   always_ff @(posedge i_clk) begin
-    beta_r <= i_beta[i_tap];
-    c_r <= i_c[i_tap];
-    b0_r <= i_b0[tap_q[1]];
-    b1_r <= i_b1[tap_q[1]];
-    w0_r <= i_w0[tap_q[3]];
-    w1_r <= i_w1[tap_q[3]];
+    if (i_issue) begin
+      beta_r <= i_beta[i_tap];
+      c_r    <= i_c[i_tap];
+    end
+    if (valid_q[1]) begin
+      b0_r <= i_b0[tap_q[1]];
+      b1_r <= i_b1[tap_q[1]];
+    end
+    if (valid_q[3]) begin
+      w0_r <= i_w0[tap_q[3]];
+      w1_r <= i_w1[tap_q[3]];
+    end
   end
 
   always_comb begin
@@ -112,7 +120,9 @@ module prt_tap_rotator_lane
   end
 
   always_ff @(posedge i_clk) begin
-    m2_r <= m2;
+    if (i_issue) begin
+      m2_r <= m2;
+    end
   end
 
   // Each channel reads copies of its own of the local time and the time
@@ -125,7 +135,9 @@ module prt_tap_rotator_lane
     (* keep *) logic [LOCAL_W-1:0] m2_copy_r;
 
     always_ff @(posedge i_clk) begin
-      m2_copy_r <= m2;
+      if (i_issue) begin
+        m2_copy_r <= m2;
+      end
     end
 
     assign channel_m2[ch] = m2_copy_r;

@@ -149,6 +149,23 @@ struct Bench {
     ++case_errors;
   }
 
+  // A set whose valid slots have no rate or moment in the unit's channels is
+  // written once per tap
+  static bool still(const Load& l) {
+    for (const Slot& s : l.slot) {
+      if (!s.valid) continue;
+      if (s.beta_ref != 0) return false;
+      for (int ch = 0; ch < kChannels; ++ch) {
+        const size_t c = size_t(ch);
+        const Moment* m[3] = {&s.c[c], &s.b0[c], &s.b1[c]};
+        for (const Moment* x : m) {
+          if (x->re != 0 || x->im != 0) return false;
+        }
+      }
+    }
+    return true;
+  }
+
   // Expected writes of the clock, from the latest load before it
   void check_outputs() {
     const Load* governing = nullptr;
@@ -166,6 +183,7 @@ struct Bench {
       if (governing) {
         int64_t nominal = clock - governing->clock - kRotLead;
         expect_write = nominal >= -phase && ((nominal + phase) & 3) == 0;
+        if (still(*governing)) expect_write = expect_write && nominal == -phase;
         start = nominal < 0 ? nominal : segment_start(std::min<int64_t>(nominal, kGroupMax), phase);
       }
       bool seen_write = (dut->o_write >> tap) & 1;
