@@ -1327,37 +1327,56 @@ before. ``dv/coverage/left_out.txt`` lists them, and
 ``python3 dv/coverage/coverage.py --with-left-out`` runs them as well and
 fails when the figures without them differ. On the per-test data of the run
 of section 8.3, ``coverage.py --report-only`` found the figures of every file
-and the cover points hit the same without the 53 top-level tests below.
-They were picked longest first among the tests that take more than 15 s and
+and the cover points hit the same without the 96 top-level tests below.
+They were picked longest first among the tests that take more than 2 s and
 do not turn on intra-pulse Doppler. ``model_check``, ``unit_taps_c1_w`` and
 ``unit_taps_c1_m`` leave it as well, because they write no coverage data.
 The model check holds no RTL, and the coverage hook binds only to
 ``prt_top``.
 
 The following tests leave the coverage run for this reason:
-``top_agc_auto_clutter_m``, ``top_agc_auto_m``,
-``top_axil_after_reset_mid_scene_m``, ``top_axil_after_reset_mid_scene_w``,
-``top_bad_desc_mid_cpi_m``, ``top_clutter_correlation_m``,
-``top_coarse_d16383_m``, ``top_coarse_d16383_w``, ``top_coarse_d16384_m``,
-``top_coarse_d16384_w``, ``top_dc_offset_m``, ``top_disable_new_scene_m``,
-``top_disable_new_scene_w``, ``top_doorbell_bank_in_use_m``,
-``top_enable_toggle_m``, ``top_enable_toggle_w``, ``top_full_scenes_m_0``,
-``top_full_scenes_w_0``, ``top_ingress_faults_m``, ``top_jitter_quiet_m``,
-``top_jitter_quiet_w``, ``top_lock_loss_trigger_train_m``,
-``top_lock_loss_trigger_train_w``, ``top_lock_lost_rearm_m``,
+``top_agc_auto_clutter_m``, ``top_agc_auto_clutter_w``, ``top_agc_auto_m``,
+``top_agc_auto_w``, ``top_axil_after_reset_mid_scene_m``,
+``top_axil_after_reset_mid_scene_w``, ``top_bad_desc_mid_cpi_m``,
+``top_bad_desc_mid_cpi_w``, ``top_clutter_correlation_m``,
+``top_coarse_d0_m``, ``top_coarse_d0_w``, ``top_coarse_d16383_m``,
+``top_coarse_d16383_w``, ``top_coarse_d16384_m``, ``top_coarse_d16384_w``,
+``top_coarse_d1_m``, ``top_coarse_d1_w``, ``top_dc_offset_m``,
+``top_desc_rejects_m``, ``top_desc_rejects_w``, ``top_disable_new_scene_m``,
+``top_disable_new_scene_w``, ``top_doorbell_after_reset_m``,
+``top_doorbell_after_reset_w``, ``top_doorbell_bank_in_use_m``,
+``top_doorbell_bank_in_use_w``, ``top_doorbell_busy_m``,
+``top_doorbell_busy_w``, ``top_early_after_enable_m``,
+``top_early_after_enable_w``, ``top_enable_toggle_m``,
+``top_enable_toggle_w``, ``top_envelope_late_burst_m``,
+``top_envelope_late_burst_w``, ``top_first_scene_m``,
+``top_full_scale_taps_m``, ``top_full_scale_taps_w``,
+``top_full_scenes_m_0``, ``top_full_scenes_w_0``, ``top_gain_step_m``,
+``top_gain_step_w``, ``top_group_corners_m``, ``top_group_corners_w``,
+``top_ingress_faults_m``, ``top_ingress_faults_w``, ``top_jitter_quiet_m``,
+``top_jitter_quiet_w``, ``top_latency_m``, ``top_latency_w``,
+``top_lock_loss_trigger_train_m``, ``top_lock_loss_trigger_train_w``,
+``top_lock_lost_rearm_m``, ``top_lock_lost_rearm_w``,
 ``top_log_overflow_m``, ``top_log_overflow_w``,
-``top_log_read_while_filling_m``, ``top_moving_targets_2_m``,
-``top_moving_targets_2_w``, ``top_moving_targets_m``,
-``top_moving_targets_w``, ``top_phase_error_m``, ``top_phase_error_w``,
-``top_rearm_trigger_train_m``, ``top_rearm_trigger_train_w``,
-``top_record_after_lock_loss_m``, ``top_record_snapshot_m``,
-``top_reset_mid_fetch_m``, ``top_reset_mid_pulse_m``,
+``top_log_read_while_filling_m``, ``top_log_read_while_filling_w``,
+``top_moving_targets_2_m``, ``top_moving_targets_2_w``,
+``top_moving_targets_m``, ``top_moving_targets_w``, ``top_phase_error_m``,
+``top_phase_error_w``, ``top_rearm_trigger_train_m``,
+``top_rearm_trigger_train_w``, ``top_record_after_lock_loss_m``,
+``top_record_after_lock_loss_w``, ``top_record_snapshot_m``,
+``top_record_snapshot_w``, ``top_reset_mid_fetch_m``,
+``top_reset_mid_fetch_w``, ``top_reset_mid_pulse_m``,
+``top_reset_mid_pulse_w``, ``top_reset_output_quiet_m``,
 ``top_rms_error_12_m``, ``top_rms_error_12_w``,
-``top_scene_change_clutter_m``, ``top_scene_change_m``,
-``top_scene_change_w``, ``top_scene_first_after_drain_m``,
-``top_scene_first_after_lock_loss_m``, ``top_shortest_pri_m``,
+``top_scene_change_clutter_m``, ``top_scene_change_clutter_w``,
+``top_scene_change_m``, ``top_scene_change_w``,
+``top_scene_first_after_drain_m``, ``top_scene_first_after_drain_w``,
+``top_scene_first_after_lock_loss_m``,
+``top_scene_first_after_lock_loss_w``, ``top_shortest_pri_m``,
 ``top_shortest_pri_w``, ``top_step_new_pri_m``, ``top_step_new_pri_w``,
-``top_trigger_faults_m``, ``top_update_time_m``, ``top_zero_velocity_m``.
+``top_trigger_faults_m``, ``top_trigger_faults_w``, ``top_update_time_m``,
+``top_update_time_w``, ``top_window_limit_m``, ``top_window_limit_w``,
+``top_zero_velocity_m``, ``top_zero_velocity_w``.
 
 The grouper benches of the coverage flow (``group_smoke_w``,
 ``group_smoke_m``, ``group_cov_w`` and ``group_cov_m``) compile their model
@@ -1374,7 +1393,7 @@ at a load average of about 20.
 =====================================  ==========  =========================================
 Change                                 Saved (s)   Measured
 =====================================  ==========  =========================================
-53 top-level tests left out            2,692       their runs under Verilator in section 8.3
+96 top-level tests left out            3,085       their runs under Verilator in section 8.3
 3 tests with no coverage data          164         their builds and runs in section 8.3
 ``group_smoke_m`` at ``-O0``           217         build 406 s against 638 s, runs 17 s
                                                    against 3 s
@@ -1383,7 +1402,7 @@ Change                                 Saved (s)   Measured
 Benches of one model built in turn     about 150   ``taps_smoke_w`` took 178 s, built beside
                                                    ``taps_w``, and ``taps_smoke_m`` 26 s from
                                                    the cache
-Total                                  3,294
+Total                                  3,687
 =====================================  ==========  =========================================
 
 ``group_smoke_w`` and ``group_cov_w`` at ``-O0`` were not timed. At ``-O0``
@@ -1391,8 +1410,8 @@ the grouper bench with a C++ harness (``group_m``) ran ten times slower
 (176 s against 18.5 s for its two runs), and ``clutter_m`` built no faster
 and ran three times slower, so every other bench stays at ``-O1``.
 
-With these cuts the run of section 8.3 comes to about 15,100 s of CPU time,
-or some 127 minutes on 2 cores and 35 minutes on 8 cores at the same use of
+With these cuts the run of section 8.3 comes to about 14,700 s of CPU time,
+or some 123 minutes on 2 cores and 34 minutes on 8 cores at the same use of
 the cores. The whole run with the cuts has not been measured.
 
 9 Mutants
