@@ -909,6 +909,130 @@ The worst update time equals that of release 1.0 in both builds. The four
 tests took 130, 166, 27 and 35 seconds (update time W and M, latency W and
 M), run four at a time on a machine shared with other jobs.
 
+3.11 Still sets in the tap bank
+-------------------------------
+
+A window copy of the tap bank whose loaded set is still, with no valid slot
+that has a nonzero ``beta_ref``, C, B0 or B1, writes each tap's coefficients
+once, with the result of its first segment, and then holds them until the
+next load (Tap Bank specification, section 11.2). The output at every port
+must not change. The tests ``top_hold_*`` (case names ``hold_*``) place
+still and moving sets where a wrong judgement or a stale coefficient would
+show, in both builds. Every one compares every output clock of its run
+bit-exactly with the bit-true model, whose rotator rewrites every tap in
+every segment and never holds.
+
+Each test first checks its stimulus on the bit-true scene path: which slots
+and copies move, and by which term. Where a copy moves, the test also runs
+the sample path model once more with the rates and moments of that copy's
+slots set to zero, which is what a rotator that took the copy for still
+would play. That run must differ from the bit-true output in at least 50
+output clocks, so a wrong hold cannot pass unseen. The input is the random
+converter stimulus of the harness. The tests that move a slot by one term
+raise the manual AGC gain so that the echo of that slot lies near a third of
+full scale.
+
+The following table gives the tests.
+
+=============================  ==============================================================
+Test                           Stimulus and check
+=============================  ==============================================================
+``top_hold_swap_to_still``     A scene whose 32 slots all move (bin shift 8) for two pulses,
+                               then a still scene of 19 slots at other delays, whose first
+                               marker follows at the STEP limit (3,712 clocks, checked). The
+                               taps of slots 19 to 31 lose their slot, the others take new
+                               coefficients
+``top_hold_swap_to_moving``    A still scene of 32 slots, then a scene of 21 moving slots in
+                               copies 0 to 2 at the STEP limit
+``top_hold_shortest_pri``      Triggers 3,456 clocks apart (PRI 3,840 at the start of each
+                               early window), gates at the WINDOW limit, three pulses of a
+                               moving scene and three of a still scene of 27 slots, so sets
+                               load back to back at the shortest spacing in both states
+``top_hold_disable_swaps``     A moving scene, a still scene and a moving scene at bin shift
+                               12, two pulses each, each loaded while the block is disabled
+                               and idle, so that every change of set follows a flush
+``top_hold_lock_loss``         Two triggered and two flywheel pulses of a moving scene, loss
+                               of lock at the third missing trigger, and a still scene that
+                               became active at the strobe of the last pulse and plays after
+                               the re-arm
+``top_hold_feature_off``       A moving scene, then the same targets with the feature off for
+                               four pulses: still sets whose coefficients change from pulse
+                               to pulse (checked), each of which must be written anew
+``top_hold_empty_set``         A moving scene, a scene without targets (no valid slot) for a
+                               CPI of four pulses, and a moving scene at bin shift 4
+``top_hold_one_tap``           31 still slots and one moving slot, at tap 31 (copy 3, update
+                               phase 3) in a first run and at tap 13 (copy 1, phase 1) in a
+                               second
+``top_hold_one_channel``       Carrier scale zero, so no rate or carrier phase arises, and a
+                               cluster of 1,408 equal contributions at slot 20 (copy 2) whose
+                               delay moment is nonzero only in channel 3 of M, or only in its
+                               real part in W. The M channel phases put channel 3 on the real
+                               axis and channels 0 to 2 at odd multiples of 45°, where each
+                               contribution's rounded delay term is zero
+``top_hold_phase_moment``      A cluster of 32 contributions at slot 12 (copy 1) with a
+                               fraction above 65,531/65,536 and a rate inside the first bin of
+                               shift 16, so that B1 alone is nonzero: the (1 − f) weights
+                               round B0 to zero and the delay rate is too small for C
+``top_hold_reference_rate``    Bin shift 0, the largest carrier scale and a cluster of 64
+                               contributions at slot 27 (copy 3, phase 3) whose delay terms
+                               round to zero, so that β_ref alone is nonzero
+``top_hold_one_lsb``           β_ref of +1 at slot 9 (copy 1) and of −1 at slot 26 (copy 3),
+                               every moment zero, over a gate of 6,000 clocks in W and 22,000
+                               in M, long enough for a turn of one LSB to reach the output
+``top_hold_reset_mid_pulse``   A reset in the middle of the second echo of a moving scene, a
+                               still scene loaded at once, a reset in the middle of its second
+                               echo, and the moving scene again. Each part is compared up to
+                               the next reset
+``top_hold_group_limit``       One pulse of a moving scene, then a quiet time of 67,000 clocks
+                               after its marker, in which the rotator keeps rewriting the set
+                               past group 65,535, then one pulse of a still scene. The markers
+                               must be at least 65,564 clocks apart
+=============================  ==============================================================
+
+A pulse that does not find its set cannot be made at the ports, because the
+block accepts a trigger only when the pulse's set is ready (Interface
+specification, section 5.2). The empty set of ``top_hold_empty_set`` is the
+nearest case at the ports, and the rotator testbench loads sets with
+``i_found`` low. A moment of one LSB in C, B0 or B1 leaves every operand of
+the rotation unchanged at every local time (Tap Bank specification, section
+11.4), so at the ports only a β_ref of one LSB can show a wrong hold.
+
+The following table gives the results of the 28 lines run by the test
+runner of ``make test`` (on these lines only) on the RTL with the hold. Each
+cell gives the output clocks that a hold of the moving copies would have
+changed, with two figures where the test checks two runs or two copies
+apart, and for ``top_hold_group_limit`` the clocks between its two markers.
+The last figure is the processor time of the test.
+
+============================  ===========================  ===========================
+Test                          W                            M
+============================  ===========================  ===========================
+``top_hold_swap_to_still``    Pass, 6,734, 23 s            Pass, 6,733, 24 s
+``top_hold_swap_to_moving``   Pass, 9,313, 24 s            Pass, 9,305, 21 s
+``top_hold_shortest_pri``     Pass, 9,480, 24 s            Pass, 9,478, 27 s
+``top_hold_disable_swaps``    Pass, 12,078, 42 s           Pass, 12,067, 46 s
+``top_hold_lock_loss``        Pass, 13,734, 33 s           Pass, 13,723, 38 s
+``top_hold_feature_off``      Pass, 5,140, 14 s            Pass, 5,158, 26 s
+``top_hold_empty_set``        Pass, 12,192, 22 s           Pass, 12,171, 31 s
+``top_hold_one_tap``          Pass, 3,588 and 3,597, 34 s  Pass, 3,590 and 3,595, 31 s
+``top_hold_one_channel``      Pass, 2,603, 12 s            Pass, 6,837, 18 s
+``top_hold_phase_moment``     Pass, 2,269, 10 s            Pass, 1,635, 12 s
+``top_hold_reference_rate``   Pass, 1,903, 10 s            Pass, 2,236, 14 s
+``top_hold_one_lsb``          Pass, 2,312 and 1,792, 18 s  Pass, 4,059 and 1,567, 46 s
+``top_hold_reset_mid_pulse``  Pass, 6,863, 20 s            Pass, 6,857, 16 s
+``top_hold_group_limit``      Pass, 73,702, 51 s           Pass, 73,710, 53 s
+============================  ===========================  ===========================
+
+All 28 lines passed on that RTL (commit ``e32134a``) and before it, on the
+RTL that rewrote every tap every 4 clocks (commit ``639ead6``), with every
+output clock bit-exact with the bit-true model. They took 740 seconds of
+processor time with the hold (338 in W and 403 in M) and 831 seconds before
+it, on a machine shared with other jobs, so the two totals do not measure
+the hold. The quiet time of ``top_hold_group_limit`` gives writes of a
+moving set more than 65,550 clocks after its load, the condition of the
+cover point ``taps_rotator_group_limit``. The coverage run was not made on
+these lines.
+
 4 Cover points
 ==============
 
