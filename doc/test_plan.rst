@@ -920,85 +920,90 @@ used, because Verilator reports no coverage for them.
 
 The following table lists the cover points.
 
-==============================  ===================  ====================================================
-Cover point                     Bound into           Condition
-==============================  ===================  ====================================================
-``group_equal_same_clock``      ``prt_group``        Both lanes valid, in the window, equal delays
-``group_equal_then_next``       ``prt_group``        As above, then a hit on the same delay next clock
-``group_back_to_back_hit``      ``prt_group``        A lane hits a delay given in the previous clock
-``group_out_of_window``         ``prt_group``        A valid lane marked out of window
-``group_flush_with_sets``       ``prt_group``        Flush with sets in the queue
-``group_empty_set``             ``prt_group``        Set written without contributions
-``group_set_dropped``           ``prt_group``        Set with a dropped contribution
-``group_set_coef_sat``          ``prt_group``        Set with a saturated coefficient
-``group_queue_full``            ``prt_group``        Eight sets queued
-``group_pop_with_write``        ``prt_group``        Pop in the clock a set is written
-``group_other_bin_same_clock``  ``prt_group``        Both lanes valid, in the window, equal delays in
-                                                     different rate bins
-``group_other_bin_next``        ``prt_group``        A lane on a delay given in the previous clock, in
-                                                     another rate bin
-``group_key_other_lane``        ``prt_group``        A lane on the key, with nonzero rates, that the
-                                                     other lane gave in the previous clock
-``group_moment_saturation``     ``prt_group``        Slot read from the queue with a moment at its clamp
-                                                     value
-``taps_rotated_saturation``     ``prt_tap_rotator``  Rotated saturation counted
-``taps_rotator_cut_short``      ``prt_tap_rotator``  Load before the report of the open pulse
-``taps_rotator_group_limit``    ``prt_tap_rotator``  Write at least ``ROT_LEAD`` + 65,536 clocks after
-                                                     the load, with the group count held at 65,535
-``status_rotated_report``       ``prt_status``       Rotated report with a nonzero count
-``status_record_rotated``       ``prt_status``       Record with coefficient saturations after such a
-                                                     report
-``status_hold_flushed``         ``prt_status``       Set header held ahead of its pulse and discarded
-                                                     by a flush
-``timing_pulse``                ``prt_timing``       Pulse strobe
-``timing_trigger_accepted``     ``prt_timing``       Trigger in the accept window
-``timing_glitch``               ``prt_timing``       Glitch
-``timing_early``                ``prt_timing``       Early trigger
-``timing_missing``              ``prt_timing``       Flywheel pulse for a missing trigger
-``timing_late``                 ``prt_timing``       Late trigger
-``timing_lock_lost``            ``prt_timing``       Loss of lock
-``timing_flush``                ``prt_timing``       Flush command
-``timing_scene_swap``           ``prt_timing``       Scene swap strobe
-``timing_scene_at_once``        ``prt_timing``       Scene activated at once
-``timing_cpi_first``            ``prt_timing``       Compute command of a CPI-first pulse
-``host_desc_accepted``          ``prt_host``         Descriptor accepted
-``host_reject_crc``             ``prt_host``         Rejected with CRC
-``host_reject_budget``          ``prt_host``         Rejected with BUDGET
-``host_reject_window``          ``prt_host``         Rejected with WINDOW
-``host_reject_step``            ``prt_host``         Rejected with STEP
-``host_reject_range``           ``prt_host``         Rejected with RANGE
-``host_reject_bus``             ``prt_host``         Rejected with BUS
-``host_reject_busy``            ``prt_host``         Rejected with BUSY
-``host_pending_swap``           ``prt_host``         Swap strobe with a scene pending
-``host_irq``                    ``prt_host``         Interrupt asserted
-``host_record``                 ``prt_host``         Status record received
-``log_two_sources``             ``prt_log``          Two or more entries in one clock
-``log_push_and_pop``            ``prt_log``          Entry added in the clock of a pop
-``log_full``                    ``prt_log``          64 entries held
-``log_dropped``                 ``prt_log``          Entry dropped on a full log
-``ingress_overrange_pulse``     ``prt_ingress``      Pulse with overrange in the gate
-``ingress_gap_pulse``           ``prt_ingress``      Pulse with a valid gap in the gate
-``ingress_envelope_miss``       ``prt_ingress``      Armed envelope gate that never opened
-``ingress_lane_mismatch``       ``prt_ingress``      Lane mismatch log entry
-``ingress_envelope_mode``       ``prt_ingress``      Tag issued in envelope mode
-``ingress_dc_tracking``         ``prt_ingress``      Tag issued with DC tracking on
-``coarse_release``              ``prt_coarse``       Release marker
-``coarse_empty_tag``            ``prt_coarse``       Empty tag accepted
-``coarse_seven_tags``           ``prt_coarse``       Seven or more tags held
-``coarse_flush``                ``prt_coarse``       Flush
-``coarse_release_d0``           ``prt_coarse``       Release at D = 0
-``coarse_release_dmax``         ``prt_coarse``       Release at D = 16,384
-``taps_marker_with_set``        ``prt_taps``         Marker with its set
-``taps_marker_without_set``     ``prt_taps``         Marker played with an empty set
-``taps_set_late``               ``prt_taps``         ``SET_LATE`` counted
-``taps_set_stale``              ``prt_taps``         ``SET_STALE`` counted
-``taps_flush``                  ``prt_taps``         Flush
-``agc_saturation``              ``prt_agc``          Saturated output lane
-``agc_cpi_auto``                ``prt_agc``          CPI-first marker in automatic mode, not scene-first
-``agc_cpi_manual``              ``prt_agc``          CPI-first marker in manual mode
-``agc_cpi_frozen``              ``prt_agc``          CPI-first marker in frozen mode
-``agc_scene_first``             ``prt_agc``          CPI-first marker of a new scene
-==============================  ===================  ====================================================
+====================================  ===================  ====================================================
+Cover point                           Bound into           Condition
+====================================  ===================  ====================================================
+``group_equal_same_clock``            ``prt_group``        Both lanes valid, in the window, equal delays
+``group_equal_then_next``             ``prt_group``        As above, then a hit on the same delay next clock
+``group_back_to_back_hit``            ``prt_group``        A lane hits a delay given in the previous clock
+``group_out_of_window``               ``prt_group``        A valid lane marked out of window
+``group_flush_with_sets``             ``prt_group``        Flush with sets in the queue
+``group_empty_set``                   ``prt_group``        Set written without contributions
+``group_set_dropped``                 ``prt_group``        Set with a dropped contribution
+``group_set_coef_sat``                ``prt_group``        Set with a saturated coefficient
+``group_queue_full``                  ``prt_group``        Eight sets queued
+``group_pop_with_write``              ``prt_group``        Pop in the clock a set is written
+``group_other_bin_same_clock``        ``prt_group``        Both lanes valid, in the window, equal delays in
+                                                           different rate bins
+``group_other_bin_next``              ``prt_group``        A lane on a delay given in the previous clock, in
+                                                           another rate bin
+``group_key_other_lane``              ``prt_group``        A lane on the key, with nonzero rates, that the
+                                                           other lane gave in the previous clock
+``group_moment_saturation``           ``prt_group``        Slot read from the queue with a moment at its clamp
+                                                           value
+``taps_rotated_saturation``           ``prt_tap_rotator``  Rotated saturation counted
+``taps_rotator_cut_short``            ``prt_tap_rotator``  Load before the report of the open pulse
+``taps_rotator_group_limit``          ``prt_tap_rotator``  Write at least ``ROT_LEAD`` + 65,536 clocks after
+                                                           the load, with the group count held at 65,535.
+                                                           Only a moving set writes that late
+``taps_rotator_still_after_moving``   ``prt_tap_rotator``  Set judged still four clocks after its load, the
+                                                           set judged before it moving
+``taps_rotator_moving_after_still``   ``prt_tap_rotator``  Set judged moving four clocks after its load, the
+                                                           set judged before it still
+``status_rotated_report``             ``prt_status``       Rotated report with a nonzero count
+``status_record_rotated``             ``prt_status``       Record with coefficient saturations after such a
+                                                           report
+``status_hold_flushed``               ``prt_status``       Set header held ahead of its pulse and discarded
+                                                           by a flush
+``timing_pulse``                      ``prt_timing``       Pulse strobe
+``timing_trigger_accepted``           ``prt_timing``       Trigger in the accept window
+``timing_glitch``                     ``prt_timing``       Glitch
+``timing_early``                      ``prt_timing``       Early trigger
+``timing_missing``                    ``prt_timing``       Flywheel pulse for a missing trigger
+``timing_late``                       ``prt_timing``       Late trigger
+``timing_lock_lost``                  ``prt_timing``       Loss of lock
+``timing_flush``                      ``prt_timing``       Flush command
+``timing_scene_swap``                 ``prt_timing``       Scene swap strobe
+``timing_scene_at_once``              ``prt_timing``       Scene activated at once
+``timing_cpi_first``                  ``prt_timing``       Compute command of a CPI-first pulse
+``host_desc_accepted``                ``prt_host``         Descriptor accepted
+``host_reject_crc``                   ``prt_host``         Rejected with CRC
+``host_reject_budget``                ``prt_host``         Rejected with BUDGET
+``host_reject_window``                ``prt_host``         Rejected with WINDOW
+``host_reject_step``                  ``prt_host``         Rejected with STEP
+``host_reject_range``                 ``prt_host``         Rejected with RANGE
+``host_reject_bus``                   ``prt_host``         Rejected with BUS
+``host_reject_busy``                  ``prt_host``         Rejected with BUSY
+``host_pending_swap``                 ``prt_host``         Swap strobe with a scene pending
+``host_irq``                          ``prt_host``         Interrupt asserted
+``host_record``                       ``prt_host``         Status record received
+``log_two_sources``                   ``prt_log``          Two or more entries in one clock
+``log_push_and_pop``                  ``prt_log``          Entry added in the clock of a pop
+``log_full``                          ``prt_log``          64 entries held
+``log_dropped``                       ``prt_log``          Entry dropped on a full log
+``ingress_overrange_pulse``           ``prt_ingress``      Pulse with overrange in the gate
+``ingress_gap_pulse``                 ``prt_ingress``      Pulse with a valid gap in the gate
+``ingress_envelope_miss``             ``prt_ingress``      Armed envelope gate that never opened
+``ingress_lane_mismatch``             ``prt_ingress``      Lane mismatch log entry
+``ingress_envelope_mode``             ``prt_ingress``      Tag issued in envelope mode
+``ingress_dc_tracking``               ``prt_ingress``      Tag issued with DC tracking on
+``coarse_release``                    ``prt_coarse``       Release marker
+``coarse_empty_tag``                  ``prt_coarse``       Empty tag accepted
+``coarse_seven_tags``                 ``prt_coarse``       Seven or more tags held
+``coarse_flush``                      ``prt_coarse``       Flush
+``coarse_release_d0``                 ``prt_coarse``       Release at D = 0
+``coarse_release_dmax``               ``prt_coarse``       Release at D = 16,384
+``taps_marker_with_set``              ``prt_taps``         Marker with its set
+``taps_marker_without_set``           ``prt_taps``         Marker played with an empty set
+``taps_set_late``                     ``prt_taps``         ``SET_LATE`` counted
+``taps_set_stale``                    ``prt_taps``         ``SET_STALE`` counted
+``taps_flush``                        ``prt_taps``         Flush
+``agc_saturation``                    ``prt_agc``          Saturated output lane
+``agc_cpi_auto``                      ``prt_agc``          CPI-first marker in automatic mode, not scene-first
+``agc_cpi_manual``                    ``prt_agc``          CPI-first marker in manual mode
+``agc_cpi_frozen``                    ``prt_agc``          CPI-first marker in frozen mode
+``agc_scene_first``                   ``prt_agc``          CPI-first marker of a new scene
+====================================  ===================  ====================================================
 
 5 Line and branch coverage
 ==========================
@@ -1015,8 +1020,9 @@ that runs only at elaboration, default arms of fully decoded cases, the
 default arm of the quarter-wave sine table, whose index never exceeds 256,
 the set discard on a full queue that an assertion rules out, the failure
 action of an assertion that the simulator counts as lines, the limit arms of
-two clamp functions that the simulator does not count, and the unreachable
-BUDGET check of section 6. The run stops when an exclusion has no reason or
+two clamp functions and the high-half arms of two half-select functions of
+the rotator channel, which end in ``return`` and are never counted by
+Verilator, and the unreachable BUDGET check of section 6. The run stops when an exclusion has no reason or
 its text is no longer found.
 
 The report is printed per unit (the folder under ``rtl/``) and in total, and
@@ -1122,6 +1128,66 @@ only on some seeds. The default arm of the sine table is excluded (section
 counts an arm that ends in ``return``. A function with every arm taken
 showed zero on those arms, while the rotator testbench counts over 300,000
 rotated saturations, each checked against the model.
+
+7.2 Still-set hold
+------------------
+
+The still-set hold changed ``taps/prt_tap_rotator.sv`` and
+``taps/prt_tap_rotator_lane.sv`` since commit ``639ead6``. Every changed line
+and branch must be covered, and the two cover points of the hold must be
+hit, as must ``taps_rotator_group_limit``, which only a moving set can now
+reach.
+
+The rotator testbench of both builds was run through ``coverage.py --only
+rotator_w,rotator_m``, and the 52 top-level lines of intra-pulse Doppler
+(``top_doppler_*``, ``top_update_time_doppler_*`` and
+``top_latency_doppler_*``) were run under Verilator with the cover bind
+files by the runner, as the coverage run starts it, into the same folder.
+Every run passed. The data were merged by ``coverage.py --report-only
+--new-since 639ead6``. The other unit testbenches and top-level lines were
+not run, so only the figures of the rotator files are given.
+
+The following table gives the figures of the rotator files.
+
+======================================  ====================  ====================
+Part of the RTL                         Lines                 Branches
+======================================  ====================  ====================
+Lines changed since ``639ead6``         no line point         10 of 10, 100.0 %
+``taps/prt_tap_rotator.sv``             69 of 69, 100.0 %     53 of 53, 100.0 %
+``taps/prt_tap_rotator_lane.sv``        54 of 54, 100.0 %     24 of 24, 100.0 %
+``taps/prt_tap_rotator_channel.sv``     101 of 101, 100.0 %   2 of 2, 100.0 %
+======================================  ====================  ====================
+
+Verilator records an ``if`` in a clocked block as branch points only, and
+no point on a continuous assignment, so the changed lines carry no line
+point. Their 10 branches are the two arms of each of the five new register
+enables of the lane, and the hold arm was taken in both builds. The update
+issue and the still flag are continuous assignments. Both values of the
+still flag are shown by the cover points below, and the rotator testbench
+checks the write strobe of every tap in every clock against the model. The
+high-half arms of the two half-select functions of
+``prt_tap_rotator_channel.sv`` were left uncovered in the CI run of section
+8.3 as well, and are now excluded (section 5).
+
+The following table gives the count of each cover point and the lines that
+hit it.
+
+=====================================  =====  ==============================================
+Cover point                            Count  Hit by
+=====================================  =====  ==============================================
+``taps_rotator_group_limit``           1,804  ``unit_rotator_w``, ``unit_rotator_m``
+``taps_rotator_still_after_moving``    12     ``unit_rotator_w``, ``unit_rotator_m``,
+                                              ``top_doppler_swap_w``, ``top_doppler_swap_m``,
+                                              ``top_doppler_probe_swap_to_still_w``,
+                                              ``top_doppler_probe_swap_to_still_m``
+``taps_rotator_moving_after_still``    10     ``unit_rotator_w``, ``unit_rotator_m``,
+                                              ``top_doppler_swap_w``, ``top_doppler_swap_m``
+=====================================  =====  ==============================================
+
+``taps_rotator_group_limit`` is hit by the cases ``group_saturates`` and
+``group_saturates_near`` of the rotator testbench, each of which plays one
+moving set for 66,000 clocks, and it was hit by these cases alone before the
+hold. No top-level line ends 65,550 clocks or more after its last marker.
 
 8 CI run time
 =============
@@ -1315,7 +1381,7 @@ Row  File                                    Kind     Fault                     
                                                                                           ``prt_tap_rotator_channel``
 38   ``taps/prt_tap_rotator_lane.sv``        data     W0 register array two elements      Equivalent, ``prt_tap_rotator_lane``
                                                       wider
-39   ``group/prt_group.sv``                  control  ``>`` to ``>=`` in the moment       Survived ``unit_group_w``
+39   ``group/prt_group.sv``                  control  ``>`` to ``>=`` in the moment       Killed by ``unit_group_w``
                                                       clamp
 40   ``group/prt_group_slots.sv``            data     B0 moment index ``+`` to ``-``      Killed by ``unit_group_w``
 41   ``group/prt_group_slots.sv``            data     Moment pair sum ``+`` to ``-``      Killed by ``unit_group_w``
@@ -1326,7 +1392,39 @@ Row  File                                    Kind     Fault                     
 48   ``taps/prt_tap_rotator.sv``             control  Report strobe set by reset          Killed by ``unit_rotator_w``
 ===  ======================================  =======  ==================================  ====================================
 
-9.2 Results
+9.2 Rows of the still-set hold
+------------------------------
+
+Rows 51 to 53 were drawn from the lines of ``prt_tap_rotator.sv`` and
+``prt_tap_rotator_lane.sv`` that the still-set hold changed, and were
+committed before they were run. The changed lines of the lane are register
+enables without an operator of the fixed list, so every row lies in
+``prt_tap_rotator.sv``. The following table gives the result of each row.
+
+===  ======================================  =======  ==================================  ====================================
+Row  File                                    Kind     Fault                               Result
+===  ======================================  =======  ==================================  ====================================
+51   ``taps/prt_tap_rotator.sv``             control  ``&&`` to ``||`` after              Killed by ``unit_rotator_w``
+                                                      ``started_r`` in the update issue
+52   ``taps/prt_tap_rotator.sv``             data     ``&&`` to ``||`` before the still   Killed by ``unit_rotator_w``
+                                                      term of the update issue
+53   ``taps/prt_tap_rotator.sv``             data     Still flag inverted                 Killed by ``unit_rotator_w``
+===  ======================================  =======  ==================================  ====================================
+
+Rows 51 and 52 issue updates before the first load after reset. The rotator
+testbench sees a write strobe that the model does not give, and the
+assertion ``a_first_write`` fails. Row 53 holds every moving set and rotates
+every still set, so the testbench sees a write strobe in the second segment
+of the first still set.
+
+The hold moved rows 35, 38 and 48 to other line numbers, and changed the
+module that rows 35 and 38 are proved on. These three rows were run again
+on the RTL of the hold with their own test or proof. Row 48 was killed by
+``unit_rotator_w``, and rows 35 and 38 were proved equivalent on
+``prt_tap_rotator_lane`` as before. The other rows lie in files that the hold
+did not change.
+
+9.3 Results
 -----------
 
 The clamp rows 35, 36 and 47 change a compare only where both arms give the
@@ -1345,10 +1443,12 @@ mutant counts it as a coefficient saturation. The grouper testbench case
 −2^31, with pairs of opposite amplitude that cancel in W0, and
 ``unit_group_w`` kills the row with it.
 
-The following table gives the results of the whole table in this run, per
-unit. Every row was run with ``dv/mutants/mutants.py run``, the units amp,
-geom, group and taps through ``make mutants`` and the others by the same
-script with their unit names.
+The following table gives the result of every row per unit. Rows 1 to 50
+are counted as the mutant step of the 8-core ``make ci`` run of section 8.3
+gave them on the RTL before the hold, with rows 35, 38 and 48 as they were
+run again on the RTL of the hold. Rows 51 to 53 are counted from their runs
+with ``dv/mutants/mutants.py run`` on that RTL. The whole table has not
+been run in one ``make mutants`` on the RTL of the hold.
 
 =======  ====  ======  ==========  ======  ========
 Unit     Rows  Killed  Equivalent  Waived  Survived
@@ -1358,13 +1458,13 @@ amp      3     3       0           0       0
 clutter  2     2       0           0       0
 coarse   3     3       0           0       0
 geom     4     4       0           0       0
-group    7     6       0           0       1
+group    7     7       0           0       0
 host     3     2       0           1       0
 ingress  3     3       0           0       0
 noise    1     1       0           0       0
-taps     8     3       4           1       0
+taps     11    6       4           1       0
 timing   3     3       0           0       0
-Total    40    32      5           2       1
+Total    43    36      5           2       0
 =======  ====  ======  ==========  ======  ========
 
 Row 13 of the tap bank matched two lines of ``prt_taps.sv`` once the line
