@@ -63,3 +63,13 @@ endif
 ifneq ($(filter prt_tap_tree prt_tap_shadow prt_taps_c1,$(DESIGN_NAME)),)
 export PORTS_AT_REGISTERS = 1
 endif
+
+# At one copy the broadcast register reaches the window RAMs over nets long
+# enough that their estimated delay counts for hold, and routing took up to
+# 26 ps off it. Hold is therefore repaired again after routing, on the
+# extracted wires and with the same margin. The flow drops HOLD_SLACK_MARGIN
+# before the routing step, so the margin is passed on under a name of its own.
+ifneq ($(filter prt_taps_c1,$(DESIGN_NAME)),)
+export POST_DETAIL_ROUTE_TCL = $(PROJECT_DIR)/tools/route_repair.tcl
+export ROUTE_HOLD_MARGIN     = $(HOLD_SLACK_MARGIN)
+endif
