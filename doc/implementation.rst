@@ -286,7 +286,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_timing``     2,961      0         0     +394.3      +29.0    +1045.5      +18.8
 ``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
 ``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_status``    22,546      0         0     +325.6      +44.1    +1036.4      +19.0
+``prt_status``    23,324      0         0     +335.4      +39.3    +1041.5      +17.1
 ``prt_ingress``   32,358      0         0     +150.3      +48.9     +937.9      +12.3
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
