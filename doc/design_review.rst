@@ -106,6 +106,7 @@ plan, and gave D1 to D5. Every one was taken into the plan. Working the
 specification's formulas through the phase convention of the amplitude unit
 added D6. The specification and the RTL were then reviewed in the same way,
 which gave D7 to D9, and the specification and the design were fixed.
+D10 came from reading the rotator against its power with the feature off.
 
 The following table gives the findings.
 
@@ -151,4 +152,9 @@ D8    High      A gate of 36,000 clocks at 425 m/s and bin shift   The bounds ar
 D9    Low       A component clamped by both the operand and the    A component counts once when either clamp acts        ``unit_rotator``,
                 result saturation counted twice, unlike the                                                              ``model_check``
                 grouper's count
+D10   Low       Feature off, or every velocity zero: the rotators  A set with no rate or moment in a copy is written     ``unit_rotator``
+                of all four copies rewrite every tap every 4       once per tap, and the lanes load their input          (still_sets),
+                clocks with results equal to W0 and W1, so 64      registers only with an update (Tap Bank               ``top_hold_*``
+                complex rotations per clock toggle in M for        specification, section 11.2)
+                nothing
 ====  ========  =================================================  ====================================================  ==========================
