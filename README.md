@@ -43,7 +43,8 @@ and the Doppler capability in bit 24 (Interface specification, section 3.2).
   phase move within the pulse at its own range rate. Taps are keyed on delay
   and rate bin, and a coefficient rotator in the tap bank rewrites every
   tap's coefficients every 4 clocks from the delay and phase moments of its
-  group. Off, the output is bit-identical to version 1.0.
+  group, and holds a set that does not move. Off, the output is
+  bit-identical to version 1.0.
 - AGC with coarse shift and fine gain, updated per CPI.
 - Error log, saturating counters and a per-CPI status record.
 
