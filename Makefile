@@ -26,7 +26,7 @@ export OBJCACHE   := ccache
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint test accuracy elab mutants mutants-draw coverage formal formal-proofs \
+.PHONY: all ci lint test accuracy elab mutants mutants-prove mutants-draw coverage formal formal-proofs \
   formal-sim synth pnr gate clean
 
 all: lint test elab
@@ -62,11 +62,11 @@ lint-%:
 # Simulation
 # =============================================================================
 
-# The full-range scene lines take most of the simulation time since the
-# coefficient rotators joined the tap bank, so the per-landing CI keeps line 0
-# of each build and the other lines run under make accuracy
-ACCURACY_TESTS := top_full_doppler_[wm]_*,top_full_scenes_[wm]_[1-7],top_rms_error_200_w_[1-7]
-ACCURACY_LINES := ^(top_full_doppler_[wm]_[0-9]|top_full_scenes_[wm]_[1-7]|top_rms_error_200_w_[1-7])$$
+# The long random-scene lines would take most of the simulation time, so the
+# per-landing CI keeps the first line of each build and the other lines run
+# under make accuracy
+ACCURACY_TESTS := top_full_doppler_[wm]_*,top_full_scenes_[wm]_[1-7],top_rms_error_200_w_[1-7],top_moving_targets_2_[wm]
+ACCURACY_LINES := ^(top_full_doppler_[wm]_[0-9]|top_full_scenes_[wm]_[1-7]|top_rms_error_200_w_[1-7]|top_moving_targets_2_[wm])$$
 
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
@@ -109,9 +109,18 @@ elab-%:
 # Mutants
 # =============================================================================
 
+# The per-landing CI runs every row against its test. The equivalence proofs
+# of the rows that no test can kill take some 1,400 CPU seconds, so they run
+# under make mutants-prove, which must pass again whenever a file with such a
+# row changes.
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --table dv/mutants/mutants.tsv \
-	  --work $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --work $(BUILD_DIR)/mutants --jobs $(JOBS) --proofs skip \
+	  --units "$(MUTANT_UNITS)" $(RECORD)
+
+mutants-prove:
+	$(PYTHON) dv/mutants/mutants.py run --table dv/mutants/mutants.tsv \
+	  --work $(BUILD_DIR)/mutants --jobs $(JOBS) --proofs only \
 	  --units "$(MUTANT_UNITS)" $(RECORD)
 
 mutants-draw:

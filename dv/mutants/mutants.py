@@ -275,6 +275,11 @@ def run(args):
     rows = read_table(args.table)
     enabled = set(args.units.split()) if args.units else None
     chosen = [r for r in rows if r["test"] and (enabled is None or r["unit"] in enabled)]
+    proofs = [r for r in chosen if r["test"].startswith("eqy:")]
+    if args.proofs == "skip":
+        chosen = [r for r in chosen if r not in proofs]
+    elif args.proofs == "only":
+        chosen = proofs
     if not chosen:
         print("no mutant rows to run")
         return 1
@@ -308,7 +313,12 @@ def run(args):
     if len(waived) > 2:
         print("more than two waived rows")
         failed += 1
-    print(f"mutants: {resolved} passed, {failed} failed")
+    if args.proofs == "skip":
+        for row in proofs:
+            print(f"mutant {row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} "
+                  f"equivalence proof left to make mutants-prove")
+    print(f"mutants: {resolved} passed, {failed} failed"
+          + (f", {len(proofs)} proofs not run" if args.proofs == "skip" else ""))
     return 0 if failed == 0 else 1
 
 
@@ -346,6 +356,8 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--proofs", choices=("run", "skip", "only"), default="run",
+                            help="rows proved equivalent by eqy: run them, leave them out, or run them alone")
     run_parser.add_argument("--record-costs", action="store_true",
                             help="write the CPU time of each row into the cost table")
     check_parser = sub.add_parser("check")
