@@ -428,7 +428,9 @@ void step_timing(const Scene& a, Scene& b) {
                    uint32_t(b.pri_min()) - b.gate_delay;
 }
 
-void step_swap(Env& env, const Scene& a, const Scene& b, int a_pulses, int b_pulses, const std::string& what) {
+// A held copy must show for each mask of held
+void step_swap(Env& env, const Scene& a, const Scene& b, int a_pulses, int b_pulses, const std::string& what,
+               const std::vector<uint32_t>& held = {0xF}) {
   CheckContext running;
   running.scene_active = true;
   running.active = a;
@@ -463,7 +465,7 @@ void step_swap(Env& env, const Scene& a, const Scene& b, int a_pulses, int b_pul
   const int64_t spacing = bit.marker_clocks[size_t(a_pulses)] - bit.marker_clocks[size_t(a_pulses - 1)];
   std::printf("%s: markers %lld clocks apart across the swap\n", what.c_str(), (long long)spacing);
   env.expect_eq("marker spacing across the swap", a.gate_width + kWindowClocks + kGuardClocks, uint64_t(spacing));
-  expect_visible(env, plan, kUnity, bit, 0xF, what);
+  for (uint32_t mask : held) expect_visible(env, plan, kUnity, bit, mask, what);
 }
 
 // A scene whose 32 slots all move, across the four copies
@@ -530,6 +532,31 @@ void test_swap_to_moving(Env& env) {
   if (moving_slots(sa[0].set) != 0 || valid_slots(sa[0].set) != kTaps) env.error("stimulus: the first set must be still");
   if (moving_copies(sb[0].set) != 0x7) env.error("stimulus: the second set must move in copies 0 to 2 only");
   step_swap(env, a, b, 2, 3, "still set to a moving set at the STEP limit");
+}
+
+// Copy 0 moves and copies 1 to 3 are still, then at the STEP limit copy 3
+// moves and copies 0 to 2 are still, so two copies change state in opposite
+// directions at one load
+void test_copy_swap(Env& env) {
+  const double first = kBuild == Build::W ? 40.0 : 10.0;
+  const double step = kBuild == Build::W ? 245.0 : 61.0;
+  Scene a = hold_scene(0xA11, 8, 10e9);
+  a.cpi_len = 2;
+  a.gate_width = 1600;
+  a.coarse_delay = 3000;
+  add_row(a, kTapsPerCopy, first, step, 0.03, 420.0);
+  add_row(a, kTaps - kTapsPerCopy, first + kTapsPerCopy * step, step, 0.03, 0.0);
+  Scene b = hold_scene(0xB11, 8, 10e9);
+  b.cpi_len = 3;
+  step_timing(a, b);
+  add_row(b, kTaps - kTapsPerCopy, first + 0.5 * step, step, 0.03, 0.0);
+  add_row(b, kTapsPerCopy, first + (kTaps - kTapsPerCopy + 0.5) * step, step, 0.03, -380.0);
+
+  const uint32_t moving_a = moving_copies(scene_sets(a, 2)[1].set);
+  const uint32_t moving_b = moving_copies(scene_sets(b, 1)[0].set);
+  std::printf("moving copies 0x%x, then 0x%x\n", moving_a, moving_b);
+  if (moving_a != 0x1 || moving_b != 0x8) env.error("stimulus: copy 0 must move first and copy 3 after the swap");
+  step_swap(env, a, b, 2, 3, "moving copy 0 to moving copy 3 at the STEP limit", {0x1, 0x8});
 }
 
 // =============================================================================
@@ -1100,6 +1127,7 @@ Register r11("hold_reference_rate", test_reference_rate);
 Register r12("hold_one_lsb", test_one_lsb);
 Register r13("hold_reset_mid_pulse", test_reset_mid_pulse);
 Register r14("hold_group_limit", test_group_limit);
+Register r15("hold_copy_swap", test_copy_swap);
 
 }  // namespace
 }  // namespace tb
