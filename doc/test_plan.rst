@@ -944,6 +944,10 @@ Test                           Stimulus and check
                                coefficients
 ``top_hold_swap_to_moving``    A still scene of 32 slots, then a scene of 21 moving slots in
                                copies 0 to 2 at the STEP limit
+``top_hold_copy_swap``         A scene in which only copy 0 moves, then at the STEP limit one
+                               in which only copy 3 moves, so that two copies change state in
+                               opposite directions at one load. A hold of copy 0 and a hold
+                               of copy 3 are checked apart
 ``top_hold_shortest_pri``      Triggers 3,456 clocks apart (PRI 3,840 at the start of each
                                early window), gates at the WINDOW limit, three pulses of a
                                moving scene and three of a still scene of 27 slots, so sets
@@ -997,7 +1001,7 @@ nearest case at the ports, and the rotator testbench loads sets with
 the rotation unchanged at every local time (Tap Bank specification, section
 11.4), so at the ports only a β_ref of one LSB can show a wrong hold.
 
-The following table gives the results of the 28 lines run by the test
+The following table gives the results of the 30 lines run by the test
 runner of ``make test`` (on these lines only) on the RTL with the hold. Each
 cell gives the output clocks that a hold of the moving copies would have
 changed, with two figures where the test checks two runs or two copies
@@ -1009,6 +1013,7 @@ Test                          W                            M
 ============================  ===========================  ===========================
 ``top_hold_swap_to_still``    Pass, 6,734, 23 s            Pass, 6,733, 24 s
 ``top_hold_swap_to_moving``   Pass, 9,313, 24 s            Pass, 9,305, 21 s
+``top_hold_copy_swap``        Pass, 3,961 and 6,098, 12 s  Pass, 3,958 and 6,100, 18 s
 ``top_hold_shortest_pri``     Pass, 9,480, 24 s            Pass, 9,478, 27 s
 ``top_hold_disable_swaps``    Pass, 12,078, 42 s           Pass, 12,067, 46 s
 ``top_hold_lock_loss``        Pass, 13,734, 33 s           Pass, 13,723, 38 s
@@ -1023,9 +1028,10 @@ Test                          W                            M
 ``top_hold_group_limit``      Pass, 73,702, 51 s           Pass, 73,710, 53 s
 ============================  ===========================  ===========================
 
-All 28 lines passed on that RTL (commit ``e32134a``) and before it, on the
-RTL that rewrote every tap every 4 clocks (commit ``639ead6``), with every
-output clock bit-exact with the bit-true model. They took 740 seconds of
+All 30 lines passed on that RTL (commit ``e32134a``), and the 28 lines
+other than ``top_hold_copy_swap`` also before it, on the RTL that rewrote
+every tap every 4 clocks (commit ``639ead6``), with every output clock
+bit-exact with the bit-true model. The 28 lines took 740 seconds of
 processor time with the hold (338 in W and 403 in M) and 831 seconds before
 it, on a machine shared with other jobs, so the two totals do not measure
 the hold. The quiet time of ``top_hold_group_limit`` gives writes of a
