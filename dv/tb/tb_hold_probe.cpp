@@ -428,7 +428,8 @@ void step_timing(const Scene& a, Scene& b) {
                    uint32_t(b.pri_min()) - b.gate_delay;
 }
 
-// A held copy must show for each mask of held
+// Pulses of a, then of b from the STEP limit on. A hold of the copies of
+// each mask in held must show at the ports.
 void step_swap(Env& env, const Scene& a, const Scene& b, int a_pulses, int b_pulses, const std::string& what,
                const std::vector<uint32_t>& held = {0xF}) {
   CheckContext running;
