@@ -124,30 +124,45 @@ of release 1.0 met the estimate (W by 23 ps, M by 15 ps).
 
 With intra-pulse Doppler each top was synthesized alone by the same script,
 with ``prt_top`` as its only top and one build at a time (``SYNTH_BUILDS``),
-at a lower priority beside other jobs. Two versions of the RTL were built.
-The first is the RTL with the feature before two later changes of the tap
-bank. The present RTL counts rotated segments only inside the pulse's gate,
-with a busy flag of the rotators to the status record, and has the
-ten-stage coefficient rotator with split products (Tap bank specification,
-section 11).
+at a lower priority beside other jobs. Four versions of the RTL were built:
 
-The following table gives the synthesis results of ``prt_top``, by the
-synthesis script of ``make synth``.
+- the first RTL with the feature, before the later changes of the tap bank;
+- the ten-stage coefficient rotator with split products, which counts
+  rotated segments only inside the pulse's gate and gives the status record
+  a busy flag of the rotators (Tap bank specification, section 11);
+- commit 639ead6, which adds the MAC with split coefficients and the set
+  hold of the status unit;
+- commit e32134a, the final RTL, in which a rotator writes each tap of a
+  set with no rate or moment once and then holds its lanes.
 
-=======  =====  =========  ===========  ==========  ==========  ===========
-RTL      Build  Cells      Area (um2)   Registers   Slack (ps)  Run time
-=======  =====  =========  ===========  ==========  ==========  ===========
-Present  W      1,810,398    507,498.0     326,065         +50  15 min
-Present  M      --         --           --          --          Stopped
-First    W      1,777,723    503,204.3     318,483          +1  8 min
-First    M      2,786,410    662,108.3     489,042         +13  21 min
-=======  =====  =========  ===========  ==========  ==========  ===========
+The following table gives the synthesis results of ``prt_top`` by the
+synthesis script of ``make synth``. Peak memory is the resident size of the
+synthesis process, sampled every 20 to 30 s.
 
-The synthesis of M on the present RTL was stopped three times when the
-shared machine ran out of memory, at 13.0 GB after 14 minutes, at 13.9 GB
-after 19 minutes and at 12.9 GB after 6 minutes, each time before the
-netlist was written. The first M needed some 11 GB. No figure of M is
-therefore given for the present RTL, and whether it meets the clock is open.
+=========  =====  =========  ===========  ==========  ==========  ========  =========
+RTL        Build  Cells      Area (um2)   Registers   Slack (ps)  Run time  Peak (GB)
+=========  =====  =========  ===========  ==========  ==========  ========  =========
+e32134a    W      1,943,813    523,398.8     348,087         +82  12 min         12.9
+e32134a    M      --         --           --          --          Not run   --
+639ead6    W      1,941,763    523,163.1     348,059         +56  15 min         11.6
+639ead6    M      2,996,270    688,430.9     531,305         +58  16 min         19.0
+Ten-stage  W      1,810,398    507,498.0     326,065         +50  15 min    --
+Ten-stage  M      --         --           --          --          Stopped   --
+First      W      1,777,723    503,204.3     318,483          +1  8 min     --
+First      M      2,786,410    662,108.3     489,042         +13  21 min         11
+=========  =====  =========  ===========  ==========  ==========  ========  =========
+
+Every top that was synthesized meets the estimate. The synthesis of M on
+the ten-stage rotator was stopped three times when the shared machine ran
+out of memory, at 13.0 GB after 14 minutes, at 13.9 GB after 19 minutes
+and at 12.9 GB after 6 minutes, each time before the netlist was written.
+On 639ead6 the same synthesis completed on a machine with few other jobs
+and peaked at 19.0 GB, so a synthesis of the M top needs some 20 GB free.
+
+The M top was not synthesized on e32134a, because the shared machine did
+not have some 20 GB free beside the other jobs after that RTL was complete.
+e32134a changes only the rotator, and the tap bank at one copy of build M
+meets the estimate on it (section 8).
 
 4 Paths that missed the clock
 =============================
@@ -237,11 +252,21 @@ enable: ``u_geom.bank_r`` to ``u_geom.step_x_r`` in W (+1 ps) and
 by some 330,000 cells in W and 1,127,000 in M, of which the four coefficient
 rotators take some 221,000 and 742,000 by their synthesis alone.
 
-On the present RTL the latest path of ``prt_top`` W runs from
+On the ten-stage rotator the latest path of ``prt_top`` W runs from
 ``u_geom.platform_y_r[0]`` to ``u_geom.platform_y_r[56]`` (+50 ps), the
 platform position add of the motion step. It is a carry chain of 55 cells,
 27 of them full adders. No path of the rotator is the latest, and the two
 changes of the tap bank add some 33,000 cells to W.
+
+No path missed the estimate on 639ead6 or e32134a, and none of the latest
+paths lies in the tap bank. On 639ead6 the latest path of W runs from
+``u_host.u_regs.dc_cfg_r`` to ``u_ingress.u_dc.acc_r`` (+56 ps) and that
+of M from ``u_clutter.clock_r`` to ``u_clutter.base_r`` (+58 ps). On
+e32134a the latest path of W runs from ``u_geom.bank_r`` to
+``u_geom.platform_step_y_r`` (+82 ps), as in the runs of release 1.0.
+Each is a carry chain of 19 to 35 full adders behind a control register
+whose output is buffered to many loads. The MAC with split coefficients and
+the held rotator add some 133,000 cells to W over the ten-stage rotator.
 
 Synthesis spends the slack that the shorter carry chains free on smaller
 adders and multipliers. The tap bank alone therefore meets the estimate by
@@ -251,7 +276,10 @@ area in W than before the change (266,265.6 um2).
 Before layout the synthesis timer also reports paths with unbuffered nets
 (``failing.txt`` of ``make synth``). Their slack is pessimistic where
 layout buffers a large fan-out (``prt_coarse`` reads -446 ps there and
-closes at +12.5 ps after layout), so they are not listed as failures.
+closes at +12.5 ps after layout), so they are not listed as failures. In
+the tops of 639ead6 and e32134a the worst of them reads -904.9 ps (M) and
+-960.8 ps (W), each from ``u_coarse.wr_valid_r`` to the address pins of the
+coarse delay macros, a net that layout buffers.
 
 5 Layout
 ========
@@ -388,12 +416,10 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The top netlists of version 1.1 are those of section 3, of the first RTL
-with intra-pulse Doppler in both builds and of the present RTL in W. Each
-was run with the harness, model and macro models of the RTL that it was
-synthesized from. The timing unit netlist was synthesized from the present
-RTL (1,954 cells), and its smoke test passed all 132 checks with no
-assertion failure.
+The top netlists of version 1.1 are those of section 3. Each was run with
+the harness, model and macro models of the RTL that it was synthesized from.
+The timing unit netlist was synthesized from e32134a (1,954 cells), and its
+smoke test passed all 132 checks with no assertion failure.
 
 The following table gives the results of the scripts of ``make gate`` for
 each top netlist. Times are wall-clock times at a lower priority on the
@@ -402,7 +428,10 @@ shared machine.
 ============================  =========  ==============  ===============  ===========
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
-W, version 1.1, present       1,810,398  217 s           Pass, 384 s      Pass, 172 s
+W, e32134a                    1,943,813  384 s           Not finished     Not run
+W, 639ead6                    1,941,763  386 s           Pass, 356 s      Pass, 82 s
+M, 639ead6                    2,996,270  Not run         Not run          Pass, 113 s
+W, ten-stage rotator          1,810,398  217 s           Pass, 384 s      Pass, 172 s
 W, version 1.1, first         1,777,723  468 s           Pass, 435 s      Pass, 90 s
 M, version 1.1, first         2,786,410  Stopped         Not run          Pass, 165 s
 W, version 1.0                1,447,338  381 s           Pass             Pass, 118 s
@@ -415,16 +444,22 @@ check 407 clocks. A pass of ``coarse_d0`` means every output clock was
 bit-true with the model.
 
 The harness build holds the whole netlist in memory. It peaked at 13.6 GB
-for the first W netlist of version 1.1, about 7.7 kB per cell. The build of
-the first M netlist was stopped at 15.4 GB, when less than 4 GB of the 23 GB machine
-was left, and at the same rate it needs some 21 GB. ``coarse_d0`` was
-therefore not run on the M netlist of version 1.1, and the harness build of
-that size needs a machine with more memory than this one.
+for the first W netlist of version 1.1, about 7.7 kB per cell, and at
+14.0 GB for the W netlist of 639ead6. The build of the first M netlist was
+stopped at 15.4 GB, when less than 4 GB of the 23 GB machine was left, and
+at the same rate an M netlist of 639ead6 needs some 23 GB. ``coarse_d0`` has
+therefore not run on any M netlist of version 1.1, and the harness build of
+that size needs a machine with more memory than this one. The X check of
+the M netlist of 639ead6 was run alone, by the command of the script, and
+peaked at 5.9 GB.
 
-The harness build of the present W netlist peaked at 13.8 GB. Its first
-attempt was stopped at 13.5 GB when the shared machine ran out of memory,
-and the second built and ran as in the table. The present M netlist does not
-exist (section 3), so neither check was run on it.
+On the W netlist of e32134a the harness was built in 384 s, but
+``coarse_d0`` was paused with the other long jobs on the machine after some
+50 s of its run, and had not finished when this report was written. The X
+check, which follows it in the script, did not run. The script limits each
+step to 1,800 s of wall-clock time, so a run resumed after that limit ends
+as a time-out and does not count. The W netlists of 639ead6 and e32134a
+differ only in the rotator, and both checks pass on that of 639ead6.
 
 The W netlist of version 1.0 was built in 381 s on the second attempt,
 after the first ran out of memory, and its ``coarse_d0`` time on a loaded
@@ -501,6 +536,37 @@ The first synthesis of ``prt_top`` W was stopped after 25 minutes when the
 machine ran out of memory. It was run again alone and completed (section
 3).
 
+On the final RTL (e32134a) the rotator holds a set with no rate or moment,
+and each lane loads its input registers only with an update. The rotator
+and the tap bank at one copy were synthesized again, each alone by the
+synthesis script of ``make synth``, to see whether the load enables cost
+timing. Their RTL and scripts were identical to those of e32134a. The
+following table gives the estimates beside those of 639ead6, whose tap bank
+RTL had not changed since the figures of the Tap bank specification,
+sections 10 and 11.9.
+
+=====================  =====  =======  =========  ==========  ======  ========
+Design                 Build  RTL      Cells      Area (um2)  Slack   639ead6
+=====================  =====  =======  =========  ==========  ======  ========
+``prt_tap_rotator``    W      e32134a     64,117     9,313.2  +53 ps  +3 ps
+``prt_tap_rotator``    M      e32134a    217,318    31,883.1  +23 ps  +1 ps
+``prt_taps_c1``        W      e32134a    402,308    81,420.7  +18 ps  +7 ps
+``prt_taps_c1``        M      e32134a    582,181   107,561.8  +2 ps   +21 ps
+=====================  =====  =======  =========  ==========  ======  ========
+
+Every design meets the estimate. The registers are unchanged within 20 in
+each design (9,280 and 32,182 in the rotator, 70,680 and 100,619 at one
+copy). The latest path of the rotator alone runs from a copy of the
+local time (``m2_copy_r``) to a part of the delay moment product m · C in
+W, and from ``mpi_r`` to a part of a phase moment product in M. At one copy
+in both builds it runs from ``b1_r`` of a lane, now loaded with an enable,
+through a part of mπ · B1. In M that register drives 20 loads and
+launches 384 ps after the clock edge, which leaves 2 ps. Synthesis trades
+spare slack for area, so the margin of a met estimate is not a measure of
+the path. The bank at one copy gains some 25,000 cells in each build, none
+of them registers, against a rotator that is some 700 (W) and 3,200 (M)
+cells smaller alone.
+
 9 Not run
 =========
 
@@ -516,7 +582,9 @@ The following were not run, and each stands as an open item:
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
-- ``make synth`` of the M top on the RTL with the ten-stage rotator, and
-  ``coarse_d0`` on an M top netlist (section 7);
-- synthesis and netlist checks of either top on the RTL with the split MAC
-  and the set hold of the status unit.
+- ``make synth`` and ``make gate`` as one call each (sections 3 and 7 list
+  how their scripts were run);
+- ``make synth`` of the M top on the final RTL (e32134a), and ``coarse_d0``
+  on any M top netlist of version 1.1 (section 7);
+- ``coarse_d0`` and the X check on the W top netlist of e32134a, which did
+  not finish (section 7).
