@@ -455,11 +455,11 @@ peaked at 5.9 GB.
 
 On the W netlist of e32134a the harness was built in 384 s, but
 ``coarse_d0`` was paused with the other long jobs on the machine after some
-50 s of its run, and had not finished when this report was written. The X
-check, which follows it in the script, did not run. The script limits each
-step to 1,800 s of wall-clock time, so a run resumed after that limit ends
-as a time-out and does not count. The W netlists of 639ead6 and e32134a
-differ only in the rotator, and both checks pass on that of 639ead6.
+50 s of its run. The script limits each step to 1,800 s of wall-clock time,
+and that limit passed while the run was paused, so the run was stopped
+without a result. The X check, which follows it in the script, did not run.
+The W netlists of 639ead6 and e32134a differ only in the rotator, and both
+checks pass on that of 639ead6.
 
 The W netlist of version 1.0 was built in 381 s on the second attempt,
 after the first ran out of memory, and its ``coarse_d0`` time on a loaded
