@@ -1477,12 +1477,12 @@ not measured (Known issues).
 
 The estimate of section 8.2 assumed that the 4,073 s run of the CI machine
 used 2 cores. The figure measured here matches a CI machine of 8 cores
-instead. A full-range scene line of M simulates at some 1,400 clocks per
-second against 6,700 in version 1.0, because the coefficient rotators are
-evaluated in every clock, also with the feature off. The full-range scene
-lines 1 to 7 of each build and lines 1 to 7 of the 200-scene W test
-therefore run under ``make accuracy`` with the 16 lines of intra-pulse
-Doppler, and line 0 of each stays in ``make test``.
+instead. The full-range scene lines 1 to 7 of each build and lines 1 to 7
+of the 200-scene W test run under ``make accuracy`` with the 16 lines of
+intra-pulse Doppler, and line 0 of each stays in ``make test``. These lines
+were taken to run five times slower than in version 1.0 because the
+coefficient rotators are evaluated in every clock. Section 8.6 shows that
+this was wrong.
 
 8.4 CPU time by step
 --------------------
