@@ -1267,9 +1267,14 @@ rotator_w,rotator_m``, and the 52 top-level lines of intra-pulse Doppler
 (``top_doppler_*``, ``top_update_time_doppler_*`` and
 ``top_latency_doppler_*``) were run under Verilator with the cover bind
 files by the runner, as the coverage run starts it, into the same folder.
-Every run passed. The data were merged by ``coverage.py --report-only
---new-since 639ead6``. The other unit testbenches and top-level lines were
-not run, so only the figures of the rotator files are given.
+So were the 14 build W lines of the hold probes (``top_hold_*_w``) and three
+of their 14 build M lines (``top_hold_shortest_pri_m``,
+``top_hold_swap_to_moving_m`` and ``top_hold_swap_to_still_m``). Every one
+of these runs passed. The other 11 build M lines of the hold probes were
+held while the CI time was measured and had not finished when the figures
+were taken. The data were merged by ``coverage.py --report-only --new-since
+639ead6``. The other unit testbenches and top-level lines were not run, so
+only the figures of the rotator files are given.
 
 The following table gives the figures of the rotator files.
 
@@ -1296,22 +1301,38 @@ high-half arms of the two half-select functions of
 The following table gives the count of each cover point and the lines that
 hit it.
 
-=====================================  =====  ==============================================
-Cover point                            Count  Hit by
-=====================================  =====  ==============================================
-``taps_rotator_group_limit``           1,804  ``unit_rotator_w``, ``unit_rotator_m``
-``taps_rotator_still_after_moving``    12     ``unit_rotator_w``, ``unit_rotator_m``,
-                                              ``top_doppler_swap_w``, ``top_doppler_swap_m``,
-                                              ``top_doppler_probe_swap_to_still_w``,
-                                              ``top_doppler_probe_swap_to_still_m``
-``taps_rotator_moving_after_still``    10     ``unit_rotator_w``, ``unit_rotator_m``,
-                                              ``top_doppler_swap_w``, ``top_doppler_swap_m``
-=====================================  =====  ==============================================
+=====================================  ======  ==============================================
+Cover point                            Count   Hit by
+=====================================  ======  ==============================================
+``taps_rotator_group_limit``           34,412  ``unit_rotator_w``, ``unit_rotator_m``,
+                                               ``top_hold_group_limit_w``
+``taps_rotator_still_after_moving``    48      ``unit_rotator_w``, ``unit_rotator_m``,
+                                               ``top_doppler_swap_w``, ``top_doppler_swap_m``,
+                                               ``top_doppler_probe_swap_to_still_w``,
+                                               ``top_doppler_probe_swap_to_still_m``,
+                                               ``top_hold_swap_to_still_w``,
+                                               ``top_hold_swap_to_still_m``,
+                                               ``top_hold_shortest_pri_w``,
+                                               ``top_hold_shortest_pri_m``,
+                                               ``top_hold_disable_swaps_w``,
+                                               ``top_hold_empty_set_w``,
+                                               ``top_hold_feature_off_w``,
+                                               ``top_hold_group_limit_w``,
+                                               ``top_hold_lock_loss_w``
+``taps_rotator_moving_after_still``    24      ``unit_rotator_w``, ``unit_rotator_m``,
+                                               ``top_doppler_swap_w``, ``top_doppler_swap_m``,
+                                               ``top_hold_swap_to_moving_w``,
+                                               ``top_hold_swap_to_moving_m``,
+                                               ``top_hold_disable_swaps_w``,
+                                               ``top_hold_empty_set_w``
+=====================================  ======  ==============================================
 
-``taps_rotator_group_limit`` is hit by the cases ``group_saturates`` and
-``group_saturates_near`` of the rotator testbench, each of which plays one
-moving set for 66,000 clocks, and it was hit by these cases alone before the
-hold. No top-level line ends 65,550 clocks or more after its last marker.
+In the rotator testbench, ``taps_rotator_group_limit`` is hit by the cases
+``group_saturates`` and ``group_saturates_near``, each of which plays one
+moving set for 66,000 clocks. In the CI run of section 8.3, before the hold,
+its count of 1,804 was that of these two cases alone. At the top level
+``top_hold_group_limit_w`` reaches it with two markers 73,702 clocks apart
+around a quiet time, and no other line of this section reaches it.
 
 8 CI run time
 =============
