@@ -1293,7 +1293,7 @@ point. Their 10 branches are the two arms of each of the five new register
 enables of the lane, and the hold arm was taken in both builds. The update
 issue and the still flag are continuous assignments. Both values of the
 still flag are shown by the cover points below, and the rotator testbench
-checks the write strobe of every tap in every clock against the model. The
+checks the write strobe of every tap in every clock. The
 high-half arms of the two half-select functions of
 ``prt_tap_rotator_channel.sv`` were left uncovered in the CI run of section
 8.3 as well, and are now excluded (section 5).
