@@ -1273,12 +1273,13 @@ rotator_w,rotator_m``, and the 52 top-level lines of intra-pulse Doppler
 (``top_doppler_*``, ``top_update_time_doppler_*`` and
 ``top_latency_doppler_*``) were run under Verilator with the cover bind
 files by the runner, as the coverage run starts it, into the same folder.
-So were the 14 build W lines of the hold probes (``top_hold_*_w``) and three
-of their 14 build M lines (``top_hold_shortest_pri_m``,
-``top_hold_swap_to_moving_m`` and ``top_hold_swap_to_still_m``). Every one
-of these runs passed. The other 11 build M lines of the hold probes were
-held while the CI time was measured and had not finished when the figures
-were taken. The data were merged by ``coverage.py --report-only --new-since
+So were 17 of the 30 lines of the hold probes: every build W line but
+``top_hold_copy_swap_w``, and ``top_hold_shortest_pri_m``,
+``top_hold_swap_to_moving_m`` and ``top_hold_swap_to_still_m``. Every one of
+these runs passed. Eleven other build M lines were held while the CI time
+was measured and had not finished when the figures were taken, and the two
+lines of ``top_hold_copy_swap`` joined the test list after the run was
+started. The data were merged by ``coverage.py --report-only --new-since
 639ead6``. The other unit testbenches and top-level lines were not run, so
 only the figures of the rotator files are given.
 
@@ -1636,8 +1637,10 @@ the cores. The whole run with the cuts has not been measured.
 
 The mutant table holds one-line faults of the RTL, each with the test that
 must catch it. ``make mutants`` applies the rows of the units in
-``MUTANT_UNITS`` to a copy of the RTL and runs their tests. The drawing rule,
-the row rules and the survivor rule are those of the README of the mutant
+``MUTANT_UNITS`` to a copy of the RTL and runs their tests. The rows proved
+equivalent by eqy run under ``make mutants-prove`` instead, which must pass
+again whenever a file that holds such a row changes. The drawing rule, the
+row rules and the survivor rule are those of the README of the mutant
 folder.
 
 9.1 Rows of intra-pulse Doppler
@@ -1698,8 +1701,9 @@ The hold moved rows 35, 38 and 48 to other line numbers, and changed the
 module that rows 35 and 38 are proved on. These three rows were run again
 on the RTL of the hold with their own test or proof. Row 48 was killed by
 ``unit_rotator_w``, and rows 35 and 38 were proved equivalent on
-``prt_tap_rotator_lane`` as before. The other rows lie in files that the hold
-did not change.
+``prt_tap_rotator_lane`` as before, which is the proof that a change of the
+lane file asks for. The other rows lie in files that the hold did not
+change.
 
 9.3 Results
 -----------
