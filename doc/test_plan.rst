@@ -1276,10 +1276,10 @@ files by the runner, as the coverage run starts it, into the same folder.
 So were 17 of the 30 lines of the hold probes: every build W line but
 ``top_hold_copy_swap_w``, and ``top_hold_shortest_pri_m``,
 ``top_hold_swap_to_moving_m`` and ``top_hold_swap_to_still_m``. Every one of
-these runs passed. Eleven other build M lines were held while the CI time
-was measured and had not finished when the figures were taken, and the two
-lines of ``top_hold_copy_swap`` joined the test list after the run was
-started. The data were merged by ``coverage.py --report-only --new-since
+these runs passed. The other 11 build M lines did not run to their end,
+because the run was held while the CI time was measured, and give no
+figures here. The two lines of ``top_hold_copy_swap`` joined the test list
+after the run was started. The data were merged by ``coverage.py --report-only --new-since
 639ead6``. The other unit testbenches and top-level lines were not run, so
 only the figures of the rotator files are given.
 
