@@ -1273,9 +1273,15 @@ rotator_w,rotator_m``, and the 52 top-level lines of intra-pulse Doppler
 (``top_doppler_*``, ``top_update_time_doppler_*`` and
 ``top_latency_doppler_*``) were run under Verilator with the cover bind
 files by the runner, as the coverage run starts it, into the same folder.
-Every run passed. The data were merged by ``coverage.py --report-only
---new-since 639ead6``. The other unit testbenches and top-level lines were
-not run, so only the figures of the rotator files are given.
+So were 17 of the 30 lines of the hold probes: every build W line but
+``top_hold_copy_swap_w``, and ``top_hold_shortest_pri_m``,
+``top_hold_swap_to_moving_m`` and ``top_hold_swap_to_still_m``. Every one of
+these runs passed. The other 11 build M lines did not run to their end,
+because the run was held while the CI time was measured, and give no
+figures here. The two lines of ``top_hold_copy_swap`` joined the test list
+after the run was started. The data were merged by ``coverage.py --report-only --new-since
+639ead6``. The other unit testbenches and top-level lines were not run, so
+only the figures of the rotator files are given.
 
 The following table gives the figures of the rotator files.
 
@@ -1294,7 +1300,7 @@ point. Their 10 branches are the two arms of each of the five new register
 enables of the lane, and the hold arm was taken in both builds. The update
 issue and the still flag are continuous assignments. Both values of the
 still flag are shown by the cover points below, and the rotator testbench
-checks the write strobe of every tap in every clock against the model. The
+checks the write strobe of every tap in every clock. The
 high-half arms of the two half-select functions of
 ``prt_tap_rotator_channel.sv`` were left uncovered in the CI run of section
 8.3 as well, and are now excluded (section 5).
@@ -1302,22 +1308,38 @@ high-half arms of the two half-select functions of
 The following table gives the count of each cover point and the lines that
 hit it.
 
-=====================================  =====  ==============================================
-Cover point                            Count  Hit by
-=====================================  =====  ==============================================
-``taps_rotator_group_limit``           1,804  ``unit_rotator_w``, ``unit_rotator_m``
-``taps_rotator_still_after_moving``    12     ``unit_rotator_w``, ``unit_rotator_m``,
-                                              ``top_doppler_swap_w``, ``top_doppler_swap_m``,
-                                              ``top_doppler_probe_swap_to_still_w``,
-                                              ``top_doppler_probe_swap_to_still_m``
-``taps_rotator_moving_after_still``    10     ``unit_rotator_w``, ``unit_rotator_m``,
-                                              ``top_doppler_swap_w``, ``top_doppler_swap_m``
-=====================================  =====  ==============================================
+=====================================  ======  ==============================================
+Cover point                            Count   Hit by
+=====================================  ======  ==============================================
+``taps_rotator_group_limit``           34,412  ``unit_rotator_w``, ``unit_rotator_m``,
+                                               ``top_hold_group_limit_w``
+``taps_rotator_still_after_moving``    48      ``unit_rotator_w``, ``unit_rotator_m``,
+                                               ``top_doppler_swap_w``, ``top_doppler_swap_m``,
+                                               ``top_doppler_probe_swap_to_still_w``,
+                                               ``top_doppler_probe_swap_to_still_m``,
+                                               ``top_hold_swap_to_still_w``,
+                                               ``top_hold_swap_to_still_m``,
+                                               ``top_hold_shortest_pri_w``,
+                                               ``top_hold_shortest_pri_m``,
+                                               ``top_hold_disable_swaps_w``,
+                                               ``top_hold_empty_set_w``,
+                                               ``top_hold_feature_off_w``,
+                                               ``top_hold_group_limit_w``,
+                                               ``top_hold_lock_loss_w``
+``taps_rotator_moving_after_still``    24      ``unit_rotator_w``, ``unit_rotator_m``,
+                                               ``top_doppler_swap_w``, ``top_doppler_swap_m``,
+                                               ``top_hold_swap_to_moving_w``,
+                                               ``top_hold_swap_to_moving_m``,
+                                               ``top_hold_disable_swaps_w``,
+                                               ``top_hold_empty_set_w``
+=====================================  ======  ==============================================
 
-``taps_rotator_group_limit`` is hit by the cases ``group_saturates`` and
-``group_saturates_near`` of the rotator testbench, each of which plays one
-moving set for 66,000 clocks, and it was hit by these cases alone before the
-hold. No top-level line ends 65,550 clocks or more after its last marker.
+In the rotator testbench, ``taps_rotator_group_limit`` is hit by the cases
+``group_saturates`` and ``group_saturates_near``, each of which plays one
+moving set for 66,000 clocks. In the CI run of section 8.3, before the hold,
+its count of 1,804 was that of these two cases alone. At the top level
+``top_hold_group_limit_w`` reaches it with two markers 73,702 clocks apart
+around a quiet time, and no other line of this section reaches it.
 
 8 CI run time
 =============
@@ -1615,8 +1637,10 @@ the cores. The whole run with the cuts has not been measured.
 
 The mutant table holds one-line faults of the RTL, each with the test that
 must catch it. ``make mutants`` applies the rows of the units in
-``MUTANT_UNITS`` to a copy of the RTL and runs their tests. The drawing rule,
-the row rules and the survivor rule are those of the README of the mutant
+``MUTANT_UNITS`` to a copy of the RTL and runs their tests. The rows proved
+equivalent by eqy run under ``make mutants-prove`` instead, which must pass
+again whenever a file that holds such a row changes. The drawing rule, the
+row rules and the survivor rule are those of the README of the mutant
 folder.
 
 9.1 Rows of intra-pulse Doppler
@@ -1677,8 +1701,9 @@ The hold moved rows 35, 38 and 48 to other line numbers, and changed the
 module that rows 35 and 38 are proved on. These three rows were run again
 on the RTL of the hold with their own test or proof. Row 48 was killed by
 ``unit_rotator_w``, and rows 35 and 38 were proved equivalent on
-``prt_tap_rotator_lane`` as before. The other rows lie in files that the hold
-did not change.
+``prt_tap_rotator_lane`` as before, which is the proof that a change of the
+lane file asks for. The other rows lie in files that the hold did not
+change.
 
 9.3 Results
 -----------
