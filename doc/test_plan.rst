@@ -1608,7 +1608,19 @@ and ran three times slower, so every other bench stays at ``-O1``.
 
 With these cuts the run of section 8.3 comes to about 14,700 s of CPU time,
 or some 123 minutes on 2 cores and 34 minutes on 8 cores at the same use of
-the cores. The whole run with the cuts has not been measured.
+the cores.
+
+A later run of ``bash .ci/run`` on 8 cores, of a tree with these cuts, the
+hold of still sets in the rotators and 28 more top-level tests, took 2,413 s.
+Its coverage step took 5,250 s of CPU time against 8,074 s in the run of
+section 8.3, 2,356 s in the unit benches and 2,894 s in the test list, with
+103 tests under Verilator. The grouper benches built in 346 s
+(``group_smoke_m``), 150 s (``group_smoke_w``), 135 s (``group_cov_m``) and
+75 s (``group_cov_w``), and ``taps_smoke_w`` and ``taps_smoke_m`` in 23 s and
+34 s from the cache. The 207 tests that both runs share took 17 % more CPU
+time in the simulator in the later run, so the CPU time of a job on this
+machine varies by that much with the load beside it, and the figures of this
+section carry that error.
 
 9 Mutants
 =========
