@@ -1518,19 +1518,19 @@ Three changes cut the CPU time of the coverage step and keep every check.
 
 A test leaves the coverage run when the figures of the run without it are
 exactly the same, which means the lines and branches hit and in total of
-every RTL file and the cover points hit. The tests run in ``make test`` as
-before. ``dv/coverage/left_out.txt`` lists them, and
+every RTL file and the cover points hit. The tests still run in
+``make test``. ``dv/coverage/left_out.txt`` lists them, and
 ``python3 dv/coverage/coverage.py --with-left-out`` runs them as well and
-fails when the figures without them differ. On the per-test data of the run
-of section 8.3, ``coverage.py --report-only`` found the figures of every file
-and the cover points hit the same without the 96 top-level tests below.
-They were picked longest first among the tests that take more than 2 s and
-do not turn on intra-pulse Doppler. ``model_check``, ``unit_taps_c1_w`` and
-``unit_taps_c1_m`` leave it as well, because they write no coverage data.
-The model check holds no RTL, and the coverage hook binds only to
-``prt_top``.
+fails when the figures without them differ. Leaving a test out can only
+lower the figures, so a later change of the RTL that needs one of these
+tests shows as a failed coverage run, never as a gap that passes.
 
-The following tests leave the coverage run for this reason:
+The tests were picked longest first, among those that take more than 2 s
+under Verilator, on the per-test data of two runs of ``bash .ci/run``, and
+``coverage.py --report-only`` found the figures the same without them on
+that data. The first pass, on the run of section 8.3, took only tests that
+do not turn on intra-pulse Doppler:
+
 ``top_agc_auto_clutter_m``, ``top_agc_auto_clutter_w``, ``top_agc_auto_m``,
 ``top_agc_auto_w``, ``top_axil_after_reset_mid_scene_m``,
 ``top_axil_after_reset_mid_scene_w``, ``top_bad_desc_mid_cpi_m``,
@@ -1574,6 +1574,55 @@ The following tests leave the coverage run for this reason:
 ``top_update_time_w``, ``top_window_limit_m``, ``top_window_limit_w``,
 ``top_zero_velocity_m``, ``top_zero_velocity_w``.
 
+The second pass, on the 8-core run of the tree with the hold of still sets in
+the rotators and the top-level tests of that hold, left out 81 more:
+
+``top_axil_after_reset_m``, ``top_axil_same_clock_m``,
+``top_doppler_chirp_m``, ``top_doppler_chirp_w``, ``top_doppler_d0_m``,
+``top_doppler_d0_w``, ``top_doppler_extended_m``,
+``top_doppler_extended_w``, ``top_doppler_keys_m``, ``top_doppler_keys_w``,
+``top_doppler_probe_busy_m``, ``top_doppler_probe_drift_m``,
+``top_doppler_probe_drift_w``, ``top_doppler_probe_envelope_drain_m``,
+``top_doppler_probe_envelope_m``, ``top_doppler_probe_envelope_w``,
+``top_doppler_probe_lock_rearm_m``, ``top_doppler_probe_long_gate_m``,
+``top_doppler_probe_long_gate_w``, ``top_doppler_probe_long_products_m``,
+``top_doppler_probe_long_products_w``, ``top_doppler_probe_moments_m``,
+``top_doppler_probe_quick_rearm_m``, ``top_doppler_probe_quick_rearm_w``,
+``top_doppler_probe_rate_limits_m``, ``top_doppler_probe_rate_limits_w``,
+``top_doppler_probe_rearm_cpi_m``, ``top_doppler_probe_rearm_cpi_w``,
+``top_doppler_probe_shift_range_m``, ``top_doppler_probe_shift_range_w``,
+``top_doppler_probe_step_swap_m``, ``top_doppler_probe_step_swap_w``,
+``top_doppler_probe_swap_saturation_m``,
+``top_doppler_probe_swap_saturation_w``,
+``top_doppler_probe_swap_to_still_m``,
+``top_doppler_probe_swap_to_still_w``, ``top_doppler_radial_m``,
+``top_doppler_radial_w``, ``top_doppler_reset_m``, ``top_doppler_reset_w``,
+``top_doppler_saturation_m``, ``top_doppler_saturation_w``,
+``top_doppler_swap_m``, ``top_doppler_swap_w``, ``top_doppler_zero_m``,
+``top_doppler_zero_w``, ``top_full_doppler_wide_m``,
+``top_full_doppler_wide_w``, ``top_hold_disable_swaps_m``,
+``top_hold_disable_swaps_w``, ``top_hold_empty_set_m``,
+``top_hold_empty_set_w``, ``top_hold_feature_off_m``,
+``top_hold_feature_off_w``, ``top_hold_group_limit_m``,
+``top_hold_group_limit_w``, ``top_hold_lock_loss_m``,
+``top_hold_lock_loss_w``, ``top_hold_one_channel_m``,
+``top_hold_one_channel_w``, ``top_hold_one_lsb_m``, ``top_hold_one_lsb_w``,
+``top_hold_one_tap_m``, ``top_hold_one_tap_w``, ``top_hold_phase_moment_m``,
+``top_hold_phase_moment_w``, ``top_hold_reference_rate_m``,
+``top_hold_reference_rate_w``, ``top_hold_reset_mid_pulse_m``,
+``top_hold_reset_mid_pulse_w``, ``top_hold_shortest_pri_w``,
+``top_hold_swap_to_moving_m``, ``top_hold_swap_to_moving_w``,
+``top_hold_swap_to_still_m``, ``top_hold_swap_to_still_w``,
+``top_latency_doppler_m``, ``top_latency_doppler_w``,
+``top_range_doppler_m``, ``top_range_doppler_w``,
+``top_update_time_doppler_m``, ``top_update_time_doppler_w``.
+
+``model_check``, ``unit_taps_c1_w`` and ``unit_taps_c1_m`` leave the run as
+well, because they write no coverage data. The model check holds no RTL, and
+the coverage hook binds only to ``prt_top``. The coverage run keeps the unit
+benches, the coarse delay and geometry queue tests and the 12 top-level
+tests that are not listed.
+
 The grouper benches of the coverage flow (``group_smoke_w``,
 ``group_smoke_m``, ``group_cov_w`` and ``group_cov_m``) compile their model
 at ``-O0`` instead of ``-O1``, with the same coverage data in every run.
@@ -1581,46 +1630,37 @@ Benches of one top and the same options verilate to the same model, so
 ``taps_smoke_w`` and ``taps_smoke_m`` now build after ``taps_w`` and
 ``taps_m`` and take their objects from the compiler cache.
 
-The following table gives the CPU time that each change saves against the
-run of section 8.3. The builds at ``-O0`` were timed by
-``dv/coverage/coverage.py --only`` without the compiler cache, on a machine
-at a load average of about 20.
+The following table gives the CPU time that each change saved, in the run
+in which it was measured.
 
 =====================================  ==========  =========================================
 Change                                 Saved (s)   Measured
 =====================================  ==========  =========================================
 96 top-level tests left out            3,085       their runs under Verilator in section 8.3
+81 more top-level tests left out       1,462       their runs under Verilator in the later
+                                                   8-core run
 3 tests with no coverage data          164         their builds and runs in section 8.3
-``group_smoke_m`` at ``-O0``           217         build 406 s against 638 s, runs 17 s
-                                                   against 3 s
-``group_cov_m`` at ``-O0``             71          build 144 s against 215 s, runs 1.5 s
-                                                   against 1.3 s
-Benches of one model built in turn     about 150   ``taps_smoke_w`` took 178 s, built beside
-                                                   ``taps_w``, and ``taps_smoke_m`` 26 s from
-                                                   the cache
-Total                                  3,687
+Grouper benches at ``-O0``             474         builds and runs in the later 8-core run
+                                                   against section 8.3: 365 s against 640 s
+                                                   (``group_smoke_m``), 154 s against 270 s,
+                                                   137 s against 217 s and 75 s against 79 s
+Benches of one model built in turn     155         ``taps_smoke_w`` took 23 s from the cache
+                                                   in the later run, 178 s in section 8.3
+Total                                  5,340
 =====================================  ==========  =========================================
 
-``group_smoke_w`` and ``group_cov_w`` at ``-O0`` were not timed. At ``-O0``
-the grouper bench with a C++ harness (``group_m``) ran ten times slower
-(176 s against 18.5 s for its two runs), and ``clutter_m`` built no faster
-and ran three times slower, so every other bench stays at ``-O1``.
+At ``-O0`` the grouper bench with a C++ harness (``group_m``) ran ten times
+slower (176 s against 18.5 s for its two runs), and ``clutter_m`` built no
+faster and ran three times slower, both timed by ``coverage.py --only``, so
+every other bench stays at ``-O1``.
 
-With these cuts the run of section 8.3 comes to about 14,700 s of CPU time,
-or some 123 minutes on 2 cores and 34 minutes on 8 cores at the same use of
-the cores.
-
-A later run of ``bash .ci/run`` on 8 cores, of a tree with these cuts, the
-hold of still sets in the rotators and 28 more top-level tests, took 2,413 s.
-Its coverage step took 5,250 s of CPU time against 8,074 s in the run of
-section 8.3, 2,356 s in the unit benches and 2,894 s in the test list, with
-103 tests under Verilator. The grouper benches built in 346 s
-(``group_smoke_m``), 150 s (``group_smoke_w``), 135 s (``group_cov_m``) and
-75 s (``group_cov_w``), and ``taps_smoke_w`` and ``taps_smoke_m`` in 23 s and
-34 s from the cache. The 207 tests that both runs share took 17 % more CPU
-time in the simulator in the later run, so the CPU time of a job on this
-machine varies by that much with the load beside it, and the figures of this
-section carry that error.
+The later 8-core run took 2,413 s with the first pass of left-out tests. Its
+coverage step took 5,250 s of CPU time against 8,074 s in the run of section
+8.3, 2,356 s in the unit benches and 2,894 s in the test list of 103 tests.
+The 207 tests that both runs share took 17 % more CPU time in the simulator
+in the later run, so the CPU time of a job on this machine varies by that
+much with the load beside it, and the figures of this section carry that
+error. The run with the second pass has not been measured.
 
 9 Mutants
 =========
