@@ -357,45 +357,38 @@ double-precision amplitude is taken per channel for contributions of at least
 1,024 LSB, as in the Amplitude unit specification, section 8. Both are held
 to 0.05° RMS. The port-level test ``top_phase_error_*`` is unchanged.
 
-The figures below were measured with the runner on the sixteen lines of
-``make test`` (``dv/run_tests.py --sim simulator --only top_full_scenes_...``),
-and the totals combine the eight lines of each build. Every line prints its own
-figures. The NRMSE mean is taken over scenes, and the phase figures over
-contributions. The following table gives the results.
+Line 0 of each build runs under ``make test``, and lines 1 to 7 under
+``make accuracy``. The figures below are those of the lines that finished in
+one run with the runner (``dv/run_tests.py --sim simulator --only
+top_full_scenes_...``), three lines at a time on a shared machine, on the
+RTL of commit ``e32134a``, in which the rotators hold a still set (Tap Bank
+specification, section 11.2). Section 3.11 lists every line with its result
+and run time. Every line printed its own figures, and the totals combine the
+lines of each build that finished. The NRMSE mean is taken over scenes, and
+the phase figures over contributions. The following table gives the results.
 
 ========================================  ====================  ====================  ========
 Quantity                                  W                     M                     Target
 ========================================  ====================  ====================  ========
-Scenes, of them at 2,048 contributions    200, 32               200, 32               200
-Pulses                                    608                   579                   --
-Contributions kept, of those computed     21,414 of 351,122     26,356 of 316,141     --
+Lines run                                 0 and 1               0                     0 to 7
+Scenes, of them at 2,048 contributions    50, 8                 25, 4                 200
+Pulses                                    245                   122                   --
+Contributions kept, of those computed     8,857 of 132,783      5,104 of 47,379       --
 Output clocks differing from bit-true     0                     0                     0
-NRMSE, mean over scenes                   0.0114 %              0.0095 %              --
-NRMSE, worst scene                        0.258 %               0.199 %               0.25 %
-Scenes above 0.25 %                       1                     0                     0
-Carrier phase word, RMS                   0.0067°               0.0058°               0.05°
-Carrier phase word, worst                 0.031°                0.036°                --
-Angles of at least 1,024 LSB measured     10,504                48,736                --
-Contribution angle, RMS                   0.0106°               0.0105°               0.05°
-Contribution angle, worst                 0.046°                0.059°                --
-Clocks simulated                          5,256,395             5,553,499             --
+NRMSE, mean over scenes                   0.0032 %              0.0036 %              --
+NRMSE, worst scene                        0.013 %               0.0074 %              0.25 %
+Carrier phase word, RMS                   0.0073°               0.0053°               0.05°
+Carrier phase word, worst                 0.028°                0.028°                --
+Angles of at least 1,024 LSB measured     4,406                 9,896                 --
+Contribution angle, RMS                   0.0112°               0.0096°               0.05°
+Contribution angle, worst                 0.047°                0.051°                --
+Clocks simulated                          1,723,302             831,573               --
 ========================================  ====================  ====================  ========
 
-No model, output or record saturation was seen. The W scene above the
-target is scene 10 of ``top_full_scenes_w_5``, which is listed as known in
-the test list. Its output is bit-exact with the bit-true model, so the error
-is arithmetic. Steps 3 to 7 of the amplitude computation (Amplitude unit
-specification, section 4.4) round every product to a fixed LSB before
-``amp_scale`` is applied. When the antenna, aspect, RCS, Swerling and path
-factors multiply to a small value, m5 keeps only a few significant bits. In
-that scene the rotation input moves in steps of 178 LSB, and one path is
-12 % low against the double value. The M worst scene (0.199 %) comes from
-the same steps.
-
-The sixteen lines take about 26 CPU-minutes in the simulator (739 s for W and
-833 s for M). These figures are scaled from the user time of
-``top_full_scenes_w_7`` and ``top_full_scenes_m_0``, each timed alone on a
-shared machine, at 7,100 and 6,700 clocks per second.
+No model, output or record saturation was seen. The last run of all 200
+scenes of each build, on release 1.0 before its CORDIC change, gave an NRMSE
+of 0.0032 % mean and 0.023 % worst in W and 0.0036 % mean and 0.026 % worst
+in M. Lines 1 to 7 of ``top_rms_error_200_w`` were not run on this RTL.
 
 3.8 Scenes over the full ranges with intra-pulse Doppler
 --------------------------------------------------------
@@ -509,44 +502,47 @@ counts a rotated saturation, when a kept contribution finds no slot of its
 key, when no two slots share a delay (shift 0) or no slot holds two rates
 (wide shift), or when there is nothing to measure.
 
-The figures below are those of the sixteen lines of ``make accuracy``, run
-with the runner (``dv/run_tests.py --sim simulator --only
-top_full_doppler_...``) up to three lines at a time on a shared machine. Every line passed, and no output
-clock differed from the bit-true model. Every line and both wide lines ran
-on the RTL with the ten-stage rotator of the Tap Bank specification, section
-11.8. The eight M lines, W lines 0, 2 and 7 and both wide lines had also run
-on the RTL before it, with a rotator of nine stages, and printed the same
-figures, so the new pipeline leaves the outputs bit-identical. After the MAC
-product stage was split into coefficient halves (Tap Bank specification,
-section 4), W line 0 and M line 0 ran again on the present RTL and printed
-the same figures. The NRMSE mean is taken over scenes, and the phase figures
-over contribution samples and coefficient samples. The following table gives
-the results at shift 0.
+The figures below are those of the sixteen lines of ``make accuracy`` and
+the two wide lines, run with the runner (``dv/run_tests.py --sim simulator
+--only top_full_doppler_...``) three lines at a time on a shared machine, on
+the RTL of commit ``639ead6``. That RTL has the ten-stage rotator of the Tap
+Bank specification, section 11.8, and the split MAC product stage of section
+4, but not the hold of a still set of section 11.2. Every line that finished
+passed, and no output clock differed from the bit-true model. M lines 6 and
+7 were stopped before they finished, so the M column covers lines 0 to 5.
+The W totals and the wide lines equal, to the digits given, those of the
+earlier run on the ten-stage rotator. Section 3.11 gives the
+result and run time of each line. The NRMSE mean is taken over scenes, and
+the phase figures over contribution samples and coefficient samples. The
+following table gives the results at shift 0.
 
 ========================================  ====================  ====================  ========
-Quantity                                  W                     M                     Target
+Quantity                                  W, lines 0 to 7       M, lines 0 to 5       Target
 ========================================  ====================  ====================  ========
-Scenes, of them at 2,048 contributions    200, 32               200, 32               200
-Pulses                                    601                   581                   --
-Contributions kept, of those computed     18,942 of 343,535     19,011 of 352,590     --
-Slots, of them sharing a delay            18,793, 6,941         18,226, 9,245         --
-Largest range rate                        374.6 m/s             352.3 m/s             --
+Scenes, of them at 2,048 contributions    200, 32               150, 24               200
+Pulses                                    601                   459                   --
+Contributions kept, of those computed     18,942 of 343,535     15,093 of 278,551     --
+Slots, of them sharing a delay            18,793, 6,941         14,402, 7,514         --
+Largest range rate                        374.6 m/s             335.7 m/s             --
 Output clocks differing from bit-true     0                     0                     0
 NRMSE, mean over scenes                   0.0030 %              0.0033 %              --
 NRMSE, worst scene                        0.0115 %              0.0137 %              0.25 %
-Phase within the pulse, RMS               0.0082°               0.0091°               0.05°
-Phase within the pulse, worst             0.051°                0.047°                --
-Played coefficient angle, RMS             0.0154°               0.0164°               0.05°
-Played coefficient angle, worst           0.102°                0.121°                --
-Clocks simulated                          5,212,983             5,365,915             --
+Phase within the pulse, RMS               0.0082°               0.0089°               0.05°
+Phase within the pulse, worst             0.051°                0.046°                --
+Played coefficient angle, RMS             0.0154°               0.0162°               0.05°
+Played coefficient angle, worst           0.102°                0.113°                --
+Clocks simulated                          5,212,983             4,144,165             --
 ========================================  ====================  ====================  ========
 
 No scene missed a target. The worst NRMSE scenes are in ``top_full_doppler_w_6``
 and ``top_full_doppler_m_1``, and the largest played angle errors in
-``top_full_doppler_w_0`` and ``top_full_doppler_m_7``. Each line also prints
+``top_full_doppler_w_0`` and ``top_full_doppler_m_3``. Each line also prints
 the carrier phase word and contribution angle measures of section 3.7. Over
-the eight lines of each build they are 0.0055° and 0.0093° RMS in W and
-0.0064° and 0.0106° RMS in M.
+the lines above they are 0.0055° and 0.0093° RMS in W and 0.0064° and
+0.0107° RMS in M. All eight M lines passed on the ten-stage rotator, where
+the M figures over 200 scenes were 0.0033 % mean and 0.0137 % worst NRMSE,
+0.0091° RMS phase within the pulse and 0.0164° RMS played coefficient angle
+(worst 0.121°, in ``top_full_doppler_m_7``).
 
 The following table gives the wide lines, both of which compare every
 output clock bit-exactly with the bit-true model that includes the rotator.
@@ -571,17 +567,9 @@ The remainder follows the second-order bound of the offsets that were
 drawn. The W figure is above the bound's RMS for its offsets because it
 also holds the rounding of W0 and W1, which the segment check allows for.
 
-Each line was timed by sampling the processor time of its simulation every
-20 s. A W line of ``full_doppler`` took 4.6 to 5.4 minutes, a W line of
-``full_doppler_cpi`` 7.7 to 7.9, ``top_full_doppler_m_2`` 6.4,
-``top_full_doppler_m_0`` 13.2 and the W wide line 2.0. The other M lines
-were not timed. On the present RTL under a lighter load, the runner gave
-392 s for ``top_full_doppler_w_0`` and 522 s for ``top_full_doppler_m_0``.
-Under a load average of 18 to 40 on 8 cores a line took 5 to 28 minutes of
-wall time. Timed against the release RTL, a line of ``full_doppler`` took 295 s
-of user time and the matching line of section 3.7 took 311 s, so the draw
-and the measures add little. The rotator's own share of the simulation was
-not timed.
+Timed against the release RTL, a line of ``full_doppler`` took 295 s of user
+time and the matching line of section 3.7 took 311 s, so the draw and the
+measures add little. Section 3.11 gives the run time of each line.
 
 3.9 Intra-pulse Doppler directed tests
 --------------------------------------
@@ -908,6 +896,60 @@ against the double model
 The worst update time equals that of release 1.0 in both builds. The four
 tests took 130, 166, 27 and 35 seconds (update time W and M, latency W and
 M), run four at a time on a machine shared with other jobs.
+
+3.11 Runs of the accuracy lines
+-------------------------------
+
+The full-range lines of sections 3.7 and 3.8 were run with the runner three
+at a time, under ``nice`` and from the CI measurement window on cores 2 to 7
+only, on a machine shared with other jobs at a load average of 8 to 32 on 8
+cores. The lines with intra-pulse Doppler ran on commit ``639ead6``, and the
+release lines on commit ``e32134a``, which adds the hold of a still set.
+Every line that finished passed. A stopped line was paused before it
+finished, and a line not run was never started, because the machine was
+needed for the CI measurement. Times are from ``usage.tsv`` of the runner.
+The following table gives each line.
+
+====================================  =======  ========  =======  ======  =========  ===========
+Line                                  RTL      Result    Wall     CPU     Clocks     Clocks per
+                                                         (s)      (s)                CPU second
+====================================  =======  ========  =======  ======  =========  ===========
+``top_full_doppler_w_0``              639ead6  Pass          586     452    805,542        1,780
+``top_full_doppler_w_1``              639ead6  Pass          600     470    854,044        1,816
+``top_full_doppler_w_2``              639ead6  Pass          438     330    576,054        1,746
+``top_full_doppler_w_3``              639ead6  Pass          410     303    594,237        1,963
+``top_full_doppler_w_4``              639ead6  Pass          457     277    532,031        1,920
+``top_full_doppler_w_5``              639ead6  Pass          584     332    606,965        1,828
+``top_full_doppler_w_6``              639ead6  Pass          803     355    593,846        1,671
+``top_full_doppler_w_7``              639ead6  Pass          889     357    650,264        1,820
+``top_full_doppler_m_0``              639ead6  Pass        1,657     786    903,664        1,150
+``top_full_doppler_m_1``              639ead6  Pass        1,529     730    778,227        1,067
+``top_full_doppler_m_2``              639ead6  Pass        1,178     576    635,206        1,104
+``top_full_doppler_m_3``              639ead6  Pass        1,468     522    662,370        1,269
+``top_full_doppler_m_4``              639ead6  Pass        1,330     444    540,364        1,217
+``top_full_doppler_m_5``              639ead6  Pass        1,391     487    624,334        1,282
+``top_full_doppler_m_6`` to ``_7``    639ead6  Stopped        --      --         --           --
+``top_full_doppler_wide_w``           639ead6  Pass          368     145    245,783        1,690
+``top_full_doppler_wide_m``           639ead6  Pass          352     145    234,339        1,621
+``top_full_scenes_w_0``               e32134a  Pass          980     346    793,394        2,294
+``top_full_scenes_w_1``               e32134a  Pass        1,076     403    929,908        2,307
+``top_full_scenes_w_2``               e32134a  Stopped        --      --         --           --
+``top_full_scenes_w_3`` to ``_7``     e32134a  Not run        --      --         --           --
+``top_full_scenes_m_0``               e32134a  Pass        1,208     463    831,573        1,798
+``top_full_scenes_m_1`` to ``_3``     e32134a  Stopped        --      --         --           --
+``top_full_scenes_m_4`` to ``_7``     e32134a  Not run        --      --         --           --
+``top_rms_error_200_w_1`` to ``_7``   e32134a  Not run        --      --         --           --
+====================================  =======  ========  =======  ======  =========  ===========
+
+CPU times on the loaded machine run above those on a quiet one.
+``top_full_doppler_m_2`` took 576 s of CPU time here, against 384 s in an
+earlier run on the ten-stage rotator. With the hold, the release lines ran at
+about 2,300 clocks per CPU second in W and 1,800 in M. In the same hours the lines with intra-pulse Doppler, whose rotators work
+in every clock, ran at 1,670 to 1,960 in W and 1,070 to 1,280 in M. The two
+kinds of line differ in more than the rotators, so this ratio is not the gain
+of the hold. A comparison of ``top_full_scenes_w_2`` on both commits at the
+same time and load was started and did not finish. Timed alone on release
+1.0, the release lines ran at 7,100 (W) and 6,700 (M) clocks per second.
 
 4 Cover points
 ==============
