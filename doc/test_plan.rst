@@ -905,10 +905,10 @@ at a time, under ``nice`` and from the CI measurement window on cores 2 to 7
 only, on a machine shared with other jobs at a load average of 8 to 32 on 8
 cores. The lines with intra-pulse Doppler ran on commit ``639ead6``, and the
 release lines on commit ``e32134a``, which adds the hold of a still set.
-Every line that finished passed. A stopped line was paused before it
-finished, and a line not run was never started, because the machine was
-needed for the CI measurement. Times are from ``usage.tsv`` of the runner.
-The following table gives each line.
+Every line that finished passed. A stopped line was paused and then ended
+before it finished, and a line not run was never started, because the
+machine was needed for the CI measurement. Times are from ``usage.tsv`` of
+the runner. The following table gives each line.
 
 ====================================  =======  ========  =======  ======  =========  ===========
 Line                                  RTL      Result    Wall     CPU     Clocks     Clocks per
