@@ -261,7 +261,9 @@ Each unit is laid out at 40% core utilization (30% for ``prt_coarse`` and
 outnumber what one pair of layers holds on so small a die, so pins are
 placed on M4 to M7 at every track. Hold is repaired at both corners, with a
 second repair after clock tree synthesis (``syn/hold_repair.tcl``) because
-the flow caps hold buffers at a share that long shift registers exceed.
+the flow caps hold buffers at a share that long shift registers exceed. The
+tap bank at one copy is repaired a third time after routing, on the
+extracted wires (section 8).
 
 Every unit but the tap bank was laid out in both builds for release 1.0,
 with the layout and equivalence scripts that ``make pnr`` calls, one unit
@@ -272,8 +274,8 @@ the final views.
 The units that changed with intra-pulse Doppler were laid out again on the
 RTL with the feature (section 8), and their rows below replace those of
 release 1.0. These are ``prt_geom``, ``prt_amp``, ``prt_group``,
-``prt_host`` and ``prt_status``. The rows of the other units are of release
-1.0.
+``prt_host`` and ``prt_status``, whose row is of the unit with its set
+header hold. The rows of the other units are of release 1.0.
 
 The following table gives the layout results for build W. Cells are
 standard cells after layout, tap cells included and fill cells left out,
@@ -323,9 +325,8 @@ builds where the module has a ``BUILD`` parameter. Their figures are given
 in the Tap bank specification, section 10. Every module layout has every
 net routed, no router DRC violation and no negative setup or hold slack at
 WC and BC, and every routed netlist is equivalent to its RTL. The bank at
-one copy with the rotator was laid out in W only, and misses hold at BC by
-5.6 ps (section 8). The full-size tap bank, with four window copies, was not
-laid out.
+one copy with the rotator was laid out in W only (section 8). The full-size
+tap bank, with four window copies, was not laid out.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -445,12 +446,14 @@ The machine was shared with other jobs, at a load average of 30 to 50 on
 eight cores, and the layout steps ran at a lower priority.
 
 The results of ``prt_geom``, ``prt_amp`` and ``prt_group`` W are in sections
-5 and 6. Those of ``prt_tap_rotator`` and ``prt_tap_mac`` in both builds are
-in the Tap bank specification, section 10. Every one of these layouts has
-every net routed, no router DRC violation and no negative setup or hold
+5 and 6. Those of ``prt_tap_rotator`` and ``prt_tap_mac``, with the
+nine-stage rotator and the MAC before its split, were in the Tap bank
+specification, section 10, where the rows of the later layouts below have
+taken their place but for ``prt_tap_rotator`` M. Every one of these layouts
+has every net routed, no router DRC violation and no negative setup or hold
 slack at WC and BC, and each routed netlist is equivalent to its RTL. The
 smallest margins are +94.9 ps of WC setup (``prt_amp`` M) and +10.1 ps of BC
-hold (``prt_tap_rotator`` W).
+hold (``prt_tap_rotator`` W, nine-stage).
 
 The layout of ``prt_tap_rotator`` M (185,622 cells after synthesis) ran
 past the one-hour limit of the layout script. Its flow was let run to the
@@ -486,16 +489,75 @@ its ports timed at a register's clock pin (Tap bank specification, section
 repair stopped at the buffer limit of the flow, because the clock reached
 the input registers some 480 ps after the clock pin.
 
-One layout misses its target, and one was not completed:
+The first layout of ``prt_taps_c1`` W with the ten-stage rotator, on the RTL
+before the split MAC, had every net routed, no router DRC violation and a
+routed netlist equivalent to its RTL, which took 12 minutes to prove. It
+missed hold at BC by 5.6 ps, from the broadcast register of the window copy
+(``bcast_word_r``) to the write data pins of a window RAM macro.
 
-- ``prt_taps_c1`` W has every net routed and no router DRC violation, and
-  closes setup at both corners, but misses hold at BC by 5.6 ps from the
-  broadcast register of the window copy to the write data pins of a window
-  RAM macro (Tap bank specification, section 10). Its routed netlist is
-  equivalent to its RTL, which took 12 minutes to prove.
-- ``prt_taps_c1`` M (532,545 cells after synthesis) was not laid out. It
-  needs some 14 GB of memory with nothing else large beside it, for two
-  hours or more, and that was not free on the shared machine.
+In the last round the designs that had changed since their last layout were
+laid out again by the same scripts, one design and build at a time, at most
+two layouts at once and with four threads each. These are ``prt_tap_mac`` in
+both builds with its split coefficients, ``prt_status`` with its set header
+hold and ``prt_taps_c1`` W on the same RTL, and then ``prt_tap_rotator`` in
+both builds and ``prt_taps_c1`` W on the RTL in which the rotator holds a
+still set (Tap bank specification, section 11.2). ``prt_window``, which did
+not change, was laid out again on the RTL with the split MAC and gave every
+figure of its row in the Tap bank specification, section 10, unchanged.
+
+The following table gives the time and peak memory of each layout of the last
+round, from the logs of the layout step of ``make pnr``, and the time of its
+equivalence check. The RTL is that with the split MAC (split) or that with
+the still-set hold (hold).
+
+====================  =====  =====  ============  =========  ============
+Design                Build  RTL    Layout (min)  Peak (GB)  Equivalence
+                                                             (min)
+====================  =====  =====  ============  =========  ============
+``prt_status``        W/M    split             4        0.5           0.3
+``prt_tap_mac``       W      split             5        0.6           1.5
+``prt_tap_mac``       M      split             5        0.6           0.9
+``prt_taps_c1``       W      split            59        6.2  Not finished
+``prt_tap_rotator``   W      hold             18        1.4           3.0
+``prt_tap_rotator``   M      hold   Not finished  --         --
+``prt_taps_c1``       W      hold   Not finished  --         --
+====================  =====  =====  ============  =========  ============
+
+Hold repair had not left the path of the first layout at a limit. In the
+layout on the split RTL the repair of the flow after clock tree synthesis
+stopped at its buffer limit (86,256 buffers, -6.8 ps), the second repair of
+``syn/hold_repair.tcl`` finished with every endpoint at +20 ps or more at both
+corners, and the repair after global routing kept that margin. After
+routing, the worst hold paths at BC run from ``bcast_word_r`` through one
+inverter and a long net to the write data pin of a RAM macro, with no hold
+buffer. The macro pin needs 50 ps of hold and the 50 ps clock uncertainty
+applies as well, while the clock reaches the macro some 27 ps after the
+register. Before routing, the estimated delay of the long net covered that.
+Routed, the net is faster than its estimate, and these paths lost at least
+18 ps, while the flow repairs no hold after routing. A larger margin would
+add buffers across the whole bank, where hold repair already treats some
+50,000 endpoints, so the bank at one copy now repairs hold once more after
+routing, on the extracted wires and to the same 20 ps margin
+(``syn/config.mk``, with its hook in ``tools/``).
+
+The layout on the split RTL ran that repair with a margin of 5 ps. It found
+the worst hold at +6.4 ps after routing and changed nothing, and the layout
+closes at +6.5 ps of BC hold, so this layout shows the cause but not the
+repair at work.
+
+The layout of ``prt_taps_c1`` W on the hold RTL, with the repair at 20 ps,
+and the layout of ``prt_tap_rotator`` M were paused with the other long
+runs while the CI time was measured on the shared machine, as was the
+equivalence check of ``prt_taps_c1`` W on the split RTL. None of the three
+had finished when this report was written. The repair at 20 ps has therefore
+been seen at work only on ``prt_window``, at a trial margin of 30 ps, where
+it added 265 buffers after routing and gave +30.0 ps of BC hold with no
+router DRC violation and an equivalent routed netlist.
+
+``prt_taps_c1`` M (557,975 cells after synthesis on the split RTL) was not
+laid out. It needs some 14 GB of memory with nothing else large beside it,
+for two hours or more, and in the last round that much was not free beside
+the other layouts and the synthesis of the tops.
 
 The first synthesis of ``prt_top`` W was stopped after 25 minutes when the
 machine ran out of memory. It was run again alone and completed (section
@@ -509,10 +571,11 @@ The following were not run, and each stands as an open item:
 - ``make pnr`` as one call (sections 5 and 8 list how the same scripts were
   run);
 - layout of the full-size tap bank and of the whole top;
-- with intra-pulse Doppler, the layout of ``prt_taps_c1`` M (section 8),
-  the layout of ``prt_tap_rotator`` alone with the ten-stage rotator, the
-  layout of the MAC with split coefficients, the layout of ``prt_status``
-  with the set hold, and the synthesis of the full-size tap bank alone;
+- with intra-pulse Doppler, the layout of ``prt_taps_c1`` M, and the
+  synthesis of the full-size tap bank alone;
+- to the end, on the RTL in which the rotator holds a still set, the layouts
+  of ``prt_tap_rotator`` M and ``prt_taps_c1`` W, and the equivalence check
+  of ``prt_taps_c1`` W on the RTL before that change (section 8);
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
