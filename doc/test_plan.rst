@@ -357,8 +357,9 @@ double-precision amplitude is taken per channel for contributions of at least
 1,024 LSB, as in the Amplitude unit specification, section 8. Both are held
 to 0.05° RMS. The port-level test ``top_phase_error_*`` is unchanged.
 
-Line 0 of each build runs under ``make test``, and lines 1 to 7 under
-``make accuracy``. The figures below are those of the lines that finished in
+Line 0 of W runs under ``make test``, and the other lines under ``make
+accuracy``, with ``top_phase_error_*`` and ``top_moving_targets_*``
+(section 8.6). The figures below are those of the lines that finished in
 one run with the runner (``dv/run_tests.py --sim simulator --only
 top_full_scenes_...``), three lines at a time on a shared machine, on the
 RTL of commit ``e32134a``, in which the rotators hold a still set (Tap Bank
