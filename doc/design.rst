@@ -88,9 +88,9 @@ enters the tap bank, the shadow set is chosen for the pulse if its pulse
 number equals the marker's; otherwise the pulse is played with an empty set
 and ``SET_LATE`` is logged. The chosen set becomes active when the marker
 reaches the tap read point. A queued set older than the next pulse to be
-released is popped and logged as ``SET_STALE``. The match is made at the taps,
-not in the coarse delay as first planned, because the shadow registers, not
-the queue, hold the set at release time.
+released is popped and logged as ``SET_STALE``. The match is made at the taps
+rather than in the coarse delay, because the shadow registers, not the
+queue, hold the set at release time.
 
 Each pulse treats every sample from before its own first group as zero, and
 the tree output is zero for the 14 groups before each marker. Both are
@@ -112,8 +112,9 @@ group writes the finished set to the queue and lowers ``o_busy``.
 ----------------
 
 ``prt_host`` serves the scene path's table reads with one clock of latency.
-Each read names its bank; the host never writes a bank that the scene path
-can read, so the ports need no arbitration.
+Each read names its bank, and the host never writes a bank that the scene
+path can read, so the ports need no arbitration. The following table lists
+the read ports.
 
 =================  =========  ======================================================
 Port               Width      Word

@@ -14,7 +14,8 @@ requirements and the plan, and a second reading of the plan added five cases
 (S1 to S5). Every finding below was taken into the design. The last column
 names the test of the top-level or unit testbench that covers it. A test
 name without a build suffix runs in both builds (``_w`` and ``_m``). Every
-test named here passed in the last ``make test``.
+test named here is in the test list, and its results are given in the Test
+plan, sections 3 and 8.
 
 The following table gives the first review's findings.
 

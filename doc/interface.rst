@@ -30,7 +30,7 @@ The product ships with ``TAP_COPIES`` at 4 in both builds. A smaller value
 builds only taps 0 to 8 × ``TAP_COPIES`` − 1. It exists for layout at
 reduced size and for gate-level simulation, and the output is then the
 product's output only for scenes whose coefficient sets occupy no other tap
-slot (see "prt_taps Tap Bank", section 1.1).
+slot (Tap Bank specification, section 1.1).
 
 2 Ports
 =======
@@ -249,8 +249,8 @@ i    Name                  Counts
 3.7 Error log
 -------------
 
-The log holds 64 entries. An entry is added for each fault of section 7 of
-the design description, one per pulse and kind. ``LOG_DATA_LO`` and
+The log holds 64 entries. An entry is added for each fault in the table
+below, one per pulse and kind. ``LOG_DATA_LO`` and
 ``LOG_DATA_HI`` show the oldest entry, and a read of ``LOG_DATA_HI`` removes
 it. An entry that arrives while the log is full is dropped and counted. Two
 sources reporting in the same clock are both kept, in the order timing,

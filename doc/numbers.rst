@@ -108,7 +108,8 @@ own error before its final rounding is below 2^-19 of full scale. The second
 rounding adds a uniform error of ±0.5 LSB per component, independent of the
 first, so the angle error of a coefficient of magnitude M LSB grows from
 about 0.29/M to 0.41/M rad RMS. For coefficients of at least 1,024 LSB this
-takes the port figure of release 1.0 (0.0133°) to about 0.019°, and with the
+takes the port figure of release 1.0 (0.0133° in ``top_phase_error_w``, which
+``make accuracy`` runs) to about 0.019°, and with the
 sawtooth of 5.1 the phase error stays near 0.036° RMS against the
 requirement of 0.05°. Sine and cosine come from a table of 1,024 entries with
 a first-order step, within 4.8·10^-6 of the exact values. The rate words carry

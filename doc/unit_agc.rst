@@ -301,16 +301,20 @@ and discards a held set header. ``o_record`` is zero after reset.
 =========================
 
 Each unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
-2,604 ps clock, before placement. The following table gives the result.
+2,604 ps clock and the unit constraints, before placement, by the synthesis
+script of ``make synth``. The following table gives the result, which is the
+same in both builds.
 
 ==============  ======  =========  ===========  ====================
 Unit            Cells   Registers  Area (µm²)   Setup slack estimate
 ==============  ======  =========  ===========  ====================
-``prt_agc``     26,277  5,433      3,974        67 ps
-``prt_status``  14,091  3,533      2,072        73 ps
+``prt_agc``     28,425  5,433      4,202        +16 ps
+``prt_status``  14,091  3,533      2,072        +73 ps
 ==============  ======  =========  ===========  ====================
 
-The ``prt_status`` row is of the unit with its set header hold, from the
-synthesis script of ``make synth`` run on that unit alone. Synthesis trades
-spare time for area, so the slack is small. Its estimate without loads
-leaves about 1.2 to 1.4 ns of slack in both units when built for speed.
+The ``prt_agc`` row is from the run of ``make synth`` of release 1.0, and the
+``prt_agc`` RTL has not changed since. The ``prt_status`` row is of the unit
+with its set header hold, from the same script run on that unit alone.
+Synthesis trades spare time for area, so the slack is small. The layout and
+equivalence results of ``make pnr`` are given in the Implementation report,
+sections 5 and 6.

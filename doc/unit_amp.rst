@@ -513,9 +513,11 @@ The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the
 rounding of smaller words to 18 bits dominates their angle. The following
 table gives the results of ``make test`` (``unit_amp_w``, ``unit_amp_m``).
+The limits are the block's NRMSE and phase targets and the unit's rate of
+two contributions per clock.
 
 ============================================  ==========  ==========  ========
-Quantity                                      W           M           Target
+Quantity                                      W           M           Limit
 ============================================  ==========  ==========  ========
 Checks of the bench                           18,125      18,464      --
 Mismatches with the bit-true model            0           0           0

@@ -287,16 +287,18 @@ M, same AR(2), ρ = 0.25, 40 windows         Correlation of channel 0 with 1, 2 
                                             0.73 to 0.77, phase within 0.01 turn
 ==========================================  =================================================
 
-In the last run build W passed 20 checks and build M 21, with none failing.
-The bench ``unit_agc_sum`` checks that the AGC output is the scaled sum of tree,
-clutter and noise for 20,000 random groups and for the extremes of the three
-bounds, and it passed.
+In the last run of ``make test`` build W passed 20 checks and build M 21,
+with none failing.
+The bench ``unit_agc_sum`` checks that the AGC output is the scaled sum of
+tree, clutter and noise for 20,000 random groups and for the extremes of the
+three bounds, and it passed in the same run.
 
 12 Implementation results
 =========================
 
 Each build of the unit was synthesized alone for the ASAP7 slow corner (RVT
-cells) with a 2,604 ps clock, before placement. The area includes the state
+cells) with a 2,604 ps clock and the unit constraints, before placement, by
+the synthesis script of ``make synth``. The area includes the state
 RAM, which the RAM wrapper maps onto four 256 x 256 macros. The following
 table gives the result.
 

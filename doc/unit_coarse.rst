@@ -51,7 +51,7 @@ Port                Dir    Type                Description
 
 Let a tag be accepted at clock s (``i_tag.valid`` high, ``i_tag_empty``
 low, ``i_gate`` high). The gate end e is the last clock of the run of
-``i_gate`` high that starts at s. With D re    ad from the tag's bank in clock s,
+``i_gate`` high that starts at s. With D read from the tag's bank in clock s,
 the unit drives the following.
 
 ==========================  ================================================
@@ -62,7 +62,7 @@ s + 6 + D to e + 6 + D      ``o_data`` = ``i_data`` of clock t − 6 − D
 Any other clock             ``o_data`` = 0 and ``o_marker.valid`` low
 ==========================  ================================================
 
-``o_marker.info`` is the tag's ``info`` and    ``o_marker.set_present`` is
+``o_marker.info`` is the tag's ``info`` and ``o_marker.set_present`` is
 always 0, because the taps fill it in. The samples between the end of one
 pulse and the release of the next are forced to zero, so a change of D at a
 scene boundary can neither replay nor skip samples.
@@ -77,20 +77,20 @@ next release.
 3.3 Idle and tag count
 ----------------------
 
-``o_tag_count`` counts the tags that have b    een accepted and not yet released.
+``o_tag_count`` counts the tags that have been accepted and not yet released.
 It rises in the clock after acceptance and falls in the clock after the
 release decision, which is made in clock (s with bit 0 cleared) + 2 + D'
 where D' is D with bit 0 cleared. With at most seven sets in flight it never
 exceeds 8 (``SETS_IN_FLIGHT_MAX`` + 1).
 
-``o_idle`` is low from the clock after a ta    g is accepted until the clock in
+``o_idle`` is low from the clock after a tag is accepted until the clock in
 which the pulse's last group (or an empty tag's marker) is on ``o_data``,
 and high when no tag is counted and no pulse is being played.
 
 3.4 Flush and reset
 -------------------
 
-``i_flush`` drops every counted tag and eve    ry gate end, and stops a pulse
+``i_flush`` drops every counted tag and every gate end, and stops a pulse
 that is being played. The output is zero from the clock after the flush.
 The timing unit issues it only when the sample path is idle.
 
@@ -172,14 +172,18 @@ so that later pulses stay in step.
 ========================
 
 The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
-2,604 ps clock, before placement. The RAM wrapper maps the 8,196 words onto
-33 macros of 256 words, and the last of them holds only four words. The
-following table gives the result.
+2,604 ps clock and the unit constraints, before placement, by the synthesis
+script of ``make synth``. The RAM wrapper maps the 8,196 words onto 33
+macros of 256 words, and the last of them holds only four words. The
+following table gives the result, which is the same in both builds.
 
 =====================  ==========================================
 Quantity               Result
 =====================  ==========================================
-Cells                  10,628, of which 1,710 registers
+Cells                  10,646, of which 1,710 registers
 Area                   92,300 µm², of which 90,812 µm² in macros
-Setup slack estimate   711 ps
+Setup slack estimate   +307 ps
 =====================  ==========================================
+
+The layout and equivalence results of ``make pnr`` are given in the
+Implementation report, sections 5 and 6.

@@ -454,8 +454,9 @@ Long motion                 40 pulses at full velocity and the largest PRI
 
 The unit was synthesized alone for ASAP7 at the slow corner with the block
 clock of 2,604 ps and 900 ps of delay on every port, with the output queue on
-its RAM and the range rate of section 5.4. The following table gives the
-result, whose timing is an estimate before placement.
+its RAM and the range rate of section 5.4, by the synthesis step of ``make
+pnr``. The following table gives the result, whose timing is an estimate
+before placement.
 
 =====================  =====================================================
 Item                   Result

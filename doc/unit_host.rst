@@ -108,7 +108,7 @@ storage.
 ====================  ===========================================================================
 Register              Rule
 ====================  ===========================================================================
-``VERSION``           0x01010100 in build W and 0x81010100 in build M (release 1.1, intra-pulse Doppler)
+``VERSION``           0x01010100 in build W and 0x81010100 in build M (release 1.1, bit 24 for intra-pulse Doppler)
 ``STATUS``            See 3.3
 ``DOORBELL``          A write with ``wstrb[0]`` and ``wdata[0]`` set rings the doorbell, reads return 0
 ``DESC_RESULT``       Bits 2:0 reason of the last doorbell, bit 8 done, bit 9 fetching
@@ -404,5 +404,6 @@ Error log                            Three sources in one clock, overflow count 
 Reset in mid-fetch                   Reset values after it, and a reload into bank 1
 ===================================  =====================================================
 
-It was run with Verilator 5.052 and with the simulator, with assertions on,
-and passes all 514 checks in both.
+The test list runs it as ``unit_host``. It was run under Verilator 5.052
+(``make coverage``) and in the simulator (``make test``), with assertions on,
+and passed all 514 checks in both.

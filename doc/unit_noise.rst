@@ -210,13 +210,14 @@ Marker without ``cpi_first``                Enable unchanged
 Noise power of bank 0                       Every value a multiple of that bank's power
 ==========================================  =================================================
 
-In the last run all 24 checks passed.
+In the last run of ``make test`` all 24 checks passed.
 
 8 Implementation results
 ========================
 
 The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a
-2,604 ps clock, before placement. It has 17,114 cells, 1,701 of them
+2,604 ps clock and the unit constraints, before placement, by the synthesis
+script of ``make synth``. It has 17,114 cells, 1,701 of them
 registers, and an area of 2,221 µm². The estimate of the layout (wires, clock
 tree and port buffers) meets the clock with 1 ps to spare, on the multiply of
 a draw by the noise power. Synthesis trades spare time for area, so the slack
