@@ -2,9 +2,9 @@
 .. design.rst : units and the interfaces between them
 .. ============================================================================
 
-==========================
-Potto-RTS Design
-==========================
+============================
+Potto-RTS Design Description
+============================
 
 1 Structure
 ===========

@@ -2,9 +2,9 @@
 .. formal.rst : formal proofs of ordering, ownership and progress
 .. ============================================================================
 
-==============
-Formal Proofs
-==============
+=======================
+Potto-RTS Formal Proofs
+=======================
 
 1 Method
 ========

@@ -2,9 +2,9 @@
 .. interface.rst : ports, registers, descriptor and timing at the block edge
 .. ============================================================================
 
-==========================
-Potto-RTS Interface
-==========================
+=================================
+Potto-RTS Interface Specification
+=================================
 
 1 Overview
 ==========
@@ -366,7 +366,7 @@ Beat  Bits      Field                 Meaning and range
 1     127:112   ``arm_window``        Envelope arming window in clocks
 2     39:0      ``k_phase``           Carrier turns per range LSB, units of 2^-52
 2     79:40     ``k_delay``           Samples per range LSB, units of 2^-56
-2     95:80     ``amp_scale``         Amplitude scale, see the numbers specification
+2     95:80     ``amp_scale``         Amplitude scale (Amplitude unit specification, section 4.4)
 2     111:96    ``path_ratio``        Attenuation per path index, unsigned 2^-16 (0.6 is 39,322)
 2     117:112   ``agc_init_shift``    Initial AGC shift, 0 to 40
 3     15:0      ``agc_init_fine``     Initial AGC fine gain, unsigned 2^-15

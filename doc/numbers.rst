@@ -2,9 +2,9 @@
 .. numbers.rst : word lengths and rounding points
 .. ============================================================================
 
-==========================
-Potto-RTS Numbers
-==========================
+===============================
+Potto-RTS Numbers Specification
+===============================
 
 1 Formats
 =========
@@ -45,7 +45,7 @@ taps, which fits 41 signed bits with one bit to spare.
 ============
 
 Let s be the sum of the 41-bit tree value, the clutter and the noise of one
-real component, formed in 41 bits as the AGC specification shows. The output
+real component, formed in 41 bits as the AGC and Status specification shows. The output
 is
 
   y = sat16((s · fine + 2^(14 + shift)) >> (15 + shift))
@@ -56,7 +56,7 @@ with an arithmetic shift, where ``fine`` is the unsigned 16-bit fine gain and
 comes from ``AGC_MANUAL`` in manual mode, from the scene's initial gain in the
 first CPI of a scene in automatic mode, and from the automatic update at every
 later CPI-first marker; the frozen mode keeps the gain in use. The automatic
-update is specified with ``prt_agc`` in the AGC unit specification.
+update is specified with ``prt_agc`` in the AGC and Status specification.
 
 4 Intra-pulse Doppler formats
 =============================

@@ -2,9 +2,9 @@
 .. unit_agc.rst : AGC and status record unit specification
 .. ============================================================================
 
-==========================
-Potto-RTS AGC and Status
-==========================
+======================================
+Potto-RTS AGC and Status Specification
+======================================
 
 1 Function
 ==========

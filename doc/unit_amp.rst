@@ -2,9 +2,9 @@
 .. unit_amp.rst : amplitude and phase unit
 .. ============================================================================
 
-===========================
-prt_amp Amplitude and Phase
-===========================
+======================================
+Potto-RTS Amplitude Unit Specification
+======================================
 
 1 Design
 ========
@@ -558,8 +558,8 @@ M      89,525      20,622      15 ps
 ========
 
 The unit was laid out in both builds with the rates of section 4.10, from
-the configuration and unit constraints of the Potto-RTS Implementation
-report (section 2), by the synthesis, layout and equivalence steps of ``make
+the configuration and unit constraints of the Implementation report,
+section 2, by the synthesis, layout and equivalence steps of ``make
 pnr`` with ``PNR_UNITS`` set to ``prt_amp prt_geom``. Cells are standard
 cells after synthesis and after layout (tap cells included, fill cells left
 out), and slack is in ps from the routed layout with extracted parasitics at

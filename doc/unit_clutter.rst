@@ -2,9 +2,9 @@
 .. unit_clutter.rst : clutter unit specification
 .. ============================================================================
 
-==========================
-Potto-RTS Clutter
-==========================
+====================================
+Potto-RTS Clutter Unit Specification
+====================================
 
 1 Function
 ==========

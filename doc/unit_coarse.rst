@@ -2,9 +2,9 @@
 .. unit_coarse.rst : coarse delay unit specification
 .. ============================================================================
 
-==========================
-Potto-RTS Coarse Delay
-==========================
+=========================================
+Potto-RTS Coarse Delay Unit Specification
+=========================================
 
 1 Function
 ==========

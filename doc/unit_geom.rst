@@ -2,9 +2,9 @@
 .. unit_geom.rst : geometry unit specification
 .. ============================================================================
 
-==========================
-Potto-RTS Geometry Unit
-==========================
+=====================================
+Potto-RTS Geometry Unit Specification
+=====================================
 
 1 Function
 ==========
@@ -484,8 +484,8 @@ registers) with +70 ps of slack, and its layout closed in both builds at
 netlist equivalent to its RTL (``make pnr``).
 
 The unit was then laid out in both builds from the same RTL, with the
-configuration and unit constraints of the Potto-RTS Implementation report
-(section 2), by the synthesis, layout and equivalence steps of ``make pnr``
+configuration and unit constraints of the Implementation report, section
+2, by the synthesis, layout and equivalence steps of ``make pnr``
 with ``PNR_UNITS`` set to ``prt_amp prt_geom``. The two builds give the same
 netlist. Cells are standard cells after synthesis and after layout (tap
 cells included, fill cells left out), and slack is in ps from the routed

@@ -2,9 +2,9 @@
 .. unit_group.rst : delay grouper and set queue
 .. ============================================================================
 
-==========================
-prt_group Delay Grouper
-==========================
+===============================
+Potto-RTS Grouper Specification
+===============================
 
 1 Design
 ========
@@ -455,8 +455,8 @@ by an assertion that fails whenever it happens.
 
 The unit with rate keys and moments was synthesized, laid out and checked
 for equivalence by the steps of ``make pnr`` for ``prt_group``, one build
-at a time, with the configuration and unit constraints of the Potto-RTS
-Implementation report (section 2). Cells are standard cells after synthesis
+at a time, with the configuration and unit constraints of the
+Implementation report, section 2. Cells are standard cells after synthesis
 and after layout (tap cells included, fill cells left out), and slack is in
 ps from the routed layout with extracted parasitics at the slow (WC) and
 fast (BC) corners.

@@ -2,9 +2,9 @@
 .. unit_host.rst : host interface unit specification
 .. ============================================================================
 
-===========================
-prt_host Unit Specification
-===========================
+=================================
+Potto-RTS Host Unit Specification
+=================================
 
 1 Design
 ========

@@ -2,9 +2,9 @@
 .. unit_ingress.rst : converter input, DC tracker and transmit gate
 .. ============================================================================
 
-==========================
-prt_ingress Unit
-==========================
+====================================
+Potto-RTS Ingress Unit Specification
+====================================
 
 1 Design
 ========

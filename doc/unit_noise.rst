@@ -2,9 +2,9 @@
 .. unit_noise.rst : receiver noise unit and Gaussian source specification
 .. ============================================================================
 
-==========================
-Potto-RTS Noise
-==========================
+==================================
+Potto-RTS Noise Unit Specification
+==================================
 
 1 Function
 ==========

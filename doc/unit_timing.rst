@@ -2,9 +2,9 @@
 .. unit_timing.rst : trigger, flywheel and pulse numbering unit
 .. ============================================================================
 
-==========================
-prt_timing Unit
-==========================
+===================================
+Potto-RTS Timing Unit Specification
+===================================
 
 1 Design
 ========

@@ -12,7 +12,7 @@ namespace prt {
 namespace {
 
 // =============================================================================
-// Constants of the tap bank specification
+// Constants of the Tap Bank specification
 // =============================================================================
 
 constexpr uint32_t kThetaMask = (uint32_t(1) << 24) - 1;

@@ -84,7 +84,8 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
                                  const SamplePathConfig& config);
 
 // Automatic gain update from the peak P of a CPI and the target T, as the
-// AGC specification gives it with a table reciprocal and one Newton step
+// AGC and Status specification gives it with a table reciprocal and one
+// Newton step
 Gain agc_update(uint64_t peak, uint32_t target, const Gain& current);
 
 // AGC output rounding and saturation of one real component

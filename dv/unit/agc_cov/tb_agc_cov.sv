@@ -2,10 +2,10 @@
 // tb_agc_cov.sv : AGC gain selection in manual and frozen modes
 // =============================================================================
 
-// Expected gains follow the AGC specification, section 6: the gain changes
-// only at a CPI-first marker, already on the marker's own group, manual mode
-// takes AGC_MANUAL, frozen mode keeps the gain, and reset gives shift 17 and
-// fine 0x8000. Section 3 gives the 10-clock latency.
+// Expected gains follow the AGC and Status specification, section 6: the gain
+// changes only at a CPI-first marker, already on the marker's own group,
+// manual mode takes AGC_MANUAL, frozen mode keeps the gain, and reset gives
+// shift 17 and fine 0x8000. Section 3 gives the 10-clock latency.
 
 module tb_agc_cov;
   import prt_pkg::*;

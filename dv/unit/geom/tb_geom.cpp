@@ -18,7 +18,7 @@
 namespace {
 
 // =============================================================================
-// Unit constants, from the geometry unit specification
+// Unit constants, from the Geometry unit specification
 // =============================================================================
 
 constexpr int kTargets = 64;

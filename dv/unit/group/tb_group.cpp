@@ -22,7 +22,7 @@
 #endif
 
 // =============================================================================
-// Constants of the grouper specification
+// Constants of the Grouper specification
 // =============================================================================
 
 static const bool BUILD_M = GROUP_BUILD_M != 0;

@@ -2,7 +2,7 @@
 // tb_group_cov.sv : grouper slot contents, empty set and flush over a pop
 // =============================================================================
 
-// Expected values follow the grouper specification, sections 3.3 (slot
+// Expected values follow the Grouper specification, sections 3.3 (slot
 // order), 3.4 and 3.5 (weights and rounding), 3.7 (flush wins over a pop)
 // and 3.8 (rate bins and moments).
 

@@ -27,7 +27,7 @@ using namespace prt;
 namespace {
 
 // =============================================================================
-// Constants of the tap bank specification
+// Constants of the Tap Bank specification
 // =============================================================================
 
 constexpr Build kBuild = ROTATOR_BUILD_M ? Build::M : Build::W;

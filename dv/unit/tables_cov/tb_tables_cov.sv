@@ -2,9 +2,9 @@
 // tb_tables_cov.sv : generated tables and CORDIC rotation against their specs
 // =============================================================================
 
-// Table values come from the formulas of the amplitude unit specification,
-// sections 4.9, 5.1 and 5.2, and the noise unit specification, section 3.3.
-// The vectoring CORDIC follows the geometry unit specification, section 5.3.
+// Table values come from the formulas of the Amplitude unit specification,
+// sections 4.9, 5.1 and 5.2, and the Noise unit specification, section 3.3.
+// The vectoring CORDIC follows the Geometry unit specification, section 5.3.
 // The word layout of the two amplitude ROMs ({T[i+1], T[i]} at address i, TH
 // from address 256) is the one their headers give.
 

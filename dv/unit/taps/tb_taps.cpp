@@ -26,7 +26,7 @@
 #endif
 
 // =============================================================================
-// Constants of the tap bank specification
+// Constants of the Tap Bank specification
 // =============================================================================
 
 static const bool BUILD_M = TAPS_BUILD_M != 0;
@@ -332,7 +332,7 @@ struct Bench {
     int rd_slot = dut->o_setq_rd_slot;
     bool pop = dut->o_setq_pop;
     bool stale_pop = pop && !rd_en && read_run <= 0 && !queue.empty();
-    // A stale head is logged in the clock after its pop (tap bank specification, section 5.5)
+    // A stale head is logged in the clock after its pop (Tap Bank specification, section 5.5)
     if (stale_pop) expect_exact.push_back({clock + 1, LOG_SET_STALE, queue.front().pulse, queue.front().pulse});
 
     // Outputs of this clock

@@ -18,7 +18,7 @@
 #endif
 
 // =============================================================================
-// Constants from the tap bank specification
+// Constants from the Tap Bank specification
 // =============================================================================
 
 static const bool BUILD_M = TAPS_BUILD_M != 0;

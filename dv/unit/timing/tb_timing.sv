@@ -169,7 +169,7 @@ module tb_timing
   end
 
   // ===========================================================================
-  // Expectations, from the timing unit specification
+  // Expectations, from the Timing unit specification
   // ===========================================================================
 
   function automatic void expect_event(kind_e kind, int at, int pulse, int cpi, int flags, int code,
