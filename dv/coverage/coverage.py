@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : merged line, branch and cover point report of the RTL
+# coverage.py : merged line, branch and cover point report
 # =============================================================================
 
 import argparse

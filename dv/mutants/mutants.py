@@ -1,18 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
-# mutants.py : draw one-line RTL faults and run them against their tests
+# mutants.py : draw one-line RTL faults and run their tests
 # =============================================================================
-"""Draw and run the mutant table.
-
-draw: picks source lines with shuf from the named units, applies the first
-operator of a fixed list that changes the line, and appends rows to the
-table. Rows already in the table are never redrawn or rewritten. A unit may
-be narrowed to some files (UNIT=GLOB) and to the lines added since a commit.
-
-run: applies each row of an enabled unit to a copy of rtl/, runs the row's
-test against the copy, and reports killed, survived or no-build. A build
-error or a wall-clock time-out is never a kill.
-"""
 
 import argparse
 import csv

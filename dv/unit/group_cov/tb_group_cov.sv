@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_group_cov.sv : grouper slot contents, empty set and flush over a pop
+// tb_group_cov.sv : grouper slots, empty set and flush over a pop
 // =============================================================================
 
 // Expected values follow the Grouper specification, sections 3.3 (slot
