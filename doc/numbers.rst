@@ -2,9 +2,9 @@
 .. numbers.rst : word lengths and rounding points
 .. ============================================================================
 
-==========================
-Potto-RTS Numbers
-==========================
+===============================
+Potto-RTS Numbers Specification
+===============================
 
 1 Formats
 =========
@@ -45,7 +45,7 @@ taps, which fits 41 signed bits with one bit to spare.
 ============
 
 Let s be the sum of the 41-bit tree value, the clutter and the noise of one
-real component, formed in 41 bits as the AGC specification shows. The output
+real component, formed in 41 bits as the AGC and Status specification shows. The output
 is
 
   y = sat16((s · fine + 2^(14 + shift)) >> (15 + shift))
@@ -56,7 +56,7 @@ with an arithmetic shift, where ``fine`` is the unsigned 16-bit fine gain and
 comes from ``AGC_MANUAL`` in manual mode, from the scene's initial gain in the
 first CPI of a scene in automatic mode, and from the automatic update at every
 later CPI-first marker; the frozen mode keeps the gain in use. The automatic
-update is specified with ``prt_agc`` in the AGC unit specification.
+update is specified with ``prt_agc`` in the AGC and Status specification.
 
 4 Intra-pulse Doppler formats
 =============================
@@ -108,7 +108,8 @@ own error before its final rounding is below 2^-19 of full scale. The second
 rounding adds a uniform error of ±0.5 LSB per component, independent of the
 first, so the angle error of a coefficient of magnitude M LSB grows from
 about 0.29/M to 0.41/M rad RMS. For coefficients of at least 1,024 LSB this
-takes the port figure of release 1.0 (0.0133°) to about 0.019°, and with the
+takes the port figure of release 1.0 (0.0133° in ``top_phase_error_w``, which
+``make accuracy`` runs) to about 0.019°, and with the
 sawtooth of 5.1 the phase error stays near 0.036° RMS against the
 requirement of 0.05°. Sine and cosine come from a table of 1,024 entries with
 a first-order step, within 4.8·10^-6 of the exact values. The rate words carry
