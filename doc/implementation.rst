@@ -2,9 +2,9 @@
 .. implementation.rst : synthesis, layout and equivalence results
 .. ============================================================================
 
-==============================
-Potto-RTS Implementation
-==============================
+===============================
+Potto-RTS Implementation Report
+===============================
 
 1 Flow
 ======
@@ -23,7 +23,7 @@ Every unit but the tap bank is taken whole. The tap bank is laid out at one
 window copy of four (``prt_taps`` with ``COPIES`` = 1) and module by module.
 Every design comes from one configuration (``syn/config.mk``) and one unit
 constraint file (``syn/prt_unit.sdc``). The commands behind each
-step are listed in the tool notes in ``tools/``.
+step are listed in Tools, section 3.
 
 The following table gives the make targets and what each one measures.
 
@@ -121,6 +121,9 @@ Area includes the macros (33 tiles in ``prt_coarse``). The rows of
 release 1.0 are from one run of ``make synth``, which took some 70 minutes
 for the units on a shared machine under heavy load, and in which both tops
 of release 1.0 met the estimate (W by 23 ps, M by 15 ps).
+``prt_status`` with the set header hold of version 1.1 gives 14,091 cells
+and +73 ps by the synthesis script of ``make synth`` run on that unit alone
+(AGC and Status specification, section 10).
 
 With intra-pulse Doppler each top was synthesized alone by the same script,
 with ``prt_top`` as its only top and one build at a time (``SYNTH_BUILDS``),
@@ -129,7 +132,7 @@ at a lower priority beside other jobs. Four versions of the RTL were built:
 - the first RTL with the feature, before the later changes of the tap bank;
 - the ten-stage coefficient rotator with split products, which counts
   rotated segments only inside the pulse's gate and gives the status record
-  a busy flag of the rotators (Tap bank specification, section 11);
+  a busy flag of the rotators (Tap Bank specification, section 11);
 - commit 639ead6, which adds the MAC with split coefficients and the set
   hold of the status unit;
 - commit e32134a, the final RTL, in which a rotator writes each tap of a
@@ -350,7 +353,7 @@ the shadow and the adder tree) and module by module (``prt_window``,
 ``prt_tap_prefetch``, ``prt_tap_mac``, ``prt_tap_tree`` and
 ``prt_tap_shadow``, and ``prt_tap_rotator`` with the feature), in both
 builds where the module has a ``BUILD`` parameter. Their figures are given
-in the Tap bank specification, section 10. Every module layout has every
+in the Tap Bank specification, section 10. Every module layout has every
 net routed, no router DRC violation and no negative setup or hold slack at
 WC and BC, and every routed netlist is equivalent to its RTL. The bank at
 one copy with the rotator was laid out in W only (section 8). The full-size
@@ -429,7 +432,7 @@ shared machine.
 ============================  =========  ==============  ===============  ===========
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
-W, e32134a                    1,943,813  384 s           Not finished     Not run
+W, e32134a                    1,943,813  384 s           Pass, 413 s      Pass, 45 s
 W, 639ead6                    1,941,763  386 s           Pass, 356 s      Pass, 82 s
 M, 639ead6                    2,996,270  Not run         Not run          Pass, 113 s
 W, ten-stage rotator          1,810,398  217 s           Pass, 384 s      Pass, 172 s
@@ -454,13 +457,12 @@ that size needs a machine with more memory than this one. The X check of
 the M netlist of 639ead6 was run alone, by the command of the script, and
 peaked at 5.9 GB.
 
-On the W netlist of e32134a the harness was built in 384 s, but
+On the W netlist of e32134a the harness was first built in 384 s, but
 ``coarse_d0`` was paused with the other long jobs on the machine after some
 50 s of its run. The script limits each step to 1,800 s of wall-clock time,
-and that limit passed while the run was paused, so the run was stopped
-without a result. The X check, which follows it in the script, did not run.
-The W netlists of 639ead6 and e32134a differ only in the rotator, and both
-checks pass on that of 639ead6.
+and that limit passed while the run was paused, so that run was stopped
+without a result. The script was then run again on the same netlist, and
+both checks passed. The times of the table are from that run.
 
 The W netlist of version 1.0 was built in 381 s on the second attempt,
 after the first ran out of memory, and its ``coarse_d0`` time on a loaded
@@ -500,8 +502,8 @@ by the same scripts, one design and build at a time and at most two layouts
 at once. These are ``prt_group`` M, ``prt_status``, ``prt_host``,
 ``prt_tap_shadow`` in both builds and ``prt_taps_c1`` W with the ten-stage
 rotator. The layout script now stops a layout after four hours instead of
-one, which is a limit of the script and not a layout setting (tool notes in
-``tools/``). The following table gives the time and peak memory of each
+one, which is a limit of the script and not a layout setting (Tools,
+section 3). The following table gives the time and peak memory of each
 layout, from the logs of the layout step of ``make pnr``.
 
 ==================  =====  ===========  ===========
@@ -519,7 +521,7 @@ Design              Build  Time (min)   Peak (GB)
 The equivalence check of ``prt_group`` M took 25 minutes.
 
 The shadow of build M closed in its third layout, at 15% utilization with
-its ports timed at a register's clock pin (Tap bank specification, section
+its ports timed at a register's clock pin (Tap Bank specification, section
 10). At 4%, and at 15% with its ports timed against the clock pin, hold
 repair stopped at the buffer limit of the flow, because the clock reached
 the input registers some 480 ps after the clock pin.
@@ -536,9 +538,9 @@ two layouts at once and with four threads each. These are ``prt_tap_mac`` in
 both builds with its split coefficients, ``prt_status`` with its set header
 hold and ``prt_taps_c1`` W on the same RTL, and then ``prt_tap_rotator`` in
 both builds and ``prt_taps_c1`` W on the RTL in which the rotator holds a
-still set (Tap bank specification, section 11.2). ``prt_window``, which did
+still set (Tap Bank specification, section 11.2). ``prt_window``, which did
 not change, was laid out again on the RTL with the split MAC and gave every
-figure of its row in the Tap bank specification, section 10, unchanged.
+figure of its row in the Tap Bank specification, section 10, unchanged.
 
 The following table gives the time and peak memory of each layout of the last
 round, from the logs of the layout step of ``make pnr``, and the time of its
@@ -604,7 +606,7 @@ and the tap bank at one copy were synthesized again, each alone by the
 synthesis script of ``make synth``, to see whether the load enables cost
 timing. Their RTL and scripts were identical to those of e32134a. The
 following table gives the estimates beside those of 639ead6, whose tap bank
-RTL had not changed since the figures of the Tap bank specification,
+RTL had not changed since the figures of the Tap Bank specification,
 sections 10 and 11.9.
 
 =====================  =====  =======  =========  ==========  ======  ========
@@ -648,6 +650,4 @@ The following were not run, and each stands as an open item:
 - ``make synth`` and ``make gate`` as one call each (sections 3 and 7 list
   how their scripts were run);
 - ``make synth`` of the M top on the final RTL (e32134a), and ``coarse_d0``
-  on any M top netlist of version 1.1 (section 7);
-- ``coarse_d0`` and the X check on the W top netlist of e32134a, which did
-  not finish (section 7).
+  on any M top netlist of version 1.1 (section 7).

@@ -31,9 +31,9 @@ No.   Item                                                            Reason or 
                                                                       an X check with idle inputs. Three tests read signals
                                                                       inside the top and are refused on a netlist
 4     Look-angle error grows at very short range                      The vectoring CORDIC works on the unnormalized vector:
-                                                                      about 10 LSB at 1 mm (Geometry unit specification)
+                                                                      about 10 LSB at 1 mm (Geometry unit specification, section 8)
 5     The port-level carrier phase figure covers contributions of     Below that, rounding to 18 bits dominates the angle
-      at least 1,024 LSB                                              (Amplitude unit specification). The full-range tests
+      at least 1,024 LSB                                              (Amplitude unit specification, section 8). The full-range tests
                                                                       also compare the phase word of every kept contribution
 6     The aspect table near a zero of cos θ has a fixed absolute      Up to 0.053 % of the value where c(θ) is at least 0.02
       error of 0.88 LSB                                               (Amplitude unit specification, section 6.1)
@@ -46,7 +46,7 @@ No.   Item                                                            Reason or 
 10    Outside the scene rules, a trigger that comes before the        The scene rules keep every set shorter than the strobe
       pulse's compute command has left is ignored without a log       spacing (at most about 1,300 against at least 3,440
       entry                                                           clocks). The flywheel progress proof bounds busy to 3
-                                                                      clocks in a row (Formal report)
+                                                                      clocks in a row (Formal Proofs, section 3)
 11    Two mutant rows are waived                                      Rows 3 and 14 of the mutant table, each with its reason
                                                                       in the table
 12    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in

@@ -137,7 +137,7 @@ Disabled, idle block takes a new scene at once         ``top_disable_new_scene``
 ----------------------------
 
 The following table maps the rules of the Interface specification,
-section 5, and the timing unit specification to tests.
+section 5, and the Timing unit specification to tests.
 
 =====================================================  ======================================================
 Rule                                                   Tests and cover points
@@ -1025,8 +1025,8 @@ processor time with the hold (338 in W and 403 in M) and 831 seconds before
 it, on a machine shared with other jobs, so the two totals do not measure
 the hold. The quiet time of ``top_hold_group_limit`` gives writes of a
 moving set more than 65,550 clocks after its load, the condition of the
-cover point ``taps_rotator_group_limit``. The coverage run was not made on
-these lines.
+cover point ``taps_rotator_group_limit``. Section 7.2 gives the coverage of
+the 17 of these lines that were run under Verilator.
 
 3.12 Runs of the accuracy lines
 -------------------------------
@@ -1544,7 +1544,7 @@ The estimate of section 8.2 assumed that the 4,073 s run of the CI machine
 used 2 cores. The figure measured here matches a CI machine of 8 cores
 instead. The full-range scene lines 1 to 7 of each build and lines 1 to 7
 of the 200-scene W test run under ``make accuracy`` with the 16 lines of
-intra-pulse Doppler, and line 0 of each stays in ``make test``. These lines
+intra-pulse Doppler, and line 0 of W stays in ``make test``. These lines
 were taken to run five times slower than in version 1.0 because the
 coefficient rotators are evaluated in every clock. Section 8.6 shows that
 this was wrong.
@@ -1584,11 +1584,13 @@ Three changes cut the CPU time of the coverage step and keep every check.
 A test leaves the coverage run when the figures of the run without it are
 exactly the same, which means the lines and branches hit and in total of
 every RTL file and the cover points hit. The tests still run in
-``make test``. ``dv/coverage/left_out.txt`` lists them, and
+``make test``, or in ``make accuracy`` for the lines that it holds. ``dv/coverage/left_out.txt`` lists them, and
 ``python3 dv/coverage/coverage.py --with-left-out`` runs them as well and
 fails when the figures without them differ. Leaving a test out can only
-lower the figures, so a later change of the RTL that needs one of these
-tests shows as a failed coverage run, never as a gap that passes.
+lower the figures. A later change of the RTL whose lines only a left-out
+test reaches therefore fails the coverage run of CI only when a cover point
+is missed or a total falls below its goal of 90 %, and a smaller drop shows
+only in a run with ``--with-left-out`` (Known issues).
 
 The tests were picked longest first, among those that take more than 2 s
 under Verilator, on the per-test data of two runs of ``bash .ci/run``, and
