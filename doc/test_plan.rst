@@ -1821,8 +1821,9 @@ mutant counts it as a coefficient saturation. The grouper testbench case
 
 The following table gives the result of every row per unit. Rows 1 to 50
 are counted as the mutant step of the 8-core ``make ci`` run of section 8.3
-gave them on the RTL before the hold, with rows 35, 38 and 48 as they were
-run again on the RTL of the hold. Rows 51 to 53 are counted from their runs
+gave them on the RTL before the hold, with row 48 as it was run again on
+the RTL of the hold and the five proved rows as ``make mutants-prove`` gave
+them on that RTL (section 9.4). Rows 51 to 53 are counted from their runs
 with ``dv/mutants/mutants.py run`` on that RTL. The whole table has not
 been run in one ``make mutants`` on the RTL of the hold.
 
@@ -1846,3 +1847,32 @@ Total    43    36      5           2       0
 Row 13 of the tap bank matched two lines of ``prt_taps.sv`` once the line
 had moved, so the script reported it as gone. Its line number was set to
 the line that still holds the original statement, and it was killed.
+
+9.4 Equivalence proofs
+----------------------
+
+``make mutants-prove`` was run once with ``JOBS=2`` on commit ``e8c4317``,
+whose RTL is that of commit ``e32134a`` (the still-set hold). It takes the
+five rows with an ``eqy:`` test and proves each on the module that the row
+names, with the sat strategy at depth 5, and runs no test. Row 17 widens by
+two bits the slice of the CPI number that forms the gate index of the status
+unit, and the assignment to the ``INDEX_W``-bit index drops those bits
+again, so the logic does not change. The following table gives the result
+and the wall-clock and CPU time of each proof.
+
+===  ===========================  ==================================  ==========  =====  =====
+Row  Module                       Fault                               Result      Wall   CPU
+===  ===========================  ==================================  ==========  =====  =====
+17   ``prt_status``               Gate index slice two bits wider     Equivalent  134 s  114 s
+35   ``prt_tap_rotator_lane``     ``<`` to ``<=`` in the local time   Equivalent  245 s  226 s
+                                  clamp
+36   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp18``      Equivalent  225 s  145 s
+38   ``prt_tap_rotator_lane``     W0 register array two elements      Equivalent  244 s  225 s
+                                  wider
+47   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp24``      Equivalent  224 s  146 s
+===  ===========================  ==================================  ==========  =====  =====
+
+Eqy proved every partition of each proof, and ``make mutants-prove`` passed
+with five of five rows in 10 minutes of wall time and 856 CPU seconds.
+Other jobs shared the machine during the run, so these times carry the
+error stated in section 8.5.
