@@ -6,6 +6,10 @@
 SIM_VERILATE := poppy verilate
 export SIM_VERILATE
 
+# Simulator in four states, for the testbenches that run from X
+SIM_FOUR_STATE := bash tools/four_state.sh
+export SIM_FOUR_STATE
+
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CHECK := gatesyn lint --top prt_top --rules chip --no-latches
 
