@@ -95,6 +95,24 @@ def verilator_command(sim):
     return shlex.split(command)
 
 
+def four_state_command():
+    """The simulator command that elaborates or runs one testbench in four states.
+
+    Words that name a file of the repository, such as a script of tools/, are
+    made absolute, because tests run in the runs folder.
+    """
+    command = os.environ.get("SIM_FOUR_STATE")
+    if not command:
+        make_include = ROOT / "tools" / "tools.mk"
+        if make_include.exists():
+            match = re.search(r"^SIM_FOUR_STATE\s*:?=\s*(.+)$", make_include.read_text(), re.M)
+            if match:
+                command = match.group(1).strip()
+    if not command:
+        return None
+    return [str(ROOT / word) if (ROOT / word).is_file() else word for word in shlex.split(command)]
+
+
 # =============================================================================
 # Processes and their CPU time
 # =============================================================================
@@ -194,6 +212,8 @@ def verilate(build_dir, name, sim, coverage, jobs, sources, top, extra):
 
 # Unit benches: top, testbench files, kind, packages and per-build options.
 # RTL modules are found by name in the unit folders of the RTL root.
+# A four_state bench has no Verilator build: the simulator runs it in four
+# states, so that unknown values reach its checks, and only with --sim simulator.
 UNIT_BENCHES = {
     "coarse":      dict(top="tb_coarse", tb=["coarse/tb_coarse.sv", "coarse/tb_coarse.cpp"]),
     "taps":        dict(top="prt_taps", tb=["taps/tb_taps.cpp"], build_param="BUILD",
@@ -223,9 +243,41 @@ UNIT_BENCHES = {
     "tables":      dict(top="tb_tables_cov", tb=["tables_cov/tb_tables_cov.sv"]),
     "agc_modes":   dict(top="tb_agc_cov", tb=["agc_cov/tb_agc_cov.sv"]),
     "group_cases": dict(top="tb_group_cov", tb=["group_cov/tb_group_cov.sv"], build_param="BUILD"),
+    "rotator_x":   dict(top="tb_rotator_x", tb=["rotator_x/tb_rotator_x.sv"], build_param="BUILD",
+                        four_state=True),
+    "taps_x":      dict(top="tb_taps_x", tb=["taps_x/tb_taps_x.sv"], build_param="BUILD",
+                        four_state=True),
 }
 
 RTL_PACKAGES = ["common/prt_pkg.sv", "taps/prt_taps_pkg.sv"]
+
+
+class FourStateBench:
+    """A file list that the simulator elaborates and runs at once, in four states."""
+
+    def __init__(self, command, files, top, params):
+        self.command = command
+        self.files = files
+        self.top = top
+        self.params = params
+
+    def run_command(self, test):
+        return self.command + ["run", str(self.files), self.top, str(test.seed)] + self.params + [
+            f"+test={test.case}", f"+seed={test.seed}"]
+
+
+def build_four_state(build_dir, name, spec, sources, search, params):
+    """Write the file list of a four-state bench and elaborate it once."""
+    work = build_dir / name
+    work.mkdir(parents=True, exist_ok=True)
+    command = four_state_command()
+    if command is None:
+        (work / "build.log").write_text("no four-state command: set SIM_FOUR_STATE or tools/tools.mk\n")
+        return None
+    files = work / "files.f"
+    files.write_text("\n".join(search + sources) + "\n")
+    ok = run_logged(command + ["check", str(files), spec["top"]] + params, work / "build.log", ROOT)
+    return FourStateBench(command, files, spec["top"], params) if ok else None
 
 
 def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
@@ -237,9 +289,17 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
     sources += [str(tb_dir / f) for f in spec["tb"]]
     if spec.get("model"):
         sources += MODEL_SOURCES
+    folders = [str(rtl_dir / p.name) for p in sorted(rtl_dir.iterdir()) if p.is_dir()]
     extra = ["-I" + str(rtl_dir / "common")]
-    for folder in sorted(p.name for p in rtl_dir.iterdir() if p.is_dir()):
-        extra += ["-y", str(rtl_dir / folder)]
+    for folder in folders:
+        extra += ["-y", folder]
+    name = bench if build not in ("w", "m") else f"{bench}_{build}"
+    if spec.get("four_state"):
+        params = []
+        if spec.get("build_param") and build in ("w", "m"):
+            params = [f"{spec['build_param']}={build_value}"]
+        search = extra[:1] + [f"-y {folder}" for folder in folders]
+        return build_four_state(build_dir, name, spec, sources, search, params)
     if spec.get("build_param") and build in ("w", "m"):
         extra += [f"-G{spec['build_param']}={build_value}"]
     extra += spec.get("params", [])
@@ -248,7 +308,6 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
     if spec.get("cflags"):
         extra += ["-CFLAGS", spec["cflags"].format(tb=tb_dir, build=build_value,
                                                    model=ROOT / "dv" / "model")]
-    name = bench if build not in ("w", "m") else f"{bench}_{build}"
     return verilate(build_dir, name, sim, coverage, jobs, sources, spec["top"], extra)
 
 
@@ -458,7 +517,9 @@ def run_test(test, binary, build_dir, coverage):
     work.mkdir(parents=True, exist_ok=True)
     log = work / f"{test.name}.log"
     command = [str(binary)]
-    if test.bench != "model":
+    if isinstance(binary, FourStateBench):
+        command = binary.run_command(test)
+    elif test.bench != "model":
         command += [f"+test={test.case}", f"+seed={test.seed}",
                     "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
         if coverage:
@@ -518,6 +579,9 @@ def main():
         tests = [t for t in tests if t.name in only]
     skip = [n for item in args.skip for n in item.split(",") if n]
     tests = [t for t in tests if not any(fnmatch.fnmatchcase(t.name, n) for n in skip)]
+    four_state = [t for t in tests if UNIT_BENCHES.get(t.bench, {}).get("four_state")]
+    if args.sim != "simulator":
+        tests = [t for t in tests if t not in four_state]
 
     # Build each bench that a selected test uses, two compile jobs a build
     def build(target, test):
@@ -558,6 +622,9 @@ def main():
 
     for test in known:
         print(f"known: {test.name}: {test.reason}")
+    if args.sim != "simulator":
+        for test in four_state:
+            print(f"not run: {test.name}: four-state bench, runs with --sim simulator")
     print(f"{passed} passed, {failed} failed")
 
     # A bench that does not build is never a test failure: the mutant runner
