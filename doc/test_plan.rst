@@ -31,7 +31,8 @@ write its data.
 2 Testbenches
 =============
 
-The following table lists the testbenches that the coverage run uses.
+The following table lists the testbenches. The coverage run uses every one
+but the two four-state testbenches, which run in the simulator alone.
 
 =====================  ===================  ======  ==========================================
 Testbench              Top                  Builds  Runs
@@ -53,6 +54,8 @@ AGC                    ``tb_agc``           W       One run
 AGC sum                ``tb_agc_sum``       W       One run
 Status record          ``tb_status``        W       One run
 Coefficient rotator    ``prt_tap_rotator``  W, M    ``unit_rotator_w`` and ``unit_rotator_m``
+Four-state rotator     ``tb_rotator_x``     W, M    ``unit_rotator_x_w`` and ``unit_rotator_x_m``, known
+Four-state tap bank    ``tb_taps_x``        W, M    ``unit_taps_x_w`` and ``unit_taps_x_m``
 Tables and rotation    ``tb_tables_cov``    W       One run
 Grouper coverage       ``tb_group_cov``     W, M    One run
 AGC coverage           ``tb_agc_cov``       W       One run
@@ -986,7 +989,18 @@ A pulse that does not find its set cannot be made at the ports, because the
 block accepts a trigger only when the pulse's set is ready (Interface
 specification, section 5.2). The empty set of ``top_hold_empty_set`` is the
 nearest case at the ports, and the rotator testbench loads sets with
-``i_found`` low. A moment of one LSB in C, B0 or B1 leaves every operand of
+``i_found`` low.
+
+At the tap bank ports such a marker is sent after reset by
+``unit_rotator_x_w`` and ``unit_rotator_x_m``, which run in four states and
+check that every tap is written with zero coefficients. Both are listed as
+known failures, because the rotator loads the base delay from the delay
+register of the shadow, which has no reset, without the mask that zeroes the
+other base values, so the coefficients are unknown in four-state simulation.
+They are zero in silicon. ``unit_taps_x_w`` and ``unit_taps_x_m`` play moving
+and still sets, a reset in mid-pulse and a marker without a set in four
+states, and check that no port of the tap bank is unknown in any clock after
+reset. A moment of one LSB in C, B0 or B1 leaves every operand of
 the rotation unchanged at every local time (Tap Bank specification, section
 11.4), so at the ports only a β_ref of one LSB can show a wrong hold.
 
