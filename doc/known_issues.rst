@@ -10,8 +10,9 @@ Potto-RTS Known Issues
 ============
 
 Each line below is an open item with its reason, and each names the make
-target or document that shows it where one exists. None of them holds a
-failing test of ``make test`` or a known data corruption or hang.
+target or document that shows it where one exists. None of them is a
+known data corruption or hang. Item 25 holds the only known failures of the
+test list, two four-state unit tests that do not fail CI.
 
 The following table lists the open items.
 
