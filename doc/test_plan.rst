@@ -359,37 +359,64 @@ to 0.05° RMS. The port-level test ``top_phase_error_*`` is unchanged.
 
 Line 0 of W runs under ``make test``, and the other lines under ``make
 accuracy``, with ``top_phase_error_*`` and ``top_moving_targets_*``
-(section 8.6). The figures below are those of the lines that finished in
-one run with the runner (``dv/run_tests.py --sim simulator --only
-top_full_scenes_...``), three lines at a time on a shared machine, on the
-RTL of commit ``e32134a``, in which the rotators hold a still set (Tap Bank
-specification, section 11.2). Section 3.12 lists every line with its result
-and run time. Every line printed its own figures, and the totals combine the
-lines of each build that finished. The NRMSE mean is taken over scenes, and
-the phase figures over contributions. The following table gives the results.
+(section 8.6). The figures below are those of all eight lines of each build
+on the RTL of commit ``e32134a``, in which the rotators hold a still set
+(Tap Bank specification, section 11.2). Each line was run by a call of the
+runner of its own (``dv/run_tests.py --sim simulator --jobs 1 --only
+top_full_scenes_...``), three lines at a time on a shared machine, and
+section 3.12 gives its result and run time. Lines 0 and 1 of W and line 0
+of M had already passed on this RTL, and they were run again with the
+others and gave the same figures. Every line passed and printed its own
+figures, and the totals combine the eight lines of each build. The NRMSE
+mean is taken over scenes, and the phase figures over contributions. The
+following table gives the results.
 
 ========================================  ====================  ====================  ========
 Quantity                                  W                     M                     Target
 ========================================  ====================  ====================  ========
-Lines run                                 0 and 1               0                     0 to 7
-Scenes, of them at 2,048 contributions    50, 8                 25, 4                 200
-Pulses                                    245                   122                   --
-Contributions kept, of those computed     8,857 of 132,783      5,104 of 47,379       --
+Lines run                                 0 to 7                0 to 7                0 to 7
+Scenes, of them at 2,048 contributions    200, 32               200, 32               200
+Pulses                                    608                   579                   --
+Contributions kept, of those computed     21,414 of 351,122     26,356 of 316,141     --
 Output clocks differing from bit-true     0                     0                     0
 NRMSE, mean over scenes                   0.0032 %              0.0036 %              --
-NRMSE, worst scene                        0.013 %               0.0074 %              0.25 %
-Carrier phase word, RMS                   0.0073°               0.0053°               0.05°
-Carrier phase word, worst                 0.028°                0.028°                --
-Angles of at least 1,024 LSB measured     4,406                 9,896                 --
-Contribution angle, RMS                   0.0112°               0.0096°               0.05°
-Contribution angle, worst                 0.047°                0.051°                --
-Clocks simulated                          1,723,302             831,573               --
+NRMSE, worst scene                        0.023 %               0.026 %               0.25 %
+Carrier phase word, RMS                   0.0067°               0.0058°               0.05°
+Carrier phase word, worst                 0.031°                0.036°                --
+Angles of at least 1,024 LSB measured     10,504                48,736                --
+Contribution angle, RMS                   0.0106°               0.0105°               0.05°
+Contribution angle, worst                 0.048°                0.057°                --
+Clocks simulated                          5,256,395             5,553,499             --
 ========================================  ====================  ====================  ========
 
-No model, output or record saturation was seen. The last run of all 200
-scenes of each build, on release 1.0 before its CORDIC change, gave an NRMSE
-of 0.0032 % mean and 0.023 % worst in W and 0.0036 % mean and 0.026 % worst
-in M. Lines 1 to 7 of ``top_rms_error_200_w`` were not run on this RTL.
+No model, output or record saturation was seen. The worst NRMSE scenes are
+in ``top_full_scenes_w_4`` and ``top_full_scenes_m_6``. The largest phase
+word errors are in ``top_full_scenes_w_3`` and ``top_full_scenes_m_7``, and
+the largest contribution angle errors in ``top_full_scenes_w_4`` and
+``top_full_scenes_m_7``. The NRMSE figures equal, to the digits given, those
+of the last run of all 200 scenes of each build on release 1.0 before its
+CORDIC change.
+
+The eight lines ``top_rms_error_200_w_0`` to ``top_rms_error_200_w_7`` of
+section 3.6 ran in the same way on the same RTL. Line 0 runs under ``make
+test`` and lines 1 to 7 under ``make accuracy``. Each line runs 25 random
+scenes of two pulses, compares every output clock with the bit-true model
+and takes the RMS error over the RMS signal of each scene against the
+double-precision model, which here groups in double precision. All eight
+lines passed. The following table gives the results.
+
+========================================  ====================  ========
+Quantity                                  W, lines 0 to 7       Target
+========================================  ====================  ========
+Scenes                                    200                   200
+Output clocks differing from bit-true     0                     0
+RMS error over RMS signal, mean           0.025 %               --
+RMS error over RMS signal, worst scene    0.059 %               0.25 %
+Clocks simulated                          2,566,690             --
+========================================  ====================  ========
+
+The worst scene is in ``top_rms_error_200_w_7``, and the worst scene of each
+line lies between 0.043 % and 0.059 %.
 
 3.8 Scenes over the full ranges with intra-pulse Doppler
 --------------------------------------------------------
@@ -504,46 +531,43 @@ key, when no two slots share a delay (shift 0) or no slot holds two rates
 (wide shift), or when there is nothing to measure.
 
 The figures below are those of the sixteen lines of ``make accuracy`` and
-the two wide lines, run with the runner (``dv/run_tests.py --sim simulator
---only top_full_doppler_...``) three lines at a time on a shared machine, on
-the RTL of commit ``639ead6``. That RTL has the ten-stage rotator of the Tap
-Bank specification, section 11.8, and the split MAC product stage of section
-4, but not the hold of a still set of section 11.2. Every line that finished
-passed, and no output clock differed from the bit-true model. M lines 6 and
-7 were stopped before they finished, so the M column covers lines 0 to 5.
-The W totals and the wide lines equal, to the digits given, those of the
-earlier run on the ten-stage rotator. Section 3.12 gives the
-result and run time of each line. The NRMSE mean is taken over scenes, and
-the phase figures over contribution samples and coefficient samples. The
-following table gives the results at shift 0.
+the two wide lines on the RTL of commit ``e32134a``, which holds a still set
+(Tap Bank specification, section 11.2). Each line was run by a call of the
+runner of its own (``dv/run_tests.py --sim simulator --jobs 1 --only
+top_full_doppler_...``), three lines at a time on a shared machine. Every
+line passed, and no output clock differed from the bit-true model. The W
+totals, the totals of M lines 0 to 5 and both wide lines equal, to the
+digits given, those of the earlier run on commit ``639ead6``, before the
+hold. The NRMSE, phase within the pulse and played angle of all eight M
+lines equal those of the earlier run on the ten-stage rotator. Section 3.12
+gives the result and run time of each line. The NRMSE mean is taken over
+scenes, and the phase figures over contribution samples and coefficient
+samples. The following table gives the results at shift 0.
 
 ========================================  ====================  ====================  ========
-Quantity                                  W, lines 0 to 7       M, lines 0 to 5       Target
+Quantity                                  W, lines 0 to 7       M, lines 0 to 7       Target
 ========================================  ====================  ====================  ========
-Scenes, of them at 2,048 contributions    200, 32               150, 24               200
-Pulses                                    601                   459                   --
-Contributions kept, of those computed     18,942 of 343,535     15,093 of 278,551     --
-Slots, of them sharing a delay            18,793, 6,941         14,402, 7,514         --
-Largest range rate                        374.6 m/s             335.7 m/s             --
+Scenes, of them at 2,048 contributions    200, 32               200, 32               200
+Pulses                                    601                   581                   --
+Contributions kept, of those computed     18,942 of 343,535     19,011 of 352,590     --
+Slots, of them sharing a delay            18,793, 6,941         18,226, 9,245         --
+Largest range rate                        374.6 m/s             352.3 m/s             --
 Output clocks differing from bit-true     0                     0                     0
 NRMSE, mean over scenes                   0.0030 %              0.0033 %              --
 NRMSE, worst scene                        0.0115 %              0.0137 %              0.25 %
-Phase within the pulse, RMS               0.0082°               0.0089°               0.05°
-Phase within the pulse, worst             0.051°                0.046°                --
-Played coefficient angle, RMS             0.0154°               0.0162°               0.05°
-Played coefficient angle, worst           0.102°                0.113°                --
-Clocks simulated                          5,212,983             4,144,165             --
+Phase within the pulse, RMS               0.0082°               0.0091°               0.05°
+Phase within the pulse, worst             0.051°                0.047°                --
+Played coefficient angle, RMS             0.0154°               0.0164°               0.05°
+Played coefficient angle, worst           0.102°                0.121°                --
+Clocks simulated                          5,212,983             5,365,915             --
 ========================================  ====================  ====================  ========
 
 No scene missed a target. The worst NRMSE scenes are in ``top_full_doppler_w_6``
 and ``top_full_doppler_m_1``, and the largest played angle errors in
-``top_full_doppler_w_0`` and ``top_full_doppler_m_3``. Each line also prints
+``top_full_doppler_w_0`` and ``top_full_doppler_m_7``. Each line also prints
 the carrier phase word and contribution angle measures of section 3.7. Over
 the lines above they are 0.0055° and 0.0093° RMS in W and 0.0064° and
-0.0107° RMS in M. All eight M lines passed on the ten-stage rotator, where
-the M figures over 200 scenes were 0.0033 % mean and 0.0137 % worst NRMSE,
-0.0091° RMS phase within the pulse and 0.0164° RMS played coefficient angle
-(worst 0.121°, in ``top_full_doppler_m_7``).
+0.0106° RMS in M.
 
 The following table gives the wide lines, both of which compare every
 output clock bit-exactly with the bit-true model that includes the rotator.
@@ -1031,56 +1055,75 @@ these lines.
 3.12 Runs of the accuracy lines
 -------------------------------
 
-The full-range lines of sections 3.7 and 3.8 were run with the runner three
-at a time, under ``nice`` and from the CI measurement window on cores 2 to 7
-only, on a machine shared with other jobs at a load average of 8 to 32 on 8
-cores. The lines with intra-pulse Doppler ran on commit ``639ead6``, and the
-release lines on commit ``e32134a``, which adds the hold of a still set.
-Every line that finished passed. A stopped line was paused and then ended
-before it finished, and a line not run was never started, because the
-machine was needed for the CI measurement. Times are from ``usage.tsv`` of
-the runner. The following table gives each line.
+The full-range lines of sections 3.7 and 3.8 and the eight lines of
+``top_rms_error_200_w`` were run on commit ``e32134a``, which adds the hold
+of a still set, each by a call of the runner of its own
+(``dv/run_tests.py --sim simulator --jobs 1 --only LINE``). Three lines ran
+at a time, under ``nice`` on cores 2 to 7 only, beside the CI measurement
+on cores 0 and 1 and other jobs, at a load average of about 9 to 12 on 8
+cores. Every line passed. Wall and CPU times are from ``usage.tsv`` of
+the runner, and the clocks from the last line of each log. The following
+table gives each line.
 
 ====================================  =======  ========  =======  ======  =========  ===========
 Line                                  RTL      Result    Wall     CPU     Clocks     Clocks per
                                                          (s)      (s)                CPU second
 ====================================  =======  ========  =======  ======  =========  ===========
-``top_full_doppler_w_0``              639ead6  Pass          586     452    805,542        1,780
-``top_full_doppler_w_1``              639ead6  Pass          600     470    854,044        1,816
-``top_full_doppler_w_2``              639ead6  Pass          438     330    576,054        1,746
-``top_full_doppler_w_3``              639ead6  Pass          410     303    594,237        1,963
-``top_full_doppler_w_4``              639ead6  Pass          457     277    532,031        1,920
-``top_full_doppler_w_5``              639ead6  Pass          584     332    606,965        1,828
-``top_full_doppler_w_6``              639ead6  Pass          803     355    593,846        1,671
-``top_full_doppler_w_7``              639ead6  Pass          889     357    650,264        1,820
-``top_full_doppler_m_0``              639ead6  Pass        1,657     786    903,664        1,150
-``top_full_doppler_m_1``              639ead6  Pass        1,529     730    778,227        1,067
-``top_full_doppler_m_2``              639ead6  Pass        1,178     576    635,206        1,104
-``top_full_doppler_m_3``              639ead6  Pass        1,468     522    662,370        1,269
-``top_full_doppler_m_4``              639ead6  Pass        1,330     444    540,364        1,217
-``top_full_doppler_m_5``              639ead6  Pass        1,391     487    624,334        1,282
-``top_full_doppler_m_6`` to ``_7``    639ead6  Stopped        --      --         --           --
-``top_full_doppler_wide_w``           639ead6  Pass          368     145    245,783        1,690
-``top_full_doppler_wide_m``           639ead6  Pass          352     145    234,339        1,621
-``top_full_scenes_w_0``               e32134a  Pass          980     346    793,394        2,294
-``top_full_scenes_w_1``               e32134a  Pass        1,076     403    929,908        2,307
-``top_full_scenes_w_2``               e32134a  Stopped        --      --         --           --
-``top_full_scenes_w_3`` to ``_7``     e32134a  Not run        --      --         --           --
-``top_full_scenes_m_0``               e32134a  Pass        1,208     463    831,573        1,798
-``top_full_scenes_m_1`` to ``_3``     e32134a  Stopped        --      --         --           --
-``top_full_scenes_m_4`` to ``_7``     e32134a  Not run        --      --         --           --
-``top_rms_error_200_w_1`` to ``_7``   e32134a  Not run        --      --         --           --
+``top_full_scenes_w_0``               e32134a  Pass         211     196    793,394        4,042
+``top_full_scenes_w_1``               e32134a  Pass         266     250    929,908        3,720
+``top_full_scenes_w_2``               e32134a  Pass         193     149    594,149        3,996
+``top_full_scenes_w_3``               e32134a  Pass         260     173    611,721        3,532
+``top_full_scenes_w_4``               e32134a  Pass         175     137    658,996        4,814
+``top_full_scenes_w_5``               e32134a  Pass         102     100    560,152        5,574
+``top_full_scenes_w_6``               e32134a  Pass         121     116    578,798        5,007
+``top_full_scenes_w_7``               e32134a  Pass         138     124    529,277        4,282
+``top_full_scenes_m_0``               e32134a  Pass         287     270    831,573        3,080
+``top_full_scenes_m_1``               e32134a  Pass         275     236    833,315        3,532
+``top_full_scenes_m_2``               e32134a  Pass         192     182    674,540        3,708
+``top_full_scenes_m_3``               e32134a  Pass         163     156    609,645        3,903
+``top_full_scenes_m_4``               e32134a  Pass         253     197    627,579        3,182
+``top_full_scenes_m_5``               e32134a  Pass         252     200    664,194        3,326
+``top_full_scenes_m_6``               e32134a  Pass         218     189    662,219        3,508
+``top_full_scenes_m_7``               e32134a  Pass         274     206    650,434        3,154
+``top_rms_error_200_w_0``             e32134a  Pass          89      86    321,978        3,727
+``top_rms_error_200_w_1``             e32134a  Pass          74      66    323,997        4,879
+``top_rms_error_200_w_2``             e32134a  Pass          74      68    320,447        4,678
+``top_rms_error_200_w_3``             e32134a  Pass          74      70    318,714        4,579
+``top_rms_error_200_w_4``             e32134a  Pass          82      79    321,448        4,090
+``top_rms_error_200_w_5``             e32134a  Pass          78      76    318,813        4,189
+``top_rms_error_200_w_6``             e32134a  Pass          77      75    321,166        4,288
+``top_rms_error_200_w_7``             e32134a  Pass          76      73    320,127        4,409
+``top_full_doppler_w_0``              e32134a  Pass         233     214    805,542        3,771
+``top_full_doppler_w_1``              e32134a  Pass         239     221    854,044        3,863
+``top_full_doppler_w_2``              e32134a  Pass         182     164    576,054        3,504
+``top_full_doppler_w_3``              e32134a  Pass         188     153    594,237        3,892
+``top_full_doppler_w_4``              e32134a  Pass         174     137    532,031        3,892
+``top_full_doppler_w_5``              e32134a  Pass         366     265    606,965        2,291
+``top_full_doppler_w_6``              e32134a  Pass         218     152    593,846        3,894
+``top_full_doppler_w_7``              e32134a  Pass         227     161    650,264        4,046
+``top_full_doppler_m_0``              e32134a  Pass         317     296    903,664        3,050
+``top_full_doppler_m_1``              e32134a  Pass         279     262    778,227        2,975
+``top_full_doppler_m_2``              e32134a  Pass         216     202    635,206        3,137
+``top_full_doppler_m_3``              e32134a  Pass         253     244    662,370        2,711
+``top_full_doppler_m_4``              e32134a  Pass         202     196    540,364        2,761
+``top_full_doppler_m_5``              e32134a  Pass         224     218    624,334        2,869
+``top_full_doppler_m_6``              e32134a  Pass         244     235    629,237        2,673
+``top_full_doppler_m_7``              e32134a  Pass         229     221    592,513        2,685
+``top_full_doppler_wide_w``           e32134a  Pass          71      70    245,783        3,531
+``top_full_doppler_wide_m``           e32134a  Pass          89      83    234,339        2,827
 ====================================  =======  ========  =======  ======  =========  ===========
 
-CPU times on the loaded machine run above those on a quiet one.
-``top_full_doppler_m_2`` took 576 s of CPU time here, against 384 s in an
-earlier run on the ten-stage rotator. With the hold, the release lines ran at
-about 2,300 clocks per CPU second in W and 1,800 in M. In the same hours the lines with intra-pulse Doppler, whose rotators work
-in every clock, ran at 1,670 to 1,960 in W and 1,070 to 1,280 in M. The two
-kinds of line differ in more than the rotators, so this ratio is not the gain
-of the hold. A comparison of ``top_full_scenes_w_2`` on both commits at the
-same time and load was started and did not finish. Timed alone on release
-1.0, the release lines ran at 7,100 (W) and 6,700 (M) clocks per second.
+The 42 lines took 6,967 s of CPU time. Over each kind of line, the release
+lines ran at 4,220 (W) and 3,400 (M) clocks per CPU second and the 200-scene
+W lines at 4,330. The shift-0 lines with intra-pulse Doppler, whose
+rotators work in every clock, ran at 3,550 (W) and 2,860 (M). The two kinds of line differ in
+more than the rotators, so this ratio is not the gain of the hold. The CPU
+time of a line varies with the load beside it, as in section 8.5.
+``top_full_doppler_w_5`` took 265 s here against 137 s for
+``top_full_doppler_w_4``, which simulates nearly as many clocks, and in an
+earlier run on commit ``639ead6`` at a load average of 8 to 32 they took
+332 s and 277 s. Timed alone on release 1.0, the release lines ran at
+7,100 (W) and 6,700 (M) clocks per second.
 
 4 Cover points
 ==============
