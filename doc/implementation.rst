@@ -486,7 +486,7 @@ The results of ``prt_geom``, ``prt_amp`` and ``prt_group`` W are in sections
 5 and 6. Those of ``prt_tap_rotator`` and ``prt_tap_mac``, with the
 nine-stage rotator and the MAC before its split, were in the Tap bank
 specification, section 10, where the rows of the later layouts below have
-taken their place but for ``prt_tap_rotator`` M. Every one of these layouts
+taken their place. Every one of these layouts
 has every net routed, no router DRC violation and no negative setup or hold
 slack at WC and BC, and each routed netlist is equivalent to its RTL. The
 smallest margins are +94.9 ps of WC setup (``prt_amp`` M) and +10.1 ps of BC
@@ -556,8 +556,8 @@ Design                Build  RTL    Layout (min)  Peak (GB)  Equivalence
 ``prt_tap_mac``       M      split             5        0.6           0.9
 ``prt_taps_c1``       W      split            59        6.2  Not finished
 ``prt_tap_rotator``   W      hold             18        1.4           3.0
-``prt_tap_rotator``   M      hold   Not finished  --         --
-``prt_taps_c1``       W      hold   Not finished  --         --
+``prt_tap_rotator``   M      hold             15        4.2           4.6
+``prt_taps_c1``       W      hold             18        8.2           7.4
 ====================  =====  =====  ============  =========  ============
 
 Hold repair had not left the path of the first layout at a limit. In the
@@ -582,14 +582,26 @@ the worst hold at +6.4 ps after routing and changed nothing, and the layout
 closes at +6.5 ps of BC hold, so this layout shows the cause but not the
 repair at work.
 
-The layout of ``prt_taps_c1`` W on the hold RTL, with the repair at 20 ps,
-and the layout of ``prt_tap_rotator`` M were paused with the other long
-runs while the CI time was measured on the shared machine, as was the
-equivalence check of ``prt_taps_c1`` W on the split RTL. None of the three
-had finished when this report was written. The repair at 20 ps has therefore
-been seen at work only on ``prt_window``, at a trial margin of 30 ps, where
-it added 265 buffers after routing and gave +30.0 ps of BC hold with no
-router DRC violation and an equivalent routed netlist.
+The layouts of ``prt_taps_c1`` W on the hold RTL, with the repair at
+20 ps, and of ``prt_tap_rotator`` M were first paused while the CI time was
+measured and did not finish. Both were run again to the end, one beside the
+other and beside the accuracy lines on six cores, while the CI ran on the
+other two, and closed. The
+equivalence check of ``prt_taps_c1`` W on the split RTL was not run again.
+
+In the layout of ``prt_taps_c1`` W on the hold RTL the repair of the flow
+after clock tree synthesis stopped at its buffer limit (91,315 buffers), the
+second repair added 7,266 buffers and the repair after global routing 3,789,
+each ending at +20.0 ps. On the routed wires the worst hold was then
++11.9 ps, at an input of the tree, with 1,193 endpoints under the 20 ps
+margin. The repair after routing added 7,396 hold buffers and resized
+54,240 cells in its first round, after which the router wired the changed
+nets again with no DRC violation, and one more buffer in its second round.
+The layout closes at +22.3 ps of BC hold, on a path inside a MAC. The worst
+hold at a RAM write data pin is now +33.1 ps, from ``bcast_word_r`` through
+a hold buffer. The repair ran the router a second time, which raised the
+peak memory of the layout from 6.0 GB to 8.2 GB, and the equivalence check
+peaked at 9.0 GB.
 
 ``prt_taps_c1`` M (557,975 cells after synthesis on the split RTL) was not
 laid out. It needs some 14 GB of memory with nothing else large beside it,
@@ -641,9 +653,8 @@ The following were not run, and each stands as an open item:
 - layout of the full-size tap bank and of the whole top;
 - with intra-pulse Doppler, the layout of ``prt_taps_c1`` M, and the
   synthesis of the full-size tap bank alone;
-- to the end, on the RTL in which the rotator holds a still set, the layouts
-  of ``prt_tap_rotator`` M and ``prt_taps_c1`` W, and the equivalence check
-  of ``prt_taps_c1`` W on the RTL before that change (section 8);
+- the equivalence check of ``prt_taps_c1`` W on the RTL before the hold of
+  a still set, whose layout on the final RTL is equivalent (section 8);
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
