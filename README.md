@@ -71,9 +71,10 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit and top-level tests, directed and random, on fixed seeds |
-| `make accuracy` | The 400 full-range scenes with intra-pulse Doppler, outside the per-landing CI |
+| `make accuracy` | The full-range scene lines but line 0 of W, lines 1 to 7 of the 200-scene W test, the moving-target and port phase-error tests, and the 400 full-range scenes with intra-pulse Doppler, outside the per-landing CI |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
-| `make mutants` | Mutant rows of the units whose own tests pass |
+| `make mutants` | Mutant rows of the units whose own tests pass, but the rows that only a proof resolves |
+| `make mutants-prove` | Equivalence proofs of the mutant rows that no test can kill, outside the per-landing CI |
 | `make coverage` | The tests under Verilator with line and branch coverage |
 | `make synth` | Full-size synthesis and timing of both builds |
 | `make formal` | Proofs at reduced sizes, and their properties as assertions in the simulator |
@@ -83,52 +84,54 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 ## Measured results
 
 The following table gives the requirement targets and what the named make
-target measured on the current RTL.
+target measured. Every figure is of the final RTL of version 1.1 (commit
+`e32134a`, in which the coefficient rotators hold a still set), and with
+intra-pulse Doppler off it equals that of version 1.0 to the digits given.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency at zero programmed delay | at most 80 clocks | 72 clocks in W and M, equal to the package constant | `make test` (`top_latency_w`, `top_latency_m`) |
 | NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make test` (`top_full_scenes_w_0`) and `make accuracy` (`top_full_scenes_w_1` to `_7`, `top_full_scenes_m_0` to `_7`) |
-| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M) | `make test` (`top_full_scenes_w_0`) and `make accuracy` (the other `top_full_scenes_*` lines) |
+| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M), same scenes | `make test` (`top_full_scenes_w_0`) and `make accuracy` (the other `top_full_scenes_*` lines) |
 | Carrier phase error at the ports, 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M) | `make accuracy` (`top_phase_error_w`, `top_phase_error_m`) |
 | Update time of 2,048 contributions | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_w`, `top_update_time_m`) |
 | Range and Doppler of isolated targets | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M) | `make test` (`top_range_doppler_w`, `top_range_doppler_m`) |
-| Range and Doppler of moving targets from the reference parameter ranges | within c/2B and one Doppler bin | 16 of 16 targets in two W scenes, 64 of 64 target channels in two M scenes, carriers 2.2 to 9.0 GHz | `make accuracy` (`top_moving_targets_w`, `top_moving_targets_2_w`, `top_moving_targets_m`, `top_moving_targets_2_m`) |
-| M clutter cross-channel correlation | 1 - independent fraction | 0.752 against 0.750 | `make test` (`top_clutter_correlation_m`) |
+| Range and Doppler of moving targets from the reference parameter ranges | within c/2B and one Doppler bin | 16 of 16 targets in two W scenes, 64 of 64 target channels in two M scenes | `make accuracy` (`top_moving_targets_w`, `top_moving_targets_2_w`, `top_moving_targets_m`, `top_moving_targets_2_m`) |
 
 Every output clock of the 400 full-range scenes is also bit-exact with the
-bit-true model. The full-range figures are from the run before the CORDIC
-change of version 1.0, whose results are bit-identical. The Test plan,
-section 3.7, gives the scene draw, and section 8 the CI run time.
+bit-true model. The Test plan, section 3.7, gives the scene draw and the
+figures of each build, and section 8 the CI run time.
 
-The following table gives the figures of intra-pulse Doppler (version 1.1)
-against the same targets. Every test named compares every output clock
-bit-exactly with the bit-true model.
+The following table gives the figures of intra-pulse Doppler (version 1.1),
+on the same RTL. Every test named compares every output clock bit-exactly
+with the bit-true model. Two rows hold a bound of the specification or a
+check of the Test plan instead of a requirement.
 
-| Target | Requirement | Measured | Make target (test) |
+| Target | Requirement or bound | Measured | Make target (test) |
 |---|---|---|---|
-| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets | at most 0.25 % over 200 random scenes | W: 0.0030 % mean, 0.0115 % worst over 200 scenes; M: 0.0033 % mean, 0.0137 % worst over 200 scenes; no scene above the target | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
+| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets | at most 0.25 % over 200 random scenes | W: 0.0030 % mean, 0.0115 % worst over 200 scenes; M: 0.0033 % mean, 0.0137 % worst over 200 scenes | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
 | Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | W 0.0082 degrees RMS, M 0.0091 (same scenes); played coefficient angle of at least 1,024 LSB 0.0154 (W), 0.0164 (M) | `make accuracy` (`top_full_doppler_*`) |
-| Added error of the widest recommended bin (shift 14 in W, 16 in M) | within the bound of the Numbers specification, section 5.3 (5.4·10^-4 RMS of the member amplitudes for a full bin) | W 1.9·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.019 % | `make test` (`top_full_doppler_wide_w`, `_m`) |
+| Added error of the widest recommended bin (shift 14 in W, 16 in M) | bound of the Numbers specification, section 5.3: 5.4·10^-4 RMS of the member amplitudes for a full bin | W 1.9·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.019 % | `make test` (`top_full_doppler_wide_w`, `_m`) |
 | Phase at d = 0 and 425 m/s, first 16 clocks of the window | at most 0.05 degrees RMS | 0.0311 degrees RMS (W and M) | `make test` (`top_doppler_d0_w`, `_m`) |
-| Phase slope within the pulse against the step between pulses (radial target) | equal within rounding | within 4.1·10^-5 turn over a PRI (W and M) | `make test` (`top_doppler_radial_w`, `_m`) |
+| Phase slope within the pulse against the step between pulses (radial target) | check of the Test plan, section 3.9: within 10^-4 turn over a PRI | within 4.1·10^-5 turn (W and M) | `make test` (`top_doppler_radial_w`, `_m`) |
 | Update time of 2,048 moving contributions, bin shift 0 and 16 | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_doppler_w`, `_m`) |
 | Latency at zero programmed delay with a moving target | at most 80 clocks | 72 clocks in W and M | `make test` (`top_latency_doppler_w`, `_m`) |
-| Range and Doppler of isolated moving targets under a long chirp | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M); phase slope within 0.21 % (W) and 0.054 % (M) of the physical rate | `make test` (`top_doppler_chirp_w`, `_m`) |
+| Range and Doppler of isolated moving targets under a long chirp | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M); phase slope within 0.20 % (W) and 0.053 % (M) of the physical rate | `make test` (`top_doppler_chirp_w`, `_m`) |
 
 The following table gives the verification and implementation figures.
 
 | Check | Measured | Make target |
 |---|---|---|
-| Tests, both builds, in the simulator | Version 1.1: 207 passed, 0 failed, in the CI run of this version (the lines under `make accuracy` left out). Version 1.0: 172 passed, 0 failed before its CORDIC change | `make test` |
-| Full-range scene lines outside CI | Version 1.1: the 16 lines with intra-pulse Doppler, 400 scenes, passed on the RTL with the ten-stage rotator (line 0 of each build again on the split MAC); the release lines 1 to 7 of each build and lines 1 to 7 of the 200-scene W test were not run again on the final RTL: M lines 1 and 2 passed on it in a stopped CI run, and every line passed on the first RTL of version 1.1 | `make accuracy` |
-| Line and branch coverage of the RTL | Version 1.1: 99.5 % lines, 99.2 % branches, 67 of 68 cover points (one excluded with its reason); the lines added or changed since release 1.0: 100.0 % lines, 99.5 % branches, against 99.3 % and 99.1 % for the rest. Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 | `make coverage` |
-| Formal proofs | 21 of 21 proof and cover tasks, the grouper and set queue proofs unbounded by k-induction or PDR, and their 7 properties in simulation | `make formal` |
-| Mutants | 33 killed, 5 proved equivalent, 2 waived, of 40 rows (10 rows drawn from the lines of intra-pulse Doppler) | `make mutants` |
-| Full CI (`bash .ci/run`) | Version 1.1: 42 minutes 4 seconds on 8 cores (`JOBS=8`), every step passing, against the 30-minute target (Known issues); 2 cores not measured on this RTL. Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | Version 1.1 with the ten-stage rotator: W 1.81 million cells, met by 50 ps; M not completed, stopped three times when the shared machine ran out of memory. First RTL of version 1.1: W 1.78 million cells, met by 1 ps; M 2.79 million cells, met by 13 ps. The tap bank at one window copy with the split MAC meets the estimate by 7 ps (W) and 21 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
-| Layout and equivalence | Every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit of version 1.1 in W and M but the tap bank: `prt_geom`, `prt_amp`, `prt_group` and `prt_host` (W and M) and `prt_status` with intra-pulse Doppler before its set hold, the others as in version 1.0. Tap bank modules: `prt_tap_rotator` (nine stages), `prt_tap_mac` (before the split) and `prt_tap_shadow` in W and M. The tap bank at one window copy in W routes clean, is equivalent and meets setup but misses BC hold by 5.6 ps; M was not laid out. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
-| Netlist tests from X | Version 1.1 W top netlists (first RTL and ten-stage rotator): `coarse_d0` bit-true and the X check after reset pass. First M top netlist: X check passes, `coarse_d0` not run because its harness build needs some 21 GB. Timing unit smoke test passes. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
+| Tests, both builds, in the simulator | 232 passed, 0 failed, and 2 known failures (the four-state rotator tests, Known issues), in the 8-core CI run of the final RTL, the lines under `make accuracy` left out. Version 1.0: 172 passed, 0 failed before its CORDIC change | `make test` |
+| Full-range scene lines outside CI | 42 lines, every one passed on the final RTL: the release lines of both builds, the eight 200-scene W lines, and the 18 lines of intra-pulse Doppler (Test plan, section 3.12). The port phase-error and moving-target tests passed on it as well | `make accuracy` |
+| Line and branch coverage of the RTL | 99.5 % lines (3,659 of 3,679), 99.3 % branches (3,070 of 3,093), 69 of 70 cover points hit and one excluded with its reason, in the CI run on 2 cores. The lines added or changed since release 1.0: 643 of 643 lines and 411 of 411 branches, against 99.3 % and 99.1 % for the rest. Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 cover points | `make coverage` |
+| M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
+| Formal proofs | 21 of 21 proof and cover tasks, the grouper and set queue proofs unbounded by k-induction or PDR, and the properties of the seven harnesses as assertions in the simulator | `make formal` |
+| Mutants | 43 rows (13 drawn from the lines of intra-pulse Doppler and the still-set hold): 36 killed and 2 waived by `make mutants` in the CI run, 5 proved equivalent by `make mutants-prove` on the final RTL | `make mutants`, `make mutants-prove` |
+| Full CI (`bash .ci/run`) | Final RTL: 15 minutes 57 seconds on 8 cores (`JOBS=8`) and 48 minutes 42 seconds on 2 cores (`JOBS=2`), every step passing, against targets of 30 and 100 minutes (Test plan, section 8.6). Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
+| Synthesis at the slow corner, 2,604 ps | Final RTL (e32134a): W 1.94 million cells, met by 82 ps; M not run on it, because it needs some 20 GB free (Known issues). On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
+| Layout and equivalence | Every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit in W and M but the tap bank, with the RTL of version 1.1 where it changed. Tap bank modules in W and M: `prt_tap_rotator` and `prt_tap_mac` on the final RTL, `prt_tap_shadow`, `prt_window`, `prt_tap_prefetch` and `prt_tap_tree`. The tap bank at one window copy in W on the final RTL, at +22.3 ps of BC hold. Build M of the bank at one copy was not laid out. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
+| Netlist tests from X | W top netlists of every RTL of version 1.1 that was synthesized, the final one included: `coarse_d0` bit-true and the X check after reset pass. M top netlists of the first RTL and of 639ead6: the X check passes, and `coarse_d0` was not run because its harness build needs some 23 GB. Timing unit smoke test passes. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
 
 Synthesis, layout, equivalence and the netlist tests are described in the
 Implementation report (`doc/`). Layout is done unit by unit, and the tap
