@@ -1,5 +1,5 @@
 # =============================================================================
-# coarse.sby : coarse delay release order and markers, bounded at 40 clocks
+# coarse.sby : coarse delay release order and markers, 40-clock bound
 # =============================================================================
 
 [tasks]

@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : layout settings for the units and the top on ASAP7
+# config.mk : layout settings of the units and top on ASAP7
 # =============================================================================
 
 # Design
