@@ -146,7 +146,7 @@ synthesis process, sampled every 20 to 30 s.
 RTL        Build  Cells      Area (um2)   Registers   Slack (ps)  Run time  Peak (GB)
 =========  =====  =========  ===========  ==========  ==========  ========  =========
 e32134a    W      1,943,813    523,398.8     348,087         +82  12 min         12.9
-e32134a    M      --         --           --          --          Not run   --
+e32134a    M      2,999,810    688,870.8     531,352         +13  7 min          19.1
 639ead6    W      1,941,763    523,163.1     348,059         +56  15 min         11.6
 639ead6    M      2,996,270    688,430.9     531,305         +58  16 min         19.0
 Ten-stage  W      1,810,398    507,498.0     326,065         +50  15 min    --
@@ -162,10 +162,10 @@ and at 12.9 GB after 6 minutes, each time before the netlist was written.
 On 639ead6 the same synthesis completed on a machine with few other jobs
 and peaked at 19.0 GB, so a synthesis of the M top needs some 20 GB free.
 
-The M top was not synthesized on e32134a, because the shared machine did
-not have some 20 GB free beside the other jobs after that RTL was complete.
-e32134a changes only the rotator, and the tap bank at one copy of build M
-meets the estimate on it (section 8).
+The M top was synthesized on e32134a alone on the machine, after the other
+long jobs had ended. Its peak is the maximum resident size of the process.
+The run time of 7 minutes on the idle machine against 16 minutes for
+639ead6 comes from the load beside the earlier run.
 
 4 Paths that missed the clock
 =============================
@@ -261,12 +261,15 @@ platform position add of the motion step. It is a carry chain of 55 cells,
 27 of them full adders. No path of the rotator is the latest, and the two
 changes of the tap bank add some 33,000 cells to W.
 
-No path missed the estimate on 639ead6 or e32134a, and none of the latest
-paths lies in the tap bank. On 639ead6 the latest path of W runs from
+No path missed the estimate on 639ead6 or e32134a. On 639ead6 the latest path of W runs from
 ``u_host.u_regs.dc_cfg_r`` to ``u_ingress.u_dc.acc_r`` (+56 ps) and that
 of M from ``u_clutter.clock_r`` to ``u_clutter.base_r`` (+58 ps). On
 e32134a the latest path of W runs from ``u_geom.bank_r`` to
-``u_geom.platform_step_y_r`` (+82 ps), as in the runs of release 1.0.
+``u_geom.platform_step_y_r`` (+82 ps), as in the runs of release 1.0, and
+that of M from the report register of a rotator
+(``u_taps.g_copy[0].u_rotator.report_r``) to the saturation strobe of the
+tap bank (``u_taps.coef_sat_r``), +13 ps, the only latest path of a top
+that lies in the tap bank.
 Each is a carry chain of 19 to 35 full adders behind a control register
 whose output is buffered to many loads. The MAC with split coefficients and
 the held rotator add some 133,000 cells to W over the ten-stage rotator.
@@ -433,6 +436,7 @@ shared machine.
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
 W, e32134a                    1,943,813  384 s           Pass, 413 s      Pass, 45 s
+M, e32134a                    2,999,810  Not run         Not run          Pass, 23 s
 W, 639ead6                    1,941,763  386 s           Pass, 356 s      Pass, 82 s
 M, 639ead6                    2,996,270  Not run         Not run          Pass, 113 s
 W, ten-stage rotator          1,810,398  217 s           Pass, 384 s      Pass, 172 s
@@ -453,9 +457,10 @@ for the first W netlist of version 1.1, about 7.7 kB per cell, and at
 stopped at 15.4 GB, when less than 4 GB of the 23 GB machine was left, and
 at the same rate an M netlist of 639ead6 needs some 23 GB. ``coarse_d0`` has
 therefore not run on any M netlist of version 1.1, and the harness build of
-that size needs a machine with more memory than this one. The X check of
-the M netlist of 639ead6 was run alone, by the command of the script, and
-peaked at 5.9 GB.
+that size needs a machine with more memory than this one. The X checks of
+the M netlists of 639ead6 and e32134a were run alone, by the command of the
+script, and each peaked at 5.9 GB. The run on e32134a had the machine to
+itself.
 
 On the W netlist of e32134a the harness was first built in 384 s, but
 ``coarse_d0`` was paused with the other long jobs on the machine after some
@@ -660,5 +665,4 @@ The following were not run, and each stands as an open item:
   check with scene traffic;
 - ``make synth`` and ``make gate`` as one call each (sections 3 and 7 list
   how their scripts were run);
-- ``make synth`` of the M top on the final RTL (e32134a), and ``coarse_d0``
-  on any M top netlist of version 1.1 (section 7).
+- ``coarse_d0`` on any M top netlist of version 1.1 (section 7).

@@ -11,7 +11,7 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang. Item 24 holds the only known failures of the
+known data corruption or hang. Item 23 holds the only known failures of the
 test list, two four-state unit tests that do not fail CI.
 
 The following table lists the open items.
@@ -68,8 +68,8 @@ No.   Item                                                            Reason or 
                                                                       the X check pass on the W netlists of every RTL of version
                                                                       1.1 that was synthesized, the final one (e32134a)
                                                                       included, and the X check passes on the M netlists of the
-                                                                      first RTL and of 639ead6 (Implementation report, section
-                                                                      7)
+                                                                      first RTL, of 639ead6 and of the final RTL (Implementation
+                                                                      report, section 7)
 17    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
       length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast, wideband
@@ -81,35 +81,29 @@ No.   Item                                                            Reason or 
                                                                       equivalent, and the rotator and MAC of M close and are
                                                                       equivalent on their own (Tap Bank specification, section
                                                                       10, and Implementation report, section 8)
-19    ``make synth`` of the M top has not run on the final RTL        It needs some 20 GB free beside the other jobs. On
-      (e32134a)                                                       639ead6, which differs from it only in the rotator, the M
-                                                                      top met the estimate by 58 ps at a peak of 19.0 GB, and on
-                                                                      e32134a the rotator of M meets it by 23 ps and the tap
-                                                                      bank at one copy of M by 2 ps. The W top meets it by 82 ps
-                                                                      on e32134a (Implementation report, sections 3 and 8)
-20    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
+19    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
       the 200-scene W test, the moving-target and port phase-error    section 8.6). Every one of these lines passed on the final
       tests and the 400 full-range scenes with intra-pulse Doppler    RTL (Test plan, section 3.12), and ``top_full_scenes_w_0``
       run under ``make accuracy``, outside the per-landing CI         in CI measures the NRMSE and carrier phase targets on
                                                                       every landing
-21    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
+20    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators
                                                                       finished
-22    Five mutant rows proved equivalent by eqy run under ``make      Rows 17, 35, 36, 38 and 47 (Test plan, section 9). Their
+21    Five mutant rows proved equivalent by eqy run under ``make      Rows 17, 35, 36, 38 and 47 (Test plan, section 9). Their
       mutants-prove``, outside the per-landing CI                     proofs took most of the CPU time of the mutant step. A
                                                                       change of the file that holds such a row must be followed
                                                                       by ``make mutants-prove``, because ``make mutants``
                                                                       reports these rows as left to that target. All five were
                                                                       proved by ``make mutants-prove`` on the final RTL (Test
                                                                       plan, section 9.4)
-23    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
+22    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
       lines, branches and cover points the other tests hit            plan, section 8.5). A later change of the RTL whose lines
                                                                       only a left-out test reaches lowers the figures without
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-24    In a unit testbench, a rotator whose first marker after reset   The delay register of each shadow slot has no reset, and
+23    In a unit testbench, a rotator whose first marker after reset   The delay register of each shadow slot has no reset, and
       finds no set in the tap shadow writes unknown coefficients in   the rotator loads the base delay without the mask that
       four-state simulation                                           zeroes the other inputs of an empty set, so the lane's
                                                                       assertion ``a_result_known`` fires. In silicon the
@@ -121,7 +115,7 @@ No.   Item                                                            Reason or 
                                                                       ``unit_taps_x_m``. The four-state tests
                                                                       ``unit_rotator_x_w`` and ``unit_rotator_x_m`` show it and
                                                                       are listed as known failures, which do not fail CI
-25    Two assertions of the rotator cannot fail                       ``a_report_open`` checks that a report comes from an open
+24    Two assertions of the rotator cannot fail                       ``a_report_open`` checks that a report comes from an open
                                                                       pulse, which the report condition itself already requires,
                                                                       and ``a_one_tap`` checks a write that is decoded from one
                                                                       tap index. Neither guards against a fault, and a report of
