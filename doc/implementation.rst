@@ -359,8 +359,8 @@ builds where the module has a ``BUILD`` parameter. Their figures are given
 in the Tap Bank specification, section 10. Every module layout has every
 net routed, no router DRC violation and no negative setup or hold slack at
 WC and BC, and every routed netlist is equivalent to its RTL. The bank at
-one copy with the rotator was laid out in W only (section 8). The full-size
-tap bank, with four window copies, was not laid out.
+one copy with the rotator was laid out in both builds (section 8). The
+full-size tap bank, with four window copies, was not laid out.
 
 The cell counts grow in layout mostly by hold buffers. In ``prt_ingress``
 hold repair added some 13,000 of them. Its worst hold paths at BC end on
@@ -563,6 +563,7 @@ Design                Build  RTL    Layout (min)  Peak (GB)  Equivalence
 ``prt_tap_rotator``   W      hold             18        1.4           3.0
 ``prt_tap_rotator``   M      hold             15        4.2           4.6
 ``prt_taps_c1``       W      hold             18        8.2           7.4
+``prt_taps_c1``       M      hold             13       11.5           5.9
 ====================  =====  =====  ============  =========  ============
 
 Hold repair had not left the path of the first layout at a limit. In the
@@ -608,10 +609,15 @@ a hold buffer. The repair ran the router a second time, which raised the
 peak memory of the layout from 6.0 GB to 8.2 GB, and the equivalence check
 peaked at 9.0 GB.
 
-``prt_taps_c1`` M (557,975 cells after synthesis on the split RTL) was not
-laid out. It needs some 14 GB of memory with nothing else large beside it,
-for two hours or more, and in the last round that much was not free beside
-the other layouts and the synthesis of the tops.
+``prt_taps_c1`` M (582,181 cells after synthesis on the hold RTL) had not
+been laid out in the earlier rounds, because it was estimated to need some
+14 GB of memory for two hours or more. It was laid out last, alone on the
+machine with six threads, and closed with 810,204 cells, no router DRC
+violation and +20.5 ps of BC hold. Its repair after routing started from
+-0.1 ps with 1,922 endpoints under the margin, added 10,441 hold buffers and
+resized 80,324 cells, and the router wired the changed nets again with no
+DRC violation. The layout peaked at 11.5 GB and the equivalence check at
+13.4 GB.
 
 The first synthesis of ``prt_top`` W was stopped after 25 minutes when the
 machine ran out of memory. It was run again alone and completed (section
@@ -656,8 +662,7 @@ The following were not run, and each stands as an open item:
 - ``make pnr`` as one call (sections 5 and 8 list how the same scripts were
   run);
 - layout of the full-size tap bank and of the whole top;
-- with intra-pulse Doppler, the layout of ``prt_taps_c1`` M, and the
-  synthesis of the full-size tap bank alone;
+- with intra-pulse Doppler, the synthesis of the full-size tap bank alone;
 - the equivalence check of ``prt_taps_c1`` W on the RTL before the hold of
   a still set, whose layout on the final RTL is equivalent (section 8);
 - any DRC other than the router's own count, and LVS;

@@ -11,7 +11,7 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang. Item 23 holds the only known failures of the
+known data corruption or hang. Item 22 holds the only known failures of the
 test list, two four-state unit tests that do not fail CI.
 
 The following table lists the open items.
@@ -75,35 +75,29 @@ No.   Item                                                            Reason or 
       1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast, wideband
                                                                       pulses fall outside the accuracy that the targets assume,
                                                                       and no test measures them
-18    The tap bank at one window copy has not been laid out in build  It needs some 14 GB of memory for an hour or more with
-      M                                                               nothing else large beside it. In W, on the final RTL, it
-                                                                      routes with no DRC, closes at +22.3 ps of BC hold and is
-                                                                      equivalent, and the rotator and MAC of M close and are
-                                                                      equivalent on their own (Tap Bank specification, section
-                                                                      10, and Implementation report, section 8)
-19    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
+18    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
       the 200-scene W test, the moving-target and port phase-error    section 8.6). Every one of these lines passed on the final
       tests and the 400 full-range scenes with intra-pulse Doppler    RTL (Test plan, section 3.12), and ``top_full_scenes_w_0``
       run under ``make accuracy``, outside the per-landing CI         in CI measures the NRMSE and carrier phase targets on
                                                                       every landing
-20    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
+19    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators
                                                                       finished
-21    Five mutant rows proved equivalent by eqy run under ``make      Rows 17, 35, 36, 38 and 47 (Test plan, section 9). Their
+20    Five mutant rows proved equivalent by eqy run under ``make      Rows 17, 35, 36, 38 and 47 (Test plan, section 9). Their
       mutants-prove``, outside the per-landing CI                     proofs took most of the CPU time of the mutant step. A
                                                                       change of the file that holds such a row must be followed
                                                                       by ``make mutants-prove``, because ``make mutants``
                                                                       reports these rows as left to that target. All five were
                                                                       proved by ``make mutants-prove`` on the final RTL (Test
                                                                       plan, section 9.4)
-22    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
+21    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
       lines, branches and cover points the other tests hit            plan, section 8.5). A later change of the RTL whose lines
                                                                       only a left-out test reaches lowers the figures without
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-23    In a unit testbench, a rotator whose first marker after reset   The delay register of each shadow slot has no reset, and
+22    In a unit testbench, a rotator whose first marker after reset   The delay register of each shadow slot has no reset, and
       finds no set in the tap shadow writes unknown coefficients in   the rotator loads the base delay without the mask that
       four-state simulation                                           zeroes the other inputs of an empty set, so the lane's
                                                                       assertion ``a_result_known`` fires. In silicon the
@@ -115,7 +109,7 @@ No.   Item                                                            Reason or 
                                                                       ``unit_taps_x_m``. The four-state tests
                                                                       ``unit_rotator_x_w`` and ``unit_rotator_x_m`` show it and
                                                                       are listed as known failures, which do not fail CI
-24    Two assertions of the rotator cannot fail                       ``a_report_open`` checks that a report comes from an open
+23    Two assertions of the rotator cannot fail                       ``a_report_open`` checks that a report comes from an open
                                                                       pulse, which the report condition itself already requires,
                                                                       and ``a_one_tap`` checks a write that is decoded from one
                                                                       tap index. Neither guards against a fault, and a report of
