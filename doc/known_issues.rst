@@ -119,8 +119,9 @@ No.   Item                                                            Reason or 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) of the final RTL of version 1.1 took 15
-minutes 57 seconds on 8 cores and 48 minutes 42 seconds on 2 cores, with
+The full CI (``bash .ci/run``) of the final RTL of version 1.1 took 14
+minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
+minutes 42 seconds on 2 cores, with
 every step passing, against targets of 30 and 100 minutes (Test plan,
 section 8.6). Version 1.0 took 18 minutes 50 seconds on 8 cores and 49
 minutes 12 seconds on 2 cores.

@@ -1826,6 +1826,7 @@ the other six cores. The runs on 8 cores had the machine to themselves.
 ===========  ==================================  =====  ==========  ========================
 Commit       Tree                                Cores  Time        Checks
 ===========  ==================================  =====  ==========  ========================
+``52aa96c``  Final, later documents              8      14:20       Same as ``9256080``
 ``9256080``  Final, with the four-state tests    8      15:57       232 tests and 2 known
                                                                     failures, 21 proofs, 36
                                                                     mutant rows killed and
@@ -1838,7 +1839,7 @@ Commit       Tree                                Cores  Time        Checks
              lines above in CI
 ===========  ==================================  =====  ==========  ========================
 
-Both final runs meet the targets of 30 minutes on 8 cores and 100 minutes on
+The final runs meet the targets of 30 minutes on 8 cores and 100 minutes on
 2 cores. The 2-core run used 5,800 s of CPU time: 3,103 s in ``make test``
 (34 builds, 230 tests), 1,373 s in the coverage unit benches, 804 s in the
 coverage test list (4 builds, 24 tests), 282 s in the proofs and some 150 s

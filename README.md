@@ -128,7 +128,7 @@ The following table gives the verification and implementation figures.
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
 | Formal proofs | 21 of 21 proof and cover tasks, the grouper and set queue proofs unbounded by k-induction or PDR, and the properties of the seven harnesses as assertions in the simulator | `make formal` |
 | Mutants | 43 rows (13 drawn from the lines of intra-pulse Doppler and the still-set hold): 36 killed and 2 waived by `make mutants` in the CI run, 5 proved equivalent by `make mutants-prove` on the final RTL | `make mutants`, `make mutants-prove` |
-| Full CI (`bash .ci/run`) | Final RTL: 15 minutes 57 seconds on 8 cores (`JOBS=8`) and 48 minutes 42 seconds on 2 cores (`JOBS=2`), every step passing, against targets of 30 and 100 minutes (Test plan, section 8.6). Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
+| Full CI (`bash .ci/run`) | Final RTL: 14 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores (`JOBS=8`) and 48 minutes 42 seconds on 2 cores (`JOBS=2`), every step passing, against targets of 30 and 100 minutes (Test plan, section 8.6). Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Final RTL (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
 | Layout and equivalence | Every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit in W and M but the tap bank, with the RTL of version 1.1 where it changed. Tap bank modules in W and M: `prt_tap_rotator` and `prt_tap_mac` on the final RTL, `prt_tap_shadow`, `prt_window`, `prt_tap_prefetch` and `prt_tap_tree`. The tap bank at one window copy on the final RTL in W and M, at +22.3 ps (W) and +20.5 ps (M) of BC hold. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
 | Netlist tests from X | W top netlists of every RTL of version 1.1 that was synthesized, the final one included: `coarse_d0` bit-true and the X check after reset pass. M top netlists of the first RTL, of 639ead6 and of the final RTL: the X check passes, and `coarse_d0` was not run because its harness build needs some 23 GB (Known issues). Timing unit smoke test passes. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
