@@ -109,6 +109,10 @@ package prt_pkg;
   localparam int BIN_SHIFT_MAX = 16;
   localparam int BETA_OFFSET_W = 16;
 
+  // Continuous-wave mode
+  localparam int TRIG_OFFSET_W = 10;
+  localparam int CW_LEAD_CLOCKS = 128;
+
   localparam int MAX_TARGETS = 64;
   localparam int MAX_SCATTERERS = 4;
   localparam int MAX_PATHS = 8;
@@ -147,7 +151,9 @@ package prt_pkg;
   // Pulses and markers
   // ===========================================================================
 
+  // offset: accepted trigger less its predicted clock, zero for the scene path
   typedef struct packed {
+    logic signed [TRIG_OFFSET_W-1:0] offset;
     logic [CPI_W-1:0]   cpi;
     logic [PULSE_W-1:0] pulse;
     logic               bank;
@@ -272,6 +278,8 @@ package prt_pkg;
     logic [31:0]                   clutter_seed;
     logic                          doppler_enable;
     logic [BIN_SHIFT_W-1:0]        rate_bin_shift;
+    logic                          cw_mode;
+    logic                          update_internal;
   } scene_t;
 
   // ===========================================================================
@@ -360,15 +368,16 @@ package prt_pkg;
   localparam int DESC_CRC_BEAT = DESC_CLUTTER_BASE + DESC_CLUTTER_BEATS;
   localparam int DESC_BEATS = DESC_CRC_BEAT + 1;
 
-  typedef enum logic [2:0] {
-    REASON_OK     = 3'd0,
-    REASON_CRC    = 3'd1,
-    REASON_BUDGET = 3'd2,
-    REASON_WINDOW = 3'd3,
-    REASON_STEP   = 3'd4,
-    REASON_RANGE  = 3'd5,
-    REASON_BUS    = 3'd6,
-    REASON_BUSY   = 3'd7
+  typedef enum logic [3:0] {
+    REASON_OK     = 4'd0,
+    REASON_CRC    = 4'd1,
+    REASON_BUDGET = 4'd2,
+    REASON_WINDOW = 4'd3,
+    REASON_STEP   = 4'd4,
+    REASON_RANGE  = 4'd5,
+    REASON_BUS    = 4'd6,
+    REASON_BUSY   = 4'd7,
+    REASON_MODE   = 4'd8
   } reason_e;
 
   // Target record, two beats, read as one 256-bit table word
@@ -436,6 +445,7 @@ package prt_pkg;
   // Major in bits 23:16, minor in 15:8, capabilities from bit 24, build M in 31
   localparam logic [31:0] VERSION_VALUE = 32'h0101_0100;
   localparam int VERSION_CAP_DOPPLER = 24;
+  localparam int VERSION_CAP_CW = 25;
 
   // Interrupt status bits
   localparam int IRQ_DESC_DONE = 0;

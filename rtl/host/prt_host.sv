@@ -468,7 +468,7 @@ module prt_host
     ctrl.enable && !i_timing_idle
   };
 
-  assign desc_result = {22'd0, fetching_r, done_r, 5'd0, reason_r};
+  assign desc_result = {22'd0, fetching_r, done_r, 4'd0, reason_r};
   assign scene_active_id = scene_valid_r ? scene[active_bank_r].scene_id : '0;
   assign scene_pending_id = pending_r ? scene[load_bank].scene_id : '0;
 

@@ -354,6 +354,7 @@ module prt_flywheel
   end
 
   always_comb begin
+    compute_info.offset = '0;
     compute_info.cpi = request_num.cpi;
     compute_info.pulse = request_num.pulse;
     compute_info.cpi_first = request_num.cpi_first;
