@@ -166,6 +166,16 @@ package prt_pkg;
     pulse_info_t info;
   } pulse_cmd_t;
 
+  // Notice of an update, in its decision clock: age is the clock count since
+  // the update's reference, negative when the notice comes ahead of it
+  localparam int NOTICE_AGE_W = 10;
+
+  typedef struct packed {
+    logic                           valid;
+    logic signed [NOTICE_AGE_W-1:0] age;
+    pulse_info_t                    info;
+  } notice_t;
+
   // Travels with the first group of each released pulse
   typedef struct packed {
     logic        valid;
