@@ -111,7 +111,11 @@ package prt_pkg;
 
   // Continuous-wave mode
   localparam int TRIG_OFFSET_W = 10;
-  localparam int CW_LEAD_CLOCKS = 128;
+  localparam int CW_LEAD_CLOCKS = 48;
+
+  // A trigger-sourced notice is 10 clocks after its reference, or late + 10
+  // for a flywheel update, and the lead needs gate_delay + D at least that
+  localparam int CW_NOTICE_MIN_CLOCKS = LATE_MAX_CLOCKS + 10;
 
   localparam int MAX_TARGETS = 64;
   localparam int MAX_SCATTERERS = 4;
