@@ -322,6 +322,11 @@ module prt_top
       .o_tag_count(coarse_tag_count)
   );
 
+  // Notice of each update, until the timing unit drives it
+  notice_t update_notice;
+
+  assign update_notice = '0;
+
   prt_taps #(
       .BUILD (BUILD_KIND),
       .COPIES(TAP_COPIES)
@@ -332,6 +337,10 @@ module prt_top
       .i_marker        (coarse_marker),
       .i_flush         (flush),
       .i_gate_width    ({scene[1].gate_width, scene[0].gate_width}),
+      .i_gate_delay    ({scene[1].gate_delay, scene[0].gate_delay}),
+      .i_coarse_delay  ({scene[1].coarse_delay, scene[0].coarse_delay}),
+      .i_cw_mode       ({scene[1].cw_mode, scene[0].cw_mode}),
+      .i_notice        (update_notice),
       .i_setq_valid    (setq_valid),
       .i_setq_header   (setq_header),
       .o_setq_rd_en    (setq_rd_en),

@@ -20,6 +20,10 @@ module prt_tap_mac
     input coef_t [CHANNELS-1:0] i_w0,
     input coef_t [CHANNELS-1:0] i_w1,
 
+    // Continuous-wave switch from the pending coefficients
+    input logic i_cw_switch,
+    input logic i_hold,
+
     // Samples at n-d and n-d-1
     input lanes_t i_x0,
     input lanes_t i_x1,
@@ -63,12 +67,40 @@ module prt_tap_mac
       end
     end
 
+    // Ahead of a CW switch the new set's writes wait in the pending
+    // register, and the old set's last value plays up to the switch
+    coef_t pending_w0_r;
+    coef_t pending_w1_r;
+    coef_t next_w0;
+    coef_t next_w1;
+    logic  load_active;
+
     always_ff @(posedge i_clk) begin
-      if (i_write) begin
-        active_w0_r      <= i_w0[CHANNEL];
-        active_w1_r      <= i_w1[CHANNEL];
-        active_neg_im0_r <= -wide_coef_t'(i_w0[CHANNEL].im);
-        active_neg_im1_r <= -wide_coef_t'(i_w1[CHANNEL].im);
+      if (i_write && i_hold) begin
+        pending_w0_r <= i_w0[CHANNEL];
+        pending_w1_r <= i_w1[CHANNEL];
+      end
+    end
+
+    always_comb begin
+      load_active = i_write && !i_hold;
+      next_w0 = i_w0[CHANNEL];
+      next_w1 = i_w1[CHANNEL];
+      if (i_cw_switch) begin
+        load_active = 1'b1;
+        if (!i_write) begin
+          next_w0 = pending_w0_r;
+          next_w1 = pending_w1_r;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (load_active) begin
+        active_w0_r      <= next_w0;
+        active_w1_r      <= next_w1;
+        active_neg_im0_r <= -wide_coef_t'(next_w0.im);
+        active_neg_im1_r <= -wide_coef_t'(next_w1.im);
       end
     end
 
@@ -256,6 +288,28 @@ module prt_tap_mac
     assert (TERM_SUM_W + HALF_W == TAP_SUM_W)
     else $fatal(1, "term sums do not fill the tap sum");
   end
+
+  // A valid tap never switches in CW without a value of the new set
+  logic pending_loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_loaded_r <= 1'b0;
+    end else if (i_cw_switch) begin
+      pending_loaded_r <= 1'b0;
+    end else if (i_write && i_hold) begin
+      pending_loaded_r <= 1'b1;
+    end
+  end
+
+  a_pending_loaded :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_cw_switch && i_use && i_valid |-> pending_loaded_r || i_write
+  );
+
+  a_cw_switch_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cw_switch |-> i_switch);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_coef_known
     a_coef_known :

@@ -1,5 +1,5 @@
 // =============================================================================
-// prt_tap_prefetch.sv : tap delay, prefetch buffer and sample selection
+// prt_tap_prefetch.sv : tap delay, prefetch buffers and sample selection
 // =============================================================================
 
 module prt_tap_prefetch
@@ -18,6 +18,13 @@ module prt_tap_prefetch
     input logic [ TAP_DELAY_W-1:0] i_delay,
     input logic [WORD_INDEX_W-1:0] i_first_word,
 
+    // Continuous-wave lead, main lag change and buffer exchange
+    input logic                     i_lead,
+    input logic [GROUP_INDEX_W-1:0] i_switch_group,
+    input logic                     i_main_switch,
+    input logic                     i_swap,
+    input logic                     i_unmasked,
+
     // Window copy
     input  word_t                    i_bcast_word,
     input  logic  [WORD_INDEX_W-1:0] i_bcast_index,
@@ -25,9 +32,17 @@ module prt_tap_prefetch
     input  word_t                    i_read_word,
     input  logic  [WORD_INDEX_W-1:0] i_read_index,
     input  logic  [  COPY_TAP_W-1:0] i_read_tap,
+    input  logic                     i_read_buffer,
     input  logic                     i_read_valid,
+    input  word_t                    i_spare_word,
+    input  logic  [WORD_INDEX_W-1:0] i_spare_index,
+    input  logic  [  COPY_TAP_W-1:0] i_spare_tap,
+    input  logic                     i_spare_valid,
     output logic  [       LAG_W-1:0] o_lag,
     output logic                     o_broadcast,
+    output logic                     o_main_buffer,
+    output logic                     o_spare_request,
+    output logic  [WORD_INDEX_W-1:0] o_spare_word,
 
     // Read point
     input logic [GROUP_INDEX_W-1:0] i_read_group,
@@ -40,110 +55,216 @@ module prt_tap_prefetch
 );
 
   // ===========================================================================
-  // Delay state
+  // Delay states
   // ===========================================================================
 
-  tap_delay_t tap_r;
-  tap_delay_t tap_nxt;
-  logic [GROUP_DELAY_W:0] lag_base;
-
-  always_comb begin
-    tap_nxt = '0;
-    tap_nxt.broadcast = 1'b1;
-    if (i_delay_valid) begin
+  function automatic tap_delay_t tap_delay(input logic valid, input logic [TAP_DELAY_W-1:0] delay);
+    tap_delay_t                   result;
+    logic       [GROUP_DELAY_W:0] lag_base;
+    result = '0;
+    if (valid) begin
       if (BUILD == BUILD_W) begin
-        tap_nxt.group_delay = GROUP_DELAY_W'(i_delay >> LANE_OFFSET_W);
-        tap_nxt.lane_offset = i_delay[LANE_OFFSET_W-1:0];
+        result.group_delay = GROUP_DELAY_W'(delay >> LANE_OFFSET_W);
+        result.lane_offset = delay[LANE_OFFSET_W-1:0];
       end else begin
-        tap_nxt.group_delay = GROUP_DELAY_W'(i_delay);
+        result.group_delay = GROUP_DELAY_W'(delay);
       end
     end
-    tap_nxt.broadcast = (tap_nxt.group_delay <= GROUP_DELAY_W'(BROADCAST_MAX_DELAY));
-    lag_base = (GROUP_DELAY_W + 1)'(tap_nxt.group_delay) + (GROUP_DELAY_W + 1)'(LAG_BIAS)
+    result.broadcast = (result.group_delay <= GROUP_DELAY_W'(BROADCAST_MAX_DELAY));
+    lag_base = (GROUP_DELAY_W + 1)'(result.group_delay) + (GROUP_DELAY_W + 1)'(LAG_BIAS)
         - (GROUP_DELAY_W + 1)'(COPY_TAP);
-    if (!tap_nxt.broadcast) begin
-      tap_nxt.lag = LAG_W'(lag_base >> FRAME_PHASE_W);
+    if (!result.broadcast) begin
+      result.lag = LAG_W'(lag_base >> FRAME_PHASE_W);
     end
-  end
+    return result;
+  endfunction
+
+  // Read point delay, main slot lag and the idle buffer's next delay
+  tap_delay_t             tap_r;
+  logic       [LAG_W-1:0] main_lag_r;
+  logic                   main_broadcast_r;
+  tap_delay_t             idle_tap_r;
+  tap_delay_t             tap_nxt;
+
+  assign tap_nxt = tap_delay(i_delay_valid, i_delay);
+
+  logic active_r;
+  logic main_buffer_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tap_r <= '0;
       tap_r.broadcast <= 1'b1;
-    end else if (i_restart) begin
-      tap_r <= tap_nxt;
+      main_lag_r <= '0;
+      main_broadcast_r <= 1'b1;
+      idle_tap_r <= '0;
+      idle_tap_r.broadcast <= 1'b1;
+      active_r <= 1'b0;
+      main_buffer_r <= 1'b0;
+    end else begin
+      if (i_restart) begin
+        tap_r <= tap_nxt;
+        main_lag_r <= tap_nxt.lag;
+        main_broadcast_r <= tap_nxt.broadcast;
+      end
+      if (i_lead) begin
+        idle_tap_r <= tap_nxt;
+      end
+      if (i_main_switch) begin
+        main_lag_r <= idle_tap_r.lag;
+        main_broadcast_r <= idle_tap_r.broadcast;
+        main_buffer_r <= !active_r;
+      end
+      if (i_swap) begin
+        tap_r <= idle_tap_r;
+        active_r <= !active_r;
+      end
     end
   end
 
-  assign o_lag = tap_r.lag;
-  assign o_broadcast = tap_r.broadcast;
+  assign o_lag = main_lag_r;
+  assign o_broadcast = main_broadcast_r;
+  assign o_main_buffer = main_buffer_r;
+
+  // The read point takes its lag from the main slot state
+  logic unused_lag;
+  assign unused_lag = ^tap_r.lag;
 
   // ===========================================================================
-  // Buffer fill
+  // First word of the new delay
   // ===========================================================================
 
-  word_t                    buffer_r    [BUFFER_WORDS];
-  logic  [BUFFER_PTR_W-1:0] wr_ptr_r;
-  logic  [BUFFER_PTR_W-1:0] rd_ptr_r;
-  logic  [BUFFER_PTR_W-1:0] count_r;
-  logic  [WORD_INDEX_W-1:0] next_word_r;
-  logic                     started_r;
-  logic                     push;
-  logic                     pop;
-  word_t                    push_word;
+  // The word of the group just before the first one that the new delay
+  // reads, which the first read needs as its previous group
+  logic [WORD_INDEX_W-1:0] lead_word;
+
+  assign lead_word = WORD_INDEX_W'((i_switch_group - GROUP_INDEX_W'(1)
+      - GROUP_INDEX_W'(tap_nxt.group_delay)) >> WORD_SLOT_W);
+
+  // ===========================================================================
+  // Buffers
+  // ===========================================================================
+
+  word_t                    buffer_r    [BUFFERS][BUFFER_WORDS];
+  logic  [BUFFER_PTR_W-1:0] wr_ptr_r    [BUFFERS];
+  logic  [BUFFER_PTR_W-1:0] rd_ptr_r    [BUFFERS];
+  logic  [BUFFER_PTR_W-1:0] count_r     [BUFFERS];
+  logic  [WORD_INDEX_W-1:0] next_word_r [BUFFERS];
+  logic  [     BUFFERS-1:0] started_r;
+  logic  [     BUFFERS-1:0] filling_r;
+  logic                     spare_open_r;
+  logic  [     BUFFERS-1:0] push;
+  logic  [     BUFFERS-1:0] pop;
+  logic  [     BUFFERS-1:0] restart;
+  word_t                    push_word   [BUFFERS];
+  word_t                    head        [BUFFERS];
 
   function automatic logic [BUFFER_PTR_W-1:0] ring_next(input logic [BUFFER_PTR_W-1:0] ptr);
     return (ptr == BUFFER_PTR_W'(BUFFER_WORDS - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Only the next word the tap needs is taken, so words of an earlier pulse
-  // and reads issued before the restart fall through. Nothing is taken
-  // before the first restart after reset, since nothing would pop it.
+  // Only the next word a buffer needs is taken, so words of an earlier set
+  // and reads issued for the other buffer fall through. Read data wins over
+  // the broadcast, and the idle buffer takes at most three words before the
+  // exchange from the broadcast and its spare reads.
+  logic main_read;
+  logic spare_read;
+
+  assign main_read  = i_read_valid && (i_read_tap == COPY_TAP_W'(COPY_TAP));
+  assign spare_read = i_spare_valid && (i_spare_tap == COPY_TAP_W'(COPY_TAP));
+
   always_comb begin
-    if (!started_r) begin
-      push = 1'b0;
-      push_word = i_bcast_word;
-    end else if (tap_r.broadcast) begin
-      push = i_bcast_new && (i_bcast_index == next_word_r);
-      push_word = i_bcast_word;
-    end else begin
-      push = i_read_valid && (i_read_tap == COPY_TAP_W'(COPY_TAP)) && (i_read_index == next_word_r);
-      push_word = i_read_word;
+    for (int b = 0; b < BUFFERS; b++) begin
+      logic is_active;
+      logic fill_open;
+      is_active = (active_r == 1'(b));
+      fill_open = !is_active && filling_r[b] && (count_r[b] != BUFFER_PTR_W'(BUFFER_WORDS));
+      restart[b] = (i_restart && is_active) || (i_lead && !is_active);
+      push[b] = 1'b0;
+      push_word[b] = i_read_word;
+      if (started_r[b]) begin
+        if (main_read && (i_read_buffer == 1'(b)) && (i_read_index == next_word_r[b])) begin
+          push[b] = 1'b1;
+          push_word[b] = i_read_word;
+        end else if (spare_read && fill_open && (i_spare_index == next_word_r[b])) begin
+          push[b] = 1'b1;
+          push_word[b] = i_spare_word;
+        end else if (i_bcast_new && (i_bcast_index == next_word_r[b])
+                     && ((is_active && tap_r.broadcast) || fill_open)) begin
+          push[b] = 1'b1;
+          push_word[b] = i_bcast_word;
+        end
+      end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (!i_rst_n) begin
+        started_r[b] <= 1'b0;
+        filling_r[b] <= 1'b0;
+        wr_ptr_r[b] <= '0;
+        rd_ptr_r[b] <= '0;
+        count_r[b] <= '0;
+        next_word_r[b] <= '0;
+      end else if (restart[b]) begin
+        started_r[b] <= 1'b1;
+        filling_r[b] <= i_lead && (active_r != 1'(b));
+        wr_ptr_r[b] <= '0;
+        rd_ptr_r[b] <= '0;
+        count_r[b] <= '0;
+        next_word_r[b] <= (i_lead && (active_r != 1'(b))) ? lead_word : i_first_word;
+      end else begin
+        if (push[b]) begin
+          wr_ptr_r[b] <= ring_next(wr_ptr_r[b]);
+          next_word_r[b] <= next_word_r[b] + 1'b1;
+        end
+        if (pop[b]) begin
+          rd_ptr_r[b] <= ring_next(rd_ptr_r[b]);
+        end
+        if (push[b] && !pop[b]) begin
+          count_r[b] <= count_r[b] + 1'b1;
+        end else if (pop[b] && !push[b]) begin
+          count_r[b] <= count_r[b] - 1'b1;
+        end
+        if (i_swap) begin
+          filling_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (push[b]) begin
+        buffer_r[b][wr_ptr_r[b]] <= push_word[b];
+      end
+    end
+  end
+
+  // Spare requests stop when the main slots take over the new delay
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r <= 1'b0;
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      count_r <= '0;
-      next_word_r <= '0;
-    end else if (i_restart) begin
-      started_r <= 1'b1;
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      count_r <= '0;
-      next_word_r <= i_first_word;
-    end else begin
-      if (push) begin
-        wr_ptr_r <= ring_next(wr_ptr_r);
-        next_word_r <= next_word_r + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_r <= ring_next(rd_ptr_r);
-      end
-      if (push && !pop) begin
-        count_r <= count_r + 1'b1;
-      end else if (pop && !push) begin
-        count_r <= count_r - 1'b1;
-      end
+      spare_open_r <= 1'b0;
+    end else if (i_lead) begin
+      spare_open_r <= 1'b1;
+    end else if (i_main_switch) begin
+      spare_open_r <= 1'b0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      buffer_r[wr_ptr_r] <= push_word;
+  assign o_spare_request = spare_open_r && filling_r[!active_r]
+      && (count_r[!active_r] != BUFFER_PTR_W'(BUFFER_WORDS));
+  assign o_spare_word = next_word_r[!active_r];
+
+  // The pointer never reaches 3, so that code reuses the first entry
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      case (rd_ptr_r[b])
+        BUFFER_PTR_W'(1): head[b] = buffer_r[b][1];
+        BUFFER_PTR_W'(2): head[b] = buffer_r[b][2];
+        default: head[b] = buffer_r[b][0];
+      endcase
     end
   end
 
@@ -152,10 +273,12 @@ module prt_tap_prefetch
   // ===========================================================================
 
   logic   [GROUP_INDEX_W-1:0] source_group;
+  logic   [GROUP_INDEX_W-1:0] idle_source_group;
   logic   [  WORD_SLOT_W-1:0] slot;
   logic                       mask_now;
   logic                       mask_prev;
-  word_t                      head;
+  logic                       pre_pop;
+  word_t                      active_head;
   group_t                     group_now;
   group_t                     group_prev;
   group_t                     carry_r;
@@ -164,26 +287,35 @@ module prt_tap_prefetch
   logic   [LANE_OFFSET_W-1:0] lane_offset_q;
 
   assign source_group = i_read_group - GROUP_INDEX_W'(tap_r.group_delay);
+  assign idle_source_group = i_read_group - GROUP_INDEX_W'(idle_tap_r.group_delay);
   assign slot = source_group[WORD_SLOT_W-1:0];
+  assign active_head = head[active_r];
 
-  // Groups before the pulse's first group read as zero
-  assign mask_now = i_pending || (i_age < AGE_W'(tap_r.group_delay));
-  assign mask_prev = i_pending || (i_age <= AGE_W'(tap_r.group_delay));
-  assign pop = !mask_now && (slot == WORD_SLOT_W'(WORD_GROUPS - 1));
+  // Groups before the pulse's first group read as zero, except in CW
+  assign mask_now = !i_unmasked && (i_pending || (i_age < AGE_W'(tap_r.group_delay)));
+  assign mask_prev = !i_unmasked && (i_pending || (i_age <= AGE_W'(tap_r.group_delay)));
 
-  // The pointer never reaches 3, so that code reuses the first entry
+  // In the clock before the exchange the new delay's previous group may end
+  // the idle buffer's first word, which then leaves for the carry
+  assign pre_pop = i_swap && (idle_source_group[WORD_SLOT_W-1:0] == WORD_SLOT_W'(WORD_GROUPS - 1));
+
   always_comb begin
-    case (rd_ptr_r)
-      BUFFER_PTR_W'(1): head = buffer_r[1];
-      BUFFER_PTR_W'(2): head = buffer_r[2];
-      default: head = buffer_r[0];
-    endcase
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (active_r == 1'(b)) begin
+        pop[b] = !mask_now && (slot == WORD_SLOT_W'(WORD_GROUPS - 1));
+      end else begin
+        pop[b] = pre_pop;
+      end
+    end
   end
-  assign group_now  = head[slot];
-  assign group_prev = (slot == '0) ? carry_r : head[slot-1'b1];
+
+  assign group_now  = active_head[slot];
+  assign group_prev = (slot == '0) ? carry_r : active_head[slot-1'b1];
 
   always_ff @(posedge i_clk) begin
-    if (pop) begin
+    if (pre_pop) begin
+      carry_r <= head[!active_r][WORD_GROUPS-1];
+    end else if (pop[active_r]) begin
       carry_r <= group_now;
     end
     lane_offset_q <= tap_r.lane_offset;
@@ -222,22 +354,43 @@ module prt_tap_prefetch
 
 `ifndef SYNTHESIS
   logic [WORD_INDEX_W-1:0] head_word;
+  logic [WORD_INDEX_W-1:0] idle_head_word;
 
-  assign head_word = next_word_r - WORD_INDEX_W'(count_r);
+  assign head_word = next_word_r[active_r] - WORD_INDEX_W'(count_r[active_r]);
+  assign idle_head_word = next_word_r[!active_r] - WORD_INDEX_W'(count_r[!active_r]);
 
-  a_no_overflow :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    push && !i_restart |-> (count_r < BUFFER_PTR_W'(BUFFER_WORDS)) || pop
-  );
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_check
+    a_no_overflow :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      push[b] && !restart[b] |-> (count_r[b] < BUFFER_PTR_W'(BUFFER_WORDS)) || pop[b]
+    );
+  end
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mask_now |-> (count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mask_now |-> (count_r[active_r] != '0));
 
   a_head_word :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     !mask_now |-> (head_word == source_group[GROUP_INDEX_W-1:WORD_SLOT_W])
+  );
+
+  // In the clock before the exchange the idle buffer holds the word of the
+  // new delay's previous group, and one more when that group ends its word
+  a_idle_ready :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_swap |-> (count_r[!active_r] != '0)
+        && (idle_head_word == idle_source_group[GROUP_INDEX_W-1:WORD_SLOT_W])
+        && (!pre_pop || (count_r[!active_r] > BUFFER_PTR_W'(1))
+            || (push[!active_r] && (next_word_r[!active_r] == idle_head_word + 1'b1)))
+  );
+
+  a_one_control :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !(i_restart && (i_lead || i_swap || i_main_switch))
   );
 `endif
 

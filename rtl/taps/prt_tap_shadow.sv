@@ -17,6 +17,12 @@ module prt_tap_shadow
     input logic    i_switch,
     input logic    i_flush,
 
+    // Continuous-wave decision at the lead start, used by its marker
+    input  logic               i_lead,
+    input  logic [PULSE_W-1:0] i_lead_pulse,
+    input  logic               i_cw_marker,
+    output logic               o_lead_found,
+
     // Set queue head
     input  logic                          i_setq_valid,
     input  set_header_t                   i_setq_header,
@@ -96,7 +102,22 @@ module prt_tap_shadow
   logic                         stale_head;
   logic                         stale_shadow;
 
-  assign match = (state_r == S_FULL) && (pulse_r == i_marker.info.pulse);
+  logic lead_found_r;
+  logic lead_found;
+  logic pulsed_match;
+
+  assign lead_found = (state_r == S_FULL) && (pulse_r == i_lead_pulse);
+  assign pulsed_match = (state_r == S_FULL) && (pulse_r == i_marker.info.pulse);
+  assign match = i_cw_marker ? lead_found_r : pulsed_match;
+  assign o_lead_found = lead_found;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_found_r <= 1'b0;
+    end else if (i_lead) begin
+      lead_found_r <= lead_found;
+    end
+  end
   assign late  = i_marker.valid && !match;
 
   always_comb begin
@@ -359,6 +380,12 @@ module prt_tap_shadow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {late, stale_head, stale_shadow}
   ));
+
+  a_cw_decision_kept :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_cw_marker && lead_found_r |-> pulsed_match
+  );
 
   a_switch_committed :
   assert property (

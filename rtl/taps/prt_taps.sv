@@ -17,8 +17,14 @@ module prt_taps
     input marker_t i_marker,
     input logic    i_flush,
 
-    // Gate width of each scene bank
-    input logic [1:0][GATE_W-1:0] i_gate_width,
+    // Scene fields of each bank
+    input logic [1:0][  GATE_W-1:0] i_gate_width,
+    input logic [1:0][  GATE_W-1:0] i_gate_delay,
+    input logic [1:0][COARSE_W-1:0] i_coarse_delay,
+    input logic [1:0]               i_cw_mode,
+
+    // Notice of an update
+    input notice_t i_notice,
 
     // Set queue
     input  logic                          i_setq_valid,
@@ -129,6 +135,129 @@ module prt_taps
   assign o_marker = marker_q[MARKER_STAGES];
 
   // ===========================================================================
+  // Notice queue
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [LEAD_TIME_W-1:0] lead_time;
+    pulse_info_t            info;
+  } notice_entry_t;
+
+  localparam int NOTICE_W = $bits(notice_entry_t);
+
+  logic          [LEAD_TIME_W-1:0] time_r;
+  logic                            notice_cw;
+  notice_entry_t                   notice_entry;
+  logic                            queue_ready;
+  logic                            queue_valid;
+  notice_entry_t                   queue_head;
+  logic                            lead_due;
+  logic [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_r <= '0;
+    end else begin
+      time_r <= time_r + 1'b1;
+    end
+  end
+
+  // The lead starts NOTICE_SETUP_CLOCKS or more after the notice, and the
+  // queue keeps the clock before it, when the head is compared
+  assign notice_cw = i_notice.valid && i_cw_mode[i_notice.info.bank];
+
+  always_comb begin
+    notice_entry.info = i_notice.info;
+    notice_entry.lead_time = time_r + LEAD_TIME_W'(NOTICE_SETUP_CLOCKS - 1)
+        + LEAD_TIME_W'(i_gate_delay[i_notice.info.bank])
+        + LEAD_TIME_W'(i_coarse_delay[i_notice.info.bank])
+        - LEAD_TIME_W'(i_notice.age);
+  end
+
+  prt_fifo #(
+      .WIDTH(NOTICE_W),
+      .DEPTH(NOTICE_DEPTH)
+  ) u_notice_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(notice_cw),
+      .o_push_ready(queue_ready),
+      .i_push_data (notice_entry),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (lead_due),
+      .o_pop_data  (queue_head),
+      .o_count     (notice_count)
+  );
+
+  assign lead_due = queue_valid && (queue_head.lead_time == time_r);
+
+  // ===========================================================================
+  // Lead control
+  // ===========================================================================
+
+  logic                    lead_r;
+  logic                    lead_active_r;
+  logic [LEAD_COUNT_W-1:0] lead_count_r;
+  logic [PULSE_W-1:0]      lead_pulse_r;
+  logic                    main_switch;
+  logic                    swap;
+  logic                    cw_marker;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_r <= 1'b0;
+      lead_active_r <= 1'b0;
+      lead_count_r <= '0;
+      lead_pulse_r <= '0;
+    end else begin
+      lead_r <= lead_due;
+      if (lead_due) begin
+        lead_active_r <= 1'b1;
+        lead_count_r <= '0;
+        lead_pulse_r <= queue_head.info.pulse;
+      end else if (lead_active_r) begin
+        lead_count_r <= lead_count_r + 1'b1;
+        if (lead_count_r == LEAD_COUNT_W'(LEAD_SWAP)) begin
+          lead_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign main_switch = lead_active_r && (lead_count_r == LEAD_COUNT_W'(LEAD_MAIN_SWITCH));
+  assign swap = lead_active_r && (lead_count_r == LEAD_COUNT_W'(LEAD_SWAP));
+  assign cw_marker = i_marker.valid && lead_active_r
+      && (lead_count_r == LEAD_COUNT_W'(LEAD_TO_MARKER));
+
+  // CW flags beside the marker pipeline, and the pending hold from the
+  // marker to the coefficient switch
+  logic [SWITCH_STAGE:1] cw_q;
+  logic                  cw_hold_r;
+  logic                  cw_read_r;
+  logic                  restart_pulsed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_q <= '0;
+      cw_hold_r <= 1'b0;
+      cw_read_r <= 1'b0;
+    end else begin
+      cw_q <= {cw_q[SWITCH_STAGE-1:1], cw_marker};
+      if (cw_marker) begin
+        cw_hold_r <= 1'b1;
+      end else if (cw_q[SWITCH_STAGE]) begin
+        cw_hold_r <= 1'b0;
+      end
+      if (swap) begin
+        cw_read_r <= 1'b1;
+      end else if (restart_pulsed) begin
+        cw_read_r <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Read point state
   // ===========================================================================
 
@@ -147,7 +276,7 @@ module prt_taps
       if (i_marker.valid) begin
         first_word_r <= group_r[GROUP_INDEX_W-1:WORD_SLOT_W];
       end
-      if (restart) begin
+      if (restart_pulsed) begin
         pending_r <= 1'b1;
       end else if (marker_q[READ_STAGE-1].valid) begin
         pending_r <= 1'b0;
@@ -163,7 +292,7 @@ module prt_taps
   // The groups read in the marker and restart clocks are masked as well,
   // which keeps the zero run before each marker at 14 groups with the read
   // point at stage 14
-  assign read_mask = pending_r || restart || i_marker.valid;
+  assign read_mask = pending_r || restart_pulsed || (i_marker.valid && !cw_marker);
 
   // ===========================================================================
   // Shadow set
@@ -178,6 +307,7 @@ module prt_taps
   moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_b0;
   moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_b1;
   count_evt_t                             shadow_count;
+  logic                                   lead_found;
 
   prt_tap_shadow #(
       .BUILD   (BUILD),
@@ -188,6 +318,10 @@ module prt_taps
       .i_marker      (i_marker),
       .i_switch      (marker_q[RELEASE_STAGE].valid),
       .i_flush       (i_flush),
+      .i_lead        (lead_r),
+      .i_lead_pulse  (lead_pulse_r),
+      .i_cw_marker   (cw_marker),
+      .o_lead_found  (lead_found),
       .i_setq_valid  (i_setq_valid),
       .i_setq_header (i_setq_header),
       .o_setq_rd_en  (o_setq_rd_en),
@@ -209,6 +343,8 @@ module prt_taps
       .o_count       (shadow_count)
   );
 
+  assign restart_pulsed = restart && !cw_q[RESTART_STAGE];
+
   // Slots as the rotators read them, with the range check of the shadow
   slot_t [TAPS-1:0] slot;
 
@@ -229,6 +365,50 @@ module prt_taps
   end
 
   // ===========================================================================
+  // Spare slot schedule
+  // ===========================================================================
+
+  // The count gives the frame phase and number of the access two clocks
+  // ahead, so the owner is registered for the clock its address is formed
+  localparam int EVEN_SPARE_FIRST = WORD_GROUPS + 1;
+  localparam int ODD_SPARE_FIRST = 1;
+
+  logic         [SPARE_PHASE_W-1:0] spare_count_r;
+  logic         [FRAME_PHASE_W-1:0] spare_phase;
+  logic         [  COPY_TAP_W-1:0] spare_frame;
+  spare_owner_t                     spare_owner_nxt;
+  spare_owner_t                     spare_owner_r;
+
+  assign spare_phase = spare_count_r[FRAME_PHASE_W-1:0];
+  assign spare_frame = spare_count_r[SPARE_PHASE_W-1:FRAME_PHASE_W];
+
+  always_comb begin
+    spare_owner_nxt = '0;
+    if (spare_phase >= FRAME_PHASE_W'(EVEN_SPARE_FIRST)) begin
+      spare_owner_nxt.valid = 1'b1;
+      spare_owner_nxt.bank = 1'b0;
+      spare_owner_nxt.tap = COPY_TAP_W'(spare_phase - FRAME_PHASE_W'(EVEN_SPARE_FIRST))
+          - spare_frame;
+    end else if (spare_phase >= FRAME_PHASE_W'(ODD_SPARE_FIRST)
+                 && spare_phase < FRAME_PHASE_W'(WORD_GROUPS)) begin
+      spare_owner_nxt.valid = 1'b1;
+      spare_owner_nxt.bank = 1'b1;
+      spare_owner_nxt.tap = COPY_TAP_W'(spare_phase - FRAME_PHASE_W'(ODD_SPARE_FIRST))
+          - spare_frame;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_count_r <= SPARE_PHASE_W'(2 - WRITE_STAGE);
+      spare_owner_r <= '0;
+    end else begin
+      spare_count_r <= spare_count_r + 1'b1;
+      spare_owner_r <= spare_owner_nxt;
+    end
+  end
+
+  // ===========================================================================
   // Window copies and taps
   // ===========================================================================
 
@@ -243,6 +423,9 @@ module prt_taps
   logic            [    COPIES-1:0]               copy_busy;
   logic            [BUILT_TAPS-1:0][   LAG_W-1:0] lag;
   logic            [BUILT_TAPS-1:0]               broadcast;
+  logic            [BUILT_TAPS-1:0]               main_buffer;
+  logic            [BUILT_TAPS-1:0]               spare_request;
+  logic            [BUILT_TAPS-1:0][WORD_INDEX_W-1:0] spare_word;
   lanes_t          [BUILT_TAPS-1:0]               x0;
   lanes_t          [BUILT_TAPS-1:0]               x1;
   tap_lanes_t      [BUILT_TAPS-1:0]               tap_sum;
@@ -254,7 +437,12 @@ module prt_taps
     word_t                    read_word;
     logic  [WORD_INDEX_W-1:0] read_index;
     logic  [  COPY_TAP_W-1:0] read_tap;
+    logic                     read_buffer;
     logic                     read_valid;
+    word_t                    spare_read_word;
+    logic  [WORD_INDEX_W-1:0] spare_read_index;
+    logic  [  COPY_TAP_W-1:0] spare_read_tap;
+    logic                     spare_read_valid;
 
     prt_window u_window (
         .i_clk        (i_clk),
@@ -266,13 +454,22 @@ module prt_taps
         .i_phase      (phase_r),
         .i_lag        (lag[copy*COPY_TAPS+:COPY_TAPS]),
         .i_broadcast  (broadcast[copy*COPY_TAPS+:COPY_TAPS]),
+        .i_main_buffer(main_buffer[copy*COPY_TAPS+:COPY_TAPS]),
+        .i_spare_owner(spare_owner_r),
+        .i_spare_valid(spare_request[copy*COPY_TAPS+:COPY_TAPS]),
+        .i_spare_word (spare_word[copy*COPY_TAPS+:COPY_TAPS]),
         .o_bcast_word (bcast_word),
         .o_bcast_index(bcast_index),
         .o_bcast_new  (bcast_new),
         .o_read_word  (read_word),
         .o_read_index (read_index),
         .o_read_tap   (read_tap),
-        .o_read_valid (read_valid)
+        .o_read_buffer(read_buffer),
+        .o_read_valid (read_valid),
+        .o_spare_word (spare_read_word),
+        .o_spare_index(spare_read_index),
+        .o_spare_tap  (spare_read_tap),
+        .o_spare_valid(spare_read_valid)
     );
 
     // The per-clock count is read only by the rotator's own testbench
@@ -308,19 +505,32 @@ module prt_taps
       ) u_prefetch (
           .i_clk        (i_clk),
           .i_rst_n      (i_rst_n),
-          .i_restart    (restart),
-          .i_delay_valid(match && slot_valid[TAP]),
-          .i_delay      (slot_delay[TAP]),
-          .i_first_word (first_word_r),
-          .i_bcast_word (bcast_word),
-          .i_bcast_index(bcast_index),
-          .i_bcast_new  (bcast_new),
-          .i_read_word  (read_word),
-          .i_read_index (read_index),
-          .i_read_tap   (read_tap),
-          .i_read_valid (read_valid),
-          .o_lag        (lag[TAP]),
-          .o_broadcast  (broadcast[TAP]),
+          .i_restart      (restart_pulsed),
+          .i_delay_valid  ((lead_r ? lead_found : match) && slot_valid[TAP]),
+          .i_delay        (slot_delay[TAP]),
+          .i_first_word   (first_word_r),
+          .i_lead         (lead_r),
+          .i_switch_group (group_r + GROUP_INDEX_W'(LEAD_TO_MARKER)),
+          .i_main_switch  (main_switch),
+          .i_swap         (swap),
+          .i_unmasked     (cw_read_r),
+          .i_bcast_word   (bcast_word),
+          .i_bcast_index  (bcast_index),
+          .i_bcast_new    (bcast_new),
+          .i_read_word    (read_word),
+          .i_read_index   (read_index),
+          .i_read_tap     (read_tap),
+          .i_read_buffer  (read_buffer),
+          .i_read_valid   (read_valid),
+          .i_spare_word   (spare_read_word),
+          .i_spare_index  (spare_read_index),
+          .i_spare_tap    (spare_read_tap),
+          .i_spare_valid  (spare_read_valid),
+          .o_lag          (lag[TAP]),
+          .o_broadcast    (broadcast[TAP]),
+          .o_main_buffer  (main_buffer[TAP]),
+          .o_spare_request(spare_request[TAP]),
+          .o_spare_word   (spare_word[TAP]),
           .i_read_group (read_group_r),
           .i_age        (age_r),
           .i_pending    (read_mask),
@@ -340,6 +550,8 @@ module prt_taps
           .i_write (write[TAP]),
           .i_w0    (rotated_w0[TAP]),
           .i_w1    (rotated_w1[TAP]),
+          .i_cw_switch(marker_q[SWITCH_STAGE].valid && cw_q[SWITCH_STAGE]),
+          .i_hold  (cw_hold_r),
           .i_x0    (x0[TAP]),
           .i_x1    (x1[TAP]),
           .o_sum   (tap_sum[TAP])
@@ -556,7 +768,36 @@ module prt_taps
   a_switch_stage :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    marker_q[READ_STAGE-1].valid |-> pending_r
+    marker_q[READ_STAGE-1].valid && !cw_q[READ_STAGE-1] |-> pending_r
+  );
+
+  // Continuous-wave notices, leads and markers
+  a_notice_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_cw |-> queue_ready);
+
+  a_notice_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(notice_count) <= NOTICE_DEPTH);
+
+  a_lead_ahead :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    queue_valid |-> !logic'((queue_head.lead_time - time_r) >> (LEAD_TIME_W - 1))
+  );
+
+  a_one_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_due |-> !lead_active_r);
+
+  a_cw_marker_on_time :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    lead_active_r && (lead_count_r == LEAD_COUNT_W'(LEAD_TO_MARKER))
+        |-> i_marker.valid && (i_marker.info.pulse == lead_pulse_r)
+  );
+
+  a_cw_marker_noticed :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_marker.valid && i_cw_mode[i_marker.info.bank] |-> cw_marker
   );
 `endif
 

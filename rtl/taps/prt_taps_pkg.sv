@@ -60,6 +60,27 @@ package prt_taps_pkg;
   localparam int CLEAR_W = 12;
 
   // ===========================================================================
+  // Continuous-wave switch
+  // ===========================================================================
+
+  // Lead start, main lag change and buffer exchange, in clocks from the
+  // lead start; the marker comes LEAD_TO_MARKER clocks after it
+  localparam int LEAD_TO_MARKER = CW_LEAD_CLOCKS - READ_STAGE;
+  localparam int MAIN_SWITCH_STAGE = 10;
+  localparam int LEAD_MAIN_SWITCH = LEAD_TO_MARKER + MAIN_SWITCH_STAGE - 1;
+  localparam int LEAD_SWAP = CW_LEAD_CLOCKS - 1;
+  localparam int LEAD_COUNT_W = 6;
+  localparam int NOTICE_SETUP_CLOCKS = 2;
+
+  localparam int NOTICE_DEPTH = 8;
+  localparam int LEAD_TIME_W = 18;
+
+  // Frame phase and number of the spare schedule, counted at the access
+  localparam int SPARE_FRAMES = 8;
+  localparam int SPARE_PHASE_W = FRAME_PHASE_W + $clog2(SPARE_FRAMES);
+  localparam int BUFFERS = 2;
+
+  // ===========================================================================
   // Arithmetic widths
   // ===========================================================================
 
@@ -114,6 +135,12 @@ package prt_taps_pkg;
   } cplx_tap_t;
 
   typedef cplx_tap_t [LANES-1:0] tap_lanes_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     bank;
+    logic [COPY_TAP_W-1:0]    tap;
+  } spare_owner_t;
 
   typedef struct packed {
     logic [GROUP_DELAY_W-1:0] group_delay;

@@ -19,6 +19,12 @@ module prt_window
     // Tap read requests
     input logic [COPY_TAPS-1:0][LAG_W-1:0] i_lag,
     input logic [COPY_TAPS-1:0]            i_broadcast,
+    input logic [COPY_TAPS-1:0]            i_main_buffer,
+
+    // Spare slot requests of the idle buffers
+    input spare_owner_t                            i_spare_owner,
+    input logic         [COPY_TAPS-1:0]            i_spare_valid,
+    input logic         [COPY_TAPS-1:0][WORD_INDEX_W-1:0] i_spare_word,
 
     // Broadcast to the prefetch buffers
     output word_t                    o_bcast_word,
@@ -29,7 +35,14 @@ module prt_window
     output word_t                    o_read_word,
     output logic  [WORD_INDEX_W-1:0] o_read_index,
     output logic  [  COPY_TAP_W-1:0] o_read_tap,
-    output logic                     o_read_valid
+    output logic                     o_read_buffer,
+    output logic                     o_read_valid,
+
+    // Spare read data to the idle buffers
+    output word_t                    o_spare_word,
+    output logic  [WORD_INDEX_W-1:0] o_spare_index,
+    output logic  [  COPY_TAP_W-1:0] o_spare_tap,
+    output logic                     o_spare_valid
 );
 
   localparam int WORD_W = $bits(word_t);
@@ -85,6 +98,7 @@ module prt_window
   logic        [ BANK_ADDR_W-1:0] issue_addr_r;
   logic        [  COPY_TAP_W-1:0] issue_tap_r;
   logic        [WORD_INDEX_W-1:0] issue_index_r;
+  logic                           issue_buffer_r;
 
   assign slot_tap  = i_phase[COPY_TAP_W-1:0];
   assign slot_bank = i_phase[FRAME_PHASE_W-1];
@@ -106,12 +120,67 @@ module prt_window
       issue_addr_r <= '0;
       issue_tap_r <= '0;
       issue_index_r <= '0;
+      issue_buffer_r <= 1'b0;
     end else begin
       issue_en_r <= !i_broadcast[slot_tap];
       issue_bank_r <= slot_bank;
       issue_addr_r <= slot_addr;
       issue_tap_r <= slot_tap;
       issue_index_r <= bcast_index_r - WORD_INDEX_W'({slot_lag, 1'b0});
+      issue_buffer_r <= i_main_buffer[slot_tap];
+    end
+  end
+
+  // ===========================================================================
+  // Spare read address, one clock ahead of the slot
+  // ===========================================================================
+
+  // A word is read only once written, so it is no newer than the word in
+  // the broadcast register, and its bank address lies that many pairs back
+  localparam int HALF_W = WORD_INDEX_W - 1;
+
+  logic        [WORD_INDEX_W-1:0] spare_word;
+  logic        [WORD_INDEX_W-1:0] spare_age;
+  logic        [      HALF_W-1:0] spare_pairs;
+  logic signed [ BANK_ADDR_W+1:0] spare_diff;
+  logic        [ BANK_ADDR_W-1:0] spare_addr;
+  logic                           spare_issue;
+
+  logic                           spare_en_r;
+  logic                           spare_bank_r;
+  logic        [ BANK_ADDR_W-1:0] spare_addr_r;
+  logic        [  COPY_TAP_W-1:0] spare_tap_r;
+  logic        [WORD_INDEX_W-1:0] spare_index_r;
+
+  assign spare_word = i_spare_word[i_spare_owner.tap];
+  assign spare_age = bcast_index_r - spare_word;
+  assign spare_pairs = bcast_index_r[WORD_INDEX_W-1:1] - spare_word[WORD_INDEX_W-1:1];
+  assign spare_diff = $signed({2'b00, bcast_addr_r}) - $signed((BANK_ADDR_W + 2)'(spare_pairs));
+
+  assign spare_issue = i_spare_owner.valid && i_spare_valid[i_spare_owner.tap]
+      && (spare_word[0] == i_spare_owner.bank) && !spare_age[WORD_INDEX_W-1];
+
+  always_comb begin
+    if (spare_diff < 0) begin
+      spare_addr = BANK_ADDR_W'(spare_diff + (BANK_ADDR_W + 2)'(BANK_WORDS));
+    end else begin
+      spare_addr = BANK_ADDR_W'(spare_diff);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_en_r <= 1'b0;
+      spare_bank_r <= 1'b0;
+      spare_addr_r <= '0;
+      spare_tap_r <= '0;
+      spare_index_r <= '0;
+    end else begin
+      spare_en_r <= spare_issue;
+      spare_bank_r <= i_spare_owner.bank;
+      spare_addr_r <= spare_addr;
+      spare_tap_r <= i_spare_owner.tap;
+      spare_index_r <= spare_word;
     end
   end
 
@@ -121,6 +190,7 @@ module prt_window
 
   logic [BANKS-1:0]                  bank_write;
   logic [BANKS-1:0]                  bank_read;
+  logic [BANKS-1:0]                  bank_spare;
   logic [BANKS-1:0]                  bank_en;
   logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr;
   logic [BANKS-1:0][     WORD_W-1:0] bank_rdata;
@@ -130,8 +200,15 @@ module prt_window
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_write[bank] = bcast_new_r && (bcast_index_r[0] == 1'(bank));
       bank_read[bank] = issue_en_r && (issue_bank_r == 1'(bank));
-      bank_en[bank] = i_rst_n && (bank_write[bank] || bank_read[bank]);
-      bank_addr[bank] = bank_write[bank] ? bcast_addr_r : issue_addr_r;
+      bank_spare[bank] = spare_en_r && (spare_bank_r == 1'(bank));
+      bank_en[bank] = i_rst_n && (bank_write[bank] || bank_read[bank] || bank_spare[bank]);
+      if (bank_write[bank]) begin
+        bank_addr[bank] = bcast_addr_r;
+      end else if (bank_spare[bank]) begin
+        bank_addr[bank] = spare_addr_r;
+      end else begin
+        bank_addr[bank] = issue_addr_r;
+      end
     end
   end
 
@@ -155,15 +232,19 @@ module prt_window
 
   logic [         BANKS-1:0][BANK_WORDS-1:0] written_r;
   logic [2**BANK_ADDR_W-1:0]                 written_lookup;
+  logic [2**BANK_ADDR_W-1:0]                 spare_written_lookup;
   logic                                      written_q;
+  logic                                      spare_written_q;
 
   // Padded to the address range, so a lookup never leaves the vector
   assign written_lookup = (2 ** BANK_ADDR_W)'(written_r[issue_bank_r]);
+  assign spare_written_lookup = (2 ** BANK_ADDR_W)'(written_r[spare_bank_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_r <= '0;
       written_q <= 1'b0;
+      spare_written_q <= 1'b0;
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
         if (bank_write[bank]) begin
@@ -171,6 +252,7 @@ module prt_window
         end
       end
       written_q <= written_lookup[issue_addr_r];
+      spare_written_q <= spare_written_lookup[spare_addr_r];
     end
   end
 
@@ -182,28 +264,34 @@ module prt_window
   logic                     data_bank_q;
   logic  [  COPY_TAP_W-1:0] data_tap_q;
   logic  [WORD_INDEX_W-1:0] data_index_q;
+  logic                     data_buffer_q;
   word_t                    read_word_r;
   logic  [WORD_INDEX_W-1:0] read_index_r;
   logic  [  COPY_TAP_W-1:0] read_tap_r;
+  logic                     read_buffer_r;
   logic                     read_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      data_valid_q <= 1'b0;
-      data_bank_q  <= 1'b0;
-      data_tap_q   <= '0;
-      data_index_q <= '0;
-      read_index_r <= '0;
-      read_tap_r   <= '0;
-      read_valid_r <= 1'b0;
+      data_valid_q  <= 1'b0;
+      data_bank_q   <= 1'b0;
+      data_tap_q    <= '0;
+      data_index_q  <= '0;
+      data_buffer_q <= 1'b0;
+      read_index_r  <= '0;
+      read_tap_r    <= '0;
+      read_buffer_r <= 1'b0;
+      read_valid_r  <= 1'b0;
     end else begin
-      data_valid_q <= issue_en_r;
-      data_bank_q  <= issue_bank_r;
-      data_tap_q   <= issue_tap_r;
-      data_index_q <= issue_index_r;
-      read_index_r <= data_index_q;
-      read_tap_r   <= data_tap_q;
-      read_valid_r <= data_valid_q;
+      data_valid_q  <= issue_en_r;
+      data_bank_q   <= issue_bank_r;
+      data_tap_q    <= issue_tap_r;
+      data_index_q  <= issue_index_r;
+      data_buffer_q <= issue_buffer_r;
+      read_index_r  <= data_index_q;
+      read_tap_r    <= data_tap_q;
+      read_buffer_r <= data_buffer_q;
+      read_valid_r  <= data_valid_q;
     end
   end
 
@@ -214,10 +302,55 @@ module prt_window
     end
   end
 
-  assign o_read_word  = read_word_r;
-  assign o_read_index = read_index_r;
-  assign o_read_tap   = read_tap_r;
-  assign o_read_valid = read_valid_r;
+  assign o_read_word   = read_word_r;
+  assign o_read_index  = read_index_r;
+  assign o_read_tap    = read_tap_r;
+  assign o_read_buffer = read_buffer_r;
+  assign o_read_valid  = read_valid_r;
+
+  // ===========================================================================
+  // Spare read data register
+  // ===========================================================================
+
+  logic                     spare_valid_q;
+  logic                     spare_bank_q;
+  logic  [  COPY_TAP_W-1:0] spare_tap_q;
+  logic  [WORD_INDEX_W-1:0] spare_index_q;
+  word_t                    spare_word_r;
+  logic  [WORD_INDEX_W-1:0] spare_index_out_r;
+  logic  [  COPY_TAP_W-1:0] spare_tap_out_r;
+  logic                     spare_valid_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_valid_q     <= 1'b0;
+      spare_bank_q      <= 1'b0;
+      spare_tap_q       <= '0;
+      spare_index_q     <= '0;
+      spare_index_out_r <= '0;
+      spare_tap_out_r   <= '0;
+      spare_valid_out_r <= 1'b0;
+    end else begin
+      spare_valid_q     <= spare_en_r;
+      spare_bank_q      <= spare_bank_r;
+      spare_tap_q       <= spare_tap_r;
+      spare_index_q     <= spare_index_r;
+      spare_index_out_r <= spare_index_q;
+      spare_tap_out_r   <= spare_tap_q;
+      spare_valid_out_r <= spare_valid_q;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (spare_valid_q) begin
+      spare_word_r <= spare_written_q ? word_t'(bank_rdata[spare_bank_q]) : '0;
+    end
+  end
+
+  assign o_spare_word  = spare_word_r;
+  assign o_spare_index = spare_index_out_r;
+  assign o_spare_tap   = spare_tap_out_r;
+  assign o_spare_valid = spare_valid_out_r;
 
   // ===========================================================================
   // Assertions
@@ -230,7 +363,28 @@ module prt_window
       @(posedge i_clk) disable iff (!i_rst_n)
       !(bank_write[bank] && bank_read[bank])
     );
+
+    a_spare_alone :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      bank_spare[bank] |-> !bank_write[bank] && !bank_read[bank]
+    );
   end
+
+  // Spare reads take only the free phases of their bank, counted at the
+  // access, and never reach past the bank depth
+  a_spare_phase :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    spare_en_r |-> (spare_bank_r ? (i_phase >= 4'd1 && i_phase <= 4'd7)
+                                 : (i_phase >= 4'd9))
+  );
+
+  a_spare_depth :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    spare_issue |-> (int'(spare_pairs) < BANK_WORDS)
+  );
 
   a_write_phase :
   assert property (
