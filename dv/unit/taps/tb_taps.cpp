@@ -55,10 +55,10 @@ static const int SHADOW_EMPTY_AFTER = 18;
 // Port layout of the packed structs
 // =============================================================================
 
-static const int INFO_BITS = 35;
+static const int INFO_BITS = 45;
 static const int INFO_PULSE = 3;
-static const int MARKER_PRESENT = 35;
-static const int MARKER_VALID = 36;
+static const int MARKER_PRESENT = 45;
+static const int MARKER_VALID = 46;
 static const int HDR_INFO = 68;
 static const int SLOT_W1 = 144;
 static const int SLOT_MOMENTS = 288;
@@ -287,6 +287,10 @@ struct Bench {
     dut->i_marker = 0;
     dut->i_flush = 0;
     dut->i_setq_valid = 0;
+    dut->i_notice = 0;
+    dut->i_cw_mode = 0;
+    dut->i_gate_delay = uint32_t(rng());
+    dut->i_coarse_delay = uint32_t(rng()) & 0x3FFFFFFFu;
     for (int i = 0; i < clocks; ++i) {
       for (int w = 0; w < 4; ++w) dut->i_data[w] = uint32_t(rng());
       tick();

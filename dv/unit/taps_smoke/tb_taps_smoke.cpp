@@ -461,6 +461,10 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_flush = 0;
   dut->i_marker = 0;
   dut->i_setq_valid = 0;
+  dut->i_notice = 0;
+  dut->i_cw_mode = 0;
+  dut->i_gate_delay = 0;
+  dut->i_coarse_delay = 0;
   for (int clock = 0; clock < 20; clock++) {
     for (int word = 0; word < 4; word++) {
       dut->i_data[word] = static_cast<uint32_t>(rng());
@@ -499,7 +503,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     check(tree_ok, "tree output", clock);
 
     uint64_t marker_out = dut->o_marker;
-    bool marker_valid = (marker_out >> 36) & 1;
+    bool marker_valid = (marker_out >> 46) & 1;
     const Marker* expected_marker = nullptr;
     for (const Marker& marker : scenario.markers) {
       if (marker.group == group) {
@@ -507,7 +511,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
       }
     }
     if (expected_marker != nullptr) {
-      bool ok = marker_valid && (((marker_out >> 35) & 1) == (expected_marker->present ? 1u : 0u)) &&
+      bool ok = marker_valid && (((marker_out >> 45) & 1) == (expected_marker->present ? 1u : 0u)) &&
                 (((marker_out >> 3) & 0xffff) == expected_marker->pulse);
       check(ok, "marker", clock);
     } else if (marker_valid) {
@@ -542,7 +546,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     dut->i_marker = 0;
     for (const Marker& marker : scenario.markers) {
       if (marker.group == clock) {
-        dut->i_marker = (1ull << 36) | (static_cast<uint64_t>(marker.pulse) << 3);
+        dut->i_marker = (1ull << 46) | (static_cast<uint64_t>(marker.pulse) << 3);
       }
     }
     bool flush = false;
