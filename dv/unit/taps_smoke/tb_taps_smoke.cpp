@@ -2,6 +2,7 @@
 // tb_taps_smoke.cpp : tap bank smoke test against an output-equation model
 // =============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -99,6 +100,13 @@ struct Marker {
   uint16_t pulse = 0;
   bool present = false;
   Set set;
+
+  // Continuous-wave update: its notice clock, age and bank fields
+  bool cw = false;
+  int notice_clock = 0;
+  int age = 0;
+  int gate_delay = 0;
+  int coarse_delay = 0;
 };
 
 struct QueueEntry {
@@ -190,13 +198,16 @@ static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES]
   for (const Marker& marker : scenario.markers) {
     if (marker.group <= group) {
       current = &marker;
-    } else if (group >= marker.group - ZERO_BEFORE_MARKER) {
+    } else if (group >= marker.group - ZERO_BEFORE_MARKER && !marker.cw) {
       return;
     }
   }
   if (current == nullptr || !current->present) {
     return;
   }
+
+  // A CW set reads the input before its marker as well
+  const int first_group = current->cw ? 0 : current->group;
   for (int tap = 0; tap < TAPS; tap++) {
     const Slot& slot = current->set.slot[tap];
     if (!slot_usable(slot)) {
@@ -207,12 +218,12 @@ static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES]
       Sample x1;
       int ch = BUILD_M ? lane : 0;
       if (BUILD_M) {
-        x0 = sample_at(scenario, current->group, group - slot.delay, lane);
-        x1 = sample_at(scenario, current->group, group - slot.delay - 1, lane);
+        x0 = sample_at(scenario, first_group, group - slot.delay, lane);
+        x1 = sample_at(scenario, first_group, group - slot.delay - 1, lane);
       } else {
         int64_t index = 4ll * group + lane - slot.delay;
-        x0 = w_sample(scenario, current->group, index);
-        x1 = w_sample(scenario, current->group, index - 1);
+        x0 = w_sample(scenario, first_group, index);
+        x1 = w_sample(scenario, first_group, index - 1);
       }
       const Coef& w0 = slot.w0[ch];
       const Coef& w1 = slot.w1[ch];
@@ -374,6 +385,118 @@ static Scenario fullscale_scenario() {
       scenario.data[group].lane[lane] = Sample{-32768, -32768};
     }
   }
+  return scenario;
+}
+
+// =============================================================================
+// Continuous-wave switches
+// =============================================================================
+
+// Clocks of a CW update, from the Tap Bank specification, section 12.2
+static const int NOTICE_TO_MARKER = 36;
+static const int LEAD_BEFORE_MARKER = 34;
+static const int NOTICE_SETUP = 2;
+static const int AGE_TRIGGER = 10;
+static const int AGE_FLYWHEEL_MAX = 26;
+
+static int group_delay_of(int delay) {
+  return BUILD_M ? delay : delay / 4;
+}
+
+static int delay_of_group(int group_delay) {
+  return BUILD_M ? group_delay : 4 * group_delay + random_range(0, 3);
+}
+
+// Delays of update k: random over the range, every tap at the largest
+// delay, every tap back at 0 and 1, every tap of a copy at one delay, or
+// every tap of a copy in one bank at the broadcast limit and beyond
+static std::vector<int> cw_delays(int update) {
+  std::vector<int> delays;
+  const int largest_group = group_delay_of(max_delay());
+  switch (update % 6) {
+    case 0:
+      for (int tap = 0; tap < TAPS; tap++) {
+        delays.push_back(random_range(0, 9) == 0 ? -1 : random_range(0, max_delay()));
+      }
+      break;
+    case 1:
+      for (int tap = 0; tap < TAPS; tap++) {
+        delays.push_back(max_delay() - (tap % 2));
+      }
+      break;
+    case 2:
+      for (int tap = 0; tap < TAPS; tap++) {
+        delays.push_back(tap % 2);
+      }
+      break;
+    case 3:
+      for (int copy = 0; copy < TAPS / 8; copy++) {
+        int one = random_range(0, max_delay());
+        for (int tap = 0; tap < 8; tap++) {
+          delays.push_back(one);
+        }
+      }
+      break;
+    case 4:
+      // Eight taps of a copy whose first words lie in one bank
+      for (int copy = 0; copy < TAPS / 8; copy++) {
+        int base = random_range(12, largest_group - 16 * 8);
+        for (int tap = 0; tap < 8; tap++) {
+          delays.push_back(delay_of_group(base + 16 * tap));
+        }
+      }
+      break;
+    default:
+      for (int tap = 0; tap < TAPS; tap++) {
+        int group_delay = random_range(0, 1) ? random_range(9, 14) : random_range(largest_group - 20, largest_group);
+        delays.push_back(std::min(delay_of_group(group_delay), max_delay()));
+      }
+      break;
+  }
+  return delays;
+}
+
+static Scenario cw_scenario() {
+  Scenario scenario;
+  const int updates = 24;
+  int group = 3000 + random_range(0, 127);
+  uint16_t pulse = static_cast<uint16_t>(random_range(0, 65535));
+  for (int update = 0; update < updates; update++) {
+    Marker marker;
+    marker.cw = true;
+    marker.group = group;
+    marker.pulse = pulse;
+    marker.present = true;
+    marker.set = random_set(marker.pulse, cw_delays(update));
+
+    // Trigger, flywheel and internal notices, some at the shortest notice
+    int kind = random_range(0, 3);
+    marker.age = kind == 0 ? AGE_TRIGGER : kind == 1 ? random_range(AGE_TRIGGER, AGE_FLYWHEEL_MAX)
+                                                    : -random_range(0, 200);
+    int slack = (update % 3 == 1) ? 0 : random_range(0, 300);
+    int notice_span = std::max(marker.age, 0) + slack;
+    marker.gate_delay = random_range(0, notice_span);
+    marker.coarse_delay = notice_span - marker.gate_delay;
+    marker.notice_clock = marker.group - NOTICE_TO_MARKER - marker.gate_delay - marker.coarse_delay + marker.age;
+
+    // The set reaches the shadow before the lead starts, except one update
+    // whose set comes after it: late, then stale
+    int lead = marker.group - LEAD_BEFORE_MARKER;
+    if (update == 9) {
+      marker.present = false;
+      scenario.queue.push_back({lead + 3, marker.set});
+      scenario.log.push_back({LOG_SET_LATE, marker.pulse, 0});
+      scenario.log.push_back({LOG_SET_STALE, marker.pulse, marker.pulse});
+    } else {
+      int previous = scenario.markers.empty() ? 0 : scenario.markers.back().group + 40;
+      scenario.queue.push_back({previous, marker.set});
+    }
+    scenario.markers.push_back(marker);
+    pulse = static_cast<uint16_t>(pulse + 1);
+    group += 420 + random_range(0, 400);
+  }
+  scenario.data.resize(group + 2200);
+  fill_random(scenario, 0, group + 2200);
   return scenario;
 }
 
@@ -544,9 +667,17 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
       put_bits(dut->i_data, 32 * lane + 16, 16, static_cast<uint16_t>(sample.im));
     }
     dut->i_marker = 0;
+    dut->i_notice = 0;
     for (const Marker& marker : scenario.markers) {
       if (marker.group == clock) {
         dut->i_marker = (1ull << 46) | (static_cast<uint64_t>(marker.pulse) << 3);
+      }
+      if (marker.cw && marker.notice_clock == clock) {
+        uint64_t age = static_cast<uint64_t>(marker.age) & 0x3ff;
+        dut->i_notice = (1ull << 55) | (age << 45) | (static_cast<uint64_t>(marker.pulse) << 3);
+        dut->i_cw_mode = 1;
+        dut->i_gate_delay = static_cast<uint32_t>(marker.gate_delay);
+        dut->i_coarse_delay = static_cast<uint32_t>(marker.coarse_delay);
       }
     }
     bool flush = false;
@@ -623,6 +754,8 @@ int main(int argc, char** argv) {
     run(dut, random_scenario(), 0);
   } else if (test == "fullscale") {
     run(dut, fullscale_scenario(), 0);
+  } else if (test == "cw") {
+    run(dut, cw_scenario(), 0);
   } else if (test == "flush") {
     run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
