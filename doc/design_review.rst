@@ -158,4 +158,58 @@ D10   Low       Feature off, or every velocity zero: the rotators  A set with no
                 clocks with results equal to W0 and W1, so 64      registers only with an update (Tap Bank               ``top_hold_*``
                 complex rotations per clock toggle in M for        specification, section 11.2)
                 nothing
+D11   High      W, gate of 30,000 clocks at a closing rate of      The double-precision model follows each               ``top_doppler_long``,
+                425 m/s: the fraction drifts by about 0.4 sample   contribution's own delay per sample and steps its     ``model_double_numpy``,
+                in the pulse. The double-precision model kept the  integer part. A moving contribution takes its         ``top_full_scenes_*``,
+                integer delay of the pulse start and extrapolated  integer delay and fraction at the middle of the       ``top_full_doppler_*``
+                like the design, so its figures did not measure    played local times, and the rotator's delay moment
+                the extrapolation, and the full-range draw capped  time runs from there, which cuts the error power by
+                the gate at 1,024 clocks                           eight. The draws cover the whole gate range, and the
+                                                                   figures are given in bands of gate width (Numbers
+                                                                   specification, section 5.4)
+====  ========  =================================================  ====================================================  ==========================
+
+D11 was found after version 1.1 had landed, and the plan of intra-pulse
+Doppler was corrected for it before the change.
+
+4 Continuous-wave mode
+======================
+
+The plan of continuous-wave mode was reviewed before its specification by one
+reviewer who had only the requirements and the plan, with the project's
+documents for reference. Every finding below was taken into the plan before
+the specification was written.
+
+The following table gives the findings.
+
+====  ========  =================================================  ====================================================  ==========================
+ID    Severity  Failing case                                       Fix                                                   Test
+====  ========  =================================================  ====================================================  ==========================
+C1    High      W, CW, D = 0. The tag of an update is written at   The tap bank takes its notice from the update         ``top_cw_notice``,
+                its start and its release leaves the coarse delay  notice of the timing unit, which comes ahead of the   ``unit_taps_cw``
+                6 clocks later, so the tap bank has about 20       release by the gate delay and D and more. The lead
+                clocks of notice. Eight taps of one copy moving    is set so that the spare slots fill every tap within
+                to group delays 1,000 to 1,112 in steps of 16 need the shortest notice, and a trigger-sourced CW scene
+                their first words from one bank, 8 to 16 reads     with too little gate delay plus D is rejected with
+                against 7 spare slots per frame                    RANGE
+C2    High      A CW scene runs and the enable is cleared or lock  The ingress closes the gate at the first update that  ``top_cw_drain``
+                is lost. The gate never closes, so the coarse      is not issued, so the coarse output falls to zero,
+                delay keeps playing, the drain never ends, every   the echoes stop and the drain ends as in pulsed mode
+                pulsed descriptor is rejected and the last record
+                never closes
+C3    High      One rotator write covers a 4-group segment, and    A pending coefficient register per tap and channel,   ``top_cw_taps_move``,
+                the segments of 24 of the 32 taps straddle the     loaded in the lead with the new set's first value     ``unit_taps_cw``
+                switch group. A tap moving from a target at        and made active at the switch group with the new
+                d = 1,000 to one at d = 3,000 plays two groups     delay and valid bit. The old value holds up to the
+                with the wrong set, about 2.9 % NRMSE with every   switch, at most 7 groups
+                slot changing at the shortest PRI
+C4    High      W, a target at 1,100 clocks of total delay, D      D is constant for a CW run. STEP rejects a CW scene   ``top_cw_swap``
+                from 1,000 to 900 with the gate delay from 100 to  whose D differs from the active one, and D changes
+                200. The taps read pre-jump data for 200 clocks,   through a disable and a new enable
+                the echo is 100 clocks late, then skips, and the
+                coarse RAM port has two accesses due in one clock
+C5    Medium    PRI of 10 µs, early window of 384 clocks, 28 kHz   The accepted trigger's offset from its predicted      ``top_cw_offset``
+                of Doppler. A trigger 384 clocks early starts the  clock travels with its update, and the new set's
+                set computed for the predicted time 1 µs early, a  local time starts at that offset times S
+                phase step of about 10° at the switch
 ====  ========  =================================================  ====================================================  ==========================
