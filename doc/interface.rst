@@ -537,18 +537,23 @@ With ``doppler_enable`` at 0 every contribution is held still for the whole
 receive window, as in 5.3. With it at 1 each contribution moves within the
 pulse at the range rate that its positions and velocities give at the pulse.
 Let m be the transmit sample of the pulse, counted from the first sample of
-the gate (m = 0). The contribution's fraction and phase then follow the
-transmit sample, so that W0 and W1 of 5.3 become
+the gate (m = 0), and m_mid = S·``gate_width``/2 the middle of the played
+samples (S·``pri``/2 in continuous-wave mode), exact to half a sample. The
+integer delay d and the fraction f of a contribution are taken at m_mid,
+from the delay P_k + α·m_mid with P_k = N_d − S·Λ of 5.3. The fraction and
+phase then follow the transmit sample, so that W0 and W1 of 5.3 become
 
-  W0(m) = (1 − f − α·m) · a · e^(−j2πβ·m),  W1(m) = (f + α·m) · a · e^(−j2πβ·m)
+  W0(m) = (1 − f − α·(m − m_mid)) · a · e^(−j2πβ·m),  W1(m) = (f + α·(m − m_mid)) · a · e^(−j2πβ·m)
 
-where a, f, α and β are those of the pulse, α is the delay rate in samples
-per sample and β the phase rate in turns per sample (Amplitude unit
-specification, section 4.10). Positions still advance by exactly one PRI of
-motion per pulse, so the phase slope within a pulse and the phase step
-between pulses come from the same motion. The integer delay d stays fixed
-for the pulse, and a fraction that drifts past 0 or 1 is extrapolated from
-the same two samples (Numbers specification, section 5.4).
+where a, α and β are those of the pulse, a with the carrier phase of its
+first sample, α the delay rate in samples per sample and β the phase rate in
+turns per sample (Amplitude unit specification, section 4.10). The window
+check of 5.3 and the sharing of taps use P_k + α·m_mid. With α = 0 this is
+the delay of 5.3. Positions still advance by exactly one PRI of motion per
+pulse, so the phase slope within a pulse and the phase step between pulses
+come from the same motion. The integer delay d stays fixed for the pulse,
+and a fraction that drifts past 0 or 1 is extrapolated from the same two
+samples (Numbers specification, section 5.4).
 
 The block evaluates this per delay group rather than per contribution.
 Contributions share a tap when their integer delays are equal and their

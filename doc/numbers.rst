@@ -144,19 +144,41 @@ s = 0 the offset is zero and the remainder vanishes.
 5.4 Fraction drift
 ------------------
 
-The integer delay of a tap is fixed for the pulse, and the fraction f + α·m
-may leave [0, 1] within the gate, by α times S·``gate_width`` at most (0.023
-sample over 8,192 samples at 425 m/s, and 0.41 sample over the longest gate
-that the WINDOW rule allows). The tap then extrapolates linearly from
-x[n − d] and x[n − d − 1]. For a signal of normalized bandwidth b (bandwidth
-over sample rate) and a fraction past the edge by δ, the error is bounded by
+A tap keeps one integer delay for the pulse, so the fraction of a moving
+member drifts over the played samples and may leave [0, 1]. The integer
+delay and fraction of a member are taken at the middle of the played
+samples, m_mid = S·N/2, with N the ``gate_width`` in pulsed mode and the
+``pri`` in continuous-wave mode (Amplitude unit specification, section
+4.2). The drift over the played length is δ = \|α\|·S·N, and the fraction
+then leaves [0, 1] by at most
 
-  \|e\| ≤ (δ·(1 + δ)/2) · (2πb)² · max \|x\|
+  δ_out = \|α\|·S·N/2 = δ/2
 
-which at δ = 0.023 and b = 0.4 is 0.074·max \|x\|, the same size as the
-interpolation error of release 1.0 at f = 0.023. Long gates at high rates
-and wide bandwidths therefore fall outside the accuracy that the targets
-assume, and the full-range scene tests draw gates of at most 1,024 clocks.
+which is 0.0115 sample over 8,192 samples at 425 m/s, and 0.21 sample over
+the longest gate that the WINDOW rule allows (0.41 from the gate start).
+The tap extrapolates linearly from x[n − d] and x[n − d − 1]. For a signal of
+normalized bandwidth b (bandwidth over sample rate) and a fraction past the
+edge by δ_out, the error is bounded by
+
+  \|e\| ≤ (δ_out·(1 + δ_out)/2) · (2πb)² · max \|x\|
+
+which at δ_out = 0.0115 and b = 0.4 is 0.037·max \|x\|, and at 0.21 is
+0.80·max \|x\|.
+
+With the fraction at the middle uniform over [0, 1), the mean square
+excursion past the edge over the pulse is δ³/96, against δ³/12 with the
+fraction taken at the gate start, because the drift is split between both
+ends of the pulse. The mean error power therefore falls by a factor of eight
+for every drift. Long gates at high rates and wide bandwidths can still fall
+outside the accuracy that the targets assume.
+
+The middle adds the term α·m_mid to the programmed delay. With \|α\| at
+most 2^29 LSB of 2^-40 sample and S·N at most 262,140 in W and 65,535 in M,
+\|α·m_mid\| stays below 64 samples in W and 16 in M for every rate of the
+full velocity format, every gate and every PRI. The sum P_k + α·m_mid is
+therefore held with one integer bit more than P_k (77 bits at 2^-56
+sample), and it never wraps. The rotator's moment time m2 − S·N lies in
+−262,140 to 524,287 half samples and is held in 20 signed bits.
 
 6 Unit specifications
 =====================

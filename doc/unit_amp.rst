@@ -27,13 +27,15 @@ amplitude, and a CORDIC rotation per channel turns amplitude and phase into I
 and Q.
 
 The delay rate α and the phase rate β of section 4.10 also belong to the
-scatterer. The record's ``range_rate`` is taken with the word, forced to zero
-when the scene's ``doppler_enable`` is 0, and held in a delay line beside the
-lanes. The two products with ``k_delay`` and ``k_phase`` are formed in the
-last two lane stages, so the rates add no latency. Each 72-bit product is
-split into two 40 x 16 products in the first clock, whose sum is rounded in
-the second, because a 40 x 32 product does not fit one clock at the slow
-corner.
+scatterer. The record's ``range_rate`` is taken with the word and forced to
+zero when the scene's ``doppler_enable`` is 0. The two products with
+``k_delay`` and ``k_phase`` are formed in the two clocks after the path
+read, and α and β then travel beside the lanes in a delay line. Each 72-bit
+product is split into two 40 x 16 products in the first clock, whose sum is
+rounded in the second, because a 40 x 32 product does not fit one clock at
+the slow corner. The product of α with the middle of the played samples
+(section 4.2) takes two more clocks in the same split form and reaches the
+lanes before their window decision, so the rates add no latency.
 
 The unit is made of the following modules.
 
@@ -168,12 +170,37 @@ formed in exact integer arithmetic.
 
   PD = ND − S·(Λ + D)·2^56 (signed, 76 bits)
 
-A path is out of window when ``out_of_range`` is set, when PD < 0, or when
-PD >> 56 exceeds the tap maximum (8,190 in W, 2,046 in M). An out-of-window
+PD is the delay at the first sample of the gate. A moving contribution
+takes its delay at the middle of the samples that the pulse plays instead.
+Let N be the played length in clocks, which is the scene's ``gate_width``
+when ``cw_mode`` is 0 and its ``pri`` when ``cw_mode`` is 1. The middle of
+the played local times, in half samples, is
+
+  h = S·N   (19-bit unsigned, at most 262,140 in W and 65,535 in M)
+
+so m_mid = h/2 = S·N/2 samples exactly, with no rounding. In M an odd N puts
+the middle on a half sample. With α of section 4.10 (2^-40 sample per
+sample), the delay at the middle is
+
+  PM = PD + α·h·2^15   (signed, 77 bits, exact)
+
+which is P_k + α·m_mid in units of 2^-56 sample. The term α·h·2^15 lies
+within ±2^62 (64 samples), so PM holds one bit more than PD and never wraps.
+Every contribution uses PM, and its delay differs from PD exactly when
+α ≠ 0. With ``doppler_enable`` at 0, with a zero range rate, or with a rate
+that rounds to α = 0, PM = PD and the delay is that of version 1.1. β and
+``range_rate`` themselves are not tested.
+
+A path is out of window when ``out_of_range`` is set, when PM < 0, or when
+PM >> 56 exceeds the tap maximum (8,190 in W, 2,046 in M). An out-of-window
 contribution has ``out_of_window`` high and ``delay_int`` and ``delay_frac``
-zero. Otherwise ``delay_int`` = PD >> 56 and ``delay_frac`` = (PD >> 40) mod
+zero. Otherwise ``delay_int`` = PM >> 56 and ``delay_frac`` = (PM >> 40) mod
 2^16, so the fraction is truncated. The delay word is formed only after this
-decision, so it never wraps.
+decision, so it never wraps. A contribution whose PD lies in the window can
+thus be dropped when PM does not, and the reverse.
+
+N is taken from the scene of the set's bank at ``i_compute``, like
+``k_delay``.
 
 4.3 Carrier phase
 -----------------
@@ -389,6 +416,8 @@ A contribution's echo of transmit sample m of the pulse (m counted from the
 first sample of the gate) then has the delay ND + α·m and the carrier phase
 φ + β·m, in the units of sections 4.2 and 4.3 scaled to one sample. With the
 phase convention of section 4.3 the contribution is A·e^(−j2π(φc + β·m)).
+The delay word of section 4.2 is that of m = m_mid, while the amplitude and
+its phase φc are those of m = 0.
 
 5 Tables
 ========

@@ -284,6 +284,12 @@ in 3.5. The slot word (``slot_t``) carries ``beta_ref`` and, per channel,
 ``c``, ``b0`` and ``b1`` (``moment_t``: re and im). Slots that were not taken
 are zero in every field, and in W the fields of channels 1 to 3 are zero.
 
+For a contribution with α ≠ 0, ``delay_int`` and ``delay_frac`` are those of
+the middle of the played samples (Amplitude unit specification, section
+4.2). The window check of 3.2, the key of 3.3 and the weights of 3.4 use
+them as they arrive, so the grouper itself is unchanged, and the rotator
+applies C about that middle (Tap Bank specification, section 11.3).
+
 With intra-pulse Doppler off, α, β, Δβ and every moment are zero, and the
 set is bit-identical to release 1.0. With s = 0, Δβ is zero and the phase
 moments are zero.
