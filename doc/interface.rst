@@ -571,3 +571,48 @@ the set.
 With ``doppler_enable`` at 0, or with every velocity zero, the output is
 bit-identical to that of release 1.0.
 
+5.5 Continuous-wave mode
+------------------------
+
+With ``cw_mode`` at 1 the scene is played as a continuous echo of the
+input. Updates take the place of pulses. Each update has a reference clock,
+a pulse number, a CPI number and a coefficient set of its own, a CPI is
+``cpi_len`` updates, and the output carries the pulse and CPI markers as in
+pulsed mode. With ``cw_mode`` at 0 the block behaves as in sections 5.1 to
+5.4, bit for bit.
+
+With ``update_internal`` at 0, updates come from ``TRIGGER`` exactly as the
+pulses of section 5.1, with the same glitch filter, accept window, flywheel,
+missing count and loss of lock. With ``update_internal`` at 1 the block
+issues an update every ``pri`` clocks, ignores ``TRIGGER`` and logs and
+counts no trigger fault.
+
+Each update decided on an accepted trigger carries the trigger's offset e,
+its reference less the predicted reference (the last reference plus
+``pri``). An early trigger has a negative offset. The offset is zero for
+the first update after an enable, for a flywheel update and for the
+internal source. The taps start the new set's local time at −S·e, so that
+the set stays referenced to the instant for which it was computed (Tap Bank
+specification).
+
+The enable works as in section 5.2, except that the first update does not
+wait for the window memory to hold only zeros. With the internal source the
+first update's reference is ``NOTICE_LEAD_CLOCKS`` + 1 (145) clocks after
+the first clock in which the block is ready for it.
+
+The gate opens at input clock n_ref + ``gate_delay`` of the first update and
+then stays open, so every input clock is played. ``CTRL.GATE_ENVELOPE``,
+``gate_width`` and ``arm_window`` are not used. The set of update k applies
+from output clock n_ref,k + ``gate_delay`` + Λ + D, which carries
+``o_pulse_marker``, and the echo formula of section 5.3 holds with x the
+continuous input. D is the same for every update of a run.
+
+A run ends when ``ENABLE`` is cleared or lock is lost. No further update is
+issued, and the gate closes at input clock n_stop + ``gate_delay``, where
+n_stop is the later of the last update's reference plus ``pri`` and the
+clock in which the drain begins. From the output clock n_stop +
+``gate_delay`` + Λ + D on the echoes stop and the noise goes on, and the
+block is drained and idle about D + 2,090 clocks after the gate closes. A scene of either mode can
+then be loaded. Loss of lock marks the CPI broken, as in pulsed mode. A
+reset ends a run at once, with no drain.
+

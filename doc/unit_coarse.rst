@@ -21,6 +21,11 @@ enters at clock n leaves at clock n + 6 + D. D is taken per pulse from
 ``i_scene[info.bank].coarse_delay`` of the pulse's tag, so it can change
 between pulses of different scenes.
 
+In a continuous-wave (CW) run the gate stays open across many updates. The
+unit then reads continuously at the write pointer less D and the pipeline,
+and each update's tag only places its release marker beside the group at
+which it leaves.
+
 2 Ports
 =======
 
@@ -87,14 +92,45 @@ exceeds 8 (``SETS_IN_FLIGHT_MAX`` + 1).
 which the pulse's last group (or an empty tag's marker) is on ``o_data``,
 and high when no tag is counted and no pulse is being played.
 
-3.4 Flush and reset
+3.4 Continuous-wave runs
+------------------------
+
+A tag accepted in a clock in which ``i_gate`` was already high in the clock
+before joins the gate that is open. Only the tags of a CW run after its
+first update do so, because a pulsed tag always comes with the first clock
+of its gate. The first tag of a CW run is accepted as in section 3.1.
+
+Let the run's first tag be accepted at clock s_0 and its gate end be e, the
+last clock of the run of ``i_gate`` high, which lies after the last tag of
+the run. A joining tag accepted at clock s_k is released in the same clock
+as it would be alone, from the D of its own bank, and the unit drives the
+following.
+
+==========================  ================================================
+Clock t                     Output
+==========================  ================================================
+s_0 + 6 + D to e + 6 + D    ``o_data`` = ``i_data`` of clock t − 6 − D
+s_k + 6 + D                 ``o_marker.valid`` high, ``o_marker.info`` of tag k
+Any other clock             ``o_data`` = 0 and ``o_marker.valid`` low
+==========================  ================================================
+
+The read is neither restarted nor interrupted at a joining tag, so the
+output is never zeroed while the gate is open, and the release of update k
+is the group s_k, played in clock s_k + 6 + D. D must be the same for every
+tag of a run, and the unit asserts it. A D that differs would misplace the
+marker, and the host rejects such a scene with STEP. When the gate closes,
+the run ends with group e in clock e + 6 + D, and the unit becomes idle as
+after a pulse.
+
+3.5 Flush and reset
 -------------------
 
 ``i_flush`` drops every counted tag and every gate end, and stops a pulse
 that is being played. The output is zero from the clock after the flush.
 The timing unit issues it only when the sample path is idle.
 
-Reset clears the tag store, the read state and the write address. The output
+Reset clears the tag store, the read state and the write address, and
+ends a CW run at once. The output
 is zero from the clock after ``i_rst_n`` is sampled low. The RAM is
 not cleared, and no pulse is played from data written before the reset,
 because every played group is written after its own tag.
@@ -141,6 +177,7 @@ Field              Bits    Meaning
 ``odd``            1       Bit 0 of D
 ``start``          15      Group address of the gate start
 ``release``        16      Release clock on a free-running 16-bit clock count
+``join``           1       The tag joins a gate that is already open (CW)
 =================  ======  ===================================================
 
 A gate end entry holds the group address of the last gated group and is
@@ -160,11 +197,14 @@ following true, and the unit asserts each of them.
   2 − odd(D_k) + odd(D_k+1) + odd(s_k+1) clocks, because the single RAM port
   must finish the reads of pulse k before the reads of pulse k + 1 begin.
 - No tag is offered while the tag FIFO holds 8 entries.
-- A tag that is not empty arrives with ``i_gate`` high, and ``i_gate`` is
-  never high in the clock before a tag.
+- A tag that is not empty arrives with ``i_gate`` high. ``i_gate`` is
+  never high in the clock before a tag, except for a joining tag.
+- A joining tag has the same D as the pulse being played, and is released
+  while that pulse is being selected.
 - A tag is at the head of the FIFO by its release clock.
 
-If a release comes while a pulse is still being selected, the new pulse
+If a release of a tag that does not join comes while a pulse is still
+being selected, the new pulse
 takes over the read, the old pulse is cut short, and its gate end is dropped
 so that later pulses stay in step.
 

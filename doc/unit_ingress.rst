@@ -18,6 +18,11 @@ meet in the same clock. Inside the gate, invalid samples are replaced by zero
 and counted, and overrange samples are passed and counted. The counts of
 each pulse are reported and logged when its gate closes.
 
+In a continuous-wave (CW) scene the gate opens with the first update of a
+run and stays open until a stop command from ``prt_timing``, so no sample
+is discarded. Each update still gets its own tag, counts, report and log
+entries, over its own part of the gate.
+
 The unit is split into ``prt_dc_track`` (per-lane DC estimate),
 ``prt_envelope`` (threshold compares) and ``prt_gate`` (gate states, counts,
 tags, reports and log), with ``prt_ingress`` holding the input register, the
@@ -37,6 +42,7 @@ Port                 Dir    Type                   Meaning
 ``i_ctrl``           in     ``ctrl_t``             Gate mode, DC and envelope settings
 ``i_scene``          in     ``scene_t [1:0]``      Both scene banks
 ``i_gate_cmd``       in     ``pulse_cmd_t``        Gate command from ``prt_timing``
+``i_gate_stop``      in     logic                  Stop command for the CW gate
 ``o_data``           out    ``group_t``            Gated, corrected group, zero outside the gate
 ``o_gate``           out    logic                  ``o_data`` is inside a gate
 ``o_tag``            out    ``pulse_cmd_t``        Tag, valid with the first gated group
@@ -140,6 +146,11 @@ sample is
 
 with the difference formed in 17 bits. A sample that is not good gives y = 0.
 
+In CW the gate is open for the whole run, so the estimate is held from the
+first gated group to the last and is still subtracted. Before the first
+update of a run and after its gate closes the tracker runs as in pulsed
+mode.
+
 6 Gate
 ======
 
@@ -182,11 +193,56 @@ the old pulse's report is kept and the new one is lost. This cannot happen
 under the scene rules (``gate_delay + arm_window + gate_width`` + 2,048 + G
 ≤ PRI_min), and an assertion checks that it never does.
 
+6.4 Continuous-wave gate
+------------------------
+
+A gate command is a CW command when ``cw_mode`` of ``i_scene[info.bank]``
+is 1. Let update k have reference group r_k and ``gate_delay`` d_k from its
+own bank. ``gate_width``, ``arm_window`` and ``gate_envelope`` are not used.
+A CW command is always placed as in trigger mode, also when
+``gate_envelope`` is high.
+
+The first CW command of a run, which arrives with no gate open, opens the
+gate on group r_0 + d_0. Every later CW command, which arrives with the gate
+open, ends the part of the previous update with group r_k + d_k − 1 and
+starts its own part on group r_k + d_k. The gate stays open across the
+change, with no group lost or repeated, and the tag of update k is valid
+with group r_k + d_k on ``o_data``, as is the report of update k − 1.
+
+A stop command valid in clock n + 27 has reference group n. It ends the
+part of the last update with group n + d − 1, where d is ``gate_delay`` of
+that update's bank, and the gate is closed from group n + d on. The report
+of the last update is valid with group n + d on ``o_data``, with ``o_gate``
+low. A stop command with no CW gate open is ignored. The timing unit never
+issues one while a CW update is still waiting out its delay, and an
+assertion checks this.
+
+The following table summarizes the gate of a CW run with updates 0 to K
+and a stop of reference n.
+
+==================================  ================
+Groups                              Part of the gate
+==================================  ================
+r_0 + d_0 to r_1 + d_1 − 1          Update 0
+r_k + d_k to r_(k+1) + d_(k+1) − 1  Update k
+r_K + d_K to n + d_K − 1            Update K
+n + d_K on                          Closed
+==================================  ================
+
+The scene rules must keep d_k below r_(k+1) − r_k, so that each update's
+tag is placed before the next command arrives. With ``pri`` at least
+``PRI_MIN_CLOCKS`` (3,840) and ``early`` at most 384, a ``gate_delay`` up to
+3,455 clocks always meets it. A CW command that arrives while a CW update
+is still waiting out its delay breaks the rule, and an assertion checks
+that it never happens. A pulsed command never arrives while a CW gate is
+open, because a change of mode needs a drain.
+
 7 Reports, log and counters
 ===========================
 
 The report of a pulse (``o_report``) is valid with the first group after its
-last gated group on ``o_data``, or with its empty tag. It carries the pulse's
+last gated group on ``o_data``, or with its empty tag. For a CW update that
+is the first group after its own part of the gate (section 6.4). It carries the pulse's
 ``pulse_info_t`` and its overrange and gap counts (zero for an empty tag).
 
 The log entries of a pulse follow its report, one per clock starting in the
@@ -212,4 +268,6 @@ each entry is ``info.pulse`` of the pulse.
 Reset clears the gate, the DC accumulators and estimates, the counts, the
 pending log entries and the valid and overrange bits of the pipeline. While
 reset is low the converter input is ignored, and ``o_data`` is zero with
-``o_gate``, ``o_tag``, ``o_report``, ``o_log`` and ``o_count`` low.
+``o_gate``, ``o_tag``, ``o_report``, ``o_log`` and ``o_count`` low. A reset in the
+middle of a CW run closes the gate at once, with no report for the update
+being played.

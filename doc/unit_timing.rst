@@ -20,6 +20,14 @@ came. Every pulse starts the scene path on the set of the following pulse
 transmit gate in ``prt_ingress`` (the gate command). Pulse and CPI numbers,
 the scene bank of each pulse and the scene swap strobe are decided here.
 
+In continuous-wave (CW) scenes the same machinery issues updates instead of
+pulses. An update comes from an accepted trigger or the flywheel as a pulse
+does, or from an internal source every ``pri`` clocks. The gate command of
+the first update opens a gate that stays open across the run, and a stop
+command closes it when the run ends (section 9). Pulse numbers, CPI numbers
+and the compute command are the same for both kinds of scene, and this
+specification says pulse for either.
+
 The unit is split into ``prt_glitch_filter`` (synchronizer and filter) and
 ``prt_flywheel`` (windows, numbering, enable sequence, log), with
 ``prt_timing`` as a thin wrapper.
@@ -46,6 +54,8 @@ Port                   Dir    Type                 Meaning
 ``i_shadow_valid``     in     logic                The taps hold a set in their shadow registers
 ``i_scene_busy``       in     logic                The scene path is computing a set
 ``o_gate_cmd``         out    ``pulse_cmd_t``      Gate command, one clock
+``o_gate_stop``        out    logic                Stop command for the CW gate, one clock
+``o_notice``           out    ``notice_t``         Notice of each pulse, one clock
 ``o_compute_cmd``      out    ``pulse_cmd_t``      Compute command, one clock
 ``o_flush``            out    logic                Flush strobe, one clock
 ``o_log``              out    ``log_evt_t``        Error log entry, one clock
@@ -139,6 +149,35 @@ delay outputs the converter group that was at the pins in clock n_ref.
 Consecutive gate commands are at least ``pri − early`` apart. Consecutive
 pulse strobes are at least ``pri − early − late`` apart, because a flywheel
 strobe is ``late`` clocks after its reference.
+
+5.4 Notice
+----------
+
+``o_notice`` is valid for one clock in the clock after every pulse strobe,
+in pulsed and CW scenes alike. Its ``info`` is the ``pulse_info_t`` of the
+pulse issued, the same word as its gate command, with the bank and the
+trigger offset. Its ``age`` is the clock in which it is valid less the
+pulse's reference n_ref, as a signed number. The following table gives the
+age for each source.
+
+==============================  ======================================
+Source of the pulse             ``age``
+==============================  ======================================
+Accepted trigger                11
+Flywheel                        ``late`` + 11 (11 to 27)
+Internal source (CW only)       −``NOTICE_LEAD_CLOCKS`` (−144)
+==============================  ======================================
+
+Here ``late`` is the clamped late window of the pulse's bank. A unit that
+prepares the switch of a pulse finds its reference as the notice clock less
+``age``. The gate command follows the notice by 16 clocks for a trigger,
+16 − ``late`` clocks for a flywheel pulse and ``NOTICE_LEAD_CLOCKS`` + 27
+clocks for the internal source.
+
+The notice lead does not shorten the time left to compute a set. A compute
+command is still requested at the pulse strobe, and the strobe of the
+internal source comes ``NOTICE_LEAD_CLOCKS`` + 1 clocks before the reference,
+so its set gets more time than that of a trigger, not less.
 
 6 Pulse numbering and scenes
 ============================
@@ -312,14 +351,111 @@ Counter strobes are one clock long, in the clock after the decision.
 trigger, including the first after enable. Bits 7 and above of ``o_count``
 are zero.
 
-9 Reset
-=======
+9 Continuous-wave mode
+======================
+
+9.1 Source of each pulse
+------------------------
+
+A pulse belongs to a CW scene when ``cw_mode`` of its bank is 1. The source
+of the pulse being waited for is the internal source when ``cw_mode`` and
+``update_internal`` of its bank are both 1, and the trigger otherwise. Both
+fields are read from the same bank as ``pri``, ``early`` and ``late``
+(section 6.3). With ``cw_mode`` at 0, ``update_internal`` is ignored and the
+unit behaves exactly as in the sections before this one.
+
+With the trigger source a CW pulse is decided as in section 5. The glitch
+filter, the accept window, the flywheel, the missing count, loss of lock,
+the log and the counters are unchanged. A loss of lock drains the unit and
+marks the CPI broken as in pulsed mode.
+
+9.2 Trigger offset
+------------------
+
+Every pulse issued carries a signed offset e in ``info.offset``. For a CW
+pulse decided on an accepted trigger in the running state, e is the
+trigger's reference less its predicted clock:
+
+  e = n_ref − (R + ``pri``) = offset of the event − ``pri``
+
+with R and ``pri`` as in section 5.1. A trigger before the predicted clock
+has a negative e and a trigger after it a positive e, so e lies from
+−``early`` to ``late`` (−384 to 16 under the scene rules). The value
+saturates to −512 and 511, the range of ``TRIG_OFFSET_W`` (10) bits, which
+the scene rules never reach. The offset is 0 for the first pulse after an
+enable or a loss of lock, for a flywheel pulse, for a pulse of the internal
+source and for every pulse of a pulsed scene. The compute command always
+carries an offset of 0, because its set is computed for the predicted clock.
+
+The offset is placed in the pulse's ``pulse_info_t`` at its strobe, so the
+gate command, the notice, the tag and the release marker all carry it.
+Reports and log entries that name the pulse carry it as well.
+
+9.3 Internal source
+-------------------
+
+With the internal source no trigger is waited for. Trigger events, glitches
+and triggers outside a window are ignored, logged nowhere and counted
+nowhere, and ``CNT_TRIGGERS`` stays still. There is no missing trigger and
+no loss of lock.
+
+Let R be the reference of the last pulse. The strobe of the next pulse is in
+clock R + ``pri`` − ``NOTICE_LEAD_CLOCKS`` − 1, its reference is R + ``pri``
+and its gate command is valid in clock R + ``pri`` + ``ALIGN_CLOCKS``. The
+references are therefore exactly ``pri`` clocks apart. As for a flywheel
+pulse, a strobe waits while the pulse's compute command has not been sent,
+and its reference is then the clock of the strobe plus
+``NOTICE_LEAD_CLOCKS`` + 1. This does not happen within the scene rules.
+
+A change of source at a scene swap takes effect with the new scene's first
+pulse. Its window, or its internal strobe, is placed from the reference of
+the last pulse of the old scene. A trigger before the window after a pulse
+of the internal source is EARLY.
+
+9.4 First pulse after enable
+----------------------------
+
+The first pulse waits for the conditions of section 7.1, except that
+``i_window_clear`` is not required when the priming set's bank has
+``cw_mode`` at 1. With the trigger source the first event in a clock in
+which these hold is the pulse. With the internal source the first such clock
+is the strobe, and the pulse's reference is that clock plus
+``NOTICE_LEAD_CLOCKS`` + 1.
+
+9.5 Gate stop and drain
+-----------------------
+
+The gate of a CW run stays open from the first pulse on, so the unit closes
+it with a stop command when the run ends. Let c be the clock in which a drain
+is decided in the running state (the clock in which ``enable`` is seen low,
+or in which loss of lock is decided). When the last pulse issued is a CW
+pulse with reference R and ``pri`` P of its own bank, the stop reference is
+
+  n_stop = max(c, R + P)
+
+which is the predicted reference of the first pulse that is not issued, or
+the clock of the drain when that has passed. ``o_gate_stop`` is high for one
+clock in clock n_stop + ``ALIGN_CLOCKS`` (n_stop + 27), after any gate
+command still scheduled. In that clock the ingress alignment delay outputs
+the group of clock n_stop, and the gate closes as given in the Ingress unit
+specification, section 6.4. A drain from the armed state, or after a pulsed
+pulse, issues no stop command.
+
+The drain then ends as in section 7.2, with the stop command taking the
+place of the last gate command. No drain ends before the stop command has
+been issued, and the wait of ``gate_delay`` + max(``arm_window``, 1) + 8
+clocks is counted from it, with the values of the last pulse's bank.
+
+10 Reset
+========
 
 Reset clears the synchronizer, the filter, all states and counts. After reset
 the unit is off, ``o_idle`` is high, the next pulse is pulse 0 of CPI 0 and
-every output strobe is low.
+every output strobe is low, ``o_gate_stop`` and ``o_notice`` included. A
+reset in the middle of a CW run issues no stop command, because the ingress
+gate is reset at the same edge.
 
-10 Assertions
+11 Assertions
 =============
 
 The unit asserts that no compute command is issued while ``i_scene_busy`` is
@@ -330,6 +466,11 @@ comes only in the ``CMD_SENT`` state, that ``o_flush`` comes with neither a
 gate nor a compute command, that ``o_flush`` never comes while a set is
 outstanding (``a_no_flush_outstanding``), and that ``o_scene_swap`` comes only with a
 CPI-first compute command. The spacing checks restart after every flush.
+
+For CW it asserts that ``o_gate_stop`` comes neither with a gate command nor
+twice in one drain, that every ``o_gate_cmd`` has exactly one ``o_notice``
+between it and the gate command before it, and that a compute command
+carries an offset of 0.
 
 It also counts the compute commands on ``o_compute_cmd`` from the clock of
 each pulse strobe on, and asserts that the count never exceeds one
