@@ -112,6 +112,7 @@ package prt_pkg;
   // Continuous-wave mode
   localparam int TRIG_OFFSET_W = 10;
   localparam int CW_LEAD_CLOCKS = 128;
+  localparam int NOTICE_LEAD_CLOCKS = CW_LEAD_CLOCKS + 16;
 
   localparam int MAX_TARGETS = 64;
   localparam int MAX_SCATTERERS = 4;
