@@ -596,9 +596,13 @@ Each update decided on an accepted trigger carries the trigger's offset e,
 its reference less the predicted reference (the last reference plus
 ``pri``). An early trigger has a negative offset. The offset is zero for
 the first update after an enable, for a flywheel update and for the
-internal source. The taps start the new set's local time at −S·e, so that
-the set stays referenced to the instant for which it was computed (Tap Bank
-specification).
+internal source. The set of an update is computed for its predicted
+reference, so the taps start its local time at S·e, and the set computed
+at its strobe for the next update advances every position by the velocity
+times ``pri`` + e instead of ``pri`` (Geometry unit specification, section
+4.2). Every set then stays referenced to the predicted reference of its own
+update, and the echo is continuous across every switch, whatever the offsets
+of the triggers.
 
 The enable works as in section 5.2, except that the first update does not
 wait for the window memory to hold only zeros. With the internal source the

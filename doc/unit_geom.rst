@@ -161,9 +161,11 @@ positions are exact for any separation below 2^19 m.
 4.2 Update rule
 ---------------
 
-Let p be ``info.pulse`` of the compute command and PRI the scene's ``pri``
-in clocks. The step of a body with velocity v (24-bit signed, 2^-40 m per
-clock) is the exact 40-bit product v · PRI in units of 2^-40 m.
+Let p be ``info.pulse`` of the compute command, PRI the scene's ``pri``
+in clocks and e the command's ``info.offset`` (signed, zero in every pulsed
+scene, Timing unit specification, section 9.2). The step of a body with
+velocity v (24-bit signed, 2^-40 m per clock) is the exact product
+v · (PRI + e) in units of 2^-40 m, with PRI + e a 17-bit signed number.
 
 * A compute command with ``scene_first`` set loads every state of the walk
   from the scene, acc = pos · 2^20 with pos the target record's ``x`` and
@@ -174,10 +176,10 @@ clock) is the exact 40-bit product v · PRI in units of 2^-40 m.
   ``p_state`` = p. The difference p − ``p_state`` (modulo 2^16) must be 0 or
   1, which an assertion checks.
 
-The position of a body at pulse p is therefore exactly
-pos(p) = pos0 + (p − p_first) · v · PRI (modulo 2^60 in accumulator units),
-with p_first the pulse of the last ``scene_first`` command, for every pulse
-that was computed. A pulse that is
+The position of a body at pulse p is therefore exactly pos(p) = pos0 +
+v · Σ (PRI + e) over the advancing commands since the last ``scene_first``
+command (modulo 2^60 in accumulator units), which is pos0 + (p − p_first)
+· v · PRI in a pulsed scene, with p_first the pulse of that command. A pulse that is
 computed again after a disable (difference 0) gets the same positions as the
 first time, and a pulse number that continues after a disable (difference 1)
 advances by one step. The platform is updated in the same way in every

@@ -384,8 +384,15 @@ has a negative e and a trigger after it a positive e, so e lies from
 saturates to −512 and 511, the range of ``TRIG_OFFSET_W`` (10) bits, which
 the scene rules never reach. The offset is 0 for the first pulse after an
 enable or a loss of lock, for a flywheel pulse, for a pulse of the internal
-source and for every pulse of a pulsed scene. The compute command always
-carries an offset of 0, because its set is computed for the predicted clock.
+source and for every pulse of a pulsed scene.
+
+The compute command requested at the strobe of a CW pulse carries that
+pulse's offset e. Its set is computed for the predicted clock of the next
+pulse, which lies ``pri`` + e after the predicted clock of the pulse just
+decided, so the geometry advances every position by that many clocks of
+motion (Geometry unit specification, section 4.2). A compute command of a
+pulsed scene, and the priming command after an enable, a loss of lock or a
+flush, carry an offset of 0.
 
 The offset is placed in the pulse's ``pulse_info_t`` at its strobe, so the
 gate command, the notice, the tag and the release marker all carry it.
@@ -469,8 +476,8 @@ CPI-first compute command. The spacing checks restart after every flush.
 
 For CW it asserts that ``o_gate_stop`` comes neither with a gate command nor
 twice in one drain, that every ``o_gate_cmd`` has exactly one ``o_notice``
-between it and the gate command before it, and that a compute command
-carries an offset of 0.
+between it and the gate command before it, and that a compute command of a
+pulsed scene carries an offset of 0.
 
 It also counts the compute commands on ``o_compute_cmd`` from the clock of
 each pulse strobe on, and asserts that the count never exceeds one
