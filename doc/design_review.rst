@@ -212,4 +212,14 @@ C5    Medium    PRI of 10 µs, early window of 384 clocks, 28 kHz   The accepted
                 of Doppler. A trigger 384 clocks early starts the  clock travels with its update, and the new set's
                 set computed for the predicted time 1 µs early, a  local time starts at that offset times S
                 phase step of about 10° at the switch
+C6    Medium    The fix of C5 alone, with the flywheel             The set computed at an update's strobe advances       ``top_cw_offset``
+                resynchronizing on every accepted trigger: after   every position by pri + e instead of pri, so every
+                one trigger 384 clocks early the next set is       set is referenced to the predicted clock of its own
+                computed one PRI after the previous predicted      update and every switch is continuous (Geometry unit
+                clock, while the early set's local time started    specification, section 4.2)
+                at −384 clocks, so the 10° step moves to the
+                following switch
 ====  ========  =================================================  ====================================================  ==========================
+
+C6 was found while the specification of the timing unit was written, by
+working the case of C5 through two switches.
