@@ -107,6 +107,18 @@ module prt_geom
   assign scene = i_scene[bank_r];
   assign start = i_compute.valid && !busy_r;
 
+  // Clocks of motion per step: pri, plus the trigger offset in CW
+  localparam int ADVANCE_W = PRI_W + 1;
+
+  logic signed [ADVANCE_W-1:0] advance_r;
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      advance_r <= $signed({1'b0, i_scene[i_compute.info.bank].pri})
+          + ADVANCE_W'(i_compute.info.offset);
+    end
+  end
+
   // ===========================================================================
   // Platform motion
   // ===========================================================================
@@ -135,8 +147,8 @@ module prt_geom
   end
 
   always_ff @(posedge i_clk) begin
-    platform_step_x_r  <= scene.platform_vx * $signed({1'b0, scene.pri});
-    platform_step_y_r  <= scene.platform_vy * $signed({1'b0, scene.pri});
+    platform_step_x_r  <= scene.platform_vx * advance_r;
+    platform_step_y_r  <= scene.platform_vy * advance_r;
     platform_advance_r <= (pulse_r != platform_pulse_r);
 
     if (platform_load_r) begin
@@ -241,8 +253,8 @@ module prt_geom
     step_advance_r <= (pulse_r != motion_pulse_r);
     step_acc_x_r <= motion_x_r;
     step_acc_y_r <= motion_y_r;
-    step_x_r <= motion_target_r.vx * $signed({1'b0, scene.pri});
-    step_y_r <= motion_target_r.vy * $signed({1'b0, scene.pri});
+    step_x_r <= motion_target_r.vx * advance_r;
+    step_y_r <= motion_target_r.vy * advance_r;
 
     // Advance or load
     moved_index_r <= step_index_r;
