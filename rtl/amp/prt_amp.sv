@@ -49,6 +49,10 @@ module prt_amp
   localparam int CHAN_OFFSET_STAGE = 6;
   localparam int RATE_STAGES = 2;
   localparam int SAMPLE_SHIFT = $clog2(SAMPLES);
+  localparam int MIDDLE_W = 19;
+  localparam int SHIFT_W = ALPHA_W + MIDDLE_W;
+  localparam int ALPHA_SPLIT = ALPHA_W / 2;
+  localparam int SHIFT_STAGE = 7;
 
   // ===========================================================================
   // Set control and scene constants
@@ -73,6 +77,7 @@ module prt_amp
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [            31:0]       seed_r;
   logic      [    OFFSET_W-1:0]       offset_r;
+  logic      [    MIDDLE_W-1:0]       middle_r;
   logic                               go;
   logic                               pop;
   logic                               set_last;
@@ -115,6 +120,7 @@ module prt_amp
     chan_phase_r <= scene.chan_phase;
     seed_r <= scene.swerling_seed;
     offset_r <= OFFSET_W'((OFFSET_W'(scene.coarse_delay) + OFFSET_W'(LATENCY_CLOCKS)) * OFFSET_W'(SAMPLES));
+    middle_r <= (scene.cw_mode ? MIDDLE_W'(scene.pri) : MIDDLE_W'(scene.gate_width)) << SAMPLE_SHIFT;
   end
 
   // ===========================================================================
@@ -475,20 +481,10 @@ module prt_amp
   // Delay and phase rates of a word
   // ===========================================================================
 
-  // The rate waits for the lanes and is multiplied in their last two stages
-  logic signed [ RATE_W-1:0] rate_late;
+  logic signed [ALPHA_W-1:0] alpha2;
+  logic signed [ BETA_W-1:0] beta2;
   logic signed [ALPHA_W-1:0] alpha_out;
   logic signed [ BETA_W-1:0] beta_out;
-
-  prt_amp_delay #(
-      .WIDTH(RATE_W),
-      .DEPTH(LANE_OUT_STAGE - RATE_STAGES)
-  ) u_rate_late (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data (slot_rate_r),
-      .o_data (rate_late)
-  );
 
   prt_amp_rate #(
       .K_W  (KDELAY_W),
@@ -496,9 +492,9 @@ module prt_amp
       .OUT_W(ALPHA_W)
   ) u_alpha (
       .i_clk  (i_clk),
-      .i_rate (rate_late),
+      .i_rate (slot_rate_r),
       .i_k    (k_delay_r),
-      .o_value(alpha_out)
+      .o_value(alpha2)
   );
 
   prt_amp_rate #(
@@ -507,9 +503,52 @@ module prt_amp
       .OUT_W(BETA_W)
   ) u_beta (
       .i_clk  (i_clk),
-      .i_rate (rate_late),
+      .i_rate (slot_rate_r),
       .i_k    (k_phase_r),
-      .o_value(beta_out)
+      .o_value(beta2)
+  );
+
+  prt_amp_delay #(
+      .WIDTH(ALPHA_W + BETA_W),
+      .DEPTH(LANE_OUT_STAGE - RATE_STAGES)
+  ) u_rates_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({alpha2, beta2}),
+      .o_data ({alpha_out, beta_out})
+  );
+
+  // ===========================================================================
+  // Delay shift to the middle of the played samples
+  // ===========================================================================
+
+  // alpha times h is formed as two 15 x 19 halves and summed in the next
+  // clock, as the rates are
+  localparam int HIGH_PART_W = ALPHA_W - ALPHA_SPLIT + MIDDLE_W + 1;
+  localparam int LOW_PART_W = ALPHA_SPLIT + MIDDLE_W;
+
+  logic signed [HIGH_PART_W-1:0] shift_high3_r;
+  logic        [ LOW_PART_W-1:0] shift_low3_r;
+  logic signed [    SHIFT_W-1:0] shift4_r;
+  logic signed [    SHIFT_W-1:0] shift_lane;
+
+  always_ff @(posedge i_clk) begin
+    shift_high3_r <= $signed(alpha2[ALPHA_W-1:ALPHA_SPLIT]) * $signed({1'b0, middle_r});
+    shift_low3_r  <= alpha2[ALPHA_SPLIT-1:0] * middle_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    shift4_r <= (SHIFT_W'(shift_high3_r) <<< ALPHA_SPLIT) + SHIFT_W'($signed({1'b0, shift_low3_r}));
+  end
+
+  prt_amp_delay #(
+      .WIDTH(SHIFT_W),
+      .DEPTH(SHIFT_STAGE - 4)
+  ) u_shift_lane (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (shift4_r),
+      .o_data (shift_lane)
   );
 
   // ===========================================================================
@@ -527,7 +566,8 @@ module prt_amp
     prt_amp_lane #(
         .CHANNELS(CHANNELS),
         .TAP_MAX (TAP_MAX),
-        .OFFSET_W(OFFSET_W)
+        .OFFSET_W(OFFSET_W),
+        .SHIFT_W (SHIFT_W)
     ) u_lane (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -542,6 +582,7 @@ module prt_amp
         .i_path_scale   (path_scale4_r[l]),
         .i_angle_factor (angle_factor6_r),
         .i_chan_offset  (chan_offset6),
+        .i_shift        (shift_lane),
         .o_valid        (lane_valid[l]),
         .o_out_of_window(lane_out_of_window[l]),
         .o_delay_int    (lane_delay_int[l]),

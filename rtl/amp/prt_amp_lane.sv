@@ -7,32 +7,35 @@ module prt_amp_lane
 #(
     parameter int CHANNELS = 1,
     parameter int TAP_MAX  = 8190,
-    parameter int OFFSET_W = 17
+    parameter int OFFSET_W = 17,
+    parameter int SHIFT_W  = 49
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
     // Path, stage 1
-    input  logic                                        i_valid,
-    input  logic      [     RANGE_W-1:0]                i_range,
-    input  logic      [            31:0]                i_extra,
-    input  logic                                        i_out_of_range,
+    input  logic                                          i_valid,
+    input  logic        [     RANGE_W-1:0]                i_range,
+    input  logic        [            31:0]                i_extra,
+    input  logic                                          i_out_of_range,
     // Set constants
-    input  logic      [    KDELAY_W-1:0]                i_k_delay,
-    input  logic      [    KPHASE_W-1:0]                i_k_phase,
-    input  logic      [    OFFSET_W-1:0]                i_offset,
+    input  logic        [    KDELAY_W-1:0]                i_k_delay,
+    input  logic        [    KPHASE_W-1:0]                i_k_phase,
+    input  logic        [    OFFSET_W-1:0]                i_offset,
     // Word and path factors, stages 3 and 5
-    input  amp_pair_t                                   i_target_factor,
-    input  amp_pair_t                                   i_path_scale,
-    input  amp_pair_t                                   i_angle_factor,
+    input  amp_pair_t                                     i_target_factor,
+    input  amp_pair_t                                     i_path_scale,
+    input  amp_pair_t                                     i_angle_factor,
     // Channel phases, stage 5
-    input  logic      [    CHANNELS-1:0][  PHASE_W-1:0] i_chan_offset,
+    input  logic        [    CHANNELS-1:0][  PHASE_W-1:0] i_chan_offset,
+    // Delay to the middle of the played samples, stage 6
+    input  logic signed [     SHIFT_W-1:0]                i_shift,
     // Contribution, stage 29
-    output logic                                        o_valid,
-    output logic                                        o_out_of_window,
-    output logic      [ DELAY_INT_W-1:0]                o_delay_int,
-    output logic      [DELAY_FRAC_W-1:0]                o_delay_frac,
-    output logic      [    CHANNELS-1:0][CONTRIB_W-1:0] o_re,
-    output logic      [    CHANNELS-1:0][CONTRIB_W-1:0] o_im
+    output logic                                          o_valid,
+    output logic                                          o_out_of_window,
+    output logic        [ DELAY_INT_W-1:0]                o_delay_int,
+    output logic        [DELAY_FRAC_W-1:0]                o_delay_frac,
+    output logic        [    CHANNELS-1:0][CONTRIB_W-1:0] o_re,
+    output logic        [    CHANNELS-1:0][CONTRIB_W-1:0] o_im
 );
 
   localparam int PATH_RANGE_W = RANGE_W + 1;
@@ -41,6 +44,11 @@ module prt_amp_lane
   localparam int PHASE_PRODUCT_W = 52;
   localparam int PHASE_LOW = PHASE_PRODUCT_W - PHASE_W;
   localparam int WHOLE_W = DELAY_PRODUCT_W - DELAY_POINT + 1;
+  localparam int SHIFT_POINT = 41;
+  localparam int KEPT_LOW = DELAY_POINT - SHIFT_POINT;
+  localparam int PROGRAMMED_W = WHOLE_W + SHIFT_POINT;
+  localparam int MIDDLE_W = PROGRAMMED_W + 1;
+  localparam int MIDDLE_WHOLE_W = WHOLE_W + 1;
   localparam int EXP_W = $clog2(PATH_RANGE_W);
   localparam int AMP_W = 17;
   localparam logic [AMP_W-1:0] AMP_MAX = 17'd79593;
@@ -96,7 +104,7 @@ module prt_amp_lane
   // Stages 3 to 5: delay and phase products
   // ===========================================================================
 
-  // Only bits 40 and up of the delay product and bits 28 to 51 of the phase
+  // Only bits 15 and up of the delay product and bits 28 to 51 of the phase
   // product are read, and synthesis trims the rest
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DELAY_PRODUCT_W-1:0] delay_product5;
@@ -153,19 +161,19 @@ module prt_amp_lane
   // Stage 6: programmed delay, channel phases
   // ===========================================================================
 
-  logic                                        out_of_range6;
-  logic signed [     WHOLE_W-1:0]              whole6_r;
-  logic        [DELAY_FRAC_W-1:0]              frac6_r;
-  logic        [    CHANNELS-1:0][PHASE_W-1:0] phase6_r;
+  logic                                       out_of_range7;
+  logic signed [    WHOLE_W-1:0]              whole6_r;
+  logic        [SHIFT_POINT-1:0]              fine6_r;
+  logic        [   CHANNELS-1:0][PHASE_W-1:0] phase6_r;
 
   prt_amp_delay #(
       .WIDTH(1),
-      .DEPTH(4)
-  ) u_out_of_range6 (
+      .DEPTH(5)
+  ) u_out_of_range7 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_data (out_of_range2_r),
-      .o_data (out_of_range6)
+      .o_data (out_of_range7)
   );
 
   always_ff @(posedge i_clk) begin
@@ -174,7 +182,7 @@ module prt_amp_lane
     ) - $signed(
         WHOLE_W'(i_offset)
     );
-    frac6_r <= delay_product5[DELAY_POINT-1-:DELAY_FRAC_W];
+    fine6_r <= delay_product5[DELAY_POINT-1:KEPT_LOW];
     for (int c = 0; c < CHANNELS; c++) begin
       phase6_r[c] <= phase_product5[PHASE_PRODUCT_W-1:PHASE_LOW] + i_chan_offset[c];
     end
@@ -202,22 +210,31 @@ module prt_amp_lane
   );
 
   // ===========================================================================
-  // Stage 7: window decision, rotation angle, range factor
+  // Stage 7: delay at the middle, rotation angle, range factor
   // ===========================================================================
 
-  logic                                      out_of_window7_r;
-  logic      [ DELAY_INT_W-1:0]              delay_int7_r;
-  logic      [DELAY_FRAC_W-1:0]              delay_frac7_r;
-  logic      [    CHANNELS-1:0][PHASE_W-1:0] angle7_r;
+  // The shift is a whole multiple of 2^-41 sample, so the bits of the delay
+  // product below 2^15 cannot carry into the result and are not kept
+  localparam int KEPT_W = MIDDLE_W - SHIFT_POINT + DELAY_FRAC_W;
+
+  // Bits below the fraction only carry into the kept bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [MIDDLE_W-1:0] middle_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [  KEPT_W-1:0] middle7_r;
+
+  assign middle_sum = MIDDLE_W'($signed({whole6_r, fine6_r})) + MIDDLE_W'(i_shift);
+
+  always_ff @(posedge i_clk) begin
+    middle7_r <= middle_sum[MIDDLE_W-1-:KEPT_W];
+  end
+
+  logic      [CHANNELS-1:0][PHASE_W-1:0] angle7_r;
   // The square is at most 2^34 and its low bits are truncated
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    SQUARE_W-1:0]              square;
+  logic      [SQUARE_W-1:0]              square;
   /* verilator lint_on UNUSEDSIGNAL */
-  amp_pair_t                                 range7_r;
-  logic                                      out_of_window;
-
-  // Decided before the delay word is formed, so the word never wraps
-  assign out_of_window = out_of_range6 || whole6_r < 0 || whole6_r > WHOLE_W'(TAP_MAX);
+  amp_pair_t                             range7_r;
 
   assign square = recip6 * recip6;
 
@@ -225,9 +242,6 @@ module prt_amp_lane
   // The exponent also carries 67 - 2L, which makes the final pair's exponent
   // the shift of the amplitude.
   always_ff @(posedge i_clk) begin
-    out_of_window7_r <= out_of_window;
-    delay_int7_r     <= out_of_window ? '0 : DELAY_INT_W'(whole6_r);
-    delay_frac7_r    <= out_of_window ? '0 : frac6_r;
     for (int c = 0; c < CHANNELS; c++) begin
       angle7_r[c] <= -phase6_r[c];
     end
@@ -242,6 +256,28 @@ module prt_amp_lane
       range7_r.mantissa <= square[32-:AMP_MANT_W];
       range7_r.exponent <= AMP_EXP_W'(9 + RANGE_BIAS) - AMP_EXP_W'({exp6, 1'b0});
     end
+  end
+
+  // ===========================================================================
+  // Stage 8: window decision
+  // ===========================================================================
+
+  logic                             out_of_window8_r;
+  logic        [   DELAY_INT_W-1:0] delay_int8_r;
+  logic        [  DELAY_FRAC_W-1:0] delay_frac8_r;
+  logic signed [MIDDLE_WHOLE_W-1:0] middle_whole;
+  logic                             out_of_window;
+
+  assign middle_whole = middle7_r[KEPT_W-1:DELAY_FRAC_W];
+
+  // Decided before the delay word is formed, so the word never wraps
+  assign out_of_window = out_of_range7 || middle_whole < 0
+      || middle_whole > MIDDLE_WHOLE_W'(TAP_MAX);
+
+  always_ff @(posedge i_clk) begin
+    out_of_window8_r <= out_of_window;
+    delay_int8_r     <= out_of_window ? '0 : DELAY_INT_W'(middle_whole);
+    delay_frac8_r    <= out_of_window ? '0 : middle7_r[DELAY_FRAC_W-1:0];
   end
 
   // ===========================================================================
@@ -333,11 +369,11 @@ module prt_amp_lane
 
   prt_amp_delay #(
       .WIDTH(1 + DELAY_INT_W + DELAY_FRAC_W),
-      .DEPTH(CORDIC_LATENCY + 4)
+      .DEPTH(CORDIC_LATENCY + 3)
   ) u_delay29 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data ({out_of_window7_r, delay_int7_r, delay_frac7_r}),
+      .i_data ({out_of_window8_r, delay_int8_r, delay_frac8_r}),
       .o_data ({o_out_of_window, o_delay_int, o_delay_frac})
   );
 

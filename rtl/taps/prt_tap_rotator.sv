@@ -35,7 +35,8 @@ module prt_tap_rotator
   // ===========================================================================
 
   // An invalid slot is held as zero, which rotates to zero coefficients and
-  // never saturates
+  // never saturates. Its delay is masked too, because the shadow's delay
+  // register has no reset.
   logic    [COPY_TAPS-1:0][TAP_DELAY_W-1:0] base_delay_r;
   logic    [COPY_TAPS-1:0][     BETA_W-1:0] base_beta_r;
   coef_t   [COPY_TAPS-1:0][   CHANNELS-1:0] base_w0_r;
@@ -51,13 +52,21 @@ module prt_tap_rotator
     end
   end
 
-  logic [GATE_W-1:0] gate_width_r;
+  // Middle of the played samples, in half samples
+  localparam int MIDDLE_SHIFT = (BUILD == BUILD_W) ? 2 : 0;
+
+  logic [ GATE_W-1:0] gate_width_r;
+  logic [LOCAL_W-1:0] load_middle;
+  logic [LOCAL_W-1:0] middle_r;
+
+  assign load_middle = LOCAL_W'(i_gate_width) << MIDDLE_SHIFT;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       gate_width_r <= i_gate_width;
+      middle_r     <= load_middle;
       for (int tap = 0; tap < COPY_TAPS; tap++) begin
-        base_delay_r[tap] <= i_slot[tap].delay;
+        base_delay_r[tap] <= take[tap] ? i_slot[tap].delay : '0;
         base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
         for (int ch = 0; ch < CHANNELS; ch++) begin
           base_w0_r[tap][ch] <= take[tap] ? i_slot[tap].w0[ch] : '0;
@@ -154,6 +163,7 @@ module prt_tap_rotator
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_kill       (i_load),
+        .i_middle     (middle_r),
         .i_delay      (base_delay_r[FIRST+:LANE_TAPS]),
         .i_beta       (base_beta_r[FIRST+:LANE_TAPS]),
         .i_w0         (base_w0_r[FIRST+:LANE_TAPS]),
@@ -358,10 +368,54 @@ module prt_tap_rotator
   end
 
   localparam int AGE_MAX = 255;
+  localparam int REPORT_AGE_W = GATE_W + 2;
 
-  logic [          7:0]      since_load_r;
-  logic [COPY_TAPS-1:0]      tap_live_r;
-  logic [COPY_TAPS-1:0][2:0] tap_age_r;
+  logic [             7:0]                 since_load_r;
+  logic [   COPY_TAPS-1:0]                 tap_live_r;
+  logic [   COPY_TAPS-1:0][           2:0] tap_age_r;
+  logic [   COPY_TAPS-1:0]                 tap_taken_r;
+  logic [     ROT_DEPTH:1]                 issued_q;
+  logic [     ROT_DEPTH:1][LANE_TAP_W-1:0] issued_tap_q;
+  logic [             1:0]                 unreported_r;
+  logic [REPORT_AGE_W-1:0]                 report_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      tap_taken_r <= take;
+    end
+  end
+
+  // Updates issued and not dropped by a load, by their age
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_q <= '0;
+    end else if (i_load) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[ROT_DEPTH-1:1], issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issued_tap_q <= {issued_tap_q[ROT_DEPTH-1:1], issue_tap};
+  end
+
+  // Loads not yet reported, and the clocks since the last load or report.
+  // The age restarts at every load, because the limit takes the gate of the
+  // latest load.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unreported_r <= '0;
+      report_age_r <= '0;
+    end else begin
+      unreported_r <= unreported_r + 2'(i_load) - 2'(o_report.valid);
+      if (i_load || o_report.valid || (unreported_r == '0)) begin
+        report_age_r <= '0;
+      end else if (report_age_r != '1) begin
+        report_age_r <= report_age_r + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -402,13 +456,20 @@ module prt_tap_rotator
       @(posedge i_clk) disable iff (!i_rst_n)
       o_write[tap] && !tap_live_r[tap] |-> (int'(since_load_r) == ROT_LEAD - PHASE - 1)
     );
-  end
 
-  for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane_check
-    a_one_tap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        o_write[lane*LANE_TAPS+:LANE_TAPS]
-    ));
+    // A write is the update that the round robin issued to this tap
+    // ROT_DEPTH clocks before, unless a load came in between
+    a_write_issued :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      o_write[tap] == (issued_q[ROT_DEPTH] && (issued_tap_q[ROT_DEPTH] == LANE_TAP_W'(PHASE)))
+    );
+
+    a_invalid_zero :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      o_write[tap] && !tap_taken_r[tap] |-> (o_w0[tap] == '0) && (o_w1[tap] == '0)
+    );
   end
 
   // No result of the previous set follows a load
@@ -427,8 +488,23 @@ module prt_tap_rotator
   a_report_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |=> !o_report.valid);
 
-  a_report_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_now |-> open_r || cut_r);
+  // Every load gives exactly one report. A report needs a load that is not
+  // yet reported, a load finds at most the previous pulse unreported, and a
+  // report follows within the longest pulse.
+  a_report_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> unreported_r != '0);
+
+  a_load_reported :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> (unreported_r - 2'(o_report.valid)) <= 2'd1
+  );
+
+  a_report_in_time :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    unreported_r != '0 |-> report_age_r <= REPORT_AGE_W'(gate_width_r) + REPORT_AGE_W'(REPORT_WAIT + 4)
+  );
 `endif
 
 endmodule

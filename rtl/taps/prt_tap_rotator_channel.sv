@@ -5,12 +5,14 @@
 module prt_tap_rotator_channel
   import prt_pkg::*;
   import prt_taps_pkg::*;
-(
+#(
+    parameter int MOMENT_TIME_W = LOCAL_W + 1
+) (
     input logic i_clk,
 
-    // Stage 1: local time and delay moment
-    input logic    [LOCAL_W-1:0] i_m2,
-    input moment_t               i_c,
+    // Stage 1: moment time and delay moment
+    input logic signed [MOMENT_TIME_W-1:0] i_time,
+    input moment_t                         i_c,
 
     // Stage 2: time factor and phase moments
     input logic    [MPI_W-1:0] i_mpi,
@@ -95,7 +97,7 @@ module prt_tap_rotator_channel
   // Stage 1: delay moment products
   // ===========================================================================
 
-  // m2 and each moment are split in two, and the time factor in three, so
+  // The moment time and each moment are split in two, and the time factor in three, so
   // no product of stages 1 and 2 is wider than 27 bits. Synthesis built a
   // whole product as one carry chain of nearly a clock, which missed when
   // the tap bank was timed as a whole.
@@ -106,8 +108,8 @@ module prt_tap_rotator_channel
   logic signed [MC_PART_W-1:0] delay_half[2] [2];
   logic signed [MC_PART_W-1:0] mc_part_r [2] [2] [2];
 
-  assign time_half[0] = MC_PART_W'($signed({1'b0, i_m2[TIME_SPLIT-1:0]}));
-  assign time_half[1] = MC_PART_W'($signed({1'b0, i_m2[LOCAL_W-1:TIME_SPLIT]}));
+  assign time_half[0] = MC_PART_W'($signed({1'b0, i_time[TIME_SPLIT-1:0]}));
+  assign time_half[1] = MC_PART_W'($signed(i_time[MOMENT_TIME_W-1:TIME_SPLIT]));
   assign delay_half[0][0] = MC_PART_W'(low_part(i_c.re[HALF_W-1:0]));
   assign delay_half[0][1] = MC_PART_W'(high_part(i_c.re[MOMENT_W-1:HALF_W]));
   assign delay_half[1][0] = MC_PART_W'(low_part(i_c.im[HALF_W-1:0]));
@@ -127,7 +129,7 @@ module prt_tap_rotator_channel
   // Stage 2: delay term, phase moment products
   // ===========================================================================
 
-  localparam int MC_FULL_W = LOCAL_W + MOMENT_W + 1;
+  localparam int MC_FULL_W = MOMENT_TIME_W + MOMENT_W + 1;
   localparam int MPI_PIECE_W = 8;
   localparam int MPI_PIECES = 3;
   localparam int PB_PART_W = MPI_PIECE_W + HALF_W + 3;

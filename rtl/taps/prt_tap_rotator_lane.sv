@@ -13,6 +13,9 @@ module prt_tap_rotator_lane
     input logic i_rst_n,
     input logic i_kill,
 
+    // Middle of the played samples in half samples
+    input logic [LOCAL_W-1:0] i_middle,
+
     // Base values of the lane's taps, zero for an invalid slot
     input logic    [LANE_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
     input logic    [LANE_TAPS-1:0][     BETA_W-1:0] i_beta,
@@ -39,6 +42,7 @@ module prt_tap_rotator_lane
   localparam int SEGMENT_MIDDLE = (BUILD == BUILD_W) ? 15 : 3;
   localparam int TIME_W = SEGMENT_W + SAMPLE_SHIFT + 2;
   localparam int LOCAL_MAX = (1 << LOCAL_W) - 1;
+  localparam int MOMENT_TIME_W = LOCAL_W + 1;
 
   // round(pi 2^16) and round(2 pi 2^16)
   localparam int PI_FACTOR = 205_887;
@@ -76,12 +80,25 @@ module prt_tap_rotator_lane
   // Stage 0: local time at the segment middle
   // ===========================================================================
 
-  logic signed [ TIME_W-1:0] local_time;
-  logic        [LOCAL_W-1:0] m2;
-  logic        [LOCAL_W-1:0] m2_r;
+  logic signed [       TIME_W-1:0] local_time;
+  // Selected only where it lies within the moment time's range
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [       TIME_W-1:0] moment_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      LOCAL_W-1:0] m2;
+  logic        [      LOCAL_W-1:0] m2_r;
+  logic signed [MOMENT_TIME_W-1:0] moment_time;
 
   assign local_time = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(SEGMENT_MIDDLE) - $signed(
       TIME_W'(i_delay[i_tap]) << 1
+  );
+
+  // The moment time is summed beside the local time and selected by its
+  // clamp, so no subtraction follows the clamp
+  assign moment_sum = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(SEGMENT_MIDDLE) - $signed(
+      TIME_W'(i_delay[i_tap]) << 1
+  ) - $signed(
+      TIME_W'(i_middle)
   );
 
   // Base values are selected a clock ahead of their products. The input
@@ -112,10 +129,13 @@ module prt_tap_rotator_lane
   always_comb begin
     if (local_time < 0) begin
       m2 = '0;
+      moment_time = -$signed({1'b0, i_middle});
     end else if (local_time > TIME_W'(LOCAL_MAX)) begin
       m2 = LOCAL_W'(LOCAL_MAX);
+      moment_time = $signed(MOMENT_TIME_W'(LOCAL_MAX)) - $signed({1'b0, i_middle});
     end else begin
       m2 = LOCAL_W'(local_time);
+      moment_time = MOMENT_TIME_W'(moment_sum);
     end
   end
 
@@ -125,22 +145,22 @@ module prt_tap_rotator_lane
     end
   end
 
-  // Each channel reads copies of its own of the local time and the time
+  // Each channel reads copies of its own of the moment time and the time
   // factor. They are kept, because synthesis would otherwise join the equal
   // registers and bring back the long nets.
-  logic [CHANNELS-1:0][LOCAL_W-1:0] channel_m2;
-  logic [CHANNELS-1:0][  MPI_W-1:0] channel_mpi;
+  logic [CHANNELS-1:0][MOMENT_TIME_W-1:0] channel_time;
+  logic [CHANNELS-1:0][        MPI_W-1:0] channel_mpi;
 
-  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_m2_copy
-    (* keep *) logic [LOCAL_W-1:0] m2_copy_r;
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_time_copy
+    (* keep *) logic [MOMENT_TIME_W-1:0] time_copy_r;
 
     always_ff @(posedge i_clk) begin
       if (i_issue) begin
-        m2_copy_r <= m2;
+        time_copy_r <= moment_time;
       end
     end
 
-    assign channel_m2[ch] = m2_copy_r;
+    assign channel_time[ch] = time_copy_r;
   end
 
   // ===========================================================================
@@ -317,9 +337,11 @@ module prt_tap_rotator_lane
   // ===========================================================================
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
-    prt_tap_rotator_channel u_channel (
+    prt_tap_rotator_channel #(
+        .MOMENT_TIME_W(MOMENT_TIME_W)
+    ) u_channel (
         .i_clk        (i_clk),
-        .i_m2         (channel_m2[ch]),
+        .i_time       (channel_time[ch]),
         .i_c          (c_r[ch]),
         .i_mpi        (channel_mpi[ch]),
         .i_b0         (b0_r[ch]),
