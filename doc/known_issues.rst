@@ -11,8 +11,7 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang. Item 22 holds the only known failures of the
-test list, two four-state unit tests that do not fail CI.
+known data corruption or hang.
 
 The following table lists the open items.
 
@@ -97,23 +96,12 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    In a unit testbench, a rotator whose first marker after reset   The delay register of each shadow slot has no reset, and
-      finds no set in the tap shadow writes unknown coefficients in   the rotator loads the base delay without the mask that
-      four-state simulation                                           zeroes the other inputs of an empty set, so the lane's
-                                                                      assertion ``a_result_known`` fires. In silicon the
-                                                                      coefficients are exactly zero, because the rate, moments
-                                                                      and W are zero. The top never issues such a pulse, because
-                                                                      its first trigger waits for a set in the shadow (Design
-                                                                      review, S1), and no port of the tap bank goes unknown in
-                                                                      the four-state tests ``unit_taps_x_w`` and
-                                                                      ``unit_taps_x_m``. The four-state tests
-                                                                      ``unit_rotator_x_w`` and ``unit_rotator_x_m`` show it and
-                                                                      are listed as known failures, which do not fail CI
-23    Two assertions of the rotator cannot fail                       ``a_report_open`` checks that a report comes from an open
-                                                                      pulse, which the report condition itself already requires,
-                                                                      and ``a_one_tap`` checks a write that is decoded from one
-                                                                      tap index. Neither guards against a fault, and a report of
-                                                                      a pulse that is not open would not be caught by them
+22    In continuous-wave mode the rotator takes the middle of the     The rotator has no continuous-wave inputs yet, so it forms
+      played samples from ``gate_width``                              h = S·``gate_width`` while ``prt_amp`` takes the delay at
+                                                                      S·``pri``/2 (Amplitude unit specification, section 4.2).
+                                                                      A continuous-wave scene with intra-pulse Doppler would
+                                                                      apply the delay moment about the wrong time. Pulsed scenes
+                                                                      are not affected
 ====  ==============================================================  ==========================================================
 
 2 CI run time
