@@ -33,8 +33,10 @@ module prt_flywheel
 
     // Commands
     output pulse_cmd_t o_gate_cmd,
+    output logic       o_gate_stop,
     output pulse_cmd_t o_compute_cmd,
     output logic       o_flush,
+    output notice_t    o_notice,
 
     // Faults and counters
     output log_evt_t       o_log,
@@ -42,12 +44,22 @@ module prt_flywheel
     output count_evt_t     o_count
 );
 
-  localparam int ELAPSED_W = PRI_W + 1;
+  localparam int ELAPSED_W = PRI_W + 2;
   localparam int INDEX_W = CPI_LEN_W;
-  localparam int GATE_WAIT_W = $clog2(LATE_MAX_CLOCKS + 1);
+  localparam int TRIGGER_DECIDE_CLOCKS = SYNC_STAGES + GLITCH_MAX_CLOCKS - 1;
+  localparam int NOTICE_DELAY_CLOCKS = TRIGGER_DECIDE_CLOCKS + 1;
+  localparam int INTERNAL_LEAD_CLOCKS = NOTICE_LEAD_CLOCKS + NOTICE_DELAY_CLOCKS;
+  localparam int INTERNAL_GATE_WAIT = NOTICE_LEAD_CLOCKS + ALIGN_CLOCKS;
+  localparam int GATE_WAIT_W = $clog2(INTERNAL_GATE_WAIT + 1);
+  localparam int STOP_WAIT_CLOCKS = ALIGN_CLOCKS - 1;
+  localparam int DRAIN_CLOCKS_W = $clog2(STOP_WAIT_CLOCKS + 1);
   localparam int TAG_WAIT_W = GATE_W + 2;
   localparam int TAG_MARGIN_CLOCKS = 8;
   localparam int MISSING_W = 4;
+
+  localparam logic signed [ELAPSED_W-1:0] ELAPSED_MAX = {1'b0, {(ELAPSED_W - 1) {1'b1}}};
+  localparam logic signed [TRIG_OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(TRIG_OFFSET_W - 1) {1'b1}}};
+  localparam logic signed [TRIG_OFFSET_W-1:0] OFFSET_MIN = {1'b1, {(TRIG_OFFSET_W - 1) {1'b0}}};
 
   typedef enum logic [1:0] {
     ST_OFF   = 2'd0,
@@ -78,8 +90,8 @@ module prt_flywheel
 
   state_e                        state_r;
   state_e                        state_nxt;
-  logic        [  ELAPSED_W-1:0] elapsed_r;
-  logic        [  ELAPSED_W-1:0] elapsed_nxt;
+  logic signed [  ELAPSED_W-1:0] elapsed_r;
+  logic signed [  ELAPSED_W-1:0] elapsed_nxt;
   logic                          flywheel_last_r;
   logic                          flywheel_last_nxt;
   logic        [            4:0] late_missed_r;
@@ -116,9 +128,13 @@ module prt_flywheel
   scene_t                        next_scene;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [            4:0] late_clamped;
-  logic        [  ELAPSED_W-1:0] window_lo_r;
-  logic        [  ELAPSED_W-1:0] window_hi_r;
+  logic signed [  ELAPSED_W-1:0] window_lo_r;
+  logic signed [  ELAPSED_W-1:0] window_hi_r;
+  logic signed [  ELAPSED_W-1:0] internal_due_r;
+  logic signed [  ELAPSED_W-1:0] pri_r;
   logic        [            4:0] late_r;
+  logic                          cw;
+  logic                          internal;
 
   assign next_scene = i_scene[next_info_r.bank];
 
@@ -129,10 +145,15 @@ module prt_flywheel
     end
   end
 
+  assign cw = next_scene.cw_mode;
+  assign internal = next_scene.cw_mode && next_scene.update_internal;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_lo_r <= '0;
       window_hi_r <= '0;
+      internal_due_r <= '0;
+      pri_r <= '0;
       late_r <= '0;
     end else begin
       if (ELAPSED_W'(next_scene.pri) > ELAPSED_W'(next_scene.early)) begin
@@ -141,6 +162,8 @@ module prt_flywheel
         window_lo_r <= '0;
       end
       window_hi_r <= ELAPSED_W'(next_scene.pri) + ELAPSED_W'(late_clamped);
+      internal_due_r <= ELAPSED_W'(next_scene.pri) - ELAPSED_W'(INTERNAL_LEAD_CLOCKS);
+      pri_r <= ELAPSED_W'(next_scene.pri);
       late_r <= late_clamped;
     end
   end
@@ -154,6 +177,7 @@ module prt_flywheel
   logic start;
   logic accept;
   logic flywheel;
+  logic internal_fire;
   logic lock_lost;
   logic early;
   logic late;
@@ -168,7 +192,9 @@ module prt_flywheel
   // priming set, so a shadow flag left over from before cannot let it in.
   assign set_sent = (cmd_state_r == CMD_SENT);
   assign enabled = i_ctrl.enable && i_scene_valid;
-  assign ready = i_shadow_valid && i_coarse_idle && i_window_clear && set_sent && !i_scene_busy;
+  // A CW run does not wait for a clear window, which live input never leaves
+  assign ready = i_shadow_valid && i_coarse_idle && (i_window_clear || cw) && set_sent &&
+                 !i_scene_busy;
   assign at_window_end = (elapsed_r >= window_hi_r);
   assign missing_at_limit = (i_ctrl.missing_limit != '0) &&
                             ({1'b0, missing_r} + 1'b1 >= {1'b0, i_ctrl.missing_limit});
@@ -178,16 +204,23 @@ module prt_flywheel
   always_comb begin
     accept = 1'b0;
     flywheel = 1'b0;
+    internal_fire = 1'b0;
     lock_lost = 1'b0;
     early = 1'b0;
     late = 1'b0;
 
     if ((state_r == ST_ARMED) && i_ctrl.enable) begin
-      accept = i_event && ready;
+      if (internal) begin
+        internal_fire = ready;
+      end else begin
+        accept = i_event && ready;
+      end
     end
 
     if ((state_r == ST_RUN) && i_ctrl.enable) begin
-      if (i_event) begin
+      if (internal) begin
+        internal_fire = (elapsed_r >= internal_due_r) && set_sent;
+      end else if (i_event) begin
         if (elapsed_r >= window_lo_r) begin
           accept = set_sent;
         end else if (flywheel_last_r) begin
@@ -205,16 +238,17 @@ module prt_flywheel
     end
   end
 
-  assign strobe = accept || flywheel;
+  assign strobe = accept || flywheel || internal_fire;
 
   // A set is open from its command until busy has been seen high after it.
   // The drain ends only with no set open, so it does not rely on how soon the
   // scene path raises busy after a command.
   logic set_open_r;
+  logic stop_pending_r;
 
   assign drain_done = (state_r == ST_DRAIN) && (gate_wait_r == '0) && (tag_wait_r == '0) &&
                       !o_gate_cmd.valid && i_coarse_idle && i_window_clear && !i_scene_busy &&
-                      !set_open_r;
+                      !set_open_r && !stop_pending_r && !o_gate_stop;
 
   // ===========================================================================
   // Flywheel state
@@ -227,7 +261,7 @@ module prt_flywheel
     late_missed_nxt = late_missed_r;
     missing_nxt = missing_r;
 
-    if (elapsed_r != '1) begin
+    if (elapsed_r != ELAPSED_MAX) begin
       elapsed_nxt = elapsed_r + 1'b1;
     end
 
@@ -244,6 +278,13 @@ module prt_flywheel
         end else if (accept) begin
           state_nxt = ST_RUN;
           elapsed_nxt = ELAPSED_W'(1);
+          flywheel_last_nxt = 1'b0;
+          missing_nxt = '0;
+        end else if (internal_fire) begin
+          // The reference lies ahead of the strobe, so the count restarts
+          // below zero
+          state_nxt = ST_RUN;
+          elapsed_nxt = ELAPSED_W'(1) - ELAPSED_W'(INTERNAL_LEAD_CLOCKS);
           flywheel_last_nxt = 1'b0;
           missing_nxt = '0;
         end else if (flywheel) begin
@@ -283,6 +324,34 @@ module prt_flywheel
       late_missed_r <= late_missed_nxt;
       missing_r <= missing_nxt;
     end
+  end
+
+  // ===========================================================================
+  // Trigger offset of the pulse issued
+  // ===========================================================================
+
+  logic signed [    ELAPSED_W-1:0] offset_raw;
+  logic signed [TRIG_OFFSET_W-1:0] offset;
+  pulse_info_t                     issue_info;
+
+  assign offset_raw = elapsed_r - pri_r;
+
+  always_comb begin
+    offset = '0;
+    if (accept && cw && (state_r == ST_RUN)) begin
+      if (offset_raw > ELAPSED_W'(OFFSET_MAX)) begin
+        offset = OFFSET_MAX;
+      end else if (offset_raw < {{(ELAPSED_W - TRIG_OFFSET_W) {1'b1}}, OFFSET_MIN}) begin
+        offset = OFFSET_MIN;
+      end else begin
+        offset = offset_raw[TRIG_OFFSET_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    issue_info = next_info_r;
+    issue_info.offset = offset;
   end
 
   // ===========================================================================
@@ -411,7 +480,7 @@ module prt_flywheel
       end
 
       if (strobe) begin
-        last_info_r  <= next_info_r;
+        last_info_r  <= issue_info;
         any_issued_r <= 1'b1;
       end
 
@@ -427,7 +496,8 @@ module prt_flywheel
 
   // The command leaves ALIGN_CLOCKS after the reference. A trigger is decided
   // 10 clocks after its reference and a flywheel pulse late clocks after that,
-  // so the countdown starts at 16 or at 16 - late.
+  // so the countdown starts at 16 or at 16 - late. The internal source decides
+  // NOTICE_LEAD_CLOCKS + 1 clocks ahead of its reference.
   logic        [GATE_WAIT_W-1:0] wait_clocks;
   logic                          gate_fire;
   pulse_info_t                   gate_info;
@@ -435,9 +505,17 @@ module prt_flywheel
   scene_t                        gate_scene;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [     GATE_W-1:0] arm_clocks;
+  logic                          stop_fire;
 
-  assign wait_clocks = flywheel ? GATE_WAIT_W'(LATE_MAX_CLOCKS) - GATE_WAIT_W'(late_r) :
-                                  GATE_WAIT_W'(LATE_MAX_CLOCKS);
+  always_comb begin
+    if (internal_fire) begin
+      wait_clocks = GATE_WAIT_W'(INTERNAL_GATE_WAIT);
+    end else if (flywheel) begin
+      wait_clocks = GATE_WAIT_W'(LATE_MAX_CLOCKS) - GATE_WAIT_W'(late_r);
+    end else begin
+      wait_clocks = GATE_WAIT_W'(LATE_MAX_CLOCKS);
+    end
+  end
 
   always_comb begin
     gate_fire = (gate_wait_r == GATE_WAIT_W'(1));
@@ -447,7 +525,7 @@ module prt_flywheel
     if (strobe) begin
       if (wait_clocks == '0) begin
         gate_fire = 1'b1;
-        gate_info = next_info_r;
+        gate_info = issue_info;
       end else begin
         gate_wait_nxt = wait_clocks;
       end
@@ -459,7 +537,7 @@ module prt_flywheel
 
   always_comb begin
     tag_wait_nxt = (tag_wait_r != '0) ? tag_wait_r - 1'b1 : '0;
-    if (gate_fire) begin
+    if (gate_fire || stop_fire) begin
       tag_wait_nxt = TAG_WAIT_W'(gate_scene.gate_delay) + TAG_WAIT_W'(arm_clocks) +
                      TAG_WAIT_W'(TAG_MARGIN_CLOCKS);
     end
@@ -476,13 +554,83 @@ module prt_flywheel
     end else begin
       gate_wait_r <= gate_wait_nxt;
       if (strobe) begin
-        gate_info_r <= next_info_r;
+        gate_info_r <= issue_info;
       end
       tag_wait_r <= tag_wait_nxt;
       o_gate_cmd.valid <= gate_fire;
       o_gate_cmd.info <= gate_info;
       o_flush <= drain_done;
       o_idle <= (state_r == ST_OFF) && !enabled;
+    end
+  end
+
+  // ===========================================================================
+  // Stop of the CW gate
+  // ===========================================================================
+
+  // The gate of a CW run closes at the later of the last pulse's reference
+  // plus its pri and the clock in which the drain starts
+  logic                             last_cw_r;
+  logic signed [     ELAPSED_W-1:0] stop_due_r;
+  logic        [DRAIN_CLOCKS_W-1:0] drain_clocks_r;
+  logic                             drain_start;
+
+  assign drain_start = ((state_r == ST_ARMED) || (state_r == ST_RUN)) && (state_nxt == ST_DRAIN);
+  assign stop_fire = stop_pending_r && (elapsed_r >= stop_due_r) &&
+                     (drain_clocks_r >= DRAIN_CLOCKS_W'(STOP_WAIT_CLOCKS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_cw_r <= 1'b0;
+      stop_due_r <= '0;
+      stop_pending_r <= 1'b0;
+      drain_clocks_r <= '0;
+      o_gate_stop <= 1'b0;
+    end else begin
+      if (strobe) begin
+        last_cw_r  <= cw;
+        stop_due_r <= pri_r + ELAPSED_W'(STOP_WAIT_CLOCKS - TRIGGER_DECIDE_CLOCKS);
+      end
+
+      if (drain_start) begin
+        stop_pending_r <= (state_r == ST_RUN) && last_cw_r;
+      end else if (stop_fire) begin
+        stop_pending_r <= 1'b0;
+      end
+
+      if (drain_start) begin
+        drain_clocks_r <= DRAIN_CLOCKS_W'(1);
+      end else if (drain_clocks_r != '1) begin
+        drain_clocks_r <= drain_clocks_r + 1'b1;
+      end
+
+      o_gate_stop <= stop_fire;
+    end
+  end
+
+  // ===========================================================================
+  // Notice of each pulse
+  // ===========================================================================
+
+  logic signed [NOTICE_AGE_W-1:0] notice_age;
+
+  always_comb begin
+    if (internal_fire) begin
+      notice_age = -NOTICE_AGE_W'(NOTICE_LEAD_CLOCKS);
+    end else if (flywheel) begin
+      notice_age = NOTICE_AGE_W'(late_r) + NOTICE_AGE_W'(NOTICE_DELAY_CLOCKS);
+    end else begin
+      notice_age = NOTICE_AGE_W'(NOTICE_DELAY_CLOCKS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_notice <= '0;
+    end else begin
+      o_notice.valid <= strobe;
+      o_notice.age   <= notice_age;
+      o_notice.info  <= issue_info;
     end
   end
 
@@ -500,7 +648,7 @@ module prt_flywheel
   timing_report_t       report_nxt;
   count_evt_t           count_nxt;
 
-  assign glitch_in = i_glitch && i_ctrl.enable &&
+  assign glitch_in = i_glitch && i_ctrl.enable && !internal &&
                      (((state_r == ST_ARMED) && ready) || (state_r == ST_RUN));
 
   always_comb begin
@@ -711,6 +859,49 @@ module prt_flywheel
     @(posedge i_clk) disable iff (!i_rst_n)
     o_scene_swap |-> o_compute_cmd.valid && o_compute_cmd.info.cpi_first
   );
+
+  // Notices since the last gate command, the current clock included
+  logic [1:0] notices_r;
+  logic [1:0] notices_base;
+
+  assign notices_base = (notices_r != 2'd3) ? notices_r + 2'(o_notice.valid) : notices_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_flush) begin
+      notices_r <= '0;
+    end else if (o_gate_cmd.valid) begin
+      notices_r <= '0;
+    end else begin
+      notices_r <= notices_base;
+    end
+  end
+
+  a_notice_per_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_cmd.valid |-> notices_base == 2'd1);
+
+  a_notice_no_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> notices_r == 2'd0);
+
+  a_stop_alone :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_gate_stop |-> !o_gate_cmd.valid && !o_compute_cmd.valid && !o_flush
+  );
+
+  a_stop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_stop |=> !o_gate_stop);
+
+  a_stop_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_fire |-> state_r == ST_DRAIN);
+
+  a_compute_offset_zero :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_compute_cmd.valid |-> o_compute_cmd.info.offset == '0
+  );
+
+  a_pulsed_offset_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe && !cw |-> offset == '0);
 
   a_glitch_not_lost :
   assert property (

@@ -24,8 +24,10 @@ module prt_timing
     input logic i_scene_busy,
 
     output pulse_cmd_t o_gate_cmd,
+    output logic       o_gate_stop,
     output pulse_cmd_t o_compute_cmd,
     output logic       o_flush,
+    output notice_t    o_notice,
 
     output log_evt_t       o_log,
     output timing_report_t o_report,
@@ -73,8 +75,10 @@ module prt_timing
       .i_shadow_valid   (i_shadow_valid),
       .i_scene_busy     (i_scene_busy),
       .o_gate_cmd       (o_gate_cmd),
+      .o_gate_stop      (o_gate_stop),
       .o_compute_cmd    (o_compute_cmd),
       .o_flush          (o_flush),
+      .o_notice         (o_notice),
       .o_log            (o_log),
       .o_report         (o_report),
       .o_count          (o_count)
