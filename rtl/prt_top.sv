@@ -87,6 +87,12 @@ module prt_top
   logic                                 timing_idle;
 
   pulse_cmd_t                           gate_cmd;
+  logic                                 gate_stop;
+  // The notice has no reader in this tree until the tap bank and the AGC take
+  // it to prepare their switch
+  /* verilator lint_off UNUSEDSIGNAL */
+  notice_t                              update_notice;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Read by the testbench to measure the update time, so kept by the simulators
   pulse_cmd_t                           compute_cmd  /* verilator public_flat_rd */;
   logic                                 flush;
@@ -274,8 +280,10 @@ module prt_top
       .i_shadow_valid   (shadow_valid),
       .i_scene_busy     (scene_busy),
       .o_gate_cmd       (gate_cmd),
+      .o_gate_stop      (gate_stop),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),
+      .o_notice         (update_notice),
       .o_log            (log_evt[LOG_SRC_TIMING]),
       .o_report         (timing_report),
       .o_count          (count_timing)
@@ -296,6 +304,7 @@ module prt_top
       .i_ctrl     (ctrl),
       .i_scene    (scene),
       .i_gate_cmd (gate_cmd),
+      .i_gate_stop(gate_stop),
       .o_data     (ingress_data),
       .o_gate     (ingress_gate),
       .o_tag      (ingress_tag),

@@ -10,6 +10,8 @@ module prt_gate
 
     // Stage 28: command, gate settings and corrected group
     input  pulse_cmd_t              i_cmd,
+    input  logic                    i_cw,
+    input  logic                    i_stop,
     input  logic                    i_envelope_mode,
     input  logic       [GATE_W-1:0] i_delay,
     input  logic       [GATE_W-1:0] i_width,
@@ -36,13 +38,17 @@ module prt_gate
   localparam int COUNT_W = 16;
   localparam int LANE_COUNT_W = $clog2(LANES + 1);
 
-  typedef enum logic [2:0] {
-    ST_IDLE     = 3'd0,
-    ST_DELAY    = 3'd1,
-    ST_ARMED    = 3'd2,
-    ST_OPEN     = 3'd3,
-    ST_ENV_OPEN = 3'd4,
-    ST_CLOSE    = 3'd5
+  typedef enum logic [3:0] {
+    ST_IDLE     = 4'd0,
+    ST_DELAY    = 4'd1,
+    ST_ARMED    = 4'd2,
+    ST_OPEN     = 4'd3,
+    ST_ENV_OPEN = 4'd4,
+    ST_CLOSE    = 4'd5,
+    ST_CW_START = 4'd6,
+    ST_CW_OPEN  = 4'd7,
+    ST_CW_NEXT  = 4'd8,
+    ST_CW_STOP  = 4'd9
   } state_e;
 
   // ===========================================================================
@@ -76,14 +82,31 @@ module prt_gate
   logic        [GATE_W-1:0] width_r;
   logic        [GATE_W-1:0] arm_r;
   logic                     mode_r;
+  logic                     cw_r;
   pulse_info_t              info_r;
+  logic        [GATE_W-1:0] cw_delay_r;
+  pulse_info_t              next_info_r;
+  logic        [GATE_W-1:0] next_delay_r;
+  pulse_info_t              old_info_r;
+  logic                     part_close_r;
 
   state_e                   current;
   logic        [GATE_W-1:0] current_count;
   logic        [GATE_W-1:0] current_width;
   logic        [GATE_W-1:0] current_arm;
   logic                     current_mode;
+  logic                     current_cw;
   pulse_info_t              current_info;
+  logic        [GATE_W-1:0] current_cw_delay;
+  pulse_info_t              current_next_info;
+  logic        [GATE_W-1:0] current_next_delay;
+  logic                     cw_open;
+  logic                     cmd_join;
+  logic                     stop_take;
+  pulse_info_t              info_nxt;
+  logic        [GATE_W-1:0] cw_delay_nxt;
+  logic                     part_close_nxt;
+  logic                     close_part;
   logic        [GATE_W-1:0] width_clamped;
   logic        [GATE_W-1:0] arm_clamped;
 
@@ -97,6 +120,12 @@ module prt_gate
   assign width_clamped = (i_width == '0) ? GATE_W'(1) : i_width;
   assign arm_clamped   = (i_arm == '0) ? GATE_W'(1) : i_arm;
 
+  // A CW command that finds its run's gate open only schedules the change of
+  // update, and the old part stays open through the new command's delay
+  assign cw_open  = (state_r == ST_CW_START) || (state_r == ST_CW_OPEN);
+  assign cmd_join = i_cmd.valid && i_cw && cw_open;
+  assign stop_take = i_stop && !i_cmd.valid && cw_open;
+
   // A new command takes over this group, and the old pulse ends before it
   always_comb begin
     current = state_r;
@@ -104,16 +133,29 @@ module prt_gate
     current_width = width_r;
     current_arm = arm_r;
     current_mode = mode_r;
+    current_cw = cw_r;
     current_info = info_r;
+    current_cw_delay = cw_delay_r;
+    current_next_info = next_info_r;
+    current_next_delay = next_delay_r;
 
-    if (i_cmd.valid) begin
-      current_info  = i_cmd.info;
+    if (cmd_join && (i_delay != '0)) begin
+      current = ST_CW_NEXT;
+      current_count = i_delay;
+      current_next_info = i_cmd.info;
+      current_next_delay = i_delay;
+    end else if (i_cmd.valid) begin
+      current_info = i_cmd.info;
       current_width = width_clamped;
-      current_arm   = arm_clamped;
-      current_mode  = i_envelope_mode;
+      current_arm = arm_clamped;
+      current_mode = i_envelope_mode && !i_cw;
+      current_cw = i_cw;
+      current_cw_delay = i_delay;
       if (i_delay != '0) begin
         current = ST_DELAY;
         current_count = i_delay;
+      end else if (i_cw) begin
+        current = ST_CW_START;
       end else if (i_envelope_mode) begin
         current = ST_ARMED;
         current_count = arm_clamped;
@@ -121,15 +163,26 @@ module prt_gate
         current = ST_OPEN;
         current_count = width_clamped;
       end
+    end else if (stop_take) begin
+      if (cw_delay_r != '0) begin
+        current = ST_CW_STOP;
+        current_count = cw_delay_r;
+      end else begin
+        current = ST_CLOSE;
+      end
     end
   end
 
-  assign close_old = i_cmd.valid && (state_r != ST_IDLE);
+  assign close_old = i_cmd.valid && (state_r != ST_IDLE) && !(cmd_join && (i_delay != '0));
   assign old_untagged = i_cmd.valid && ((state_r == ST_DELAY) || (state_r == ST_ARMED));
+  assign close_part = (current == ST_CW_START) && part_close_r && !i_cmd.valid;
 
   always_comb begin
     state_nxt = current;
     count_nxt = current_count;
+    info_nxt = current_info;
+    cw_delay_nxt = current_cw_delay;
+    part_close_nxt = 1'b0;
     gated = 1'b0;
     first = 1'b0;
     close_own = 1'b0;
@@ -143,8 +196,12 @@ module prt_gate
 
       ST_DELAY: begin
         if (current_count == GATE_W'(1)) begin
-          state_nxt = current_mode ? ST_ARMED : ST_OPEN;
-          count_nxt = current_mode ? current_arm : current_width;
+          if (current_cw) begin
+            state_nxt = ST_CW_START;
+          end else begin
+            state_nxt = current_mode ? ST_ARMED : ST_OPEN;
+            count_nxt = current_mode ? current_arm : current_width;
+          end
         end else begin
           count_nxt = current_count - 1'b1;
         end
@@ -184,6 +241,38 @@ module prt_gate
         end
       end
 
+      ST_CW_START: begin
+        gated = 1'b1;
+        first = 1'b1;
+        state_nxt = ST_CW_OPEN;
+      end
+
+      ST_CW_OPEN: begin
+        gated = 1'b1;
+      end
+
+      // The old update keeps the gate until the new one's delay has passed
+      ST_CW_NEXT: begin
+        gated = 1'b1;
+        if (current_count == GATE_W'(1)) begin
+          state_nxt = ST_CW_START;
+          info_nxt = current_next_info;
+          cw_delay_nxt = current_next_delay;
+          part_close_nxt = 1'b1;
+        end else begin
+          count_nxt = current_count - 1'b1;
+        end
+      end
+
+      ST_CW_STOP: begin
+        gated = 1'b1;
+        if (current_count == GATE_W'(1)) begin
+          state_nxt = ST_CLOSE;
+        end else begin
+          count_nxt = current_count - 1'b1;
+        end
+      end
+
       default: begin
         state_nxt = ST_IDLE;
       end
@@ -199,14 +288,26 @@ module prt_gate
       width_r <= '0;
       arm_r   <= '0;
       mode_r  <= 1'b0;
+      cw_r    <= 1'b0;
       info_r  <= '0;
+      cw_delay_r <= '0;
+      next_info_r <= '0;
+      next_delay_r <= '0;
+      old_info_r <= '0;
+      part_close_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       count_r <= count_nxt;
       width_r <= current_width;
       arm_r   <= current_arm;
       mode_r  <= current_mode;
-      info_r  <= current_info;
+      cw_r    <= current_cw;
+      info_r  <= info_nxt;
+      cw_delay_r <= cw_delay_nxt;
+      next_info_r <= current_next_info;
+      next_delay_r <= current_next_delay;
+      old_info_r <= current_info;
+      part_close_r <= part_close_nxt;
     end
   end
 
@@ -251,8 +352,8 @@ module prt_gate
       tag_r.info <= ((gated && first) || miss) ? current_info : info_r;
       tag_empty_r <= !(gated && first);
 
-      close_r <= close_old || close_own || miss;
-      close_info_r <= close_old ? info_r : current_info;
+      close_r <= close_old || close_own || miss || close_part;
+      close_info_r <= close_old ? info_r : close_part ? old_info_r : current_info;
       close_empty_r <= close_old ? old_untagged : miss;
       miss_r <= miss && !close_old;
 
@@ -398,7 +499,25 @@ module prt_gate
   a_no_overlap :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd.valid |-> (state_r == ST_IDLE) || (state_r == ST_CLOSE)
+    i_cmd.valid && !cmd_join |-> (state_r == ST_IDLE) || (state_r == ST_CLOSE)
+  );
+
+  a_cw_one_change :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd.valid |-> (state_r != ST_CW_NEXT) && (state_r != ST_CW_STOP)
+  );
+
+  a_cw_stop_placed :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_stop |-> !i_cmd.valid && (state_r != ST_CW_NEXT) && (state_r != ST_DELAY)
+  );
+
+  a_cw_gate_stays_open :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CW_OPEN) && !stop_take |-> gated
   );
 
   a_log_drained :

@@ -21,6 +21,7 @@ module prt_ingress
     input scene_t     [1:0] i_scene,
     /* verilator lint_on UNUSEDSIGNAL */
     input pulse_cmd_t       i_gate_cmd,
+    input logic             i_gate_stop,
 
     // Gated groups and tags
     output group_t     o_data,
@@ -102,6 +103,8 @@ module prt_ingress
   logic       [ LANES-1:0] ovr_r;
   logic                    partial_r;
   pulse_cmd_t              cmd_r;
+  logic                    cw_r;
+  logic                    stop_r;
   logic                    envelope_mode_r;
   logic       [GATE_W-1:0] delay_r;
   logic       [GATE_W-1:0] width_r;
@@ -135,6 +138,7 @@ module prt_ingress
     delay_r <= cmd_scene.gate_delay;
     width_r <= cmd_scene.gate_width;
     arm_r <= cmd_scene.arm_window;
+    cw_r <= cmd_scene.cw_mode;
   end
 
   always_ff @(posedge i_clk) begin
@@ -143,12 +147,14 @@ module prt_ingress
       ovr_r <= '0;
       partial_r <= 1'b0;
       cmd_r <= '0;
+      stop_r <= 1'b0;
       envelope_mode_r <= 1'b0;
     end else begin
       good_r <= good;
       ovr_r <= align_ovr_r[ALIGN_STAGES-1];
       partial_r <= partial;
       cmd_r <= i_gate_cmd;
+      stop_r <= i_gate_stop;
       envelope_mode_r <= i_ctrl.gate_envelope;
     end
   end
@@ -188,6 +194,8 @@ module prt_ingress
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cmd          (cmd_r),
+      .i_cw           (cw_r),
+      .i_stop         (stop_r),
       .i_envelope_mode(envelope_mode_r),
       .i_delay        (delay_r),
       .i_width        (width_r),
@@ -221,6 +229,9 @@ module prt_ingress
 
   a_gate_cmd_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gate_cmd.valid |=> !i_gate_cmd.valid);
+
+  a_gate_stop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gate_stop |-> !i_gate_cmd.valid);
 `endif
 
 endmodule
