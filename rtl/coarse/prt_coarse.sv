@@ -51,6 +51,7 @@ module prt_coarse
     logic                    odd;
     logic [GROUP_ADDR_W-1:0] start;
     logic [TIME_W-1:0]       release_time;
+    logic                    joining;
   } tag_entry_t;
 
   typedef struct packed {
@@ -107,6 +108,8 @@ module prt_coarse
   // Tag FIFO
   // ===========================================================================
 
+  // A tag that finds the gate already open joins a CW run
+  logic                         gate_r;
   logic       [   COARSE_W-1:0] tag_delay;
   logic       [     TIME_W-1:0] tag_release_time;
   tag_entry_t                   tag_push_data;
@@ -129,6 +132,7 @@ module prt_coarse
     tag_push_data.odd = tag_delay[0];
     tag_push_data.start = wr_addr_r;
     tag_push_data.release_time = tag_release_time;
+    tag_push_data.joining = gate_r && !i_tag_empty;
   end
 
   prt_fifo #(
@@ -152,7 +156,6 @@ module prt_coarse
   // Gate end FIFO
   // ===========================================================================
 
-  logic                    gate_r;
   logic [GROUP_ADDR_W-1:0] gate_last_r;
   logic                    end_push;
   logic                    end_push_ready;
@@ -220,6 +223,7 @@ module prt_coarse
   logic                           cur_empty_r;
   logic                           cur_odd_r;
   logic        [GROUP_ADDR_W-1:0] cur_start_r;
+  logic                           restart;
   logic                           ram_re;
   logic                           start_now;
 
@@ -237,8 +241,10 @@ module prt_coarse
   // three, since it sits in the upper half of the word read for both
   assign start_now = (pend1_r && !cur_start_r[0]) || (pend2_r && cur_start_r[0]);
   assign sel_last = sel_play_r && end_valid && (sel_addr_r == end_head);
-  // A pulse cut short by the next release still gives up its gate end
-  assign end_pop = sel_last || (release_now && sel_play_r && end_valid);
+  // A pulse cut short by the next release still gives up its gate end. A tag
+  // that joins a CW run leaves the read running and only places its marker.
+  assign restart = release_now && !tag_head.joining;
+  assign end_pop = sel_last || (restart && sel_play_r && end_valid);
 
   always_comb begin
     read_on_nxt  = read_on_r;
@@ -266,7 +272,7 @@ module prt_coarse
       sel_addr_nxt = cur_start_r;
     end
 
-    if (release_now) begin
+    if (restart) begin
       read_on_nxt  = !tag_head.empty;
       rd_word_nxt  = tag_head.start[GROUP_ADDR_W-1:1];
       sel_play_nxt = 1'b0;
@@ -440,10 +446,7 @@ module prt_coarse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_count <= tag_count + 1'b1);
 
   a_tag_with_gate :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_tag.valid && !i_tag_empty |-> i_gate && !gate_r
-  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && !i_tag_empty |-> i_gate);
 
   a_empty_tag_no_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && i_tag_empty |-> !i_gate);
@@ -454,7 +457,34 @@ module prt_coarse
   a_read_ends_before_release :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    release_now |-> (!sel_play_r || sel_last) && !pend1_r && !(pend2_r && cur_start_r[0])
+    restart |-> (!sel_play_r || sel_last) && !pend1_r && !(pend2_r && cur_start_r[0])
+  );
+
+  // A joining tag keeps the run's delay, so its first group is the next one
+  // that the running read selects
+  logic [GROUP_ADDR_W-1:0] sel_addr_next;
+  logic                    cur_joining_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_joining_r <= 1'b0;
+    end else if (release_now) begin
+      cur_joining_r <= tag_head.joining;
+    end
+  end
+
+  assign sel_addr_next = (sel_addr_r == LAST_GROUP) ? '0 : sel_addr_r + 1'b1;
+
+  a_join_same_delay :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    release_now && tag_head.joining |-> sel_play_r && (tag_head.odd == cur_odd_r) && !sel_last
+  );
+
+  a_join_in_step :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    start_now && cur_joining_r |-> sel_play_r && (sel_addr_next == cur_start_r)
   );
 
   a_end_known :
