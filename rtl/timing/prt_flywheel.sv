@@ -341,7 +341,7 @@ module prt_flywheel
     if (accept && cw && (state_r == ST_RUN)) begin
       if (offset_raw > ELAPSED_W'(OFFSET_MAX)) begin
         offset = OFFSET_MAX;
-      end else if (offset_raw < {{(ELAPSED_W - TRIG_OFFSET_W) {1'b1}}, OFFSET_MIN}) begin
+      end else if (offset_raw < ELAPSED_W'(OFFSET_MIN)) begin
         offset = OFFSET_MIN;
       end else begin
         offset = offset_raw[TRIG_OFFSET_W-1:0];

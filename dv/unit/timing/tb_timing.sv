@@ -26,7 +26,9 @@ module tb_timing
     EV_COMPUTE,
     EV_LOG,
     EV_FLUSH,
-    EV_SWAP
+    EV_SWAP,
+    EV_STOP,
+    EV_NOTICE
   } kind_e;
 
   typedef struct {
@@ -59,8 +61,10 @@ module tb_timing
   logic                 shadow_valid;
   logic                 scene_busy;
   pulse_cmd_t           gate_cmd;
+  logic                 gate_stop;
   pulse_cmd_t           compute_cmd;
   logic                 flush;
+  notice_t              notice;
   log_evt_t             log_entry;
   timing_report_t       report;
   count_evt_t           count;
@@ -82,8 +86,10 @@ module tb_timing
       .i_shadow_valid   (shadow_valid),
       .i_scene_busy     (scene_busy),
       .o_gate_cmd       (gate_cmd),
+      .o_gate_stop      (gate_stop),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),
+      .o_notice         (notice),
       .o_log            (log_entry),
       .o_report         (report),
       .o_count          (count)
@@ -104,6 +110,9 @@ module tb_timing
   int flush_busy;
   event_t seen[$];
   event_t expected[$];
+  int notice_refs[$];
+  bit watch_notices;
+  bit toggle_on;
 
   initial begin
     clk = 1'b0;
@@ -141,11 +150,37 @@ module tb_timing
   endfunction
 
   always @(negedge clk) begin
+    if (!rst_n) begin
+      notice_refs.delete();
+    end else begin
+      // Every gate command has its notice, and the notice's age gives its reference
+      if (notice.valid) begin
+        notice_refs.push_back(clock - int'(notice.age));
+      end
+      if (gate_cmd.valid) begin
+        check(notice_refs.size() > 0 && notice_refs[0] == clock - GATE_AFTER, $sformatf(
+              "gate command at %0d without its notice", clock));
+        if (notice_refs.size() > 0) begin
+          void'(notice_refs.pop_front());
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
     if (rst_n) begin
       if (gate_cmd.valid) begin
         seen.push_back('{EV_GATE, clock, int'(gate_cmd.info.pulse), int'(gate_cmd.info.cpi),
-                       flags_of(gate_cmd.info), 0, 0});
+                       flags_of(gate_cmd.info), 0, int'(gate_cmd.info.offset)});
       end
+      if (notice.valid && watch_notices) begin
+        seen.push_back('{EV_NOTICE, clock, int'(notice.info.pulse), int'(notice.info.cpi),
+                       flags_of(notice.info), int'(notice.age), int'(notice.info.offset)});
+      end
+      if (gate_stop) begin
+        seen.push_back('{EV_STOP, clock, 0, 0, 0, 0, 0});
+      end
+      check(!compute_cmd.valid || compute_cmd.info.offset == '0, "compute command with an offset");
       if (compute_cmd.valid) begin
         seen.push_back('{EV_COMPUTE, clock, int'(compute_cmd.info.pulse),
                        int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0, 0});
@@ -168,6 +203,13 @@ module tb_timing
     end
   end
 
+  // A trigger of WIDTH clocks and a one-clock glitch in every 97 clocks
+  always @(negedge clk) begin
+    if (toggle_on) begin
+      trigger <= ((clock % 97) < WIDTH) || ((clock % 97) == 50);
+    end
+  end
+
   // ===========================================================================
   // Expectations, from the Timing unit specification
   // ===========================================================================
@@ -187,6 +229,13 @@ module tb_timing
 
   function automatic void expect_log(int at, log_code_e code, int pulse, int info);
     expect_event(EV_LOG, at, pulse, 0, 0, int'(code), info);
+  endfunction
+
+  // A continuous-wave update: its gate command and notice carry the offset
+  function automatic void expect_update(int reference, int age, int pulse, int cpi, int flags,
+                                        int offset);
+    expect_event(EV_GATE, reference + GATE_AFTER, pulse, cpi, flags, 0, offset);
+    expect_event(EV_NOTICE, reference + age, pulse, cpi, flags, age, offset);
   endfunction
 
   function automatic void check(bit ok, string what);
@@ -267,6 +316,21 @@ module tb_timing
     return s;
   endfunction
 
+  function automatic scene_t make_cw_scene(bit internal);
+    scene_t s;
+    s = make_scene(CPI_LEN);
+    s.gate_delay = GATE_W'(CW_GATE_DELAY);
+    s.cw_mode = 1'b1;
+    s.update_internal = internal;
+    return s;
+  endfunction
+
+  localparam int CW_GATE_DELAY = 50;
+  localparam int TRIGGER_AGE = DECIDE_AFTER + 1;
+  localparam int INTERNAL_AGE = -NOTICE_LEAD_CLOCKS;
+  localparam int FLYWHEEL_AGE = LATE + TRIGGER_AGE;
+  localparam int CW_TAG_WAIT = CW_GATE_DELAY + 1 + 8;
+
   localparam int F_FIRST = 2;
   localparam int F_SCENE = 1;
   localparam int F_BANK1 = 4;
@@ -277,6 +341,8 @@ module tb_timing
   int flush_at;
   int enable_at;
   int lost_at;
+  int stop_at;
+  int ready_at;
 
   initial begin
     rst_n = 1'b0;
@@ -298,6 +364,8 @@ module tb_timing
     hold_from = 0;
     hold_to = 0;
     clock = 0;
+    watch_notices = 1'b0;
+    toggle_on = 1'b0;
 
     wait_clock(10);
     check(idle, "idle in reset");
@@ -543,6 +611,191 @@ module tb_timing
     check(counts[CNT_LOCK_LOST] == 1, $sformatf("lock lost %0d", counts[CNT_LOCK_LOST]));
     check(reports == 5, $sformatf("reports %0d", reports));
     check(flush_busy == 0, "no flush while the scene path is busy");
+
+    // =========================================================================
+    // Continuous wave, internal source
+    // =========================================================================
+
+    seen.delete();
+    expected.delete();
+    counts = '{default: 0};
+    reports = 0;
+    watch_notices = 1'b1;
+
+    // Reset, then a CW scene with the internal source. The window never
+    // reports clear, which a CW run does not wait for.
+    wait_clock(flush_at + 200);
+    rst_n = 1'b0;
+    ctrl.enable = 1'b0;
+    scene[0] = make_cw_scene(1'b1);
+    scene[1] = make_cw_scene(1'b1);
+    scene_bank = 1'b0;
+    scene_pending = 1'b0;
+    shadow_valid = 1'b0;
+    window_clear = 1'b0;
+    wait_clock(flush_at + 210);
+    rst_n = 1'b1;
+
+    // The trigger toggles with triggers and glitches all through the run
+    toggle_on = 1'b1;
+    enable_at = flush_at + 300;
+    wait_clock(enable_at);
+    ctrl.enable = 1'b1;
+    scene_activated = 1'b1;
+    expect_compute(enable_at + 1, 0, 0, F_FIRST | F_SCENE);
+    wait_clock(enable_at + 1);
+    scene_activated = 1'b0;
+
+    // The first strobe is the first ready clock, NOTICE_LEAD_CLOCKS + 1 ahead
+    // of the reference, and the references follow every PRI clocks
+    ready_at = enable_at + 300;
+    wait_clock(ready_at);
+    shadow_valid = 1'b1;
+    reference = ready_at + NOTICE_LEAD_CLOCKS + 1;
+    for (int k = 0; k < 6; k++) begin
+      expect_update(reference + k * PRI, INTERNAL_AGE, k, k / CPI_LEN,
+                    (k == 0) ? (F_FIRST | F_SCENE) : ((k % CPI_LEN == 0) ? F_FIRST : 0), 0);
+      expect_compute(reference + k * PRI + INTERNAL_AGE, k + 1, (k + 1) / CPI_LEN,
+                     ((k + 1) % CPI_LEN == 0) ? F_FIRST : 0);
+    end
+
+    // Disable in the middle of update 5: the gate stops at the reference that
+    // update 6 would have had
+    reference += 5 * PRI;
+    disable_at = reference + 1000;
+    wait_clock(disable_at);
+    ctrl.enable = 1'b0;
+    window_clear = 1'b1;
+    stop_at = reference + PRI + GATE_AFTER;
+    expect_event(EV_STOP, stop_at, 0, 0, 0, 0, 0);
+    flush_at = stop_at + CW_TAG_WAIT + 1;
+    expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
+    wait_clock(flush_at);
+    check(!idle, "not idle before the flush of the CW run");
+    wait_clock(flush_at + 2);
+    check(idle, "idle after the CW drain");
+    toggle_on = 1'b0;
+    trigger = 1'b0;
+
+    compare_events();
+
+    check(counts[CNT_PULSES] == 6, $sformatf("internal pulses %0d", counts[CNT_PULSES]));
+    check(counts[CNT_TRIGGERS] == 0, $sformatf("internal triggers %0d", counts[CNT_TRIGGERS]));
+    check(counts[CNT_GLITCHES] == 0, $sformatf("internal glitches %0d", counts[CNT_GLITCHES]));
+    check(counts[CNT_EARLY] == 0, $sformatf("internal early %0d", counts[CNT_EARLY]));
+    check(counts[CNT_MISSING] == 0, $sformatf("internal missing %0d", counts[CNT_MISSING]));
+    check(counts[CNT_LATE] == 0, $sformatf("internal late %0d", counts[CNT_LATE]));
+    check(reports == 0, $sformatf("internal reports %0d", reports));
+
+    // =========================================================================
+    // Continuous wave, trigger source
+    // =========================================================================
+
+    seen.delete();
+    expected.delete();
+    counts = '{default: 0};
+    reports = 0;
+
+    scene[0] = make_cw_scene(1'b0);
+    scene[1] = make_cw_scene(1'b0);
+    window_clear = 1'b0;
+    enable_at = flush_at + 500;
+    wait_clock(enable_at);
+    ctrl.enable = 1'b1;
+    expect_compute(enable_at + 1, 6, 2, F_FIRST);
+    wait_clock(enable_at + 200);
+    shadow_valid = 1'b1;
+
+    // The first trigger after enable carries no offset
+    reference = enable_at + 1000;
+    pulse_trigger(reference, WIDTH);
+    expect_update(reference, TRIGGER_AGE, 6, 2, F_FIRST, 0);
+    expect_compute(reference + TRIGGER_AGE, 7, 2, 0);
+
+    // Accepted 30 clocks early
+    reference += PRI - 30;
+    pulse_trigger(reference, WIDTH);
+    expect_update(reference, TRIGGER_AGE, 7, 2, 0, -30);
+    expect_compute(reference + TRIGGER_AGE, 8, 2, 0);
+
+    // A glitch, then a trigger accepted at the late edge of the window
+    if (GLITCH_LEN > GLITCH_WIDTH) begin
+      pulse_trigger(reference + 1000, GLITCH_WIDTH);
+      expect_log(reference + 1000 + GLITCH_WIDTH + SYNC_STAGES + 1, LOG_GLITCH, 8, GLITCH_WIDTH);
+    end
+    reference += PRI + LATE;
+    pulse_trigger(reference, WIDTH);
+    expect_update(reference, TRIGGER_AGE, 8, 2, 0, LATE);
+    expect_compute(reference + TRIGGER_AGE, 9, 2, 0);
+
+    // An early trigger outside the window, then one at the early edge
+    pulse_trigger(reference + PRI - EARLY - 50, WIDTH);
+    expect_log(reference + PRI - EARLY - 50 + TRIGGER_AGE, LOG_EARLY, 9, 50);
+    reference += PRI - EARLY;
+    pulse_trigger(reference, WIDTH);
+    expect_update(reference, TRIGGER_AGE, 9, 2, 0, -EARLY);
+    expect_compute(reference + TRIGGER_AGE, 10, 3, F_FIRST);
+
+    // Missing trigger: the flywheel update has no offset
+    reference += PRI;
+    expect_update(reference, FLYWHEEL_AGE, 10, 3, F_FIRST, 0);
+    expect_log(reference + FLYWHEEL_AGE, LOG_MISSING, 10, 0);
+    expect_compute(reference + FLYWHEEL_AGE, 11, 3, 0);
+
+    // The next trigger is measured from the flywheel's reference
+    reference += PRI - 5;
+    pulse_trigger(reference, WIDTH);
+    expect_update(reference, TRIGGER_AGE, 11, 3, 0, -5);
+    expect_compute(reference + TRIGGER_AGE, 12, 3, 0);
+
+    // Triggers stop: two flywheel updates, then loss of lock, which stops the
+    // gate in the clock of its decision
+    reference += PRI;
+    expect_update(reference, FLYWHEEL_AGE, 12, 3, 0, 0);
+    expect_log(reference + FLYWHEEL_AGE, LOG_MISSING, 12, 0);
+    expect_compute(reference + FLYWHEEL_AGE, 13, 3, 0);
+    reference += PRI;
+    expect_update(reference, FLYWHEEL_AGE, 13, 3, 0, 0);
+    expect_log(reference + FLYWHEEL_AGE, LOG_MISSING, 13, 0);
+    expect_compute(reference + FLYWHEEL_AGE, 14, 4, F_FIRST);
+    reference += PRI;
+    lost_at = reference + LATE + DECIDE_AFTER;
+    expect_log(lost_at + 1, LOG_LOCK_LOST, 13, MISSING_LIMIT);
+    stop_at = lost_at + GATE_AFTER;
+    expect_event(EV_STOP, stop_at, 0, 0, 0, 0, 0);
+    wait_clock(lost_at);
+    window_clear = 1'b1;
+    flush_at = stop_at + CW_TAG_WAIT + 1;
+    expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
+    expect_compute(flush_at + 1, 14, 4, F_FIRST);
+    wait_clock(flush_at + 300);
+    window_clear = 1'b0;
+    shadow_valid = 1'b1;
+
+    // Re-armed, then a reset in the middle of the run: no stop and no flush
+    reference = flush_at + 1000;
+    pulse_trigger(reference, WIDTH);
+    expect_update(reference, TRIGGER_AGE, 14, 4, F_FIRST, 0);
+    expect_compute(reference + TRIGGER_AGE, 15, 4, 0);
+    wait_clock(reference + 2000);
+    rst_n = 1'b0;
+    ctrl.enable = 1'b0;
+    wait_clock(reference + 2010);
+    rst_n = 1'b1;
+    wait_clock(reference + 2012);
+    check(idle, "idle after a reset in the CW run");
+    wait_clock(reference + 2 * PRI);
+
+    compare_events();
+
+    check(counts[CNT_PULSES] == 9, $sformatf("cw pulses %0d", counts[CNT_PULSES]));
+    check(counts[CNT_TRIGGERS] == 6, $sformatf("cw triggers %0d", counts[CNT_TRIGGERS]));
+    check(counts[CNT_GLITCHES] == int'(GLITCH_LEN > GLITCH_WIDTH), $sformatf(
+          "cw glitches %0d", counts[CNT_GLITCHES]));
+    check(counts[CNT_EARLY] == 1, $sformatf("cw early %0d", counts[CNT_EARLY]));
+    check(counts[CNT_MISSING] == 3, $sformatf("cw missing %0d", counts[CNT_MISSING]));
+    check(counts[CNT_LOCK_LOST] == 1, $sformatf("cw lock lost %0d", counts[CNT_LOCK_LOST]));
+    check(reports == 5 + int'(GLITCH_LEN > GLITCH_WIDTH), $sformatf("cw reports %0d", reports));
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
