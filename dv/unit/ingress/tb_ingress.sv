@@ -9,7 +9,7 @@ module tb_ingress
 );
 
   localparam int FIRST = 10;
-  localparam int GROUPS = 1300;
+  localparam int GROUPS = 2690;
   localparam int LAST = FIRST + GROUPS;
   localparam int ALIGN = ALIGN_CLOCKS;
   localparam int LATENCY = LAT_INGRESS;
@@ -17,7 +17,7 @@ module tb_ingress
   localparam int ENV_HIGH = 5000;
   localparam int ENV_LOW = 1000;
   localparam int ENV_MIN = 3;
-  localparam int PULSES = 6;
+  localparam int PULSES = 11;
 
   typedef struct {
     int reference;
@@ -26,6 +26,8 @@ module tb_ingress
     int delay;
     int width;
     int arm;
+    bit cw;
+    int stop;
   } pulse_t;
 
   typedef struct {
@@ -47,6 +49,7 @@ module tb_ingress
   ctrl_t                       ctrl;
   scene_t          [      1:0] scene;
   pulse_cmd_t                  gate_cmd;
+  logic                        gate_stop;
   group_t                      data;
   logic                        gate;
   pulse_cmd_t                  tag;
@@ -66,6 +69,7 @@ module tb_ingress
       .i_ctrl     (ctrl),
       .i_scene    (scene),
       .i_gate_cmd (gate_cmd),
+      .i_gate_stop(gate_stop),
       .o_data     (data),
       .o_gate     (gate),
       .o_tag      (tag),
@@ -128,16 +132,49 @@ module tb_ingress
       in_im[150][lane] = 32767;
     end
 
-    pulses[0] = '{100, 0, 0, 20, 40, 0};
-    pulses[1] = '{400, 1, 1, 10, 40, 50};
-    pulses[2] = '{700, 1, 1, 10, 40, 50};
-    pulses[3] = '{900, 0, 0, 0, 1, 0};
+    pulses[0] = '{100, 0, 0, 20, 40, 0, 0, -1};
+    pulses[1] = '{400, 1, 1, 10, 40, 50, 0, -1};
+    pulses[2] = '{700, 1, 1, 10, 40, 50, 0, -1};
+    pulses[3] = '{900, 0, 0, 0, 1, 0, 0, -1};
 
     // A short burst held for the minimum width, and a long one cut at the width
-    pulses[4] = '{1000, 1, 1, 10, 40, 50};
-    pulses[5] = '{1100, 1, 1, 10, 40, 50};
+    pulses[4] = '{1000, 1, 1, 10, 40, 50, 0, -1};
+    pulses[5] = '{1100, 1, 1, 10, 40, 50, 0, -1};
     for (int m = 1020; m < 1022; m++) in_re[m][0] = 9000;
     for (int m = 1120; m < 1180; m++) in_im[m][2] = 9000;
+
+    // A CW run over two banks with changing gate delays, one of them zero,
+    // with the envelope mode set. The stop comes with the last update's delay.
+    pulses[6] = '{1300, 0, 0, 20, 0, 0, 1, -1};
+    pulses[7] = '{1500, 0, 1, 5, 0, 0, 1, -1};
+    pulses[8] = '{1700, 0, 0, 0, 0, 0, 1, -1};
+    pulses[9] = '{1900, 0, 1, 30, 0, 0, 1, 2100};
+
+    // A second run of one update at zero delay
+    pulses[10] = '{2300, 0, 0, 0, 0, 0, 1, 2500};
+
+    // Faults on both sides of every change of update and of the stop
+    in_valid[1504][1] = 0;
+    in_valid[1505][3] = 0;
+    in_ovr[1699][0] = 1;
+    in_ovr[1700][2] = 1;
+    in_valid[1800][0] = 0;
+    in_valid[1800][2] = 0;
+    in_ovr[2129][1] = 1;
+    in_valid[2130][1] = 0;
+    in_ovr[2131][1] = 1;
+    in_ovr[2300][0] = 1;
+    in_valid[2499][3] = 0;
+
+    // Each part of a CW gate runs to the next update's start or to the stop
+    for (int p = 0; p < PULSES; p++) begin
+      if (pulses[p].cw) begin
+        int last;
+        if (pulses[p].stop >= 0) last = pulses[p].stop + pulses[p].delay - 1;
+        else last = pulses[p+1].reference + pulses[p+1].delay - 1;
+        pulses[p].width = last - (pulses[p].reference + pulses[p].delay) + 1;
+      end
+    end
   endfunction
 
   // ===========================================================================
@@ -153,6 +190,8 @@ module tb_ingress
   int exp_report_ovr [LAST + LATENCY];
   int exp_report_gaps [LAST + LATENCY];
   log_t exp_log[$];
+  int exp_ovr_pulses;
+  int exp_gap_pulses;
 
   function automatic int sat16(longint value);
     if (value > 32767) return 32767;
@@ -309,6 +348,8 @@ module tb_ingress
         exp_report[at] = p;
         exp_report_ovr[at] = ovr[p];
         exp_report_gaps[at] = gaps[p];
+        exp_ovr_pulses += int'(ovr[p] != 0);
+        exp_gap_pulses += int'(gaps[p] != 0);
         entry = 0;
         if (ovr[p] != 0) exp_log.push_back('{at + entry++, int'(LOG_OVERRANGE), p, ovr[p]});
         if (gaps[p] != 0) exp_log.push_back('{at + entry++, int'(LOG_GAP), p, gaps[p]});
@@ -361,17 +402,22 @@ module tb_ingress
       adc_ovr   = '0;
     end
 
-    gate_cmd = '0;
+    gate_cmd  = '0;
+    gate_stop = 1'b0;
     for (int p = 0; p < PULSES; p++) begin
       if (m == pulses[p].reference + ALIGN) begin
         gate_cmd.valid = 1'b1;
         gate_cmd.info.pulse = 16'(p);
         gate_cmd.info.cpi = 16'(7);
         gate_cmd.info.bank = pulses[p].bank;
-        ctrl.gate_envelope = pulses[p].envelope;
+        ctrl.gate_envelope = pulses[p].envelope || pulses[p].cw;
+        scene[pulses[p].bank].cw_mode = pulses[p].cw;
         scene[pulses[p].bank].gate_delay = 16'(pulses[p].delay);
-        scene[pulses[p].bank].gate_width = 16'(pulses[p].width);
+        scene[pulses[p].bank].gate_width = pulses[p].cw ? 16'd3 : 16'(pulses[p].width);
         scene[pulses[p].bank].arm_window = 16'(pulses[p].arm);
+      end
+      if (pulses[p].cw && (m == pulses[p].stop + ALIGN)) begin
+        gate_stop = 1'b1;
       end
     end
   end
@@ -448,6 +494,9 @@ module tb_ingress
     adc_ovr = '0;
     adc_data = '0;
     gate_cmd = '0;
+    gate_stop = 1'b0;
+    exp_ovr_pulses = 0;
+    exp_gap_pulses = 0;
     make_stimulus();
     run_model();
 
@@ -475,8 +524,12 @@ module tb_ingress
               ));
       end
     end
-    check(strobes[CNT_OVR_PULSES] == 1, $sformatf("overrange pulses %0d", strobes[CNT_OVR_PULSES]));
-    check(strobes[CNT_GAP_PULSES] == 1, $sformatf("gap pulses %0d", strobes[CNT_GAP_PULSES]));
+    check(exp_ovr_pulses == 5 && exp_gap_pulses == 5, $sformatf(
+          "model counts %0d overrange and %0d gap pulses", exp_ovr_pulses, exp_gap_pulses));
+    check(strobes[CNT_OVR_PULSES] == exp_ovr_pulses, $sformatf(
+          "overrange pulses %0d", strobes[CNT_OVR_PULSES]));
+    check(strobes[CNT_GAP_PULSES] == exp_gap_pulses, $sformatf(
+          "gap pulses %0d", strobes[CNT_GAP_PULSES]));
     check(strobes[CNT_ENV_MISSING] == 1, $sformatf("envelope misses %0d", strobes[CNT_ENV_MISSING]
           ));
 
