@@ -113,6 +113,14 @@ package prt_pkg;
   localparam int TRIG_OFFSET_W = 10;
   localparam int CW_LEAD_CLOCKS = 128;
 
+  // Placeholder until the spare-slot schedule of the tap bank sets the
+  // shortest notice that it can serve
+  localparam int CW_NOTICE_MIN_CLOCKS = 0;
+
+  // Groups before a CPI-first marker whose peak counts toward its CPI, equal
+  // to the depth from a group's arrival to the peak read by the gain update
+  localparam int AGC_LEAD_CLOCKS = 14;
+
   localparam int MAX_TARGETS = 64;
   localparam int MAX_SCATTERERS = 4;
   localparam int MAX_PATHS = 8;
