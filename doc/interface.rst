@@ -132,7 +132,7 @@ Offset  Name                  Access  Reset        Fields
 0x010   ``DESC_ADDR_LO``      RW      0            Descriptor address bits 31:0
 0x014   ``DESC_ADDR_HI``      RW      0            Descriptor address bits 39:32 in 7:0
 0x018   ``DOORBELL``          WO      --           Write with bit 0 set to fetch a descriptor
-0x01C   ``DESC_RESULT``       RO      0            Bits 2:0 reason, bit 8 done, bit 9 fetching
+0x01C   ``DESC_RESULT``       RO      0            Bits 3:0 reason, bit 8 done, bit 9 fetching
 0x020   ``SCENE_ACTIVE``      RO      0            Scene ID of the active scene
 0x024   ``SCENE_PENDING``     RO      0            Scene ID of the pending scene
 0x028   ``IRQ_STATUS``        W1C     0            See 3.5
@@ -152,8 +152,10 @@ Offset  Name                  Access  Reset        Fields
 ======  ====================  ======  ===========  ============================================
 
 ``VERSION`` holds the release in bits 23:16 (major) and 15:8 (minor). Bit
-24 is 1 when the block can play intra-pulse Doppler (5.4), and bit 31 is 1
-in build M. The other bits are zero.
+24 is 1 when the block can play intra-pulse Doppler (5.4), bit 25 is 1 when
+it can play continuous-wave scenes (4.2), and bit 31 is 1 in build M. The
+other bits are zero. Release 1.1 reads 0x01010100 in build W, with bit 25
+clear.
 
 3.3 CTRL
 --------
@@ -174,6 +176,13 @@ Bits   Field               Meaning
 ``AGC_MODE``, ``NOISE_ENABLE`` and ``CLUTTER_ENABLE`` are shadowed and take
 effect when the next CPI-first marker reaches the output side. The other
 fields take effect in the clock after the write.
+
+Clutter is never played while the active scene is a continuous-wave scene.
+``CLUTTER_ENABLE`` keeps the value written and reads back as written, but it
+is passed to the sample path as 0 while ``SCENE_VALID`` is 1 and the active
+scene has ``cw_mode`` set. A continuous-wave descriptor that arrives while
+``CLUTTER_ENABLE`` is 1 is rejected (4.5), and the mask covers a later write
+of the bit.
 
 3.4 STATUS
 ----------
@@ -279,7 +288,11 @@ Code  Name                   Info word
 -----------------
 
 One record is written per CPI, when the CPI's last receive window has left
-the output, or when the block drains after a disable or a loss of lock. It is
+the output, or when the block drains after a disable or a loss of lock.
+In a continuous-wave scene there is no quiet gap after the last update of a
+CPI, and the record is written in the clock after ``o_cpi_marker`` of the
+next CPI, whose first release then has left the output. The last CPI before
+a drain is closed by the drain as in pulsed mode. It is
 driven on ``o_record`` with a one-clock ``o_record_valid`` and kept in
 ``RECORD[0..7]`` (``status_rec_t`` packed, bit 0 of the struct in bit 0 of
 word 0). A read of ``RECORD[0]`` takes a snapshot of the whole record in the
@@ -385,11 +398,23 @@ Beat  Bits      Field                 Meaning and range
 6     31:0      ``noise_seed``        Seed of the noise generators
 6     63:32     ``clutter_seed``      Seed of the clutter generators
 6     64        ``doppler_enable``    Intra-pulse Doppler on (5.4)
+6     65        ``cw_mode``           Continuous-wave scene, see below
+6     66        ``update_internal``   Continuous-wave updates every ``pri`` clocks without a trigger
 6     76:72     ``rate_bin_shift``    Rate bin of the grouper, 0 to 16 (5.4)
 ====  ========  ====================  ===================================================
 
-Unlisted bits are reserved and must be zero; they are covered by the CRC but
+Unlisted bits are reserved and must be zero. They are covered by the CRC but
 not checked.
+
+A scene with ``cw_mode`` at 1 is a continuous-wave scene. Its gate stays open
+while updates are issued, each update plays one coefficient set and the sets
+change without a gap. ``pri`` is then the update interval and ``cpi_len`` the
+number of updates per CPI. With ``update_internal`` at 0 each update is started
+by a trigger as a pulse is, and with it at 1 the block starts an update every
+``pri`` clocks and ignores the trigger input. ``update_internal`` is ignored
+when ``cw_mode`` is 0, and a scene with ``cw_mode`` at 0 plays exactly as in
+release 1.1 whatever bit 66 holds. ``gate_width`` and ``arm_window`` are not
+used in a continuous-wave scene but are still range-checked.
 
 4.3 Target record
 -----------------
@@ -433,7 +458,7 @@ power p, and path 0 is normally the direct path with an extra length of zero.
 ----------
 
 A descriptor is fetched into the inactive bank, checked, and either becomes
-pending or is rejected with a reason; a rejected descriptor changes nothing
+pending or is rejected with a reason. A rejected descriptor changes nothing
 else. When several checks fail the first in this table is reported.
 
 ==========  =======================================================================
@@ -442,19 +467,39 @@ Reason      Rejected when
 BUSY (7)    A doorbell arrives while a fetch runs, a scene is pending, or the old bank is still in use
 BUS (6)     The address is not 16-byte aligned, or a read returns SLVERR or DECERR
 CRC (1)     The CRC beat does not match
-RANGE (5)   ``magic`` differs, or any field is outside the range in 4.2 to 4.4 (``rate_bin_shift`` above 16 included)
+RANGE (5)   ``magic`` differs, any field is outside the range in 4.2 to 4.4 (``rate_bin_shift`` above 16 included), or a continuous-wave rule below fails
 BUDGET (2)  256 + max(scatterers, ceil(contributions / 2)) > PRI_min
-WINDOW (3)  gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
-STEP (4)    With a scene A active: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
+WINDOW (3)  Pulsed scene only: gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
+MODE (8)    With a scene A active: ``cw_mode``\ (new) differs from ``cw_mode``\ (A)
+STEP (4)    With a scene A active, pulsed: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
+STEP (4)    With a scene A active, continuous-wave: D(new) differs from D(A)
 ==========  =======================================================================
+
+The following table gives the continuous-wave rules of RANGE, which apply only
+to a descriptor with ``cw_mode`` at 1.
+
+=====================================  ===============================================================
+Rule                                   Rejected when
+=====================================  ===============================================================
+Clutter                                ``CTRL.CLUTTER_ENABLE`` is 1 in the clock in which the result is written
+Notice                                 ``update_internal`` is 0 and gate_delay + D < ``CW_NOTICE_MIN_CLOCKS``
+=====================================  ===============================================================
+
+``CW_NOTICE_MIN_CLOCKS`` (``prt_pkg``) is the shortest notice of a switch that
+the prefetch of the tap bank can serve. With the internal source the notice is
+always long enough, and the rule does not apply.
 
 PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
 (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
 compares the last pulse of the active scene with the first pulse of the new
 one, which follows it by the new scene's PRI_min because the flywheel takes
 the new PRI from the first pulse of the new scene. Its second term keeps the
-two gates apart at the ingress. STEP
-is skipped when the new scene becomes active at once. BUSY leaves a running
+two gates apart at the ingress. MODE and STEP
+are skipped when the new scene becomes active at once, so a scene of the
+other mode is accepted only after a disable has drained the block or before
+the first scene. A continuous-wave run keeps one D from its first scene to
+the drain, because a jump of the coarse read point would misplace every echo
+in the window. D changes through a disable and a new enable. BUSY leaves a running
 fetch untouched; its result replaces the BUSY result when it finishes. Within
 the ranges of 4.2 the BUDGET rule cannot fail (at most 1,280 clocks against a
 PRI_min of at least 3,456), and it is kept as a check all the same.
@@ -468,6 +513,11 @@ pulse strobe that starts the set of the first pulse of the next CPI. The old
 bank stays in use until the first receive window of the new scene has reached
 the output, or until the block is idle, and ``STATUS.BANK_FREE`` shows when it
 may be loaded again.
+
+The same rule holds in a continuous-wave run. The old bank is released in the
+clock of ``o_pulse_marker`` of the new scene's first update, when its first
+release has passed every unit of the sample path, and ``BANK_FREE`` rises in
+the next clock. Until then the last update of the old scene is still playing.
 
 5 Timing
 ========

@@ -14,7 +14,9 @@ sum to the 16-bit converter output with a coarse shift and a fine gain,
 rounds, saturates, and drives the output pins and markers. It measures the
 peak magnitude of the sum over each CPI, and in automatic mode sets the gain
 of every CPI from the peak of the one before. The gain changes only at the
-group of a CPI-first marker.
+group of a CPI-first marker. In a continuous-wave scene the peak window of
+each CPI starts a fixed number of groups before its first marker, which the
+unit learns from the update notice of the timing unit.
 
 ``prt_status`` collects the counts of each CPI from the units that see its
 pulses, and emits one status record per CPI when the CPI has left the output.
@@ -33,6 +35,7 @@ Port                Dir    Type                Description
 ``i_marker``        in     ``marker_t``        Marker, valid with the first group of a pulse
 ``i_clutter``       in     ``tree_group_t``    Clutter of the group on ``i_tree`` one clock before
 ``i_noise``         in     ``tree_group_t``    Noise of the group on ``i_tree`` one clock before
+``i_notice``        in     ``notice_t``        Notice of an update, one clock per update
 ``i_ctrl``          in     ``ctrl_t``          Instrument set-up
 ``i_scene``         in     ``scene_t [1:0]``   Scene parameters of both banks
 ``o_dac_valid``     out    4 bits              Lane valid
@@ -52,7 +55,8 @@ Port                Dir    Type                Description
 
 The clutter and noise that belong to the group on ``i_tree`` in clock t are
 on ``i_clutter`` and ``i_noise`` in clock t + 1. Both inputs read as zero
-when left unconnected.
+when left unconnected, and so does ``i_notice``, which is read only in
+continuous-wave scenes (section 5.2).
 
 A group on ``i_tree`` in clock t leaves on ``o_dac_data`` in clock t + 10
 (``LAT_AGC``). Its marker, if any, leaves in the same clock on
@@ -94,6 +98,9 @@ clocks before the multiply.
 5 Peak measurement
 ==================
 
+5.1 Pulsed scenes
+-----------------
+
 The peak P_n of CPI n is the largest magnitude of I or Q over the four lanes
 of every group of s whose tree part arrives on ``i_tree`` in clocks m_n to
 m_{n+1} − 15, where m_n is the arrival clock of the CPI-first marker of
@@ -104,6 +111,51 @@ marker are not counted. They lie inside the quiet gap of ``GUARD_CLOCKS``
 The peak restarts with the marker's own group, and markers without
 ``cpi_first`` do not affect it. Before the first CPI-first marker after
 reset, the peak covers every group that arrived after the reset.
+
+5.2 Continuous-wave scenes
+--------------------------
+
+A continuous-wave scene has no quiet gap, so the last groups before a
+CPI-first marker carry echo. Their peak is counted toward the next CPI
+instead, and the gain of every CPI is still ready at its first marker. The
+peak of CPI n covers the groups that arrive on ``i_tree`` in clocks r_n to
+r_{n+1} − 1, where r_n is the restart clock of CPI n, normally
+m_n − ``AGC_LEAD_CLOCKS``. ``AGC_LEAD_CLOCKS`` (L_agc, 14) is the time from a
+group's arrival to the last stored peak that the gain calculation of section
+7 reads for the next marker, so the end of each CPI's window is the same as
+in a pulsed scene and only its start moves 14 groups earlier. The following
+table gives the values that set r_n.
+
+=========================  ====================================================================
+Value                      Definition
+=========================  ====================================================================
+t                          Clock in which ``i_notice.valid`` is high
+b                          ``i_notice.info.bank``
+m                          t − ``i_notice.age`` + ``gate_delay``\ (b) + ``coarse_delay``\ (b) + ``LATENCY_CLOCKS`` − ``LAT_AGC``
+r                          max(m − ``AGC_LEAD_CLOCKS``, t)
+=========================  ====================================================================
+
+A notice is used when ``info.cpi_first`` is set and ``i_scene[b].cw_mode`` is
+1, both read in clock t. m is then the arrival clock of the update's
+CPI-first marker on ``i_marker``, because ``o_pulse_marker`` leaves the top
+at n_ref + ``gate_delay`` + Λ + D and the AGC adds ``LAT_AGC``. With
+``LATENCY_CLOCKS`` at 72 and ``LAT_AGC`` at 10, m = t − age + gate_delay + D
++ 62. The peak restarts with the group of clock r, and the restart is exact
+when the notice comes at least 14 clocks before the marker (age ≤
+gate_delay + D + 48). A later notice restarts the peak with the group of its
+own clock t, and the groups from m − 14 to t − 1 then count toward neither
+CPI. Other notices are ignored.
+
+In a continuous-wave scene the CPI-first marker itself does not restart the
+peak. The scene is that of ``i_scene[info.bank]`` of the marker, read in
+clock m + 2, when the marker also selects the gain (section 6). The gain is
+replaced only at the marker, as in a pulsed scene.
+
+Up to 8 restarts can wait at once, one per CPI-first update between its
+notice and its restart. They are kept in order of arrival, and each restart
+clock must not lie before that of the notice ahead of it. Both conditions
+are asserted. In a pulsed scene no notice is used, so the peak, the gain
+and the output are bit-identical to release 1.1.
 
 6 Gain selection
 ================
@@ -158,7 +210,9 @@ marker.
 ================
 
 The unit asserts that every output marker is the input marker of ten clocks
-before, that clutter and noise stay within their bounds, that the gain in use
+before, that the restarts of section 5.2 neither overflow nor come out of
+order, that a continuous-wave CPI-first marker arrives 14 clocks after the
+restart that was computed for it when its notice came in time, that clutter and noise stay within their bounds, that the gain in use
 changes only at a CPI-first marker, that a saturated lane is clamped to a
 full-scale value, and that ``o_saturations`` equals the number of
 ``o_dac_ovr`` bits set.
@@ -293,6 +347,25 @@ valid two clocks after ``i_rotator_busy`` falls. The unit is idle while ``i_idle
 drains and flushes while the block stays enabled. ``broken`` is set when a lock loss was reported for the CPI or when
 ``pulses`` differs from the ``cpi_len`` of the CPI's scene, sampled at its
 first marker. ``o_record`` holds its value until the next record.
+
+9.4 Continuous-wave scenes
+--------------------------
+
+The unit has no mode of its own, and the rules of 9.2 and 9.3 give the
+record of a continuous-wave CPI. Its record is emitted in the clock after the
+first marker of the next CPI has left the output, which is when the next
+CPI's first release has left the output, and a drain after a disable or a
+loss of lock emits the last record through the idle count. The output
+saturations of CPI n are those of the output groups from its first marker to
+the clock before the next CPI's first marker, with no gap between the two.
+
+The reports reach the table in time also without a quiet gap. The rotator
+reports an update at the latest 4 clocks after the next marker enters the
+tap bank, which is 30 clocks before that marker leaves the output. A set
+header comes one update ahead. The ingress and timing reports of an update
+must reach ``prt_status`` at least two clocks before the next update's marker
+leaves the output, which holds when the ingress reports an update at the
+start of the next one on the input side.
 
 Reset closes the open CPI without a record, marks every table group unused
 and discards a held set header. ``o_record`` is zero after reset.

@@ -45,7 +45,7 @@ specification.
 Port                     Dir    Type               Meaning
 =======================  =====  =================  ===============================================
 ``o_irq``                out    1                  Interrupt, level
-``o_ctrl``               out    ``ctrl_t``         Register values, see 3.3
+``o_ctrl``               out    ``ctrl_t``         Register values, see 3.2
 ``o_scene``              out    ``scene_t[2]``     Scene parameters of each bank
 ``o_scene_valid``        out    1                  A scene is active
 ``o_scene_bank``         out    1                  Bank of the active scene
@@ -108,10 +108,10 @@ storage.
 ====================  ===========================================================================
 Register              Rule
 ====================  ===========================================================================
-``VERSION``           0x01010100 in build W and 0x81010100 in build M (release 1.1, bit 24 for intra-pulse Doppler)
+``VERSION``           ``VERSION_VALUE`` of ``prt_pkg``, with bit 31 set in build M (0x01010100 and 0x81010100 in release 1.1)
 ``STATUS``            See 3.3
 ``DOORBELL``          A write with ``wstrb[0]`` and ``wdata[0]`` set rings the doorbell, reads return 0
-``DESC_RESULT``       Bits 2:0 reason of the last doorbell, bit 8 done, bit 9 fetching
+``DESC_RESULT``       Bits 3:0 reason of the last doorbell, bit 8 done, bit 9 fetching
 ``SCENE_ACTIVE``      ``scene_id`` of the active bank, 0 until a scene is active
 ``SCENE_PENDING``     ``scene_id`` of the pending scene, 0 when nothing is pending
 ``IRQ_STATUS``        Bits set by events, a write clears the bits written as 1 in byte 0
@@ -122,6 +122,12 @@ Register              Rule
 ``LOG_DATA_LO``       Info word of the oldest entry, 0 when empty
 ``LOG_DATA_HI``       Pulse, code and bit 31 set for the oldest entry, 0 when empty, a read removes it
 ====================  ===========================================================================
+
+``o_ctrl`` carries the stored fields, except that ``clutter_enable`` is driven
+as 0 in every clock in which ``o_scene_valid`` is high and the scene of
+``o_scene_bank`` has ``cw_mode`` set. The register itself reads back as
+written. ``VERSION`` bit 25 (``VERSION_CAP_CW``) comes only from
+``VERSION_VALUE``, so the unit has no logic of its own for it.
 
 A read accepted at or before the edge at which a write takes effect returns
 the value before the write. An event and a clear of the same ``IRQ_STATUS``
@@ -253,9 +259,10 @@ elaboration from the bit-serial definition.
 
 After the last beat the checks of the Interface specification, section 4.5,
 are evaluated and the first failing reason in the order BUS, CRC, RANGE,
-BUDGET, WINDOW, STEP is written. The following table gives the exact
+BUDGET, WINDOW, MODE, STEP is written. The following table gives the exact
 conditions, with all sums formed without wrap. PRI_min is ``pri`` minus
-``early``, and G is ``GUARD_CLOCKS`` (64).
+``early``, G is ``GUARD_CLOCKS`` (64), and CW stands for ``cw_mode`` of the
+new scene.
 
 ==========  ==============================================================================================
 Reason      Rejected when
@@ -263,16 +270,19 @@ Reason      Rejected when
 CRC         Inverted CRC register differs from beat 1,576 bits 31:0
 RANGE       Any condition of 5.2
 BUDGET      ``UPDATE_OVERHEAD_CLOCKS`` + max(S, ceil(C / 2)) + ``early`` > ``pri``
-WINDOW      ``gate_delay`` + ``arm_window`` + ``gate_width`` + 2,048 + G + ``early`` > ``pri``
-STEP        ``pri``\ (new) + ``gate_delay``\ (new) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (new), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + ``early``\ (new)
+WINDOW      CW is 0 and ``gate_delay`` + ``arm_window`` + ``gate_width`` + 2,048 + G + ``early`` > ``pri``
+MODE        CW differs from ``cw_mode``\ (A)
+STEP        CW is 0 and ``pri``\ (new) + ``gate_delay``\ (new) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (new), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + ``early``\ (new)
+STEP        CW is 1 and D(new) differs from D(A)
 ==========  ==============================================================================================
 
 S is the number of used scatterers and C the number of contributions. Target
 t is used when t < ``targets``. Scatterer s of target t is used when the
 target is used and s < ``scatterers`` of that target. C is the sum of
-``paths`` over the used scatterers. A is the active scene, and STEP is
+``paths`` over the used scatterers. A is the active scene, and MODE and STEP are
 evaluated only when a scene is active and the new scene is not activated at
-once (6.1).
+once (6.1). When STEP is reached the two scenes have the same mode, so the
+rule of that mode applies.
 
 5.2 Range conditions
 --------------------
@@ -297,6 +307,20 @@ Field                  Accepted values
 ``paths``              0 to 8, on used scatterers only
 =====================  ===========================================
 
+A scene with ``cw_mode`` at 1 is also rejected with RANGE in the two cases of
+the following table. ``ctrl.clutter_enable`` is the stored register bit in the
+clock in which the result is written, not the masked value on ``o_ctrl``.
+
+================================================================  ====================================================
+Condition                                                         Reason for the rule
+================================================================  ====================================================
+``ctrl.clutter_enable`` is 1                                      Clutter has no receive window to play in
+``update_internal`` is 0 and gate_delay + D < CW_NOTICE_MIN       A trigger-sourced update gives too little notice
+================================================================  ====================================================
+
+CW_NOTICE_MIN is the package constant ``CW_NOTICE_MIN_CLOCKS``, the shortest
+notice of a switch that the prefetch of the tap bank can serve.
+
 6 Scene banks
 =============
 
@@ -319,6 +343,11 @@ After a swap the old bank stays in use until ``i_out_marker.valid`` comes
 with ``info.bank`` equal to the new active bank, or until ``i_timing_idle``
 is high. An immediate activation never holds the old bank. While the old bank
 is held, a doorbell is refused with BUSY.
+
+The rule is the same in a continuous-wave run. There the marker of the new
+scene's first update leaves the output exactly when the last update of the old
+scene stops playing, so the bank is released as soon as no unit of the sample
+path reads it.
 
 6.3 Tables
 ----------
@@ -345,6 +374,10 @@ port returns the word of the named bank at the edge after the request, and
 holds its last value when no read is requested. The scene header registers
 are written as their beats arrive and reset to zero. The table RAMs are not
 cleared at reset.
+
+``scene_t.cw_mode`` is beat 6 bit 65. ``scene_t.update_internal`` is the AND of
+beat 6 bits 66 and 65, so a pulsed scene always shows the trigger source to
+the units.
 
 6.4 Priority order
 ------------------
