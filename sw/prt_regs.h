@@ -56,6 +56,7 @@
 #define PRT_VERSION_MAJOR(v)     (((v) & PRT_VERSION_MAJOR_MASK) >> PRT_VERSION_MAJOR_SHIFT)
 #define PRT_VERSION_MINOR(v)     (((v) & PRT_VERSION_MINOR_MASK) >> PRT_VERSION_MINOR_SHIFT)
 #define PRT_VERSION_CAP_DOPPLER  0x01000000u
+#define PRT_VERSION_CAP_CW       0x02000000u
 
 /* CTRL */
 #define PRT_CTRL_ENABLE          0x00000001u
@@ -86,7 +87,7 @@
 #define PRT_DOORBELL_RING        0x00000001u
 
 /* DESC_RESULT */
-#define PRT_DESC_RESULT_REASON_MASK  0x00000007u
+#define PRT_DESC_RESULT_REASON_MASK  0x0000000Fu
 #define PRT_DESC_RESULT_DONE         0x00000100u
 #define PRT_DESC_RESULT_FETCHING     0x00000200u
 
@@ -183,7 +184,8 @@ enum prt_reason {
   PRT_REASON_STEP   = 4,
   PRT_REASON_RANGE  = 5,
   PRT_REASON_BUS    = 6,
-  PRT_REASON_BUSY   = 7
+  PRT_REASON_BUSY   = 7,
+  PRT_REASON_MODE   = 8
 };
 
 /* =============================================================================
@@ -249,6 +251,8 @@ enum prt_reason {
 #define PRT_HDR_NOISE_SEED       6, 0, 32
 #define PRT_HDR_CLUTTER_SEED     6, 32, 32
 #define PRT_HDR_DOPPLER_ENABLE   6, 64, 1
+#define PRT_HDR_CW_MODE          6, 65, 1
+#define PRT_HDR_UPDATE_INTERNAL  6, 66, 1
 #define PRT_HDR_RATE_BIN_SHIFT   6, 72, 5
 
 /* Target record, two beats, bits of the 256-bit record */

@@ -27,6 +27,7 @@ module prt_desc_check
     output logic o_range_ok,
     output logic o_budget_ok,
     output logic o_window_ok,
+    output logic o_mode_ok,
     output logic o_step_ok
 );
 
@@ -145,6 +146,9 @@ module prt_desc_check
   logic                       window_ok_r;
   logic                       budget_ok_r;
   logic                       step_ok_r;
+  logic                       notice_ok_r;
+  logic                       mode_ok_r;
+  logic                       delay_same_r;
   logic [CONTRIB_TOTAL_W-1:0] half_contrib;
 
   assign half_contrib = (contrib_total_r + 1'b1) >> 1;
@@ -172,6 +176,14 @@ module prt_desc_check
           && (i_scene_new.gate_width != '0)
           && (i_scene_new.agc_init_shift <= GAIN_SHIFT_W'(AGC_SHIFT_MAX))
           && (i_scene_new.rate_bin_shift <= BIN_SHIFT_W'(BIN_SHIFT_MAX));
+      // A notice minimum of 0 makes this comparison constant
+      /* verilator lint_off UNSIGNED */
+      notice_ok_r <= !i_scene_new.cw_mode || i_scene_new.update_internal
+          || ((SUM_W'(i_scene_new.gate_delay) + SUM_W'(i_scene_new.coarse_delay))
+              >= SUM_W'(CW_NOTICE_MIN_CLOCKS));
+      /* verilator lint_on UNSIGNED */
+      mode_ok_r <= (i_scene_new.cw_mode == i_scene_active.cw_mode);
+      delay_same_r <= (i_scene_new.coarse_delay == i_scene_active.coarse_delay);
       window_first_r <= SUM_W'(i_scene_new.gate_delay) + SUM_W'(i_scene_new.arm_window);
       window_second_r <= SUM_W'(i_scene_new.gate_width) + SUM_W'(i_scene_new.early)
           + SUM_W'(WINDOW_FIXED);
@@ -212,7 +224,11 @@ module prt_desc_check
   // Stage 4: step rule against the active scene
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
-      step_ok_r <= (step_left_r >= step_need_r) && (gate_left_r >= gate_need_r);
+      if (i_scene_new.cw_mode) begin
+        step_ok_r <= delay_same_r;
+      end else begin
+        step_ok_r <= (step_left_r >= step_need_r) && (gate_left_r >= gate_need_r);
+      end
     end
   end
 
@@ -225,9 +241,10 @@ module prt_desc_check
   end
 
   assign o_crc_ok = crc_ok_r;
-  assign o_range_ok = header_ok_r && !count_error_r;
+  assign o_range_ok = header_ok_r && notice_ok_r && !count_error_r;
   assign o_budget_ok = budget_ok_r;
-  assign o_window_ok = window_ok_r;
+  assign o_window_ok = window_ok_r || i_scene_new.cw_mode;
+  assign o_mode_ok = mode_ok_r;
   assign o_step_ok = step_ok_r;
 
   // ===========================================================================

@@ -168,8 +168,6 @@ module prt_host
       .o_log_pop         (log_pop)
   );
 
-  assign o_ctrl = ctrl;
-
   // ===========================================================================
   // Descriptor fetch
   // ===========================================================================
@@ -234,6 +232,7 @@ module prt_host
   logic         range_ok;
   logic         budget_ok;
   logic         window_ok;
+  logic         mode_ok;
   logic         step_ok;
   logic         order_busy;
   logic         order_done;
@@ -291,6 +290,7 @@ module prt_host
       .o_range_ok    (range_ok),
       .o_budget_ok   (budget_ok),
       .o_window_ok   (window_ok),
+      .o_mode_ok     (mode_ok),
       .o_step_ok     (step_ok)
   );
 
@@ -344,15 +344,21 @@ module prt_host
   assign commit = result_ready_r && !doorbell;
   assign immediate = !scene_valid_r || (i_timing_idle && !ctrl.enable);
 
+  logic load_cw;
+
+  assign load_cw = scene[load_bank].cw_mode;
+
   always_comb begin
     if (!crc_ok) begin
       check_reason = REASON_CRC;
-    end else if (!range_ok) begin
+    end else if (!range_ok || (load_cw && ctrl.clutter_enable)) begin
       check_reason = REASON_RANGE;
     end else if (!budget_ok) begin
       check_reason = REASON_BUDGET;
     end else if (!window_ok) begin
       check_reason = REASON_WINDOW;
+    end else if (!immediate && !mode_ok) begin
+      check_reason = REASON_MODE;
     end else if (!immediate && !step_ok) begin
       check_reason = REASON_STEP;
     end else begin
@@ -440,6 +446,15 @@ module prt_host
   assign o_scene_bank = active_bank_r;
   assign o_scene_pending = pending_r;
   assign o_scene_activated = activated_r;
+
+  // Clutter plays per receive window, which a CW scene does not have. The
+  // register keeps its value and the mask covers a write after acceptance.
+  always_comb begin
+    o_ctrl = ctrl;
+    if (scene_valid_r && scene[active_bank_r].cw_mode) begin
+      o_ctrl.clutter_enable = 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Status words

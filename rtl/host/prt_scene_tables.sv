@@ -160,10 +160,14 @@ module prt_scene_tables
           scene_r[i_load_bank].clutter_phase <= i_beat_data[127:64];
         end
         3'd6: begin
-          scene_r[i_load_bank].noise_seed     <= i_beat_data[31:0];
-          scene_r[i_load_bank].clutter_seed   <= i_beat_data[63:32];
-          scene_r[i_load_bank].doppler_enable <= i_beat_data[64];
-          scene_r[i_load_bank].rate_bin_shift <= i_beat_data[76:72];
+          scene_r[i_load_bank].noise_seed      <= i_beat_data[31:0];
+          scene_r[i_load_bank].clutter_seed    <= i_beat_data[63:32];
+          scene_r[i_load_bank].doppler_enable  <= i_beat_data[64];
+          scene_r[i_load_bank].rate_bin_shift  <= i_beat_data[76:72];
+          scene_r[i_load_bank].cw_mode         <= i_beat_data[65];
+          // The update source exists only in CW, so a pulsed scene with a
+          // stray bit 66 still shows the trigger source
+          scene_r[i_load_bank].update_internal <= i_beat_data[66] && i_beat_data[65];
         end
         default: begin
         end

@@ -53,7 +53,18 @@ constexpr uint32_t kReasonStep = 4;
 constexpr uint32_t kReasonRange = 5;
 constexpr uint32_t kReasonBus = 6;
 constexpr uint32_t kReasonBusy = 7;
+constexpr uint32_t kReasonMode = 8;
 constexpr uint32_t kLogDescReject = 11;
+constexpr uint32_t kCtrlEnable = 0x001;
+constexpr uint32_t kCtrlClutterEnable = 0x800;
+
+// CW_NOTICE_MIN_CLOCKS of the package, a placeholder of 0 for now
+constexpr int kCwNoticeMinClocks = 0;
+
+// Bit positions in the packed ports
+constexpr int kMarkerValidBit = 46;
+constexpr int kMarkerPulseLow = 3;
+constexpr int kCtrlClutterBit = 93;
 
 constexpr int kBeats = 1577;
 constexpr int kBeatBytes = 16;
@@ -106,7 +117,8 @@ struct SceneLayout {
       {"platform_vx", 24},   {"platform_vy", 24},    {"clutter_a1", 16},
       {"clutter_a2", 16},    {"clutter_drive", 16},  {"clutter_indep", 16},
       {"clutter_phase", 64}, {"noise_seed", 32},     {"clutter_seed", 32},
-      {"doppler_enable", 1}, {"rate_bin_shift", 5}};
+      {"doppler_enable", 1}, {"rate_bin_shift", 5},   {"cw_mode", 1},
+      {"update_internal", 1}};
 
   int total() const {
     int sum = 0;
@@ -194,7 +206,7 @@ uint32_t next_random() {
 
 // A legal scene: PRI 3,840, gate 500, no early window
 Descriptor make_descriptor(Scene& scene, uint32_t id, int targets, int gate_width = 500,
-                           int coarse_delay = 100) {
+                           int coarse_delay = 100, int gate_delay = 10) {
   Descriptor desc;
   scene.id = id;
   scene.targets = targets;
@@ -211,7 +223,7 @@ Descriptor make_descriptor(Scene& scene, uint32_t id, int targets, int gate_widt
   desc.put(1, 32, 9, 0);
   desc.put(1, 48, 5, 8);
   desc.put(1, 64, 15, uint64_t(coarse_delay));
-  desc.put(1, 80, 16, 10);
+  desc.put(1, 80, 16, uint64_t(gate_delay));
   desc.put(1, 96, 16, uint64_t(gate_width));
   desc.put(1, 112, 16, 0);
   desc.put(2, 0, 40, 0x12'3456'789Aull);
@@ -421,7 +433,7 @@ class Harness {
   uint32_t wait_result() {
     for (int guard = 0; guard < kResultTimeout; ++guard) {
       uint32_t result = read(kRegDescResult);
-      if ((result & 0x100u) && !(result & 0x200u)) return result & 7u;
+      if ((result & 0x100u) && !(result & 0x200u)) return result & 0xFu;
     }
     ++rule_faults;
     return 0xFF;
@@ -621,8 +633,9 @@ int main(int argc, char** argv) {
   Scene scene_a;
   Descriptor desc_a = make_descriptor(scene_a, 0xA0000001u, 40);
 
-  // Doppler on at the widest bin, with the reserved bits around both fields set
-  desc_a.put(6, 64, 16, 0xE07Fu | (16u << 8));
+  // Doppler on at the widest bin, with the reserved bits around both fields
+  // set and the continuous-wave fields clear
+  desc_a.put(6, 64, 16, 0xE079u | (16u << 8));
   desc_a.seal();
   tb.load(base, desc_a);
   check_equal(tb.ring(base), kReasonOk, "good descriptor accepted");
@@ -642,7 +655,7 @@ int main(int argc, char** argv) {
     auto field = layout.find(name);
     return get_bits(tb.top->o_scene, bank * layout.total() + field.first, field.second);
   };
-  check_equal(layout.total(), 715, "scene_t width");
+  check_equal(layout.total(), 717, "scene_t width");
   check_equal(scene_field(1, "scene_id"), scene_a.id, "scene id field");
   check_equal(scene_field(1, "targets"), 40, "targets field");
   check_equal(scene_field(1, "pri"), 3840, "pri field");
@@ -653,6 +666,8 @@ int main(int argc, char** argv) {
   check_equal(scene_field(1, "doppler_enable"), 1, "doppler_enable field");
   check_equal(scene_field(1, "rate_bin_shift"), 16, "rate_bin_shift field");
   check_equal(scene_field(0, "doppler_enable"), 0, "doppler_enable of the unloaded bank");
+  check_equal(scene_field(1, "cw_mode"), 0, "cw_mode field of a pulsed scene");
+  check_equal(scene_field(1, "update_internal"), 0, "update_internal field of a pulsed scene");
 
   check_tables(tb, scene_a, desc_a, 1);
 
@@ -722,7 +737,7 @@ int main(int argc, char** argv) {
   check_equal(tb.top->o_scene_bank, 0, "swap to bank 0");
   check_equal(tb.read(kRegSceneActive), scene_d.id, "SCENE_ACTIVE after swap");
   check_equal(tb.read(kRegStatus) & 0x80u, 0, "old bank held");
-  tb.top->i_out_marker = uint64_t(1) << 36 | uint64_t(0x55) << 3;
+  tb.top->i_out_marker = uint64_t(1) << kMarkerValidBit | uint64_t(0x55) << kMarkerPulseLow;
   tb.tick();
   tb.top->i_out_marker = 0;
   check_equal(tb.read(kRegStatus) & 0x80u, 0x80u, "bank released by the new scene's marker");
@@ -757,6 +772,129 @@ int main(int argc, char** argv) {
   tb.top->i_timing_idle = 1;
   check_equal(tb.ring(base), kReasonOk, "STEP skipped on an activation at once");
   check_equal(tb.read(kRegSceneActive), scene_f.id, "SCENE_ACTIVE after the step");
+
+  // ===========================================================================
+  // Continuous-wave scenes: mode changes, MODE, STEP on D, RANGE rules
+  // ===========================================================================
+
+  auto make_cw = [&](Scene& scene, uint32_t id, int coarse_delay, int gate_delay, bool internal,
+                     int gate_width = 500) {
+    Descriptor desc = make_descriptor(scene, id, 8, gate_width, coarse_delay, gate_delay);
+    desc.put(6, 65, 1, 1);
+    desc.put(6, 66, 1, internal ? 1 : 0);
+    desc.seal();
+    return desc;
+  };
+  auto ctrl_clutter = [&]() { return get_bits(tb.top->o_ctrl, kCtrlClutterBit, 1); };
+  auto out_marker = [&](int bank, uint32_t pulse) {
+    tb.top->i_out_marker = uint64_t(1) << kMarkerValidBit |
+                           uint64_t(pulse) << kMarkerPulseLow | uint64_t(bank) << 2;
+    tb.tick();
+    tb.top->i_out_marker = 0;
+  };
+
+  // The clutter rule reads the register even for a scene activated at once
+  tb.write(kRegCtrl, kCtrlClutterEnable);
+  check_equal(ctrl_clutter(), 1, "clutter passed on in a pulsed scene");
+  Scene scene_h;
+  Descriptor desc_h = make_cw(scene_h, 0x1000000Au, 100, 10, false);
+  tb.load(base, desc_h);
+  check_equal(tb.ring(base), kReasonRange, "RANGE reject, CW scene with clutter on");
+  check_log_head(tb, kReasonRange, "CW clutter log entry", 0x55);
+
+  tb.write(kRegCtrl, 0);
+  check_equal(tb.ring(base), kReasonOk, "pulsed to CW at once");
+  check_equal(tb.read(kRegSceneActive), scene_h.id, "SCENE_ACTIVE of the CW scene");
+  check_equal(tb.top->o_scene_bank, 1, "CW scene in bank 1");
+  check_equal(scene_field(1, "cw_mode"), 1, "cw_mode field");
+  check_equal(scene_field(1, "update_internal"), 0, "trigger source field");
+
+  tb.write(kRegCtrl, kCtrlClutterEnable | kCtrlEnable);
+  check_equal(tb.read(kRegCtrl), kCtrlClutterEnable | kCtrlEnable, "CTRL reads back clutter in CW");
+  check_equal(ctrl_clutter(), 0, "clutter masked while a CW scene is active");
+  tb.top->i_timing_idle = 0;
+
+  Scene scene_i;
+  Descriptor desc_i = make_cw(scene_i, 0x1000000Bu, 100, 300, false, 30000);
+  tb.load(base, desc_i);
+  check_equal(tb.ring(base), kReasonRange, "RANGE reject, clutter on while CW runs");
+  check_log_head(tb, kReasonRange, "running CW clutter log entry", 0x55);
+  tb.write(kRegCtrl, kCtrlEnable);
+
+  // A pulsed scene while CW runs: WINDOW comes before MODE
+  Scene scene_j;
+  Descriptor desc_j = make_descriptor(scene_j, 0x1000000Cu, 8, 2000);
+  tb.load(base, desc_j);
+  check_equal(tb.ring(base), kReasonWindow, "WINDOW ahead of MODE");
+  check_log_head(tb, kReasonWindow, "WINDOW ahead of MODE log entry", 0x55);
+  desc_j = make_descriptor(scene_j, 0x1000000Du, 8);
+  tb.load(base, desc_j);
+  check_equal(tb.ring(base), kReasonMode, "MODE reject, pulsed scene while CW runs");
+  check_log_head(tb, kReasonMode, "MODE log entry", 0x55);
+  check_equal(tb.read(kRegSceneActive), scene_h.id, "CW scene kept after MODE");
+  check_equal(tb.read(kRegStatus) & 0x84u, 0x80u, "nothing pending after MODE");
+
+  Scene scene_k;
+  Descriptor desc_k = make_cw(scene_k, 0x1000000Eu, 101, 10, false);
+  tb.load(base, desc_k);
+  check_equal(tb.ring(base), kReasonStep, "STEP reject, CW scene with another D");
+  check_log_head(tb, kReasonStep, "CW STEP log entry", 0x55);
+  desc_k = make_cw(scene_k, 0x1000000Fu, 16384, 10, false);
+  tb.load(base, desc_k);
+  check_equal(tb.ring(base), kReasonStep, "STEP reject, CW scene with the largest D");
+  check_log_head(tb, kReasonStep, "CW STEP largest D log entry", 0x55);
+
+  // Same D, with a gate that WINDOW would refuse in a pulsed scene
+  tb.load(base, desc_i);
+  check_equal(tb.ring(base), kReasonOk, "CW scene with the same D pending");
+  check_equal(tb.read(kRegScenePending), scene_i.id, "SCENE_PENDING of the CW scene");
+  tb.top->i_scene_swap = 1;
+  tb.tick();
+  tb.top->i_scene_swap = 0;
+  check_equal(tb.top->o_scene_bank, 0, "CW swap to bank 0");
+  check_equal(scene_field(0, "gate_width"), 30000, "gate width beyond WINDOW kept");
+  check_equal(tb.read(kRegStatus) & 0x80u, 0, "old CW bank held");
+  out_marker(1, 0x56);
+  check_equal(tb.read(kRegStatus) & 0x80u, 0, "old CW bank held by its own marker");
+  out_marker(0, 0x57);
+  check_equal(tb.read(kRegStatus) & 0x80u, 0x80u, "old CW bank released by the new marker");
+
+  // A scene of the other mode and another D only through a disable
+  tb.write(kRegCtrl, 0);
+  tb.top->i_timing_idle = 1;
+  Scene scene_m;
+  Descriptor desc_m = make_cw(scene_m, 0x10000010u, 0, 0, true);
+  tb.load(base, desc_m);
+  check_equal(tb.ring(base), kReasonOk, "CW scene with a new D at once, internal source");
+  check_equal(scene_field(1, "update_internal"), 1, "internal source field");
+
+  Scene scene_n;
+  Descriptor desc_n = make_cw(scene_n, 0x10000011u, 0, kCwNoticeMinClocks, false);
+  tb.load(base, desc_n);
+  check_equal(tb.ring(base), kReasonOk, "trigger-sourced CW scene at the shortest notice");
+  if (kCwNoticeMinClocks > 0) {
+    desc_n = make_cw(scene_n, 0x10000012u, 0, kCwNoticeMinClocks - 1, false);
+    tb.load(base, desc_n);
+    check_equal(tb.ring(base), kReasonRange, "RANGE reject, notice too short");
+    check_log_head(tb, kReasonRange, "short notice log entry", 0x57);
+    desc_n = make_cw(scene_n, 0x10000013u, 0, kCwNoticeMinClocks - 1, true);
+    tb.load(base, desc_n);
+    check_equal(tb.ring(base), kReasonOk, "short notice accepted with the internal source");
+  }
+
+  // CW to pulsed at once, where bit 66 alone has no meaning
+  tb.write(kRegCtrl, kCtrlClutterEnable);
+  Scene scene_l;
+  Descriptor desc_l = make_descriptor(scene_l, 0x10000014u, 8);
+  desc_l.put(6, 66, 1, 1);
+  desc_l.seal();
+  tb.load(base, desc_l);
+  check_equal(tb.ring(base), kReasonOk, "CW to pulsed at once");
+  int bank_l = int(tb.top->o_scene_bank);
+  check_equal(scene_field(bank_l, "cw_mode"), 0, "cw_mode of the pulsed scene");
+  check_equal(scene_field(bank_l, "update_internal"), 0, "bit 66 ignored in a pulsed scene");
+  check_equal(ctrl_clutter(), 1, "clutter passed on again in a pulsed scene");
+  tb.write(kRegCtrl, 0);
 
   // ===========================================================================
   // Error log: entries of one clock in source order, overflow
