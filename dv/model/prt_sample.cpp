@@ -10,6 +10,7 @@
 #include <stdexcept>
 
 #include "prt_clutter.h"
+#include "prt_echo.h"
 #include "prt_rotator.h"
 
 namespace prt {
@@ -350,29 +351,20 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         }
       } else {
         std::complex<double> y = 0.0;
-        int64_t low = std::max<int64_t>(0, sample - tap_delay_max(config.build) - 1);
+        // A moving delay can drift a few samples past the largest tap delay
+        int64_t low = std::max<int64_t>(0, sample - tap_delay_max(config.build) - kDriftMargin);
         int64_t high = std::min<int64_t>(samples - 1, sample);
         bool quiet = low > high || nonzero[channel][size_t(high) + 1] == nonzero[channel][size_t(low)];
         static const std::vector<Contribution> kNone;
+        auto at = [&](int64_t index) -> std::complex<double> {
+          if (index < 0 || index >= samples) return 0.0;
+          auto v = coarse[channel][size_t(index)];
+          return {double(v.real()), double(v.imag())};
+        };
         for (const Contribution& c : quiet ? kNone : p.contributions) {
-          double programmed = c.delay - double(spc) * p.coarse;
-          double whole = std::floor(programmed);
-          double fraction = programmed - whole;
+          double whole = std::floor(c.delay - double(spc) * p.coarse);
           if (whole < 0 || whole > tap_delay_max(config.build)) continue;
-          auto at = [&](int64_t index) -> std::complex<double> {
-            if (index < 0 || index >= samples) return 0.0;
-            auto v = coarse[channel][size_t(index)];
-            return {double(v.real()), double(v.imag())};
-          };
-          int64_t d = int64_t(whole);
-          if (c.alpha == 0.0 && c.beta == 0.0) {
-            y += c.amp[channel] * ((1.0 - fraction) * at(sample - d) + fraction * at(sample - d - 1));
-          } else {
-            double moved = double(std::max<int64_t>(sample - d - pulse_sample, 0));
-            double f = fraction + c.alpha * moved;
-            std::complex<double> turn = std::polar(1.0, -2.0 * M_PI * std::fmod(c.beta * moved, 1.0));
-            y += c.amp[channel] * turn * ((1.0 - f) * at(sample - d) + f * at(sample - d - 1));
-          }
+          y += contribution_echo(c, channel, double(spc) * p.coarse, double(pulse_sample), sample, at);
         }
         y += std::complex<double>(double(added[size_t(l)].real()), double(added[size_t(l)].imag())) *
              std::ldexp(1.0, -17);

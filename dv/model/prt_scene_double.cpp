@@ -9,6 +9,7 @@
 #include <limits>
 #include <random>
 
+#include "prt_echo.h"
 #include "prt_rotator.h"
 
 namespace prt {
@@ -142,7 +143,6 @@ std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths)
 int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, const BtSet& set,
                        const SwerlingRoots& roots, std::vector<Contribution>* contributions,
                        std::vector<DoublePath>* paths) {
-  const double shift = double(samples_per_clock(build)) * scene.coarse_delay;
   std::vector<DoublePath> all = scene_paths_double(scene, build, pulse_index, roots);
   int misaligned = all.size() == set.contributions.size() ? 0 : 1;
   contributions->clear();
@@ -157,11 +157,8 @@ int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, con
       continue;
     }
 
-    // Slot of the bit-true word
-    double low = double(b.word.delay_int);
-    double programmed = std::min(std::max(d.path.delay - shift, low), low + 1.0 - 1e-9);
     Contribution c;
-    c.delay = programmed + shift;
+    c.delay = d.path.delay;
     c.amp = d.path.amp;
     c.alpha = d.path.alpha;
     c.beta = d.path.beta;
@@ -180,24 +177,11 @@ std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& c
     return (index < 0 || index >= int64_t(input.size())) ? 0.0 : input[size_t(index)];
   };
   for (const Contribution& c : contributions) {
-    double programmed = c.delay - shift;
-    double whole = std::floor(programmed);
+    double whole = std::floor(c.delay - shift);
     if (whole < 0 || whole > tap_delay_max(build)) continue;
-    double f = programmed - whole;
-    int64_t d = int64_t(whole);
-    std::complex<double> a = c.amp[size_t(channel)] * kFullScale;
-    if (c.alpha == 0.0 && c.beta == 0.0) {
-      for (size_t m = 0; m < length; ++m) {
-        y[m] += a * ((1.0 - f) * at(int64_t(m) - d) + f * at(int64_t(m) - d - 1));
-      }
-      continue;
-    }
-    for (size_t m = 0; m < length; ++m) {
-      double t = double(std::max<int64_t>(int64_t(m) - d, 0));
-      double moved = f + c.alpha * t;
-      std::complex<double> turn = std::polar(1.0, -kTwoPi * std::fmod(c.beta * t, 1.0));
-      y[m] += a * turn * ((1.0 - moved) * at(int64_t(m) - d) + moved * at(int64_t(m) - d - 1));
-    }
+    Contribution scaled = c;
+    for (auto& a : scaled.amp) a *= kFullScale;
+    for (size_t m = 0; m < length; ++m) y[m] += contribution_echo(scaled, channel, shift, 0.0, int64_t(m), at);
   }
   return y;
 }

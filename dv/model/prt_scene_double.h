@@ -48,21 +48,17 @@ std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int6
 std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths);
 
 // The contributions that the bit-true set of the same pulse kept, with their
-// values in double precision. Each keeps the integer delay of its bit-true
-// slot, so only the arithmetic differs between the two models; where rounding
-// put the double delay across an integer, its fraction is held to the nearer
-// end of that slot. Returns the number of contributions whose target,
-// scatterer and path do not line up with the bit-true set, which is zero
-// unless the two orders disagree.
+// values and delays in double precision. Returns the number of contributions
+// whose target, scatterer and path do not line up with the bit-true set,
+// which is zero unless the two orders disagree.
 int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, const BtSet& set,
                        const SwerlingRoots& roots, std::vector<Contribution>* contributions,
                        std::vector<DoublePath>* paths = nullptr);
 
 // Echo of one channel: y[m] = sum of a * x(m - (P - S*D)) with linear
-// interpolation, where m counts samples after the fixed latency S*Lambda.
-// A moving contribution keeps its integer delay d, and its fraction f + alpha*t
-// and phase beta*t follow the transmit sample t = max(m - d, 0), with the
-// fraction extrapolated past 0 or 1.
+// interpolation, where m counts samples after the fixed latency S*Lambda and
+// the pulse's first transmit sample is input sample 0. A moving contribution
+// follows its own delay and phase per sample (contribution_echo).
 std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& contributions, Build build,
                                               int coarse_delay, int channel,
                                               const std::vector<std::complex<double>>& input, size_t length);
