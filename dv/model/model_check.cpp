@@ -468,18 +468,18 @@ bool same(const Coef& a, int32_t re, int32_t im) { return a.re == re && a.im == 
 void check_rotator() {
   // Zero phase returns W0 and W1 exactly, also at the largest local time
   Slot s = still_slot({1000, -2000}, {131071, -131072});
-  RotatedSlot r = rotate_slot(s, kLocalTimeMax, Build::W);
+  RotatedSlot r = rotate_slot(s, kLocalTimeMax, 0, Build::W);
   expect(same(r.w0[0], 1000, -2000) && same(r.w1[0], 131071, -131072) && r.saturations == 0,
          "rotator: zero rate returns W0 and W1");
   s.beta_ref = 123456;
-  r = rotate_slot(s, 0, Build::W);
+  r = rotate_slot(s, 0, 0, Build::W);
   expect(same(r.w0[0], 1000, -2000) && same(r.w1[0], 131071, -131072), "rotator: m2 = 0 returns W0 and W1");
 
   // Quarter turn: beta_ref * m2 = 2^33 gives theta = 2^22, and W * (-j)
   RotatorPhase p = rotator_phase(1 << 16, 1 << 17);
   expect(p.theta == (1u << 22) && p.cos == 0 && p.sin == (1 << 20), "rotator: quarter turn phase");
   s.beta_ref = 1 << 16;
-  r = rotate_slot(s, 1 << 17, Build::W);
+  r = rotate_slot(s, 1 << 17, 0, Build::W);
   expect(same(r.w0[0], -2000, -1000) && same(r.w1[0], -131072, -131071) && r.saturations == 0,
          "rotator: quarter turn coefficients");
 
@@ -497,24 +497,32 @@ void check_rotator() {
   // Delay moment: m = 1 sample and C = 2^24 move 2 LSB from W0 to W1
   s = still_slot({100, 0}, {50, 0});
   s.c[0].re = 1 << 24;
-  r = rotate_slot(s, 2, Build::W);
+  r = rotate_slot(s, 2, 0, Build::W);
   expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: delay moment");
+
+  // The moment time runs from the middle h = S * G: with G = 1 in W, h = 4
+  // and m2 = 2 give t2 = -2, one sample before the middle, so 2 LSB move back
+  expect(moment_time(2, 1, Build::W) == -2 && moment_time(0, 30000, Build::W) == -120000 &&
+             moment_time(kLocalTimeMax, 65535, Build::M) == 458752,
+         "rotator: moment time from the middle");
+  r = rotate_slot(s, 2, 1, Build::W);
+  expect(same(r.w0[0], 102, 0) && same(r.w1[0], 48, 0), "rotator: delay moment before the middle");
 
   // Phase moment: m = 2,048 and B0 = 2^28 give -j * 2*pi*m*B0 = -j * 1,608.5 LSB
   s = still_slot({0, 0}, {0, 0});
   s.b0[0].re = 1 << 28;
   expect(rotator_time_factor(4096) == 205887, "rotator: time factor");
-  r = rotate_slot(s, 4096, Build::W);
+  r = rotate_slot(s, 4096, 0, Build::W);
   expect(same(r.w0[0], 0, -1608) && same(r.w1[0], 0, 0), "rotator: phase moment");
 
   // Saturation: 45 degrees of a full-scale corner, and clamp24 before clamp18
   s = still_slot({131071, 131071}, {0, 0});
   s.beta_ref = 1 << 15;
-  r = rotate_slot(s, 1 << 17, Build::W);
+  r = rotate_slot(s, 1 << 17, 0, Build::W);
   expect(same(r.w0[0], 131071, 0) && r.saturations == 1, "rotator: clamp18 at 45 degrees");
   s = still_slot({131071, 0}, {0, 0});
   s.c[0].re = -(int64_t(1) << 31);
-  r = rotate_slot(s, kLocalTimeMax, Build::W);
+  r = rotate_slot(s, kLocalTimeMax, 0, Build::W);
   expect(same(r.w0[0], 131071, 0) && same(r.w1[0], -131072, 0) && r.saturations == 2,
          "rotator: W0.re and W1.re clamped at both stages count once each");
 
@@ -522,7 +530,7 @@ void check_rotator() {
   // and then clamp18 change W0.re, which counts one saturation
   s = still_slot({0, 0}, {0, 0});
   s.b0[0].im = 2147483647;
-  r = rotate_slot(s, kLocalTimeMax, Build::W);
+  r = rotate_slot(s, kLocalTimeMax, 0, Build::W);
   expect(same(r.w0[0], 131071, 0) && same(r.w1[0], 0, 0) && r.saturations == 1,
          "rotator: one component clamped at both stages counts 1");
 
@@ -536,13 +544,14 @@ void check_rotator() {
          "rotator: local time and its clamp at 0");
 
   // Pulse count: C = -2^31 at d = 0 in W and a gate of 2,048 clocks give
-  // m2 = 32j + 15 for j = 0 to 511. W0.re clamps from m2 = 1,024 and W1.re
-  // from 1,025, 480 segments each, and clamp24 adds nothing to either.
+  // m2 = 32j + 15 for j = 0 to 511 and t2 = m2 - 8,192. W0.re clamps for
+  // t2 >= 1,024 or t2 <= -1,025 and W1.re for t2 <= -1,024 or t2 >= 1,025,
+  // 448 segments each, and clamp24 adds nothing to either.
   CoefSet set;
   set.present = true;
   set.slot[0] = still_slot({0, 0}, {0, 0});
   set.slot[0].c[0].re = -(int64_t(1) << 31);
-  expect(rotator_saturations(set, 2048, Build::W) == 960, "rotator: saturations of one pulse");
+  expect(rotator_saturations(set, 2048, Build::W) == 896, "rotator: saturations of one pulse");
   set.slot[0].c[0].re = 0;
   set.slot[0].w0[0] = {131071, -131072};
   expect(!set.slot[0].moving() && rotator_saturations(set, 2048, Build::W) == 0,
@@ -556,32 +565,32 @@ void check_rotator() {
              segment_counted(2045, 2046, 1, Build::M) && !segment_counted(2046, 2046, 1, Build::M),
          "rotator: counted segments end with the gate");
 
-  // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re from
-  // m2 = 387, which is segment 2,096 for q = 0. A gate of 2,048 clocks counts
-  // segments up to 4,092 and one of 30,000 clocks up to 32,044.
+  // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re for
+  // t2 >= 387. A gate of 2,048 clocks reaches t2 = 8,177 and counts 244
+  // segments, one of 30,000 clocks reaches t2 = 119,985 and counts 3,738.
   set.slot[0] = still_slot({72, 0}, {131000, 0});
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 500 &&
-             rotator_saturations(set, 30000, Build::W) == 7488,
+  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 244 &&
+             rotator_saturations(set, 30000, Build::W) == 3738,
          "rotator: late saturations of the largest delay in a long gate");
 
   // Report cut short by the next load, D clocks after the pulse's own: the
   // results written up to that load are segments a <= D - 14. The slot of
-  // the pulse count above sits on tap 0 (a = 4j, m2 = 32j + 15) and tap 3
-  // (a = 4j - 3, m2 = 32j - 9), which clamp two components from j = 32 and
-  // j = 33 up to the gate end at j = 511 and j = 512, 1,920 in all.
+  // the pulse count above sits on tap 0 (a = 4j) and tap 3 (a = 4j - 3), and
+  // clamps from the first segment of each, 1,794 components in all.
   set.slot[0] = still_slot({0, 0}, {0, 0});
   set.slot[0].c[0].re = -(int64_t(1) << 31);
   set.slot[3] = set.slot[0];
   const int full = rotator_saturations(set, 2048, Build::W);
-  expect(full == 1920, "rotator cut: whole pulse on taps 0 and 3");
-  expect(rotator_saturations(set, 2048, Build::W, 32) == 0 && rotator_saturations(set, 2048, Build::W, 141) == 0 &&
-             rotator_saturations(set, 2048, Build::W, 142) == 2 && rotator_saturations(set, 2048, Build::W, 146) == 6 &&
-             rotator_saturations(set, 2048, Build::W, 1014) == 438 + 436,
+  expect(full == 1794, "rotator cut: whole pulse on taps 0 and 3");
+  expect(rotator_saturations(set, 2048, Build::W, 32) == 22 && rotator_saturations(set, 2048, Build::W, 141) == 130 &&
+             rotator_saturations(set, 2048, Build::W, 142) == 132 &&
+             rotator_saturations(set, 2048, Build::W, 146) == 136 &&
+             rotator_saturations(set, 2048, Build::W, 1014) == 898,
          "rotator cut: segments written up to the next load");
-  expect(rotator_saturations(set, 2048, Build::W, 2057) == 958 + 958 &&
-             rotator_saturations(set, 2048, Build::W, 2058) == 960 + 958 &&
+  expect(rotator_saturations(set, 2048, Build::W, 2057) == 1790 &&
+             rotator_saturations(set, 2048, Build::W, 2058) == 1792 &&
              rotator_saturations(set, 2048, Build::W, 2061) == full,
          "rotator cut: the last counted segments of each phase");
 
@@ -592,19 +601,21 @@ void check_rotator() {
              rotator_saturations(set, 2048, Build::W, 40000) == full,
          "rotator cut: a next load after the full report");
 
-  // In M, m2 = 8j + 3 on tap 0 clamps both components from j = 128, and the
-  // largest delay in W keeps its late clamps of W1.re from segment 2,096
+  // In M, m2 = 8j + 3 and t2 = m2 - 2,048 on tap 0 clamp both components up
+  // to t2 = -1,025 and again from 1,024, so the first 128 segments count
+  // before a load at 526. The largest delay in W clamps W1.re only after
+  // the middle of a long gate.
   set.slot[3] = Slot{};
-  expect(rotator_saturations(set, 2048, Build::M) == 768 && rotator_saturations(set, 2048, Build::M, 525) == 0 &&
-             rotator_saturations(set, 2048, Build::M, 526) == 2 && rotator_saturations(set, 2048, Build::M, 1038) == 258,
+  expect(rotator_saturations(set, 2048, Build::M) == 512 && rotator_saturations(set, 2048, Build::M, 525) == 256 &&
+             rotator_saturations(set, 2048, Build::M, 526) == 256 &&
+             rotator_saturations(set, 2048, Build::M, 1038) == 256,
          "rotator cut: build M");
   set.slot[0] = still_slot({72, 0}, {131000, 0});
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 30000, Build::W, 2109) == 0 && rotator_saturations(set, 30000, Build::W, 2110) == 1 &&
-             rotator_saturations(set, 30000, Build::W, 4110) == 501 &&
-             rotator_saturations(set, 30000, Build::W, 32057) == 7487 &&
-             rotator_saturations(set, 30000, Build::W, 32058) == 7488,
+  expect(rotator_saturations(set, 30000, Build::W, 4110) == 0 &&
+             rotator_saturations(set, 30000, Build::W, 32057) == 3737 &&
+             rotator_saturations(set, 30000, Build::W, 32058) == 3738,
          "rotator cut: late saturations of the largest delay");
 
   expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&

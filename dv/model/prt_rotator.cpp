@@ -94,11 +94,16 @@ uint32_t segment_time(int64_t start, int delay, Build build) {
   return uint32_t(std::min<int64_t>(std::max<int64_t>(m2, 0), kLocalTimeMax));
 }
 
-RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, Build build) {
+int32_t moment_time(uint32_t m2, uint32_t gate_width, Build build) {
+  return int32_t(int64_t(m2) - int64_t(samples_per_clock(build)) * int64_t(gate_width));
+}
+
+RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, uint32_t gate_width, Build build) {
   RotatedSlot r;
   if (!slot.valid) return r;
   const RotatorPhase p = rotator_phase(slot.beta_ref, m2);
   const int64_t m_pi = rotator_time_factor(m2);
+  const int64_t t2 = moment_time(m2, gate_width, build);
   auto round_shift = [](int64_t value, int shift) { return (value + (int64_t(1) << (shift - 1))) >> shift; };
   // A component counts once when its clamp24, its clamp18 or both change it
   auto turn = [&](int64_t re, int64_t im, bool re_hit, bool im_hit, Coef* out) {
@@ -108,8 +113,8 @@ RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, Build build) {
   };
   for (int ch = 0; ch < channels(build); ++ch) {
     const size_t c = size_t(ch);
-    const int64_t mc_re = round_shift(int64_t(m2) * slot.c[c].re, 20);
-    const int64_t mc_im = round_shift(int64_t(m2) * slot.c[c].im, 20);
+    const int64_t mc_re = round_shift(t2 * slot.c[c].re, 20);
+    const int64_t mc_im = round_shift(t2 * slot.c[c].im, 20);
     const int64_t pb0_re = round_shift(m_pi * slot.b0[c].re, 31);
     const int64_t pb0_im = round_shift(m_pi * slot.b0[c].im, 31);
     const int64_t pb1_re = round_shift(m_pi * slot.b1[c].re, 31);
@@ -128,11 +133,11 @@ RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, Build build) {
   return r;
 }
 
-RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, Build build) {
+RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, uint32_t gate_width, Build build) {
   if (!set.present) return RotatedSlot{};
   const Slot& slot = set.slot[size_t(tap)];
   int64_t start = segment_start(group, tap % kSegmentClocks);
-  return rotate_slot(slot, segment_time(start, slot.delay, build), build);
+  return rotate_slot(slot, segment_time(start, slot.delay, build), gate_width, build);
 }
 
 // =============================================================================
@@ -159,7 +164,7 @@ int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, in
     const int64_t last = std::min(segment_start(kGroupMax, phase), written);
     for (int64_t start = segment_start(0, phase);
          start <= last && segment_counted(start, slot.delay, gate_width, build); start += kSegmentClocks) {
-      count += rotate_slot(slot, segment_time(start, slot.delay, build), build).saturations;
+      count += rotate_slot(slot, segment_time(start, slot.delay, build), gate_width, build).saturations;
     }
   }
   return int(std::min<int64_t>(count, 65535));

@@ -45,19 +45,23 @@ int64_t rotator_time_factor(uint32_t m2);
 int64_t segment_start(int64_t group, int phase);
 uint32_t segment_time(int64_t start, int delay, Build build);
 
-// Rotated coefficients of one slot at local time m2, with the number of real
-// components that a clamp24 or a clamp18 changed. An invalid slot gives zero
-// coefficients and no saturation.
+// Moment time t2 = m2 - h in half samples, with h = S * gate_width the middle
+// of the played samples, where the tap's delay and fraction were taken
+int32_t moment_time(uint32_t m2, uint32_t gate_width, Build build);
+
+// Rotated coefficients of one slot at local time m2 of a pulse whose scene
+// has gate_width, with the number of real components that a clamp24 or a
+// clamp18 changed. An invalid slot gives zero coefficients and no saturation.
 struct RotatedSlot {
   std::array<Coef, kMaxChannels> w0{};
   std::array<Coef, kMaxChannels> w1{};
   int saturations = 0;
 };
-RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, Build build);
+RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, uint32_t gate_width, Build build);
 
 // Coefficients of tap t for group g of the pulse (g from the marker's group,
 // saturating at 65,535)
-RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, Build build);
+RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, uint32_t gate_width, Build build);
 
 // =============================================================================
 // Saturation counts

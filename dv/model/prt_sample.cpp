@@ -319,12 +319,13 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     const bool rotating = config.mode == Mode::BitTrue && moving[active];
     const int64_t group = m - result.marker_clocks[active];
     if (rotating) {
+      const uint32_t gate = p.scene ? p.scene->gate_width : uint32_t(p.gate_width);
       for (int tap = 0; tap < kTaps; ++tap) {
         int64_t start = segment_start(group, tap % kSegmentClocks);
         if (start == rotated_start[size_t(tap)]) continue;
         rotated_start[size_t(tap)] = start;
         const Slot& slot = p.set.slot[size_t(tap)];
-        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), config.build);
+        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), gate, config.build);
       }
     }
     const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);

@@ -364,6 +364,7 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
   }
 
   const __int128 window_start = __int128(spc) * (kLatencyClocks + int64_t(scene.coarse_delay)) << kDelayIntShift;
+  const int64_t middle = int64_t(spc) * int64_t(played_length(scene));
   std::vector<BtContribution> out;
   for (const ScatRecord& r : records) {
     AmpPair gain = amp_pair(antenna_sum(scene, r.look_angle), 24);
@@ -381,16 +382,17 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
       uint32_t extra = scene.path_extra[size_t((r.target * kMaxScatterers + r.scatterer) * kMaxPaths + p)];
       b.path_range = r.range + extra;
 
-      // Delay
+      // Delay at the middle of the played samples
       __int128 nd = __int128(b.path_range) * __int128(scene.k_delay);
       __int128 pd = nd - window_start;
+      __int128 pm = pd + __int128(alpha) * middle * 32768;
       ContribWord& word = b.word;
       word.alpha = alpha;
       word.beta = beta;
-      word.out_of_window = r.out_of_range || pd < 0 || (pd >> kDelayIntShift) > delay_max;
+      word.out_of_window = r.out_of_range || pm < 0 || (pm >> kDelayIntShift) > delay_max;
       if (!word.out_of_window) {
-        word.delay_int = uint32_t(pd >> kDelayIntShift);
-        word.delay_frac = uint32_t((pd >> kDelayFracShift) & 0xFFFF);
+        word.delay_int = uint32_t(pm >> kDelayIntShift);
+        word.delay_frac = uint32_t((pm >> kDelayFracShift) & 0xFFFF);
       }
 
       // Carrier phase
@@ -430,7 +432,7 @@ BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
   words.reserve(result.contributions.size());
   for (const BtContribution& b : result.contributions) words.push_back(b.word);
   result.set = group_words(words, build_, &result.counts, &result.kept, int(scene.rate_bin_shift));
-  result.rotator_saturations = rotator_saturations(result.set, scene.gate_width, build_);
+  result.rotator_saturations = rotator_saturations(result.set, played_length(scene), build_);
   return result;
 }
 

@@ -65,6 +65,10 @@ struct BtSet {
 // Scene path state across pulses
 // =============================================================================
 
+// Played length N in clocks, whose middle S*N/2 holds the delay of a moving
+// contribution and the zero of the rotator's moment time
+inline uint32_t played_length(const Scene& scene) { return scene.gate_width; }
+
 class SceneBitTrue {
  public:
   explicit SceneBitTrue(Build build);

@@ -255,7 +255,7 @@ void played_phase(const Scene& s, int64_t pulse_index, const BtSet& set, const S
       const int64_t q = m + delay;
       if (q / spc() != group) {
         group = q / spc();
-        played = tap_coefficients(set.set, tap, group, kBuild);
+        played = tap_coefficients(set.set, tap, group, s.gate_width, kBuild);
       }
       const double t = (double(q) - programmed) / (1.0 + c.alpha);
       const double turns = c.beta * t;

@@ -115,13 +115,13 @@ TriggerConfig trigger_config(const Scene& s, int64_t arm) {
 
 // Rotated saturations in the segments that begin before group 2,048, the
 // only ones that were counted before the count covered the whole gate
-int early_saturations(const CoefSet& set) {
+int early_saturations(const CoefSet& set, uint32_t gate_width) {
   int count = 0;
   for (int tap = 0; tap < kTaps && set.present; ++tap) {
     const Slot& slot = set.slot[size_t(tap)];
     if (!slot.valid) continue;
     for (int64_t start = segment_start(0, tap % kSegmentClocks); start < 2048; start += kSegmentClocks) {
-      count += rotate_slot(slot, segment_time(start, slot.delay, kBuild), kBuild).saturations;
+      count += rotate_slot(slot, segment_time(start, slot.delay, kBuild), gate_width, kBuild).saturations;
     }
   }
   return count;
@@ -201,7 +201,7 @@ void test_saturation(Env& env) {
                   uint64_t(set.rotator_saturations), uint64_t(rotated));
 
     // The count of the first 2,048 groups alone misses these saturations
-    if (rotated > 0 && early_saturations(set.set) == 0) ++late_pulses;
+    if (rotated > 0 && early_saturations(set.set, s.gate_width) == 0) ++late_pulses;
     std::printf("pulse %u (CPI %u): %d set saturations, %d rotated saturations\n", p.event.pulse, p.event.cpi,
                 set.counts.coef_saturations, rotated);
   }

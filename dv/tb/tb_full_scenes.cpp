@@ -412,8 +412,9 @@ void for_segments(int tap, int delay, int64_t end, Visit visit) {
 // Carrier phase that the tap applies to each kept contribution at every
 // transmit sample of the gate, and the angle of the played coefficients
 // against the double coefficients of the slot's members
-void doppler_pulse(const BtSet& set, const std::vector<Member>& members, int64_t gate_samples,
+void doppler_pulse(const BtSet& set, const std::vector<Member>& members, uint32_t gate_width,
                    DopplerTotals* totals) {
+  const int64_t gate_samples = int64_t(samples_per_clock(kBuild)) * gate_width;
   // Phase of each contribution
   for (const Member& member : members) {
     const Slot& slot = set.set.slot[size_t(member.slot)];
@@ -465,7 +466,7 @@ void doppler_pulse(const BtSet& set, const std::vector<Member>& members, int64_t
       fraction[i] = own[i]->fraction;
     }
     for_segments(k, slot.delay, gate_samples, [&](uint32_t m2, int64_t from, int64_t to) {
-      RotatedSlot played = rotate_slot(slot, m2, kBuild);
+      RotatedSlot played = rotate_slot(slot, m2, gate_width, kBuild);
       for (size_t i = 0; i < own.size(); ++i) phasor[i] = std::polar(1.0, -2.0 * M_PI * own[i]->value->beta * double(from));
       for (int64_t m = from; m < to; ++m) {
         for (int ch = 0; ch < channels(kBuild); ++ch) {
@@ -498,7 +499,7 @@ void doppler_pulse(const BtSet& set, const std::vector<Member>& members, int64_t
 // shift-0 set that hold the same contributions, both rotated at the local
 // times of the wide slot's tap over the whole window. Pulses whose two sets
 // keep different contributions are skipped and counted.
-void bin_remainder(const BtSet& wide, const BtSet& zero, int shift, DopplerTotals* totals) {
+void bin_remainder(const BtSet& wide, const BtSet& zero, int shift, uint32_t gate_width, DopplerTotals* totals) {
   if (wide.kept != zero.kept || wide.contributions.size() != zero.contributions.size()) {
     ++totals->pulses_skipped;
     return;
@@ -545,10 +546,11 @@ void bin_remainder(const BtSet& wide, const BtSet& zero, int shift, DopplerTotal
     for (int64_t start = segment_start(0, k % kSegmentClocks); start < kWindowClocks; start += kSegmentClocks) {
       uint32_t m2 = segment_time(start, slot.delay, kBuild);
       double m = 0.5 * double(m2);
-      RotatedSlot played = rotate_slot(slot, m2, kBuild);
+      double from_middle = std::fabs(m - 0.5 * double(samples_per_clock(kBuild)) * gate_width);
+      RotatedSlot played = rotate_slot(slot, m2, gate_width, kBuild);
       std::array<std::complex<double>, kMaxChannels> sum0{}, sum1{};
       for (int j : parts) {
-        RotatedSlot exact = rotate_slot(zero.set.slot[size_t(j)], m2, kBuild);
+        RotatedSlot exact = rotate_slot(zero.set.slot[size_t(j)], m2, gate_width, kBuild);
         for (int ch = 0; ch < chans; ++ch) {
           sum0[size_t(ch)] += std::complex<double>(exact.w0[size_t(ch)].re, exact.w0[size_t(ch)].im);
           sum1[size_t(ch)] += std::complex<double>(exact.w1[size_t(ch)].re, exact.w1[size_t(ch)].im);
@@ -558,7 +560,7 @@ void bin_remainder(const BtSet& wide, const BtSet& zero, int shift, DopplerTotal
       double bound_total = 0.0;
       for (const Rates& r : rates) {
         double x = 2.0 * M_PI * r.offset * m;
-        double b = 0.5 * x * x + 2.0 * M_PI * r.alpha * r.offset * m * m;
+        double b = 0.5 * x * x + 2.0 * M_PI * r.alpha * r.offset * m * from_middle;
         bound_total += r.magnitude * b;
       }
       for (int ch = 0; ch < chans; ++ch) {
@@ -746,10 +748,10 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
       std::vector<Member> members = members_of(set, kept, paths, int(s.rate_bin_shift), int(s.coarse_delay), &orphans);
       if (orphans) env.error(where + ": a kept contribution finds no slot of its key");
       if (rotator_saturations(set.set, s.gate_width, kBuild)) env.error(where + ": rotated coefficients saturate");
-      doppler_pulse(set, members, int64_t(samples_per_clock(kBuild)) * s.gate_width, &doppler);
+      doppler_pulse(set, members, s.gate_width, &doppler);
       if (variant.wide) {
         BtSet zero_set = zero_model.compute(zero_scenes[size_t(scene_of[i])], command);
-        bin_remainder(set, zero_set, int(s.rate_bin_shift), &doppler);
+        bin_remainder(set, zero_set, int(s.rate_bin_shift), s.gate_width, &doppler);
       }
     }
   }

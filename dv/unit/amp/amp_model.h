@@ -25,6 +25,8 @@ struct Scene {
   uint32_t seed = 0;
   uint32_t coarse_delay = 0;
   bool doppler_enable = false;
+  // Played length in clocks, whose middle holds a moving delay
+  uint32_t gate_width = 0;
 };
 
 struct Record {
@@ -230,14 +232,6 @@ struct Unit {
     Contrib c;
     uint64_t rp = r.range + extra;
 
-    // Delay
-    u128 nd = (u128)rp * sc.k_delay;
-    int64_t offset = (int64_t)b.samples * (b.latency + sc.coarse_delay);
-    int64_t whole = (int64_t)(nd >> 56) - offset;
-    c.out_of_window = r.out_of_range || whole < 0 || whole > b.tap_max;
-    c.delay_int = c.out_of_window ? 0 : (uint32_t)whole;
-    c.delay_frac = c.out_of_window ? 0 : (uint32_t)((nd >> 40) & 0xffff);
-
     // Rates, shared by the paths of the record
     c.range_rate = r.range_rate;
     if (sc.doppler_enable) {
@@ -245,6 +239,16 @@ struct Unit {
       c.alpha = rate(sc.k_delay, r.range_rate, 42 + sample_shift);
       c.beta = rate(sc.k_phase, r.range_rate, 44 + sample_shift);
     }
+
+    // Delay at the middle of the played samples, h = S * N half samples
+    u128 nd = (u128)rp * sc.k_delay;
+    int64_t offset = (int64_t)b.samples * (b.latency + sc.coarse_delay);
+    int64_t middle = (int64_t)b.samples * sc.gate_width;
+    __int128 pm = (__int128)nd - ((__int128)offset << 56) + (__int128)c.alpha * middle * 32768;
+    int64_t whole = (int64_t)(pm >> 56);
+    c.out_of_window = r.out_of_range || pm < 0 || whole > b.tap_max;
+    c.delay_int = c.out_of_window ? 0 : (uint32_t)whole;
+    c.delay_frac = c.out_of_window ? 0 : (uint32_t)((pm >> 40) & 0xffff);
 
     // Phase
     u128 np = (u128)rp * sc.k_phase;

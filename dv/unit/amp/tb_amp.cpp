@@ -200,6 +200,7 @@ struct Bench {
     top->i_swerling_seed = s.seed;
     top->i_coarse_delay = s.coarse_delay;
     top->i_doppler_enable = s.doppler_enable;
+    top->i_gate_width = s.gate_width;
     tick();
     top->i_scene_wr = 0;
   }
@@ -326,6 +327,18 @@ struct Bench {
 // Scenes and records
 // =============================================================================
 
+// Gate widths come from a generator of their own, for the same reason as
+// the rates below: the ends of the field, and log-uniform between them
+static std::mt19937_64 gate_rng(11);
+
+static uint32_t draw_gate() {
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  double pick = uni(gate_rng);
+  if (pick < 0.1) return 65535;
+  if (pick < 0.2) return uint32_t(gate_rng() % 2);
+  return uint32_t(std::llround(std::pow(65535.0, uni(gate_rng))));
+}
+
 static Scene make_scene(std::mt19937_64& rng, const Build& b, double r0, double gamma_max, uint32_t seed) {
   Scene s;
   double fc = kCarrierHz, c = kLight;
@@ -341,6 +354,7 @@ static Scene make_scene(std::mt19937_64& rng, const Build& b, double r0, double 
   double rmin = std::max(100.0, r0 - 300.0);
   double scale = 0.9 * 131071.0 * rmin * rmin / std::ldexp(1.0, 27) / gamma_max;
   s.amp_scale = (uint32_t)std::min(65535.0, std::max(1.0, std::floor(scale)));
+  s.gate_width = draw_gate();
   return s;
 }
 

@@ -23,6 +23,7 @@ module tb_amp
     input  logic      [            31:0] i_swerling_seed,
     input  logic      [    COARSE_W-1:0] i_coarse_delay,
     input  logic                         i_doppler_enable,
+    input  logic      [      GATE_W-1:0] i_gate_width,
     input  scat_rec_t                    i_scat,
     output logic                         o_credit,
     output logic                         o_path_rd_en,
@@ -52,6 +53,7 @@ module tb_amp
       scene_r[i_scene_wr_bank].swerling_seed <= i_swerling_seed;
       scene_r[i_scene_wr_bank].coarse_delay <= i_coarse_delay;
       scene_r[i_scene_wr_bank].doppler_enable <= i_doppler_enable;
+      scene_r[i_scene_wr_bank].gate_width <= i_gate_width;
     end
   end
 

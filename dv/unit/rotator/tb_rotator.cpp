@@ -197,7 +197,7 @@ struct Bench {
       if (!expect_write) continue;
 
       const Slot& slot = governing->slot[size_t(tap)];
-      RotatedSlot r = rotate_slot(slot, segment_time(start, slot.delay, kBuild), kBuild);
+      RotatedSlot r = rotate_slot(slot, segment_time(start, slot.delay, kBuild), governing->gate_width, kBuild);
       ++writes_checked;
       if (slot.valid && segment_counted(start, slot.delay, governing->gate_width, kBuild)) {
         counted += uint32_t(r.saturations);
