@@ -68,7 +68,7 @@ static const int HDR_POWER = 12;
 static const int HDR_DROPPED = 44;
 static const int HDR_CONTRIB = 56;
 static const int HDR_INFO = 68;
-static const int INFO_BITS = 35;
+static const int INFO_BITS = 45;
 
 // slot_t, from bit 0: w0[0..3], w1[0..3], c[0..3], b0[0..3], b1[0..3],
 // beta_ref, delay, valid
