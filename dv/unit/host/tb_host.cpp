@@ -59,7 +59,7 @@ constexpr uint32_t kCtrlEnable = 0x001;
 constexpr uint32_t kCtrlClutterEnable = 0x800;
 
 // CW_NOTICE_MIN_CLOCKS of the package, a placeholder of 0 for now
-constexpr int kCwNoticeMinClocks = 0;
+constexpr int kCwNoticeMinClocks = 27;
 
 // Bit positions in the packed ports
 constexpr int kMarkerValidBit = 46;
