@@ -87,6 +87,8 @@ module prt_top
   logic                                 timing_idle;
 
   pulse_cmd_t                           gate_cmd;
+  logic                                 gate_stop;
+  notice_t                              update_notice;
   // Read by the testbench to measure the update time, so kept by the simulators
   pulse_cmd_t                           compute_cmd  /* verilator public_flat_rd */;
   logic                                 flush;
@@ -274,8 +276,10 @@ module prt_top
       .i_shadow_valid   (shadow_valid),
       .i_scene_busy     (scene_busy),
       .o_gate_cmd       (gate_cmd),
+      .o_gate_stop      (gate_stop),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),
+      .o_notice         (update_notice),
       .o_log            (log_evt[LOG_SRC_TIMING]),
       .o_report         (timing_report),
       .o_count          (count_timing)
@@ -296,6 +300,7 @@ module prt_top
       .i_ctrl     (ctrl),
       .i_scene    (scene),
       .i_gate_cmd (gate_cmd),
+      .i_gate_stop(gate_stop),
       .o_data     (ingress_data),
       .o_gate     (ingress_gate),
       .o_tag      (ingress_tag),
@@ -321,11 +326,6 @@ module prt_top
       .o_idle     (coarse_idle),
       .o_tag_count(coarse_tag_count)
   );
-
-  // Notice of each update, until the timing unit drives it
-  notice_t update_notice;
-
-  assign update_notice = '0;
 
   prt_taps #(
       .BUILD (BUILD_KIND),

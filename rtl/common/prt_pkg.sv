@@ -113,9 +113,16 @@ package prt_pkg;
   localparam int TRIG_OFFSET_W = 10;
   localparam int CW_LEAD_CLOCKS = 48;
 
-  // A trigger-sourced notice is 10 clocks after its reference, or late + 10
+  // Notice of an internal update ahead of its reference, more than the lead
+  localparam int NOTICE_LEAD_CLOCKS = 144;
+
+  // A trigger-sourced notice is 11 clocks after its reference, or late + 11
   // for a flywheel update, and the lead needs gate_delay + D at least that
-  localparam int CW_NOTICE_MIN_CLOCKS = LATE_MAX_CLOCKS + 10;
+  localparam int CW_NOTICE_MIN_CLOCKS = LATE_MAX_CLOCKS + 11;
+
+  // Groups before a CPI-first marker whose peak counts toward its CPI, equal
+  // to the depth from a group's arrival to the peak read by the gain update
+  localparam int AGC_LEAD_CLOCKS = 14;
 
   localparam int MAX_TARGETS = 64;
   localparam int MAX_SCATTERERS = 4;

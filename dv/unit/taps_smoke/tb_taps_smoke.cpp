@@ -396,8 +396,9 @@ static Scenario fullscale_scenario() {
 static const int NOTICE_TO_MARKER = 36;
 static const int LEAD_BEFORE_MARKER = 34;
 static const int NOTICE_SETUP = 2;
-static const int AGE_TRIGGER = 10;
-static const int AGE_FLYWHEEL_MAX = 26;
+static const int AGE_TRIGGER = 11;
+static const int AGE_FLYWHEEL_MAX = 27;
+static const int AGE_INTERNAL = -144;
 
 static int group_delay_of(int delay) {
   return BUILD_M ? delay : delay / 4;
@@ -471,8 +472,10 @@ static Scenario cw_scenario() {
 
     // Trigger, flywheel and internal notices, some at the shortest notice
     int kind = random_range(0, 3);
-    marker.age = kind == 0 ? AGE_TRIGGER : kind == 1 ? random_range(AGE_TRIGGER, AGE_FLYWHEEL_MAX)
-                                                    : -random_range(0, 200);
+    marker.age = kind == 0   ? AGE_TRIGGER
+                 : kind == 1 ? random_range(AGE_TRIGGER, AGE_FLYWHEEL_MAX)
+                 : kind == 2 ? AGE_INTERNAL
+                             : -random_range(0, 200);
     int slack = (update % 3 == 1) ? 0 : random_range(0, 300);
     int notice_span = std::max(marker.age, 0) + slack;
     marker.gate_delay = random_range(0, notice_span);
