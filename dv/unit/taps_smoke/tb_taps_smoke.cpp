@@ -759,6 +759,11 @@ int main(int argc, char** argv) {
     run(dut, fullscale_scenario(), 0);
   } else if (test == "cw") {
     run(dut, cw_scenario(), 0);
+  } else if (test == "cw_reset") {
+    // Reset in the lead of a CW switch, then a new CW run from reset
+    Scenario first = cw_scenario();
+    run(dut, first, first.markers[4].group - 20);
+    run(dut, cw_scenario(), 0);
   } else if (test == "flush") {
     run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
