@@ -339,6 +339,7 @@ module prt_top
       .i_gate_width    ({scene[1].gate_width, scene[0].gate_width}),
       .i_gate_delay    ({scene[1].gate_delay, scene[0].gate_delay}),
       .i_coarse_delay  ({scene[1].coarse_delay, scene[0].coarse_delay}),
+      .i_pri           ({scene[1].pri, scene[0].pri}),
       .i_cw_mode       ({scene[1].cw_mode, scene[0].cw_mode}),
       .i_notice        (update_notice),
       .i_setq_valid    (setq_valid),

@@ -21,6 +21,7 @@ module prt_taps
     input logic [1:0][  GATE_W-1:0] i_gate_width,
     input logic [1:0][  GATE_W-1:0] i_gate_delay,
     input logic [1:0][COARSE_W-1:0] i_coarse_delay,
+    input logic [1:0][   PRI_W-1:0] i_pri,
     input logic [1:0]               i_cw_mode,
 
     // Notice of an update
@@ -345,6 +346,13 @@ module prt_taps
 
   assign restart_pulsed = restart && !cw_q[RESTART_STAGE];
 
+  // A CW update plays for its whole interval, so the rotator takes the PRI
+  // where a pulse takes its gate width
+  logic [GATE_W-1:0] played_length;
+
+  assign played_length = cw_q[RESTART_STAGE] ? GATE_W'(i_pri[marker_q[RESTART_STAGE].info.bank])
+      : i_gate_width[marker_q[RESTART_STAGE].info.bank];
+
   // Slots as the rotators read them, with the range check of the shadow
   slot_t [TAPS-1:0] slot;
 
@@ -486,7 +494,7 @@ module prt_taps
         .i_load       (restart),
         .i_found      (match),
         .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
-        .i_gate_width (i_gate_width[marker_q[RESTART_STAGE].info.bank]),
+        .i_gate_width (played_length),
         .i_slot       (slot[copy*COPY_TAPS+:COPY_TAPS]),
         .o_write      (write[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w0         (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),

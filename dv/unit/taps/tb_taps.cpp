@@ -291,6 +291,7 @@ struct Bench {
     dut->i_cw_mode = 0;
     dut->i_gate_delay = uint32_t(rng());
     dut->i_coarse_delay = uint32_t(rng()) & 0x3FFFFFFFu;
+    dut->i_pri = uint32_t(rng());
     for (int i = 0; i < clocks; ++i) {
       for (int w = 0; w < 4; ++w) dut->i_data[w] = uint32_t(rng());
       tick();

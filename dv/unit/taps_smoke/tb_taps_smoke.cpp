@@ -591,6 +591,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_cw_mode = 0;
   dut->i_gate_delay = 0;
   dut->i_coarse_delay = 0;
+  dut->i_pri = static_cast<uint32_t>(rng());
   for (int clock = 0; clock < 20; clock++) {
     for (int word = 0; word < 4; word++) {
       dut->i_data[word] = static_cast<uint32_t>(rng());

@@ -56,6 +56,7 @@ module tb_taps_x;
       .i_gate_width    (gate_width),
       .i_gate_delay    ('0),
       .i_coarse_delay  ('0),
+      .i_pri           ('0),
       .i_cw_mode       (2'b00),
       .i_notice        ('0),
       .i_setq_valid    (setq_valid),
