@@ -226,6 +226,18 @@ module prt_taps
     end
   end
 
+  // Group of a marker due LEAD_TO_MARKER clocks from now, registered ahead
+  // so that the taps form their first word from a flop
+  logic [GROUP_INDEX_W-1:0] switch_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_group_r <= GROUP_INDEX_W'(LEAD_TO_MARKER);
+    end else begin
+      switch_group_r <= group_r + GROUP_INDEX_W'(LEAD_TO_MARKER + 1);
+    end
+  end
+
   assign main_switch = lead_active_r && (lead_count_r == LEAD_COUNT_W'(LEAD_MAIN_SWITCH));
   assign swap = lead_active_r && (lead_count_r == LEAD_COUNT_W'(LEAD_SWAP));
   assign cw_marker = i_marker.valid && lead_active_r
@@ -518,7 +530,7 @@ module prt_taps
           .i_delay        (slot_delay[TAP]),
           .i_first_word   (first_word_r),
           .i_lead         (lead_r),
-          .i_switch_group (group_r + GROUP_INDEX_W'(LEAD_TO_MARKER)),
+          .i_switch_group (switch_group_r),
           .i_main_switch  (main_switch),
           .i_swap         (swap),
           .i_unmasked     (cw_read_r),
