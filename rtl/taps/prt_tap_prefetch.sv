@@ -145,7 +145,6 @@ module prt_tap_prefetch
   // Buffers
   // ===========================================================================
 
-  word_t                    buffer_r    [BUFFERS][BUFFER_WORDS];
   logic  [BUFFER_PTR_W-1:0] wr_ptr_r    [BUFFERS];
   logic  [BUFFER_PTR_W-1:0] rd_ptr_r    [BUFFERS];
   logic  [BUFFER_PTR_W-1:0] count_r     [BUFFERS];
@@ -234,11 +233,23 @@ module prt_tap_prefetch
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BUFFERS; b++) begin
+  // One array per buffer keeps each under the flop array limit of synthesis
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
+    word_t entry_r[BUFFER_WORDS];
+
+    always_ff @(posedge i_clk) begin
       if (push[b]) begin
-        buffer_r[b][wr_ptr_r[b]] <= push_word[b];
+        entry_r[wr_ptr_r[b]] <= push_word[b];
       end
+    end
+
+    // The pointer never reaches 3, so that code reuses the first entry
+    always_comb begin
+      case (rd_ptr_r[b])
+        BUFFER_PTR_W'(1): head[b] = entry_r[1];
+        BUFFER_PTR_W'(2): head[b] = entry_r[2];
+        default: head[b] = entry_r[0];
+      endcase
     end
   end
 
@@ -256,17 +267,6 @@ module prt_tap_prefetch
   assign o_spare_request = spare_open_r && filling_r[!active_r]
       && (count_r[!active_r] != BUFFER_PTR_W'(BUFFER_WORDS));
   assign o_spare_word = next_word_r[!active_r];
-
-  // The pointer never reaches 3, so that code reuses the first entry
-  always_comb begin
-    for (int b = 0; b < BUFFERS; b++) begin
-      case (rd_ptr_r[b])
-        BUFFER_PTR_W'(1): head[b] = buffer_r[b][1];
-        BUFFER_PTR_W'(2): head[b] = buffer_r[b][2];
-        default: head[b] = buffer_r[b][0];
-      endcase
-    end
-  end
 
   // ===========================================================================
   // Group select at the read point
