@@ -96,12 +96,27 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    In continuous-wave mode the rotator takes the middle of the     The rotator has no continuous-wave inputs yet, so it forms
-      played samples from ``gate_width``                              h = S·``gate_width`` while ``prt_amp`` takes the delay at
-                                                                      S·``pri``/2 (Amplitude unit specification, section 4.2).
-                                                                      A continuous-wave scene with intra-pulse Doppler would
-                                                                      apply the delay moment about the wrong time. Pulsed scenes
-                                                                      are not affected
+22    In continuous-wave mode the rotator does not yet carry two      The tap bank switches delays, valid bits and pending
+      sets, anchor its segments to the group count or take a signed  coefficients exactly (Tap Bank specification, section 12),
+      local time from the trigger offset                              but the rotator still loads the new set in the clock after
+                                                                      the marker, as in a pulsed scene. A moving old set
+                                                                      therefore plays one value for the last 14 groups before
+                                                                      the switch instead of at most 7, the new set's segments
+                                                                      follow the marker, and its local time is clamped at 0
+                                                                      without ``offset``. Sets with zero rates and moments, and every
+                                                                      pulsed scene, are exact. The rotator takes ``pri`` as the
+                                                                      played length of a CW update
+23    The CW notice queue holds eight notices                         A notice waits from its clock to its lead start, about
+                                                                      ``gate_delay`` + D clocks. Eight are enough while at most
+                                                                      eight updates are issued in that time, which the tag FIFO
+                                                                      of the coarse delay also needs. An assertion fails on
+                                                                      overflow. No scene rule bounds ``gate_delay`` of a CW
+                                                                      scene yet
+24    The CW tap bank tests use sets with zero rates and moments      Rotated coefficients across a CW switch are not checked
+                                                                      (item 22)
+25    The tap bank with the CW changes has not been synthesized or    Only ``prt_window``, ``prt_tap_prefetch`` and
+      laid out as a whole                                             ``prt_tap_mac`` were synthesized alone (Tap Bank
+                                                                      specification, section 12.12)
 ====  ==============================================================  ==========================================================
 
 2 CI run time
