@@ -249,6 +249,8 @@ module prt_taps
   logic                  cw_hold_r;
   logic                  cw_read_r;
   logic                  restart_pulsed;
+  logic                  pulsed_marker;
+  logic                  unmasked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -264,7 +266,7 @@ module prt_taps
       end
       if (swap) begin
         cw_read_r <= 1'b1;
-      end else if (restart_pulsed) begin
+      end else if (pulsed_marker) begin
         cw_read_r <= 1'b0;
       end
     end
@@ -305,7 +307,10 @@ module prt_taps
   // The groups read in the marker and restart clocks are masked as well,
   // which keeps the zero run before each marker at 14 groups with the read
   // point at stage 14
-  assign read_mask = pending_r || restart_pulsed || (i_marker.valid && !cw_marker);
+  // A pulsed marker after a CW run masks from its own clock, like any other
+  assign pulsed_marker = i_marker.valid && !cw_marker;
+  assign read_mask = pending_r || restart_pulsed || pulsed_marker;
+  assign unmasked = cw_read_r && !pulsed_marker;
 
   // ===========================================================================
   // Shadow set
@@ -533,7 +538,7 @@ module prt_taps
           .i_switch_group (switch_group_r),
           .i_main_switch  (main_switch),
           .i_swap         (swap),
-          .i_unmasked     (cw_read_r),
+          .i_unmasked     (unmasked),
           .i_bcast_word   (bcast_word),
           .i_bcast_index  (bcast_index),
           .i_bcast_new    (bcast_new),
