@@ -457,9 +457,8 @@ static std::vector<int> cw_delays(int update) {
   return delays;
 }
 
-static Scenario cw_scenario() {
+static Scenario cw_scenario(int updates = 24, int pulsed = 0) {
   Scenario scenario;
-  const int updates = 24;
   int group = 3000 + random_range(0, 127);
   uint16_t pulse = static_cast<uint16_t>(random_range(0, 65535));
   for (int update = 0; update < updates; update++) {
@@ -498,8 +497,22 @@ static Scenario cw_scenario() {
     pulse = static_cast<uint16_t>(pulse + 1);
     group += 420 + random_range(0, 400);
   }
-  scenario.data.resize(group + 2200);
-  fill_random(scenario, 0, group + 2200);
+  scenario.data.resize(group + 2200 + pulsed * 2800);
+  fill_random(scenario, 0, group + 2200 + pulsed * 2800);
+
+  // Pulsed markers after the CW run, on live input, so that the masking of
+  // a pulsed marker shows right after a CW set
+  for (int extra = 0; extra < pulsed; extra++) {
+    Marker marker;
+    marker.group = group;
+    marker.pulse = pulse;
+    marker.present = true;
+    marker.set = random_set(marker.pulse, random_delays(extra));
+    scenario.queue.push_back({scenario.markers.back().group + 40, marker.set});
+    scenario.markers.push_back(marker);
+    pulse = static_cast<uint16_t>(pulse + 1);
+    group += 2400 + random_range(0, 15);
+  }
   return scenario;
 }
 
@@ -674,7 +687,9 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     dut->i_notice = 0;
     for (const Marker& marker : scenario.markers) {
       if (marker.group == clock) {
-        dut->i_marker = (1ull << 46) | (static_cast<uint64_t>(marker.pulse) << 3);
+        // A pulsed marker after a CW run belongs to the other bank
+        uint64_t bank = (marker.cw || !scenario.markers.front().cw) ? 0 : 1;
+        dut->i_marker = (1ull << 46) | (static_cast<uint64_t>(marker.pulse) << 3) | (bank << 2);
       }
       if (marker.cw && marker.notice_clock == clock) {
         uint64_t age = static_cast<uint64_t>(marker.age) & 0x3ff;
@@ -760,6 +775,8 @@ int main(int argc, char** argv) {
     run(dut, fullscale_scenario(), 0);
   } else if (test == "cw") {
     run(dut, cw_scenario(), 0);
+  } else if (test == "cw_pulsed") {
+    run(dut, cw_scenario(8, 2), 0);
   } else if (test == "cw_reset") {
     // Reset in the lead of a CW switch, then a new CW run from reset
     Scenario first = cw_scenario();
