@@ -43,7 +43,7 @@ Grouper                ``prt_group``        W, M    One run, seed 1, every case
 Grouper smoke          ``tb_group_smoke``   W, M    One run, seed 1
 Tap bank               ``prt_taps``         W, M    One run, seed 1, every case
 Tap bank smoke         ``prt_taps``         W, M    impulse, random, fullscale, flush, reset, cw,
-                                                    cw_reset
+                                                    cw_reset, cw_pulsed
 Geometry               ``tb_geom``          W       One run, seed 1
 Amplitude              ``tb_amp``           W, M    One run, seed 20,261,220
 Host interface         ``prt_host``         W       One run
