@@ -243,8 +243,10 @@ module prt_taps
   assign cw_marker = i_marker.valid && lead_active_r
       && (lead_count_r == LEAD_COUNT_W'(LEAD_TO_MARKER));
 
-  // CW flags beside the marker pipeline, and the pending hold from the
-  // marker to the coefficient switch
+  // CW flags beside the marker pipeline, and the pending hold over the
+  // clocks in which the new set's first segment of each tap is written
+  localparam int PENDING_STAGE = SWITCH_STAGE - LANE_TAPS + 1;
+
   logic [SWITCH_STAGE:1] cw_q;
   logic                  cw_hold_r;
   logic                  cw_read_r;
@@ -259,7 +261,7 @@ module prt_taps
       cw_read_r <= 1'b0;
     end else begin
       cw_q <= {cw_q[SWITCH_STAGE-1:1], cw_marker};
-      if (cw_marker) begin
+      if (cw_q[PENDING_STAGE-1]) begin
         cw_hold_r <= 1'b1;
       end else if (cw_q[SWITCH_STAGE]) begin
         cw_hold_r <= 1'b0;
