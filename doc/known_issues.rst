@@ -96,16 +96,16 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    In continuous-wave mode the rotator does not yet carry two      The tap bank switches delays, valid bits and pending
-      sets, anchor its segments to the group count or take a signed  coefficients exactly (Tap Bank specification, section 12),
-      local time from the trigger offset                              but the rotator still loads the new set in the clock after
-                                                                      the marker, as in a pulsed scene. A moving old set
-                                                                      therefore plays one value for the last 14 groups before
-                                                                      the switch instead of at most 7, the new set's segments
-                                                                      follow the marker, and its local time is clamped at 0
-                                                                      without ``offset``. Sets with zero rates and moments, and every
-                                                                      pulsed scene, are exact. The rotator takes ``pri`` as the
-                                                                      played length of a CW update
+22    In continuous-wave mode the rotator does not yet finish the     The tap bank switches delays, valid bits and pending
+      old set's updates after the load, load the new set in steps or  coefficients exactly (Tap Bank specification, section
+      take a signed local time from the trigger offset                12.7), but the rotator drops the old set's updates in
+                                                                      flight at the load, in the clock after the marker, as in a
+                                                                      pulsed scene. A moving old set therefore plays one value
+                                                                      for the last 14 groups before the switch instead of at
+                                                                      most 7, and the new set's local time is clamped at 0
+                                                                      without ``offset``. Sets with zero rates and moments, and
+                                                                      every pulsed scene, are exact. The rotator takes ``pri``
+                                                                      as the played length of a CW update
 23    The CW notice queue holds eight notices                         A notice waits from its clock to its lead start, about
                                                                       ``gate_delay`` + D clocks. Eight are enough while at most
                                                                       eight updates are issued in that time, which the tag FIFO
