@@ -12,8 +12,9 @@ module prt_tap_rotator
     input logic i_clk,
     input logic i_rst_n,
 
-    // Matching decision
+    // Matching decision, and whether it switches a CW update
     input logic                  i_load,
+    input logic                  i_cw,
     input logic                  i_found,
     input logic  [    CPI_W-1:0] i_cpi,
     input logic  [   GATE_W-1:0] i_gate_width,
@@ -61,6 +62,36 @@ module prt_tap_rotator
 
   assign load_middle = LOCAL_W'(i_gate_width) << MIDDLE_SHIFT;
 
+  // A CW load lets the old set's last updates finish, and those read B0 and
+  // B1 one clock and W0 and W1 three clocks after their issue, so these base
+  // values of a CW set are taken from the shadow that much later
+  localparam int PHASE_STAGE = 1;
+  localparam int COEF_STAGE = 3;
+
+  logic [COEF_STAGE:1] cw_load_q;
+  logic [COPY_TAPS-1:0] take_r;
+  logic [COPY_TAPS-1:0] take_now;
+  logic                 load_phase;
+  logic                 load_coef;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_load_q <= '0;
+    end else begin
+      cw_load_q <= {cw_load_q[COEF_STAGE-1:1], i_load && i_cw};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      take_r <= take;
+    end
+  end
+
+  assign take_now   = i_load ? take : take_r;
+  assign load_phase = (i_load && !i_cw) || cw_load_q[PHASE_STAGE];
+  assign load_coef  = (i_load && !i_cw) || cw_load_q[COEF_STAGE];
+
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       gate_width_r <= i_gate_width;
@@ -69,11 +100,23 @@ module prt_tap_rotator
         base_delay_r[tap] <= take[tap] ? i_slot[tap].delay : '0;
         base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
         for (int ch = 0; ch < CHANNELS; ch++) begin
-          base_w0_r[tap][ch] <= take[tap] ? i_slot[tap].w0[ch] : '0;
-          base_w1_r[tap][ch] <= take[tap] ? i_slot[tap].w1[ch] : '0;
-          base_c_r[tap][ch]  <= take[tap] ? i_slot[tap].c[ch] : '0;
-          base_b0_r[tap][ch] <= take[tap] ? i_slot[tap].b0[ch] : '0;
-          base_b1_r[tap][ch] <= take[tap] ? i_slot[tap].b1[ch] : '0;
+          base_c_r[tap][ch] <= take[tap] ? i_slot[tap].c[ch] : '0;
+        end
+      end
+    end
+    if (load_phase) begin
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          base_b0_r[tap][ch] <= take_now[tap] ? i_slot[tap].b0[ch] : '0;
+          base_b1_r[tap][ch] <= take_now[tap] ? i_slot[tap].b1[ch] : '0;
+        end
+      end
+    end
+    if (load_coef) begin
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          base_w0_r[tap][ch] <= take_now[tap] ? i_slot[tap].w0[ch] : '0;
+          base_w1_r[tap][ch] <= take_now[tap] ? i_slot[tap].w1[ch] : '0;
         end
       end
     end
@@ -162,7 +205,7 @@ module prt_tap_rotator
     ) u_lane (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_kill       (i_load),
+        .i_kill       (i_load && !i_cw),
         .i_middle     (middle_r),
         .i_delay      (base_delay_r[FIRST+:LANE_TAPS]),
         .i_beta       (base_beta_r[FIRST+:LANE_TAPS]),
@@ -378,18 +421,27 @@ module prt_tap_rotator
   logic [     ROT_DEPTH:1][LANE_TAP_W-1:0] issued_tap_q;
   logic [             1:0]                 unreported_r;
   logic [REPORT_AGE_W-1:0]                 report_age_r;
+  logic [   COPY_TAPS-1:0]                 old_taken_r;
+  logic                                    cw_r;
+  logic                                    overlap;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       tap_taken_r <= take;
+      old_taken_r <= tap_taken_r;
+      cw_r <= i_cw;
     end
   end
+
+  // The old set's last results of a CW load are written in its first
+  // ROT_DEPTH clocks
+  assign overlap = cw_r && (int'(since_load_r) < ROT_DEPTH);
 
   // Updates issued and not dropped by a load, by their age
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issued_q <= '0;
-    end else if (i_load) begin
+    end else if (i_load && !i_cw) begin
       issued_q <= '0;
     end else begin
       issued_q <= {issued_q[ROT_DEPTH-1:1], issue};
@@ -429,7 +481,8 @@ module prt_tap_rotator
         since_load_r <= since_load_r + 1'b1;
       end
       for (int tap = 0; tap < COPY_TAPS; tap++) begin
-        tap_live_r[tap] <= !i_load && (tap_live_r[tap] || o_write[tap]);
+        tap_live_r[tap] <= !(i_load && !i_cw) && !(cw_r && (int'(since_load_r) == ROT_DEPTH - 1))
+            && (tap_live_r[tap] || o_write[tap]);
         tap_age_r[tap] <= o_write[tap] ? '0 : ((tap_age_r[tap] == '1) ? '1 : tap_age_r[tap] + 1'b1);
       end
     end
@@ -443,11 +496,14 @@ module prt_tap_rotator
     a_tap_period :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      tap_live_r[tap] && !still |-> (o_write[tap] == (tap_age_r[tap] == 3'(LANE_TAPS - 1)))
+      tap_live_r[tap] && !still && !overlap |-> (o_write[tap] == (tap_age_r[tap] == 3'(LANE_TAPS - 1)))
     );
 
     a_still_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_live_r[tap] && still |-> !o_write[tap]);
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      tap_live_r[tap] && still && !overlap |-> !o_write[tap]
+    );
 
     // The first result of a set is that of the tap's first segment, in time
     // for the first group of that segment
@@ -468,7 +524,8 @@ module prt_tap_rotator
     a_invalid_zero :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      o_write[tap] && !tap_taken_r[tap] |-> (o_w0[tap] == '0) && (o_w1[tap] == '0)
+      o_write[tap] && !(overlap ? old_taken_r[tap] : tap_taken_r[tap])
+          |-> (o_w0[tap] == '0) && (o_w1[tap] == '0)
     );
   end
 
@@ -476,7 +533,7 @@ module prt_tap_rotator
   a_old_set_dropped :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    (int'(since_load_r) < ROT_LEAD - LANE_TAPS) |-> (o_write == '0)
+    (int'(since_load_r) < ROT_LEAD - LANE_TAPS) && !overlap |-> (o_write == '0)
   );
 
   a_load_spacing :

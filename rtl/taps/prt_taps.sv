@@ -511,6 +511,7 @@ module prt_taps
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_load       (restart),
+        .i_cw         (cw_q[RESTART_STAGE]),
         .i_found      (match),
         .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
         .i_gate_width (played_length),
