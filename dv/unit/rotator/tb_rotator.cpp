@@ -34,6 +34,7 @@ constexpr Build kBuild = ROTATOR_BUILD_M ? Build::M : Build::W;
 constexpr int kChannels = ROTATOR_BUILD_M ? 4 : 1;
 constexpr int kCopyTaps = 8;
 constexpr int kRotLead = 14;
+constexpr int kRotDepth = 10;
 constexpr int kReportAfter = kRotLead + 2049;
 constexpr uint32_t kLongGate = 30000;
 constexpr int kDelayMax = ROTATOR_BUILD_M ? 2046 : 8190;
@@ -109,6 +110,7 @@ struct Load {
   uint32_t gate_width = 2048;
   std::array<Slot, kCopyTaps> slot{};
   int64_t next = -1;  // clock of the next load, -1 while none
+  bool cw = false;     // a CW load lets the previous set's last updates finish
   uint32_t expected_report = 0;
   bool reported = false;
   uint32_t seen_report = 0;
@@ -135,6 +137,7 @@ struct Bench {
     dut->i_clk = 0;
     dut->i_rst_n = 0;
     dut->i_load = 0;
+    dut->i_cw = 0;
     dut->eval();
   }
 
@@ -166,11 +169,13 @@ struct Bench {
     return true;
   }
 
-  // Expected writes of the clock, from the latest load before it
+  // Expected writes of the clock, from the latest load before it. The
+  // results of the previous set issued up to a CW load are still written in
+  // the ROT_DEPTH clocks after it (Tap Bank specification, section 12.7).
   void check_outputs() {
     const Load* governing = nullptr;
     for (auto it = loads.rbegin(); it != loads.rend(); ++it) {
-      if (it->clock < clock) {
+      if (it->clock < clock && !(it->cw && clock <= it->clock + kRotDepth)) {
         governing = &*it;
         break;
       }
@@ -283,7 +288,18 @@ struct Bench {
   void tick(bool load = false, const Load* pending = nullptr, bool reset = false) {
     dut->i_rst_n = reset ? 0 : 1;
     dut->i_load = load ? 1 : 0;
-    if (load) {
+    dut->i_cw = (load && pending->cw) ? 1 : 0;
+    // A CW set is read from the shadow up to three clocks after its load
+    const Load* held = nullptr;
+    if (!load && !reset && !loads.empty() && loads.back().cw && clock <= loads.back().clock + 3) {
+      held = &loads.back();
+    }
+    if (held) {
+      dut->i_found = rng() & 1;
+      dut->i_cpi = uint32_t(rng());
+      dut->i_gate_width = uint32_t(rng());
+      for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, held->slot[size_t(t)]);
+    } else if (load) {
       dut->i_found = 1;
       dut->i_cpi = pending->cpi;
       dut->i_gate_width = pending->gate_width;
@@ -656,6 +672,22 @@ void case_long_pulse_near(Bench& b) {
 
 // Reset mid-pulse stops the writes and drops the report, and a load in the
 // first clock after reset is taken
+// CW loads at random spacing: the old set's last results are written after
+// each load, and the new set's base values are read in steps
+void case_cw(Bench& b) {
+  int before = b.errors;
+  b.load(b.random_load(1));
+  b.run(int(b.pick(300, 600)));
+  for (int k = 0; k < 12; ++k) {
+    Load l = b.random_load(k % 3 == 2 ? 0 : 1);
+    l.cw = true;
+    b.load(l);
+    b.run(int(b.pick(40, 700)));
+  }
+  b.run(2600);
+  finish_case(b, "cw_loads", before);
+}
+
 void case_reset(Bench& b) {
   int before = b.errors;
   b.load(b.random_load(2));
@@ -697,6 +729,7 @@ int main(int argc, char** argv) {
   case_late_saturation(b);
   case_report_limit(b);
   case_long_gates(b);
+  case_cw(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
               (long long)b.saturating_writes, (long long)b.reports_checked);
