@@ -96,24 +96,24 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    In continuous-wave mode the rotator does not yet finish the     The tap bank switches delays, valid bits and pending
-      old set's updates after the load, load the new set in steps or  coefficients exactly (Tap Bank specification, section
-      take a signed local time from the trigger offset                12.7), but the rotator drops the old set's updates in
-                                                                      flight at the load, in the clock after the marker, as in a
-                                                                      pulsed scene. A moving old set therefore plays one value
-                                                                      for the last 14 groups before the switch instead of at
-                                                                      most 7, and the new set's local time is clamped at 0
-                                                                      without ``offset``. Sets with zero rates and moments, and
-                                                                      every pulsed scene, are exact. The rotator takes ``pri``
-                                                                      as the played length of a CW update
+22    In continuous-wave mode the rotator does not yet take a signed  Local time before a tap's first sample is clamped at 0 and
+      local time from the trigger offset                              ``offset`` is not added, as in a pulsed scene (Tap Bank
+                                                                      specification, section 12.7). A moving contribution at
+                                                                      delay d therefore plays the phase of local time 0 for its
+                                                                      first d samples after each switch, up to some 54° at 28
+                                                                      kHz and the largest delay, and an early or late trigger
+                                                                      is not compensated. Sets with zero rates and moments, and
+                                                                      every pulsed scene, are exact. The bit-true model's
+                                                                      rotator takes an unsigned local time, so both change
+                                                                      together
 23    The CW notice queue holds eight notices                         A notice waits from its clock to its lead start, about
                                                                       ``gate_delay`` + D clocks. Eight are enough while at most
                                                                       eight updates are issued in that time, which the tag FIFO
                                                                       of the coarse delay also needs. An assertion fails on
                                                                       overflow. No scene rule bounds ``gate_delay`` of a CW
                                                                       scene yet
-24    The CW tap bank tests use sets with zero rates and moments      Rotated coefficients across a CW switch are not checked
-                                                                      (item 22)
+24    The CW tap bank tests use sets with zero rates and moments      The rotator testbench checks moving sets across CW loads,
+                                                                      and no test checks them through the whole tap bank
 25    The tap bank with the CW changes has not been synthesized or    Only ``prt_window``, ``prt_tap_prefetch`` and
       laid out as a whole                                             ``prt_tap_mac`` were synthesized alone (Tap Bank
                                                                       specification, section 12.12)
