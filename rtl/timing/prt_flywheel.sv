@@ -107,6 +107,8 @@ module prt_flywheel
   cmd_state_e                    cmd_state_r;
   cmd_state_e                    cmd_state_nxt;
   number_t                       compute_num_r;
+  logic signed [TRIG_OFFSET_W-1:0] compute_offset_r;
+  logic signed [TRIG_OFFSET_W-1:0] request_offset;
   logic                          activated_r;
   logic                          unissued_first_r;
 
@@ -396,12 +398,16 @@ module prt_flywheel
   // A request waits while the scene path is busy, and a drain cancels it
   assign cancel = (state_nxt == ST_DRAIN) || (state_r == ST_DRAIN);
 
+  // The next set is computed pri + e after the predicted clock of this one
   always_comb begin
     request_num = compute_num_r;
+    request_offset = compute_offset_r;
     if (start) begin
       request_num = prime_num;
+      request_offset = '0;
     end else if (strobe) begin
       request_num = advance_num;
+      request_offset = offset;
     end
   end
 
@@ -423,7 +429,7 @@ module prt_flywheel
   end
 
   always_comb begin
-    compute_info.offset = '0;
+    compute_info.offset = request_offset;
     compute_info.cpi = request_num.cpi;
     compute_info.pulse = request_num.pulse;
     compute_info.cpi_first = request_num.cpi_first;
@@ -445,6 +451,7 @@ module prt_flywheel
     if (!i_rst_n) begin
       cmd_state_r <= CMD_IDLE;
       compute_num_r <= '0;
+      compute_offset_r <= '0;
       activated_r <= 1'b0;
       unissued_first_r <= 1'b0;
       next_info_r <= '0;
@@ -457,6 +464,7 @@ module prt_flywheel
       cmd_state_r <= cmd_state_nxt;
       if (start || strobe) begin
         compute_num_r <= request_num;
+        compute_offset_r <= request_offset;
       end
 
       // A flushed scene-first set that was never played hands its flag to the
@@ -894,11 +902,8 @@ module prt_flywheel
   a_stop_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_fire |-> state_r == ST_DRAIN);
 
-  a_compute_offset_zero :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_compute_cmd.valid |-> o_compute_cmd.info.offset == '0
-  );
+  a_prime_offset_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> request_offset == '0);
 
   a_pulsed_offset_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe && !cw |-> offset == '0);

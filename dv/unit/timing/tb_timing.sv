@@ -149,6 +149,40 @@ module tb_timing
     return int'({info.bank, info.cpi_first, info.scene_first});
   endfunction
 
+  // The set after a pulse is computed with that pulse's offset
+  int compute_offset[int];
+  int expected_offset[int];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      compute_offset.delete();
+      expected_offset.delete();
+    end else begin
+      if (notice.valid) begin
+        automatic int next_pulse = (int'(notice.info.pulse) + 1) % 65536;
+        if (compute_offset.exists(next_pulse)) begin
+          check(compute_offset[next_pulse] == int'(notice.info.offset), $sformatf(
+                "compute command of pulse %0d with offset %0d, its strobe's pulse has %0d",
+                next_pulse, compute_offset[next_pulse], int'(notice.info.offset)));
+          compute_offset.delete(next_pulse);
+        end else begin
+          expected_offset[next_pulse] = int'(notice.info.offset);
+        end
+      end
+      if (compute_cmd.valid) begin
+        automatic int pulse = int'(compute_cmd.info.pulse);
+        if (expected_offset.exists(pulse)) begin
+          check(expected_offset[pulse] == int'(compute_cmd.info.offset), $sformatf(
+                "compute command of pulse %0d with offset %0d, expected %0d", pulse,
+                int'(compute_cmd.info.offset), expected_offset[pulse]));
+          expected_offset.delete(pulse);
+        end else begin
+          compute_offset[pulse] = int'(compute_cmd.info.offset);
+        end
+      end
+    end
+  end
+
   always @(negedge clk) begin
     if (!rst_n) begin
       notice_refs.delete();
@@ -180,7 +214,7 @@ module tb_timing
       if (gate_stop) begin
         seen.push_back('{EV_STOP, clock, 0, 0, 0, 0, 0});
       end
-      check(!compute_cmd.valid || compute_cmd.info.offset == '0, "compute command with an offset");
+
       if (compute_cmd.valid) begin
         seen.push_back('{EV_COMPUTE, clock, int'(compute_cmd.info.pulse),
                        int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0, 0});
