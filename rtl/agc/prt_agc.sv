@@ -19,10 +19,11 @@ module prt_agc
     // left unconnected
     input tree_group_t       i_clutter = '0,
     input tree_group_t       i_noise = '0,
-    // Only the AGC fields of the set-up and the scenes are read
+    // Only the AGC and timing fields of the set-up, scenes and notice are read
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t             i_ctrl,
     input scene_t      [1:0] i_scene,
+    input notice_t           i_notice = '0,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic       [       LANES-1:0] o_dac_valid,
@@ -163,6 +164,79 @@ module prt_agc
   end
 
   // ===========================================================================
+  // Continuous-wave peak restart
+  // ===========================================================================
+
+  localparam int TIME_W = 18;
+  localparam int NOTICE_SUM_W = GATE_W + 1;
+  localparam int DISTANCE_W = TIME_W + 1;
+  localparam int RESTART_DEPTH = TAG_FIFO_DEPTH;
+  localparam int RESTART_COUNT_W = $clog2(RESTART_DEPTH + 1);
+  // A marker starts the peak two clocks after its arrival, and the distance
+  // is taken one clock after the notice
+  localparam int MARKER_TO_START = 2;
+  localparam int RESTART_BASE = LATENCY_CLOCKS - LAT_AGC - AGC_LEAD_CLOCKS + MARKER_TO_START - 1;
+
+  typedef struct packed {
+    logic              late;
+    logic [TIME_W-1:0] due;
+  } restart_t;
+
+  logic                              notice_use_r;
+  logic        [   NOTICE_SUM_W-1:0] notice_sum_r;
+  logic signed [   NOTICE_AGE_W-1:0] notice_age_r;
+  logic        [         TIME_W-1:0] time_r;
+  logic signed [     DISTANCE_W-1:0] distance;
+  restart_t                          restart_new;
+  restart_t                          restart_head;
+  logic                              restart_ready;
+  logic                              restart_waiting;
+  logic        [RESTART_COUNT_W-1:0] restart_count;
+  logic                              lead_start;
+  logic                              notice_bank;
+
+  assign notice_bank = i_notice.info.bank;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_use_r <= 1'b0;
+      time_r <= '0;
+    end else begin
+      notice_use_r <= i_notice.valid && i_notice.info.cpi_first && i_scene[notice_bank].cw_mode;
+      time_r <= time_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    notice_sum_r <= NOTICE_SUM_W'(i_scene[notice_bank].gate_delay)
+        + NOTICE_SUM_W'(i_scene[notice_bank].coarse_delay);
+    notice_age_r <= i_notice.age;
+  end
+
+  // Restart at the notice's own group when the notice is too late
+  assign distance = DISTANCE_W'(notice_sum_r) + DISTANCE_W'(RESTART_BASE) - DISTANCE_W'(notice_age_r);
+  assign restart_new.late = (distance < DISTANCE_W'(1));
+  assign restart_new.due = time_r + (restart_new.late ? TIME_W'(1) : distance[TIME_W-1:0]);
+
+  prt_fifo #(
+      .WIDTH($bits(restart_t)),
+      .DEPTH(RESTART_DEPTH)
+  ) u_restarts (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(notice_use_r),
+      .o_push_ready(restart_ready),
+      .i_push_data (restart_new),
+      .o_pop_valid (restart_waiting),
+      .i_pop_ready (lead_start),
+      .o_pop_data  (restart_head),
+      .o_count     (restart_count)
+  );
+
+  assign lead_start = restart_waiting && (restart_head.due == time_r);
+
+  // ===========================================================================
   // Peak per CPI
   // ===========================================================================
 
@@ -173,8 +247,12 @@ module prt_agc
   logic [       3:0] peak_start_r;
   logic [PEAK_W-1:0] peak_r;
   logic              cpi_start;
+  logic              marker_cw;
+  logic              peak_start;
 
-  assign cpi_start = marker_r[1].valid && marker_r[1].info.cpi_first;
+  assign cpi_start  = marker_r[1].valid && marker_r[1].info.cpi_first;
+  assign marker_cw  = i_scene[marker_r[1].info.bank].cw_mode;
+  assign peak_start = (cpi_start && !marker_cw) || lead_start;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < COMPONENTS; c++) begin
@@ -200,7 +278,7 @@ module prt_agc
       peak_start_r <= '0;
       peak_r <= '0;
     end else begin
-      peak_start_r <= {peak_start_r[2:0], cpi_start};
+      peak_start_r <= {peak_start_r[2:0], peak_start};
       if (peak_start_r[3] || (max1_r > peak_r)) begin
         peak_r <= max1_r;
       end
@@ -537,6 +615,53 @@ module prt_agc
       && (i_noise[lane].im < NOISE_BOUND) && (i_noise[lane].im > -NOISE_BOUND)
     );
   end
+
+  // Restarts of continuous-wave CPIs
+  logic                       restart_seen_r;
+  logic                       restart_exact_r;
+  logic [         TIME_W-1:0] last_due_r;
+  logic [         TIME_W-1:0] due_step;
+  logic [AGC_LEAD_CLOCKS-1:0] lead_history_r;
+
+  assign due_step = restart_new.due - last_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_seen_r <= 1'b0;
+      restart_exact_r <= 1'b0;
+      last_due_r <= '0;
+      lead_history_r <= '0;
+    end else begin
+      lead_history_r <= {lead_history_r[AGC_LEAD_CLOCKS-2:0], lead_start};
+      if (lead_start) begin
+        restart_seen_r  <= 1'b1;
+        restart_exact_r <= !restart_head.late;
+      end else if (cpi_start && marker_cw) begin
+        restart_seen_r <= 1'b0;
+      end
+      if (notice_use_r) begin
+        last_due_r <= restart_new.due;
+      end
+    end
+  end
+
+  a_restart_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_use_r |-> restart_ready);
+
+  a_restart_order :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    notice_use_r && (restart_count != '0) |-> !due_step[TIME_W-1]
+  );
+
+  a_cw_cpi_restarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpi_start && marker_cw |-> restart_seen_r);
+
+  a_cw_restart_on_time :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    cpi_start && marker_cw && restart_exact_r |-> lead_history_r[AGC_LEAD_CLOCKS-1]
+  );
 
   a_valid_after_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_dac_valid == '1);

@@ -9,6 +9,11 @@ module tb_agc;
   localparam int PEAK_CUTOFF = 15;
   localparam int CLOCKS = 4000;
 
+  // Continuous-wave peak restart: the marker of a notice arrives at
+  // t - age + gate_delay + D + 62, and the peak restarts 14 groups before it
+  localparam int NOTICE_TO_MARKER = 62;
+  localparam int LEAD = 14;
+
   // ===========================================================================
   // Clock, reset and device
   // ===========================================================================
@@ -17,6 +22,7 @@ module tb_agc;
   logic                           rst_n = 1'b0;
   tree_group_t                    tree;
   marker_t                        marker;
+  notice_t                        notice;
   ctrl_t                          ctrl;
   scene_t      [             1:0] scene;
   logic        [       LANES-1:0] dac_valid;
@@ -38,6 +44,7 @@ module tb_agc;
       .i_tree        (tree),
       .i_marker      (marker),
       .i_ctrl        (ctrl),
+      .i_notice      (notice),
       .i_scene       (scene),
       .o_dac_valid   (dac_valid),
       .o_dac_data    (dac_data),
@@ -133,13 +140,18 @@ module tb_agc;
     int      target;
   } input_t;
 
-  input_t history            [CLOCKS];
-  int     model_shift        [CLOCKS];
-  int     model_fine         [CLOCKS];
-  int     passed = 0;
-  int     failed = 0;
-  int     saturated_seen = 0;
-  int     auto_steps = 0;
+  input_t  history            [CLOCKS];
+  notice_t notices            [CLOCKS];
+  logic    restart            [CLOCKS];
+  logic    cw_test = 1'b0;
+  int      cw_restarts = 0;
+  int      cw_late = 0;
+  int      model_shift        [CLOCKS];
+  int      model_fine         [CLOCKS];
+  int      passed = 0;
+  int      failed = 0;
+  int      saturated_seen = 0;
+  int      auto_steps = 0;
 
   // Manual CPI at 100, a pulse at 400, a CPI at 700 after a manual change,
   // a scene-first CPI at 1300 in automatic mode, then automatic CPIs
@@ -210,7 +222,63 @@ module tb_agc;
 
     // Spikes on both sides of the peak cutoff
     history[2200-PEAK_CUTOFF+1].value[3] = longint'(1) <<< 37;
-    history[2900-PEAK_CUTOFF].value[6]   = -(longint'(1) <<< 39);
+    history[2900-PEAK_CUTOFF].value[6] = -(longint'(1) <<< 39);
+  endfunction
+
+  // A notice for the marker at m, made age clocks after its reference
+  function automatic void plan_notice(int m, int age);
+    marker_t mark;
+    int      t;
+    int      restart_at;
+    mark = history[m].mark;
+    t = m + age - NOTICE_TO_MARKER - int'(scene[mark.info.bank].gate_delay)
+        - int'(scene[mark.info.bank].coarse_delay);
+    notices[t].valid = 1'b1;
+    notices[t].age = NOTICE_AGE_W'(age);
+    notices[t].info = mark.info;
+    if (mark.info.cpi_first && scene[mark.info.bank].cw_mode) begin
+      restart_at = (m - LEAD > t) ? m - LEAD : t;
+      restart[restart_at] = 1'b1;
+      if (restart_at != m - LEAD) cw_late++;
+      cw_restarts++;
+    end
+  endfunction
+
+  // CPI-first markers every 400 to 500 clocks with no quiet gap, notices up
+  // to three CPIs ahead, a late notice, a notice ahead of the reference, and
+  // spikes on both sides of each restart
+  function automatic void plan_cw();
+    int starts[8] = '{1300, 1700, 2100, 2500, 2900, 3250, 3550, 3750};
+    int ages  [8] = '{20, 3, -100, 27, 0, 57, 15, 35};
+    for (int t = 0; t < CLOCKS; t++) begin
+      history[t].mark   = '0;
+      history[t].mode   = int'(AGC_AUTO);
+      history[t].target = (t < 2000) ? 'h4000 : 'h1000;
+      for (int c = 0; c < 2 * LANES; c++) begin
+        history[t].value[c] = draw(t) >>> 6;
+      end
+    end
+    foreach (starts[i]) begin
+      marker_t m;
+      m = '0;
+      m.valid = 1'b1;
+      m.info.pulse = 16'(i);
+      m.info.cpi = 16'(i);
+      m.info.cpi_first = 1'b1;
+      m.info.scene_first = (i == 0);
+      m.info.bank = (i >= 5);
+      history[starts[i]].mark = m;
+      // Pulses within the CPI, whose notices are ignored
+      m.info.cpi_first = 1'b0;
+      m.info.scene_first = 1'b0;
+      history[starts[i]+150].mark = m;
+    end
+    foreach (starts[i]) begin
+      plan_notice(starts[i], ages[i]);
+      plan_notice(starts[i] + 150, 10);
+      history[starts[i]-LEAD].value[i%8] = (longint'(1) <<< 37) + (longint'(i) <<< 33);
+      history[starts[i]-LEAD-1].value[(i+3)%8] = -((longint'(1) <<< 35) + (longint'(i) <<< 32));
+    end
   endfunction
 
   // Gain of every input group, from the gain selection rules
@@ -218,9 +286,16 @@ module tb_agc;
     int shift = 17;
     int fine = 'h8000;
     int cpi_start = 4;
+    int previous_start = 4;
     for (int t = 4; t < CLOCKS - 2; t++) begin
       marker_t m;
+      logic    marker_cw;
       m = history[t].mark;
+      marker_cw = scene[m.info.bank].cw_mode;
+      if (restart[t]) begin
+        previous_start = cpi_start;
+        cpi_start = t;
+      end
       if (m.valid && m.info.cpi_first) begin
         if (history[t+2].mode == int'(AGC_MANUAL)) begin
           shift = history[t+2].manual_shift;
@@ -232,7 +307,7 @@ module tb_agc;
           end else begin
             longint unsigned peak;
             peak = 0;
-            for (int u = cpi_start; u <= t - PEAK_CUTOFF; u++) begin
+            for (int u = marker_cw ? previous_start : cpi_start; u <= t - PEAK_CUTOFF; u++) begin
               for (int c = 0; c < 2 * LANES; c++) begin
                 longint magnitude;
                 magnitude = history[u].value[c];
@@ -246,7 +321,7 @@ module tb_agc;
                      peak, history[t-8].target, shift, fine);
           end
         end
-        cpi_start = t;
+        if (!marker_cw) cpi_start = t;
       end
       model_shift[t] = shift;
       model_fine[t]  = fine;
@@ -274,12 +349,34 @@ module tb_agc;
     scene = '0;
     scene[1].agc_init_shift = 6'd20;
     scene[1].agc_init_fine = 16'hA000;
+    for (int t = 0; t < CLOCKS; t++) begin
+      notices[t] = '0;
+      restart[t] = 1'b0;
+    end
     plan();
+    if ($test$plusargs("test=agc_cw")) begin
+      cw_test = 1'b1;
+      scene[0].cw_mode = 1'b1;
+      scene[0].gate_delay = 16'd100;
+      scene[0].coarse_delay = 15'd1000;
+      scene[0].agc_init_shift = 6'd18;
+      scene[0].agc_init_fine = 16'h9000;
+      scene[1].cw_mode = 1'b1;
+      scene[1].gate_delay = 16'd0;
+      scene[1].coarse_delay = 15'd0;
+      plan_cw();
+    end else begin
+      // Notices of pulsed scenes leave the peak as it was
+      plan_notice(1300, 5);
+      plan_notice(2200, 0);
+      plan_notice(2900, -20);
+    end
     run_model();
 
     for (int t = 0; t < CLOCKS - 2; t++) begin
       rst_n = history[t].live;
       marker = history[t].mark;
+      notice = notices[t];
       ctrl.agc_mode = agc_mode_e'(history[t].mode);
       ctrl.agc_manual_shift = GAIN_SHIFT_W'(history[t].manual_shift);
       ctrl.agc_manual_fine = GAIN_FINE_W'(history[t].manual_fine);
@@ -313,8 +410,8 @@ module tb_agc;
           logic clipped;
           want_re = scale(history[src].value[2*lane], model_shift[src], model_fine[src]);
           want_im = scale(history[src].value[2*lane+1], model_shift[src], model_fine[src]);
-          clipped = clamped(history[src].value[2*lane], model_shift[src], model_fine[src])
-                    || clamped(history[src].value[2*lane+1], model_shift[src], model_fine[src]);
+          clipped = clamped(history[src].value[2*lane], model_shift[src], model_fine[src]) ||
+              clamped(history[src].value[2*lane+1], model_shift[src], model_fine[src]);
           check("re", want_re, dac_data[lane].re, t);
           check("im", want_im, dac_data[lane].im, t);
           check("ovr", clipped, dac_ovr[lane], t);
@@ -329,7 +426,7 @@ module tb_agc;
       end
     end
 
-    if (saturated_seen == 0) begin
+    if (saturated_seen == 0 && !cw_test) begin
       failed++;
       $display("ERROR no saturation exercised");
     end
@@ -337,7 +434,11 @@ module tb_agc;
       failed++;
       $display("ERROR automatic steps missing");
     end
-    $display("%s agc_smoke", (failed == 0) ? "PASS" : "FAIL");
+    if (cw_test && (cw_restarts != 8 || cw_late != 1)) begin
+      failed++;
+      $display("ERROR continuous-wave restarts %0d, late %0d", cw_restarts, cw_late);
+    end
+    $display("%s %s", (failed == 0) ? "PASS" : "FAIL", cw_test ? "agc_cw" : "agc_smoke");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
