@@ -114,6 +114,24 @@ No.   Item                                                            Reason or 
                                                                       and ``a_one_tap`` checks a write that is decoded from one
                                                                       tap index. Neither guards against a fault, and a report of
                                                                       a pulse that is not open would not be caught by them
+24    No rule bounds the gate delay of a continuous-wave scene        WINDOW does not apply in continuous-wave mode, so
+                                                                      gate_delay may reach 65,535 clocks. With gate_delay + D
+                                                                      above about seven times PRI_min more than eight updates
+                                                                      are in flight, beyond the set queue, the tag FIFO and the
+                                                                      restart queue of the AGC (AGC and Status specification,
+                                                                      section 5.2). Found by reasoning, not tested
+25    STEP does not compare the gate delay of two continuous-wave     A new scene whose gate_delay is lower than that of the
+      scenes                                                          active one by about PRI_min or more would start its first
+                                                                      update ahead of the last update of the old scene. Found by
+                                                                      reasoning, not tested
+26    The notice rule of RANGE rejects nothing yet                    ``CW_NOTICE_MIN_CLOCKS`` holds a placeholder of 0 until
+                                                                      the tap bank sets it, so ``unit_host`` runs only the
+                                                                      accepted case of the rule
+27    The update notice does not reach the AGC in the top             ``prt_timing`` has no notice output yet, so ``i_notice``
+                                                                      of ``prt_agc`` is left at zero. A continuous-wave scene at
+                                                                      the top then never restarts the peak, and the assertion
+                                                                      ``a_cw_cpi_restarted`` fires at its first CPI-first
+                                                                      marker. ``unit_agc_cw`` drives the notice directly
 ====  ==============================================================  ==========================================================
 
 2 CI run time
