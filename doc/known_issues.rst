@@ -132,6 +132,11 @@ No.   Item                                                            Reason or 
                                                                       the top then never restarts the peak, and the assertion
                                                                       ``a_cw_cpi_restarted`` fires at its first CPI-first
                                                                       marker. ``unit_agc_cw`` drives the notice directly
+28    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
+      ps                                                              noise ports, which has not changed, and the unit before
+                                                                      the continuous-wave restart misses by 11 ps in the same
+                                                                      run (AGC and Status specification, section 10). No layout
+                                                                      of the changed unit has been made
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -381,13 +381,19 @@ same in both builds.
 ==============  ======  =========  ===========  ====================
 Unit            Cells   Registers  Area (µm²)   Setup slack estimate
 ==============  ======  =========  ===========  ====================
-``prt_agc``     28,425  5,433      4,202        +16 ps
+``prt_agc``     28,637  5,733      4,318        −16 ps
 ``prt_status``  14,091  3,533      2,072        +73 ps
 ==============  ======  =========  ===========  ====================
 
-The ``prt_agc`` row is from the run of ``make synth`` of release 1.0, and the
-``prt_agc`` RTL has not changed since. The ``prt_status`` row is of the unit
-with its set header hold, from the same script run on that unit alone.
-Synthesis trades spare time for area, so the slack is small. The layout and
-equivalence results of ``make pnr`` are given in the Implementation report,
-sections 5 and 6.
+The ``prt_agc`` row is of the unit with the continuous-wave peak restart,
+from the synthesis script of ``make synth`` run on that unit alone in build
+W. The same run on the unit as it was before the restart gave 27,784 cells
+and an estimate of −11 ps, where release 1.0 had given +16 ps. In both runs
+the latest path is the sum of the tree, clutter and noise from the
+``i_noise`` and ``i_clutter`` ports into the sum register, which the restart
+does not touch. The miss is within the 3 % by which a layout parts from the estimate, and no layout
+of the changed unit has been made. The ``prt_status`` row is of the unit with
+its set header hold, from the same script run on that unit alone, and its
+RTL has not changed since. Synthesis trades spare time for area, so the slack
+is small. The layout and equivalence results of ``make pnr`` are given in the
+Implementation report, sections 5 and 6, for the unit before the restart.
