@@ -587,18 +587,23 @@ With ``doppler_enable`` at 0 every contribution is held still for the whole
 receive window, as in 5.3. With it at 1 each contribution moves within the
 pulse at the range rate that its positions and velocities give at the pulse.
 Let m be the transmit sample of the pulse, counted from the first sample of
-the gate (m = 0). The contribution's fraction and phase then follow the
-transmit sample, so that W0 and W1 of 5.3 become
+the gate (m = 0), and m_mid = S·``gate_width``/2 the middle of the played
+samples (S·``pri``/2 in continuous-wave mode), exact to half a sample. The
+integer delay d and the fraction f of a contribution are taken at m_mid,
+from the delay P_k + α·m_mid with P_k = N_d − S·Λ of 5.3. The fraction and
+phase then follow the transmit sample, so that W0 and W1 of 5.3 become
 
-  W0(m) = (1 − f − α·m) · a · e^(−j2πβ·m),  W1(m) = (f + α·m) · a · e^(−j2πβ·m)
+  W0(m) = (1 − f − α·(m − m_mid)) · a · e^(−j2πβ·m),  W1(m) = (f + α·(m − m_mid)) · a · e^(−j2πβ·m)
 
-where a, f, α and β are those of the pulse, α is the delay rate in samples
-per sample and β the phase rate in turns per sample (Amplitude unit
-specification, section 4.10). Positions still advance by exactly one PRI of
-motion per pulse, so the phase slope within a pulse and the phase step
-between pulses come from the same motion. The integer delay d stays fixed
-for the pulse, and a fraction that drifts past 0 or 1 is extrapolated from
-the same two samples (Numbers specification, section 5.4).
+where a, α and β are those of the pulse, a with the carrier phase of its
+first sample, α the delay rate in samples per sample and β the phase rate in
+turns per sample (Amplitude unit specification, section 4.10). The window
+check of 5.3 and the sharing of taps use P_k + α·m_mid. With α = 0 this is
+the delay of 5.3. Positions still advance by exactly one PRI of motion per
+pulse, so the phase slope within a pulse and the phase step between pulses
+come from the same motion. The integer delay d stays fixed for the pulse,
+and a fraction that drifts past 0 or 1 is extrapolated from the same two
+samples (Numbers specification, section 5.4).
 
 The block evaluates this per delay group rather than per contribution.
 Contributions share a tap when their integer delays are equal and their
@@ -620,4 +625,53 @@ the set.
 
 With ``doppler_enable`` at 0, or with every velocity zero, the output is
 bit-identical to that of release 1.0.
+
+5.5 Continuous-wave mode
+------------------------
+
+With ``cw_mode`` at 1 the scene is played as a continuous echo of the
+input. Updates take the place of pulses. Each update has a reference clock,
+a pulse number, a CPI number and a coefficient set of its own, a CPI is
+``cpi_len`` updates, and the output carries the pulse and CPI markers as in
+pulsed mode. With ``cw_mode`` at 0 the block behaves as in sections 5.1 to
+5.4, bit for bit.
+
+With ``update_internal`` at 0, updates come from ``TRIGGER`` exactly as the
+pulses of section 5.1, with the same glitch filter, accept window, flywheel,
+missing count and loss of lock. With ``update_internal`` at 1 the block
+issues an update every ``pri`` clocks, ignores ``TRIGGER`` and logs and
+counts no trigger fault.
+
+Each update decided on an accepted trigger carries the trigger's offset e,
+its reference less the predicted reference (the last reference plus
+``pri``). An early trigger has a negative offset. The offset is zero for
+the first update after an enable, for a flywheel update and for the
+internal source. The set of an update is computed for its predicted
+reference, so the taps start its local time at S·e, and the set computed
+at its strobe for the next update advances every position by the velocity
+times ``pri`` + e instead of ``pri`` (Geometry unit specification, section
+4.2). Every set then stays referenced to the predicted reference of its own
+update, and the echo is continuous across every switch, whatever the offsets
+of the triggers.
+
+The enable works as in section 5.2, except that the first update does not
+wait for the window memory to hold only zeros. With the internal source the
+first update's reference is ``NOTICE_LEAD_CLOCKS`` + 1 (145) clocks after
+the first clock in which the block is ready for it.
+
+The gate opens at input clock n_ref + ``gate_delay`` of the first update and
+then stays open, so every input clock is played. ``CTRL.GATE_ENVELOPE``,
+``gate_width`` and ``arm_window`` are not used. The set of update k applies
+from output clock n_ref,k + ``gate_delay`` + Λ + D, which carries
+``o_pulse_marker``, and the echo formula of section 5.3 holds with x the
+continuous input. D is the same for every update of a run.
+
+A run ends when ``ENABLE`` is cleared or lock is lost. No further update is
+issued, and the gate closes at input clock n_stop + ``gate_delay``, where
+n_stop is the later of the last update's reference plus ``pri`` and the
+clock in which the drain begins. From the output clock n_stop +
+``gate_delay`` + Λ + D on the echoes stop and the noise goes on, and the
+block is drained and idle about D + 2,090 clocks after the gate closes. A scene of either mode can
+then be loaded. Loss of lock marks the CPI broken, as in pulsed mode. A
+reset ends a run at once, with no drain.
 
