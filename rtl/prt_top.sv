@@ -393,6 +393,7 @@ module prt_top
       .i_noise       (noise),
       .i_ctrl        (ctrl),
       .i_scene       (scene),
+      .i_notice      (update_notice),
       .o_dac_valid   (o_dac_valid),
       .o_dac_data    (o_dac_data),
       .o_dac_ovr     (o_dac_ovr),
