@@ -340,7 +340,7 @@ void Env::tick() {
     // Internal scene path events, read through the model's root members
     const Vprt_top___024root* root = top->rootp;
     if (root->prt_top__DOT__count_timing & 1u) strobe_clocks.push_back(rel - 1);
-    if ((root->prt_top__DOT__compute_cmd >> 35) & 1u) compute_clocks.push_back(rel);
+    if ((root->prt_top__DOT__compute_cmd >> 45) & 1u) compute_clocks.push_back(rel);
     if (root->prt_top__DOT__set_done) set_done_clocks.push_back(rel);
 #endif
     if (rel > 0 && top->o_dac_valid != 0xF) faults.push_back("o_dac_valid not all ones after reset");

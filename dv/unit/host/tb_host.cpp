@@ -58,7 +58,7 @@ constexpr uint32_t kLogDescReject = 11;
 constexpr uint32_t kCtrlEnable = 0x001;
 constexpr uint32_t kCtrlClutterEnable = 0x800;
 
-// CW_NOTICE_MIN_CLOCKS of the package, a placeholder of 0 for now
+// CW_NOTICE_MIN_CLOCKS of the package
 constexpr int kCwNoticeMinClocks = 27;
 
 // Bit positions in the packed ports
