@@ -472,7 +472,7 @@ BUDGET (2)  256 + max(scatterers, ceil(contributions / 2)) > PRI_min
 WINDOW (3)  Pulsed scene only: gate_delay + arm_window + gate_width + 2,048 + G > PRI_min
 MODE (8)    With a scene A active: ``cw_mode``\ (new) differs from ``cw_mode``\ (A)
 STEP (4)    With a scene A active, pulsed: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
-STEP (4)    With a scene A active, continuous-wave: D(new) differs from D(A)
+STEP (4)    With a scene A active, continuous-wave: D(new) differs from D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + G
 ==========  =======================================================================
 
 The following table gives the continuous-wave rules of RANGE, which apply only
@@ -483,11 +483,15 @@ Rule                                   Rejected when
 =====================================  ===============================================================
 Clutter                                ``CTRL.CLUTTER_ENABLE`` is 1 in the clock in which the result is written
 Notice                                 ``update_internal`` is 0 and gate_delay + D < ``CW_NOTICE_MIN_CLOCKS``
+Gate delay                             gate_delay + G > PRI_min
 =====================================  ===============================================================
 
 ``CW_NOTICE_MIN_CLOCKS`` (``prt_pkg``) is the shortest notice of a switch that
 the prefetch of the tap bank can serve. With the internal source the notice is
-always long enough, and the rule does not apply.
+always long enough, and the rule does not apply. The gate delay rule takes the
+place of WINDOW, so that no more updates are in flight than in pulsed mode,
+and the second term of the continuous-wave STEP keeps the first update of the
+new scene after the last of the active one at the ingress.
 
 PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
 (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP

@@ -273,7 +273,7 @@ BUDGET      ``UPDATE_OVERHEAD_CLOCKS`` + max(S, ceil(C / 2)) + ``early`` > ``pri
 WINDOW      CW is 0 and ``gate_delay`` + ``arm_window`` + ``gate_width`` + 2,048 + G + ``early`` > ``pri``
 MODE        CW differs from ``cw_mode``\ (A)
 STEP        CW is 0 and ``pri``\ (new) + ``gate_delay``\ (new) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (new), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + ``early``\ (new)
-STEP        CW is 1 and D(new) differs from D(A)
+STEP        CW is 1 and D(new) differs from D(A), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + G + ``early``\ (new)
 ==========  ==============================================================================================
 
 S is the number of used scatterers and C the number of contributions. Target
@@ -307,7 +307,7 @@ Field                  Accepted values
 ``paths``              0 to 8, on used scatterers only
 =====================  ===========================================
 
-A scene with ``cw_mode`` at 1 is also rejected with RANGE in the two cases of
+A scene with ``cw_mode`` at 1 is also rejected with RANGE in the three cases of
 the following table. ``ctrl.clutter_enable`` is the stored register bit in the
 clock in which the result is written, not the masked value on ``o_ctrl``.
 
@@ -316,6 +316,7 @@ Condition                                                         Reason for the
 ================================================================  ====================================================
 ``ctrl.clutter_enable`` is 1                                      Clutter has no receive window to play in
 ``update_internal`` is 0 and gate_delay + D < CW_NOTICE_MIN       A trigger-sourced update gives too little notice
+gate_delay + G + ``early`` > ``pri``                              No more updates in flight than in pulsed mode
 ================================================================  ====================================================
 
 CW_NOTICE_MIN is the package constant ``CW_NOTICE_MIN_CLOCKS``, the shortest

@@ -149,6 +149,9 @@ module prt_desc_check
   logic                       notice_ok_r;
   logic                       mode_ok_r;
   logic                       delay_same_r;
+  logic [          SUM_W-1:0] cw_gate_left_r;
+  logic                       cw_gate_ok_r;
+  logic [          SUM_W-1:0] cw_step_need_r;
   logic [CONTRIB_TOTAL_W-1:0] half_contrib;
 
   assign half_contrib = (contrib_total_r + 1'b1) >> 1;
@@ -176,12 +179,11 @@ module prt_desc_check
           && (i_scene_new.gate_width != '0)
           && (i_scene_new.agc_init_shift <= GAIN_SHIFT_W'(AGC_SHIFT_MAX))
           && (i_scene_new.rate_bin_shift <= BIN_SHIFT_W'(BIN_SHIFT_MAX));
-      // A notice minimum of 0 makes this comparison constant
-      /* verilator lint_off UNSIGNED */
       notice_ok_r <= !i_scene_new.cw_mode || i_scene_new.update_internal
           || ((SUM_W'(i_scene_new.gate_delay) + SUM_W'(i_scene_new.coarse_delay))
               >= SUM_W'(CW_NOTICE_MIN_CLOCKS));
-      /* verilator lint_on UNSIGNED */
+      cw_gate_left_r <= SUM_W'(i_scene_new.gate_delay) + SUM_W'(i_scene_new.early)
+          + SUM_W'(GUARD_CLOCKS);
       mode_ok_r <= (i_scene_new.cw_mode == i_scene_active.cw_mode);
       delay_same_r <= (i_scene_new.coarse_delay == i_scene_active.coarse_delay);
       window_first_r <= SUM_W'(i_scene_new.gate_delay) + SUM_W'(i_scene_new.arm_window);
@@ -209,6 +211,8 @@ module prt_desc_check
           + SUM_W'(UPDATE_OVERHEAD_CLOCKS);
       step_partial_r <= step_first_r + step_second_r;
       gate_need_r <= step_first_r + gate_second_r;
+      cw_step_need_r <= SUM_W'(i_scene_active.gate_delay) + SUM_W'(i_scene_new.early)
+          + SUM_W'(GUARD_CLOCKS);
     end
   end
 
@@ -217,6 +221,8 @@ module prt_desc_check
     if (stage_r[2]) begin
       window_ok_r <= (window_need_r <= SUM_W'(i_scene_new.pri));
       budget_ok_r <= (budget_need_r <= SUM_W'(i_scene_new.pri));
+      // A CW gate delay within one PRI keeps the updates in flight as in pulsed mode
+      cw_gate_ok_r <= !i_scene_new.cw_mode || (cw_gate_left_r <= SUM_W'(i_scene_new.pri));
       step_need_r <= step_partial_r + SUM_W'(i_scene_active.coarse_delay);
     end
   end
@@ -225,7 +231,7 @@ module prt_desc_check
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
       if (i_scene_new.cw_mode) begin
-        step_ok_r <= delay_same_r;
+        step_ok_r <= delay_same_r && (gate_left_r >= cw_step_need_r);
       end else begin
         step_ok_r <= (step_left_r >= step_need_r) && (gate_left_r >= gate_need_r);
       end
@@ -241,7 +247,7 @@ module prt_desc_check
   end
 
   assign o_crc_ok = crc_ok_r;
-  assign o_range_ok = header_ok_r && notice_ok_r && !count_error_r;
+  assign o_range_ok = header_ok_r && notice_ok_r && cw_gate_ok_r && !count_error_r;
   assign o_budget_ok = budget_ok_r;
   assign o_window_ok = window_ok_r || i_scene_new.cw_mode;
   assign o_mode_ok = mode_ok_r;

@@ -882,6 +882,36 @@ int main(int argc, char** argv) {
     check_equal(tb.ring(base), kReasonOk, "short notice accepted with the internal source");
   }
 
+  // Gate delay within one PRI, and the running gate kept ahead of the next scene's
+  Scene scene_gd;
+  Descriptor desc_gd = make_cw(scene_gd, 0x10000018u, 0, 3840 - 64 + 1, true);
+  tb.load(base, desc_gd);
+  check_equal(tb.ring(base), kReasonRange, "RANGE reject, CW gate delay past one PRI");
+  check_log_head(tb, kReasonRange, "CW gate delay log entry", 0x57);
+  desc_gd = make_cw(scene_gd, 0x10000019u, 0, 3840 - 64, true);
+  tb.load(base, desc_gd);
+  check_equal(tb.ring(base), kReasonOk, "CW gate delay at the limit, at once");
+  tb.write(kRegCtrl, kCtrlEnable);
+  tb.top->i_timing_idle = 0;
+  Scene scene_s;
+  Descriptor desc_s = make_cw(scene_s, 0x1000001Au, 0, 0, true);
+  desc_s.put(1, 32, 9, 384);
+  desc_s.seal();
+  tb.load(base, desc_s);
+  check_equal(tb.ring(base), kReasonStep, "STEP reject, CW gate of the new scene ahead of the old");
+  check_log_head(tb, kReasonStep, "CW gate STEP log entry", 0x57);
+  desc_s = make_cw(scene_s, 0x1000001Bu, 0, 3776 + 64 + 384 - 3840, true);
+  desc_s.put(1, 32, 9, 384);
+  desc_s.seal();
+  tb.load(base, desc_s);
+  check_equal(tb.ring(base), kReasonOk, "CW gate of the new scene at the STEP limit");
+  tb.top->i_scene_swap = 1;
+  tb.tick();
+  tb.top->i_scene_swap = 0;
+  out_marker(int(tb.top->o_scene_bank), 0x58);
+  tb.write(kRegCtrl, 0);
+  tb.top->i_timing_idle = 1;
+
   // CW to pulsed at once, where bit 66 alone has no meaning
   tb.write(kRegCtrl, kCtrlClutterEnable);
   Scene scene_l;
