@@ -93,6 +93,35 @@ class Planner {
     plan.length = std::max(plan.length, p.last_out() + 64);
   }
 
+  // A CW run: updates of the given lengths back to back in one open gate, all
+  // at one delay, alternating banks that both hold it. The run is cut short
+  // by a reset at clock cut, if that falls inside it.
+  void add_run(Plan& plan, int delay, const std::vector<int>& lengths, int gap, int64_t cut = -1) {
+    Planner::add(plan, delay, lengths[0], false, gap);
+    const int first_bank = plan.pulses.back().bank;
+    have_[0] = have_[1] = true;
+    delay_[0] = delay_[1] = delay;
+    int64_t start = plan.pulses.back().start + lengths[0];
+    for (size_t k = 1; k < lengths.size(); ++k) {
+      if (cut >= 0 && start >= cut) break;
+      Pulse p;
+      p.delay = delay;
+      p.width = lengths[k];
+      p.number = number_++;
+      p.cpi_first = (p.number % 4) == 0;
+      p.cpi = uint16_t(p.number / 4);
+      p.bank = int(k / 3) % 2 ? 1 - first_bank : first_bank;
+      p.start = start;
+      start += p.width;
+      plan.pulses.push_back(p);
+    }
+    Pulse& last = plan.pulses.back();
+    if (cut >= 0 && last.start + last.width > cut) last.width = int(cut - last.start);
+    bank_ = last.bank;
+    cursor_ = last.start + last.width;
+    plan.length = std::max(plan.length, last.last_out() + 64);
+  }
+
   void skip(int64_t clocks) { cursor_ += clocks; }
   int64_t cursor() const { return cursor_; }
   void move_to(int64_t clock) { cursor_ = std::max(cursor_, clock); }
@@ -338,6 +367,45 @@ Plan flush_and_reset(uint32_t seed, bool reset) {
   return plan;
 }
 
+std::vector<int> run_lengths(Planner& planner, int updates, int low, int high) {
+  std::vector<int> lengths;
+  for (int k = 0; k < updates; ++k) lengths.push_back(planner.range(low, high));
+  return lengths;
+}
+
+// CW runs between pulses, at the delay edges, with short updates at small delays
+Plan cw_runs(uint32_t seed) {
+  Planner planner(seed);
+  Plan plan;
+  const int delays[] = {0, 1, 2, 5, 16383, 16384, 777};
+  for (int d : delays) {
+    planner.add(plan, d, planner.range(1, 300), false, planner.range(2, 200));
+    int low = d < 100 ? 8 : 2400;
+    int high = d < 100 ? 60 : 3600;
+    planner.add_run(plan, d, run_lengths(planner, 8, low, high), planner.range(2, 200));
+    planner.add(plan, d, planner.range(1, 300), false, planner.range(2, 200));
+  }
+  return plan;
+}
+
+// A reset in the middle of a CW run, then a pulse and a new run
+Plan cw_reset(uint32_t seed) {
+  Planner planner(seed);
+  Plan plan;
+  planner.add(plan, 1000, 100, false, 10);
+  int64_t cut = planner.cursor() + 200 + 2500 * 3 + 1234;
+  planner.add_run(plan, 1000, run_lengths(planner, 8, 2400, 2600), 200, cut);
+  Event e;
+  e.reset = true;
+  e.length = 3;
+  e.clock = cut;
+  plan.events.push_back(e);
+  planner.move_to(cut + e.length + 4);
+  planner.add(plan, 0, 50, false, 10);
+  planner.add_run(plan, 3, run_lengths(planner, 6, 8, 40), 20);
+  return plan;
+}
+
 Plan random_plan(uint32_t seed) {
   Planner planner(seed);
   Plan plan;
@@ -372,6 +440,8 @@ int main(int argc, char** argv) {
   else if (test == "coarse_flush") plan = flush_and_reset(seed, false);
   else if (test == "coarse_reset") plan = flush_and_reset(seed, true);
   else if (test == "coarse_random") plan = random_plan(seed);
+  else if (test == "coarse_cw") plan = cw_runs(seed);
+  else if (test == "coarse_cw_reset") plan = cw_reset(seed);
   else {
     std::printf("FAIL %s: unknown test\n", test.c_str());
     return 2;
