@@ -114,6 +114,20 @@ No.   Item                                                            Reason or 
                                                                       and ``a_one_tap`` checks a write that is decoded from one
                                                                       tap index. Neither guards against a fault, and a report of
                                                                       a pulse that is not open would not be caught by them
+24    A CW scene whose ``gate_delay`` is not below ``pri`` −          The next update's gate command then reaches the ingress
+      ``early`` breaks the continuous gate                            gate while the previous update still waits out its delay
+                                                                      (Ingress unit specification, section 6.4). The assertion
+                                                                      ``a_cw_one_change`` catches it in simulation. The
+                                                                      descriptor check of this tree does not yet reject such a
+                                                                      scene with RANGE
+25    Continuous-wave mode is tested in the timing, ingress and       ``unit_timing``, ``unit_ingress_w``, ``unit_ingress_m``,
+      coarse delay unit testbenches only                              ``coarse_cw_*`` and ``coarse_cw_reset``. No top-level test
+                                                                      runs a CW scene in this tree, and the update notice has no
+                                                                      reader yet
+26    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
+      scenes is not exercised                                         strobe from the last reference of the old scene (Timing
+                                                                      unit specification, section 9.3), but no test swaps the
+                                                                      source
 ====  ==============================================================  ==========================================================
 
 2 CI run time
