@@ -474,10 +474,12 @@ gate nor a compute command, that ``o_flush`` never comes while a set is
 outstanding (``a_no_flush_outstanding``), and that ``o_scene_swap`` comes only with a
 CPI-first compute command. The spacing checks restart after every flush.
 
-For CW it asserts that ``o_gate_stop`` comes neither with a gate command nor
-twice in one drain, that every ``o_gate_cmd`` has exactly one ``o_notice``
-between it and the gate command before it, and that a compute command of a
-pulsed scene carries an offset of 0.
+For CW it asserts that a stop is decided only while draining, that
+``o_gate_stop`` comes with no gate command, compute command or flush and is
+never high two clocks in a row, that every ``o_gate_cmd`` has exactly one
+``o_notice`` after the gate command before it (its own clock included), and
+that every pulse and every compute command of a pulsed scene carries an
+offset of 0.
 
 It also counts the compute commands on ``o_compute_cmd`` from the clock of
 each pulse strobe on, and asserts that the count never exceeds one

@@ -107,6 +107,7 @@ module prt_flywheel
   cmd_state_e                    cmd_state_r;
   cmd_state_e                    cmd_state_nxt;
   number_t                       compute_num_r;
+  logic signed [TRIG_OFFSET_W-1:0] compute_offset_r;
   logic                          activated_r;
   logic                          unissued_first_r;
 
@@ -422,8 +423,21 @@ module prt_flywheel
     end
   end
 
+  // The set requested at a CW strobe is computed for the next predicted clock,
+  // pri + e after that of the pulse just decided
+  logic signed [TRIG_OFFSET_W-1:0] request_offset;
+
   always_comb begin
-    compute_info.offset = '0;
+    request_offset = compute_offset_r;
+    if (start) begin
+      request_offset = '0;
+    end else if (strobe) begin
+      request_offset = offset;
+    end
+  end
+
+  always_comb begin
+    compute_info.offset = request_offset;
     compute_info.cpi = request_num.cpi;
     compute_info.pulse = request_num.pulse;
     compute_info.cpi_first = request_num.cpi_first;
@@ -445,6 +459,7 @@ module prt_flywheel
     if (!i_rst_n) begin
       cmd_state_r <= CMD_IDLE;
       compute_num_r <= '0;
+      compute_offset_r <= '0;
       activated_r <= 1'b0;
       unissued_first_r <= 1'b0;
       next_info_r <= '0;
@@ -457,6 +472,7 @@ module prt_flywheel
       cmd_state_r <= cmd_state_nxt;
       if (start || strobe) begin
         compute_num_r <= request_num;
+        compute_offset_r <= request_offset;
       end
 
       // A flushed scene-first set that was never played hands its flag to the
@@ -897,7 +913,8 @@ module prt_flywheel
   a_compute_offset_zero :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_compute_cmd.valid |-> o_compute_cmd.info.offset == '0
+    o_compute_cmd.valid && !i_scene[o_compute_cmd.info.bank].cw_mode
+    |-> o_compute_cmd.info.offset == '0
   );
 
   a_pulsed_offset_zero :

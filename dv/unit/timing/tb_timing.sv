@@ -180,10 +180,10 @@ module tb_timing
       if (gate_stop) begin
         seen.push_back('{EV_STOP, clock, 0, 0, 0, 0, 0});
       end
-      check(!compute_cmd.valid || compute_cmd.info.offset == '0, "compute command with an offset");
       if (compute_cmd.valid) begin
         seen.push_back('{EV_COMPUTE, clock, int'(compute_cmd.info.pulse),
-                       int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0, 0});
+                       int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0,
+                       int'(compute_cmd.info.offset)});
       end
       if (log_entry.valid) begin
         seen.push_back('{EV_LOG, clock, int'(log_entry.pulse), 0, 0, int'(log_entry.code),
@@ -223,8 +223,8 @@ module tb_timing
     expect_event(EV_GATE, reference + GATE_AFTER, pulse, cpi, flags, 0, 0);
   endfunction
 
-  function automatic void expect_compute(int at, int pulse, int cpi, int flags);
-    expect_event(EV_COMPUTE, at, pulse, cpi, flags, 0, 0);
+  function automatic void expect_compute(int at, int pulse, int cpi, int flags, int offset = 0);
+    expect_event(EV_COMPUTE, at, pulse, cpi, flags, 0, offset);
   endfunction
 
   function automatic void expect_log(int at, log_code_e code, int pulse, int info);
@@ -716,7 +716,7 @@ module tb_timing
     reference += PRI - 30;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 7, 2, 0, -30);
-    expect_compute(reference + TRIGGER_AGE, 8, 2, 0);
+    expect_compute(reference + TRIGGER_AGE, 8, 2, 0, -30);
 
     // A glitch, then a trigger accepted at the late edge of the window
     if (GLITCH_LEN > GLITCH_WIDTH) begin
@@ -726,7 +726,7 @@ module tb_timing
     reference += PRI + LATE;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 8, 2, 0, LATE);
-    expect_compute(reference + TRIGGER_AGE, 9, 2, 0);
+    expect_compute(reference + TRIGGER_AGE, 9, 2, 0, LATE);
 
     // An early trigger outside the window, then one at the early edge
     pulse_trigger(reference + PRI - EARLY - 50, WIDTH);
@@ -734,7 +734,7 @@ module tb_timing
     reference += PRI - EARLY;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 9, 2, 0, -EARLY);
-    expect_compute(reference + TRIGGER_AGE, 10, 3, F_FIRST);
+    expect_compute(reference + TRIGGER_AGE, 10, 3, F_FIRST, -EARLY);
 
     // Missing trigger: the flywheel update has no offset
     reference += PRI;
@@ -746,7 +746,7 @@ module tb_timing
     reference += PRI - 5;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 11, 3, 0, -5);
-    expect_compute(reference + TRIGGER_AGE, 12, 3, 0);
+    expect_compute(reference + TRIGGER_AGE, 12, 3, 0, -5);
 
     // Triggers stop: two flywheel updates, then loss of lock, which stops the
     // gate in the clock of its decision
