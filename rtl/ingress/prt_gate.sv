@@ -118,11 +118,11 @@ module prt_gate
   logic                     old_untagged;
 
   assign width_clamped = (i_width == '0) ? GATE_W'(1) : i_width;
-  assign arm_clamped   = (i_arm == '0) ? GATE_W'(1) : i_arm;
+  assign arm_clamped = (i_arm == '0) ? GATE_W'(1) : i_arm;
 
   // A CW command that finds its run's gate open only schedules the change of
   // update, and the old part stays open through the new command's delay
-  assign cw_open  = (state_r == ST_CW_START) || (state_r == ST_CW_OPEN);
+  assign cw_open = (state_r == ST_CW_START) || (state_r == ST_CW_OPEN);
   assign cmd_join = i_cmd.valid && i_cw && cw_open;
   assign stop_take = i_stop && !i_cmd.valid && cw_open;
 

@@ -88,54 +88,54 @@ module prt_flywheel
   // State
   // ===========================================================================
 
-  state_e                        state_r;
-  state_e                        state_nxt;
-  logic signed [  ELAPSED_W-1:0] elapsed_r;
-  logic signed [  ELAPSED_W-1:0] elapsed_nxt;
-  logic                          flywheel_last_r;
-  logic                          flywheel_last_nxt;
-  logic        [            4:0] late_missed_r;
-  logic        [            4:0] late_missed_nxt;
-  logic        [  MISSING_W-1:0] missing_r;
-  logic        [  MISSING_W-1:0] missing_nxt;
+  state_e                          state_r;
+  state_e                          state_nxt;
+  logic signed [    ELAPSED_W-1:0] elapsed_r;
+  logic signed [    ELAPSED_W-1:0] elapsed_nxt;
+  logic                            flywheel_last_r;
+  logic                            flywheel_last_nxt;
+  logic        [              4:0] late_missed_r;
+  logic        [              4:0] late_missed_nxt;
+  logic        [    MISSING_W-1:0] missing_r;
+  logic        [    MISSING_W-1:0] missing_nxt;
 
-  pulse_info_t                   next_info_r;
-  logic        [    INDEX_W-1:0] next_index_r;
-  pulse_info_t                   last_info_r;
-  logic                          any_issued_r;
+  pulse_info_t                     next_info_r;
+  logic        [      INDEX_W-1:0] next_index_r;
+  pulse_info_t                     last_info_r;
+  logic                            any_issued_r;
 
-  cmd_state_e                    cmd_state_r;
-  cmd_state_e                    cmd_state_nxt;
-  number_t                       compute_num_r;
+  cmd_state_e                      cmd_state_r;
+  cmd_state_e                      cmd_state_nxt;
+  number_t                         compute_num_r;
   logic signed [TRIG_OFFSET_W-1:0] compute_offset_r;
-  logic                          activated_r;
-  logic                          unissued_first_r;
+  logic                            activated_r;
+  logic                            unissued_first_r;
 
-  logic        [GATE_WAIT_W-1:0] gate_wait_r;
-  logic        [GATE_WAIT_W-1:0] gate_wait_nxt;
-  pulse_info_t                   gate_info_r;
-  logic        [ TAG_WAIT_W-1:0] tag_wait_r;
-  logic        [ TAG_WAIT_W-1:0] tag_wait_nxt;
+  logic        [  GATE_WAIT_W-1:0] gate_wait_r;
+  logic        [  GATE_WAIT_W-1:0] gate_wait_nxt;
+  pulse_info_t                     gate_info_r;
+  logic        [   TAG_WAIT_W-1:0] tag_wait_r;
+  logic        [   TAG_WAIT_W-1:0] tag_wait_nxt;
 
-  logic                          glitch_held_r;
-  logic        [            3:0] glitch_width_r;
-  pulse_info_t                   glitch_info_r;
+  logic                            glitch_held_r;
+  logic        [              3:0] glitch_width_r;
+  pulse_info_t                     glitch_info_r;
 
   // ===========================================================================
   // Window of the pulse being waited for
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
-  scene_t                        next_scene;
+  scene_t                          next_scene;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            4:0] late_clamped;
-  logic signed [  ELAPSED_W-1:0] window_lo_r;
-  logic signed [  ELAPSED_W-1:0] window_hi_r;
-  logic signed [  ELAPSED_W-1:0] internal_due_r;
-  logic signed [  ELAPSED_W-1:0] pri_r;
-  logic        [            4:0] late_r;
-  logic                          cw;
-  logic                          internal;
+  logic        [              4:0] late_clamped;
+  logic signed [    ELAPSED_W-1:0] window_lo_r;
+  logic signed [    ELAPSED_W-1:0] window_hi_r;
+  logic signed [    ELAPSED_W-1:0] internal_due_r;
+  logic signed [    ELAPSED_W-1:0] pri_r;
+  logic        [              4:0] late_r;
+  logic                            cw;
+  logic                            internal;
 
   assign next_scene = i_scene[next_info_r.bank];
 
@@ -824,8 +824,7 @@ module prt_flywheel
   logic busy_seen_r;
   logic set_outstanding;
 
-  assign set_outstanding = o_compute_cmd.valid ||
-                           (set_out_r && !(busy_seen_r && !i_scene_busy));
+  assign set_outstanding = o_compute_cmd.valid || (set_out_r && !(busy_seen_r && !i_scene_busy));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

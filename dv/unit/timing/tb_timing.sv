@@ -530,13 +530,13 @@ module tb_timing
 
     seen.delete();
     expected.delete();
-    counts = '{default: 0};
+    counts  = '{default: 0};
     reports = 0;
 
     // Pulse 11 is missed. A trigger one clock after its window is LATE, and a
     // one-clock glitch detected with the MISSING decision waits behind both
     // trigger faults.
-    decide = reference + PRI + LATE + DECIDE_AFTER;
+    decide  = reference + PRI + LATE + DECIDE_AFTER;
     expect_log(decide + 1, LOG_MISSING, 11, 0);
     expect_compute(decide + 1, 12, 4, F_BANK1);
     expect_gate(reference + PRI, 11, 4, F_BANK1);
@@ -587,7 +587,7 @@ module tb_timing
     ctrl.enable = 1'b1;
     expect_compute(enable_at + 1, 13, 5, F_BANK1 | F_FIRST);
     wait_clock(enable_at + BUSY_CLOCKS + 10);
-    shadow_valid  = 1'b1;
+    shadow_valid = 1'b1;
     scene_pending = 1'b1;
 
     reference = enable_at + 1000;
@@ -675,7 +675,7 @@ module tb_timing
     wait_clock(flush_at + 2);
     check(idle, "idle after the CW drain");
     toggle_on = 1'b0;
-    trigger = 1'b0;
+    trigger   = 1'b0;
 
     compare_events();
 
