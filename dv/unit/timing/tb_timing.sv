@@ -149,40 +149,6 @@ module tb_timing
     return int'({info.bank, info.cpi_first, info.scene_first});
   endfunction
 
-  // The set after a pulse is computed with that pulse's offset
-  int compute_offset[int];
-  int expected_offset[int];
-
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      compute_offset.delete();
-      expected_offset.delete();
-    end else begin
-      if (notice.valid) begin
-        automatic int next_pulse = (int'(notice.info.pulse) + 1) % 65536;
-        if (compute_offset.exists(next_pulse)) begin
-          check(compute_offset[next_pulse] == int'(notice.info.offset), $sformatf(
-                "compute command of pulse %0d with offset %0d, its strobe's pulse has %0d",
-                next_pulse, compute_offset[next_pulse], int'(notice.info.offset)));
-          compute_offset.delete(next_pulse);
-        end else begin
-          expected_offset[next_pulse] = int'(notice.info.offset);
-        end
-      end
-      if (compute_cmd.valid) begin
-        automatic int pulse = int'(compute_cmd.info.pulse);
-        if (expected_offset.exists(pulse)) begin
-          check(expected_offset[pulse] == int'(compute_cmd.info.offset), $sformatf(
-                "compute command of pulse %0d with offset %0d, expected %0d", pulse,
-                int'(compute_cmd.info.offset), expected_offset[pulse]));
-          expected_offset.delete(pulse);
-        end else begin
-          compute_offset[pulse] = int'(compute_cmd.info.offset);
-        end
-      end
-    end
-  end
-
   always @(negedge clk) begin
     if (!rst_n) begin
       notice_refs.delete();
@@ -214,10 +180,10 @@ module tb_timing
       if (gate_stop) begin
         seen.push_back('{EV_STOP, clock, 0, 0, 0, 0, 0});
       end
-
       if (compute_cmd.valid) begin
         seen.push_back('{EV_COMPUTE, clock, int'(compute_cmd.info.pulse),
-                       int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0, 0});
+                       int'(compute_cmd.info.cpi), flags_of(compute_cmd.info), 0,
+                       int'(compute_cmd.info.offset)});
       end
       if (log_entry.valid) begin
         seen.push_back('{EV_LOG, clock, int'(log_entry.pulse), 0, 0, int'(log_entry.code),
@@ -257,8 +223,8 @@ module tb_timing
     expect_event(EV_GATE, reference + GATE_AFTER, pulse, cpi, flags, 0, 0);
   endfunction
 
-  function automatic void expect_compute(int at, int pulse, int cpi, int flags);
-    expect_event(EV_COMPUTE, at, pulse, cpi, flags, 0, 0);
+  function automatic void expect_compute(int at, int pulse, int cpi, int flags, int offset = 0);
+    expect_event(EV_COMPUTE, at, pulse, cpi, flags, 0, offset);
   endfunction
 
   function automatic void expect_log(int at, log_code_e code, int pulse, int info);
@@ -564,13 +530,13 @@ module tb_timing
 
     seen.delete();
     expected.delete();
-    counts = '{default: 0};
+    counts  = '{default: 0};
     reports = 0;
 
     // Pulse 11 is missed. A trigger one clock after its window is LATE, and a
     // one-clock glitch detected with the MISSING decision waits behind both
     // trigger faults.
-    decide = reference + PRI + LATE + DECIDE_AFTER;
+    decide  = reference + PRI + LATE + DECIDE_AFTER;
     expect_log(decide + 1, LOG_MISSING, 11, 0);
     expect_compute(decide + 1, 12, 4, F_BANK1);
     expect_gate(reference + PRI, 11, 4, F_BANK1);
@@ -621,7 +587,7 @@ module tb_timing
     ctrl.enable = 1'b1;
     expect_compute(enable_at + 1, 13, 5, F_BANK1 | F_FIRST);
     wait_clock(enable_at + BUSY_CLOCKS + 10);
-    shadow_valid  = 1'b1;
+    shadow_valid = 1'b1;
     scene_pending = 1'b1;
 
     reference = enable_at + 1000;
@@ -709,7 +675,7 @@ module tb_timing
     wait_clock(flush_at + 2);
     check(idle, "idle after the CW drain");
     toggle_on = 1'b0;
-    trigger = 1'b0;
+    trigger   = 1'b0;
 
     compare_events();
 
@@ -750,7 +716,7 @@ module tb_timing
     reference += PRI - 30;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 7, 2, 0, -30);
-    expect_compute(reference + TRIGGER_AGE, 8, 2, 0);
+    expect_compute(reference + TRIGGER_AGE, 8, 2, 0, -30);
 
     // A glitch, then a trigger accepted at the late edge of the window
     if (GLITCH_LEN > GLITCH_WIDTH) begin
@@ -760,7 +726,7 @@ module tb_timing
     reference += PRI + LATE;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 8, 2, 0, LATE);
-    expect_compute(reference + TRIGGER_AGE, 9, 2, 0);
+    expect_compute(reference + TRIGGER_AGE, 9, 2, 0, LATE);
 
     // An early trigger outside the window, then one at the early edge
     pulse_trigger(reference + PRI - EARLY - 50, WIDTH);
@@ -768,7 +734,7 @@ module tb_timing
     reference += PRI - EARLY;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 9, 2, 0, -EARLY);
-    expect_compute(reference + TRIGGER_AGE, 10, 3, F_FIRST);
+    expect_compute(reference + TRIGGER_AGE, 10, 3, F_FIRST, -EARLY);
 
     // Missing trigger: the flywheel update has no offset
     reference += PRI;
@@ -780,7 +746,7 @@ module tb_timing
     reference += PRI - 5;
     pulse_trigger(reference, WIDTH);
     expect_update(reference, TRIGGER_AGE, 11, 3, 0, -5);
-    expect_compute(reference + TRIGGER_AGE, 12, 3, 0);
+    expect_compute(reference + TRIGGER_AGE, 12, 3, 0, -5);
 
     // Triggers stop: two flywheel updates, then loss of lock, which stops the
     // gate in the clock of its decision
