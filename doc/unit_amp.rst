@@ -583,6 +583,21 @@ W      59,154      11,783      19 ps
 M      89,525      20,622      15 ps
 =====  ==========  ==========  ================
 
+With the delay taken at the middle of the played samples (section 4.2), the
+unit was synthesized again in both builds by the same script. The estimate
+still meets the clock, and the latest path is now the delay product of a
+lane (``u_delay_mul``) from the path range register. With the rates ahead
+of the lanes, the product α·h and the wider delay, the unit has about 3,300
+cells more in W and 3,600 more in M than in the table above. The layout of section 9 was not repeated on this RTL. The
+following table gives the sizes.
+
+=====  ==========  ==========  ================
+Build  Cells       Registers   Slack estimate
+=====  ==========  ==========  ================
+W      62,478      12,832      76 ps
+M      93,120      21,752      6 ps
+=====  ==========  ==========  ================
+
 9 Layout
 ========
 
