@@ -129,12 +129,19 @@ module prt_tap_rotator_lane
   always_comb begin
     if (local_time < 0) begin
       m2 = '0;
-      moment_time = -$signed({1'b0, i_middle});
     end else if (local_time > TIME_W'(LOCAL_MAX)) begin
       m2 = LOCAL_W'(LOCAL_MAX);
-      moment_time = $signed(MOMENT_TIME_W'(LOCAL_MAX)) - $signed({1'b0, i_middle});
     end else begin
       m2 = LOCAL_W'(local_time);
+    end
+  end
+
+  always_comb begin
+    if (local_time[TIME_W-1]) begin
+      moment_time = -$signed({1'b0, i_middle});
+    end else if (local_time > TIME_W'(LOCAL_MAX)) begin
+      moment_time = $signed(MOMENT_TIME_W'(LOCAL_MAX)) - $signed({1'b0, i_middle});
+    end else begin
       moment_time = MOMENT_TIME_W'(moment_sum);
     end
   end
