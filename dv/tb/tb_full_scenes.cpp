@@ -2,6 +2,7 @@
 // tb_full_scenes.cpp : random scenes over the full parameter ranges
 // =============================================================================
 
+#include <array>
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -58,6 +59,16 @@ constexpr int    kWideTargets    = 4;
 constexpr int    kWidePaths      = 2;
 constexpr int    kWideScenes     = 10;
 constexpr double kAngleFloor     = 1024.0;
+
+// Gates are drawn log-uniform from kGateLow clocks up to the WINDOW rule's
+// limit. The wide-bin line keeps gates of at most kWideGateMax clocks, because
+// its shift is the widest recommended for gates up to 2,048 clocks.
+constexpr double kGateLow        = 64.0;
+constexpr int    kWideGateMax    = 1024;
+constexpr int    kIdleLimit      = 80000;
+
+// Upper gate width of each band of the figures, in clocks
+constexpr std::array<uint32_t, 3> kBandTop = {1024, 8192, 65535};
 constexpr double kWideFloor      = 16384.0;
 
 // RMS bound of the rate bin remainder over the window, as a fraction of the
@@ -236,8 +247,9 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi, co
     s.early = uint32_t(pick(0, 64));
     s.late = uint32_t(pick(0, 8));
     s.gate_delay = uint32_t(pick(0, 64));
-    int widest = int(s.pri - s.early - s.gate_delay) - kWindowClocks - kGuardClocks;
-    s.gate_width = uint32_t(pick(64, std::min(1024, widest)));
+    int widest = int(s.pri - s.early - s.gate_delay - s.arm_window) - kWindowClocks - kGuardClocks;
+    if (variant.wide) widest = std::min(widest, kWideGateMax);
+    s.gate_width = uint32_t(std::llround(kGateLow * std::pow(double(widest) / kGateLow, uniform(0.0, 1.0))));
     s.path_ratio = pick(0, 1) ? 39322u : uint32_t(pick(0, 65535));
     s.swerling_seed = uint32_t(rng());
     s.agc_init_shift = 17;
@@ -347,6 +359,37 @@ struct DopplerTotals {
   int pulses_skipped = 0;
 };
 
+// Measures of the phase within the pulse, summed over scenes
+void add_phase(DopplerTotals* into, const DopplerTotals& from) {
+  into->phase_count += from.phase_count;
+  into->phase_square += from.phase_square;
+  into->phase_worst = std::max(into->phase_worst, from.phase_worst);
+  into->angle_count += from.angle_count;
+  into->angle_square += from.angle_square;
+  into->angle_worst = std::max(into->angle_worst, from.angle_worst);
+  into->slots += from.slots;
+  into->shared_delay_slots += from.shared_delay_slots;
+  into->mixed_rate_slots += from.mixed_rate_slots;
+  into->largest_rate = std::max(into->largest_rate, from.largest_rate);
+}
+
+double rms(double square, int64_t count) { return count ? std::sqrt(square / double(count)) : 0.0; }
+
+// Figures of one scene: its gate, the largest drift |alpha| * S * N of a kept
+// contribution, its NRMSE and its phase within the pulse
+struct SceneFigures {
+  uint32_t gate = 0;
+  double drift = 0.0;
+  double nrmse = 0.0;
+  DopplerTotals doppler;
+};
+
+int band_of(uint32_t gate) {
+  int band = 0;
+  while (band + 1 < int(kBandTop.size()) && gate > kBandTop[size_t(band)]) ++band;
+  return band;
+}
+
 // A kept contribution with its double value and the slot that holds it
 struct Member {
   const BtContribution* word = nullptr;
@@ -422,6 +465,8 @@ void doppler_pulse(const BtSet& set, const std::vector<Member>& members, uint32_
     const double offset = std::ldexp(double(member.offset), -34);
     const double phase = member.path->path.phase;
     const double beta = member.value->beta;
+    const double alpha = member.value->alpha;
+    const double programmed = double(slot.delay) + member.fraction;
     totals->largest_rate = std::max(totals->largest_rate, std::fabs(member.path->range_rate));
     for_segments(member.slot, slot.delay, gate_samples, [&](uint32_t m2, int64_t from, int64_t to) {
       double middle = 0.5 * double(m2);
@@ -429,7 +474,8 @@ void doppler_pulse(const BtSet& set, const std::vector<Member>& members, uint32_
       double applied = word + (std::atan2(double(turn.sin), double(turn.cos)) +
                                std::atan(2.0 * M_PI * offset * middle)) / (2.0 * M_PI);
       for (int64_t m = from; m < to; ++m) {
-        double degrees = turns_to_degrees(applied - phase - beta * double(m));
+        double instant = (double(m + slot.delay) - programmed) / (1.0 + alpha);
+        double degrees = turns_to_degrees(applied - phase - beta * instant);
         totals->phase_square += degrees * degrees;
         totals->phase_worst = std::max(totals->phase_worst, std::fabs(degrees));
         ++totals->phase_count;
@@ -637,7 +683,7 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
     env.run(first + int64_t(d.pulses - 1) * s.pri + kDisableAfter - int64_t(env.input.size()));
     env.write(PRT_REG_CTRL, kManual);
     int64_t end = int64_t(env.input.size());
-    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, 40000)) {
+    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, kIdleLimit)) {
       env.error("block not idle after the disable");
     }
     segments.push_back({start, end});
@@ -699,6 +745,8 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
     zero_scenes.back().rate_bin_shift = 0;
   }
   DopplerTotals doppler;
+  std::vector<SceneFigures> figures(static_cast<size_t>(scenes));
+  for (int k = 0; k < scenes; ++k) figures[size_t(k)].gate = draws[size_t(k)].scene.gate_width;
   for (size_t i = 0; i < plan.size(); ++i) {
     const PlanPulse& p = plan[i];
     const Scene& s = *p.scene;
@@ -724,6 +772,10 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
     for (size_t j = 0; j < set.contributions.size(); ++j) {
       if (set.kept[j]) kept_words.push_back(set.contributions[j]);
     }
+    SceneFigures& scene_figures = figures[size_t(scene_of[i])];
+    for (const Contribution& c : kept) {
+      scene_figures.drift = std::max(scene_figures.drift, std::fabs(c.alpha) * samples_per_clock(kBuild) * s.gate_width);
+    }
     totals.contributions += int64_t(set.contributions.size());
     totals.kept += int64_t(kept_words.size());
     ++totals.pulses;
@@ -748,7 +800,7 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
       std::vector<Member> members = members_of(set, kept, paths, int(s.rate_bin_shift), int(s.coarse_delay), &orphans);
       if (orphans) env.error(where + ": a kept contribution finds no slot of its key");
       if (rotator_saturations(set.set, s.gate_width, kBuild)) env.error(where + ": rotated coefficients saturate");
-      doppler_pulse(set, members, s.gate_width, &doppler);
+      doppler_pulse(set, members, s.gate_width, &scene_figures.doppler);
       if (variant.wide) {
         BtSet zero_set = zero_model.compute(zero_scenes[size_t(scene_of[i])], command);
         bin_remainder(set, zero_set, int(s.rate_bin_shift), s.gate_width, &doppler);
@@ -786,9 +838,50 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
       std::printf("ERROR %s: NRMSE %.4f%%, above 0.25%%\n", what.c_str(), 100.0 * value);
       env.error(what + ": NRMSE above 0.25 %");
     }
+    figures[size_t(k)].nrmse = value;
     totals.nrmse_sum += value;
     totals.nrmse_worst = std::max(totals.nrmse_worst, value);
     ++totals.scenes;
+  }
+
+  // Figures by band of gate width, and the drift at which the misses start
+  for (const SceneFigures& f : figures) add_phase(&doppler, f.doppler);
+  std::array<int, kBandTop.size()> band_scenes{};
+  std::array<double, kBandTop.size()> band_nrmse{}, band_drift{};
+  std::array<DopplerTotals, kBandTop.size()> band_phase{};
+  double first_miss = std::numeric_limits<double>::infinity();
+  double last_pass = 0.0;
+  for (int k = 0; k < scenes; ++k) {
+    const SceneFigures& f = figures[size_t(k)];
+    const size_t band = size_t(band_of(f.gate));
+    double phase = rms(f.doppler.phase_square, f.doppler.phase_count);
+    bool miss = f.nrmse > kNrmseTarget || phase > kPhaseTarget;
+    std::printf("%s scene %d: gate %u clocks, drift %.4f samples, NRMSE %.4f%%, phase within the pulse %.4f deg "
+                "RMS%s\n",
+                label.c_str(), k, f.gate, f.drift, 100.0 * f.nrmse, phase, miss ? ", misses a target" : "");
+    ++band_scenes[band];
+    band_nrmse[band] = std::max(band_nrmse[band], f.nrmse);
+    band_drift[band] = std::max(band_drift[band], f.drift);
+    add_phase(&band_phase[band], f.doppler);
+    if (miss) first_miss = std::min(first_miss, f.drift);
+    if (!miss) last_pass = std::max(last_pass, f.drift);
+  }
+  for (size_t band = 0; band < kBandTop.size(); ++band) {
+    uint32_t low = band ? kBandTop[band - 1] + 1 : 0;
+    double phase = rms(band_phase[band].phase_square, band_phase[band].phase_count);
+    std::printf("%s band %u to %u clocks: %d scenes, worst NRMSE %.4f%% (target at most 0.25%%), phase within the "
+                "pulse %.4f deg RMS (target at most 0.05 deg RMS), largest drift %.4f samples\n",
+                label.c_str(), low, kBandTop[band], band_scenes[band], 100.0 * band_nrmse[band], phase,
+                band_drift[band]);
+    if (variant.doppler && phase > kPhaseTarget) {
+      env.error("phase within the pulse above 0.05 deg RMS in the band up to " + std::to_string(kBandTop[band]) +
+                " clocks");
+    }
+  }
+  if (std::isfinite(first_miss)) {
+    std::printf("%s misses start at a drift of %.4f samples, and the largest drift of a scene within both targets "
+                "is %.4f samples\n",
+                label.c_str(), first_miss, last_pass);
   }
 
   // Status records
