@@ -352,9 +352,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         }
       } else {
         std::complex<double> y = 0.0;
-        // A moving delay can drift a few samples past the largest tap delay
+        // A moving delay can drift a few samples past either end of the window
         int64_t low = std::max<int64_t>(0, sample - tap_delay_max(config.build) - kDriftMargin);
-        int64_t high = std::min<int64_t>(samples - 1, sample);
+        int64_t high = std::min<int64_t>(samples - 1, sample + kDriftMargin);
         bool quiet = low > high || nonzero[channel][size_t(high) + 1] == nonzero[channel][size_t(low)];
         static const std::vector<Contribution> kNone;
         auto at = [&](int64_t index) -> std::complex<double> {
@@ -363,8 +363,6 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
           return {double(v.real()), double(v.imag())};
         };
         for (const Contribution& c : quiet ? kNone : p.contributions) {
-          double whole = std::floor(c.delay - double(spc) * p.coarse);
-          if (whole < 0 || whole > tap_delay_max(config.build)) continue;
           y += contribution_echo(c, channel, double(spc) * p.coarse, double(pulse_sample), sample, at);
         }
         y += std::complex<double>(double(added[size_t(l)].real()), double(added[size_t(l)].imag())) *

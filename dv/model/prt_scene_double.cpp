@@ -177,8 +177,6 @@ std::vector<std::complex<double>> echo_double(const std::vector<Contribution>& c
     return (index < 0 || index >= int64_t(input.size())) ? 0.0 : input[size_t(index)];
   };
   for (const Contribution& c : contributions) {
-    double whole = std::floor(c.delay - shift);
-    if (whole < 0 || whole > tap_delay_max(build)) continue;
     Contribution scaled = c;
     for (auto& a : scaled.amp) a *= kFullScale;
     for (size_t m = 0; m < length; ++m) y[m] += contribution_echo(scaled, channel, shift, 0.0, int64_t(m), at);

@@ -856,9 +856,10 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
     const size_t band = size_t(band_of(f.gate));
     double phase = rms(f.doppler.phase_square, f.doppler.phase_count);
     bool miss = f.nrmse > kNrmseTarget || phase > kPhaseTarget;
-    std::printf("%s scene %d: gate %u clocks, drift %.4f samples, NRMSE %.4f%%, phase within the pulse %.4f deg "
-                "RMS%s\n",
-                label.c_str(), k, f.gate, f.drift, 100.0 * f.nrmse, phase, miss ? ", misses a target" : "");
+    std::printf("%s scene %d: gate %u clocks, drift %.4f samples, NRMSE %.4f%%", label.c_str(), k, f.gate, f.drift,
+                100.0 * f.nrmse);
+    if (variant.doppler) std::printf(", phase within the pulse %.4f deg RMS", phase);
+    std::printf("%s\n", miss ? ", misses a target" : "");
     ++band_scenes[band];
     band_nrmse[band] = std::max(band_nrmse[band], f.nrmse);
     band_drift[band] = std::max(band_drift[band], f.drift);
@@ -869,10 +870,13 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
   for (size_t band = 0; band < kBandTop.size(); ++band) {
     uint32_t low = band ? kBandTop[band - 1] + 1 : 0;
     double phase = rms(band_phase[band].phase_square, band_phase[band].phase_count);
-    std::printf("%s band %u to %u clocks: %d scenes, worst NRMSE %.4f%% (target at most 0.25%%), phase within the "
-                "pulse %.4f deg RMS (target at most 0.05 deg RMS), largest drift %.4f samples\n",
-                label.c_str(), low, kBandTop[band], band_scenes[band], 100.0 * band_nrmse[band], phase,
-                band_drift[band]);
+    std::printf("%s band %u to %u clocks: %d scenes, worst NRMSE %.4f%% (target at most 0.25%%)", label.c_str(), low,
+                kBandTop[band], band_scenes[band], 100.0 * band_nrmse[band]);
+    if (variant.doppler) {
+      std::printf(", phase within the pulse %.4f deg RMS (target at most 0.05 deg RMS), largest drift %.4f samples",
+                  phase, band_drift[band]);
+    }
+    std::printf("\n");
     if (variant.doppler && phase > kPhaseTarget) {
       env.error("phase within the pulse above 0.05 deg RMS in the band up to " + std::to_string(kBandTop[band]) +
                 " clocks");
