@@ -40,8 +40,9 @@ constexpr int kPulses = 6;
 
 // Programmed delays in samples near the largest tap delay. The second
 // target sits three pulse steps of fraction behind the first, so each CPI
-// has a pulse whose W1 saturates.
-const double kDelays[2] = {PRT_BUILD ? 2030.99 : 8150.97, PRT_BUILD ? 2000.86 : 8100.64};
+// has a pulse whose W1 saturates. The fraction is taken at the middle of the
+// gate, so in M the first target's fraction there is 0.998 in pulse 0.
+const double kDelays[2] = {PRT_BUILD ? 2030.984 : 8150.97, PRT_BUILD ? 2000.86 : 8100.64};
 
 // Record fields from bit 0
 constexpr int kCoefSatLsb = 80;
@@ -200,12 +201,14 @@ void test_saturation(Env& env) {
     env.expect_eq("rotated saturations of pulse " + std::to_string(p.event.pulse) + " in both models",
                   uint64_t(set.rotator_saturations), uint64_t(rotated));
 
-    // The count of the first 2,048 groups alone misses these saturations
-    if (rotated > 0 && early_saturations(set.set, s.gate_width) == 0) ++late_pulses;
+    // The count of the first 2,048 groups alone misses some of these
+    // saturations. The delay moment runs from the middle of the gate, so a
+    // pulse can also saturate before group 2,048.
+    if (rotated > early_saturations(set.set, s.gate_width)) ++late_pulses;
     std::printf("pulse %u (CPI %u): %d set saturations, %d rotated saturations\n", p.event.pulse, p.event.cpi,
                 set.counts.coef_saturations, rotated);
   }
-  if (late_pulses < 2) env.error("fewer than two pulses saturate only after group 2,048");
+  if (late_pulses < 2) env.error("fewer than two pulses saturate after group 2,048");
 
   // Records and the COEF_SAT counter
   env.expect_eq("records", uint64_t(set_counts.size()), env.records.size());
