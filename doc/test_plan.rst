@@ -322,8 +322,9 @@ Pulses and CPI length           2 pulses, or 2 to 4 below a PRI of 8,000 clocks,
                                 in the others
 Whole CPI (first scene of       65 pulses at a PRI of 3,840 to 4,200 clocks and a CPI length
 lines 0 and 1)                  of 64, so pulse 64 takes a new Swerling draw
-Gate and accept window          Gate delay 0 to 64 clocks, width 64 to 1,024 clocks within the
-                                WINDOW rule, early 0 to 64, late 0 to 8
+Gate and accept window          Gate delay 0 to 64 clocks, width from 64 clocks up to the limit
+                                of the WINDOW rule at the drawn PRI (36,288 clocks at the
+                                longest), uniform in its logarithm, early 0 to 64, late 0 to 8
 M channel phase                 ±1 turn per channel
 ==============================  ===============================================================
 
@@ -344,12 +345,12 @@ whole run. The NRMSE of the same paper, section 5.4 (equation 33), is taken
 per scene over all lanes from the scene's enable to the next scene's. For
 this test the double-precision model takes from the bit-true set of each
 pulse the contributions that found a slot, with the bit-true Swerling draws,
-and computes their values in double precision (``kept_contributions`` in the
-model and ``PathSetting::kept_from_bit_true`` in the harness). Each keeps the
-integer delay of its bit-true slot, and where rounding moves the double delay
-across an integer its fraction is held at that end of the slot. Drops by the
-priority rule in a scene with more than 32 integer delays are a discrete
-decision, so the NRMSE measures arithmetic error only. The other tests keep
+and computes their delays and values in double precision
+(``kept_contributions`` in the model and ``PathSetting::kept_from_bit_true``
+in the harness). No slot, integer delay or rounding of the bit-true set
+enters the double values. Drops by the priority rule in a scene with more
+than 32 integer delays are a discrete decision, so the NRMSE measures the
+error of the kept echoes only. The other tests keep
 the double mode that groups in double precision.
 
 The carrier phase is measured on the scene path of the bit-true model, which
@@ -437,7 +438,10 @@ run of section 3.7 with ``doppler_enable`` at 1 and ``rate_bin_shift`` at 0,
 ``full_doppler``) have short scenes only. The lines
 ``top_full_doppler_wide_w`` and ``top_full_doppler_wide_m`` (case
 ``full_doppler_wide``) run 10 short scenes each at the widest recommended
-shift, 14 in W and 16 in M.
+shift, 14 in W and 16 in M. The gate width is drawn over its whole range
+as in section 3.7, except in the wide lines, which keep gates of 64 to 1,024
+clocks because their shift is the widest recommended for gates of up to
+2,048 clocks (Interface specification, section 5.4).
 
 The draw of section 3.7 is extended by extended targets, whose scatterers
 share a range sample at different range rates. Every third target (targets
@@ -467,11 +471,17 @@ they mostly share one slot through its phase moments.
 
 Every output clock is compared bit for bit with the bit-true model, which
 includes the coefficient rotator. The NRMSE is taken per scene as in section
-3.7, against the double-precision model with every kept contribution moving
-within the pulse. Its delay is P + α·m and its phase φ + β·m at transmit
-sample m, with α and β in double from the exact range rate of its scatterer,
-and it keeps the integer delay of its bit-true slot. The fraction drifts
-past 0 or 1 in the same way as in the block.
+3.7, against the double-precision model, which evaluates the echo model of
+"A Resource-Efficient Streaming FPGA Radar Channel Emulator for Real-Time HIL
+Testing of SAR/GMTI Systems", section 4, per contribution and per sample.
+Output sample n of a kept contribution plays the transmit instant t that
+solves n = t + P(t), with P(t) = P + α·t and t counted from the first sample
+of the gate. Its integer delay is the floor of P(t), so it steps wherever
+the fraction crosses 0 or 1, the two input samples around the delay are
+interpolated linearly, and the phase is φ + β·t. α and β are taken in
+double from the exact range rate of the scatterer. No slot, rate bin,
+middle reference or extrapolation of the block enters the model, so the
+figures contain the drift error of the Numbers specification, section 5.4.
 
 The carrier phase error within the pulse is measured per contribution and
 per sample. For every kept contribution i of every pulse, held in slot k at
@@ -479,14 +489,15 @@ delay d, and for every transmit sample m of the gate (0 ≤ m < S·width, and
 m + d within the window), the sample n = m + d lies in a segment of tap k
 with local time m2 (Tap Bank specification, section 11.3). The error is
 
-  e_i(m) = φ_i + ψ_k(m2) + atan(2π·Δβ_i·2^-34·m2/2)/2π − (φ_i' + β_i'·m)
+  e_i(m) = φ_i + ψ_k(m2) + atan(2π·Δβ_i·2^-34·m2/2)/2π − (φ_i' + β_i'·t)
 
 in turns, wrapped to ±0.5 turn and given in degrees. φ_i is the 24-bit
 carrier phase word of channel 0 in turns, ψ_k(m2) the angle in turns of the
 interpolated cosine and sine that the rotator takes for the slot's
 ``beta_ref`` at m2 (Tap Bank specification, section 11.4), Δβ_i the
-contribution's rate offset in its bin, and φ_i' and β_i' the double phase
-at the pulse and the double phase rate in turns per sample. The atan term
+contribution's rate offset in its bin, φ_i' and β_i' the double phase
+at the pulse and the double phase rate in turns per sample, and t the
+transmit instant of the double model that reaches sample n. The atan term
 is the angle of the first-order factor 1 − j2π·Δβ·m and is zero at shift 0.
 The RMS of e_i(m) over every contribution and sample of the line must be at
 most 0.05°. The measure contains the phase word rounding, the rate rounding,
@@ -1138,6 +1149,82 @@ time of a line varies with the load beside it, as in section 8.5.
 earlier run on commit ``639ead6`` at a load average of 8 to 32 they took
 332 s and 277 s. Timed alone on release 1.0, the release lines ran at
 7,100 (W) and 6,700 (M) clocks per second.
+
+3.13 Long gates with intra-pulse Doppler
+----------------------------------------
+
+These tests play gates of 32,000 clocks, beyond most gates of the
+full-range draw, with fast targets whose fractions cross an integer within
+the pulse, and measure the block against the echo model of section 3.8. Each
+runs in both builds (``_w`` and ``_m``) at a carrier of 10 GHz.
+
+The following table gives the tests.
+
+================================  ==============================================================
+Test                              Stimulus and check
+================================  ==============================================================
+``top_doppler_echo_numpy``        The double-precision model alone. One target receding at
+                                  425 m/s with a fraction of 0.85 (W) or 0.97 (M) at the gate
+                                  start, under a linear chirp over 0.6 of the sample rate that
+                                  fills a gate of 32,000 clocks, so its integer delay steps once
+                                  within the pulse. ``echo_double`` is written out with its input
+                                  and the positions and velocities of the scene, and
+                                  ``doppler_echo.py`` rebuilds the echo with NumPy from the
+                                  motion alone: the transmit instant t of each output sample n
+                                  from n = t + P(t), the input at t by ``np.interp``, and the
+                                  carrier phase of the range at t. Every sample must agree
+                                  within 10^-7 of the peak. The integer delay must step within
+                                  the pulse, and an echo with the integer delay of the gate
+                                  start kept and the fraction extrapolated must differ by at
+                                  least 10^-3 of the peak, so that the check tells them apart
+``top_doppler_long``              PRI of 38,400 clocks, a gate of 32,000 clocks and two pulses
+                                  of the chirp above. Four point targets on the line of sight
+                                  at −425, +425, +300 and −200 m/s are spread over the window,
+                                  and three of them cross an integer within the first pulse
+                                  (drift 0.363, 0.256 and 0.171 sample in W and a quarter of
+                                  that in M). Every output clock is compared bit for bit with
+                                  the bit-true model. The NRMSE of each pulse against the
+                                  double-precision model and the carrier phase per
+                                  contribution and sample are printed
+``top_doppler_long_targets``      The same run, which fails when the NRMSE of a pulse exceeds
+                                  0.25 % or the phase exceeds 0.05° RMS. It runs under ``make
+                                  accuracy`` and is listed as known (Known issues)
+================================  ==============================================================
+
+The phase of ``top_doppler_long`` is taken for every kept contribution and
+transmit sample m of the gate from the coefficients W0 + W1 that its tap
+plays at sample m + d, whose only member it is, against a·e^(−j2πβt) of the
+double model at the transmit instant t of the same output sample. Each
+channel counts where the played sum is at least 1,024 LSB.
+
+The following table gives the figures of one run of the four tests of each
+build in the simulator (``dv/run_tests.py --sim simulator --jobs 2``) on the
+RTL of commit ``9b8257e``, with the delay at the middle of the gate. Every
+output clock was bit-exact with the bit-true model.
+
+========================================  ====================  ====================  ========
+Quantity                                  W                     M                     Target
+========================================  ====================  ====================  ========
+NumPy echo, largest difference            1.7·10^-10            1.7·10^-10            10^-7
+Frozen integer delay, difference          0.56                  0.16                  --
+Output clocks differing from bit-true     0                     0                     0
+NRMSE, first pulse                        8.88 %                2.20 %                0.25 %
+NRMSE, second pulse                       0.167 %               0.055 %               0.25 %
+Carrier phase, RMS                        0.0312°               0.0328°               0.05°
+Carrier phase, worst                      0.099°                0.091°                --
+Run time of ``top_doppler_long``          24 s                  27 s                  --
+========================================  ====================  ====================  ========
+
+The first pulse misses the NRMSE target in both builds. Its fractions at
+the middle of the gate lie within 0.03 sample of an integer, so each of the
+three crossing targets is extrapolated by up to 0.16 sample (W) or 0.045
+sample (M) at one end of the gate, which is close to the largest excursion
+δ/2 that the middle reference leaves. With a chirp over 0.6 of the sample
+rate that gives an error of several percent of the echo, as the bound of the
+Numbers specification, section 5.4, predicts. In the second pulse the
+targets have moved by one PRI, their fractions lie further inside [0, 1],
+and the NRMSE is within the target. The carrier phase is within its target
+in both pulses.
 
 4 Cover points
 ==============

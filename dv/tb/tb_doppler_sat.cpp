@@ -27,7 +27,9 @@ constexpr double kTriggerOffsetPs = 700.0;
 const Gain kUnity{17, 0x8000};
 
 constexpr double kCarrierHz = 10e9;
-constexpr double kRecedingSpeed = 700.0;
+// The fraction is taken at the middle of the gate, so M moves faster to
+// reach full scale within the second half of its gate
+constexpr double kRecedingSpeed = PRT_BUILD ? 2000.0 : 700.0;
 constexpr double kEchoFraction = 0.99;
 constexpr int16_t kToneLevel = 16000;
 
@@ -40,9 +42,8 @@ constexpr int kPulses = 6;
 
 // Programmed delays in samples near the largest tap delay. The second
 // target sits three pulse steps of fraction behind the first, so each CPI
-// has a pulse whose W1 saturates. The fraction is taken at the middle of the
-// gate, so in M the first target's fraction there is 0.998 in pulse 0.
-const double kDelays[2] = {PRT_BUILD ? 2030.984 : 8150.97, PRT_BUILD ? 2000.86 : 8100.64};
+// has a pulse whose W1 saturates after group 2,048.
+const double kDelays[2] = {PRT_BUILD ? 2030.96 : 8150.97, PRT_BUILD ? 2000.60 : 8100.64};
 
 // Record fields from bit 0
 constexpr int kCoefSatLsb = 80;
