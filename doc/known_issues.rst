@@ -106,15 +106,18 @@ No.   Item                                                            Reason or 
                                                                       every pulsed scene, are exact. The bit-true model's
                                                                       rotator takes an unsigned local time, so both change
                                                                       together
-23    The CW notice queue holds eight notices                         A notice waits from its clock to its lead start, about
-                                                                      ``gate_delay`` + D clocks. Eight are enough while at most
-                                                                      eight updates are issued in that time, which the tag FIFO
-                                                                      of the coarse delay also needs. An assertion fails on
-                                                                      overflow. No scene rule bounds ``gate_delay`` of a CW
-                                                                      scene yet
-24    The CW tap bank tests use sets with zero rates and moments      The rotator testbench checks moving sets across CW loads,
+23    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
+      ps                                                              noise ports, which has not changed, and the unit before
+                                                                      the continuous-wave restart misses by 11 ps in the same
+                                                                      run (AGC and Status specification, section 10). No layout
+                                                                      of the changed unit has been made
+24    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
+      scenes is not exercised                                         strobe from the last reference of the old scene (Timing
+                                                                      unit specification, section 9.3), but no test swaps the
+                                                                      source
+25    The CW tap bank tests use sets with zero rates and moments      The rotator testbench checks moving sets across CW loads,
                                                                       and no test checks them through the whole tap bank
-25    The tap bank with the CW changes has not been synthesized or    Only ``prt_window``, ``prt_tap_prefetch`` and
+26    The tap bank with the CW changes has not been synthesized or    Only ``prt_window``, ``prt_tap_prefetch`` and
       laid out as a whole                                             ``prt_tap_mac`` were synthesized alone (Tap Bank
                                                                       specification, section 12.12)
 ====  ==============================================================  ==========================================================

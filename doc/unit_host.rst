@@ -273,7 +273,7 @@ BUDGET      ``UPDATE_OVERHEAD_CLOCKS`` + max(S, ceil(C / 2)) + ``early`` > ``pri
 WINDOW      CW is 0 and ``gate_delay`` + ``arm_window`` + ``gate_width`` + 2,048 + G + ``early`` > ``pri``
 MODE        CW differs from ``cw_mode``\ (A)
 STEP        CW is 0 and ``pri``\ (new) + ``gate_delay``\ (new) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (new), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + ``early``\ (new)
-STEP        CW is 1 and D(new) differs from D(A)
+STEP        CW is 1 and D(new) differs from D(A), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + G + ``early``\ (new)
 ==========  ==============================================================================================
 
 S is the number of used scatterers and C the number of contributions. Target
@@ -307,7 +307,7 @@ Field                  Accepted values
 ``paths``              0 to 8, on used scatterers only
 =====================  ===========================================
 
-A scene with ``cw_mode`` at 1 is also rejected with RANGE in the two cases of
+A scene with ``cw_mode`` at 1 is also rejected with RANGE in the three cases of
 the following table. ``ctrl.clutter_enable`` is the stored register bit in the
 clock in which the result is written, not the masked value on ``o_ctrl``.
 
@@ -316,6 +316,7 @@ Condition                                                         Reason for the
 ================================================================  ====================================================
 ``ctrl.clutter_enable`` is 1                                      Clutter has no receive window to play in
 ``update_internal`` is 0 and gate_delay + D < CW_NOTICE_MIN       A trigger-sourced update gives too little notice
+gate_delay + G + ``early`` > ``pri``                              No more updates in flight than in pulsed mode
 ================================================================  ====================================================
 
 CW_NOTICE_MIN is the package constant ``CW_NOTICE_MIN_CLOCKS``, the shortest
@@ -435,8 +436,12 @@ Running block                        BUSY during a fetch, pending scene, swap, b
 Scene rules                          WINDOW, STEP while running, STEP skipped on an activation at once
 Error log                            Three sources in one clock, overflow count and interrupt, counter clear, drain
 Reset in mid-fetch                   Reset values after it, and a reload into bank 1
+Continuous-wave scenes               Fields, mode changes at once in both directions, MODE while running and WINDOW ahead of it, STEP on another D, a gate past the WINDOW limit, both clutter cases of RANGE, the clutter mask, bank release by the new marker
+Notice rule                          Gate delay + D at ``CW_NOTICE_MIN_CLOCKS``, and one below it when the constant is above 0
 ===================================  =====================================================
 
 The test list runs it as ``unit_host``. It was run under Verilator 5.052
-(``make coverage``) and in the simulator (``make test``), with assertions on,
-and passed all 514 checks in both.
+and in the simulator through ``dv/run_tests.py`` (the runner of ``make
+test``), with assertions on, and passed all 570 checks in both. With the
+placeholder value 0 of ``CW_NOTICE_MIN_CLOCKS`` the notice rule cannot reject
+a scene, so its rejection case has not run.
