@@ -145,18 +145,18 @@ module prt_tap_prefetch
   // Buffers
   // ===========================================================================
 
-  logic  [BUFFER_PTR_W-1:0] wr_ptr_r    [BUFFERS];
-  logic  [BUFFER_PTR_W-1:0] rd_ptr_r    [BUFFERS];
-  logic  [BUFFER_PTR_W-1:0] count_r     [BUFFERS];
-  logic  [WORD_INDEX_W-1:0] next_word_r [BUFFERS];
+  logic  [BUFFER_PTR_W-1:0] wr_ptr_r     [BUFFERS];
+  logic  [BUFFER_PTR_W-1:0] rd_ptr_r     [BUFFERS];
+  logic  [BUFFER_PTR_W-1:0] count_r      [BUFFERS];
+  logic  [WORD_INDEX_W-1:0] next_word_r  [BUFFERS];
   logic  [     BUFFERS-1:0] started_r;
   logic  [     BUFFERS-1:0] filling_r;
   logic                     spare_open_r;
   logic  [     BUFFERS-1:0] push;
   logic  [     BUFFERS-1:0] pop;
   logic  [     BUFFERS-1:0] restart;
-  word_t                    push_word   [BUFFERS];
-  word_t                    head        [BUFFERS];
+  word_t                    push_word    [BUFFERS];
+  word_t                    head         [BUFFERS];
 
   function automatic logic [BUFFER_PTR_W-1:0] ring_next(input logic [BUFFER_PTR_W-1:0] ptr);
     return (ptr == BUFFER_PTR_W'(BUFFER_WORDS - 1)) ? '0 : ptr + 1'b1;

@@ -68,7 +68,7 @@ module prt_tap_rotator
   localparam int PHASE_STAGE = 1;
   localparam int COEF_STAGE = 3;
 
-  logic [COEF_STAGE:1] cw_load_q;
+  logic [ COEF_STAGE:1] cw_load_q;
   logic [COPY_TAPS-1:0] take_r;
   logic [COPY_TAPS-1:0] take_now;
   logic                 load_phase;

@@ -102,9 +102,9 @@ module prt_tap_shadow
   logic                         stale_head;
   logic                         stale_shadow;
 
-  logic lead_found_r;
-  logic lead_found;
-  logic pulsed_match;
+  logic                         lead_found_r;
+  logic                         lead_found;
+  logic                         pulsed_match;
 
   assign lead_found = (state_r == S_FULL) && (pulse_r == i_lead_pulse);
   assign pulsed_match = (state_r == S_FULL) && (pulse_r == i_marker.info.pulse);
@@ -118,7 +118,7 @@ module prt_tap_shadow
       lead_found_r <= lead_found;
     end
   end
-  assign late  = i_marker.valid && !match;
+  assign late = i_marker.valid && !match;
 
   always_comb begin
     state_nxt = state_r;

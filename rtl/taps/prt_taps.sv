@@ -146,14 +146,14 @@ module prt_taps
 
   localparam int NOTICE_W = $bits(notice_entry_t);
 
-  logic          [LEAD_TIME_W-1:0] time_r;
-  logic                            notice_cw;
-  notice_entry_t                   notice_entry;
-  logic                            queue_ready;
-  logic                            queue_valid;
-  notice_entry_t                   queue_head;
-  logic                            lead_due;
-  logic [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
+  logic          [           LEAD_TIME_W-1:0] time_r;
+  logic                                       notice_cw;
+  notice_entry_t                              notice_entry;
+  logic                                       queue_ready;
+  logic                                       queue_valid;
+  notice_entry_t                              queue_head;
+  logic                                       lead_due;
+  logic          [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,7 +200,7 @@ module prt_taps
   logic                    lead_r;
   logic                    lead_active_r;
   logic [LEAD_COUNT_W-1:0] lead_count_r;
-  logic [PULSE_W-1:0]      lead_pulse_r;
+  logic [     PULSE_W-1:0] lead_pulse_r;
   logic                    main_switch;
   logic                    swap;
   logic                    cw_marker;
@@ -215,8 +215,8 @@ module prt_taps
       lead_r <= lead_due;
       if (lead_due) begin
         lead_active_r <= 1'b1;
-        lead_count_r <= '0;
-        lead_pulse_r <= queue_head.info.pulse;
+        lead_count_r  <= '0;
+        lead_pulse_r  <= queue_head.info.pulse;
       end else if (lead_active_r) begin
         lead_count_r <= lead_count_r + 1'b1;
         if (lead_count_r == LEAD_COUNT_W'(LEAD_SWAP)) begin
@@ -402,7 +402,7 @@ module prt_taps
 
   logic         [SPARE_PHASE_W-1:0] spare_count_r;
   logic         [FRAME_PHASE_W-1:0] spare_phase;
-  logic         [  COPY_TAP_W-1:0] spare_frame;
+  logic         [   COPY_TAP_W-1:0] spare_frame;
   spare_owner_t                     spare_owner_nxt;
   spare_owner_t                     spare_owner_r;
 
@@ -443,19 +443,19 @@ module prt_taps
   // slots are loaded but never read
   localparam int BUILT_TAPS = COPIES * COPY_TAPS;
 
-  logic            [BUILT_TAPS-1:0]               write;
-  coef_t           [BUILT_TAPS-1:0][CHANNELS-1:0] rotated_w0;
-  coef_t           [BUILT_TAPS-1:0][CHANNELS-1:0] rotated_w1;
-  rotator_report_t [    COPIES-1:0]               copy_report;
-  logic            [    COPIES-1:0]               copy_busy;
-  logic            [BUILT_TAPS-1:0][   LAG_W-1:0] lag;
-  logic            [BUILT_TAPS-1:0]               broadcast;
-  logic            [BUILT_TAPS-1:0]               main_buffer;
-  logic            [BUILT_TAPS-1:0]               spare_request;
+  logic            [BUILT_TAPS-1:0]                   write;
+  coef_t           [BUILT_TAPS-1:0][    CHANNELS-1:0] rotated_w0;
+  coef_t           [BUILT_TAPS-1:0][    CHANNELS-1:0] rotated_w1;
+  rotator_report_t [    COPIES-1:0]                   copy_report;
+  logic            [    COPIES-1:0]                   copy_busy;
+  logic            [BUILT_TAPS-1:0][       LAG_W-1:0] lag;
+  logic            [BUILT_TAPS-1:0]                   broadcast;
+  logic            [BUILT_TAPS-1:0]                   main_buffer;
+  logic            [BUILT_TAPS-1:0]                   spare_request;
   logic            [BUILT_TAPS-1:0][WORD_INDEX_W-1:0] spare_word;
-  lanes_t          [BUILT_TAPS-1:0]               x0;
-  lanes_t          [BUILT_TAPS-1:0]               x1;
-  tap_lanes_t      [BUILT_TAPS-1:0]               tap_sum;
+  lanes_t          [BUILT_TAPS-1:0]                   x0;
+  lanes_t          [BUILT_TAPS-1:0]                   x1;
+  tap_lanes_t      [BUILT_TAPS-1:0]                   tap_sum;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     word_t                    bcast_word;
@@ -531,8 +531,8 @@ module prt_taps
           .BUILD   (BUILD),
           .COPY_TAP(copy_tap)
       ) u_prefetch (
-          .i_clk        (i_clk),
-          .i_rst_n      (i_rst_n),
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
           .i_restart      (restart_pulsed),
           .i_delay_valid  ((lead_r ? lead_found : match) && slot_valid[TAP]),
           .i_delay        (slot_delay[TAP]),
@@ -559,30 +559,30 @@ module prt_taps
           .o_main_buffer  (main_buffer[TAP]),
           .o_spare_request(spare_request[TAP]),
           .o_spare_word   (spare_word[TAP]),
-          .i_read_group (read_group_r),
-          .i_age        (age_r),
-          .i_pending    (read_mask),
-          .o_x0         (x0[TAP]),
-          .o_x1         (x1[TAP])
+          .i_read_group   (read_group_r),
+          .i_age          (age_r),
+          .i_pending      (read_mask),
+          .o_x0           (x0[TAP]),
+          .o_x1           (x1[TAP])
       );
 
       prt_tap_mac #(
           .BUILD   (BUILD),
           .CHANNELS(CHANNELS)
       ) u_mac (
-          .i_clk   (i_clk),
-          .i_rst_n (i_rst_n),
-          .i_switch(marker_q[SWITCH_STAGE].valid),
-          .i_use   (marker_q[SWITCH_STAGE].set_present),
-          .i_valid (slot_valid[TAP]),
-          .i_write (write[TAP]),
-          .i_w0    (rotated_w0[TAP]),
-          .i_w1    (rotated_w1[TAP]),
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_switch   (marker_q[SWITCH_STAGE].valid),
+          .i_use      (marker_q[SWITCH_STAGE].set_present),
+          .i_valid    (slot_valid[TAP]),
+          .i_write    (write[TAP]),
+          .i_w0       (rotated_w0[TAP]),
+          .i_w1       (rotated_w1[TAP]),
           .i_cw_switch(marker_q[SWITCH_STAGE].valid && cw_q[SWITCH_STAGE]),
-          .i_hold  (cw_hold_r),
-          .i_x0    (x0[TAP]),
-          .i_x1    (x1[TAP]),
-          .o_sum   (tap_sum[TAP])
+          .i_hold     (cw_hold_r),
+          .i_x0       (x0[TAP]),
+          .i_x1       (x1[TAP]),
+          .o_sum      (tap_sum[TAP])
       );
     end
   end

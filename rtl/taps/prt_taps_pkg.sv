@@ -137,9 +137,9 @@ package prt_taps_pkg;
   typedef cplx_tap_t [LANES-1:0] tap_lanes_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic                     bank;
-    logic [COPY_TAP_W-1:0]    tap;
+    logic                  valid;
+    logic                  bank;
+    logic [COPY_TAP_W-1:0] tap;
   } spare_owner_t;
 
   typedef struct packed {

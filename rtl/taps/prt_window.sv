@@ -22,8 +22,8 @@ module prt_window
     input logic [COPY_TAPS-1:0]            i_main_buffer,
 
     // Spare slot requests of the idle buffers
-    input spare_owner_t                            i_spare_owner,
-    input logic         [COPY_TAPS-1:0]            i_spare_valid,
+    input spare_owner_t                                   i_spare_owner,
+    input logic         [COPY_TAPS-1:0]                   i_spare_valid,
     input logic         [COPY_TAPS-1:0][WORD_INDEX_W-1:0] i_spare_word,
 
     // Broadcast to the prefetch buffers
