@@ -101,8 +101,9 @@ struct Marker {
   bool present = false;
   Set set;
 
-  // Continuous-wave update: its notice clock, age and bank fields
+  // Continuous-wave update: its scene bank, notice clock, age and bank fields
   bool cw = false;
+  int bank = 0;
   int notice_clock = 0;
   int age = 0;
   int gate_delay = 0;
@@ -121,6 +122,7 @@ struct LogEntry {
 };
 
 struct Scenario {
+  int cw_banks = 0;
   std::vector<Group> data;
   std::vector<Marker> markers;
   std::vector<QueueEntry> queue;
@@ -459,11 +461,15 @@ static std::vector<int> cw_delays(int update) {
 
 static Scenario cw_scenario(int updates = 24, int pulsed = 0) {
   Scenario scenario;
+
+  // Both banks hold CW scenes, unless pulsed markers of bank 1 follow
+  scenario.cw_banks = pulsed > 0 ? 1 : 3;
   int group = 3000 + random_range(0, 127);
   uint16_t pulse = static_cast<uint16_t>(random_range(0, 65535));
   for (int update = 0; update < updates; update++) {
     Marker marker;
     marker.cw = true;
+    marker.bank = pulsed > 0 ? 0 : random_range(0, 1);
     marker.group = group;
     marker.pulse = pulse;
     marker.present = true;
@@ -504,6 +510,7 @@ static Scenario cw_scenario(int updates = 24, int pulsed = 0) {
   // a pulsed marker shows right after a CW set
   for (int extra = 0; extra < pulsed; extra++) {
     Marker marker;
+    marker.bank = 1;
     marker.group = group;
     marker.pulse = pulse;
     marker.present = true;
@@ -685,18 +692,23 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     }
     dut->i_marker = 0;
     dut->i_notice = 0;
+    dut->i_cw_mode = static_cast<uint8_t>(scenario.cw_banks);
     for (const Marker& marker : scenario.markers) {
       if (marker.group == clock) {
-        // A pulsed marker after a CW run belongs to the other bank
-        uint64_t bank = (marker.cw || !scenario.markers.front().cw) ? 0 : 1;
+        uint64_t bank = static_cast<uint64_t>(marker.bank);
         dut->i_marker = (1ull << 46) | (static_cast<uint64_t>(marker.pulse) << 3) | (bank << 2);
       }
       if (marker.cw && marker.notice_clock == clock) {
+        // The other bank's fields hold values that must not be taken
         uint64_t age = static_cast<uint64_t>(marker.age) & 0x3ff;
-        dut->i_notice = (1ull << 55) | (age << 45) | (static_cast<uint64_t>(marker.pulse) << 3);
-        dut->i_cw_mode = 1;
-        dut->i_gate_delay = static_cast<uint32_t>(marker.gate_delay);
-        dut->i_coarse_delay = static_cast<uint32_t>(marker.coarse_delay);
+        uint64_t bank = static_cast<uint64_t>(marker.bank);
+        dut->i_notice = (1ull << 55) | (age << 45) | (static_cast<uint64_t>(marker.pulse) << 3) | (bank << 2);
+        uint32_t other_gate = static_cast<uint32_t>(random_range(0, 65535));
+        uint32_t other_coarse = static_cast<uint32_t>(random_range(0, 32767));
+        uint32_t gate = static_cast<uint32_t>(marker.gate_delay);
+        uint32_t coarse = static_cast<uint32_t>(marker.coarse_delay);
+        dut->i_gate_delay = marker.bank ? (gate << 16) | other_gate : (other_gate << 16) | gate;
+        dut->i_coarse_delay = marker.bank ? (coarse << 15) | other_coarse : (other_coarse << 15) | coarse;
       }
     }
     bool flush = false;
