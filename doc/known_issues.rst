@@ -117,9 +117,8 @@ No.   Item                                                            Reason or 
                                                                       source
 25    The CW tap bank tests use sets with zero rates and moments      The rotator testbench checks moving sets across CW loads,
                                                                       and no test checks them through the whole tap bank
-26    The tap bank with the CW changes has not been synthesized or    Its changed modules were synthesized alone, the rotator
-      laid out as a whole                                             and shadow in build W only (Tap Bank specification,
-                                                                      section 12.12)
+26    The tap bank with the CW changes has not been synthesized or    Its changed modules were synthesized alone, the shadow in
+      laid out as a whole                                             build W only (Tap Bank specification, section 12.12)
 ====  ==============================================================  ==========================================================
 
 2 CI run time
