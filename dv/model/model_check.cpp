@@ -782,10 +782,28 @@ void check_doppler_descriptor() {
   expect(check(encode(s), context) == REASON_RANGE, "descriptor: shift 17 is RANGE");
 }
 
+// =============================================================================
+// Continuous-wave mode
+// =============================================================================
+
+void check_cw_descriptor() {
+  Scene s = base_scene();
+  s.cw_mode = true;
+  s.update_internal = true;
+  std::vector<uint8_t> bytes = encode(s);
+  expect(((bytes[6 * kBeatBytes + 8] >> 1) & 3u) == 3u, "CW descriptor: beat 6 bits 65 and 66");
+  Scene d = decode(bytes);
+  expect(d.cw_mode && d.update_internal, "CW descriptor: round trip");
+  s.update_internal = false;
+  d = decode(encode(s));
+  expect(d.cw_mode && !d.update_internal, "CW descriptor: trigger source");
+  expect(std::string(reason_name(REASON_MODE)) == "MODE", "CW descriptor: MODE reason name");
+}
 
 }  // namespace
 
 int main() {
+  check_cw_descriptor();
   check_rotator();
   check_rates();
   check_rate_bins();

@@ -128,6 +128,8 @@ std::vector<uint8_t> encode(const Scene& s, bool corrupt_crc) {
   put(bytes, 6, 0, 32, s.noise_seed);
   put(bytes, 6, 32, 32, s.clutter_seed);
   put(bytes, 6, 64, 1, s.doppler_enable ? 1 : 0);
+  put(bytes, 6, 65, 1, s.cw_mode ? 1 : 0);
+  put(bytes, 6, 66, 1, s.update_internal ? 1 : 0);
   put(bytes, 6, 72, 5, s.rate_bin_shift);
 
   // Targets, two beats each as one 256-bit word
@@ -203,6 +205,8 @@ Scene decode(const std::vector<uint8_t>& b) {
   s.noise_seed = uint32_t(get(b, 6, 0, 32));
   s.clutter_seed = uint32_t(get(b, 6, 32, 32));
   s.doppler_enable = get(b, 6, 64, 1) != 0;
+  s.cw_mode = get(b, 6, 65, 1) != 0;
+  s.update_internal = get(b, 6, 66, 1) != 0;
   s.rate_bin_shift = uint32_t(get(b, 6, 72, 5));
 
   for (int t = 0; t < kMaxTargets; ++t) {

@@ -86,6 +86,10 @@ struct Scene {
   uint32_t clutter_seed = 1;
   bool doppler_enable = false;
   uint32_t rate_bin_shift = 0;
+  // Continuous-wave mode, and its update source: internal every pri clocks
+  // when set, trigger when clear
+  bool cw_mode = false;
+  bool update_internal = false;
 
   std::array<TargetRec, kMaxTargets> target{};
   std::array<ScatRec, kMaxTargets * kMaxScatterers> scat{};

@@ -14,8 +14,8 @@ const char* log_name(int code) {
 }
 
 const char* reason_name(int reason) {
-  static const char* const names[] = {"OK", "CRC", "BUDGET", "WINDOW", "STEP", "RANGE", "BUS", "BUSY"};
-  return reason >= 0 && reason <= REASON_BUSY ? names[reason] : "UNKNOWN";
+  static const char* const names[] = {"OK", "CRC", "BUDGET", "WINDOW", "STEP", "RANGE", "BUS", "BUSY", "MODE"};
+  return reason >= 0 && reason <= REASON_MODE ? names[reason] : "UNKNOWN";
 }
 
 std::string to_string(const LogEntry& e) {

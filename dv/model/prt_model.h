@@ -53,6 +53,8 @@ constexpr int kMomentW = 32;
 constexpr int kBinShiftMax = 16;
 constexpr int kBetaOffsetW = 16;
 constexpr int kSegmentClocks = 4;
+constexpr int kTriggerOffsetW = 10;
+constexpr int kCwLeadClocks = 128;
 constexpr double kClockHz = 384e6;
 constexpr double kLightSpeed = 299792458.0;
 
@@ -117,7 +119,8 @@ enum Reason : int {
   REASON_STEP = 4,
   REASON_RANGE = 5,
   REASON_BUS = 6,
-  REASON_BUSY = 7
+  REASON_BUSY = 7,
+  REASON_MODE = 8
 };
 
 const char* log_name(int code);
