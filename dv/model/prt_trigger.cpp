@@ -32,7 +32,7 @@ class Decider {
     int64_t open = config_.pri - config_.early;
     int64_t close = config_.pri + config_.late;
     if (delta >= open && delta <= close) {
-      issue(t, true);
+      issue(t, true, int(delta - config_.pri));
     } else if (after_missing_) {
       ++result_.late;
       fault(t, LOG_LATE, uint32_t(delta - config_.late), last_pulse_);
@@ -41,6 +41,8 @@ class Decider {
       fault(t, LOG_EARLY, uint32_t(open - delta), pulse_);
     }
   }
+
+  void internal(int64_t t) { issue(t, false); }
 
   void glitch(int64_t t, int64_t width) {
     flywheel_until(t);
@@ -75,9 +77,10 @@ class Decider {
   }
 
  private:
-  void issue(int64_t ref, bool triggered) {
+  void issue(int64_t ref, bool triggered, int offset = 0) {
     PulseEvent event;
     event.ref = ref;
+    event.offset = offset;
     event.pulse = pulse_;
     event.cpi = cpi_;
     event.cpi_first = cpi_index_ == 0;
@@ -126,6 +129,14 @@ TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const Trigger
   TriggerResult result;
   Decider decider(config, result);
   int64_t length = int64_t(sampled.size());
+
+  // Internal source: no trigger is read and no fault is logged
+  if (config.internal) {
+    const int64_t pri = config.pri < 1 ? 1 : config.pri;
+    for (int64_t t = config.arm_clock; t < length; t += pri) decider.internal(t);
+    return result;
+  }
+
   int64_t filter = config.glitch_len < 1 ? 1 : (config.glitch_len > kGlitchMax ? kGlitchMax : config.glitch_len);
 
   // Rising edges in clock order, each with its high run

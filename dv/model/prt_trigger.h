@@ -24,6 +24,9 @@ struct TriggerConfig {
   int64_t arm_clock = 0;
   // Clocks after a loss of lock before the block re-arms
   int64_t rearm_clocks = 0;
+  // Internal update source: an update every pri clocks from arm_clock, with
+  // the trigger input ignored
+  bool internal = false;
 };
 
 struct PulseEvent {
@@ -32,6 +35,9 @@ struct PulseEvent {
   uint32_t cpi = 0;
   bool cpi_first = false;
   bool triggered = true;
+  // Accepted trigger less its predicted clock, zero for the first trigger,
+  // a flywheel pulse and an internal update
+  int offset = 0;
 };
 
 struct TriggerFault {
