@@ -10,6 +10,7 @@
 #include <stdexcept>
 
 #include "prt_clutter.h"
+#include "prt_cw.h"
 #include "prt_echo.h"
 #include "prt_rotator.h"
 
@@ -318,7 +319,16 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     const PulsePlay& p = pulses[active];
     const bool rotating = config.mode == Mode::BitTrue && moving[active];
     const int64_t group = m - result.marker_clocks[active];
-    if (rotating) {
+    const int64_t next_switch =
+        active + 1 < pulses.size() ? result.marker_clocks[active + 1] - result.marker_clocks[active] : kGateOpen;
+    if (rotating && config.cw_mode) {
+      for (int tap = 0; tap < kTaps; ++tap) {
+        int64_t start = cw_segment_used(group, tap % kSegmentClocks, next_switch);
+        if (start == rotated_start[size_t(tap)]) continue;
+        rotated_start[size_t(tap)] = start;
+        rotated[size_t(tap)] = cw_rotate(p, tap, start, config.build);
+      }
+    } else if (rotating) {
       for (int tap = 0; tap < kTaps; ++tap) {
         int64_t start = segment_start(group, tap % kSegmentClocks);
         if (start == rotated_start[size_t(tap)]) continue;
@@ -328,6 +338,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       }
     }
     const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);
+    const double echo_start = std::isnan(p.origin) ? double(pulse_sample) : double(spc) * p.coarse + p.origin;
 
     bool any_saturated = false;
     for (int l = 0; l < kLanes; ++l) {
@@ -364,7 +375,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         for (const Contribution& c : quiet ? kNone : p.contributions) {
           double whole = std::floor(c.delay - double(spc) * p.coarse);
           if (whole < 0 || whole > tap_delay_max(config.build)) continue;
-          y += contribution_echo(c, channel, double(spc) * p.coarse, double(pulse_sample), sample, at);
+          y += contribution_echo(c, channel, double(spc) * p.coarse, echo_start, sample, at);
         }
         y += std::complex<double>(double(added[size_t(l)].real()), double(added[size_t(l)].imag())) *
              std::ldexp(1.0, -17);

@@ -6,6 +6,7 @@
 
 #include <complex>
 #include <cstdint>
+#include <limits>
 #include <map>
 #include <vector>
 
@@ -33,6 +34,11 @@ struct PulsePlay {
   const Scene* scene = nullptr;
   // Gain taken at this pulse's marker when it is CPI-first
   Gain gain;
+  // Continuous-wave update: accepted trigger less its predicted clock, and
+  // the input sample at which local time 0 of the double-precision
+  // contributions falls (NaN takes the first gated sample)
+  int offset = 0;
+  double origin = std::numeric_limits<double>::quiet_NaN();
 };
 
 struct SamplePathConfig {
@@ -53,6 +59,10 @@ struct SamplePathConfig {
   // Clutter and noise enables, taken at every CPI-first marker
   bool clutter_enable = false;
   bool noise_enable = false;
+  // Continuous-wave run: the gates of the plays join up (cw_link_gates), the
+  // taps read across every switch, and the rotator holds and switches as the
+  // Tap Bank specification gives for CW
+  bool cw_mode = false;
 };
 
 struct PulseCounts {

@@ -1,0 +1,77 @@
+// =============================================================================
+// prt_cw.h : continuous-wave mode of the sample path and scene checks
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <limits>
+#include <vector>
+
+#include "prt_desc.h"
+#include "prt_model.h"
+#include "prt_rotator.h"
+#include "prt_sample.h"
+#include "prt_trigger.h"
+
+namespace prt {
+
+// =============================================================================
+// Run of updates
+// =============================================================================
+
+constexpr int64_t kGateOpen = std::numeric_limits<int64_t>::max();
+
+// First input clock of update k of a run: its reference plus the gate delay
+int64_t cw_update_start(const PulseEvent& event, const Scene& scene);
+
+// Gives every update of a CW run its gate up to the next update's start, and
+// the last one up to close, the input clock at which the gate closes
+// (kGateOpen while updates are still issued at the end of the input)
+void cw_link_gates(std::vector<PulsePlay>& plays, int64_t close = kGateOpen);
+
+// Input clock at which the gate of a run closes: the start of the first
+// update that is not issued, predicted from the last one issued
+int64_t cw_gate_close(const PulseEvent& last, const Scene& scene);
+
+// Input sample at which local time 0 of the update at index k of its scene
+// falls for the double-precision echo. The scene path advances every body by
+// exactly one PRI per update, so the motion of update k belongs to the first
+// update's start plus k PRI, whatever the triggers did in between.
+double cw_motion_origin(int64_t first_start, int64_t index, const Scene& scene, Build build);
+
+// =============================================================================
+// Tap coefficients at the switch
+// =============================================================================
+
+// Local time of a segment of a CW update in half samples, signed: the middle
+// of segment a for a tap at delay d, shifted by the update's trigger offset
+int64_t cw_segment_time(int64_t start, int delay, int offset, Build build);
+
+// Segment whose result a tap of update phase q plays at group g of an update
+// (g from its switch group). next_switch is the group of the next update's
+// switch, or kGateOpen. The write of the segment that straddles the next
+// switch carries the next update's pending value instead, so the tap holds
+// the segment before it up to the switch.
+int64_t cw_segment_used(int64_t group, int phase, int64_t next_switch);
+
+// Rotated coefficients of tap t of an update for the segment that starts at
+// group a, at the segment's signed local time
+RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build);
+
+// Coefficients of tap t for group g of an update
+RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t next_switch, Build build);
+
+// =============================================================================
+// Scene checks
+// =============================================================================
+
+// Reason of a CW scene's own fields, REASON_OK when they pass: RANGE with
+// clutter on or with too little notice for the trigger source
+int cw_range_reason(const Scene& scene, bool clutter_enable);
+
+// Smallest gate delay plus coarse delay that gives a trigger-sourced CW
+// scene the notice of its switch
+int cw_notice_minimum();
+
+}  // namespace prt
