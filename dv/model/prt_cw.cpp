@@ -7,6 +7,9 @@
 #include <algorithm>
 #include <climits>
 
+#include "prt_scene_bt.h"
+#include "prt_scene_double.h"
+
 namespace prt {
 
 // =============================================================================
@@ -23,12 +26,62 @@ void cw_link_gates(std::vector<PulsePlay>& plays, int64_t close) {
   }
 }
 
-int64_t cw_gate_close(const PulseEvent& last, const Scene& scene) {
-  return last.ref + int64_t(scene.pri) + int64_t(scene.gate_delay);
+int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain) {
+  if (drain == kGateOpen) return kGateOpen;
+  return std::max(drain, last.ref + int64_t(scene.pri)) + int64_t(scene.gate_delay);
 }
 
-double cw_motion_origin(int64_t first_start, int64_t index, const Scene& scene, Build build) {
-  return double(samples_per_clock(build)) * double(first_start + index * int64_t(scene.pri));
+double cw_origin(const PulseEvent& event, const Scene& scene, Build build) {
+  return double(samples_per_clock(build)) * double(event.ref - event.offset + int64_t(scene.gate_delay));
+}
+
+std::vector<int64_t> cw_motion_clocks(const std::vector<CwUpdatePlan>& updates) {
+  std::vector<int64_t> motion(updates.size(), 0);
+  for (size_t k = 1; k < updates.size(); ++k) {
+    if (updates[k].scene_first) continue;
+    motion[k] = motion[k - 1] + int64_t(updates[k - 1].scene->pri) + updates[k - 1].event.offset;
+  }
+  return motion;
+}
+
+std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build build, Mode mode, int64_t drain) {
+  std::vector<PulsePlay> plays;
+  SceneBitTrue scene_path(build);
+  const std::vector<int64_t> motion = cw_motion_clocks(updates);
+  for (size_t k = 0; k < updates.size(); ++k) {
+    const CwUpdatePlan& u = updates[k];
+    const Scene& scene = *u.scene;
+    PulsePlay play;
+    play.pulse = u.event.pulse;
+    play.cpi = u.event.cpi;
+    play.cpi_first = u.event.cpi_first;
+    play.scene_first = u.scene_first;
+    play.gate_start = cw_update_start(u.event, scene);
+    play.coarse = int(scene.coarse_delay);
+    play.gain = u.gain;
+    play.scene_gain = {int(scene.agc_init_shift), scene.agc_init_fine};
+    play.scene = u.scene;
+    play.offset = u.event.offset;
+    play.origin = cw_origin(u.event, scene, build);
+
+    // The set of update k is requested at the strobe of update k - 1 and
+    // carries that update's offset
+    PulseCommand command;
+    command.pulse = u.event.pulse & 0xFFFF;
+    command.cpi_first = u.event.cpi_first;
+    command.scene_first = u.scene_first;
+    command.offset = (k > 0 && !u.scene_first) ? updates[k - 1].event.offset : 0;
+    BtSet set = scene_path.compute(scene, command);
+    if (mode == Mode::BitTrue) {
+      play.set = set.set;
+    } else {
+      play.set.present = true;
+      kept_contributions_at(scene, build, motion[k], set, swerling_roots(scene, scene_path), &play.contributions);
+    }
+    plays.push_back(play);
+  }
+  if (!plays.empty()) cw_link_gates(plays, cw_gate_close(updates.back().event, *updates.back().scene, drain));
+  return plays;
 }
 
 // =============================================================================

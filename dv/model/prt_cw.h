@@ -30,15 +30,39 @@ int64_t cw_update_start(const PulseEvent& event, const Scene& scene);
 // (kGateOpen while updates are still issued at the end of the input)
 void cw_link_gates(std::vector<PulsePlay>& plays, int64_t close = kGateOpen);
 
-// Input clock at which the gate of a run closes: the start of the first
-// update that is not issued, predicted from the last one issued
-int64_t cw_gate_close(const PulseEvent& last, const Scene& scene);
+// Input clock at which the gate of a run closes. The drain begins in clock
+// drain (enable seen low or lock lost), and the stop reference is the later
+// of that clock and the predicted reference of the first update not issued.
+int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain);
 
-// Input sample at which local time 0 of the update at index k of its scene
-// falls for the double-precision echo. The scene path advances every body by
-// exactly one PRI per update, so the motion of update k belongs to the first
-// update's start plus k PRI, whatever the triggers did in between.
-double cw_motion_origin(int64_t first_start, int64_t index, const Scene& scene, Build build);
+// Input sample at which local time 0 of an update's set falls: S times the
+// predicted reference plus the gate delay. The set is computed for that
+// clock, and the taps start its local time at S*e on the update's first
+// sample.
+double cw_origin(const PulseEvent& event, const Scene& scene, Build build);
+
+// One update of a run: its pulse event, the scene of its bank and whether
+// it is the first update of that scene
+struct CwUpdatePlan {
+  PulseEvent event;
+  const Scene* scene = nullptr;
+  bool scene_first = false;
+  // Gain taken at the marker when the update is CPI-first (manual AGC)
+  Gain gain{17, 0x8000};
+};
+
+// Plays of a CW run for run_sample_path with SamplePathConfig::cw_mode. The
+// bit-true sets come from the scene path with the offset of the update
+// before (a step of PRI + e), and the double-precision contributions are the
+// ones that the bit-true set kept, evaluated after the same motion in double
+// with their local time 0 at cw_origin. drain is the clock in which the
+// drain begins, or kGateOpen while the run goes on.
+std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build build, Mode mode,
+                                int64_t drain = kGateOpen);
+
+// Clocks of motion from the scene's first update to each update of the run:
+// the sum of PRI + e over the updates before it in the same scene
+std::vector<int64_t> cw_motion_clocks(const std::vector<CwUpdatePlan>& updates);
 
 // =============================================================================
 // Tap coefficients at the switch

@@ -292,8 +292,9 @@ void SceneBitTrue::advance(Motion& body, int64_t x0, int64_t y0, int32_t vx, int
     body.x = (uint64_t(x0) << 20) & kMask60;
     body.y = (uint64_t(y0) << 20) & kMask60;
   } else if (body.pulse != command.pulse) {
-    body.x = (body.x + uint64_t(int64_t(vx) * int64_t(scene.pri))) & kMask60;
-    body.y = (body.y + uint64_t(int64_t(vy) * int64_t(scene.pri))) & kMask60;
+    const int64_t step = int64_t(scene.pri) + command.offset;
+    body.x = (body.x + uint64_t(int64_t(vx) * step)) & kMask60;
+    body.y = (body.y + uint64_t(int64_t(vy) * step)) & kMask60;
   }
   body.pulse = command.pulse;
 }

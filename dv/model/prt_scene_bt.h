@@ -22,6 +22,9 @@ struct PulseCommand {
   uint32_t pulse = 0;
   bool cpi_first = false;
   bool scene_first = false;
+  // Trigger offset of the CW pulse whose strobe requested the set: the step
+  // is PRI + offset clocks of motion
+  int offset = 0;
 };
 
 // Scatterer record as the geometry unit sends it (scat_rec_t)

@@ -41,6 +41,11 @@ SwerlingRoots swerling_roots(const Scene& scene, const SceneBitTrue& model) {
 
 std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int64_t pulse_index,
                                            const SwerlingRoots& roots) {
+  return scene_paths_double_at(scene, build, int64_t(scene.pri) * pulse_index, roots);
+}
+
+std::vector<DoublePath> scene_paths_double_at(const Scene& scene, Build build, int64_t motion_clocks,
+                                              const SwerlingRoots& roots) {
   const int spc = samples_per_clock(build);
   const int chans = channels(build);
   const double k_delay = std::ldexp(double(scene.k_delay), -56);
@@ -48,7 +53,7 @@ std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int6
 
   // Exact positions in 2^-40 m
   auto position = [&](int64_t start, int32_t velocity) {
-    return (__int128(start) << 20) + __int128(velocity) * __int128(scene.pri) * pulse_index;
+    return (__int128(start) << 20) + __int128(velocity) * __int128(motion_clocks);
   };
   __int128 px = position(scene.platform_x, scene.platform_vx);
   __int128 py = position(scene.platform_y, scene.platform_vy);
@@ -143,7 +148,13 @@ std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths)
 int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, const BtSet& set,
                        const SwerlingRoots& roots, std::vector<Contribution>* contributions,
                        std::vector<DoublePath>* paths) {
-  std::vector<DoublePath> all = scene_paths_double(scene, build, pulse_index, roots);
+  return kept_contributions_at(scene, build, int64_t(scene.pri) * pulse_index, set, roots, contributions, paths);
+}
+
+int kept_contributions_at(const Scene& scene, Build build, int64_t motion_clocks, const BtSet& set,
+                          const SwerlingRoots& roots, std::vector<Contribution>* contributions,
+                          std::vector<DoublePath>* paths) {
+  std::vector<DoublePath> all = scene_paths_double_at(scene, build, motion_clocks, roots);
   int misaligned = all.size() == set.contributions.size() ? 0 : 1;
   contributions->clear();
   if (paths) paths->clear();

@@ -44,6 +44,11 @@ struct DoublePath {
 std::vector<DoublePath> scene_paths_double(const Scene& scene, Build build, int64_t pulse_index,
                                            const SwerlingRoots& roots);
 
+// The same after motion_clocks clocks of motion from the scene's first
+// pulse, for a CW run whose steps are PRI + e
+std::vector<DoublePath> scene_paths_double_at(const Scene& scene, Build build, int64_t motion_clocks,
+                                              const SwerlingRoots& roots);
+
 // The paths that reach the taps, as the sample path model takes them
 std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths);
 
@@ -54,6 +59,11 @@ std::vector<Contribution> to_contributions(const std::vector<DoublePath>& paths)
 int kept_contributions(const Scene& scene, Build build, int64_t pulse_index, const BtSet& set,
                        const SwerlingRoots& roots, std::vector<Contribution>* contributions,
                        std::vector<DoublePath>* paths = nullptr);
+
+// The same from the paths after motion_clocks clocks of motion (CW)
+int kept_contributions_at(const Scene& scene, Build build, int64_t motion_clocks, const BtSet& set,
+                          const SwerlingRoots& roots, std::vector<Contribution>* contributions,
+                          std::vector<DoublePath>* paths = nullptr);
 
 // Echo of one channel: y[m] = sum of a * x(m - (P - S*D)) with linear
 // interpolation, where m counts samples after the fixed latency S*Lambda and

@@ -32,7 +32,7 @@ class Decider {
     int64_t open = config_.pri - config_.early;
     int64_t close = config_.pri + config_.late;
     if (delta >= open && delta <= close) {
-      issue(t, true, int(delta - config_.pri));
+      issue(t, true, config_.cw ? int(sat_signed(delta - config_.pri, kTriggerOffsetW)) : 0);
     } else if (after_missing_) {
       ++result_.late;
       fault(t, LOG_LATE, uint32_t(delta - config_.late), last_pulse_);
@@ -131,9 +131,13 @@ TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const Trigger
   int64_t length = int64_t(sampled.size());
 
   // Internal source: no trigger is read and no fault is logged
-  if (config.internal) {
+  if (config.cw && config.internal) {
     const int64_t pri = config.pri < 1 ? 1 : config.pri;
-    for (int64_t t = config.arm_clock; t < length; t += pri) decider.internal(t);
+    // The strobe of each update comes kNoticeLeadClocks + 1 clocks before
+    // its reference, and only strobes inside the run are issued
+    for (int64_t t = config.arm_clock + kNoticeLeadClocks + 1; t - kNoticeLeadClocks - 1 < length; t += pri) {
+      decider.internal(t);
+    }
     return result;
   }
 

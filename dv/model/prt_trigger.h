@@ -24,10 +24,16 @@ struct TriggerConfig {
   int64_t arm_clock = 0;
   // Clocks after a loss of lock before the block re-arms
   int64_t rearm_clocks = 0;
-  // Internal update source: an update every pri clocks from arm_clock, with
-  // the trigger input ignored
+  // Continuous-wave scene: each accepted trigger carries its offset. With
+  // the internal source the trigger input is ignored, and the updates have
+  // their references every pri clocks from arm_clock + kNoticeLeadClocks + 1,
+  // with arm_clock the first clock in which the block is ready.
+  bool cw = false;
   bool internal = false;
 };
+
+// Lead of the notice of an internal update over its reference
+constexpr int kNoticeLeadClocks = kCwLeadClocks + 16;
 
 struct PulseEvent {
   int64_t ref = 0;
@@ -35,8 +41,9 @@ struct PulseEvent {
   uint32_t cpi = 0;
   bool cpi_first = false;
   bool triggered = true;
-  // Accepted trigger less its predicted clock, zero for the first trigger,
-  // a flywheel pulse and an internal update
+  // CW: accepted trigger less its predicted clock, saturating to 10 bits.
+  // Zero for the first trigger after an enable or a loss of lock, a flywheel
+  // pulse, an internal update and every pulse of a pulsed scene.
   int offset = 0;
 };
 
