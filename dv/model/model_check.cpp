@@ -10,6 +10,7 @@
 #include <string>
 
 #include "prt_clutter.h"
+#include "prt_cw.h"
 #include "prt_rotator.h"
 #include "prt_desc.h"
 #include "prt_sample.h"
@@ -800,9 +801,149 @@ void check_cw_descriptor() {
   expect(std::string(reason_name(REASON_MODE)) == "MODE", "CW descriptor: MODE reason name");
 }
 
+void check_cw_triggers() {
+  TriggerConfig config;
+  config.pri = 4000;
+  config.early = 300;
+  config.late = 16;
+  config.glitch_len = 4;
+  config.missing_limit = 3;
+  config.cpi_len = 4;
+  config.cw = true;
+
+  // Offsets of an early and a late trigger, a flywheel update and the first
+  std::vector<uint8_t> v = pulses_at({100, 3800, 7816, 15816}, 20, 18000);
+  TriggerResult r = decide_triggers(v, config);
+  expect(r.pulses.size() == 5, "CW triggers: five updates");
+  if (r.pulses.size() == 5) {
+    expect(r.pulses[0].offset == 0, "CW triggers: first update has offset 0");
+    expect(r.pulses[1].offset == -300, "CW triggers: early trigger at the window edge has offset -300");
+    expect(r.pulses[2].offset == 16, "CW triggers: late trigger at the window edge has offset 16");
+    expect(!r.pulses[3].triggered && r.pulses[3].offset == 0 && r.pulses[3].ref == 11816,
+           "CW triggers: flywheel update at the predicted clock with offset 0");
+    expect(r.pulses[4].triggered && r.pulses[4].offset == 0, "CW triggers: on time after the flywheel");
+  }
+
+  // The same train in a pulsed scene carries no offset
+  config.cw = false;
+  TriggerResult pulsed = decide_triggers(v, config);
+  bool zero = true;
+  for (const PulseEvent& e : pulsed.pulses) zero = zero && e.offset == 0;
+  expect(zero && pulsed.pulses.size() == 5, "CW triggers: pulsed offsets are 0");
+
+  // Internal source: references every pri clocks from the ready clock plus
+  // 145, with the trigger ignored and nothing logged
+  config.cw = true;
+  config.internal = true;
+  config.arm_clock = 1000;
+  TriggerResult internal = decide_triggers(pulses_at({1200, 1300, 2000}, 2, 13000), config);
+  expect(internal.faults.empty() && internal.triggers == 0, "CW internal: no trigger fault or count");
+  bool spaced = internal.pulses.size() == 3;
+  for (size_t k = 0; spaced && k < internal.pulses.size(); ++k) {
+    spaced = internal.pulses[k].ref == 1145 + int64_t(k) * 4000 && internal.pulses[k].offset == 0;
+  }
+  expect(spaced, "CW internal: references at ready + 145 + k pri");
+  expect(internal.pulses.size() == 3 && internal.pulses[3 - 1].cpi_first == false && internal.pulses[0].cpi_first,
+         "CW internal: CPI numbering");
+
+  // An update whose strobe falls inside the run is issued, one later is not
+  TriggerResult edge = decide_triggers(std::vector<uint8_t>(size_t(1000 + 4000 + 1), 0), config);
+  expect(edge.pulses.size() == 2, "CW internal: strobe in the last clock of the run is issued");
+  edge = decide_triggers(std::vector<uint8_t>(size_t(1000 + 4000), 0), config);
+  expect(edge.pulses.size() == 1, "CW internal: strobe past the run is not issued");
+}
+
+// Continuous input with every sample distinct
+std::vector<AdcGroup> cw_input(size_t clocks) {
+  std::vector<AdcGroup> input(clocks);
+  for (size_t n = 0; n < clocks; ++n) {
+    for (int l = 0; l < kLanes; ++l) {
+      input[n].lane[l].re = int16_t((n * 4 + l) % 30011 - 15005);
+      input[n].lane[l].im = int16_t((n * 4 * 7 + l * 7 + 13) % 29989 - 14994);
+    }
+  }
+  return input;
+}
+
+Cplx16 input_sample(const std::vector<AdcGroup>& input, Build build, int channel, int64_t sample) {
+  const int spc = samples_per_clock(build);
+  if (sample < 0) return Cplx16{};
+  int64_t clock = sample / spc;
+  int lane = build == Build::W ? int(sample % 4) : channel;
+  return clock < int64_t(input.size()) ? input[size_t(clock)].lane[lane] : Cplx16{};
+}
+
+void check_cw_still(Build build) {
+  const std::string tag = build == Build::W ? "CW still W: " : "CW still M: ";
+  const int spc = samples_per_clock(build);
+  Scene scene;
+  scene.cw_mode = true;
+  scene.update_internal = true;
+  scene.pri = 3840;
+  scene.coarse_delay = 37;
+  scene.gate_delay = 5;
+  std::vector<AdcGroup> input = cw_input(20000);
+
+  // A still tap at d = 7 with W0 = 1/2 over five updates, then a drain
+  std::vector<PulsePlay> plays;
+  for (int k = 0; k < 5; ++k) {
+    PulsePlay p;
+    p.pulse = uint32_t(k);
+    p.cpi_first = k == 0;
+    p.gate_start = 1000 + 5 + k * 3840;
+    p.coarse = 37;
+    p.gain = {17, 0x8000};
+    p.scene = &scene;
+    p.set.present = true;
+    p.set.slot[3].valid = true;
+    p.set.slot[3].delay = 7;
+    for (int c = 0; c < kMaxChannels; ++c) p.set.slot[3].w0[c] = {1 << 16, 0};
+    plays.push_back(p);
+  }
+  PulseEvent last;
+  last.ref = 1000 + 4 * 3840;
+  const int64_t drain = last.ref + 100;
+  const int64_t close = cw_gate_close(last, scene, drain);
+  expect(close == last.ref + 3840 + 5, tag + "gate closes at the predicted reference of the next update");
+  cw_link_gates(plays, close);
+  expect(plays[0].gate_width == 3840 && plays[4].gate_width == 3840, tag + "gate parts join");
+
+  SamplePathConfig config;
+  config.build = build;
+  config.cw_mode = true;
+  config.initial_gain = {17, 0x8000};
+  SamplePathResult r = run_sample_path(input, plays, config);
+
+  // Every output sample from the first marker on is half the input sample
+  // S*(Lambda + D) + 7 before it, up to the gate close, and zero after the
+  // last gated sample has left the tap
+  const int64_t first = 1005 + 37 + kLatencyClocks;
+  int wrong = 0;
+  int markers = 0;
+  for (int64_t m = first; m < int64_t(r.out.size()); ++m) {
+    markers += r.out[size_t(m)].pulse_marker;
+    for (int l = 0; l < kLanes; ++l) {
+      const int channel = build == Build::W ? 0 : l;
+      const int64_t sample = (build == Build::W ? 4 * m + l : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+      const bool gated = sample >= int64_t(spc) * 1005 && sample < int64_t(spc) * close;
+      const Cplx16 x = gated ? input_sample(input, build, channel, sample) : Cplx16{};
+      bool sat = false;
+      Cplx16 want{agc_output(int64_t(x.re) << 16, {17, 0x8000}, &sat), agc_output(int64_t(x.im) << 16, {17, 0x8000}, &sat)};
+      if (r.out[size_t(m)].lane[l] != want) ++wrong;
+    }
+  }
+  expect(wrong == 0, tag + "input delayed and halved across every switch, " + std::to_string(wrong) + " wrong");
+  expect(markers == 5, tag + "one marker per update");
+  expect(r.marker_clocks.size() == 5 && r.marker_clocks[1] - r.marker_clocks[0] == 3840, tag + "markers pri apart");
+  expect(r.pulse_counts[0].gaps == 0 && r.pulse_counts.size() == 5, tag + "counts per update");
+}
+
 }  // namespace
 
 int main() {
+  check_cw_triggers();
+  check_cw_still(Build::W);
+  check_cw_still(Build::M);
   check_cw_descriptor();
   check_rotator();
   check_rates();
