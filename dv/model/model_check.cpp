@@ -938,9 +938,68 @@ void check_cw_still(Build build) {
   expect(r.pulse_counts[0].gaps == 0 && r.pulse_counts.size() == 5, tag + "counts per update");
 }
 
+// The double-precision echo is continuous across switches with early and
+// late triggers: the delay and phase of a fast radial target at the first
+// sample of update k + 1 are the same from the old set and the new one
+void check_cw_double(Build build) {
+  const std::string tag = build == Build::W ? "CW double W: " : "CW double M: ";
+  Scene s = base_scene();
+  s.cw_mode = true;
+  s.pri = 3840;
+  s.early = 300;
+  s.late = 16;
+  s.gate_delay = 9;
+  s.k_delay = 704374636544ull >> (build == Build::W ? 0 : 2);
+  s.k_phase = 286331153067ull;
+  s.doppler_enable = true;
+  s.target[0].x = 0;
+  s.target[0].y = int64_t(1000) << 20;
+  s.target[0].vx = 0;
+  s.target[0].vy = 1216800;
+  s.scat[0] = ScatRec{};
+  s.scat[0].paths = 1;
+  s.platform_x = s.platform_y = 0;
+  SwerlingRoots roots;
+  roots.fill(1.0);
+
+  std::vector<CwUpdatePlan> plan(4);
+  const int offsets[4] = {0, -300, 16, 0};
+  int64_t ref = 1000;
+  for (int k = 0; k < 4; ++k) {
+    if (k > 0) ref += s.pri + offsets[k];
+    plan[size_t(k)].event.ref = ref;
+    plan[size_t(k)].event.offset = offsets[k];
+    plan[size_t(k)].event.pulse = uint32_t(k);
+    plan[size_t(k)].scene = &s;
+    plan[size_t(k)].scene_first = k == 0;
+  }
+  const std::vector<int64_t> motion = cw_motion_clocks(plan);
+  expect(motion[1] == 3840 && motion[2] == 3840 + 3540 && motion[3] == 3840 + 3540 + 3856,
+         tag + "motion steps of pri + e");
+
+  double worst_delay = 0.0;
+  double worst_phase = 0.0;
+  for (size_t k = 0; k + 1 < plan.size(); ++k) {
+    const DoublePath a = scene_paths_double_at(s, build, motion[k], roots)[0];
+    const DoublePath b = scene_paths_double_at(s, build, motion[k + 1], roots)[0];
+    const double at = double(samples_per_clock(build)) * double(cw_update_start(plan[k + 1].event, s));
+    const double ma = at - cw_origin(plan[k].event, s, build);
+    const double mb = at - cw_origin(plan[k + 1].event, s, build);
+    expect(mb == double(samples_per_clock(build)) * offsets[k + 1], tag + "local time starts at S*e");
+    worst_delay = std::max(worst_delay, std::fabs((a.path.delay + a.path.alpha * ma) - (b.path.delay + b.path.alpha * mb)));
+    worst_phase = std::max(worst_phase, std::fabs(std::remainder((a.path.phase + a.path.beta * ma) -
+                                                                  (b.path.phase + b.path.beta * mb), 1.0)));
+  }
+  std::printf("CW double %s: largest step at a switch %.3g sample, %.3g turn\n", build == Build::W ? "W" : "M",
+              worst_delay, worst_phase);
+  expect(worst_delay < 1e-6 && worst_phase < 1e-6, tag + "delay and phase continuous across every switch");
+}
+
 }  // namespace
 
 int main() {
+  check_cw_double(Build::W);
+  check_cw_double(Build::M);
   check_cw_triggers();
   check_cw_still(Build::W);
   check_cw_still(Build::M);
