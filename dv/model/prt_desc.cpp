@@ -4,6 +4,8 @@
 
 #include "prt_desc.h"
 
+#include "prt_cw.h"
+
 namespace prt {
 
 // =============================================================================
@@ -254,6 +256,7 @@ int check_fields(const Scene& s, const CheckContext& context) {
     }
   }
   if (!range_ok) return REASON_RANGE;
+  if (cw_range_reason(s, context.clutter_enable) != REASON_OK) return REASON_RANGE;
 
   // Budget and window against the scene's own PRI_min
   int pri_min = s.pri_min();
@@ -261,10 +264,14 @@ int check_fields(const Scene& s, const CheckContext& context) {
   int streaming = s.scatterer_count() > half ? s.scatterer_count() : half;
   if (kUpdateOverhead + streaming > pri_min) return REASON_BUDGET;
   long window = long(s.gate_delay) + s.arm_window + s.gate_width + kWindowClocks + kGuardClocks;
-  if (window > pri_min) return REASON_WINDOW;
+  if (!s.cw_mode && window > pri_min) return REASON_WINDOW;
 
-  // Step against the active scene, unless the new one activates at once
-  if (context.scene_active && !context.activates_at_once) {
+  // Mode and step against the active scene, unless the new one activates at
+  // once. A CW run keeps its coarse delay.
+  const bool follows = context.scene_active && !context.activates_at_once;
+  if (follows && s.cw_mode != context.active.cw_mode) return REASON_MODE;
+  if (follows && s.cw_mode) return s.coarse_delay == context.active.coarse_delay ? REASON_OK : REASON_STEP;
+  if (follows) {
     // The new scene's first pulse follows the active scene's last by the
     // new PRI_min (Interface specification, section 4.5)
     const Scene& a = context.active;

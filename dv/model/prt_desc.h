@@ -118,6 +118,8 @@ struct CheckContext {
   bool scene_active = false;
   bool activates_at_once = false;
   Scene active{};
+  // CTRL.CLUTTER_ENABLE when the checks run, which a CW scene must find clear
+  bool clutter_enable = false;
 };
 
 int check(const std::vector<uint8_t>& bytes, const CheckContext& context);
