@@ -103,7 +103,7 @@ RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build
   if (!play.set.present) return RotatedSlot{};
   const Slot& slot = play.set.slot[size_t(tap)];
   const int64_t m2 = cw_segment_time(start, slot.delay, play.offset, build);
-  return rotate_slot(slot, uint32_t(std::clamp<int64_t>(m2, 0, kLocalTimeMax)), build);
+  return rotate_slot(slot, uint32_t(std::clamp<int64_t>(m2, 0, kLocalTimeMax)), played_length(*play.scene), build);
 }
 
 RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t next_switch, Build build) {

@@ -329,12 +329,13 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         rotated[size_t(tap)] = cw_rotate(p, tap, start, config.build);
       }
     } else if (rotating) {
+      const uint32_t gate = p.scene ? p.scene->gate_width : uint32_t(p.gate_width);
       for (int tap = 0; tap < kTaps; ++tap) {
         int64_t start = segment_start(group, tap % kSegmentClocks);
         if (start == rotated_start[size_t(tap)]) continue;
         rotated_start[size_t(tap)] = start;
         const Slot& slot = p.set.slot[size_t(tap)];
-        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), config.build);
+        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), gate, config.build);
       }
     }
     const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);
