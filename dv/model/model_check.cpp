@@ -810,6 +810,49 @@ void check_cw_descriptor() {
   d = decode(encode(s));
   expect(d.cw_mode && !d.update_internal, "CW descriptor: trigger source");
   expect(std::string(reason_name(REASON_MODE)) == "MODE", "CW descriptor: MODE reason name");
+
+  // WINDOW does not apply in CW: a gate that fills the PRI is accepted
+  Scene cw = base_scene();
+  cw.cw_mode = true;
+  cw.gate_width = 3840;
+  CheckContext idle;
+  expect(check(encode(cw), idle) == REASON_OK, "CW descriptor: no WINDOW rule");
+  cw.cw_mode = false;
+  expect(check(encode(cw), idle) == REASON_WINDOW, "CW descriptor: WINDOW still applies when pulsed");
+  cw.cw_mode = true;
+
+  // RANGE with clutter on, also when the rest would fail later
+  CheckContext clutter;
+  clutter.clutter_enable = true;
+  expect(check(encode(cw), clutter) == REASON_RANGE, "CW descriptor: RANGE with clutter on");
+  Scene pulsed = base_scene();
+  expect(check(encode(pulsed), clutter) == REASON_OK, "CW descriptor: clutter on is fine for a pulsed scene");
+
+  // MODE and STEP against the active scene, skipped when active at once
+  CheckContext running;
+  running.scene_active = true;
+  running.active = pulsed;
+  expect(check(encode(cw), running) == REASON_MODE, "CW descriptor: CW after pulsed is MODE");
+  running.active = cw;
+  expect(check(encode(pulsed), running) == REASON_MODE, "CW descriptor: pulsed after CW is MODE");
+  Scene same = cw;
+  same.scene_id = 77;
+  same.pri = 5000;
+  expect(check(encode(same), running) == REASON_OK, "CW descriptor: swap with the same D");
+  same.coarse_delay = cw.coarse_delay + 1;
+  expect(check(encode(same), running) == REASON_STEP, "CW descriptor: swap to another D is STEP");
+  running.activates_at_once = true;
+  expect(check(encode(same), running) == REASON_OK, "CW descriptor: another D when active at once");
+  expect(check(encode(pulsed), running) == REASON_OK, "CW descriptor: other mode when active at once");
+  running.activates_at_once = false;
+  same.pri = 3000;
+  expect(check(encode(same), running) == REASON_RANGE, "CW descriptor: RANGE before MODE and STEP");
+
+  // The notice rule applies to the trigger source only
+  expect(cw_notice_minimum() == kCwNoticeMinClocks, "CW descriptor: notice minimum from the package");
+  Scene internal = cw;
+  internal.update_internal = true;
+  expect(cw_range_reason(internal, false) == REASON_OK, "CW descriptor: internal source needs no notice");
 }
 
 void check_cw_triggers() {
@@ -947,6 +990,34 @@ void check_cw_still(Build build) {
   expect(markers == 5, tag + "one marker per update");
   expect(r.marker_clocks.size() == 5 && r.marker_clocks[1] - r.marker_clocks[0] == 3840, tag + "markers pri apart");
   expect(r.pulse_counts[0].gaps == 0 && r.pulse_counts.size() == 5, tag + "counts per update");
+
+  // Automatic AGC over two CPIs of two updates: the peak of CPI 0 runs from
+  // 14 clocks before its first marker to 15 clocks before the next one
+  for (int k = 0; k < 5; ++k) {
+    plays[size_t(k)].cpi = uint32_t(k / 2);
+    plays[size_t(k)].cpi_first = k % 2 == 0;
+    plays[size_t(k)].scene_first = k == 0;
+    plays[size_t(k)].scene_gain = {17, 0x8000};
+  }
+  SamplePathConfig agc = config;
+  agc.agc_automatic = true;
+  agc.agc_target = 0x4000;
+  SamplePathResult a = run_sample_path(input, plays, agc);
+  uint64_t peak = 0;
+  for (int64_t m = a.marker_clocks[0] - kAgcLeadClocks; m <= a.marker_clocks[2] - 15; ++m) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int channel = build == Build::W ? 0 : l;
+      const int64_t sample = (build == Build::W ? 4 * m + l : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+      const bool gated = sample >= int64_t(spc) * 1005 && sample < int64_t(spc) * close;
+      const Cplx16 x = gated ? input_sample(input, build, channel, sample) : Cplx16{};
+      peak = std::max<uint64_t>(peak, uint64_t(std::max(std::abs(int(x.re)), std::abs(int(x.im)))) << 16);
+    }
+  }
+  expect(a.cpi_peaks.size() == 3 && a.cpi_peaks[1] == peak, tag + "AGC peak window of a CW CPI");
+  expect(a.pulse_gains[2].fine == agc_update(peak, 0x4000, {17, 0x8000}).fine, tag + "AGC gain at the next CPI");
+  std::map<uint32_t, int64_t> records = cw_record_clocks(plays, a);
+  expect(records.size() == 2 && records[0] == a.marker_clocks[2] + 1 && records[1] == a.marker_clocks[4] + 1,
+         tag + "record after the next CPI's first marker");
 }
 
 // The double-precision echo is continuous across switches with early and

@@ -84,6 +84,19 @@ std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build 
   return plays;
 }
 
+std::map<uint32_t, int64_t> cw_record_clocks(const std::vector<PulsePlay>& plays, const SamplePathResult& result) {
+  std::map<uint32_t, int64_t> clocks;
+  bool open = false;
+  uint32_t cpi = 0;
+  for (size_t k = 0; k < plays.size() && k < result.marker_clocks.size(); ++k) {
+    if (!plays[k].cpi_first) continue;
+    if (open) clocks[cpi] = result.marker_clocks[k] + 1;
+    open = true;
+    cpi = plays[k].cpi;
+  }
+  return clocks;
+}
+
 // =============================================================================
 // Tap coefficients at the switch
 // =============================================================================
@@ -114,7 +127,7 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
 // Scene checks
 // =============================================================================
 
-int cw_notice_minimum() { return 0; }
+int cw_notice_minimum() { return kCwNoticeMinClocks; }
 
 int cw_range_reason(const Scene& scene, bool clutter_enable) {
   if (!scene.cw_mode) return REASON_OK;

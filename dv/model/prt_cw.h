@@ -6,6 +6,7 @@
 
 #include <cstdint>
 #include <limits>
+#include <map>
 #include <vector>
 
 #include "prt_desc.h"
@@ -63,6 +64,11 @@ std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build 
 // Clocks of motion from the scene's first update to each update of the run:
 // the sum of PRI + e over the updates before it in the same scene
 std::vector<int64_t> cw_motion_clocks(const std::vector<CwUpdatePlan>& updates);
+
+// Output clock of the status record of every CPI of a CW run whose next CPI
+// has started, by CPI number: the clock after the next CPI's first marker.
+// The last CPI of a run is closed by the drain, as in pulsed mode.
+std::map<uint32_t, int64_t> cw_record_clocks(const std::vector<PulsePlay>& plays, const SamplePathResult& result);
 
 // =============================================================================
 // Tap coefficients at the switch

@@ -55,6 +55,8 @@ constexpr int kBetaOffsetW = 16;
 constexpr int kSegmentClocks = 4;
 constexpr int kTriggerOffsetW = 10;
 constexpr int kCwLeadClocks = 128;
+constexpr int kCwNoticeMinClocks = 0;
+constexpr int kAgcLeadClocks = 14;
 constexpr double kClockHz = 384e6;
 constexpr double kLightSpeed = 299792458.0;
 

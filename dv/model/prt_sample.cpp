@@ -279,8 +279,10 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   const bool automatic = config.agc_automatic && config.mode == Mode::BitTrue;
   std::vector<uint64_t> clock_peak(size_t(out_clocks), 0);
   int64_t cpi_start = 0;
-  const bool extra = config.clutter_enable || config.noise_enable;
-  ClutterNoise clutter_noise(config.build, config.clutter_enable, config.noise_enable);
+  // The host masks the clutter enable while a CW scene is active
+  const bool clutter_on = config.clutter_enable && !config.cw_mode;
+  const bool extra = clutter_on || config.noise_enable;
+  ClutterNoise clutter_noise(config.build, clutter_on, config.noise_enable);
   if (extra) result.clutter.resize(size_t(out_clocks));
   for (int64_t m = 0; m < out_clocks; ++m) {
     DacGroup& out = result.out[size_t(m)];
@@ -303,7 +305,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         for (int64_t j = cpi_start; j <= m - 15; ++j) peak = std::max(peak, clock_peak[size_t(j)]);
         gain = pulses[next].scene_first ? pulses[next].scene_gain : agc_update(peak, config.agc_target, gain);
         result.cpi_peaks.push_back(peak);
-        cpi_start = m;
+        // In CW the last groups before the marker carry echo and count
+        // toward the CPI that the marker starts
+        cpi_start = config.cw_mode ? std::max<int64_t>(m - kAgcLeadClocks, 0) : m;
       } else if (pulses[next].cpi_first) {
         gain = pulses[next].gain;
       }
