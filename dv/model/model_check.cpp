@@ -1077,9 +1077,77 @@ void check_cw_double(Build build) {
   expect(worst_delay < 1e-6 && worst_phase < 1e-6, tag + "delay and phase continuous across every switch");
 }
 
+// Segments at a CW switch: anchored to the group count, the one that holds
+// the switch group from the new set, and the old value held before it
+void check_cw_switch(Build build) {
+  const std::string tag = build == Build::W ? "CW switch W: " : "CW switch M: ";
+  const int s = samples_per_clock(build);
+
+  // Tap 1 (q = 1) has segments at the groups n = 3 mod 4. The switch group
+  // 1001 lies in the segment 999 to 1002, which starts two groups early.
+  const int64_t n0 = 1001;
+  expect(cw_segment_used(0, 1, n0, kGateOpen) == -2 && cw_segment_used(1, 1, n0, kGateOpen) == -2,
+         tag + "segment that holds the switch comes from the new set");
+  expect(cw_segment_used(2, 1, n0, kGateOpen) == 2 && cw_segment_used(5, 1, n0, kGateOpen) == 2,
+         tag + "later segments on the group count");
+
+  // The old update switched at group 1001 - 3840; its groups 999 and 1000
+  // hold the segment 995 to 998
+  const int64_t old_n0 = n0 - 3840;
+  expect(cw_segment_used(3838, 1, old_n0, 3840) == 3834 && cw_segment_used(3839, 1, old_n0, 3840) == 3834,
+         tag + "old value held up to the switch");
+  expect(cw_segment_used(3837, 1, old_n0, 3840) == 3834, tag + "segment before the hold plays as usual");
+
+  // Tap 3 (q = 3) has segments at n = 1 mod 4, so the switch starts a segment
+  // and no old value is held
+  expect(cw_segment_used(0, 3, n0, kGateOpen) == 0 && cw_segment_used(3839, 3, old_n0, 3840) == 3836,
+         tag + "aligned switch holds nothing");
+
+  // The last old value plays from its segment's start up to the switch, at
+  // most seven groups, for every phase of the switch
+  int64_t longest = 0;
+  for (int q = 0; q < 4; ++q) {
+    for (int64_t next = 3840; next < 3844; ++next) {
+      longest = std::max(longest, next - cw_segment_used(next - 1, q, old_n0, next));
+    }
+  }
+  expect(longest <= 7, tag + "an old value plays at most seven groups, " + std::to_string(longest));
+
+  // Signed local time from S*o with no clamp at zero
+  expect(cw_segment_time(-2, 100, -300, build) == 2 * s * (-302) + 4 * s - 1 - 200, tag + "signed local time");
+
+  // A still slot returns W0 and W1 at negative local times, and a moving one
+  // uses the moment time from S*pri/2
+  Scene scene;
+  scene.cw_mode = true;
+  scene.pri = 3840;
+  PulsePlay play;
+  play.scene = &scene;
+  play.offset = -300;
+  play.set.present = true;
+  Slot& slot = play.set.slot[1];
+  slot.valid = true;
+  slot.delay = 100;
+  slot.w0[0] = {5000, -7000};
+  slot.w1[0] = {-3000, 2000};
+  RotatedSlot still = cw_rotate(play, 1, -2, build);
+  expect(still.w0[0].re == 5000 && still.w0[0].im == -7000 && still.w1[0].re == -3000 && still.w1[0].im == 2000,
+         tag + "still slot unchanged at negative local time");
+  slot.beta_ref = 12345;
+  slot.c[0] = {1 << 20, 0};
+  const int64_t m2 = cw_segment_time(-2, 100, -300, build);
+  RotatedSlot moved = cw_rotate(play, 1, -2, build);
+  RotatedSlot direct = rotate_slot(slot, m2, 3840, build);
+  expect(m2 < 0 && moved.w0[0].re == direct.w0[0].re && moved.w1[0].im == direct.w1[0].im,
+         tag + "moving slot rotated at its signed time");
+  expect(moment_time(m2, 3840, build) == m2 - int64_t(s) * 3840, tag + "moment time from S*pri");
+}
+
 }  // namespace
 
 int main() {
+  check_cw_switch(Build::W);
+  check_cw_switch(Build::M);
   check_cw_double(Build::W);
   check_cw_double(Build::M);
   check_cw_triggers();

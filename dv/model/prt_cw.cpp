@@ -101,26 +101,46 @@ std::map<uint32_t, int64_t> cw_record_clocks(const std::vector<PulsePlay>& plays
 // Tap coefficients at the switch
 // =============================================================================
 
+int64_t cw_tap_group(int64_t output_clock) { return output_clock - kLatTaps - kLatAgc; }
+
 int64_t cw_segment_time(int64_t start, int delay, int offset, Build build) {
   const int64_t s = samples_per_clock(build);
   return 2 * s * (start + offset) + 4 * s - 1 - 2 * int64_t(delay);
 }
 
-int64_t cw_segment_used(int64_t group, int phase, int64_t next_switch) {
-  int64_t start = group - (((group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
-  if (next_switch != kGateOpen && start + kSegmentClocks > next_switch && start > 0) start -= kSegmentClocks;
-  return start;
+int64_t cw_segment_used(int64_t group, int phase, int64_t switch_group, int64_t next_switch) {
+  const int64_t n = switch_group + group;
+  const int64_t start = n - (((n + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks) - switch_group;
+  const bool straddles = next_switch != kGateOpen && start < next_switch && start + kSegmentClocks > next_switch;
+  return straddles ? start - kSegmentClocks : start;
 }
 
 RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build) {
   if (!play.set.present) return RotatedSlot{};
   const Slot& slot = play.set.slot[size_t(tap)];
-  const int64_t m2 = cw_segment_time(start, slot.delay, play.offset, build);
-  return rotate_slot(slot, uint32_t(std::clamp<int64_t>(m2, 0, kLocalTimeMax)), played_length(*play.scene), build);
+  const uint32_t played = play.scene ? played_length(*play.scene) : uint32_t(play.gate_width);
+  return rotate_slot(slot, cw_segment_time(start, slot.delay, play.offset, build), played, build);
 }
 
-RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t next_switch, Build build) {
-  return cw_rotate(play, tap, cw_segment_used(group, tap % kSegmentClocks, next_switch), build);
+RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t switch_group,
+                                int64_t next_switch, Build build) {
+  return cw_rotate(play, tap, cw_segment_used(group, tap % kSegmentClocks, switch_group, next_switch), build);
+}
+
+int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build) {
+  if (!play.set.present) return 0;
+  const int64_t end = next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch;
+  int64_t count = 0;
+  for (int tap = 0; tap < kTaps; ++tap) {
+    const Slot& slot = play.set.slot[size_t(tap)];
+    if (!slot.valid || !slot.moving()) continue;
+    const int phase = tap % kSegmentClocks;
+    for (int64_t start = cw_segment_used(0, phase, switch_group, kGateOpen); start < end; start += kSegmentClocks) {
+      if (next_switch != kGateOpen && start + kSegmentClocks > next_switch) break;
+      count += cw_rotate(play, tap, start, build).saturations;
+    }
+  }
+  return int(std::min<int64_t>(count, 65535));
 }
 
 // =============================================================================

@@ -74,23 +74,39 @@ std::map<uint32_t, int64_t> cw_record_clocks(const std::vector<PulsePlay>& plays
 // Tap coefficients at the switch
 // =============================================================================
 
-// Local time of a segment of a CW update in half samples, signed: the middle
-// of segment a for a tap at delay d, shifted by the update's trigger offset
+// Tap bank group of an output clock: groups count from the first clock after
+// reset, and a group leaves the block kLatTaps + kLatAgc clocks after it
+// enters the tap bank
+int64_t cw_tap_group(int64_t output_clock);
+
+// Local time of a segment of a CW update in half samples, signed and not
+// clamped: the middle of the segment that begins at group a (counted from
+// the update's switch group) for a tap at delay d, from the update's offset o
 int64_t cw_segment_time(int64_t start, int delay, int offset, Build build);
 
 // Segment whose result a tap of update phase q plays at group g of an update
-// (g from its switch group). next_switch is the group of the next update's
-// switch, or kGateOpen. The write of the segment that straddles the next
-// switch carries the next update's pending value instead, so the tap holds
-// the segment before it up to the switch.
-int64_t cw_segment_used(int64_t group, int phase, int64_t next_switch);
+// (g counted from its switch group switch_group, a tap bank group). Segments
+// begin at the groups n with (n + q) mod 4 = 0 for every set. next_switch is
+// the group of the next update's switch counted from this one's, or
+// kGateOpen. The segment that holds the next switch is computed from the next
+// set, so the tap holds the segment before it up to the switch. Returns the
+// segment's first group counted from switch_group.
+int64_t cw_segment_used(int64_t group, int phase, int64_t switch_group, int64_t next_switch);
 
-// Rotated coefficients of tap t of an update for the segment that starts at
-// group a, at the segment's signed local time
+// Rotated coefficients of tap t of an update for the segment that begins at
+// group a (counted from its switch group), at its signed local time and with
+// the moment time from m_mid = S*pri/2
 RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build);
 
-// Coefficients of tap t for group g of an update
-RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t next_switch, Build build);
+// Coefficients of tap t for group g of an update whose switch is tap bank
+// group switch_group
+RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t switch_group,
+                                int64_t next_switch, Build build);
+
+// Rotated saturations of a CW update: every segment whose result plays, from
+// the one that holds the switch group up to the next switch, or to the end of
+// the update's gate part when no next switch is given, saturating at 65,535
+int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build);
 
 // =============================================================================
 // Scene checks

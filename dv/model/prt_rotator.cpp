@@ -66,7 +66,7 @@ bool Slot::moving() const {
 int32_t rotator_cos_table(int k) { return table().cos[size_t(k & (kRotatorTableSize - 1))]; }
 int32_t rotator_sin_table(int k) { return table().sin[size_t(k & (kRotatorTableSize - 1))]; }
 
-RotatorPhase rotator_phase(int32_t beta_ref, uint32_t m2) {
+RotatorPhase rotator_phase(int32_t beta_ref, int64_t m2) {
   RotatorPhase p;
   int64_t product = int64_t(beta_ref) * int64_t(m2);
   p.theta = uint32_t((product + (int64_t(1) << 10)) >> 11) & kThetaMask;
@@ -81,7 +81,7 @@ RotatorPhase rotator_phase(int32_t beta_ref, uint32_t m2) {
   return p;
 }
 
-int64_t rotator_time_factor(uint32_t m2) { return (int64_t(m2) * kPiQ16 + (int64_t(1) << 11)) >> 12; }
+int64_t rotator_time_factor(int64_t m2) { return (int64_t(m2) * kPiQ16 + (int64_t(1) << 11)) >> 12; }
 
 int64_t segment_start(int64_t group, int phase) {
   int64_t g = std::min<int64_t>(std::max<int64_t>(group, 0), kGroupMax);
@@ -94,11 +94,11 @@ uint32_t segment_time(int64_t start, int delay, Build build) {
   return uint32_t(std::min<int64_t>(std::max<int64_t>(m2, 0), kLocalTimeMax));
 }
 
-int32_t moment_time(uint32_t m2, uint32_t gate_width, Build build) {
+int32_t moment_time(int64_t m2, uint32_t gate_width, Build build) {
   return int32_t(int64_t(m2) - int64_t(samples_per_clock(build)) * int64_t(gate_width));
 }
 
-RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, uint32_t gate_width, Build build) {
+RotatedSlot rotate_slot(const Slot& slot, int64_t m2, uint32_t gate_width, Build build) {
   RotatedSlot r;
   if (!slot.valid) return r;
   const RotatorPhase p = rotator_phase(slot.beta_ref, m2);

@@ -35,10 +35,10 @@ struct RotatorPhase {
   int64_t cos = 0;
   int64_t sin = 0;
 };
-RotatorPhase rotator_phase(int32_t beta_ref, uint32_t m2);
+RotatorPhase rotator_phase(int32_t beta_ref, int64_t m2);
 
 // Time factor m_pi = (m2 * 205,887 + 2^11) >>> 12
-int64_t rotator_time_factor(uint32_t m2);
+int64_t rotator_time_factor(int64_t m2);
 
 // First group a of the segment that holds group g for update phase q, and
 // the local time m2 at its middle in half samples for a tap at delay d
@@ -47,17 +47,17 @@ uint32_t segment_time(int64_t start, int delay, Build build);
 
 // Moment time t2 = m2 - h in half samples, with h = S * gate_width the middle
 // of the played samples, where the tap's delay and fraction were taken
-int32_t moment_time(uint32_t m2, uint32_t gate_width, Build build);
+int32_t moment_time(int64_t m2, uint32_t gate_width, Build build);
 
 // Rotated coefficients of one slot at local time m2 of a pulse whose scene
-// has gate_width, with the number of real components that a clamp24 or a
+// has gate_width (pri in CW, where m2 is signed and not clamped), with the number of real components that a clamp24 or a
 // clamp18 changed. An invalid slot gives zero coefficients and no saturation.
 struct RotatedSlot {
   std::array<Coef, kMaxChannels> w0{};
   std::array<Coef, kMaxChannels> w1{};
   int saturations = 0;
 };
-RotatedSlot rotate_slot(const Slot& slot, uint32_t m2, uint32_t gate_width, Build build);
+RotatedSlot rotate_slot(const Slot& slot, int64_t m2, uint32_t gate_width, Build build);
 
 // Coefficients of tap t for group g of the pulse (g from the marker's group,
 // saturating at 65,535)

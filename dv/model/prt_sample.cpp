@@ -266,8 +266,15 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       const uint32_t gate = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
       const int64_t next_load =
           k + 1 < pulses.size() ? result.marker_clocks[k + 1] - result.marker_clocks[k] : kNoNextLoad;
-      result.rotator_saturations[pulses[k].pulse] =
-          moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
+      if (config.cw_mode) {
+        result.rotator_saturations[pulses[k].pulse] =
+            moving[k] ? cw_rotator_saturations(pulses[k], cw_tap_group(result.marker_clocks[k]),
+                                               next_load == kNoNextLoad ? kGateOpen : next_load, config.build)
+                      : 0;
+      } else {
+        result.rotator_saturations[pulses[k].pulse] =
+            moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
+      }
     }
   }
   std::array<RotatedSlot, kTaps> rotated{};
@@ -327,7 +334,8 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         active + 1 < pulses.size() ? result.marker_clocks[active + 1] - result.marker_clocks[active] : kGateOpen;
     if (rotating && config.cw_mode) {
       for (int tap = 0; tap < kTaps; ++tap) {
-        int64_t start = cw_segment_used(group, tap % kSegmentClocks, next_switch);
+        int64_t start =
+            cw_segment_used(group, tap % kSegmentClocks, cw_tap_group(result.marker_clocks[active]), next_switch);
         if (start == rotated_start[size_t(tap)]) continue;
         rotated_start[size_t(tap)] = start;
         rotated[size_t(tap)] = cw_rotate(p, tap, start, config.build);
