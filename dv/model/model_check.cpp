@@ -1143,9 +1143,136 @@ void check_cw_switch(Build build) {
   expect(moment_time(m2, 3840, build) == m2 - int64_t(s) * 3840, tag + "moment time from S*pri");
 }
 
+// A moving scene in CW under trigger offsets: the bit-true run against the
+// double-precision echo across every switch
+void check_cw_accuracy(Build build, uint64_t seed, bool single) {
+  const std::string tag = std::string(build == Build::W ? "CW accuracy W" : "CW accuracy M") + " seed " +
+                          std::to_string(seed) + (single ? " single target: " : ": ");
+  Scene scene = random_scene(seed, build);
+  if (single) {
+    // One fast receding target whose fraction stays inside [0, 1] over the
+    // run, so that any step at a switch is the model's and not the drift's
+    // Along the look direction of the first target, where the antenna table
+    // has gain
+    const double dx = double(scene.target[0].x - scene.platform_x);
+    const double dy = double(scene.target[0].y - scene.platform_y);
+    const double range = std::hypot(dx, dy);
+    const int64_t x0 = scene.target[0].x;
+    const int64_t y0 = scene.target[0].y;
+    scene.targets = 1;
+    scene.target[0].vx = int32_t(std::lround(1216800.0 * dx / range));
+    scene.target[0].vy = int32_t(std::lround(1216800.0 * dy / range));
+    scene.target[0].scatterers = 1;
+    scene.target[0].swerling = false;
+    scene.scat[0].offset_x = 0;
+    scene.scat[0].offset_y = 0;
+    scene.scat[0].paths = 1;
+    scene.path_extra[0] = 0;
+    scene.platform_vx = scene.platform_vy = 0;
+    scene.doppler_enable = true;
+    SwerlingRoots roots;
+    roots.fill(1.0);
+    for (int64_t step = 0; step < 64; ++step) {
+      scene.target[0].x = x0 + int64_t(std::lround(dx / range * double(step << 13)));
+      scene.target[0].y = y0 + int64_t(std::lround(dy / range * double(step << 13)));
+      const DoublePath p = scene_paths_double(scene, build, 0, roots)[0];
+      const double middle = p.path.delay + p.path.alpha * 0.5 * samples_per_clock(build) * 3840.0;
+      const double fraction = middle - std::floor(middle);
+      if (fraction > 0.25 && fraction < 0.35) break;
+    }
+  }
+  scene.cw_mode = true;
+  scene.doppler_enable = true;
+  scene.rate_bin_shift = 0;
+  scene.early = 384;
+  scene.late = 16;
+  scene.gate_delay = 30;
+  scene.pri = 3840;
+
+  const int offsets[8] = {0, -384, 16, 0, -5, 7, 0, -200};
+  std::vector<CwUpdatePlan> plan(8);
+  int64_t ref = 500;
+  for (int k = 0; k < 8; ++k) {
+    if (k > 0) ref += int64_t(scene.pri) + offsets[k];
+    plan[size_t(k)].event.ref = ref;
+    plan[size_t(k)].event.offset = offsets[k];
+    plan[size_t(k)].event.pulse = uint32_t(k);
+    plan[size_t(k)].event.cpi_first = k == 0;
+    plan[size_t(k)].scene = &scene;
+    plan[size_t(k)].scene_first = k == 0;
+  }
+  const int64_t clocks = ref + int64_t(scene.pri) + 200;
+  // Three complex tones within a tenth of the sample rate, so that the
+  // fraction drift of section 5.4 of the Numbers specification stays small
+  std::mt19937 rng{uint32_t(seed)};
+  std::uniform_real_distribution<double> tone(-0.1, 0.1);
+  const double f[3] = {tone(rng), tone(rng), tone(rng)};
+  std::vector<AdcGroup> input(static_cast<size_t>(clocks));
+  for (int64_t n = 0; n < clocks; ++n) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int64_t i = build == Build::W ? 4 * n + l : n;
+      std::complex<double> x = 0.0;
+      for (int t = 0; t < 3; ++t) x += std::polar(7000.0, 2.0 * M_PI * (f[t] * double(i) + 0.1 * t * l));
+      input[size_t(n)].lane[l] = {int16_t(std::lround(x.real())), int16_t(std::lround(x.imag()))};
+    }
+  }
+
+  SamplePathConfig config;
+  config.build = build;
+  config.cw_mode = true;
+  config.initial_gain = {17, 0x8000};
+  SamplePathResult bit = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue), config);
+  config.mode = Mode::Double;
+  SamplePathResult dbl = run_sample_path(input, cw_plays(plan, build, Mode::Double), config);
+
+  std::vector<std::complex<double>> reference;
+  std::vector<std::complex<double>> seen;
+  const int64_t from = bit.marker_clocks.front() + tap_delay_max(build) / samples_per_clock(build) + 2;
+  const int64_t to = std::min<int64_t>(bit.marker_clocks.back() + int64_t(scene.pri), int64_t(bit.out.size()));
+  for (int64_t m = from; m < to; ++m) {
+    for (int l = 0; l < kLanes; ++l) {
+      reference.push_back(dbl.out_double[size_t(m)][size_t(l)]);
+      seen.push_back({double(bit.out[size_t(m)].lane[l].re), double(bit.out[size_t(m)].lane[l].im)});
+    }
+  }
+  double peak = 0.0;
+  for (const auto& v : reference) peak = std::max(peak, std::abs(v));
+  expect(peak > 100.0, tag + "echo present, peak " + std::to_string(peak));
+  const double value_nrmse = nrmse(reference, seen);
+  std::printf("%sNRMSE %.4f %% over %lld clocks and 7 switches\n", tag.c_str(), 100.0 * value_nrmse,
+              (long long)(to - from));
+  expect(bit.saturated_clocks == 0, tag + "no saturation");
+  expect(value_nrmse <= 0.0025, tag + "NRMSE within 0.25 %");
+
+  // No step at a switch: the error of the 64 groups after each switch stays
+  // within twice the error of the 64 groups before it
+  for (size_t k = 1; single && k < bit.marker_clocks.size(); ++k) {
+    auto error = [&](int64_t a, int64_t b) {
+      double sum = 0.0;
+      for (int64_t m = a; m < b; ++m) {
+        for (int l = 0; l < kLanes; ++l) {
+          std::complex<double> y(bit.out[size_t(m)].lane[l].re, bit.out[size_t(m)].lane[l].im);
+          sum += std::norm(y - dbl.out_double[size_t(m)][size_t(l)]);
+        }
+      }
+      return std::sqrt(sum / double(kLanes * (b - a)));
+    };
+    const int64_t at = bit.marker_clocks[k];
+    const double before = error(at - 64, at);
+    const double after = error(at, at + 64);
+    expect(after <= 2.0 * before + 0.5, tag + "no step at switch " + std::to_string(k) + ", RMS " +
+                                            std::to_string(before) + " before and " + std::to_string(after) +
+                                            " after");
+  }
+}
+
 }  // namespace
 
 int main() {
+  check_cw_accuracy(Build::W, 11, false);
+  check_cw_accuracy(Build::M, 12, false);
+  check_cw_accuracy(Build::W, 13, true);
+  check_cw_accuracy(Build::M, 14, true);
   check_cw_switch(Build::W);
   check_cw_switch(Build::M);
   check_cw_double(Build::W);

@@ -127,9 +127,10 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
   return cw_rotate(play, tap, cw_segment_used(group, tap % kSegmentClocks, switch_group, next_switch), build);
 }
 
-int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build) {
+int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
+                           int64_t end) {
   if (!play.set.present) return 0;
-  const int64_t end = next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch;
+  end = std::min(end, next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch);
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = play.set.slot[size_t(tap)];

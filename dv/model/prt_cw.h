@@ -105,8 +105,10 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
 
 // Rotated saturations of a CW update: every segment whose result plays, from
 // the one that holds the switch group up to the next switch, or to the end of
-// the update's gate part when no next switch is given, saturating at 65,535
-int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build);
+// the update's gate part when no next switch is given, and before group end,
+// saturating at 65,535
+int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
+                           int64_t end = kGateOpen);
 
 // =============================================================================
 // Scene checks

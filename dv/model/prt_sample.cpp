@@ -269,7 +269,8 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       if (config.cw_mode) {
         result.rotator_saturations[pulses[k].pulse] =
             moving[k] ? cw_rotator_saturations(pulses[k], cw_tap_group(result.marker_clocks[k]),
-                                               next_load == kNoNextLoad ? kGateOpen : next_load, config.build)
+                                               next_load == kNoNextLoad ? kGateOpen : next_load, config.build,
+                                               clocks + kLatencyClocks - result.marker_clocks[k])
                       : 0;
       } else {
         result.rotator_saturations[pulses[k].pulse] =
