@@ -815,6 +815,7 @@ void check_cw_descriptor() {
   Scene cw = base_scene();
   cw.cw_mode = true;
   cw.gate_width = 3840;
+  cw.gate_delay = kCwNoticeMinClocks;
   CheckContext idle;
   expect(check(encode(cw), idle) == REASON_OK, "CW descriptor: no WINDOW rule");
   cw.cw_mode = false;
@@ -848,11 +849,37 @@ void check_cw_descriptor() {
   same.pri = 3000;
   expect(check(encode(same), running) == REASON_RANGE, "CW descriptor: RANGE before MODE and STEP");
 
-  // The notice rule applies to the trigger source only
-  expect(cw_notice_minimum() == kCwNoticeMinClocks, "CW descriptor: notice minimum from the package");
-  Scene internal = cw;
-  internal.update_internal = true;
-  expect(cw_range_reason(internal, false) == REASON_OK, "CW descriptor: internal source needs no notice");
+  // The notice rule applies to the trigger source only, on gate_delay + D
+  expect(cw_notice_minimum() == 27, "CW descriptor: notice minimum from the package");
+  Scene notice = cw;
+  notice.gate_delay = 20;
+  notice.coarse_delay = 7;
+  expect(check(encode(notice), idle) == REASON_OK, "CW descriptor: notice at its least value");
+  notice.coarse_delay = 6;
+  expect(check(encode(notice), idle) == REASON_RANGE, "CW descriptor: notice one below is RANGE");
+  notice.update_internal = true;
+  expect(check(encode(notice), idle) == REASON_OK, "CW descriptor: internal source needs no notice");
+
+  // Gate delay within PRI_min less the guard, in place of WINDOW
+  Scene delay = cw;
+  delay.early = 100;
+  delay.gate_delay = 3840 - 100 - kGuardClocks;
+  expect(check(encode(delay), idle) == REASON_OK, "CW descriptor: gate delay at its limit");
+  delay.gate_delay += 1;
+  expect(check(encode(delay), idle) == REASON_RANGE, "CW descriptor: gate delay one past its limit is RANGE");
+
+  // The new scene's first update after the running one's at the ingress
+  CheckContext late;
+  late.scene_active = true;
+  late.active = cw;
+  late.active.gate_delay = 3400;
+  Scene next = cw;
+  next.early = 384;
+  next.update_internal = true;
+  next.gate_delay = 3400 + kGuardClocks - (3840 - 384);
+  expect(check(encode(next), late) == REASON_OK, "CW descriptor: second STEP term at its limit");
+  next.gate_delay -= 1;
+  expect(check(encode(next), late) == REASON_STEP, "CW descriptor: second STEP term one below");
 }
 
 void check_cw_triggers() {

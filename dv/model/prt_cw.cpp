@@ -156,6 +156,7 @@ int cw_range_reason(const Scene& scene, bool clutter_enable) {
   if (!scene.update_internal && int64_t(scene.gate_delay) + scene.coarse_delay < cw_notice_minimum()) {
     return REASON_RANGE;
   }
+  if (int64_t(scene.gate_delay) + kGuardClocks > scene.pri_min()) return REASON_RANGE;
   return REASON_OK;
 }
 

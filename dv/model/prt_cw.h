@@ -115,7 +115,8 @@ int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t 
 // =============================================================================
 
 // Reason of a CW scene's own fields, REASON_OK when they pass: RANGE with
-// clutter on or with too little notice for the trigger source
+// clutter on, with too little notice for the trigger source, or with a gate
+// delay past PRI_min less the guard
 int cw_range_reason(const Scene& scene, bool clutter_enable);
 
 // Smallest gate delay plus coarse delay that gives a trigger-sourced CW

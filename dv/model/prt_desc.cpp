@@ -270,7 +270,13 @@ int check_fields(const Scene& s, const CheckContext& context) {
   // once. A CW run keeps its coarse delay.
   const bool follows = context.scene_active && !context.activates_at_once;
   if (follows && s.cw_mode != context.active.cw_mode) return REASON_MODE;
-  if (follows && s.cw_mode) return s.coarse_delay == context.active.coarse_delay ? REASON_OK : REASON_STEP;
+  if (follows && s.cw_mode) {
+    // The new scene's first update must also follow the running one's at
+    // the ingress
+    const bool step = s.coarse_delay != context.active.coarse_delay ||
+                      long(s.pri_min()) + s.gate_delay < long(context.active.gate_delay) + kGuardClocks;
+    return step ? REASON_STEP : REASON_OK;
+  }
   if (follows) {
     // The new scene's first pulse follows the active scene's last by the
     // new PRI_min (Interface specification, section 4.5)

@@ -32,8 +32,6 @@ struct TriggerConfig {
   bool internal = false;
 };
 
-// Lead of the notice of an internal update over its reference
-constexpr int kNoticeLeadClocks = kCwLeadClocks + 16;
 
 struct PulseEvent {
   int64_t ref = 0;
