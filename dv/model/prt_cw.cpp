@@ -31,6 +31,13 @@ int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain)
   return std::max(drain, last.ref + int64_t(scene.pri)) + int64_t(scene.gate_delay);
 }
 
+int64_t cw_lock_loss_drain(const TriggerResult& triggers) {
+  for (const TriggerFault& f : triggers.faults) {
+    if (f.entry.code == LOG_LOCK_LOST) return f.clock + kSyncStages + kGlitchMax - 1;
+  }
+  return kGateOpen;
+}
+
 double cw_origin(const PulseEvent& event, const Scene& scene, Build build) {
   return double(samples_per_clock(build)) * double(event.ref - event.offset + int64_t(scene.gate_delay));
 }

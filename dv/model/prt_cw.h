@@ -36,6 +36,11 @@ void cw_link_gates(std::vector<PulsePlay>& plays, int64_t close = kGateOpen);
 // of that clock and the predicted reference of the first update not issued.
 int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain);
 
+// Clock in which the timing unit decides the first loss of lock of a run,
+// the drain clock of cw_gate_close: the model's decision clock (reference
+// domain) plus the delay of the trigger filter. kGateOpen without one.
+int64_t cw_lock_loss_drain(const TriggerResult& triggers);
+
 // Input sample at which local time 0 of an update's set falls: S times the
 // predicted reference plus the gate delay. The set is computed for that
 // clock, and the taps start its local time at S*e on the update's first
