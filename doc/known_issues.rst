@@ -120,6 +120,16 @@ No.   Item                                                            Reason or 
                                                                       the continuous-wave restart misses by 11 ps in the same
                                                                       run (AGC and Status specification, section 10). No layout
                                                                       of the changed unit has been made
+27    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
+      spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
+                                                                      PRI of 38,400 clocks and 425 m/s (Numbers specification,
+                                                                      section 5.4). The random W scene of seed 11 of the model
+                                                                      check, played in CW with white input, gives an NRMSE of
+                                                                      the bit-true against the double-precision model of 0.59 %
+                                                                      at a PRI of 38,400 clocks and 0.045 % at 3,840, with the
+                                                                      error at the ends of the updates, and 0.01 % with
+                                                                      intra-pulse Doppler off. Found by reasoning and the model,
+                                                                      not measured on the RTL
 ====  ==============================================================  ==========================================================
 
 2 CI run time
