@@ -256,8 +256,10 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   // Rotator state of the active pulse: each tap's segment start and its
   // coefficients for that segment
   std::vector<uint8_t> moving(pulses.size(), 0);
+  std::vector<uint8_t> cw(pulses.size(), 0);
   for (size_t k = 0; k < pulses.size(); ++k) {
     moving[k] = set_moving(pulses[k].set);
+    cw[k] = config.cw_mode || (pulses[k].scene && pulses[k].scene->cw_mode);
     if (config.mode == Mode::BitTrue && pulses[k].set.present) {
       // The count runs over the scene's gate_width, also for an envelope
       // gate. Loads keep the spacing of their markers, so the next marker
@@ -266,7 +268,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       const uint32_t gate = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
       const int64_t next_load =
           k + 1 < pulses.size() ? result.marker_clocks[k + 1] - result.marker_clocks[k] : kNoNextLoad;
-      if (config.cw_mode) {
+      if (cw[k]) {
         result.rotator_saturations[pulses[k].pulse] =
             moving[k] ? cw_rotator_saturations(pulses[k], cw_tap_group(result.marker_clocks[k]),
                                                next_load == kNoNextLoad ? kGateOpen : next_load, config.build,
@@ -315,7 +317,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         result.cpi_peaks.push_back(peak);
         // In CW the last groups before the marker carry echo and count
         // toward the CPI that the marker starts
-        cpi_start = config.cw_mode ? std::max<int64_t>(m - kAgcLeadClocks, 0) : m;
+        cpi_start = cw[next] ? std::max<int64_t>(m - kAgcLeadClocks, 0) : m;
       } else if (pulses[next].cpi_first) {
         gain = pulses[next].gain;
       }
@@ -333,7 +335,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     const int64_t group = m - result.marker_clocks[active];
     const int64_t next_switch =
         active + 1 < pulses.size() ? result.marker_clocks[active + 1] - result.marker_clocks[active] : kGateOpen;
-    if (rotating && config.cw_mode) {
+    if (rotating && cw[active]) {
       for (int tap = 0; tap < kTaps; ++tap) {
         int64_t start =
             cw_segment_used(group, tap % kSegmentClocks, cw_tap_group(result.marker_clocks[active]), next_switch);

@@ -61,7 +61,8 @@ struct SamplePathConfig {
   bool noise_enable = false;
   // Continuous-wave run: the gates of the plays join up (cw_link_gates), the
   // taps read across every switch, and the rotator holds and switches as the
-  // Tap Bank specification gives for CW
+  // Tap Bank specification gives for CW. A play whose scene has cw_mode is
+  // also played so, and cw_mode masks clutter for the whole run.
   bool cw_mode = false;
 };
 
