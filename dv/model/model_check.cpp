@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstring>
 #include <random>
+#include <set>
 #include <string>
 
 #include "prt_clutter.h"
@@ -1017,6 +1018,30 @@ void check_cw_still(Build build) {
   expect(markers == 5, tag + "one marker per update");
   expect(r.marker_clocks.size() == 5 && r.marker_clocks[1] - r.marker_clocks[0] == 3840, tag + "markers pri apart");
   expect(r.pulse_counts[0].gaps == 0 && r.pulse_counts.size() == 5, tag + "counts per update");
+
+  // DC tracker: it runs before the first update and holds its estimate over
+  // the whole run, so the output less the input is one constant
+  std::vector<AdcGroup> offset_input = input;
+  for (AdcGroup& g : offset_input) {
+    for (Cplx16& x : g.lane) x.re = int16_t(x.re / 2 + 300);
+  }
+  std::vector<PulsePlay> unity = plays;
+  for (PulsePlay& p : unity) {
+    for (int c = 0; c < kMaxChannels; ++c) p.set.slot[3].w0[c] = {1 << 16, 0};
+  }
+  SamplePathConfig dc = config;
+  dc.dc_enable = true;
+  dc.dc_shift = 4;
+  dc.initial_gain = {16, 0x8000};
+  for (PulsePlay& p : unity) p.gain = {16, 0x8000};
+  SamplePathResult held = run_sample_path(offset_input, unity, dc);
+  std::set<int> differences;
+  const int64_t last_clock = std::min<int64_t>(close + 37 + kLatencyClocks - 10, int64_t(held.out.size()));
+  for (int64_t m = first + 10; m < last_clock; ++m) {
+    const int64_t sample = (build == Build::W ? 4 * m : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+    differences.insert(held.out[size_t(m)].lane[0].re - input_sample(offset_input, build, 0, sample).re);
+  }
+  expect(differences.size() == 1 && *differences.begin() != 0, tag + "DC estimate held over the run");
 
   // Automatic AGC over two CPIs of two updates: the peak of CPI 0 runs from
   // 14 clocks before its first marker to 15 clocks before the next one
