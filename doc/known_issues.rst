@@ -102,25 +102,16 @@ No.   Item                                                            Reason or 
                                                                       A continuous-wave scene with intra-pulse Doppler would
                                                                       apply the delay moment about the wrong time. Pulsed scenes
                                                                       are not affected
-23    No rule bounds the gate delay of a continuous-wave scene        WINDOW does not apply in continuous-wave mode, so
-                                                                      gate_delay may reach 65,535 clocks. With gate_delay + D
-                                                                      above about seven times PRI_min more than eight updates
-                                                                      are in flight, beyond the set queue, the tag FIFO and the
-                                                                      restart queue of the AGC (AGC and Status specification,
-                                                                      section 5.2). Found by reasoning, not tested
-24    STEP does not compare the gate delay of two continuous-wave     A new scene whose gate_delay is lower than that of the
-      scenes                                                          active one by about PRI_min or more would start its first
-                                                                      update ahead of the last update of the old scene. Found by
-                                                                      reasoning, not tested
-25    The notice rule of RANGE rejects nothing yet                    ``CW_NOTICE_MIN_CLOCKS`` holds a placeholder of 0 until
-                                                                      the tap bank sets it, so ``unit_host`` runs only the
-                                                                      accepted case of the rule
-26    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
+23    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
       ps                                                              noise ports, which has not changed, and the unit before
                                                                       the continuous-wave restart misses by 11 ps in the same
                                                                       run (AGC and Status specification, section 10). No layout
                                                                       of the changed unit has been made
-27    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
+24    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
+      scenes is not exercised                                         strobe from the last reference of the old scene (Timing
+                                                                      unit specification, section 9.3), but no test swaps the
+                                                                      source
+25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
       spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
                                                                       PRI of 38,400 clocks and 425 m/s (Numbers specification,
                                                                       section 5.4). The random W scene of seed 11 of the model

@@ -27,7 +27,9 @@ constexpr double kTriggerOffsetPs = 700.0;
 const Gain kUnity{17, 0x8000};
 
 constexpr double kCarrierHz = 10e9;
-constexpr double kRecedingSpeed = 700.0;
+// The fraction is taken at the middle of the gate, so M moves faster to
+// reach full scale within the second half of its gate
+constexpr double kRecedingSpeed = PRT_BUILD ? 2000.0 : 700.0;
 constexpr double kEchoFraction = 0.99;
 constexpr int16_t kToneLevel = 16000;
 
@@ -40,8 +42,8 @@ constexpr int kPulses = 6;
 
 // Programmed delays in samples near the largest tap delay. The second
 // target sits three pulse steps of fraction behind the first, so each CPI
-// has a pulse whose W1 saturates.
-const double kDelays[2] = {PRT_BUILD ? 2030.99 : 8150.97, PRT_BUILD ? 2000.86 : 8100.64};
+// has a pulse whose W1 saturates after group 2,048.
+const double kDelays[2] = {PRT_BUILD ? 2030.96 : 8150.97, PRT_BUILD ? 2000.60 : 8100.64};
 
 // Record fields from bit 0
 constexpr int kCoefSatLsb = 80;
@@ -200,12 +202,14 @@ void test_saturation(Env& env) {
     env.expect_eq("rotated saturations of pulse " + std::to_string(p.event.pulse) + " in both models",
                   uint64_t(set.rotator_saturations), uint64_t(rotated));
 
-    // The count of the first 2,048 groups alone misses these saturations
-    if (rotated > 0 && early_saturations(set.set, s.gate_width) == 0) ++late_pulses;
+    // The count of the first 2,048 groups alone misses some of these
+    // saturations. The delay moment runs from the middle of the gate, so a
+    // pulse can also saturate before group 2,048.
+    if (rotated > early_saturations(set.set, s.gate_width)) ++late_pulses;
     std::printf("pulse %u (CPI %u): %d set saturations, %d rotated saturations\n", p.event.pulse, p.event.cpi,
                 set.counts.coef_saturations, rotated);
   }
-  if (late_pulses < 2) env.error("fewer than two pulses saturate only after group 2,048");
+  if (late_pulses < 2) env.error("fewer than two pulses saturate after group 2,048");
 
   // Records and the COEF_SAT counter
   env.expect_eq("records", uint64_t(set_counts.size()), env.records.size());

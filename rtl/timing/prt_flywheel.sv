@@ -88,55 +88,54 @@ module prt_flywheel
   // State
   // ===========================================================================
 
-  state_e                        state_r;
-  state_e                        state_nxt;
-  logic signed [  ELAPSED_W-1:0] elapsed_r;
-  logic signed [  ELAPSED_W-1:0] elapsed_nxt;
-  logic                          flywheel_last_r;
-  logic                          flywheel_last_nxt;
-  logic        [            4:0] late_missed_r;
-  logic        [            4:0] late_missed_nxt;
-  logic        [  MISSING_W-1:0] missing_r;
-  logic        [  MISSING_W-1:0] missing_nxt;
+  state_e                          state_r;
+  state_e                          state_nxt;
+  logic signed [    ELAPSED_W-1:0] elapsed_r;
+  logic signed [    ELAPSED_W-1:0] elapsed_nxt;
+  logic                            flywheel_last_r;
+  logic                            flywheel_last_nxt;
+  logic        [              4:0] late_missed_r;
+  logic        [              4:0] late_missed_nxt;
+  logic        [    MISSING_W-1:0] missing_r;
+  logic        [    MISSING_W-1:0] missing_nxt;
 
-  pulse_info_t                   next_info_r;
-  logic        [    INDEX_W-1:0] next_index_r;
-  pulse_info_t                   last_info_r;
-  logic                          any_issued_r;
+  pulse_info_t                     next_info_r;
+  logic        [      INDEX_W-1:0] next_index_r;
+  pulse_info_t                     last_info_r;
+  logic                            any_issued_r;
 
-  cmd_state_e                    cmd_state_r;
-  cmd_state_e                    cmd_state_nxt;
-  number_t                       compute_num_r;
+  cmd_state_e                      cmd_state_r;
+  cmd_state_e                      cmd_state_nxt;
+  number_t                         compute_num_r;
   logic signed [TRIG_OFFSET_W-1:0] compute_offset_r;
-  logic signed [TRIG_OFFSET_W-1:0] request_offset;
-  logic                          activated_r;
-  logic                          unissued_first_r;
+  logic                            activated_r;
+  logic                            unissued_first_r;
 
-  logic        [GATE_WAIT_W-1:0] gate_wait_r;
-  logic        [GATE_WAIT_W-1:0] gate_wait_nxt;
-  pulse_info_t                   gate_info_r;
-  logic        [ TAG_WAIT_W-1:0] tag_wait_r;
-  logic        [ TAG_WAIT_W-1:0] tag_wait_nxt;
+  logic        [  GATE_WAIT_W-1:0] gate_wait_r;
+  logic        [  GATE_WAIT_W-1:0] gate_wait_nxt;
+  pulse_info_t                     gate_info_r;
+  logic        [   TAG_WAIT_W-1:0] tag_wait_r;
+  logic        [   TAG_WAIT_W-1:0] tag_wait_nxt;
 
-  logic                          glitch_held_r;
-  logic        [            3:0] glitch_width_r;
-  pulse_info_t                   glitch_info_r;
+  logic                            glitch_held_r;
+  logic        [              3:0] glitch_width_r;
+  pulse_info_t                     glitch_info_r;
 
   // ===========================================================================
   // Window of the pulse being waited for
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
-  scene_t                        next_scene;
+  scene_t                          next_scene;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            4:0] late_clamped;
-  logic signed [  ELAPSED_W-1:0] window_lo_r;
-  logic signed [  ELAPSED_W-1:0] window_hi_r;
-  logic signed [  ELAPSED_W-1:0] internal_due_r;
-  logic signed [  ELAPSED_W-1:0] pri_r;
-  logic        [            4:0] late_r;
-  logic                          cw;
-  logic                          internal;
+  logic        [              4:0] late_clamped;
+  logic signed [    ELAPSED_W-1:0] window_lo_r;
+  logic signed [    ELAPSED_W-1:0] window_hi_r;
+  logic signed [    ELAPSED_W-1:0] internal_due_r;
+  logic signed [    ELAPSED_W-1:0] pri_r;
+  logic        [              4:0] late_r;
+  logic                            cw;
+  logic                            internal;
 
   assign next_scene = i_scene[next_info_r.bank];
 
@@ -398,16 +397,12 @@ module prt_flywheel
   // A request waits while the scene path is busy, and a drain cancels it
   assign cancel = (state_nxt == ST_DRAIN) || (state_r == ST_DRAIN);
 
-  // The next set is computed pri + e after the predicted clock of this one
   always_comb begin
     request_num = compute_num_r;
-    request_offset = compute_offset_r;
     if (start) begin
       request_num = prime_num;
-      request_offset = '0;
     end else if (strobe) begin
       request_num = advance_num;
-      request_offset = offset;
     end
   end
 
@@ -425,6 +420,19 @@ module prt_flywheel
       cmd_state_nxt = CMD_WAIT;
     end else if (cmd_state_r == CMD_ISSUED) begin
       cmd_state_nxt = CMD_SENT;
+    end
+  end
+
+  // The set requested at a CW strobe is computed for the next predicted clock,
+  // pri + e after that of the pulse just decided
+  logic signed [TRIG_OFFSET_W-1:0] request_offset;
+
+  always_comb begin
+    request_offset = compute_offset_r;
+    if (start) begin
+      request_offset = '0;
+    end else if (strobe) begin
+      request_offset = offset;
     end
   end
 
@@ -816,8 +824,7 @@ module prt_flywheel
   logic busy_seen_r;
   logic set_outstanding;
 
-  assign set_outstanding = o_compute_cmd.valid ||
-                           (set_out_r && !(busy_seen_r && !i_scene_busy));
+  assign set_outstanding = o_compute_cmd.valid || (set_out_r && !(busy_seen_r && !i_scene_busy));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -902,8 +909,12 @@ module prt_flywheel
   a_stop_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_fire |-> state_r == ST_DRAIN);
 
-  a_prime_offset_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> request_offset == '0);
+  a_compute_offset_zero :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_compute_cmd.valid && !i_scene[o_compute_cmd.info.bank].cw_mode
+    |-> o_compute_cmd.info.offset == '0
+  );
 
   a_pulsed_offset_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe && !cw |-> offset == '0);
