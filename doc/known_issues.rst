@@ -119,6 +119,16 @@ No.   Item                                                            Reason or 
                                                                       and no test checks them through the whole tap bank
 26    The tap bank with the CW changes has not been synthesized or    Its changed modules were synthesized alone, the shadow in
       laid out as a whole                                             build W only (Tap Bank specification, section 12.12)
+27    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
+      spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
+                                                                      PRI of 38,400 clocks and 425 m/s (Numbers specification,
+                                                                      section 5.4). The random W scene of seed 11 of the model
+                                                                      check, played in CW with white input, gives an NRMSE of
+                                                                      the bit-true against the double-precision model of 0.59 %
+                                                                      at a PRI of 38,400 clocks and 0.045 % at 3,840, with the
+                                                                      error at the ends of the updates, and 0.01 % with
+                                                                      intra-pulse Doppler off. Found by reasoning and the model,
+                                                                      not measured on the RTL
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -22,6 +22,9 @@ struct PulseCommand {
   uint32_t pulse = 0;
   bool cpi_first = false;
   bool scene_first = false;
+  // Trigger offset of the CW pulse whose strobe requested the set: the step
+  // is PRI + offset clocks of motion
+  int offset = 0;
 };
 
 // Scatterer record as the geometry unit sends it (scat_rec_t)
@@ -67,7 +70,7 @@ struct BtSet {
 
 // Played length N in clocks, whose middle S*N/2 holds the delay of a moving
 // contribution and the zero of the rotator's moment time
-inline uint32_t played_length(const Scene& scene) { return scene.gate_width; }
+inline uint32_t played_length(const Scene& scene) { return scene.cw_mode ? scene.pri : scene.gate_width; }
 
 class SceneBitTrue {
  public:
