@@ -1,0 +1,1281 @@
+// =============================================================================
+// tb_cw.cpp : continuous-wave mode top-level tests
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+
+#include "prt_scene_bt.h"
+#include "tb_env.h"
+
+namespace tb {
+namespace {
+
+using namespace prt;
+
+// =============================================================================
+// Constants
+// =============================================================================
+
+constexpr uint64_t kDescBase = 0x0100000;
+constexpr uint64_t kDescStride = 0x0010000;
+constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
+constexpr uint32_t kAutomatic = PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT;
+constexpr int kFirstTriggerDelay = 9000;
+const Gain kUnity{17, 0x8000};
+
+// Descriptor beat 6 carries the mode bits beside the Doppler fields
+constexpr int kModeBeat = 6;
+constexpr int kCwModeBit = 65;
+constexpr int kUpdateInternalBit = 66;
+
+// The reason code is four bits wide since MODE was added
+constexpr uint32_t kReasonMask = 0xF;
+constexpr int kReasonMode = 8;
+
+// A trigger's strobe comes 10 clocks after its reference, and the internal
+// source's strobe NOTICE_LEAD_CLOCKS + 1 clocks before it
+constexpr int kStrobeAfterRef = 10;
+constexpr int kNoticeLead = 144;
+constexpr int kInternalRefAfterStrobe = kNoticeLead + 1;
+
+// A CW drain ends about D + 2,090 clocks after the gate closes
+constexpr int kDrainClocks = 2090;
+
+constexpr double kCarrierHz = 10e9;
+constexpr double kFastMps = 2500.0;
+
+// =============================================================================
+// Scenes
+// =============================================================================
+
+double samples_per_metre() { return 2.0 * samples_per_clock(kBuild) * kClockHz / kLightSpeed; }
+
+uint64_t k_delay_physical() {
+  return uint64_t(std::llround(samples_per_metre() / std::ldexp(1.0, 20) * std::ldexp(1.0, 56)));
+}
+
+uint64_t k_phase_of(double carrier) {
+  return uint64_t(std::llround(2.0 * carrier / kLightSpeed * std::ldexp(1.0, 32)));
+}
+
+// Range in metres of a programmed delay under the scene's K_delay
+double range_for(const Scene& s, double programmed) {
+  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
+  return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
+}
+
+// Velocity in 2^-40 m per clock
+int32_t velocity_word(double mps) { return int32_t(std::llround(mps / kClockHz * std::ldexp(1.0, 40))); }
+
+struct CwScene {
+  Scene scene;
+  bool cw = true;
+  bool internal = false;
+};
+
+CwScene cw_scene(uint32_t id, bool internal = false) {
+  CwScene c;
+  Scene& s = c.scene;
+  s.scene_id = id;
+  s.pri = 3840;
+  s.cpi_len = 16;
+  s.early = 16;
+  s.late = 8;
+  s.gate_delay = 16;
+  s.gate_width = 256;
+  s.coarse_delay = 0;
+  s.agc_init_shift = 17;
+  s.agc_init_fine = 0x8000;
+  s.amp_scale = 65535;
+  s.k_delay = k_delay_physical();
+  s.k_phase = k_phase_of(kCarrierHz);
+  for (auto& g : s.antenna) g = 0xFFFF;
+  c.internal = internal;
+  return c;
+}
+
+// One scatterer on the +y axis at programmed delay S * D + d + f, moving
+// along the axis (positive away), with the target RCS set so that its
+// coefficient is near level of full scale
+void add_target(Scene& s, double programmed, double level, double mps) {
+  const double lsb = std::ldexp(1.0, 20);
+  int64_t y = std::llround(range_for(s, programmed) * lsb);
+  double range = double(y) / lsb;
+  double rcs = level * range * range * 131072.0 * 65536.0 / (double(s.amp_scale) * std::ldexp(1.0, 27)) * 65536.0 /
+               65535.0;
+  int t = int(s.targets);
+  s.targets = uint32_t(t + 1);
+  s.target[t].y = y;
+  s.target[t].vy = velocity_word(mps);
+  s.target[t].scatterers = 1;
+  s.target[t].rcs_amp = uint32_t(std::max(1.0, std::min(65535.0, std::round(rcs))));
+  s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
+  s.scat[t * kMaxScatterers].paths = 1;
+}
+
+std::vector<uint8_t> encode_cw(const CwScene& c, bool corrupt_crc = false) {
+  std::vector<uint8_t> bytes = encode(c.scene);
+  auto put = [&](int bit, bool value) {
+    int index = kModeBeat * kBeatBytes * 8 + bit;
+    uint8_t mask = uint8_t(1u << (index % 8));
+    bytes[size_t(index / 8)] = value ? uint8_t(bytes[size_t(index / 8)] | mask) : uint8_t(bytes[size_t(index / 8)] & ~mask);
+  };
+  put(kCwModeBit, c.cw);
+  put(kUpdateInternalBit, c.internal);
+  uint32_t crc = crc32(bytes.data(), size_t(kCrcBeat) * kBeatBytes);
+  if (corrupt_crc) crc = ~crc;
+  for (int i = 0; i < 4; ++i) bytes[size_t(kCrcBeat * kBeatBytes + i)] = uint8_t(crc >> (8 * i));
+  return bytes;
+}
+
+uint64_t desc_address(int index) { return kDescBase + uint64_t(index) * kDescStride; }
+
+// Fetch a descriptor and return its reason code
+int load(Env& env, const CwScene& c, int slot, bool corrupt_crc = false) {
+  env.memory.write(desc_address(slot), encode_cw(c, corrupt_crc));
+  env.doorbell(desc_address(slot));
+  return int(env.wait_result() & kReasonMask);
+}
+
+void bring_up(Env& env, uint32_t trig_cfg = 0x304) {
+  env.reset(8);
+  env.memory.config.ar_ready_rate = 1.0;
+  env.memory.config.r_valid_rate = 1.0;
+  env.memory.config.latency_min = 2;
+  env.memory.config.latency_max = 6;
+  env.write(PRT_REG_TRIG_CFG, trig_cfg);
+  env.write(PRT_REG_CTRL, kManual);
+  env.write(PRT_REG_IRQ_ENABLE, PRT_IRQ_ALL);
+}
+
+int64_t enable(Env& env, uint32_t mode = kManual) {
+  env.write(PRT_REG_CTRL, mode | PRT_CTRL_ENABLE);
+  return int64_t(env.input.size());
+}
+
+void run_to(Env& env, int64_t clock) {
+  int64_t now = int64_t(env.input.size());
+  if (clock > now) env.run(clock - now);
+}
+
+TriggerConfig trigger_config(const Scene& s, int64_t arm, int glitch = 4, int missing = 3) {
+  TriggerConfig c;
+  c.pri = int(s.pri);
+  c.early = int(s.early);
+  c.late = int(s.late);
+  c.cpi_len = int(s.cpi_len);
+  c.glitch_len = glitch;
+  c.missing_limit = missing;
+  c.arm_clock = arm;
+  return c;
+}
+
+// Triggers every pri clocks from first, with a random sub-clock rise and a
+// jitter of up to jitter clocks either way
+void periodic(Env& env, int64_t first, int count, int pri, int jitter, std::mt19937& rng) {
+  std::uniform_real_distribution<double> offset(0.0, kClockPs * 0.999);
+  std::uniform_int_distribution<int> shift(-jitter, jitter);
+  for (int k = 0; k < count; ++k) {
+    int64_t cycle = first + int64_t(k) * pri + (k ? shift(rng) : 0);
+    env.trigger.at_cycle(cycle, offset(rng), 6);
+  }
+}
+
+uint32_t counter(Env& env, int index) { return env.read(PRT_REG_COUNTER(index)); }
+
+// =============================================================================
+// Stimulus
+// =============================================================================
+
+// Linear chirp of period samples per channel sweeping span of the sample
+// rate, centred on zero; channel c starts c / 4 of a period later
+std::complex<double> chirp_sample(int64_t n, int64_t period, double span, double amplitude) {
+  int64_t u = ((n % period) + period) % period;
+  double slope = span / double(period);
+  double turns = -0.5 * span * double(u) + 0.5 * slope * double(u) * double(u);
+  turns -= std::floor(turns);
+  return std::polar(amplitude, 2.0 * M_PI * turns);
+}
+
+void chirp_stimulus(Env& env, int64_t period, double span, double amplitude) {
+  env.stimulus = [=](int64_t clock, AdcGroup& g) {
+    g.valid = 0xF;
+    g.ovr = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      int64_t n = kBuild == Build::W ? 4 * clock + l : clock + l * period / 4;
+      std::complex<double> v = chirp_sample(n, period, span, amplitude);
+      g.lane[l] = {int16_t(std::lround(v.real())), int16_t(std::lround(v.imag()))};
+    }
+  };
+}
+
+// =============================================================================
+// Update plans
+// =============================================================================
+
+// In CW the gate of an update runs from its start to the start of the next
+// one, and the last issued update keeps it open until gate_end
+std::vector<PlanPulse> cw_plan(const std::vector<PulseEvent>& updates, const std::vector<const Scene*>& scene_of,
+                               const std::vector<int64_t>& index_of, int64_t gate_end) {
+  std::vector<PlanPulse> plan;
+  for (size_t k = 0; k < updates.size(); ++k) {
+    PlanPulse p;
+    p.event = updates[k];
+    p.scene = scene_of[k];
+    p.scene_index = index_of[k];
+    p.envelope = true;
+    p.gate_start = updates[k].ref + int64_t(p.scene->gate_delay);
+    int64_t end = gate_end;
+    if (k + 1 < updates.size()) end = updates[k + 1].ref + int64_t(scene_of[k + 1]->gate_delay);
+    p.gate_width = int(std::max<int64_t>(0, end - p.gate_start));
+    plan.push_back(p);
+  }
+  return plan;
+}
+
+// Plan of a run of one scene
+std::vector<PlanPulse> single_plan(const std::vector<PulseEvent>& updates, const Scene& s, int64_t gate_end,
+                                   int64_t first_index = 0) {
+  std::vector<const Scene*> scenes(updates.size(), &s);
+  std::vector<int64_t> index;
+  for (size_t k = 0; k < updates.size(); ++k) index.push_back(first_index + int64_t(k));
+  return cw_plan(updates, scenes, index, gate_end);
+}
+
+// Updates of the internal source, from the strobes seen inside the block
+std::vector<PulseEvent> internal_updates(Env& env, const Scene& s, int64_t from, int64_t to, uint32_t first_pulse = 0,
+                                         uint32_t first_cpi = 0) {
+  std::vector<PulseEvent> updates;
+  for (int64_t strobe : env.strobe_clocks) {
+    if (strobe < from || strobe >= to) continue;
+    PulseEvent e;
+    e.ref = strobe + kInternalRefAfterStrobe;
+    size_t k = updates.size();
+    e.pulse = first_pulse + uint32_t(k);
+    e.cpi = first_cpi + uint32_t(k / s.cpi_len);
+    e.cpi_first = k % s.cpi_len == 0;
+    e.triggered = false;
+    if (k > 0 && e.ref - updates.back().ref != int64_t(s.pri)) {
+      env.error("internal update " + std::to_string(k) + " comes " + std::to_string(e.ref - updates.back().ref) +
+                " clocks after the one before, PRI is " + std::to_string(s.pri));
+    }
+    updates.push_back(e);
+  }
+  return updates;
+}
+
+SamplePathResult compare_bit_true(Env& env, const std::vector<PlanPulse>& plan, int64_t from, int64_t to,
+                                  const std::string& what, const PathSetting& setting = PathSetting()) {
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, setting);
+  env.compare(bit, from, to, what + ", bit-true");
+  return bit;
+}
+
+// Bit-true sets of a plan, in order
+std::vector<CoefSet> plan_sets(const std::vector<PlanPulse>& plan) {
+  SceneBitTrue scene_path(kBuild);
+  std::vector<CoefSet> sets;
+  for (const PlanPulse& p : plan) {
+    PulseCommand command;
+    command.pulse = p.event.pulse & 0xFFFF;
+    command.cpi_first = p.event.cpi_first;
+    command.scene_first = p.scene_index == 0;
+    sets.push_back(scene_path.compute(*p.scene, command).set);
+  }
+  return sets;
+}
+
+bool same_set(const CoefSet& a, const CoefSet& b) {
+  for (int t = 0; t < kTaps; ++t) {
+    const Slot& x = a.slot[size_t(t)];
+    const Slot& y = b.slot[size_t(t)];
+    if (x.valid != y.valid || (x.valid && x.delay != y.delay)) return false;
+    for (int c = 0; c < kMaxChannels && x.valid; ++c) {
+      if (x.w0[c].re != y.w0[c].re || x.w0[c].im != y.w0[c].im || x.w1[c].re != y.w1[c].re ||
+          x.w1[c].im != y.w1[c].im) {
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+int valid_slots(const CoefSet& set) {
+  int n = 0;
+  for (const Slot& s : set.slot) n += s.valid;
+  return n;
+}
+
+// Output of one still set over the raw input, delayed by the coarse delay
+// and Lambda and read only where the gate was open; every output clock in
+// [from, to) must match, whatever the switches in between
+void check_delayed_copy(Env& env, const CoefSet& set, int coarse, int64_t gate_open, int64_t gate_close, int64_t from,
+                        int64_t to, const std::string& what) {
+  const int spc = samples_per_clock(kBuild);
+  to = std::min<int64_t>(to, int64_t(env.output.size()));
+  auto input_at = [&](int channel, int64_t sample) -> std::complex<int64_t> {
+    int64_t clock = kBuild == Build::W ? (sample >= 0 ? sample / 4 : -1) : sample;
+    int lane = kBuild == Build::W ? int(sample - 4 * clock) : channel;
+    if (clock < gate_open || clock >= gate_close || clock >= int64_t(env.input.size())) return {0, 0};
+    const AdcGroup& g = env.input[size_t(clock)];
+    if (!((g.valid >> lane) & 1u)) return {0, 0};
+    return {g.lane[size_t(lane)].re, g.lane[size_t(lane)].im};
+  };
+  int mismatches = 0;
+  for (int64_t m = from; m < to; ++m) {
+    int64_t t = m - kLatencyClocks - coarse;
+    for (int l = 0; l < kLanes; ++l) {
+      int channel = kBuild == Build::W ? 0 : l;
+      int64_t sample = kBuild == Build::W ? int64_t(spc) * t + l : t;
+      int64_t re = 0;
+      int64_t im = 0;
+      for (const Slot& slot : set.slot) {
+        if (!slot.valid) continue;
+        std::complex<int64_t> x0 = input_at(channel, sample - slot.delay);
+        std::complex<int64_t> x1 = input_at(channel, sample - slot.delay - 1);
+        const Coef& w0 = slot.w0[size_t(channel)];
+        const Coef& w1 = slot.w1[size_t(channel)];
+        re += w0.re * x0.real() - w0.im * x0.imag() + w1.re * x1.real() - w1.im * x1.imag();
+        im += w0.re * x0.imag() + w0.im * x0.real() + w1.re * x1.imag() + w1.im * x1.real();
+      }
+      Cplx16 want{agc_output(re, kUnity, nullptr), agc_output(im, kUnity, nullptr)};
+      const Cplx16& seen = env.output[size_t(m)].dac.lane[size_t(l)];
+      if (want != seen) {
+        if (mismatches < 8) {
+          std::printf("ERROR %s output clock %lld lane %d: delayed copy (%d,%d), seen (%d,%d)\n", what.c_str(),
+                      (long long)m, l, want.re, want.im, seen.re, seen.im);
+        }
+        ++mismatches;
+      }
+    }
+  }
+  if (mismatches) {
+    env.error(what + ": " + std::to_string(mismatches) + " output lanes differ from the delayed copy of the input");
+  }
+}
+
+int64_t first_marker(const SamplePathResult& r) { return r.marker_clocks.empty() ? 0 : r.marker_clocks.front(); }
+
+void expect_no_set_faults(Env& env) {
+  env.expect_eq("SET_LATE counter", 0, counter(env, 10));
+  env.expect_eq("SET_STALE counter", 0, counter(env, 11));
+}
+
+void expect_markers(Env& env, const SamplePathResult& r, int64_t to, const std::string& what) {
+  int seen = 0;
+  int want = 0;
+  to = std::min<int64_t>(to, int64_t(env.output.size()));
+  for (int64_t m = 0; m < to; ++m) seen += env.output[size_t(m)].dac.pulse_marker;
+  for (int64_t c : r.marker_clocks) want += c < to;
+  if (seen != want) env.error(what + ": " + std::to_string(seen) + " markers, expected " + std::to_string(want));
+}
+
+// =============================================================================
+// Scene swaps
+// =============================================================================
+
+// A run of scenes of one mode, scene j active from CPI j. Each descriptor is
+// rung once the CPI before has released its first update, which frees the
+// bank, and must be pending before the strobe that starts the next CPI.
+struct SwapRun {
+  std::vector<CwScene> scenes;
+  std::vector<PulseEvent> updates;
+  std::vector<const Scene*> scene_of;
+  std::vector<int64_t> index_of;
+  std::vector<PlanPulse> plan;
+  int64_t first = 0;
+};
+
+void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
+  std::mt19937 rng(env.seed);
+  const Scene& s0 = run.scenes.front().scene;
+  const int pri = int(s0.pri);
+  const int cpi = int(s0.cpi_len) * cpis_per_scene;
+  const bool internal = run.scenes.front().internal;
+  const int count = int(run.scenes.size());
+  env.expect_eq("first scene", REASON_OK, load(env, run.scenes.front(), 0));
+  int64_t enabled = enable(env);
+  run.first = enabled + kFirstTriggerDelay;
+  if (!internal) periodic(env, run.first, count * cpi, pri, jitter, rng);
+
+  // Clock of update k: scheduled for the trigger source, seen for the
+  // internal one
+  auto update_clock = [&](int k) -> int64_t {
+    if (!internal) return run.first + int64_t(k) * pri;
+    while (int(env.strobe_clocks.size()) <= k) {
+      env.run(64);
+      if (int64_t(env.input.size()) > enabled + kFirstTriggerDelay + int64_t(k + 2) * pri) return -1;
+    }
+    return env.strobe_clocks[size_t(k)] + kInternalRefAfterStrobe;
+  };
+  std::vector<int64_t> starts;
+  for (int j = 1; j < count; ++j) {
+    int64_t start = update_clock((j - 1) * cpi);
+    if (start < 0) {
+      env.error("no update strobe for scene " + std::to_string(j - 1));
+      return;
+    }
+    run_to(env, start + int64_t(s0.gate_delay) + int64_t(s0.coarse_delay) + 300);
+    int reason = load(env, run.scenes[size_t(j)], j % 3);
+    env.expect_eq("swap " + std::to_string(j) + " reason", REASON_OK, uint64_t(reason));
+    int64_t strobe = start + int64_t(cpi - 1) * pri + kStrobeAfterRef;
+    if (int64_t(env.input.size()) + 50 > strobe) {
+      env.error("swap " + std::to_string(j) + " pending only at clock " + std::to_string(env.input.size()) +
+                ", strobe of the CPI boundary at " + std::to_string(strobe));
+    }
+  }
+  int64_t end = run.first + int64_t(count) * cpi * pri - pri / 2;
+  if (internal) {
+    int64_t last = update_clock(count * cpi - 1);
+    end = (last < 0 ? int64_t(env.input.size()) : last) + pri / 2;
+  }
+  run_to(env, end);
+
+  if (internal) {
+    run.updates = internal_updates(env, s0, 0, int64_t(env.input.size()));
+  } else {
+    run.updates = decide_triggers(env.trigger_levels, trigger_config(s0, run.first)).pulses;
+  }
+  run.scene_of.clear();
+  run.index_of.clear();
+  for (size_t k = 0; k < run.updates.size(); ++k) {
+    size_t j = std::min(k / size_t(cpi), size_t(count - 1));
+    run.scene_of.push_back(&run.scenes[j].scene);
+    run.index_of.push_back(int64_t(k - j * size_t(cpi)));
+  }
+  run.plan = cw_plan(run.updates, run.scene_of, run.index_of, int64_t(env.input.size()));
+}
+
+// =============================================================================
+// top_cw_still
+// =============================================================================
+
+// Two still echoes under a continuous chirp, with the coarse delay and a
+// trigger jitter of two clocks, over 200 updates
+void test_still(Env& env) {
+  CwScene c = cw_scene(0xC1);
+  Scene& s = c.scene;
+  s.coarse_delay = 600;
+  const int spc = samples_per_clock(kBuild);
+  const double base = double(spc) * s.coarse_delay;
+  add_target(s, base + (kBuild == Build::W ? 1234.0 : 300.0), 0.3, 0.0);
+  add_target(s, base + (kBuild == Build::W ? 5000.5 : 1500.5), 0.2, 0.0);
+  const int updates = 200;
+  chirp_stimulus(env, 2000, 0.8, 12000.0);
+
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, updates + 1, int(s.pri), 2, rng);
+  run_to(env, first + int64_t(updates) * s.pri - int64_t(s.pri) / 2);
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  env.expect_eq("updates", uint64_t(updates), triggers.pulses.size());
+  int64_t end = int64_t(env.input.size());
+  auto plan = single_plan(triggers.pulses, s, end);
+  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "still target under a chirp");
+  expect_markers(env, bit, end, "still target");
+
+  // Every update has the same set, so the output is one delayed copy
+  std::vector<CoefSet> sets = plan_sets(plan);
+  if (sets.empty() || valid_slots(sets.front()) != 2) {
+    env.error("stimulus does not give two slots");
+    return;
+  }
+  for (size_t k = 1; k < sets.size(); ++k) {
+    if (!same_set(sets[k], sets.front())) env.error("set of update " + std::to_string(k) + " differs from the first");
+  }
+  check_delayed_copy(env, sets.front(), int(s.coarse_delay), plan.front().gate_start, end, first_marker(bit), end,
+                     "still target");
+  env.expect_eq("log entries", 0, env.read(PRT_REG_LOG_STATUS) & PRT_LOG_COUNT_MASK);
+  expect_no_set_faults(env);
+  env.expect_eq("PULSES counter", uint64_t(updates), counter(env, 0));
+}
+
+// =============================================================================
+// top_cw_taps_move
+// =============================================================================
+
+// Scenes whose 32 taps sit at low delays from 0, at high delays up to the
+// largest, and packed into single window words; every target moves at
+// 2,500 m/s, so every coefficient also changes from update to update
+CwScene spread_scene(uint32_t id, int kind, bool internal, int coarse, int gate_delay) {
+  CwScene c = cw_scene(id, internal);
+  Scene& s = c.scene;
+  s.cpi_len = 2;
+  s.coarse_delay = uint32_t(coarse);
+  s.gate_delay = uint32_t(gate_delay);
+  const double base = double(samples_per_clock(kBuild)) * coarse;
+  const int largest = tap_delay_max(kBuild);
+  for (int t = 0; t < kTaps; ++t) {
+    double d = 0.0;
+    double mps = kFastMps;
+    switch (kind) {
+      case 0:  // low, from 0
+        d = 5.0 * t + (t == 0 ? 0.1 : 0.85);
+        break;
+      case 1:  // high, up to the largest delay, closing
+        d = largest - 7.0 * t + 0.1;
+        mps = -kFastMps;
+        break;
+      default:  // one word per copy, every word in one bank
+        if (kBuild == Build::W) {
+          d = 32.0 * 200 + t + 0.5;
+        } else {
+          d = 8.0 * (120 + 2 * (t / 8)) + (t % 8) + 0.5;
+        }
+        break;
+    }
+    add_target(s, base + d, 0.012, mps);
+  }
+  return c;
+}
+
+void check_full_sets(Env& env, const std::vector<PlanPulse>& plan) {
+  std::vector<CoefSet> sets = plan_sets(plan);
+  for (size_t k = 0; k < sets.size(); ++k) {
+    if (valid_slots(sets[k]) != kTaps) {
+      env.error("stimulus: set of update " + std::to_string(k) + " has " + std::to_string(valid_slots(sets[k])) +
+                " slots");
+      return;
+    }
+    if (k > 0 && same_set(sets[k], sets[k - 1])) env.error("stimulus: set of update " + std::to_string(k) + " repeats");
+  }
+}
+
+void test_taps_move(Env& env) {
+  const int order[] = {0, 1, 2, 1, 0, 2, 0, 1, 2, 1, 0, 2, 0, 1, 2, 1, 0, 2};
+  SwapRun run;
+  uint32_t id = 0xC200;
+  for (int kind : order) run.scenes.push_back(spread_scene(id++, kind, false, 8, 16));
+  env.converter.config.amplitude = 8000;
+  bring_up(env);
+  swap_run(env, run, 1, 1);
+  int64_t end = int64_t(env.input.size());
+  check_full_sets(env, run.plan);
+  SamplePathResult bit = compare_bit_true(env, run.plan, 0, end, "every tap moving at every switch");
+  expect_markers(env, bit, end, "taps moving");
+  expect_no_set_faults(env);
+}
+
+// =============================================================================
+// top_cw_notice
+// =============================================================================
+
+// Every tap of every copy moves to large group delays whose first words all
+// lie in one bank, the other bank at the next scene
+CwScene bank_scene(uint32_t id, int parity, bool internal, int coarse, int gate_delay) {
+  CwScene c = cw_scene(id, internal);
+  Scene& s = c.scene;
+  s.cpi_len = 2;
+  s.coarse_delay = uint32_t(coarse);
+  s.gate_delay = uint32_t(gate_delay);
+  const double base = double(samples_per_clock(kBuild)) * coarse;
+  for (int t = 0; t < kTaps; ++t) {
+    int k = t % 8;
+    int copy = t / 8;
+    int group = 1000 + 8 * parity + 16 * k + 2 * copy;
+    double d = kBuild == Build::W ? 4.0 * group + 1.5 : double(group) + 0.5;
+    add_target(s, base + d, 0.012, kFastMps);
+  }
+  return c;
+}
+
+void notice_case(Env& env, bool internal, int coarse, int gate_delay, const std::string& what) {
+  SwapRun run;
+  uint32_t id = internal ? 0xC380 : 0xC300;
+  for (int j = 0; j < 12; ++j) run.scenes.push_back(bank_scene(id++, j % 2, internal, coarse, gate_delay));
+  bring_up(env);
+  swap_run(env, run, 1, 0);
+  int64_t end = int64_t(env.input.size());
+  check_full_sets(env, run.plan);
+  SamplePathResult bit = compare_bit_true(env, run.plan, 0, end, what);
+  expect_markers(env, bit, end, what);
+  expect_no_set_faults(env);
+}
+
+void test_notice(Env& env) {
+  notice_case(env, false, 0, 0, "shortest notice, trigger source");
+  notice_case(env, true, 0, 0, "shortest notice, internal source");
+}
+
+// =============================================================================
+// top_cw_trigger and top_cw_internal
+// =============================================================================
+
+CwScene mixed_scene(uint32_t id, bool internal) {
+  CwScene c = cw_scene(id, internal);
+  Scene& s = c.scene;
+  s.coarse_delay = 40;
+  const double base = double(samples_per_clock(kBuild)) * s.coarse_delay;
+  add_target(s, base + 100.25, 0.2, 0.0);
+  add_target(s, base + (kBuild == Build::W ? 3000.5 : 900.5), 0.2, 300.0);
+  add_target(s, base + (kBuild == Build::W ? 7000.75 : 1800.75), 0.2, -kFastMps);
+  return c;
+}
+
+std::vector<LogEntry> sorted(std::vector<LogEntry> entries) {
+  std::sort(entries.begin(), entries.end(), [](const LogEntry& a, const LogEntry& b) {
+    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
+  });
+  return entries;
+}
+
+void check_log(Env& env, std::vector<LogEntry> expected) {
+  std::vector<LogEntry> seen = sorted(env.drain_log());
+  expected = sorted(expected);
+  if (seen == expected) return;
+  env.error("log has " + std::to_string(seen.size()) + " entries, expected " + std::to_string(expected.size()));
+  for (const LogEntry& e : expected) std::printf("  expected %s\n", to_string(e).c_str());
+  for (const LogEntry& e : seen) std::printf("  seen     %s\n", to_string(e).c_str());
+}
+
+void check_trigger_counters(Env& env, const TriggerResult& r) {
+  env.expect_eq("PULSES counter", r.pulses.size(), counter(env, 0));
+  env.expect_eq("TRIGGERS counter", uint64_t(r.triggers), counter(env, 1));
+  env.expect_eq("GLITCHES counter", uint64_t(r.glitches), counter(env, 2));
+  env.expect_eq("EARLY counter", uint64_t(r.early), counter(env, 3));
+  env.expect_eq("MISSING counter", uint64_t(r.missing), counter(env, 4));
+  env.expect_eq("LATE counter", uint64_t(r.late), counter(env, 5));
+  env.expect_eq("LOCK_LOST counter", uint64_t(r.lock_lost), counter(env, 6));
+}
+
+uint64_t record_field(const Record& r, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    if ((r.words[size_t(bit / 32)] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
+  }
+  return value;
+}
+
+bool any_broken_record(Env& env) {
+  for (const Record& r : env.records) {
+    if (record_field(r, 166, 1)) return true;
+  }
+  return false;
+}
+
+// Input clock at which a CW gate closes: the stop reference is the later of
+// the predicted reference of the first update not issued and the clock in
+// which the drain is decided, and the gate closes gate_delay after it
+int64_t gate_close(const Scene& s, const TriggerResult& triggers, int64_t drain_decided) {
+  int64_t predicted = triggers.pulses.back().ref + int64_t(s.pri);
+  return std::max(predicted, drain_decided) + int64_t(s.gate_delay);
+}
+
+// A loss of lock is decided with the strobe that the lost window would have
+// had, late + 10 clocks after its predicted reference
+int64_t lock_loss_clock(const Scene& s, const TriggerResult& triggers) {
+  return triggers.pulses.back().ref + int64_t(s.pri) + std::min<int64_t>(s.late, kLateMax) + kStrobeAfterRef;
+}
+
+bool wait_idle(Env& env, int64_t limit) {
+  return env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, limit);
+}
+
+// A glitch, an early and a missing trigger in the second CPI, then the
+// triggers stop and lock is lost, and the run drains
+void test_trigger(Env& env) {
+  CwScene c = mixed_scene(0xC4, false);
+  Scene& s = c.scene;
+  s.cpi_len = 8;
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  const int count = 20;
+  for (int k = 0; k < count; ++k) {
+    if (k == 12) continue;
+    env.trigger.at_cycle(first + int64_t(k) * s.pri, 700.0, 6);
+  }
+  env.trigger.at_cycle(first + 9 * int64_t(s.pri) + 1500, 300.0, 2);
+  env.trigger.at_cycle(first + 10 * int64_t(s.pri) - 900, 100.0, 6);
+  int64_t last = first + int64_t(count - 1) * s.pri;
+  run_to(env, last + 4 * int64_t(s.pri) + s.coarse_delay + kDrainClocks + 2000);
+  if (!wait_idle(env, 20000)) env.error("block not idle after the loss of lock");
+  env.expect_eq("STATUS.LOCK_LOST", PRT_STATUS_LOCK_LOST, env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST);
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  int glitch = 0, early = 0, missing = 0;
+  for (const TriggerFault& f : triggers.faults) {
+    if (f.entry.pulse >= 16) continue;
+    glitch += f.entry.code == LOG_GLITCH;
+    early += f.entry.code == LOG_EARLY;
+    missing += f.entry.code == LOG_MISSING;
+  }
+  if (glitch != 1 || early != 1 || missing != 1) env.error("stimulus does not give one fault of each kind");
+  env.expect_eq("lock lost", 1, uint64_t(triggers.lock_lost));
+
+  int64_t gate_end = gate_close(s, triggers, lock_loss_clock(s, triggers));
+  int64_t end = int64_t(env.input.size());
+  auto plan = single_plan(triggers.pulses, s, gate_end);
+  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "trigger faults and loss of lock");
+  expect_markers(env, bit, end, "trigger faults");
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : triggers.faults) expected.push_back(f.entry);
+  check_log(env, expected);
+  check_trigger_counters(env, triggers);
+  if (!any_broken_record(env)) env.error("no record marked broken after the loss of lock");
+}
+
+// Internal source with the trigger input toggling at random all the time
+void test_internal(Env& env) {
+  CwScene c = mixed_scene(0xC5, true);
+  Scene& s = c.scene;
+  s.cpi_len = 8;
+  const int count = 40;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("CW scene, internal source", REASON_OK, load(env, c, 0));
+  int64_t enabled = enable(env);
+  std::uniform_int_distribution<int> gap(1, 900);
+  std::uniform_int_distribution<int> width(1, 12);
+  std::uniform_real_distribution<double> offset(0.0, kClockPs * 0.999);
+  for (int64_t t = enabled + 10; t < enabled + kFirstTriggerDelay + int64_t(count + 2) * s.pri; t += gap(rng)) {
+    env.trigger.at_cycle(t, offset(rng), width(rng));
+  }
+  run_to(env, enabled + kFirstTriggerDelay + int64_t(count) * s.pri);
+  int64_t end = int64_t(env.input.size());
+
+  auto updates = internal_updates(env, s, 0, end);
+  if (updates.size() < size_t(count)) {
+    env.error("internal source issued " + std::to_string(updates.size()) + " updates");
+    return;
+  }
+  auto plan = single_plan(updates, s, end);
+  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "internal source, trigger toggling");
+  expect_markers(env, bit, end, "internal source");
+  check_log(env, {});
+  for (int i = 1; i <= 6; ++i) env.expect_eq("trigger counter " + std::to_string(i), 0, counter(env, i));
+  env.expect_eq("PULSES counter", updates.size(), counter(env, 0));
+}
+
+// =============================================================================
+// top_cw_swap
+// =============================================================================
+
+void expect_reject(Env& env, const std::string& what, int reason, int result, uint32_t active) {
+  env.expect_eq(what + " reason", uint64_t(reason), uint64_t(result));
+  env.expect_eq(what + " keeps the active scene", active, env.read(PRT_REG_SCENE_ACTIVE));
+}
+
+// Swap to a scene with the same D, then rejects of another D, of a pulsed
+// scene, of a scene with clutter and of a bad CRC, all while the CW run goes
+// on
+void test_swap(Env& env) {
+  CwScene a = mixed_scene(0xC6A, false);
+  a.scene.cpi_len = 4;
+  CwScene b = a;
+  b.scene.scene_id = 0xC6B;
+  b.scene.target[1].vy = velocity_word(-1000.0);
+  b.scene.target[2].y += 4000;
+  const int pri = int(a.scene.pri);
+  const int cpi = int(a.scene.cpi_len);
+  const int count = 6 * cpi;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("scene A", REASON_OK, load(env, a, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, count + 1, pri, 0, rng);
+
+  // B with the same D takes over at the start of CPI 2
+  run_to(env, first + int64_t(cpi) * pri + 500);
+  env.expect_eq("swap with the same D", REASON_OK, uint64_t(load(env, b, 1)));
+  int64_t accepted = int64_t(env.input.size());
+  if (accepted + 50 > first + int64_t(2 * cpi - 1) * pri + kStrobeAfterRef) env.error("swap pending too late");
+
+  // Rejects in CPIs 3 and 4, each in mid-CPI
+  run_to(env, first + int64_t(3 * cpi) * pri + pri / 2);
+  env.expect_eq("SCENE_ACTIVE after the swap", 0xC6B, env.read(PRT_REG_SCENE_ACTIVE));
+  CwScene other_d = b;
+  other_d.scene.scene_id = 0xC6C;
+  other_d.scene.coarse_delay += 1;
+  expect_reject(env, "another D", REASON_STEP, load(env, other_d, 2), 0xC6B);
+  CwScene pulsed = b;
+  pulsed.scene.scene_id = 0xC6D;
+  pulsed.cw = false;
+  expect_reject(env, "pulsed scene in a CW run", kReasonMode, load(env, pulsed, 0), 0xC6B);
+  run_to(env, first + int64_t(4 * cpi + 1) * pri + pri / 3);
+  CwScene clutter = b;
+  clutter.scene.scene_id = 0xC6E;
+  clutter.scene.clutter_drive = 0x1000;
+  clutter.scene.clutter_a1 = 0x4000;
+  for (auto& p : clutter.scene.clutter_profile) p = 0x2000;
+  expect_reject(env, "CW scene with clutter", REASON_RANGE, load(env, clutter, 2), 0xC6B);
+  CwScene bad = b;
+  bad.scene.scene_id = 0xC6F;
+  expect_reject(env, "bad descriptor mid-CPI", REASON_CRC, load(env, bad, 0, true), 0xC6B);
+  run_to(env, first + int64_t(count) * pri - pri / 2);
+  int64_t end = int64_t(env.input.size());
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a.scene, first));
+  std::vector<const Scene*> scene_of;
+  std::vector<int64_t> index_of;
+  for (size_t k = 0; k < triggers.pulses.size(); ++k) {
+    bool on_b = k >= size_t(2 * cpi);
+    scene_of.push_back(on_b ? &b.scene : &a.scene);
+    index_of.push_back(on_b ? int64_t(k) - 2 * cpi : int64_t(k));
+  }
+  auto plan = cw_plan(triggers.pulses, scene_of, index_of, end);
+  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "swaps and rejects");
+  expect_markers(env, bit, end, "swaps and rejects");
+  std::vector<LogEntry> log;
+  for (int reason : {int(REASON_STEP), kReasonMode, int(REASON_RANGE), int(REASON_CRC)}) {
+    log.push_back({LOG_DESC_REJECT, 0, uint32_t(reason)});
+  }
+  check_log(env, log);
+  env.expect_eq("DESC_REJECTED", 4, counter(env, 13));
+  expect_no_set_faults(env);
+}
+
+// =============================================================================
+// top_cw_drain
+// =============================================================================
+
+// A pulsed scene accepted after a drain, with its plan and a comparison from
+// its enable on
+void pulsed_after_drain(Env& env, const std::string& what, uint32_t first_pulse, uint32_t first_cpi) {
+  CwScene p = cw_scene(0xC7F);
+  p.cw = false;
+  p.scene.gate_width = 512;
+  p.scene.cpi_len = 4;
+  add_target(p.scene, 333.5, 0.3, 0.0);
+  env.expect_eq(what + ": pulsed scene after the drain", REASON_OK, uint64_t(load(env, p, 2)));
+  env.expect_eq(what + ": SCENE_ACTIVE", 0xC7F, env.read(PRT_REG_SCENE_ACTIVE));
+  int64_t from = enable(env);
+  int64_t first = from + kFirstTriggerDelay;
+  std::mt19937 rng(env.seed + 7);
+  periodic(env, first, 6, int(p.scene.pri), 0, rng);
+  run_to(env, first + 6 * int64_t(p.scene.pri) + 2000);
+
+  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
+  std::copy(env.trigger_levels.begin() + from, env.trigger_levels.end(), levels.begin() + from);
+  TriggerConfig config = trigger_config(p.scene, first);
+  config.first_pulse = first_pulse;
+  config.first_cpi = first_cpi;
+  TriggerResult triggers = decide_triggers(levels, config);
+  std::vector<PlanPulse> plan;
+  for (size_t k = 0; k < triggers.pulses.size(); ++k) {
+    PlanPulse q;
+    q.event = triggers.pulses[k];
+    q.scene = &p.scene;
+    q.scene_index = int64_t(k);
+    plan.push_back(q);
+  }
+  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  env.compare(bit, from + kLatencyClocks, int64_t(env.output.size()), what + ": pulsed scene after the drain");
+  env.expect_eq(what + ": pulsed pulses", 6, triggers.pulses.size());
+}
+
+void drain_case(Env& env, bool lock_loss) {
+  const std::string what = lock_loss ? "loss of lock" : "disable";
+  CwScene c = mixed_scene(lock_loss ? 0xC72 : 0xC71, false);
+  Scene& s = c.scene;
+  s.cpi_len = 4;
+  s.coarse_delay = 900;
+  const int count = 10;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq(what + ": CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, count, int(s.pri), 1, rng);
+
+  // Disable in mid-update, or stop the triggers and lose lock; after a loss
+  // of lock the host clears the enable once the drain time has passed
+  int64_t stop = first + int64_t(count - 1) * s.pri + int64_t(s.pri) / 3;
+  run_to(env, stop);
+  if (!lock_loss) env.write(PRT_REG_CTRL, kManual);
+  int64_t stopped = int64_t(env.input.size());
+  int64_t limit = int64_t(s.pri) + s.coarse_delay + kDrainClocks + 2000;
+  if (lock_loss) {
+    if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST) != 0; }, 5 * int64_t(s.pri))) {
+      env.error(what + ": lock not lost");
+    }
+    env.run(limit);
+    env.write(PRT_REG_CTRL, kManual);
+  }
+  if (!wait_idle(env, limit)) env.error(what + ": block not idle after the drain");
+  int64_t idle = int64_t(env.input.size());
+  std::printf("%s: idle %lld clocks after the stop\n", what.c_str(), (long long)(idle - stopped));
+
+  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped);
+  TriggerResult triggers = decide_triggers(levels, trigger_config(s, first));
+  if (lock_loss) {
+    levels.assign(env.trigger_levels.begin(), env.trigger_levels.end());
+    triggers = decide_triggers(levels, trigger_config(s, first));
+    env.expect_eq(what + ": lock lost", 1, uint64_t(triggers.lock_lost));
+  }
+  const PulseEvent& final_update = triggers.pulses.back();
+  int64_t gate_end = gate_close(s, triggers, lock_loss ? lock_loss_clock(s, triggers) : stopped);
+  auto plan = single_plan(triggers.pulses, s, gate_end);
+  SamplePathResult bit = compare_bit_true(env, plan, 0, idle, what + " in mid-stream");
+  expect_markers(env, bit, idle, what);
+
+  // Nothing but zeros once the window has drained
+  int64_t quiet = gate_end + int64_t(s.coarse_delay) + kLatencyClocks + kWindowClocks + 64;
+  for (int64_t m = quiet; m < idle; ++m) {
+    bool zero = true;
+    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[size_t(m)].dac.lane[size_t(l)] == Cplx16{};
+    if (!zero) {
+      env.error(what + ": output not zero at clock " + std::to_string(m) + " after the drain");
+      break;
+    }
+  }
+  if (!any_broken_record(env)) env.error(what + ": no record marked broken");
+  pulsed_after_drain(env, what, final_update.pulse + 1, final_update.cpi + 1);
+}
+
+void test_drain(Env& env) {
+  drain_case(env, false);
+  drain_case(env, true);
+}
+
+// =============================================================================
+// top_cw_agc
+// =============================================================================
+
+// Automatic gain in CW with a gain change at every CPI boundary: the input
+// level steps every CPI, and every output clock is compared bit for bit,
+// including the gain taken at each CPI-first marker
+void test_agc(Env& env) {
+  CwScene c = mixed_scene(0xC8, false);
+  Scene& s = c.scene;
+  s.cpi_len = 4;
+  s.agc_init_shift = 16;
+  s.agc_init_fine = 0x6000;
+  const int count = 24;
+  const uint32_t target = 0x3000;
+  const int pri = int(s.pri);
+  std::mt19937 rng(env.seed);
+  int64_t level_origin = 0;
+  env.stimulus = [&](int64_t clock, AdcGroup& g) {
+    int64_t cpi_index = std::max<int64_t>(0, clock - level_origin) / (int64_t(s.cpi_len) * pri);
+    int amplitude = 2000 + 3000 * int(cpi_index % 4);
+    std::uniform_int_distribution<int> sample(-amplitude, amplitude);
+    for (int l = 0; l < kLanes; ++l) g.lane[size_t(l)] = {int16_t(sample(rng)), int16_t(sample(rng))};
+  };
+  bring_up(env);
+  env.write(PRT_REG_AGC_TARGET, target);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env, kAutomatic) + kFirstTriggerDelay;
+  level_origin = first;
+  periodic(env, first, count + 1, pri, 0, rng);
+  run_to(env, first + int64_t(count) * pri - pri / 2);
+  int64_t end = int64_t(env.input.size());
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  auto plan = single_plan(triggers.pulses, s, end);
+  PathSetting agc;
+  agc.agc_automatic = true;
+  agc.agc_target = target;
+  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "automatic gain in CW", agc);
+
+  // The gain changes at CPI-first markers only, and it does change
+  int changes = 0;
+  for (size_t k = 1; k < bit.pulse_gains.size(); ++k) {
+    bool changed = bit.pulse_gains[k].shift != bit.pulse_gains[k - 1].shift ||
+                   bit.pulse_gains[k].fine != bit.pulse_gains[k - 1].fine;
+    if (changed && !plan[k].event.cpi_first) env.error("model gain changes inside a CPI");
+    changes += changed;
+  }
+  if (changes < 3) env.error("stimulus changes the gain only " + std::to_string(changes) + " times");
+}
+
+// =============================================================================
+// top_cw_reset
+// =============================================================================
+
+// Reset in mid-update with an access in the first clock after it, then the
+// same CW scene again from an immediate reload
+void test_reset(Env& env) {
+  CwScene c = mixed_scene(0xC9, false);
+  Scene& s = c.scene;
+  s.cpi_len = 4;
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, 6, int(s.pri), 0, rng);
+  run_to(env, first + 5 * int64_t(s.pri) + 1234);
+
+  env.reset(8);
+  LiteOp op;
+  op.write = true;
+  op.address = PRT_REG_TRIG_CFG;
+  op.data = 0x304;
+  op.aw_delay = 0;
+  op.w_delay = 0;
+  op.read_too = true;
+  op.read_address = PRT_REG_ID;
+  env.lite.ready_rate = 1.0;
+  env.lite.start(op);
+  if (!env.run_until([&] { return !env.lite.busy(); }, 100)) env.error("access after reset timed out");
+  const LiteOp& r = env.lite.result();
+  env.expect_eq("awready in the first clock", 0, uint64_t(r.aw_clock));
+  env.expect_eq("wready in the first clock", 0, uint64_t(r.w_clock));
+  env.expect_eq("arready in the first clock", 0, uint64_t(r.ar_clock));
+  env.expect_eq("ID after reset", 0x50525453u, r.read_data);
+  env.expect_eq("write response", 0, uint64_t(r.resp));
+  env.lite.ready_rate = 0.7;
+  env.expect_eq("SCENE_ACTIVE after reset", 0, env.read(PRT_REG_SCENE_ACTIVE));
+  uint32_t status = env.read(PRT_REG_STATUS);
+  env.expect_eq("STATUS.IDLE after reset", PRT_STATUS_IDLE, status & PRT_STATUS_IDLE);
+  env.expect_eq("STATUS.SCENE_VALID after reset", 0, status & PRT_STATUS_SCENE_VALID);
+  for (size_t m = 0; m < env.output.size(); ++m) {
+    bool zero = !env.output[m].dac.pulse_marker;
+    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[m].dac.lane[size_t(l)] == Cplx16{};
+    if (!zero) {
+      env.error("output not quiet after reset at clock " + std::to_string(m));
+      break;
+    }
+  }
+
+  // Reload at once and run again
+  env.write(PRT_REG_CTRL, kManual);
+  env.write(PRT_REG_IRQ_ENABLE, PRT_IRQ_ALL);
+  env.expect_eq("reload", REASON_OK, load(env, c, 1));
+  int64_t again = enable(env) + 1500;
+  periodic(env, again, 9, int(s.pri), 0, rng);
+  run_to(env, again + 8 * int64_t(s.pri) + int64_t(s.pri) / 2);
+  int64_t end = int64_t(env.input.size());
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, again));
+  auto plan = single_plan(triggers.pulses, s, end);
+  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "CW run after a reset in mid-stream");
+  expect_markers(env, bit, end, "after reset");
+  env.expect_eq("updates after the reset", 9, triggers.pulses.size());
+}
+
+// =============================================================================
+// Latency and update time in CW
+// =============================================================================
+
+void test_latency(Env& env) {
+  CwScene c = cw_scene(0xCA);
+  Scene& s = c.scene;
+  s.k_phase = 0;
+  add_target(s, 0.0, 0.5, 0.0);
+  env.converter.config.amplitude = 0;
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  for (int k = 0; k < 3; ++k) env.trigger.at_cycle(first + int64_t(k) * s.pri, 1000.0, 6);
+
+  // One impulse in the middle of the second update, then silence
+  int64_t impulse = first + int64_t(s.pri) + int64_t(s.pri) / 2;
+  run_to(env, impulse);
+  env.converter.config.full_scale = true;
+  env.tick();
+  env.converter.config.full_scale = false;
+  env.run(400);
+  int64_t seen = -1;
+  for (int64_t m = impulse; m < int64_t(env.output.size()); ++m) {
+    if (env.output[size_t(m)].dac.lane[0] != Cplx16{}) {
+      seen = m;
+      break;
+    }
+  }
+  if (seen < 0) {
+    env.error("no output from the impulse");
+    return;
+  }
+  std::printf("CW latency measured at the ports: %lld clocks, package constant %d, target at most %d\n",
+              (long long)(seen - impulse), kLatencyClocks, kLatencyMaxClocks);
+  env.expect_eq("latency", uint64_t(kLatencyClocks), uint64_t(seen - impulse));
+  if (seen - impulse > kLatencyMaxClocks) env.error("latency above 80 clocks");
+}
+
+void test_update_time(Env& env) {
+  if (!env.need_probes()) return;
+  CwScene c = cw_scene(0xCB);
+  Scene& s = c.scene;
+  s.doppler_enable = true;
+  std::mt19937 rng(env.seed);
+  std::uniform_real_distribution<double> metres(40.0, 700.0);
+  std::uniform_real_distribution<double> speed(-kFastMps, kFastMps);
+  s.targets = kMaxTargets;
+  s.platform_vx = velocity_word(200.0);
+  for (int t = 0; t < kMaxTargets; ++t) {
+    TargetRec& r = s.target[size_t(t)];
+    double angle = 0.25 * (double(t) / kMaxTargets - 0.5);
+    double range = metres(rng);
+    r.x = std::llround(range * std::sin(angle) * std::ldexp(1.0, 20));
+    r.y = std::llround(range * std::cos(angle) * std::ldexp(1.0, 20));
+    r.vx = velocity_word(speed(rng) / 10.0);
+    r.vy = velocity_word(speed(rng));
+    r.scatterers = kMaxScatterers;
+    r.rcs_amp = 2000;
+    for (int k = 0; k < kMaxScatterers; ++k) {
+      ScatRec& sc = s.scat[size_t(t * kMaxScatterers + k)];
+      sc.offset_x = (k - 2) * 40000;
+      sc.rcs_amp = 0x8000;
+      sc.paths = kMaxPaths;
+      for (int p = 0; p < kMaxPaths; ++p) s.path_extra[size_t((t * kMaxScatterers + k) * kMaxPaths + p)] = p * 900000u;
+    }
+  }
+  s.amp_scale = 4000;
+  env.expect_eq("contributions in the scene", 2048, uint64_t(s.contribution_count()));
+  const int updates = 10;
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, updates + 1, int(s.pri), 0, rng);
+  run_to(env, first + int64_t(updates) * s.pri - int64_t(s.pri) / 2);
+
+  const auto& computes = env.compute_clocks;
+  const auto& done = env.set_done_clocks;
+  int64_t worst = 0;
+  int measured = 0;
+  size_t next = 0;
+  for (int64_t strobe : env.strobe_clocks) {
+    while (next < computes.size() && computes[next] <= strobe) ++next;
+    if (next >= computes.size() || next >= done.size()) break;
+    worst = std::max(worst, done[next] - strobe);
+    ++measured;
+    ++next;
+  }
+  std::printf("CW update time: %d sets of %d contributions, worst %lld clocks from the update strobe (target at most "
+              "2,600)\n",
+              measured, s.contribution_count(), (long long)worst);
+  if (measured < updates - 2) env.error("only " + std::to_string(measured) + " sets measured");
+  if (worst > 2600) env.error("update time above 2,600 clocks");
+  expect_no_set_faults(env);
+}
+
+// =============================================================================
+// top_cw_fmcw
+// =============================================================================
+
+std::string script_path(const char* name) {
+  std::string here = __FILE__;
+  size_t slash = here.rfind('/');
+  std::string folder = slash == std::string::npos ? std::string(".") : here.substr(0, slash);
+  return folder + "/../tests/" + name;
+}
+
+bool write_iq(const std::string& path, const std::vector<std::complex<double>>& data) {
+  std::vector<int16_t> words;
+  words.reserve(2 * data.size());
+  for (const auto& v : data) {
+    words.push_back(int16_t(std::max(-32768.0, std::min(32767.0, std::round(v.real())))));
+    words.push_back(int16_t(std::max(-32768.0, std::min(32767.0, std::round(v.imag())))));
+  }
+  FILE* f = std::fopen(path.c_str(), "wb");
+  if (!f) return false;
+  bool ok = std::fwrite(words.data(), sizeof(int16_t), words.size(), f) == words.size();
+  return std::fclose(f) == 0 && ok;
+}
+
+// Several isolated moving targets under a sawtooth FMCW chirp locked to the
+// updates, one chirp per update, with intra-pulse Doppler on; the script
+// dechirps every chirp of the frame and finds each target in range and
+// Doppler from its position and velocity alone
+void test_fmcw(Env& env) {
+  CwScene c = cw_scene(0xCC);
+  Scene& s = c.scene;
+  s.doppler_enable = true;
+  s.cpi_len = 32;
+  const int spc = samples_per_clock(kBuild);
+  const int64_t period = int64_t(spc) * s.pri;
+  const double span = kBuild == Build::W ? 0.25 : 0.5;
+  const double scale = kBuild == Build::W ? 1.0 : 0.25;
+  struct Mover {
+    double delay;
+    double mps;
+  };
+  const Mover movers[] = {{900.0, 120.0}, {2600.0, -350.0}, {4700.0, 40.0}, {6900.0, -90.0}};
+  for (const Mover& m : movers) add_target(s, m.delay * scale, 0.15, m.mps);
+  const int frame = 32;
+
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  // The chirp restarts at every trigger's update start
+  int64_t chirp_origin = first + int64_t(s.gate_delay);
+  env.stimulus = [=](int64_t clock, AdcGroup& g) {
+    g.valid = 0xF;
+    g.ovr = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      int64_t n = kBuild == Build::W ? 4 * (clock - chirp_origin) + l : clock - chirp_origin;
+      std::complex<double> v = chirp_sample(n, period, span, 9000.0);
+      g.lane[size_t(l)] = {int16_t(std::lround(v.real())), int16_t(std::lround(v.imag()))};
+    }
+  };
+  periodic(env, first, frame + 2, int(s.pri), 0, rng);
+  run_to(env, first + int64_t(frame + 1) * s.pri + 500);
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  if (triggers.pulses.size() < size_t(frame + 1)) {
+    env.error("only " + std::to_string(triggers.pulses.size()) + " updates");
+    return;
+  }
+
+  // Frame of chirps from the second update on, in output samples aligned to
+  // the input by Lambda
+  const int chans = channels(kBuild);
+  std::vector<std::complex<double>> capture;
+  std::vector<std::complex<double>> reference;
+  int64_t start = triggers.pulses[1].ref + int64_t(s.gate_delay);
+  for (int k = 0; k < frame; ++k) {
+    int64_t chirp = start + int64_t(k) * s.pri;
+    for (int64_t t = chirp; t < chirp + int64_t(s.pri); ++t) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const AdcGroup& in = env.input[size_t(t)];
+        const Cplx16& out = env.output[size_t(t + kLatencyClocks)].dac.lane[size_t(lane)];
+        capture.push_back({double(out.re), double(out.im)});
+        reference.push_back({double(in.lane[size_t(lane)].re), double(in.lane[size_t(lane)].im)});
+      }
+    }
+  }
+  std::string folder = "cw_fmcw_" + std::string(kBuild == Build::W ? "w" : "m");
+  std::string command = "mkdir -p " + folder;
+  if (std::system(command.c_str()) != 0 || !write_iq(folder + "/capture.bin", capture) ||
+      !write_iq(folder + "/reference.bin", reference)) {
+    env.error("cannot write the capture");
+    return;
+  }
+  FILE* meta = std::fopen((folder + "/capture.json").c_str(), "w");
+  if (!meta) {
+    env.error("cannot write the capture description");
+    return;
+  }
+  double sample_rate = spc * kClockHz;
+  std::fprintf(meta,
+               "{\"sample_rate_hz\": %.6f, \"carrier_hz\": %.6f, \"sweep_hz\": %.6f, \"chirp_samples\": %lld,\n"
+               " \"chirps\": %d, \"channels\": %d, \"lanes\": %d, \"build\": \"%s\", \"latency_samples\": %d,\n"
+               " \"chirp_s\": %.12e, \"first_chirp_update\": 1,\n"
+               " \"data\": \"capture.bin\", \"reference\": \"reference.bin\", \"targets\": [",
+               sample_rate, kCarrierHz, span * sample_rate, (long long)period, frame, chans, kLanes,
+               kBuild == Build::W ? "W" : "M", spc * kLatencyClocks, double(s.pri) / kClockHz);
+  for (uint32_t t = 0; t < s.targets; ++t) {
+    const TargetRec& r = s.target[t];
+    std::fprintf(meta, "%s{\"range_m\": %.9f, \"velocity_mps\": %.9f}", t ? ", " : "", double(r.y) / std::ldexp(1.0, 20),
+                 double(r.vy) * kClockHz / std::ldexp(1.0, 40));
+  }
+  std::fprintf(meta, "]}\n");
+  std::fclose(meta);
+  std::fflush(stdout);
+  command = "python3 " + script_path("cw_fmcw.py") + " " + folder + "/capture.json";
+  if (std::system(command.c_str()) != 0) env.error("FMCW range and Doppler check failed (" + command + ")");
+}
+
+Register r01("cw_still", test_still);
+Register r02("cw_taps_move", test_taps_move);
+Register r03("cw_notice", test_notice);
+Register r04("cw_trigger", test_trigger);
+Register r05("cw_internal", test_internal);
+Register r06("cw_swap", test_swap);
+Register r07("cw_drain", test_drain);
+Register r08("cw_agc", test_agc);
+Register r09("cw_reset", test_reset);
+Register r10("cw_latency", test_latency);
+Register r11("cw_update_time", test_update_time);
+Register r12("cw_fmcw", test_fmcw);
+
+}  // namespace
+}  // namespace tb
