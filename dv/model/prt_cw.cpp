@@ -1,0 +1,128 @@
+// =============================================================================
+// prt_cw.cpp : continuous-wave mode of the sample path and scene checks
+// =============================================================================
+
+#include "prt_cw.h"
+
+#include <algorithm>
+#include <climits>
+
+#include "prt_scene_bt.h"
+#include "prt_scene_double.h"
+
+namespace prt {
+
+// =============================================================================
+// Run of updates
+// =============================================================================
+
+int64_t cw_update_start(const PulseEvent& event, const Scene& scene) { return event.ref + int64_t(scene.gate_delay); }
+
+void cw_link_gates(std::vector<PulsePlay>& plays, int64_t close) {
+  for (size_t k = 0; k < plays.size(); ++k) {
+    int64_t end = k + 1 < plays.size() ? plays[k + 1].gate_start : close;
+    end = std::min(end, close);
+    plays[k].gate_width = int(std::clamp<int64_t>(end - plays[k].gate_start, 0, INT_MAX));
+  }
+}
+
+int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain) {
+  if (drain == kGateOpen) return kGateOpen;
+  return std::max(drain, last.ref + int64_t(scene.pri)) + int64_t(scene.gate_delay);
+}
+
+double cw_origin(const PulseEvent& event, const Scene& scene, Build build) {
+  return double(samples_per_clock(build)) * double(event.ref - event.offset + int64_t(scene.gate_delay));
+}
+
+std::vector<int64_t> cw_motion_clocks(const std::vector<CwUpdatePlan>& updates) {
+  std::vector<int64_t> motion(updates.size(), 0);
+  for (size_t k = 1; k < updates.size(); ++k) {
+    if (updates[k].scene_first) continue;
+    motion[k] = motion[k - 1] + int64_t(updates[k - 1].scene->pri) + updates[k - 1].event.offset;
+  }
+  return motion;
+}
+
+std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build build, Mode mode, int64_t drain) {
+  std::vector<PulsePlay> plays;
+  SceneBitTrue scene_path(build);
+  const std::vector<int64_t> motion = cw_motion_clocks(updates);
+  for (size_t k = 0; k < updates.size(); ++k) {
+    const CwUpdatePlan& u = updates[k];
+    const Scene& scene = *u.scene;
+    PulsePlay play;
+    play.pulse = u.event.pulse;
+    play.cpi = u.event.cpi;
+    play.cpi_first = u.event.cpi_first;
+    play.scene_first = u.scene_first;
+    play.gate_start = cw_update_start(u.event, scene);
+    play.coarse = int(scene.coarse_delay);
+    play.gain = u.gain;
+    play.scene_gain = {int(scene.agc_init_shift), scene.agc_init_fine};
+    play.scene = u.scene;
+    play.offset = u.event.offset;
+    play.origin = cw_origin(u.event, scene, build);
+
+    // The set of update k is requested at the strobe of update k - 1 and
+    // carries that update's offset
+    PulseCommand command;
+    command.pulse = u.event.pulse & 0xFFFF;
+    command.cpi_first = u.event.cpi_first;
+    command.scene_first = u.scene_first;
+    command.offset = (k > 0 && !u.scene_first) ? updates[k - 1].event.offset : 0;
+    BtSet set = scene_path.compute(scene, command);
+    if (mode == Mode::BitTrue) {
+      play.set = set.set;
+    } else {
+      play.set.present = true;
+      kept_contributions_at(scene, build, motion[k], set, swerling_roots(scene, scene_path), &play.contributions);
+    }
+    plays.push_back(play);
+  }
+  if (!plays.empty()) cw_link_gates(plays, cw_gate_close(updates.back().event, *updates.back().scene, drain));
+  return plays;
+}
+
+// =============================================================================
+// Tap coefficients at the switch
+// =============================================================================
+
+int64_t cw_segment_time(int64_t start, int delay, int offset, Build build) {
+  const int64_t s = samples_per_clock(build);
+  return 2 * s * (start + offset) + 4 * s - 1 - 2 * int64_t(delay);
+}
+
+int64_t cw_segment_used(int64_t group, int phase, int64_t next_switch) {
+  int64_t start = group - (((group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
+  if (next_switch != kGateOpen && start + kSegmentClocks > next_switch && start > 0) start -= kSegmentClocks;
+  return start;
+}
+
+RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build) {
+  if (!play.set.present) return RotatedSlot{};
+  const Slot& slot = play.set.slot[size_t(tap)];
+  const int64_t m2 = cw_segment_time(start, slot.delay, play.offset, build);
+  return rotate_slot(slot, uint32_t(std::clamp<int64_t>(m2, 0, kLocalTimeMax)), build);
+}
+
+RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t next_switch, Build build) {
+  return cw_rotate(play, tap, cw_segment_used(group, tap % kSegmentClocks, next_switch), build);
+}
+
+// =============================================================================
+// Scene checks
+// =============================================================================
+
+int cw_notice_minimum() { return 0; }
+
+int cw_range_reason(const Scene& scene, bool clutter_enable) {
+  if (!scene.cw_mode) return REASON_OK;
+  if (clutter_enable) return REASON_RANGE;
+  if (!scene.update_internal && int64_t(scene.gate_delay) + scene.coarse_delay < cw_notice_minimum()) {
+    return REASON_RANGE;
+  }
+  return REASON_OK;
+}
+
+}  // namespace prt
