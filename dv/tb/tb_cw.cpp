@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <string>
 
+#include "prt_cw.h"
 #include "prt_scene_bt.h"
 #include "tb_env.h"
 
@@ -27,14 +28,8 @@ constexpr uint32_t kAutomatic = PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT;
 constexpr int kFirstTriggerDelay = 9000;
 const Gain kUnity{17, 0x8000};
 
-// Descriptor beat 6 carries the mode bits beside the Doppler fields
-constexpr int kModeBeat = 6;
-constexpr int kCwModeBit = 65;
-constexpr int kUpdateInternalBit = 66;
-
 // The reason code is four bits wide since MODE was added
 constexpr uint32_t kReasonMask = 0xF;
-constexpr int kReasonMode = 8;
 
 // A trigger's strobe comes 10 clocks after its reference, and the internal
 // source's strobe NOTICE_LEAD_CLOCKS + 1 clocks before it
@@ -71,15 +66,10 @@ double range_for(const Scene& s, double programmed) {
 // Velocity in 2^-40 m per clock
 int32_t velocity_word(double mps) { return int32_t(std::llround(mps / kClockHz * std::ldexp(1.0, 40))); }
 
-struct CwScene {
-  Scene scene;
-  bool cw = true;
-  bool internal = false;
-};
-
-CwScene cw_scene(uint32_t id, bool internal = false) {
-  CwScene c;
-  Scene& s = c.scene;
+Scene cw_scene(uint32_t id, bool internal = false) {
+  Scene s;
+  s.cw_mode = true;
+  s.update_internal = internal;
   s.scene_id = id;
   s.pri = 3840;
   s.cpi_len = 16;
@@ -94,8 +84,7 @@ CwScene cw_scene(uint32_t id, bool internal = false) {
   s.k_delay = k_delay_physical();
   s.k_phase = k_phase_of(kCarrierHz);
   for (auto& g : s.antenna) g = 0xFFFF;
-  c.internal = internal;
-  return c;
+  return s;
 }
 
 // One scatterer on the +y axis at programmed delay S * D + d + f, moving
@@ -117,26 +106,11 @@ void add_target(Scene& s, double programmed, double level, double mps) {
   s.scat[t * kMaxScatterers].paths = 1;
 }
 
-std::vector<uint8_t> encode_cw(const CwScene& c, bool corrupt_crc = false) {
-  std::vector<uint8_t> bytes = encode(c.scene);
-  auto put = [&](int bit, bool value) {
-    int index = kModeBeat * kBeatBytes * 8 + bit;
-    uint8_t mask = uint8_t(1u << (index % 8));
-    bytes[size_t(index / 8)] = value ? uint8_t(bytes[size_t(index / 8)] | mask) : uint8_t(bytes[size_t(index / 8)] & ~mask);
-  };
-  put(kCwModeBit, c.cw);
-  put(kUpdateInternalBit, c.internal);
-  uint32_t crc = crc32(bytes.data(), size_t(kCrcBeat) * kBeatBytes);
-  if (corrupt_crc) crc = ~crc;
-  for (int i = 0; i < 4; ++i) bytes[size_t(kCrcBeat * kBeatBytes + i)] = uint8_t(crc >> (8 * i));
-  return bytes;
-}
-
 uint64_t desc_address(int index) { return kDescBase + uint64_t(index) * kDescStride; }
 
 // Fetch a descriptor and return its reason code
-int load(Env& env, const CwScene& c, int slot, bool corrupt_crc = false) {
-  env.memory.write(desc_address(slot), encode_cw(c, corrupt_crc));
+int load(Env& env, const Scene& c, int slot, bool corrupt_crc = false) {
+  env.memory.write(desc_address(slot), encode(c, corrupt_crc));
   env.doorbell(desc_address(slot));
   return int(env.wait_result() & kReasonMask);
 }
@@ -171,6 +145,7 @@ TriggerConfig trigger_config(const Scene& s, int64_t arm, int glitch = 4, int mi
   c.glitch_len = glitch;
   c.missing_limit = missing;
   c.arm_clock = arm;
+  c.cw = s.cw_mode;
   return c;
 }
 
@@ -217,33 +192,37 @@ void chirp_stimulus(Env& env, int64_t period, double span, double amplitude) {
 // Update plans
 // =============================================================================
 
-// In CW the gate of an update runs from its start to the start of the next
-// one, and the last issued update keeps it open until gate_end
-std::vector<PlanPulse> cw_plan(const std::vector<PulseEvent>& updates, const std::vector<const Scene*>& scene_of,
-                               const std::vector<int64_t>& index_of, int64_t gate_end) {
-  std::vector<PlanPulse> plan;
-  for (size_t k = 0; k < updates.size(); ++k) {
-    PlanPulse p;
-    p.event = updates[k];
-    p.scene = scene_of[k];
-    p.scene_index = index_of[k];
-    p.envelope = true;
-    p.gate_start = updates[k].ref + int64_t(p.scene->gate_delay);
-    int64_t end = gate_end;
-    if (k + 1 < updates.size()) end = updates[k + 1].ref + int64_t(scene_of[k + 1]->gate_delay);
-    p.gate_width = int(std::max<int64_t>(0, end - p.gate_start));
-    plan.push_back(p);
+// Updates of a run, each with the scene of its bank; an update starts its
+// scene when the scene differs from that of the update before
+std::vector<CwUpdatePlan> cw_updates(const std::vector<PulseEvent>& events,
+                                     const std::vector<const Scene*>& scene_of) {
+  std::vector<CwUpdatePlan> updates;
+  for (size_t k = 0; k < events.size(); ++k) {
+    CwUpdatePlan u;
+    u.event = events[k];
+    u.scene = scene_of[k];
+    u.scene_first = k == 0 || scene_of[k] != scene_of[k - 1];
+    updates.push_back(u);
   }
-  return plan;
+  return updates;
 }
 
-// Plan of a run of one scene
-std::vector<PlanPulse> single_plan(const std::vector<PulseEvent>& updates, const Scene& s, int64_t gate_end,
-                                   int64_t first_index = 0) {
-  std::vector<const Scene*> scenes(updates.size(), &s);
-  std::vector<int64_t> index;
-  for (size_t k = 0; k < updates.size(); ++k) index.push_back(first_index + int64_t(k));
-  return cw_plan(updates, scenes, index, gate_end);
+std::vector<CwUpdatePlan> one_scene(const std::vector<PulseEvent>& events, const Scene& s) {
+  return cw_updates(events, std::vector<const Scene*>(events.size(), &s));
+}
+
+// Expected output of a run whose drain begins in clock drain (kGateOpen
+// while it goes on)
+SamplePathResult cw_expected(const Env& env, const std::vector<CwUpdatePlan>& updates, Mode mode, int64_t drain,
+                             const PathSetting& setting = PathSetting()) {
+  SamplePathConfig config;
+  config.build = kBuild;
+  config.mode = mode;
+  config.initial_gain = kUnity;
+  config.agc_automatic = setting.agc_automatic;
+  config.agc_target = setting.agc_target;
+  config.cw_mode = true;
+  return run_sample_path(env.input, cw_plays(updates, kBuild, mode, drain), config);
 }
 
 // Updates of the internal source, from the strobes seen inside the block
@@ -268,24 +247,17 @@ std::vector<PulseEvent> internal_updates(Env& env, const Scene& s, int64_t from,
   return updates;
 }
 
-SamplePathResult compare_bit_true(Env& env, const std::vector<PlanPulse>& plan, int64_t from, int64_t to,
-                                  const std::string& what, const PathSetting& setting = PathSetting()) {
-  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity, setting);
+SamplePathResult compare_bit_true(Env& env, const std::vector<CwUpdatePlan>& updates, int64_t drain, int64_t from,
+                                  int64_t to, const std::string& what, const PathSetting& setting = PathSetting()) {
+  SamplePathResult bit = cw_expected(env, updates, Mode::BitTrue, drain, setting);
   env.compare(bit, from, to, what + ", bit-true");
   return bit;
 }
 
-// Bit-true sets of a plan, in order
-std::vector<CoefSet> plan_sets(const std::vector<PlanPulse>& plan) {
-  SceneBitTrue scene_path(kBuild);
+// Bit-true sets of a run, in order
+std::vector<CoefSet> run_sets(const std::vector<CwUpdatePlan>& updates) {
   std::vector<CoefSet> sets;
-  for (const PlanPulse& p : plan) {
-    PulseCommand command;
-    command.pulse = p.event.pulse & 0xFFFF;
-    command.cpi_first = p.event.cpi_first;
-    command.scene_first = p.scene_index == 0;
-    sets.push_back(scene_path.compute(*p.scene, command).set);
-  }
+  for (const PulsePlay& play : cw_plays(updates, kBuild, Mode::BitTrue)) sets.push_back(play.set);
   return sets;
 }
 
@@ -382,20 +354,17 @@ void expect_markers(Env& env, const SamplePathResult& r, int64_t to, const std::
 // rung once the CPI before has released its first update, which frees the
 // bank, and must be pending before the strobe that starts the next CPI.
 struct SwapRun {
-  std::vector<CwScene> scenes;
-  std::vector<PulseEvent> updates;
-  std::vector<const Scene*> scene_of;
-  std::vector<int64_t> index_of;
-  std::vector<PlanPulse> plan;
+  std::vector<Scene> scenes;
+  std::vector<CwUpdatePlan> updates;
   int64_t first = 0;
 };
 
 void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
   std::mt19937 rng(env.seed);
-  const Scene& s0 = run.scenes.front().scene;
+  const Scene& s0 = run.scenes.front();
   const int pri = int(s0.pri);
   const int cpi = int(s0.cpi_len) * cpis_per_scene;
-  const bool internal = run.scenes.front().internal;
+  const bool internal = run.scenes.front().update_internal;
   const int count = int(run.scenes.size());
   env.expect_eq("first scene", REASON_OK, load(env, run.scenes.front(), 0));
   int64_t enabled = enable(env);
@@ -435,19 +404,15 @@ void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
   }
   run_to(env, end);
 
+  std::vector<PulseEvent> events;
   if (internal) {
-    run.updates = internal_updates(env, s0, 0, int64_t(env.input.size()));
+    events = internal_updates(env, s0, 0, int64_t(env.input.size()));
   } else {
-    run.updates = decide_triggers(env.trigger_levels, trigger_config(s0, run.first)).pulses;
+    events = decide_triggers(env.trigger_levels, trigger_config(s0, run.first)).pulses;
   }
-  run.scene_of.clear();
-  run.index_of.clear();
-  for (size_t k = 0; k < run.updates.size(); ++k) {
-    size_t j = std::min(k / size_t(cpi), size_t(count - 1));
-    run.scene_of.push_back(&run.scenes[j].scene);
-    run.index_of.push_back(int64_t(k - j * size_t(cpi)));
-  }
-  run.plan = cw_plan(run.updates, run.scene_of, run.index_of, int64_t(env.input.size()));
+  std::vector<const Scene*> scene_of;
+  for (size_t k = 0; k < events.size(); ++k) scene_of.push_back(&run.scenes[std::min(k / size_t(cpi), size_t(count - 1))]);
+  run.updates = cw_updates(events, scene_of);
 }
 
 // =============================================================================
@@ -457,32 +422,32 @@ void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
 // Two still echoes under a continuous chirp, with the coarse delay and a
 // trigger jitter of two clocks, over 200 updates
 void test_still(Env& env) {
-  CwScene c = cw_scene(0xC1);
-  Scene& s = c.scene;
+  Scene c = cw_scene(0xC1);
+  Scene& s = c;
   s.coarse_delay = 600;
   const int spc = samples_per_clock(kBuild);
   const double base = double(spc) * s.coarse_delay;
   add_target(s, base + (kBuild == Build::W ? 1234.0 : 300.0), 0.3, 0.0);
   add_target(s, base + (kBuild == Build::W ? 5000.5 : 1500.5), 0.2, 0.0);
-  const int updates = 200;
+  const int count = 200;
   chirp_stimulus(env, 2000, 0.8, 12000.0);
 
   std::mt19937 rng(env.seed);
   bring_up(env);
   env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
   int64_t first = enable(env) + kFirstTriggerDelay;
-  periodic(env, first, updates + 1, int(s.pri), 2, rng);
-  run_to(env, first + int64_t(updates) * s.pri - int64_t(s.pri) / 2);
+  periodic(env, first, count + 1, int(s.pri), 2, rng);
+  run_to(env, first + int64_t(count) * s.pri - int64_t(s.pri) / 2);
 
   TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
-  env.expect_eq("updates", uint64_t(updates), triggers.pulses.size());
+  env.expect_eq("updates", uint64_t(count), triggers.pulses.size());
   int64_t end = int64_t(env.input.size());
-  auto plan = single_plan(triggers.pulses, s, end);
-  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "still target under a chirp");
+  auto updates = one_scene(triggers.pulses, s);
+  SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "still target under a chirp");
   expect_markers(env, bit, end, "still target");
 
   // Every update has the same set, so the output is one delayed copy
-  std::vector<CoefSet> sets = plan_sets(plan);
+  std::vector<CoefSet> sets = run_sets(updates);
   if (sets.empty() || valid_slots(sets.front()) != 2) {
     env.error("stimulus does not give two slots");
     return;
@@ -490,11 +455,11 @@ void test_still(Env& env) {
   for (size_t k = 1; k < sets.size(); ++k) {
     if (!same_set(sets[k], sets.front())) env.error("set of update " + std::to_string(k) + " differs from the first");
   }
-  check_delayed_copy(env, sets.front(), int(s.coarse_delay), plan.front().gate_start, end, first_marker(bit), end,
+  check_delayed_copy(env, sets.front(), int(s.coarse_delay), cw_update_start(updates.front().event, s), end, first_marker(bit), end,
                      "still target");
   env.expect_eq("log entries", 0, env.read(PRT_REG_LOG_STATUS) & PRT_LOG_COUNT_MASK);
   expect_no_set_faults(env);
-  env.expect_eq("PULSES counter", uint64_t(updates), counter(env, 0));
+  env.expect_eq("PULSES counter", uint64_t(count), counter(env, 0));
 }
 
 // =============================================================================
@@ -504,9 +469,9 @@ void test_still(Env& env) {
 // Scenes whose 32 taps sit at low delays from 0, at high delays up to the
 // largest, and packed into single window words; every target moves at
 // 2,500 m/s, so every coefficient also changes from update to update
-CwScene spread_scene(uint32_t id, int kind, bool internal, int coarse, int gate_delay) {
-  CwScene c = cw_scene(id, internal);
-  Scene& s = c.scene;
+Scene spread_scene(uint32_t id, int kind, bool internal, int coarse, int gate_delay) {
+  Scene c = cw_scene(id, internal);
+  Scene& s = c;
   s.cpi_len = 2;
   s.coarse_delay = uint32_t(coarse);
   s.gate_delay = uint32_t(gate_delay);
@@ -536,8 +501,8 @@ CwScene spread_scene(uint32_t id, int kind, bool internal, int coarse, int gate_
   return c;
 }
 
-void check_full_sets(Env& env, const std::vector<PlanPulse>& plan) {
-  std::vector<CoefSet> sets = plan_sets(plan);
+void check_full_sets(Env& env, const std::vector<CwUpdatePlan>& updates) {
+  std::vector<CoefSet> sets = run_sets(updates);
   for (size_t k = 0; k < sets.size(); ++k) {
     if (valid_slots(sets[k]) != kTaps) {
       env.error("stimulus: set of update " + std::to_string(k) + " has " + std::to_string(valid_slots(sets[k])) +
@@ -557,8 +522,8 @@ void test_taps_move(Env& env) {
   bring_up(env);
   swap_run(env, run, 1, 1);
   int64_t end = int64_t(env.input.size());
-  check_full_sets(env, run.plan);
-  SamplePathResult bit = compare_bit_true(env, run.plan, 0, end, "every tap moving at every switch");
+  check_full_sets(env, run.updates);
+  SamplePathResult bit = compare_bit_true(env, run.updates, kGateOpen, 0, end, "every tap moving at every switch");
   expect_markers(env, bit, end, "taps moving");
   expect_no_set_faults(env);
 }
@@ -569,9 +534,9 @@ void test_taps_move(Env& env) {
 
 // Every tap of every copy moves to large group delays whose first words all
 // lie in one bank, the other bank at the next scene
-CwScene bank_scene(uint32_t id, int parity, bool internal, int coarse, int gate_delay) {
-  CwScene c = cw_scene(id, internal);
-  Scene& s = c.scene;
+Scene bank_scene(uint32_t id, int parity, bool internal, int coarse, int gate_delay) {
+  Scene c = cw_scene(id, internal);
+  Scene& s = c;
   s.cpi_len = 2;
   s.coarse_delay = uint32_t(coarse);
   s.gate_delay = uint32_t(gate_delay);
@@ -593,8 +558,8 @@ void notice_case(Env& env, bool internal, int coarse, int gate_delay, const std:
   bring_up(env);
   swap_run(env, run, 1, 0);
   int64_t end = int64_t(env.input.size());
-  check_full_sets(env, run.plan);
-  SamplePathResult bit = compare_bit_true(env, run.plan, 0, end, what);
+  check_full_sets(env, run.updates);
+  SamplePathResult bit = compare_bit_true(env, run.updates, kGateOpen, 0, end, what);
   expect_markers(env, bit, end, what);
   expect_no_set_faults(env);
 }
@@ -608,9 +573,9 @@ void test_notice(Env& env) {
 // top_cw_trigger and top_cw_internal
 // =============================================================================
 
-CwScene mixed_scene(uint32_t id, bool internal) {
-  CwScene c = cw_scene(id, internal);
-  Scene& s = c.scene;
+Scene mixed_scene(uint32_t id, bool internal) {
+  Scene c = cw_scene(id, internal);
+  Scene& s = c;
   s.coarse_delay = 40;
   const double base = double(samples_per_clock(kBuild)) * s.coarse_delay;
   add_target(s, base + 100.25, 0.2, 0.0);
@@ -661,14 +626,6 @@ bool any_broken_record(Env& env) {
   return false;
 }
 
-// Input clock at which a CW gate closes: the stop reference is the later of
-// the predicted reference of the first update not issued and the clock in
-// which the drain is decided, and the gate closes gate_delay after it
-int64_t gate_close(const Scene& s, const TriggerResult& triggers, int64_t drain_decided) {
-  int64_t predicted = triggers.pulses.back().ref + int64_t(s.pri);
-  return std::max(predicted, drain_decided) + int64_t(s.gate_delay);
-}
-
 // A loss of lock is decided with the strobe that the lost window would have
 // had, late + 10 clocks after its predicted reference
 int64_t lock_loss_clock(const Scene& s, const TriggerResult& triggers) {
@@ -682,8 +639,8 @@ bool wait_idle(Env& env, int64_t limit) {
 // A glitch, an early and a missing trigger in the second CPI, then the
 // triggers stop and lock is lost, and the run drains
 void test_trigger(Env& env) {
-  CwScene c = mixed_scene(0xC4, false);
-  Scene& s = c.scene;
+  Scene c = mixed_scene(0xC4, false);
+  Scene& s = c;
   s.cpi_len = 8;
   bring_up(env);
   env.expect_eq("CW scene", REASON_OK, load(env, c, 0));
@@ -711,10 +668,10 @@ void test_trigger(Env& env) {
   if (glitch != 1 || early != 1 || missing != 1) env.error("stimulus does not give one fault of each kind");
   env.expect_eq("lock lost", 1, uint64_t(triggers.lock_lost));
 
-  int64_t gate_end = gate_close(s, triggers, lock_loss_clock(s, triggers));
   int64_t end = int64_t(env.input.size());
-  auto plan = single_plan(triggers.pulses, s, gate_end);
-  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "trigger faults and loss of lock");
+  auto updates = one_scene(triggers.pulses, s);
+  SamplePathResult bit =
+      compare_bit_true(env, updates, lock_loss_clock(s, triggers), 0, end, "trigger faults and loss of lock");
   expect_markers(env, bit, end, "trigger faults");
   std::vector<LogEntry> expected;
   for (const TriggerFault& f : triggers.faults) expected.push_back(f.entry);
@@ -725,8 +682,8 @@ void test_trigger(Env& env) {
 
 // Internal source with the trigger input toggling at random all the time
 void test_internal(Env& env) {
-  CwScene c = mixed_scene(0xC5, true);
-  Scene& s = c.scene;
+  Scene c = mixed_scene(0xC5, true);
+  Scene& s = c;
   s.cpi_len = 8;
   const int count = 40;
   std::mt19937 rng(env.seed);
@@ -747,8 +704,8 @@ void test_internal(Env& env) {
     env.error("internal source issued " + std::to_string(updates.size()) + " updates");
     return;
   }
-  auto plan = single_plan(updates, s, end);
-  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "internal source, trigger toggling");
+  SamplePathResult bit =
+      compare_bit_true(env, one_scene(updates, s), kGateOpen, 0, end, "internal source, trigger toggling");
   expect_markers(env, bit, end, "internal source");
   check_log(env, {});
   for (int i = 1; i <= 6; ++i) env.expect_eq("trigger counter " + std::to_string(i), 0, counter(env, i));
@@ -768,14 +725,14 @@ void expect_reject(Env& env, const std::string& what, int reason, int result, ui
 // scene, of a scene with clutter and of a bad CRC, all while the CW run goes
 // on
 void test_swap(Env& env) {
-  CwScene a = mixed_scene(0xC6A, false);
-  a.scene.cpi_len = 4;
-  CwScene b = a;
-  b.scene.scene_id = 0xC6B;
-  b.scene.target[1].vy = velocity_word(-1000.0);
-  b.scene.target[2].y += 4000;
-  const int pri = int(a.scene.pri);
-  const int cpi = int(a.scene.cpi_len);
+  Scene a = mixed_scene(0xC6A, false);
+  a.cpi_len = 4;
+  Scene b = a;
+  b.scene_id = 0xC6B;
+  b.target[1].vy = velocity_word(-1000.0);
+  b.target[2].y += 4000;
+  const int pri = int(a.pri);
+  const int cpi = int(a.cpi_len);
   const int count = 6 * cpi;
   std::mt19937 rng(env.seed);
   bring_up(env);
@@ -792,40 +749,35 @@ void test_swap(Env& env) {
   // Rejects in CPIs 3 and 4, each in mid-CPI
   run_to(env, first + int64_t(3 * cpi) * pri + pri / 2);
   env.expect_eq("SCENE_ACTIVE after the swap", 0xC6B, env.read(PRT_REG_SCENE_ACTIVE));
-  CwScene other_d = b;
-  other_d.scene.scene_id = 0xC6C;
-  other_d.scene.coarse_delay += 1;
+  Scene other_d = b;
+  other_d.scene_id = 0xC6C;
+  other_d.coarse_delay += 1;
   expect_reject(env, "another D", REASON_STEP, load(env, other_d, 2), 0xC6B);
-  CwScene pulsed = b;
-  pulsed.scene.scene_id = 0xC6D;
-  pulsed.cw = false;
-  expect_reject(env, "pulsed scene in a CW run", kReasonMode, load(env, pulsed, 0), 0xC6B);
+  Scene pulsed = b;
+  pulsed.scene_id = 0xC6D;
+  pulsed.cw_mode = false;
+  expect_reject(env, "pulsed scene in a CW run", REASON_MODE, load(env, pulsed, 0), 0xC6B);
   run_to(env, first + int64_t(4 * cpi + 1) * pri + pri / 3);
-  CwScene clutter = b;
-  clutter.scene.scene_id = 0xC6E;
-  clutter.scene.clutter_drive = 0x1000;
-  clutter.scene.clutter_a1 = 0x4000;
-  for (auto& p : clutter.scene.clutter_profile) p = 0x2000;
+  Scene clutter = b;
+  clutter.scene_id = 0xC6E;
+  clutter.clutter_drive = 0x1000;
+  clutter.clutter_a1 = 0x4000;
+  for (auto& p : clutter.clutter_profile) p = 0x2000;
   expect_reject(env, "CW scene with clutter", REASON_RANGE, load(env, clutter, 2), 0xC6B);
-  CwScene bad = b;
-  bad.scene.scene_id = 0xC6F;
+  Scene bad = b;
+  bad.scene_id = 0xC6F;
   expect_reject(env, "bad descriptor mid-CPI", REASON_CRC, load(env, bad, 0, true), 0xC6B);
   run_to(env, first + int64_t(count) * pri - pri / 2);
   int64_t end = int64_t(env.input.size());
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a.scene, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a, first));
   std::vector<const Scene*> scene_of;
-  std::vector<int64_t> index_of;
-  for (size_t k = 0; k < triggers.pulses.size(); ++k) {
-    bool on_b = k >= size_t(2 * cpi);
-    scene_of.push_back(on_b ? &b.scene : &a.scene);
-    index_of.push_back(on_b ? int64_t(k) - 2 * cpi : int64_t(k));
-  }
-  auto plan = cw_plan(triggers.pulses, scene_of, index_of, end);
-  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "swaps and rejects");
+  for (size_t k = 0; k < triggers.pulses.size(); ++k) scene_of.push_back(k >= size_t(2 * cpi) ? &b : &a);
+  SamplePathResult bit =
+      compare_bit_true(env, cw_updates(triggers.pulses, scene_of), kGateOpen, 0, end, "swaps and rejects");
   expect_markers(env, bit, end, "swaps and rejects");
   std::vector<LogEntry> log;
-  for (int reason : {int(REASON_STEP), kReasonMode, int(REASON_RANGE), int(REASON_CRC)}) {
+  for (int reason : {int(REASON_STEP), int(REASON_MODE), int(REASON_RANGE), int(REASON_CRC)}) {
     log.push_back({LOG_DESC_REJECT, 0, uint32_t(reason)});
   }
   check_log(env, log);
@@ -840,22 +792,22 @@ void test_swap(Env& env) {
 // A pulsed scene accepted after a drain, with its plan and a comparison from
 // its enable on
 void pulsed_after_drain(Env& env, const std::string& what, uint32_t first_pulse, uint32_t first_cpi) {
-  CwScene p = cw_scene(0xC7F);
-  p.cw = false;
-  p.scene.gate_width = 512;
-  p.scene.cpi_len = 4;
-  add_target(p.scene, 333.5, 0.3, 0.0);
+  Scene p = cw_scene(0xC7F);
+  p.cw_mode = false;
+  p.gate_width = 512;
+  p.cpi_len = 4;
+  add_target(p, 333.5, 0.3, 0.0);
   env.expect_eq(what + ": pulsed scene after the drain", REASON_OK, uint64_t(load(env, p, 2)));
   env.expect_eq(what + ": SCENE_ACTIVE", 0xC7F, env.read(PRT_REG_SCENE_ACTIVE));
   int64_t from = enable(env);
   int64_t first = from + kFirstTriggerDelay;
   std::mt19937 rng(env.seed + 7);
-  periodic(env, first, 6, int(p.scene.pri), 0, rng);
-  run_to(env, first + 6 * int64_t(p.scene.pri) + 2000);
+  periodic(env, first, 6, int(p.pri), 0, rng);
+  run_to(env, first + 6 * int64_t(p.pri) + 2000);
 
   std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
   std::copy(env.trigger_levels.begin() + from, env.trigger_levels.end(), levels.begin() + from);
-  TriggerConfig config = trigger_config(p.scene, first);
+  TriggerConfig config = trigger_config(p, first);
   config.first_pulse = first_pulse;
   config.first_cpi = first_cpi;
   TriggerResult triggers = decide_triggers(levels, config);
@@ -863,7 +815,7 @@ void pulsed_after_drain(Env& env, const std::string& what, uint32_t first_pulse,
   for (size_t k = 0; k < triggers.pulses.size(); ++k) {
     PlanPulse q;
     q.event = triggers.pulses[k];
-    q.scene = &p.scene;
+    q.scene = &p;
     q.scene_index = int64_t(k);
     plan.push_back(q);
   }
@@ -874,8 +826,8 @@ void pulsed_after_drain(Env& env, const std::string& what, uint32_t first_pulse,
 
 void drain_case(Env& env, bool lock_loss) {
   const std::string what = lock_loss ? "loss of lock" : "disable";
-  CwScene c = mixed_scene(lock_loss ? 0xC72 : 0xC71, false);
-  Scene& s = c.scene;
+  Scene c = mixed_scene(lock_loss ? 0xC72 : 0xC71, false);
+  Scene& s = c;
   s.cpi_len = 4;
   s.coarse_delay = 900;
   const int count = 10;
@@ -911,9 +863,9 @@ void drain_case(Env& env, bool lock_loss) {
     env.expect_eq(what + ": lock lost", 1, uint64_t(triggers.lock_lost));
   }
   const PulseEvent& final_update = triggers.pulses.back();
-  int64_t gate_end = gate_close(s, triggers, lock_loss ? lock_loss_clock(s, triggers) : stopped);
-  auto plan = single_plan(triggers.pulses, s, gate_end);
-  SamplePathResult bit = compare_bit_true(env, plan, 0, idle, what + " in mid-stream");
+  int64_t drain = lock_loss ? lock_loss_clock(s, triggers) : stopped;
+  int64_t gate_end = cw_gate_close(final_update, s, drain);
+  SamplePathResult bit = compare_bit_true(env, one_scene(triggers.pulses, s), drain, 0, idle, what + " in mid-stream");
   expect_markers(env, bit, idle, what);
 
   // Nothing but zeros once the window has drained
@@ -943,8 +895,8 @@ void test_drain(Env& env) {
 // level steps every CPI, and every output clock is compared bit for bit,
 // including the gain taken at each CPI-first marker
 void test_agc(Env& env) {
-  CwScene c = mixed_scene(0xC8, false);
-  Scene& s = c.scene;
+  Scene c = mixed_scene(0xC8, false);
+  Scene& s = c;
   s.cpi_len = 4;
   s.agc_init_shift = 16;
   s.agc_init_fine = 0x6000;
@@ -969,18 +921,18 @@ void test_agc(Env& env) {
   int64_t end = int64_t(env.input.size());
 
   TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
-  auto plan = single_plan(triggers.pulses, s, end);
+  auto updates = one_scene(triggers.pulses, s);
   PathSetting agc;
   agc.agc_automatic = true;
   agc.agc_target = target;
-  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "automatic gain in CW", agc);
+  SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "automatic gain in CW", agc);
 
   // The gain changes at CPI-first markers only, and it does change
   int changes = 0;
   for (size_t k = 1; k < bit.pulse_gains.size(); ++k) {
     bool changed = bit.pulse_gains[k].shift != bit.pulse_gains[k - 1].shift ||
                    bit.pulse_gains[k].fine != bit.pulse_gains[k - 1].fine;
-    if (changed && !plan[k].event.cpi_first) env.error("model gain changes inside a CPI");
+    if (changed && !updates[k].event.cpi_first) env.error("model gain changes inside a CPI");
     changes += changed;
   }
   if (changes < 3) env.error("stimulus changes the gain only " + std::to_string(changes) + " times");
@@ -993,8 +945,8 @@ void test_agc(Env& env) {
 // Reset in mid-update with an access in the first clock after it, then the
 // same CW scene again from an immediate reload
 void test_reset(Env& env) {
-  CwScene c = mixed_scene(0xC9, false);
-  Scene& s = c.scene;
+  Scene c = mixed_scene(0xC9, false);
+  Scene& s = c;
   s.cpi_len = 4;
   std::mt19937 rng(env.seed);
   bring_up(env);
@@ -1044,8 +996,8 @@ void test_reset(Env& env) {
   run_to(env, again + 8 * int64_t(s.pri) + int64_t(s.pri) / 2);
   int64_t end = int64_t(env.input.size());
   TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, again));
-  auto plan = single_plan(triggers.pulses, s, end);
-  SamplePathResult bit = compare_bit_true(env, plan, 0, end, "CW run after a reset in mid-stream");
+  SamplePathResult bit =
+      compare_bit_true(env, one_scene(triggers.pulses, s), kGateOpen, 0, end, "CW run after a reset in mid-stream");
   expect_markers(env, bit, end, "after reset");
   env.expect_eq("updates after the reset", 9, triggers.pulses.size());
 }
@@ -1055,8 +1007,8 @@ void test_reset(Env& env) {
 // =============================================================================
 
 void test_latency(Env& env) {
-  CwScene c = cw_scene(0xCA);
-  Scene& s = c.scene;
+  Scene c = cw_scene(0xCA);
+  Scene& s = c;
   s.k_phase = 0;
   add_target(s, 0.0, 0.5, 0.0);
   env.converter.config.amplitude = 0;
@@ -1091,8 +1043,8 @@ void test_latency(Env& env) {
 
 void test_update_time(Env& env) {
   if (!env.need_probes()) return;
-  CwScene c = cw_scene(0xCB);
-  Scene& s = c.scene;
+  Scene c = cw_scene(0xCB);
+  Scene& s = c;
   s.doppler_enable = true;
   std::mt19937 rng(env.seed);
   std::uniform_real_distribution<double> metres(40.0, 700.0);
@@ -1175,8 +1127,8 @@ bool write_iq(const std::string& path, const std::vector<std::complex<double>>& 
 // dechirps every chirp of the frame and finds each target in range and
 // Doppler from its position and velocity alone
 void test_fmcw(Env& env) {
-  CwScene c = cw_scene(0xCC);
-  Scene& s = c.scene;
+  Scene c = cw_scene(0xCC);
+  Scene& s = c;
   s.doppler_enable = true;
   s.cpi_len = 32;
   const int spc = samples_per_clock(kBuild);
