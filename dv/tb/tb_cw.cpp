@@ -63,6 +63,12 @@ double range_for(const Scene& s, double programmed) {
   return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
 }
 
+// Programmed delay of a range in metres under the scene's K_delay
+double range_for_inverse(const Scene& s, double metres) {
+  double total = metres * std::ldexp(1.0, 20) * double(s.k_delay) / std::ldexp(1.0, 56);
+  return total - double(samples_per_clock(kBuild)) * kLatencyClocks;
+}
+
 // Velocity in 2^-40 m per clock
 int32_t velocity_word(double mps) { return int32_t(std::llround(mps / kClockHz * std::ldexp(1.0, 40))); }
 
@@ -88,21 +94,23 @@ Scene cw_scene(uint32_t id, bool internal = false) {
 }
 
 // One scatterer on the +y axis at programmed delay S * D + d + f, moving
-// along the axis (positive away), with the target RCS set so that its
-// coefficient is near level of full scale
+// along the axis (positive away). The target and scatterer RCS share the
+// factor that puts its coefficient near level of full scale, so that a near
+// target can still be made small.
 void add_target(Scene& s, double programmed, double level, double mps) {
   const double lsb = std::ldexp(1.0, 20);
   int64_t y = std::llround(range_for(s, programmed) * lsb);
   double range = double(y) / lsb;
-  double rcs = level * range * range * 131072.0 * 65536.0 / (double(s.amp_scale) * std::ldexp(1.0, 27)) * 65536.0 /
-               65535.0;
+  double product = level * range * range * 131072.0 / (double(s.amp_scale) * std::ldexp(1.0, 27)) * std::ldexp(1.0, 32);
+  double target_rcs = std::max(1.0, std::min(65535.0, std::round(std::sqrt(product))));
+  double scatterer_rcs = std::max(1.0, std::min(65535.0, std::round(product / target_rcs)));
   int t = int(s.targets);
   s.targets = uint32_t(t + 1);
   s.target[t].y = y;
   s.target[t].vy = velocity_word(mps);
   s.target[t].scatterers = 1;
-  s.target[t].rcs_amp = uint32_t(std::max(1.0, std::min(65535.0, std::round(rcs))));
-  s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
+  s.target[t].rcs_amp = uint32_t(target_rcs);
+  s.scat[t * kMaxScatterers].rcs_amp = uint32_t(scatterer_rcs);
   s.scat[t * kMaxScatterers].paths = 1;
 }
 
@@ -285,10 +293,10 @@ int valid_slots(const CoefSet& set) {
 // Output of one still set over the raw input, delayed by the coarse delay
 // and Lambda and read only where the gate was open; every output clock in
 // [from, to) must match, whatever the switches in between
-void check_delayed_copy(Env& env, const CoefSet& set, int coarse, int64_t gate_open, int64_t gate_close, int64_t from,
-                        int64_t to, const std::string& what) {
+void check_delayed_copy(Env& env, const std::vector<DacGroup>& output, const CoefSet& set, int coarse, int64_t gate_open,
+                        int64_t gate_close, int64_t from, int64_t to, const std::string& what) {
   const int spc = samples_per_clock(kBuild);
-  to = std::min<int64_t>(to, int64_t(env.output.size()));
+  to = std::min<int64_t>(to, int64_t(output.size()));
   auto input_at = [&](int channel, int64_t sample) -> std::complex<int64_t> {
     int64_t clock = kBuild == Build::W ? (sample >= 0 ? sample / 4 : -1) : sample;
     int lane = kBuild == Build::W ? int(sample - 4 * clock) : channel;
@@ -315,7 +323,7 @@ void check_delayed_copy(Env& env, const CoefSet& set, int coarse, int64_t gate_o
         im += w0.re * x0.imag() + w0.im * x0.real() + w1.re * x1.imag() + w1.im * x1.real();
       }
       Cplx16 want{agc_output(re, kUnity, nullptr), agc_output(im, kUnity, nullptr)};
-      const Cplx16& seen = env.output[size_t(m)].dac.lane[size_t(l)];
+      const Cplx16& seen = output[size_t(m)].lane[size_t(l)];
       if (want != seen) {
         if (mismatches < 8) {
           std::printf("ERROR %s output clock %lld lane %d: delayed copy (%d,%d), seen (%d,%d)\n", what.c_str(),
@@ -455,8 +463,13 @@ void test_still(Env& env) {
   for (size_t k = 1; k < sets.size(); ++k) {
     if (!same_set(sets[k], sets.front())) env.error("set of update " + std::to_string(k) + " differs from the first");
   }
-  check_delayed_copy(env, sets.front(), int(s.coarse_delay), cw_update_start(updates.front().event, s), end, first_marker(bit), end,
-                     "still target");
+  // The model must agree with the copy too, or the copy proves nothing
+  std::vector<DacGroup> seen;
+  for (const OutputClock& o : env.output) seen.push_back(o.dac);
+  int64_t open = cw_update_start(updates.front().event, s);
+  check_delayed_copy(env, seen, sets.front(), int(s.coarse_delay), open, end, first_marker(bit), end, "still target");
+  check_delayed_copy(env, bit.out, sets.front(), int(s.coarse_delay), open, end, first_marker(bit), end,
+                     "bit-true model of the still target");
   env.expect_eq("log entries", 0, env.read(PRT_REG_LOG_STATUS) & PRT_LOG_COUNT_MASK);
   expect_no_set_faults(env);
   env.expect_eq("PULSES counter", uint64_t(count), counter(env, 0));
@@ -1216,6 +1229,205 @@ void test_fmcw(Env& env) {
   if (std::system(command.c_str()) != 0) env.error("FMCW range and Doppler check failed (" + command + ")");
 }
 
+// =============================================================================
+// top_cw_doppler and top_cw_offset
+// =============================================================================
+
+// The hold of the old coefficient up to the switch gives under 0.2 degrees
+// at 28 kHz, and output rounding adds about 0.01 degrees
+constexpr double kPhaseRmsLimit = 0.05;
+constexpr double kPhaseMaxLimit = 0.25;
+constexpr double kNrmseLimit = 0.0025;
+
+// Impulses on every channel, one every spacing samples of the channel
+void impulse_stimulus(Env& env, int64_t spacing, int amplitude) {
+  env.stimulus = [=](int64_t clock, AdcGroup& g) {
+    g.valid = 0xF;
+    g.ovr = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      int64_t n = kBuild == Build::W ? 4 * clock + l : clock;
+      g.lane[size_t(l)] = {int16_t(n % spacing == 0 ? amplitude : 0), 0};
+    }
+  };
+}
+
+int64_t impulse_spacing() { return kBuild == Build::W ? 257 : 67; }
+
+// Moving targets whose programmed delays fall a quarter of the impulse
+// spacing apart, so the echo of every contribution stands alone
+Scene doppler_scene(uint32_t id, const std::vector<double>& speeds, int early, int late) {
+  Scene s = cw_scene(id);
+  s.doppler_enable = true;
+  s.cpi_len = 16;
+  s.early = uint32_t(early);
+  s.late = uint32_t(late);
+  s.coarse_delay = 50;
+  const int spc = samples_per_clock(kBuild);
+  const int64_t spacing = impulse_spacing();
+  const double far = kBuild == Build::W ? 7000.0 : 1750.0;
+  for (size_t i = 0; i < speeds.size(); ++i) {
+    int64_t programmed = int64_t(spc) * s.coarse_delay + int64_t(120 + far * double(i) / double(speeds.size()));
+    int64_t want = int64_t(i) * spacing / int64_t(speeds.size()) + spacing / 8;
+    programmed += ((want - programmed % spacing) % spacing + spacing) % spacing;
+    add_target(s, double(programmed) + 0.3, 0.25, speeds[i]);
+  }
+  return s;
+}
+
+struct PhaseStats {
+  int count = 0;
+  double sum2 = 0.0;
+  double worst = 0.0;
+  void add(double degrees) {
+    ++count;
+    sum2 += degrees * degrees;
+    worst = std::max(worst, std::fabs(degrees));
+  }
+  double rms() const { return count ? std::sqrt(sum2 / count) : 0.0; }
+};
+
+// Every echo of every impulse, each a run of nonzero samples of the double
+// model, is summed over the run and one sample either side in the output
+// and in the model. The phase of the ratio is the carrier phase error of
+// that contribution at that transmit sample, and the sums hold whatever
+// integer delay either side chose. Echoes within 16 clocks of a switch are
+// also counted apart.
+void check_echo_phase(Env& env, const Scene& s, const SamplePathResult& dbl, const SamplePathResult& bit,
+                      int64_t from, int64_t to, const std::string& what) {
+  const int spc = samples_per_clock(kBuild);
+  const int chans = channels(kBuild);
+  const int64_t spacing = impulse_spacing();
+  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(env.output.size()), int64_t(dbl.out_double.size())));
+  std::vector<int64_t> residues;
+  for (uint32_t t = 0; t < s.targets; ++t) {
+    double programmed = range_for_inverse(s, double(s.target[t].y) / std::ldexp(1.0, 20));
+    residues.push_back(((int64_t(std::floor(programmed)) % spacing) + spacing) % spacing);
+  }
+  std::vector<PhaseStats> per_target(residues.size());
+  PhaseStats at_switch;
+  double error_power = 0.0;
+  double signal_power = 0.0;
+  auto rtl = [&](int channel, int64_t q) -> std::complex<double> {
+    int64_t m = kBuild == Build::W ? q / 4 : q;
+    int lane = kBuild == Build::W ? int(q % 4) : channel;
+    const Cplx16& v = env.output[size_t(m)].dac.lane[size_t(lane)];
+    return {double(v.re), double(v.im)};
+  };
+  auto model = [&](int channel, int64_t q) -> std::complex<double> {
+    int64_t m = kBuild == Build::W ? q / 4 : q;
+    int lane = kBuild == Build::W ? int(q % 4) : channel;
+    return dbl.out_double[size_t(m)][size_t(lane)];
+  };
+  for (int channel = 0; channel < chans; ++channel) {
+    int64_t q = from * spc;
+    const int64_t end = to * spc - 2;
+    while (q < end) {
+      if (std::abs(model(channel, q)) < 1.0) {
+        ++q;
+        continue;
+      }
+      int64_t first = q;
+      while (q < end && (std::abs(model(channel, q)) >= 1.0 || std::abs(model(channel, q + 1)) >= 1.0)) ++q;
+      std::complex<double> seen = 0.0;
+      std::complex<double> want = 0.0;
+      for (int64_t i = first - 1; i <= q; ++i) {
+        std::complex<double> a = rtl(channel, i);
+        std::complex<double> b = model(channel, i);
+        seen += a;
+        want += b;
+        error_power += std::norm(a - b);
+        signal_power += std::norm(b);
+      }
+      double degrees = std::arg(seen * std::conj(want)) * 180.0 / M_PI;
+      int64_t delay = ((first - int64_t(spc) * kLatencyClocks) % spacing + spacing) % spacing;
+      size_t nearest = 0;
+      for (size_t i = 1; i < residues.size(); ++i) {
+        auto gap = [&](int64_t r) { return std::min((delay - r + spacing) % spacing, (r - delay + spacing) % spacing); };
+        if (gap(residues[i]) < gap(residues[nearest])) nearest = i;
+      }
+      per_target[nearest].add(degrees);
+      int64_t clock = first / spc;
+      for (int64_t marker : bit.marker_clocks) {
+        if (std::llabs(clock - marker) <= 16) {
+          at_switch.add(degrees);
+          break;
+        }
+      }
+    }
+  }
+  double nrmse = signal_power > 0 ? std::sqrt(error_power / signal_power) : 0.0;
+  std::printf("%s: NRMSE %.4f%% over the echoes (target at most %.2f%%)\n", what.c_str(), 100.0 * nrmse,
+              100.0 * kNrmseLimit);
+  for (size_t i = 0; i < per_target.size(); ++i) {
+    std::printf("%s: target %zu at %.0f m/s, %d echoes, phase error %.4f deg RMS, worst %.4f deg\n", what.c_str(), i,
+                double(s.target[i].vy) * kClockHz / std::ldexp(1.0, 40), per_target[i].count, per_target[i].rms(),
+                per_target[i].worst);
+    if (per_target[i].count < 100) env.error(what + ": too few echoes of target " + std::to_string(i));
+    if (per_target[i].rms() > kPhaseRmsLimit) env.error(what + ": phase error above 0.05 deg RMS");
+    if (per_target[i].worst > kPhaseMaxLimit) env.error(what + ": phase error above 0.25 deg");
+  }
+  std::printf("%s: %d echoes within 16 clocks of a switch, phase error %.4f deg RMS, worst %.4f deg\n", what.c_str(),
+              at_switch.count, at_switch.rms(), at_switch.worst);
+  if (at_switch.count == 0) env.error(what + ": no echo near a switch");
+  if (nrmse > kNrmseLimit) env.error(what + ": NRMSE above 0.25%");
+}
+
+void test_doppler(Env& env) {
+  Scene s = doppler_scene(0xCD, {400.0, 250.0, -150.0, -400.0}, 16, 8);
+  const int count = 200;
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  std::mt19937 rng(env.seed);
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, s, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  periodic(env, first, count + 1, int(s.pri), 1, rng);
+  run_to(env, first + int64_t(count) * s.pri - int64_t(s.pri) / 2);
+  int64_t end = int64_t(env.input.size());
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  env.expect_eq("updates", uint64_t(count), triggers.pulses.size());
+  auto updates = one_scene(triggers.pulses, s);
+  SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "moving targets");
+  SamplePathResult dbl = cw_expected(env, updates, Mode::Double, kGateOpen);
+  check_echo_phase(env, s, dbl, bit, first_marker(bit), end, "moving targets against the double model");
+  expect_no_set_faults(env);
+}
+
+// Accepted triggers at both edges of the accept window, in turn with ones
+// on time, with two targets at the largest reference range rate
+void test_offset(Env& env) {
+  Scene s = doppler_scene(0xCE, {425.0, -425.0}, 384, 16);
+  const int count = 24;
+  const int pattern[] = {0, -384, 16, 0, 16, -384};
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  bring_up(env);
+  env.expect_eq("CW scene", REASON_OK, load(env, s, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  int64_t clock = first;
+  std::vector<int> offsets;
+  for (int k = 0; k < count + 1; ++k) {
+    int e = k ? pattern[k % 6] : 0;
+    clock += k ? int64_t(s.pri) + e : 0;
+    offsets.push_back(e);
+    env.trigger.at_cycle(clock, 600.0, 6);
+  }
+  run_to(env, clock - int64_t(s.pri) / 2);
+  int64_t end = int64_t(env.input.size());
+
+  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  env.expect_eq("updates", uint64_t(count), triggers.pulses.size());
+  for (size_t k = 0; k < triggers.pulses.size() && k < offsets.size(); ++k) {
+    if (triggers.pulses[k].offset != offsets[k]) env.error("stimulus: offset of update " + std::to_string(k));
+  }
+  env.expect_eq("trigger faults", 0, triggers.faults.size());
+  auto updates = one_scene(triggers.pulses, s);
+  SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "offsets at the window edges");
+  SamplePathResult dbl = cw_expected(env, updates, Mode::Double, kGateOpen);
+  check_echo_phase(env, s, dbl, bit, first_marker(bit), end, "offsets at the window edges against the double model");
+  check_log(env, {});
+  expect_no_set_faults(env);
+}
+
 Register r01("cw_still", test_still);
 Register r02("cw_taps_move", test_taps_move);
 Register r03("cw_notice", test_notice);
@@ -1228,6 +1440,8 @@ Register r09("cw_reset", test_reset);
 Register r10("cw_latency", test_latency);
 Register r11("cw_update_time", test_update_time);
 Register r12("cw_fmcw", test_fmcw);
+Register r13("cw_doppler", test_doppler);
+Register r14("cw_offset", test_offset);
 
 }  // namespace
 }  // namespace tb
