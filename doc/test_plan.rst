@@ -1139,6 +1139,110 @@ earlier run on commit ``639ead6`` at a load average of 8 to 32 they took
 332 s and 277 s. Timed alone on release 1.0, the release lines ran at
 7,100 (W) and 6,700 (M) clocks per second.
 
+3.13 Continuous-wave mode
+-------------------------
+
+A CW run plays the continuous input through the set of each update and
+switches sets at one output group, the group that carries the update's
+marker (Interface specification, section 5.5). The tests of this section
+(bench ``top``, case names ``cw_*``) load CW scenes, run them for tens to
+hundreds of updates, and compare every output clock of both builds
+bit-exactly with the bit-true model of the run (``cw_plays`` and
+``run_sample_path`` with ``cw_mode`` set). The trigger model gives each
+update's reference and trigger offset, the test gives the scene of each
+update's bank, and a drain gives the clock in which it begins. With the
+internal source the references are taken from the pulse strobes inside the
+block, ``NOTICE_LEAD_CLOCKS`` + 1 clocks before each reference, and the test
+checks that they are exactly ``pri`` apart. The carrier is 10 GHz, the AGC is
+manual at unity unless stated, and the targets lie on one line of sight with
+one scatterer and one path each.
+
+A new scene can take effect at most at every second update of a CW run,
+because its bank is freed only by the first release of the scene before
+it. The tests that move every tap at every switch therefore swap scenes in
+CPIs of two updates, so that every tap jumps to a distant delay at every
+second switch, and every target moves at 2,500 m/s, so that every
+coefficient also changes at the switches in between. At the shortest PRI a
+target at the largest velocity moves less than one sample per update, so
+delays far apart can only come from a swap.
+
+The following table gives the tests. Each runs in both builds, with the
+suffix ``_w`` or ``_m``.
+
+=======================  ==================================================  ==============================================
+Test                     Stimulus                                            Checks
+=======================  ==================================================  ==============================================
+``top_cw_still``         Two still echoes, D = 600, under a chirp of 2,000   Every output clock against the model and
+                         samples, 200 updates on triggers jittered by up     against a delayed copy of the input made
+                         to 2 clocks                                         from the first set alone, which the model
+                                                                             must match as well; every set equal, no log
+                                                                             entry, no set fault
+``top_cw_taps_move``     18 scenes of 32 taps, from d = 0, up to the         Every set with 32 slots and different from
+                         largest d, and packed into one window word per      the one before; every output clock; no set
+                         copy, in turn, swapped every CPI of two updates     fault
+``top_cw_notice``        12 scenes with ``gate_delay`` and D at 0, first     As ``top_cw_taps_move``
+                         with the trigger source and then the internal
+                         one; every tap of every copy moves to group delays
+                         1,000 + 16k whose first words lie in one bank, and
+                         the next scene uses the other bank
+``top_cw_trigger``       A glitch, an early and a missing trigger in the     Every output clock up to idle, with the gate
+                         second CPI, then no triggers until lock is lost     closed at the strobe of the lost window;
+                                                                             log, trigger counters, a broken record,
+                                                                             ``STATUS.LOCK_LOST``
+``top_cw_internal``      Internal source, 40 updates, trigger input          Updates ``pri`` apart, every output clock,
+                         toggling at random with glitches and long pulses    an empty log, trigger counters at 0
+``top_cw_swap``          A swap with the same D, then a scene with another   Reasons STEP, MODE, RANGE and CRC, the
+                         D, a pulsed scene, a CW scene with                  active scene kept, the log, every output
+                         ``CTRL.CLUTTER_ENABLE`` set and a bad CRC, each in  clock with the swap at its CPI boundary
+                         mid-CPI
+``top_cw_drain``         A disable in mid-update and, after a reset, a loss  Every output clock up to idle with the gate
+                         of lock, each followed by a pulsed scene            closed at the stop reference, zero output
+                                                                             once the window has drained, a broken
+                                                                             record, the pulsed scene accepted at once
+                                                                             and its pulses compared with the model
+``top_cw_agc``           Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
+                         stepping every CPI                                  CPI-first marker; the gain changes at CPI
+                                                                             boundaries only, and at least three times
+``top_cw_reset``         Reset in mid-update, a write and a read in the      Both accepted in the first clock, quiet
+                         first clock after it, then a reload and 9 updates   output, every output clock of the second run
+``top_cw_doppler``       Four targets at 400, 250, −150 and −400 m/s with    Every output clock; per echo phase and
+                         intra-pulse Doppler, one impulse every 257 (W) or   NRMSE against the double model, below
+                         67 (M) samples, 200 updates
+``top_cw_offset``        Two targets at ±425 m/s with intra-pulse Doppler,   As ``top_cw_doppler``, and the offset of
+                         accepted triggers at both edges of an accept        every update as the stimulus sets it
+                         window of −384 to +16 clocks, 24 updates
+``top_cw_fmcw``          Four targets from 40 to 350 m/s, a sawtooth chirp   ``tests/cw_fmcw.py``, below
+                         of one update locked to the triggers, 32 chirps
+``top_latency_cw``       One still echo at d = 0 and D = 0, one impulse in   First echo exactly Λ clocks after its input
+                         the middle of an update                             and at most 80 clocks
+``top_update_time_cw``   2,048 moving contributions with intra-pulse         Every set within 2,600 clocks of its update
+                         Doppler, 10 updates                                 strobe, no set fault
+=======================  ==================================================  ==============================================
+
+The Doppler and offset tests drive an impulse on every channel at a fixed
+spacing and place each target's delay a quarter of that spacing from the
+next, so the echo of every contribution to every impulse stands alone in
+the output. Each echo is a run of nonzero samples of the double model. The
+test sums it, with one sample either side, in the output and in the model,
+and takes the phase of their ratio as the carrier phase error of that
+contribution at that transmit sample. The sums do not depend on which
+integer delay either side chose, so a fraction that crosses 0 or 1 inside an
+update is measured like any other. The limits are the mission targets, an
+NRMSE of at most 0.25 % over all echo samples and at most 0.05 degrees RMS
+of phase error per contribution, and at most 0.25 degrees for any one echo,
+which covers the hold of an old coefficient before the switch (under 0.2
+degrees at 28 kHz) and the output rounding. Echoes within 16 clocks of a
+switch are also reported apart, and at least one must exist.
+
+``tests/cw_fmcw.py`` dechirps each chirp of the captured frame, skipping the
+samples that still hold the previous chirp's echo, and finds each target
+near the beat frequency that its range and velocity give, with the
+range-Doppler coupling of the chirp. A target passes when its range is
+within c/2B, its Doppler frequency across the 32 chirps within one bin, and
+its peak at least 12 dB above the median of the spectrum. The script was
+checked on an echo built in NumPy from the same description, where every
+target passed in both builds.
+
 4 Cover points
 ==============
 

@@ -816,7 +816,8 @@ void pulsed_after_drain(Env& env, const std::string& what, uint32_t first_pulse,
   int64_t first = from + kFirstTriggerDelay;
   std::mt19937 rng(env.seed + 7);
   periodic(env, first, 6, int(p.pri), 0, rng);
-  run_to(env, first + 6 * int64_t(p.pri) + 2000);
+  // End before the window of a seventh pulse closes
+  run_to(env, first + 5 * int64_t(p.pri) + 3000);
 
   std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
   std::copy(env.trigger_levels.begin() + from, env.trigger_levels.end(), levels.begin() + from);
