@@ -469,18 +469,18 @@ bool same(const Coef& a, int32_t re, int32_t im) { return a.re == re && a.im == 
 void check_rotator() {
   // Zero phase returns W0 and W1 exactly, also at the largest local time
   Slot s = still_slot({1000, -2000}, {131071, -131072});
-  RotatedSlot r = rotate_slot(s, kLocalTimeMax, Build::W);
+  RotatedSlot r = rotate_slot(s, kLocalTimeMax, 0, Build::W);
   expect(same(r.w0[0], 1000, -2000) && same(r.w1[0], 131071, -131072) && r.saturations == 0,
          "rotator: zero rate returns W0 and W1");
   s.beta_ref = 123456;
-  r = rotate_slot(s, 0, Build::W);
+  r = rotate_slot(s, 0, 0, Build::W);
   expect(same(r.w0[0], 1000, -2000) && same(r.w1[0], 131071, -131072), "rotator: m2 = 0 returns W0 and W1");
 
   // Quarter turn: beta_ref * m2 = 2^33 gives theta = 2^22, and W * (-j)
   RotatorPhase p = rotator_phase(1 << 16, 1 << 17);
   expect(p.theta == (1u << 22) && p.cos == 0 && p.sin == (1 << 20), "rotator: quarter turn phase");
   s.beta_ref = 1 << 16;
-  r = rotate_slot(s, 1 << 17, Build::W);
+  r = rotate_slot(s, 1 << 17, 0, Build::W);
   expect(same(r.w0[0], -2000, -1000) && same(r.w1[0], -131072, -131071) && r.saturations == 0,
          "rotator: quarter turn coefficients");
 
@@ -498,24 +498,32 @@ void check_rotator() {
   // Delay moment: m = 1 sample and C = 2^24 move 2 LSB from W0 to W1
   s = still_slot({100, 0}, {50, 0});
   s.c[0].re = 1 << 24;
-  r = rotate_slot(s, 2, Build::W);
+  r = rotate_slot(s, 2, 0, Build::W);
   expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: delay moment");
+
+  // The moment time runs from the middle h = S * G: with G = 1 in W, h = 4
+  // and m2 = 2 give t2 = -2, one sample before the middle, so 2 LSB move back
+  expect(moment_time(2, 1, Build::W) == -2 && moment_time(0, 30000, Build::W) == -120000 &&
+             moment_time(kLocalTimeMax, 65535, Build::M) == 458752,
+         "rotator: moment time from the middle");
+  r = rotate_slot(s, 2, 1, Build::W);
+  expect(same(r.w0[0], 102, 0) && same(r.w1[0], 48, 0), "rotator: delay moment before the middle");
 
   // Phase moment: m = 2,048 and B0 = 2^28 give -j * 2*pi*m*B0 = -j * 1,608.5 LSB
   s = still_slot({0, 0}, {0, 0});
   s.b0[0].re = 1 << 28;
   expect(rotator_time_factor(4096) == 205887, "rotator: time factor");
-  r = rotate_slot(s, 4096, Build::W);
+  r = rotate_slot(s, 4096, 0, Build::W);
   expect(same(r.w0[0], 0, -1608) && same(r.w1[0], 0, 0), "rotator: phase moment");
 
   // Saturation: 45 degrees of a full-scale corner, and clamp24 before clamp18
   s = still_slot({131071, 131071}, {0, 0});
   s.beta_ref = 1 << 15;
-  r = rotate_slot(s, 1 << 17, Build::W);
+  r = rotate_slot(s, 1 << 17, 0, Build::W);
   expect(same(r.w0[0], 131071, 0) && r.saturations == 1, "rotator: clamp18 at 45 degrees");
   s = still_slot({131071, 0}, {0, 0});
   s.c[0].re = -(int64_t(1) << 31);
-  r = rotate_slot(s, kLocalTimeMax, Build::W);
+  r = rotate_slot(s, kLocalTimeMax, 0, Build::W);
   expect(same(r.w0[0], 131071, 0) && same(r.w1[0], -131072, 0) && r.saturations == 2,
          "rotator: W0.re and W1.re clamped at both stages count once each");
 
@@ -523,7 +531,7 @@ void check_rotator() {
   // and then clamp18 change W0.re, which counts one saturation
   s = still_slot({0, 0}, {0, 0});
   s.b0[0].im = 2147483647;
-  r = rotate_slot(s, kLocalTimeMax, Build::W);
+  r = rotate_slot(s, kLocalTimeMax, 0, Build::W);
   expect(same(r.w0[0], 131071, 0) && same(r.w1[0], 0, 0) && r.saturations == 1,
          "rotator: one component clamped at both stages counts 1");
 
@@ -537,13 +545,14 @@ void check_rotator() {
          "rotator: local time and its clamp at 0");
 
   // Pulse count: C = -2^31 at d = 0 in W and a gate of 2,048 clocks give
-  // m2 = 32j + 15 for j = 0 to 511. W0.re clamps from m2 = 1,024 and W1.re
-  // from 1,025, 480 segments each, and clamp24 adds nothing to either.
+  // m2 = 32j + 15 for j = 0 to 511 and t2 = m2 - 8,192. W0.re clamps for
+  // t2 >= 1,024 or t2 <= -1,025 and W1.re for t2 <= -1,024 or t2 >= 1,025,
+  // 448 segments each, and clamp24 adds nothing to either.
   CoefSet set;
   set.present = true;
   set.slot[0] = still_slot({0, 0}, {0, 0});
   set.slot[0].c[0].re = -(int64_t(1) << 31);
-  expect(rotator_saturations(set, 2048, Build::W) == 960, "rotator: saturations of one pulse");
+  expect(rotator_saturations(set, 2048, Build::W) == 896, "rotator: saturations of one pulse");
   set.slot[0].c[0].re = 0;
   set.slot[0].w0[0] = {131071, -131072};
   expect(!set.slot[0].moving() && rotator_saturations(set, 2048, Build::W) == 0,
@@ -557,32 +566,32 @@ void check_rotator() {
              segment_counted(2045, 2046, 1, Build::M) && !segment_counted(2046, 2046, 1, Build::M),
          "rotator: counted segments end with the gate");
 
-  // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re from
-  // m2 = 387, which is segment 2,096 for q = 0. A gate of 2,048 clocks counts
-  // segments up to 4,092 and one of 30,000 clocks up to 32,044.
+  // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re for
+  // t2 >= 387. A gate of 2,048 clocks reaches t2 = 8,177 and counts 244
+  // segments, one of 30,000 clocks reaches t2 = 119,985 and counts 3,738.
   set.slot[0] = still_slot({72, 0}, {131000, 0});
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 500 &&
-             rotator_saturations(set, 30000, Build::W) == 7488,
+  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 244 &&
+             rotator_saturations(set, 30000, Build::W) == 3738,
          "rotator: late saturations of the largest delay in a long gate");
 
   // Report cut short by the next load, D clocks after the pulse's own: the
   // results written up to that load are segments a <= D - 14. The slot of
-  // the pulse count above sits on tap 0 (a = 4j, m2 = 32j + 15) and tap 3
-  // (a = 4j - 3, m2 = 32j - 9), which clamp two components from j = 32 and
-  // j = 33 up to the gate end at j = 511 and j = 512, 1,920 in all.
+  // the pulse count above sits on tap 0 (a = 4j) and tap 3 (a = 4j - 3), and
+  // clamps from the first segment of each, 1,794 components in all.
   set.slot[0] = still_slot({0, 0}, {0, 0});
   set.slot[0].c[0].re = -(int64_t(1) << 31);
   set.slot[3] = set.slot[0];
   const int full = rotator_saturations(set, 2048, Build::W);
-  expect(full == 1920, "rotator cut: whole pulse on taps 0 and 3");
-  expect(rotator_saturations(set, 2048, Build::W, 32) == 0 && rotator_saturations(set, 2048, Build::W, 141) == 0 &&
-             rotator_saturations(set, 2048, Build::W, 142) == 2 && rotator_saturations(set, 2048, Build::W, 146) == 6 &&
-             rotator_saturations(set, 2048, Build::W, 1014) == 438 + 436,
+  expect(full == 1794, "rotator cut: whole pulse on taps 0 and 3");
+  expect(rotator_saturations(set, 2048, Build::W, 32) == 22 && rotator_saturations(set, 2048, Build::W, 141) == 130 &&
+             rotator_saturations(set, 2048, Build::W, 142) == 132 &&
+             rotator_saturations(set, 2048, Build::W, 146) == 136 &&
+             rotator_saturations(set, 2048, Build::W, 1014) == 898,
          "rotator cut: segments written up to the next load");
-  expect(rotator_saturations(set, 2048, Build::W, 2057) == 958 + 958 &&
-             rotator_saturations(set, 2048, Build::W, 2058) == 960 + 958 &&
+  expect(rotator_saturations(set, 2048, Build::W, 2057) == 1790 &&
+             rotator_saturations(set, 2048, Build::W, 2058) == 1792 &&
              rotator_saturations(set, 2048, Build::W, 2061) == full,
          "rotator cut: the last counted segments of each phase");
 
@@ -593,19 +602,21 @@ void check_rotator() {
              rotator_saturations(set, 2048, Build::W, 40000) == full,
          "rotator cut: a next load after the full report");
 
-  // In M, m2 = 8j + 3 on tap 0 clamps both components from j = 128, and the
-  // largest delay in W keeps its late clamps of W1.re from segment 2,096
+  // In M, m2 = 8j + 3 and t2 = m2 - 2,048 on tap 0 clamp both components up
+  // to t2 = -1,025 and again from 1,024, so the first 128 segments count
+  // before a load at 526. The largest delay in W clamps W1.re only after
+  // the middle of a long gate.
   set.slot[3] = Slot{};
-  expect(rotator_saturations(set, 2048, Build::M) == 768 && rotator_saturations(set, 2048, Build::M, 525) == 0 &&
-             rotator_saturations(set, 2048, Build::M, 526) == 2 && rotator_saturations(set, 2048, Build::M, 1038) == 258,
+  expect(rotator_saturations(set, 2048, Build::M) == 512 && rotator_saturations(set, 2048, Build::M, 525) == 256 &&
+             rotator_saturations(set, 2048, Build::M, 526) == 256 &&
+             rotator_saturations(set, 2048, Build::M, 1038) == 256,
          "rotator cut: build M");
   set.slot[0] = still_slot({72, 0}, {131000, 0});
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 30000, Build::W, 2109) == 0 && rotator_saturations(set, 30000, Build::W, 2110) == 1 &&
-             rotator_saturations(set, 30000, Build::W, 4110) == 501 &&
-             rotator_saturations(set, 30000, Build::W, 32057) == 7487 &&
-             rotator_saturations(set, 30000, Build::W, 32058) == 7488,
+  expect(rotator_saturations(set, 30000, Build::W, 4110) == 0 &&
+             rotator_saturations(set, 30000, Build::W, 32057) == 3737 &&
+             rotator_saturations(set, 30000, Build::W, 32058) == 3738,
          "rotator cut: late saturations of the largest delay");
 
   expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&
@@ -799,6 +810,49 @@ void check_cw_descriptor() {
   d = decode(encode(s));
   expect(d.cw_mode && !d.update_internal, "CW descriptor: trigger source");
   expect(std::string(reason_name(REASON_MODE)) == "MODE", "CW descriptor: MODE reason name");
+
+  // WINDOW does not apply in CW: a gate that fills the PRI is accepted
+  Scene cw = base_scene();
+  cw.cw_mode = true;
+  cw.gate_width = 3840;
+  CheckContext idle;
+  expect(check(encode(cw), idle) == REASON_OK, "CW descriptor: no WINDOW rule");
+  cw.cw_mode = false;
+  expect(check(encode(cw), idle) == REASON_WINDOW, "CW descriptor: WINDOW still applies when pulsed");
+  cw.cw_mode = true;
+
+  // RANGE with clutter on, also when the rest would fail later
+  CheckContext clutter;
+  clutter.clutter_enable = true;
+  expect(check(encode(cw), clutter) == REASON_RANGE, "CW descriptor: RANGE with clutter on");
+  Scene pulsed = base_scene();
+  expect(check(encode(pulsed), clutter) == REASON_OK, "CW descriptor: clutter on is fine for a pulsed scene");
+
+  // MODE and STEP against the active scene, skipped when active at once
+  CheckContext running;
+  running.scene_active = true;
+  running.active = pulsed;
+  expect(check(encode(cw), running) == REASON_MODE, "CW descriptor: CW after pulsed is MODE");
+  running.active = cw;
+  expect(check(encode(pulsed), running) == REASON_MODE, "CW descriptor: pulsed after CW is MODE");
+  Scene same = cw;
+  same.scene_id = 77;
+  same.pri = 5000;
+  expect(check(encode(same), running) == REASON_OK, "CW descriptor: swap with the same D");
+  same.coarse_delay = cw.coarse_delay + 1;
+  expect(check(encode(same), running) == REASON_STEP, "CW descriptor: swap to another D is STEP");
+  running.activates_at_once = true;
+  expect(check(encode(same), running) == REASON_OK, "CW descriptor: another D when active at once");
+  expect(check(encode(pulsed), running) == REASON_OK, "CW descriptor: other mode when active at once");
+  running.activates_at_once = false;
+  same.pri = 3000;
+  expect(check(encode(same), running) == REASON_RANGE, "CW descriptor: RANGE before MODE and STEP");
+
+  // The notice rule applies to the trigger source only
+  expect(cw_notice_minimum() == kCwNoticeMinClocks, "CW descriptor: notice minimum from the package");
+  Scene internal = cw;
+  internal.update_internal = true;
+  expect(cw_range_reason(internal, false) == REASON_OK, "CW descriptor: internal source needs no notice");
 }
 
 void check_cw_triggers() {
@@ -936,6 +990,34 @@ void check_cw_still(Build build) {
   expect(markers == 5, tag + "one marker per update");
   expect(r.marker_clocks.size() == 5 && r.marker_clocks[1] - r.marker_clocks[0] == 3840, tag + "markers pri apart");
   expect(r.pulse_counts[0].gaps == 0 && r.pulse_counts.size() == 5, tag + "counts per update");
+
+  // Automatic AGC over two CPIs of two updates: the peak of CPI 0 runs from
+  // 14 clocks before its first marker to 15 clocks before the next one
+  for (int k = 0; k < 5; ++k) {
+    plays[size_t(k)].cpi = uint32_t(k / 2);
+    plays[size_t(k)].cpi_first = k % 2 == 0;
+    plays[size_t(k)].scene_first = k == 0;
+    plays[size_t(k)].scene_gain = {17, 0x8000};
+  }
+  SamplePathConfig agc = config;
+  agc.agc_automatic = true;
+  agc.agc_target = 0x4000;
+  SamplePathResult a = run_sample_path(input, plays, agc);
+  uint64_t peak = 0;
+  for (int64_t m = a.marker_clocks[0] - kAgcLeadClocks; m <= a.marker_clocks[2] - 15; ++m) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int channel = build == Build::W ? 0 : l;
+      const int64_t sample = (build == Build::W ? 4 * m + l : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+      const bool gated = sample >= int64_t(spc) * 1005 && sample < int64_t(spc) * close;
+      const Cplx16 x = gated ? input_sample(input, build, channel, sample) : Cplx16{};
+      peak = std::max<uint64_t>(peak, uint64_t(std::max(std::abs(int(x.re)), std::abs(int(x.im)))) << 16);
+    }
+  }
+  expect(a.cpi_peaks.size() == 3 && a.cpi_peaks[1] == peak, tag + "AGC peak window of a CW CPI");
+  expect(a.pulse_gains[2].fine == agc_update(peak, 0x4000, {17, 0x8000}).fine, tag + "AGC gain at the next CPI");
+  std::map<uint32_t, int64_t> records = cw_record_clocks(plays, a);
+  expect(records.size() == 2 && records[0] == a.marker_clocks[2] + 1 && records[1] == a.marker_clocks[4] + 1,
+         tag + "record after the next CPI's first marker");
 }
 
 // The double-precision echo is continuous across switches with early and
@@ -995,9 +1077,77 @@ void check_cw_double(Build build) {
   expect(worst_delay < 1e-6 && worst_phase < 1e-6, tag + "delay and phase continuous across every switch");
 }
 
+// Segments at a CW switch: anchored to the group count, the one that holds
+// the switch group from the new set, and the old value held before it
+void check_cw_switch(Build build) {
+  const std::string tag = build == Build::W ? "CW switch W: " : "CW switch M: ";
+  const int s = samples_per_clock(build);
+
+  // Tap 1 (q = 1) has segments at the groups n = 3 mod 4. The switch group
+  // 1001 lies in the segment 999 to 1002, which starts two groups early.
+  const int64_t n0 = 1001;
+  expect(cw_segment_used(0, 1, n0, kGateOpen) == -2 && cw_segment_used(1, 1, n0, kGateOpen) == -2,
+         tag + "segment that holds the switch comes from the new set");
+  expect(cw_segment_used(2, 1, n0, kGateOpen) == 2 && cw_segment_used(5, 1, n0, kGateOpen) == 2,
+         tag + "later segments on the group count");
+
+  // The old update switched at group 1001 - 3840; its groups 999 and 1000
+  // hold the segment 995 to 998
+  const int64_t old_n0 = n0 - 3840;
+  expect(cw_segment_used(3838, 1, old_n0, 3840) == 3834 && cw_segment_used(3839, 1, old_n0, 3840) == 3834,
+         tag + "old value held up to the switch");
+  expect(cw_segment_used(3837, 1, old_n0, 3840) == 3834, tag + "segment before the hold plays as usual");
+
+  // Tap 3 (q = 3) has segments at n = 1 mod 4, so the switch starts a segment
+  // and no old value is held
+  expect(cw_segment_used(0, 3, n0, kGateOpen) == 0 && cw_segment_used(3839, 3, old_n0, 3840) == 3836,
+         tag + "aligned switch holds nothing");
+
+  // The last old value plays from its segment's start up to the switch, at
+  // most seven groups, for every phase of the switch
+  int64_t longest = 0;
+  for (int q = 0; q < 4; ++q) {
+    for (int64_t next = 3840; next < 3844; ++next) {
+      longest = std::max(longest, next - cw_segment_used(next - 1, q, old_n0, next));
+    }
+  }
+  expect(longest <= 7, tag + "an old value plays at most seven groups, " + std::to_string(longest));
+
+  // Signed local time from S*o with no clamp at zero
+  expect(cw_segment_time(-2, 100, -300, build) == 2 * s * (-302) + 4 * s - 1 - 200, tag + "signed local time");
+
+  // A still slot returns W0 and W1 at negative local times, and a moving one
+  // uses the moment time from S*pri/2
+  Scene scene;
+  scene.cw_mode = true;
+  scene.pri = 3840;
+  PulsePlay play;
+  play.scene = &scene;
+  play.offset = -300;
+  play.set.present = true;
+  Slot& slot = play.set.slot[1];
+  slot.valid = true;
+  slot.delay = 100;
+  slot.w0[0] = {5000, -7000};
+  slot.w1[0] = {-3000, 2000};
+  RotatedSlot still = cw_rotate(play, 1, -2, build);
+  expect(still.w0[0].re == 5000 && still.w0[0].im == -7000 && still.w1[0].re == -3000 && still.w1[0].im == 2000,
+         tag + "still slot unchanged at negative local time");
+  slot.beta_ref = 12345;
+  slot.c[0] = {1 << 20, 0};
+  const int64_t m2 = cw_segment_time(-2, 100, -300, build);
+  RotatedSlot moved = cw_rotate(play, 1, -2, build);
+  RotatedSlot direct = rotate_slot(slot, m2, 3840, build);
+  expect(m2 < 0 && moved.w0[0].re == direct.w0[0].re && moved.w1[0].im == direct.w1[0].im,
+         tag + "moving slot rotated at its signed time");
+  expect(moment_time(m2, 3840, build) == m2 - int64_t(s) * 3840, tag + "moment time from S*pri");
+}
+
 }  // namespace
 
 int main() {
+  check_cw_switch(Build::W);
+  check_cw_switch(Build::M);
   check_cw_double(Build::W);
   check_cw_double(Build::M);
   check_cw_triggers();

@@ -266,8 +266,15 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       const uint32_t gate = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
       const int64_t next_load =
           k + 1 < pulses.size() ? result.marker_clocks[k + 1] - result.marker_clocks[k] : kNoNextLoad;
-      result.rotator_saturations[pulses[k].pulse] =
-          moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
+      if (config.cw_mode) {
+        result.rotator_saturations[pulses[k].pulse] =
+            moving[k] ? cw_rotator_saturations(pulses[k], cw_tap_group(result.marker_clocks[k]),
+                                               next_load == kNoNextLoad ? kGateOpen : next_load, config.build)
+                      : 0;
+      } else {
+        result.rotator_saturations[pulses[k].pulse] =
+            moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
+      }
     }
   }
   std::array<RotatedSlot, kTaps> rotated{};
@@ -279,8 +286,10 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   const bool automatic = config.agc_automatic && config.mode == Mode::BitTrue;
   std::vector<uint64_t> clock_peak(size_t(out_clocks), 0);
   int64_t cpi_start = 0;
-  const bool extra = config.clutter_enable || config.noise_enable;
-  ClutterNoise clutter_noise(config.build, config.clutter_enable, config.noise_enable);
+  // The host masks the clutter enable while a CW scene is active
+  const bool clutter_on = config.clutter_enable && !config.cw_mode;
+  const bool extra = clutter_on || config.noise_enable;
+  ClutterNoise clutter_noise(config.build, clutter_on, config.noise_enable);
   if (extra) result.clutter.resize(size_t(out_clocks));
   for (int64_t m = 0; m < out_clocks; ++m) {
     DacGroup& out = result.out[size_t(m)];
@@ -303,7 +312,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         for (int64_t j = cpi_start; j <= m - 15; ++j) peak = std::max(peak, clock_peak[size_t(j)]);
         gain = pulses[next].scene_first ? pulses[next].scene_gain : agc_update(peak, config.agc_target, gain);
         result.cpi_peaks.push_back(peak);
-        cpi_start = m;
+        // In CW the last groups before the marker carry echo and count
+        // toward the CPI that the marker starts
+        cpi_start = config.cw_mode ? std::max<int64_t>(m - kAgcLeadClocks, 0) : m;
       } else if (pulses[next].cpi_first) {
         gain = pulses[next].gain;
       }
@@ -323,18 +334,20 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         active + 1 < pulses.size() ? result.marker_clocks[active + 1] - result.marker_clocks[active] : kGateOpen;
     if (rotating && config.cw_mode) {
       for (int tap = 0; tap < kTaps; ++tap) {
-        int64_t start = cw_segment_used(group, tap % kSegmentClocks, next_switch);
+        int64_t start =
+            cw_segment_used(group, tap % kSegmentClocks, cw_tap_group(result.marker_clocks[active]), next_switch);
         if (start == rotated_start[size_t(tap)]) continue;
         rotated_start[size_t(tap)] = start;
         rotated[size_t(tap)] = cw_rotate(p, tap, start, config.build);
       }
     } else if (rotating) {
+      const uint32_t gate = p.scene ? p.scene->gate_width : uint32_t(p.gate_width);
       for (int tap = 0; tap < kTaps; ++tap) {
         int64_t start = segment_start(group, tap % kSegmentClocks);
         if (start == rotated_start[size_t(tap)]) continue;
         rotated_start[size_t(tap)] = start;
         const Slot& slot = p.set.slot[size_t(tap)];
-        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), config.build);
+        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), gate, config.build);
       }
     }
     const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);
