@@ -170,6 +170,15 @@ void periodic(Env& env, int64_t first, int count, int pri, int jitter, std::mt19
 
 uint32_t counter(Env& env, int index) { return env.read(PRT_REG_COUNTER(index)); }
 
+uint64_t record_field(const Record& r, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    if ((r.words[size_t(bit / 32)] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
+  }
+  return value;
+}
+
 // =============================================================================
 // Stimulus
 // =============================================================================
@@ -423,6 +432,32 @@ void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
   run.updates = cw_updates(events, scene_of);
 }
 
+// Records of the CPIs that the next CPI closed, each in the clock after the
+// next CPI's first marker, with every update counted and nothing broken
+void check_records(Env& env, const std::vector<CwUpdatePlan>& updates, const SamplePathResult& bit, const Scene& s) {
+  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue);
+  int checked = 0;
+  for (const auto& item : cw_record_clocks(plays, bit)) {
+    if (item.second >= int64_t(env.output.size())) continue;
+    const Record* found = nullptr;
+    for (const Record& r : env.records) {
+      if (record_field(r, 210, 16) == item.first) found = &r;
+    }
+    std::string what = "record of CPI " + std::to_string(item.first);
+    if (!found) {
+      env.error("no " + what);
+      continue;
+    }
+    env.expect_eq(what + " clock", uint64_t(item.second), uint64_t(found->cycle));
+    env.expect_eq(what + " scene_id", s.scene_id, record_field(*found, 178, 32));
+    env.expect_eq(what + " pulses", s.cpi_len, record_field(*found, 167, 11));
+    env.expect_eq(what + " broken", 0, record_field(*found, 166, 1));
+    env.expect_eq(what + " set_faults", 0, record_field(*found, 0, 8));
+    ++checked;
+  }
+  if (checked == 0) env.error("no record checked");
+}
+
 // =============================================================================
 // top_cw_still
 // =============================================================================
@@ -473,6 +508,7 @@ void test_still(Env& env) {
   env.expect_eq("log entries", 0, env.read(PRT_REG_LOG_STATUS) & PRT_LOG_COUNT_MASK);
   expect_no_set_faults(env);
   env.expect_eq("PULSES counter", uint64_t(count), counter(env, 0));
+  check_records(env, updates, bit, s);
 }
 
 // =============================================================================
@@ -569,6 +605,12 @@ void notice_case(Env& env, bool internal, int coarse, int gate_delay, const std:
   uint32_t id = internal ? 0xC380 : 0xC300;
   for (int j = 0; j < 12; ++j) run.scenes.push_back(bank_scene(id++, j % 2, internal, coarse, gate_delay));
   bring_up(env);
+
+  // One clock less notice than the least allowed is refused
+  if (!internal && coarse + gate_delay > 0) {
+    Scene short_notice = bank_scene(0xC3FF, 0, false, coarse - 1, gate_delay);
+    env.expect_eq(what + ": notice one clock short", REASON_RANGE, uint64_t(load(env, short_notice, 2)));
+  }
   swap_run(env, run, 1, 0);
   int64_t end = int64_t(env.input.size());
   check_full_sets(env, run.updates);
@@ -578,7 +620,7 @@ void notice_case(Env& env, bool internal, int coarse, int gate_delay, const std:
 }
 
 void test_notice(Env& env) {
-  notice_case(env, false, 0, 0, "shortest notice, trigger source");
+  notice_case(env, false, cw_notice_minimum(), 0, "shortest notice, trigger source");
   notice_case(env, true, 0, 0, "shortest notice, internal source");
 }
 
@@ -621,15 +663,6 @@ void check_trigger_counters(Env& env, const TriggerResult& r) {
   env.expect_eq("MISSING counter", uint64_t(r.missing), counter(env, 4));
   env.expect_eq("LATE counter", uint64_t(r.late), counter(env, 5));
   env.expect_eq("LOCK_LOST counter", uint64_t(r.lock_lost), counter(env, 6));
-}
-
-uint64_t record_field(const Record& r, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    if ((r.words[size_t(bit / 32)] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
-  }
-  return value;
 }
 
 bool any_broken_record(Env& env) {
@@ -773,10 +806,9 @@ void test_swap(Env& env) {
   run_to(env, first + int64_t(4 * cpi + 1) * pri + pri / 3);
   Scene clutter = b;
   clutter.scene_id = 0xC6E;
-  clutter.clutter_drive = 0x1000;
-  clutter.clutter_a1 = 0x4000;
-  for (auto& p : clutter.clutter_profile) p = 0x2000;
-  expect_reject(env, "CW scene with clutter", REASON_RANGE, load(env, clutter, 2), 0xC6B);
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE | PRT_CTRL_CLUTTER_ENABLE);
+  expect_reject(env, "CW scene with clutter on", REASON_RANGE, load(env, clutter, 2), 0xC6B);
+  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
   Scene bad = b;
   bad.scene_id = 0xC6F;
   expect_reject(env, "bad descriptor mid-CPI", REASON_CRC, load(env, bad, 0, true), 0xC6B);
