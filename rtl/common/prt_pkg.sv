@@ -111,12 +111,14 @@ package prt_pkg;
 
   // Continuous-wave mode
   localparam int TRIG_OFFSET_W = 10;
-  localparam int CW_LEAD_CLOCKS = 128;
-  localparam int NOTICE_LEAD_CLOCKS = CW_LEAD_CLOCKS + 16;
+  localparam int CW_LEAD_CLOCKS = 48;
 
-  // Placeholder until the spare-slot schedule of the tap bank sets the
-  // shortest notice that it can serve
-  localparam int CW_NOTICE_MIN_CLOCKS = 0;
+  // Notice of an internal update ahead of its reference, more than the lead
+  localparam int NOTICE_LEAD_CLOCKS = 144;
+
+  // A trigger-sourced notice is 11 clocks after its reference, or late + 11
+  // for a flywheel update, and the lead needs gate_delay + D at least that
+  localparam int CW_NOTICE_MIN_CLOCKS = LATE_MAX_CLOCKS + 11;
 
   // Groups before a CPI-first marker whose peak counts toward its CPI, equal
   // to the depth from a group's arrival to the peak read by the gain update
