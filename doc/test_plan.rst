@@ -1180,11 +1180,12 @@ Test                     Stimulus                                            Che
 ``top_cw_taps_move``     18 scenes of 32 taps, from d = 0, up to the         Every set with 32 slots and different from
                          largest d, and packed into one window word per      the one before; every output clock; no set
                          copy, in turn, swapped every CPI of two updates     fault
-``top_cw_notice``        12 scenes with ``gate_delay`` and D at 0, first     As ``top_cw_taps_move``
-                         with the trigger source and then the internal
-                         one; every tap of every copy moves to group delays
-                         1,000 + 16k whose first words lie in one bank, and
-                         the next scene uses the other bank
+``top_cw_notice``        12 scenes at the least notice, ``gate_delay`` 0     As ``top_cw_taps_move``, and a trigger-
+                         and D = ``CW_NOTICE_MIN_CLOCKS`` (27) with the      sourced scene one clock short of the least
+                         trigger source, then both at 0 with the internal    notice refused with RANGE
+                         source; every tap of every copy moves to group
+                         delays 1,000 + 16k whose first words lie in one
+                         bank, and the next scene uses the other bank
 ``top_cw_trigger``       A glitch, an early and a missing trigger in the     Every output clock up to idle, with the gate
                          second CPI, then no triggers until lock is lost     closed at the strobe of the lost window;
                                                                              log, trigger counters, a broken record,

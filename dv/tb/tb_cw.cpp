@@ -37,6 +37,10 @@ constexpr int kStrobeAfterRef = 10;
 constexpr int kNoticeLead = 144;
 constexpr int kInternalRefAfterStrobe = kNoticeLead + 1;
 
+// A trigger-sourced CW scene needs gate_delay + D of at least the largest
+// age of a notice, late + 11 for a flywheel update
+constexpr int kNoticeMin = kLateMax + 11;
+
 // A CW drain ends about D + 2,090 clocks after the gate closes
 constexpr int kDrainClocks = 2090;
 
@@ -620,7 +624,7 @@ void notice_case(Env& env, bool internal, int coarse, int gate_delay, const std:
 }
 
 void test_notice(Env& env) {
-  notice_case(env, false, cw_notice_minimum(), 0, "shortest notice, trigger source");
+  notice_case(env, false, kNoticeMin, 0, "shortest notice, trigger source");
   notice_case(env, true, 0, 0, "shortest notice, internal source");
 }
 
