@@ -85,7 +85,7 @@ Scene cw_scene(uint32_t id, bool internal = false) {
   s.cpi_len = 16;
   s.early = 16;
   s.late = 8;
-  s.gate_delay = 16;
+  s.gate_delay = 32;
   s.gate_width = 256;
   s.coarse_delay = 0;
   s.agc_init_shift = 17;
@@ -570,7 +570,7 @@ void test_taps_move(Env& env) {
   const int order[] = {0, 1, 2, 1, 0, 2, 0, 1, 2, 1, 0, 2, 0, 1, 2, 1, 0, 2};
   SwapRun run;
   uint32_t id = 0xC200;
-  for (int kind : order) run.scenes.push_back(spread_scene(id++, kind, false, 8, 16));
+  for (int kind : order) run.scenes.push_back(spread_scene(id++, kind, false, 16, 16));
   env.converter.config.amplitude = 8000;
   bring_up(env);
   swap_run(env, run, 1, 1);
