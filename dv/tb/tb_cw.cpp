@@ -268,10 +268,43 @@ std::vector<PulseEvent> internal_updates(Env& env, const Scene& s, int64_t from,
   return updates;
 }
 
+// Where the output differs, update by update: the clocks that differ
+// between one marker and the next, the first of them counted from the
+// marker, and the lanes of that clock
+void describe_mismatches(const Env& env, const SamplePathResult& bit, int64_t from, int64_t to,
+                         const std::string& what) {
+  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(env.output.size()), int64_t(bit.out.size())));
+  std::vector<int64_t> bounds = bit.marker_clocks;
+  bounds.insert(bounds.begin(), from);
+  bounds.push_back(to);
+  int updates = 0;
+  int shown = 0;
+  for (size_t k = 0; k + 1 < bounds.size(); ++k) {
+    int64_t first = -1;
+    int count = 0;
+    for (int64_t m = std::max(from, bounds[k]); m < std::min(to, bounds[k + 1]); ++m) {
+      const DacGroup& want = bit.out[size_t(m)];
+      const DacGroup& seen = env.output[size_t(m)].dac;
+      bool same = want.pulse_marker == seen.pulse_marker && want.cpi_marker == seen.cpi_marker && want.ovr == seen.ovr;
+      for (int l = 0; l < kLanes; ++l) same = same && want.lane[size_t(l)] == seen.lane[size_t(l)];
+      if (same) continue;
+      if (first < 0) first = m;
+      ++count;
+    }
+    if (count == 0) continue;
+    ++updates;
+    if (shown++ >= 6) continue;
+    std::printf("%s: %s %lld, %d clocks differ, the first %lld clocks after it (output clock %lld)\n", what.c_str(),
+                k == 0 ? "before the first marker at" : "after the marker at", (long long)bounds[k], count,
+                (long long)(first - bounds[k]), (long long)first);
+  }
+  std::printf("%s: %d of %zu update intervals differ\n", what.c_str(), updates, bounds.size() - 1);
+}
+
 SamplePathResult compare_bit_true(Env& env, const std::vector<CwUpdatePlan>& updates, int64_t drain, int64_t from,
                                   int64_t to, const std::string& what, const PathSetting& setting = PathSetting()) {
   SamplePathResult bit = cw_expected(env, updates, Mode::BitTrue, drain, setting);
-  env.compare(bit, from, to, what + ", bit-true");
+  if (env.compare(bit, from, to, what + ", bit-true")) describe_mismatches(env, bit, from, to, what);
   return bit;
 }
 
@@ -704,8 +737,12 @@ void test_trigger(Env& env) {
   env.trigger.at_cycle(first + 10 * int64_t(s.pri) - 900, 100.0, 6);
   int64_t last = first + int64_t(count - 1) * s.pri;
   run_to(env, last + 4 * int64_t(s.pri) + s.coarse_delay + kDrainClocks + 2000);
-  if (!wait_idle(env, 20000)) env.error("block not idle after the loss of lock");
   env.expect_eq("STATUS.LOCK_LOST", PRT_STATUS_LOCK_LOST, env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST);
+
+  // The block stays enabled and armed after the loss of lock, so it is idle
+  // once the host clears the enable
+  env.write(PRT_REG_CTRL, kManual);
+  if (!wait_idle(env, 200)) env.error("block not idle at once after the disable that follows the loss of lock");
 
   TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
   int glitch = 0, early = 0, missing = 0;
@@ -759,7 +796,12 @@ void test_internal(Env& env) {
   expect_markers(env, bit, end, "internal source");
   check_log(env, {});
   for (int i = 1; i <= 6; ++i) env.expect_eq("trigger counter " + std::to_string(i), 0, counter(env, i));
-  env.expect_eq("PULSES counter", updates.size(), counter(env, 0));
+  // Updates go on while the counter is read
+  size_t before = env.strobe_clocks.size();
+  uint32_t pulses = counter(env, 0);
+  if (pulses < before || pulses > env.strobe_clocks.size()) {
+    env.error("PULSES counter " + std::to_string(pulses) + ", " + std::to_string(before) + " strobes seen");
+  }
 }
 
 // =============================================================================
@@ -802,20 +844,25 @@ void test_swap(Env& env) {
   Scene other_d = b;
   other_d.scene_id = 0xC6C;
   other_d.coarse_delay += 1;
+  std::vector<int64_t> rejected;
   expect_reject(env, "another D", REASON_STEP, load(env, other_d, 2), 0xC6B);
+  rejected.push_back(int64_t(env.input.size()));
   Scene pulsed = b;
   pulsed.scene_id = 0xC6D;
   pulsed.cw_mode = false;
   expect_reject(env, "pulsed scene in a CW run", REASON_MODE, load(env, pulsed, 0), 0xC6B);
+  rejected.push_back(int64_t(env.input.size()));
   run_to(env, first + int64_t(4 * cpi + 1) * pri + pri / 3);
   Scene clutter = b;
   clutter.scene_id = 0xC6E;
   env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE | PRT_CTRL_CLUTTER_ENABLE);
   expect_reject(env, "CW scene with clutter on", REASON_RANGE, load(env, clutter, 2), 0xC6B);
+  rejected.push_back(int64_t(env.input.size()));
   env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
   Scene bad = b;
   bad.scene_id = 0xC6F;
   expect_reject(env, "bad descriptor mid-CPI", REASON_CRC, load(env, bad, 0, true), 0xC6B);
+  rejected.push_back(int64_t(env.input.size()));
   run_to(env, first + int64_t(count) * pri - pri / 2);
   int64_t end = int64_t(env.input.size());
 
@@ -825,11 +872,27 @@ void test_swap(Env& env) {
   SamplePathResult bit =
       compare_bit_true(env, cw_updates(triggers.pulses, scene_of), kGateOpen, 0, end, "swaps and rejects");
   expect_markers(env, bit, end, "swaps and rejects");
-  std::vector<LogEntry> log;
-  for (int reason : {int(REASON_STEP), int(REASON_MODE), int(REASON_RANGE), int(REASON_CRC)}) {
-    log.push_back({LOG_DESC_REJECT, 0, uint32_t(reason)});
+  // Each entry carries the pulse of the last output marker at its result,
+  // which the result clock fixes to within the poll of the result
+  std::vector<LogEntry> seen = env.drain_log();
+  const int reasons[] = {REASON_STEP, REASON_MODE, REASON_RANGE, REASON_CRC};
+  if (seen.size() != 4) env.error("log has " + std::to_string(seen.size()) + " entries, expected 4");
+  for (size_t i = 0; i < seen.size() && i < 4; ++i) {
+    std::string what = "log entry " + std::to_string(i);
+    env.expect_eq(what + " code", LOG_DESC_REJECT, uint64_t(seen[i].code));
+    env.expect_eq(what + " reason", uint64_t(reasons[i]), seen[i].info);
+    uint32_t latest = 0;
+    uint32_t before = 0;
+    for (size_t k = 0; k < bit.marker_clocks.size(); ++k) {
+      if (bit.marker_clocks[k] > rejected[i]) break;
+      before = latest;
+      latest = triggers.pulses[k].pulse & 0xFFFF;
+    }
+    if (seen[i].pulse != latest && seen[i].pulse != before) {
+      env.error(what + " pulse " + std::to_string(seen[i].pulse) + ", last marker before its result " +
+                std::to_string(latest));
+    }
   }
-  check_log(env, log);
   env.expect_eq("DESC_REJECTED", 4, counter(env, 13));
   expect_no_set_faults(env);
 }
@@ -927,6 +990,11 @@ void drain_case(Env& env, bool lock_loss) {
       env.error(what + ": output not zero at clock " + std::to_string(m) + " after the drain");
       break;
     }
+  }
+  for (const Record& r : env.records) {
+    std::printf("%s: record of CPI %llu at clock %lld, %llu pulses, broken %llu\n", what.c_str(),
+                (unsigned long long)record_field(r, 210, 16), (long long)r.cycle,
+                (unsigned long long)record_field(r, 167, 11), (unsigned long long)record_field(r, 166, 1));
   }
   if (!any_broken_record(env)) env.error(what + ": no record marked broken");
   pulsed_after_drain(env, what, final_update.pulse + 1, final_update.cpi + 1);
