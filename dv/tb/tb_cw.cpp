@@ -90,7 +90,7 @@ Scene cw_scene(uint32_t id, bool internal = false) {
   s.coarse_delay = 0;
   s.agc_init_shift = 17;
   s.agc_init_fine = 0x8000;
-  s.amp_scale = 65535;
+  s.amp_scale = 0;
   s.k_delay = k_delay_physical();
   s.k_phase = k_phase_of(kCarrierHz);
   for (auto& g : s.antenna) g = 0xFFFF;
@@ -98,23 +98,33 @@ Scene cw_scene(uint32_t id, bool internal = false) {
 }
 
 // One scatterer on the +y axis at programmed delay S * D + d + f, moving
-// along the axis (positive away). The target and scatterer RCS share the
-// factor that puts its coefficient near level of full scale, so that a near
-// target can still be made small.
+// along the axis (positive away), with its coefficient near level of full
+// scale. The amplitude unit keeps the product of target and scatterer RCS
+// on 16 bits, so the scatterer RCS is full scale, the target RCS sets the
+// level, and the scene's amplitude scale is raised for a far target, with
+// the targets before it scaled down to match.
 void add_target(Scene& s, double programmed, double level, double mps) {
   const double lsb = std::ldexp(1.0, 20);
   int64_t y = std::llround(range_for(s, programmed) * lsb);
   double range = double(y) / lsb;
-  double product = level * range * range * 131072.0 / (double(s.amp_scale) * std::ldexp(1.0, 27)) * std::ldexp(1.0, 32);
-  double target_rcs = std::max(1.0, std::min(65535.0, std::round(std::sqrt(product))));
-  double scatterer_rcs = std::max(1.0, std::min(65535.0, std::round(product / target_rcs)));
+  double need = level * range * range * 131072.0 / std::ldexp(1.0, 27);
+  const double full = 65534.0 / 65536.0;
+  if (s.amp_scale == 0 || need / s.amp_scale > full) {
+    uint32_t scale = uint32_t(std::min(65535.0, std::ceil(need / full)));
+    for (uint32_t t = 0; t < s.targets; ++t) {
+      double product = double(s.target[t].rcs_amp - 1) * s.amp_scale / scale;
+      s.target[t].rcs_amp = uint32_t(std::max(2.0, std::round(product) + 1.0));
+    }
+    s.amp_scale = std::max(1u, scale);
+  }
+  double product = std::min(full, need / s.amp_scale);
   int t = int(s.targets);
   s.targets = uint32_t(t + 1);
   s.target[t].y = y;
   s.target[t].vy = velocity_word(mps);
   s.target[t].scatterers = 1;
-  s.target[t].rcs_amp = uint32_t(target_rcs);
-  s.scat[t * kMaxScatterers].rcs_amp = uint32_t(scatterer_rcs);
+  s.target[t].rcs_amp = uint32_t(std::max(2.0, std::round(product * 65536.0) + 1.0));
+  s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
   s.scat[t * kMaxScatterers].paths = 1;
 }
 
@@ -596,6 +606,13 @@ void check_full_sets(Env& env, const std::vector<CwUpdatePlan>& updates) {
       return;
     }
     if (k > 0 && same_set(sets[k], sets[k - 1])) env.error("stimulus: set of update " + std::to_string(k) + " repeats");
+    for (int i = 0; i < kTaps; ++i) {
+      const Slot& slot = sets[k].slot[size_t(i)];
+      if (slot.w0[0].re == 0 && slot.w0[0].im == 0 && slot.w1[0].re == 0 && slot.w1[0].im == 0) {
+        env.error("stimulus: slot " + std::to_string(i) + " of update " + std::to_string(k) + " is zero");
+        return;
+      }
+    }
   }
 }
 
