@@ -31,6 +31,13 @@ int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain)
   return std::max(drain, last.ref + int64_t(scene.pri)) + int64_t(scene.gate_delay);
 }
 
+int64_t cw_lock_loss_drain(const TriggerResult& triggers) {
+  for (const TriggerFault& f : triggers.faults) {
+    if (f.entry.code == LOG_LOCK_LOST) return f.clock + kSyncStages + kGlitchMax - 1;
+  }
+  return kGateOpen;
+}
+
 double cw_origin(const PulseEvent& event, const Scene& scene, Build build) {
   return double(samples_per_clock(build)) * double(event.ref - event.offset + int64_t(scene.gate_delay));
 }
@@ -127,9 +134,10 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
   return cw_rotate(play, tap, cw_segment_used(group, tap % kSegmentClocks, switch_group, next_switch), build);
 }
 
-int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build) {
+int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
+                           int64_t end) {
   if (!play.set.present) return 0;
-  const int64_t end = next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch;
+  end = std::min(end, next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch);
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = play.set.slot[size_t(tap)];
@@ -155,6 +163,7 @@ int cw_range_reason(const Scene& scene, bool clutter_enable) {
   if (!scene.update_internal && int64_t(scene.gate_delay) + scene.coarse_delay < cw_notice_minimum()) {
     return REASON_RANGE;
   }
+  if (int64_t(scene.gate_delay) + kGuardClocks > scene.pri_min()) return REASON_RANGE;
   return REASON_OK;
 }
 

@@ -36,6 +36,11 @@ void cw_link_gates(std::vector<PulsePlay>& plays, int64_t close = kGateOpen);
 // of that clock and the predicted reference of the first update not issued.
 int64_t cw_gate_close(const PulseEvent& last, const Scene& scene, int64_t drain);
 
+// Clock in which the timing unit decides the first loss of lock of a run,
+// the drain clock of cw_gate_close: the model's decision clock (reference
+// domain) plus the delay of the trigger filter. kGateOpen without one.
+int64_t cw_lock_loss_drain(const TriggerResult& triggers);
+
 // Input sample at which local time 0 of an update's set falls: S times the
 // predicted reference plus the gate delay. The set is computed for that
 // clock, and the taps start its local time at S*e on the update's first
@@ -105,15 +110,18 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
 
 // Rotated saturations of a CW update: every segment whose result plays, from
 // the one that holds the switch group up to the next switch, or to the end of
-// the update's gate part when no next switch is given, saturating at 65,535
-int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build);
+// the update's gate part when no next switch is given, and before group end,
+// saturating at 65,535
+int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
+                           int64_t end = kGateOpen);
 
 // =============================================================================
 // Scene checks
 // =============================================================================
 
 // Reason of a CW scene's own fields, REASON_OK when they pass: RANGE with
-// clutter on or with too little notice for the trigger source
+// clutter on, with too little notice for the trigger source, or with a gate
+// delay past PRI_min less the guard
 int cw_range_reason(const Scene& scene, bool clutter_enable);
 
 // Smallest gate delay plus coarse delay that gives a trigger-sourced CW
