@@ -349,8 +349,8 @@ int valid_slots(const CoefSet& set) {
 // Output of one still set over the raw input, delayed by the coarse delay
 // and Lambda and read only where the gate was open; every output clock in
 // [from, to) must match, whatever the switches in between
-void check_delayed_copy(Env& env, const std::vector<DacGroup>& output, const CoefSet& set, int coarse, int64_t gate_open,
-                        int64_t gate_close, int64_t from, int64_t to, const std::string& what) {
+void check_delayed_copy(Env& env, const std::vector<DacGroup>& output, const CoefSet& set, int coarse,
+                        int64_t gate_open, int64_t gate_close, int64_t from, int64_t to, const std::string& what) {
   const int spc = samples_per_clock(kBuild);
   to = std::min<int64_t>(to, int64_t(output.size()));
   auto input_at = [&](int channel, int64_t sample) -> std::complex<int64_t> {
@@ -475,7 +475,9 @@ void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
     events = decide_triggers(env.trigger_levels, trigger_config(s0, run.first)).pulses;
   }
   std::vector<const Scene*> scene_of;
-  for (size_t k = 0; k < events.size(); ++k) scene_of.push_back(&run.scenes[std::min(k / size_t(cpi), size_t(count - 1))]);
+  for (size_t k = 0; k < events.size(); ++k) {
+    scene_of.push_back(&run.scenes[std::min(k / size_t(cpi), size_t(count - 1))]);
+  }
   run.updates = cw_updates(events, scene_of);
 }
 
@@ -1341,7 +1343,8 @@ void test_fmcw(Env& env) {
                kBuild == Build::W ? "W" : "M", spc * kLatencyClocks, double(s.pri) / kClockHz);
   for (uint32_t t = 0; t < s.targets; ++t) {
     const TargetRec& r = s.target[t];
-    std::fprintf(meta, "%s{\"range_m\": %.9f, \"velocity_mps\": %.9f}", t ? ", " : "", double(r.y) / std::ldexp(1.0, 20),
+    std::fprintf(meta, "%s{\"range_m\": %.9f, \"velocity_mps\": %.9f}", t ? ", " : "",
+                 double(r.y) / std::ldexp(1.0, 20),
                  double(r.vy) * kClockHz / std::ldexp(1.0, 40));
   }
   std::fprintf(meta, "]}\n");
@@ -1464,7 +1467,9 @@ void check_echo_phase(Env& env, const Scene& s, const SamplePathResult& dbl, con
       int64_t delay = ((first - int64_t(spc) * kLatencyClocks) % spacing + spacing) % spacing;
       size_t nearest = 0;
       for (size_t i = 1; i < residues.size(); ++i) {
-        auto gap = [&](int64_t r) { return std::min((delay - r + spacing) % spacing, (r - delay + spacing) % spacing); };
+        auto gap = [&](int64_t r) {
+          return std::min((delay - r + spacing) % spacing, (r - delay + spacing) % spacing);
+        };
         if (gap(residues[i]) < gap(residues[nearest])) nearest = i;
       }
       per_target[nearest].add(degrees);
