@@ -796,6 +796,8 @@ void test_internal(Env& env) {
   bring_up(env);
   env.expect_eq("CW scene, internal source", REASON_OK, load(env, c, 0));
   int64_t enabled = enable(env);
+  std::printf("internal source enabled at clock %lld\n", (long long)enabled);
+  std::fflush(stdout);
   std::uniform_int_distribution<int> gap(1, 900);
   std::uniform_int_distribution<int> width(1, 12);
   std::uniform_real_distribution<double> offset(0.0, kClockPs * 0.999);
