@@ -55,7 +55,7 @@ AGC                    ``tb_agc``           W       One run
 AGC sum                ``tb_agc_sum``       W       One run
 Status record          ``tb_status``        W       One run
 Coefficient rotator    ``prt_tap_rotator``  W, M    ``unit_rotator_w`` and ``unit_rotator_m``
-Four-state rotator     ``tb_rotator_x``     W, M    ``unit_rotator_x_w`` and ``unit_rotator_x_m``, known
+Four-state rotator     ``tb_rotator_x``     W, M    ``unit_rotator_x_w`` and ``unit_rotator_x_m``
 Four-state tap bank    ``tb_taps_x``        W, M    ``unit_taps_x_w`` and ``unit_taps_x_m``
 Tables and rotation    ``tb_tables_cov``    W       One run
 Grouper coverage       ``tb_group_cov``     W, M    One run
@@ -1029,11 +1029,10 @@ nearest case at the ports, and the rotator testbench loads sets with
 
 At the tap bank ports such a marker is sent after reset by
 ``unit_rotator_x_w`` and ``unit_rotator_x_m``, which run in four states and
-check that every tap is written with zero coefficients. Both are listed as
-known failures, because the rotator loads the base delay from the delay
-register of the shadow, which has no reset, without the mask that zeroes the
-other base values, so the coefficients are unknown in four-state simulation.
-They are zero in silicon. ``unit_taps_x_w`` and ``unit_taps_x_m`` play moving
+check that every tap is written with zero coefficients. Both pass, because
+the rotator loads every base value of an invalid slot as zero, the delay
+included, although the delay register of the shadow has no reset.
+``unit_taps_x_w`` and ``unit_taps_x_m`` play moving
 and still sets, a reset in mid-pulse and a marker without a set in four
 states, and check that no port of the tap bank is unknown in any clock after
 reset. A moment of one LSB in C, B0 or B1 leaves every operand of
