@@ -11,7 +11,9 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang.
+known data corruption or hang. Items 17 and 23 hold the known failures of
+the test list, all of them measures of intra-pulse Doppler against the echo
+model.
 
 The following table lists the open items.
 
@@ -69,11 +71,22 @@ No.   Item                                                            Reason or 
                                                                       included, and the X check passes on the M netlists of the
                                                                       first RTL, of 639ead6 and of the final RTL (Implementation
                                                                       report, section 7)
-17    The accuracy bounds of intra-pulse Doppler grow with the gate   The rate bin remainder grows with the square of the gate
-      length, and the full-range scene tests draw gates of at most    and the fraction drift with its length (Numbers
-      1,024 clocks                                                    specification, sections 5.3 and 5.4). Long, fast, wideband
-                                                                      pulses fall outside the accuracy that the targets assume,
-                                                                      and no test measures them
+17    Long gates at high range rates miss the NRMSE target of         The tap keeps one integer delay for the pulse and
+      intra-pulse Doppler against the echo model                      extrapolates a fraction that drifts past 0 or 1 (Numbers
+                                                                      specification, section 5.4). Over 200 scenes per build
+                                                                      with gates up to the WINDOW rule's limit, W misses in one
+                                                                      of 8 scenes above 8,192 clocks (0.64 % at 28,042 clocks
+                                                                      and a drift of 0.183 sample), and the misses start
+                                                                      between a drift of 0.108 and 0.183 sample. M has no miss
+                                                                      up to its largest drift of 0.028 sample. The gates up to
+                                                                      8,192 clocks and the phase target are met in both builds
+                                                                      (``make accuracy``, ``top_full_doppler_*``, Test plan,
+                                                                      section 3.8). Under a chirp over 0.6 of the sample rate
+                                                                      and a gate of 32,000 clocks at 425 m/s the NRMSE is 8.9 %
+                                                                      (W) and 2.2 % (M) in a pulse whose fractions lie near an
+                                                                      integer at the middle (``top_doppler_long_targets_w``,
+                                                                      ``_m``, listed as known, Test plan, section 3.13). The
+                                                                      line ``top_full_doppler_w_5`` is listed as known
 18    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
       the 200-scene W test, the moving-target and port phase-error    section 8.6). Every one of these lines passed on the final
       tests and the 400 full-range scenes with intra-pulse Doppler    RTL (Test plan, section 3.12), and ``top_full_scenes_w_0``
@@ -102,6 +115,26 @@ No.   Item                                                            Reason or 
                                                                       A continuous-wave scene with intra-pulse Doppler would
                                                                       apply the delay moment about the wrong time. Pulsed scenes
                                                                       are not affected
+23    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
+      the first or last echo sample up to the excursion early or      holds for a smooth input, while the gated input steps at
+      late                                                            the gate edges. There the echo model's integer delay
+                                                                      differs from the tap's, and the output differs from it by
+                                                                      more than 1 % of the sample. ``top_doppler_probe_drift_w``,
+                                                                      ``_m`` (fractions more than a sample past 0 and 1 at the
+                                                                      format's largest velocity) and
+                                                                      ``top_doppler_probe_long_gate_w`` (0.2 sample at the gate
+                                                                      start, one output clock of 48,947) show it and are listed
+                                                                      as known
+24    The carrier phase of a moving contribution is applied at the    The echo model plays the transmit instant m − f, so each
+      transmit sample of the tap's first sample                       contribution carries a constant phase offset of β·f, at
+                                                                      most 0.0066° in W and 0.027° in M at 425 m/s and 10 GHz.
+                                                                      It is found by reasoning and is part of the measured phase
+                                                                      within the pulse
+25    The wide-bin lines draw gates of at most 1,024 clocks           Their shift is the widest recommended for gates of up to
+                                                                      2,048 clocks (Interface specification, section 5.4), so
+                                                                      the added error of a wide bin over longer gates is
+                                                                      measured only by ``top_doppler_probe_long_gate_*`` at one
+                                                                      less shift per doubling
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -542,49 +542,74 @@ and both phase errors above and hold them to the same targets.
 Each line fails as the lines of section 3.7 do, and also when the model
 counts a rotated saturation, when a kept contribution finds no slot of its
 key, when no two slots share a delay (shift 0) or no slot holds two rates
-(wide shift), or when there is nothing to measure.
+(wide shift), when the phase within the pulse of a band of gate width
+exceeds 0.05° RMS, or when there is nothing to measure. Each line prints,
+for every scene, the gate width, the largest drift \|α\|·S·N of a kept
+contribution, the NRMSE and the phase within the pulse, then per band of
+gate width (up to 1,024 clocks, 1,025 to 8,192, and above 8,192) the worst
+NRMSE, the phase within the pulse and the largest drift, and the smallest
+drift of a scene that misses a target.
 
 The figures below are those of the sixteen lines of ``make accuracy`` and
-the two wide lines on the RTL of commit ``e32134a``, which holds a still set
-(Tap Bank specification, section 11.2). Each line was run by a call of the
-runner of its own (``dv/run_tests.py --sim simulator --jobs 1 --only
-top_full_doppler_...``), three lines at a time on a shared machine. Every
-line passed, and no output clock differed from the bit-true model. The W
-totals, the totals of M lines 0 to 5 and both wide lines equal, to the
-digits given, those of the earlier run on commit ``639ead6``, before the
-hold. The NRMSE, phase within the pulse and played angle of all eight M
-lines equal those of the earlier run on the ten-stage rotator. Section 3.12
-gives the result and run time of each line. The NRMSE mean is taken over
-scenes, and the phase figures over contribution samples and coefficient
-samples. The following table gives the results at shift 0.
+the two wide lines on the RTL of commit ``9b8257e``, which takes the delay
+at the middle of the gate, against the double-precision model of this
+section. The lines ran in one call of the runner (``dv/run_tests.py --sim
+simulator --jobs 2 --only top_full_doppler_...``). No output clock differed
+from the bit-true model. Fifteen lines and both wide lines passed, and
+``top_full_doppler_w_5`` failed on the NRMSE of one scene and is listed as
+known. The NRMSE mean is taken over scenes, and the phase figures over
+contribution samples and coefficient samples. The following table gives the
+totals at shift 0.
 
 ========================================  ====================  ====================  ========
 Quantity                                  W, lines 0 to 7       M, lines 0 to 7       Target
 ========================================  ====================  ====================  ========
 Scenes, of them at 2,048 contributions    200, 32               200, 32               200
 Pulses                                    601                   581                   --
-Contributions kept, of those computed     18,942 of 343,535     19,011 of 352,590     --
-Slots, of them sharing a delay            18,793, 6,941         18,226, 9,245         --
+Contributions kept, of those computed     18,941 of 343,535     19,013 of 352,590     --
+Slots, of them sharing a delay            18,793, 6,939         18,226, 9,245         --
 Largest range rate                        374.6 m/s             352.3 m/s             --
 Output clocks differing from bit-true     0                     0                     0
-NRMSE, mean over scenes                   0.0030 %              0.0033 %              --
-NRMSE, worst scene                        0.0115 %              0.0137 %              0.25 %
-Phase within the pulse, RMS               0.0082°               0.0091°               0.05°
-Phase within the pulse, worst             0.051°                0.047°                --
-Played coefficient angle, RMS             0.0154°               0.0164°               0.05°
-Played coefficient angle, worst           0.102°                0.121°                --
-Clocks simulated                          5,212,983             5,365,915             --
+NRMSE, mean over scenes                   0.0076 %              0.0050 %              --
+NRMSE, worst scene                        0.64 %                0.065 %               0.25 %
+Phase within the pulse, RMS               0.0086°               0.0096°               0.05°
+Phase within the pulse, worst             0.050°                0.063°                --
+Played coefficient angle, RMS             0.0157°               0.0162°               0.05°
+Played coefficient angle, worst           0.105°                0.126°                --
+Clocks simulated                          5,459,300             5,758,297             --
 ========================================  ====================  ====================  ========
 
-No scene missed a target. The worst NRMSE scenes are in ``top_full_doppler_w_6``
-and ``top_full_doppler_m_1``, and the largest played angle errors in
-``top_full_doppler_w_0`` and ``top_full_doppler_m_7``. Each line also prints
-the carrier phase word and contribution angle measures of section 3.7. Over
-the lines above they are 0.0055° and 0.0093° RMS in W and 0.0064° and
-0.0106° RMS in M.
+The following table gives the same lines by band of gate width. The phase
+within the pulse of a band is the largest of the eight lines' figures for
+that band.
 
-The following table gives the wide lines, both of which compare every
-output clock bit-exactly with the bit-true model that includes the rotator.
+=======================  ======  =========  =========  ==========  ==========  ========
+Band, build              Scenes  NRMSE,     NRMSE,     Phase,      Largest     Misses
+                                 mean       worst      RMS         drift
+=======================  ======  =========  =========  ==========  ==========  ========
+Up to 1,024, W           129     0.0027 %   0.011 %    0.0100°     0.0080      0
+1,025 to 8,192, W        63      0.0061 %   0.056 %    0.0111°     0.061       0
+Above 8,192, W           8       0.097 %    0.64 %     0.0154°     0.183       1
+Up to 1,024, M           106     0.0027 %   0.014 %    0.0131°     0.0014      0
+1,025 to 8,192, M        76      0.0058 %   0.018 %    0.0130°     0.0089      0
+Above 8,192, M           18      0.015 %    0.065 %    0.0116°     0.028       0
+=======================  ======  =========  =========  ==========  ==========  ========
+
+The band above 8,192 clocks of W misses the NRMSE target in one scene of 8,
+with 0.64 % at a gate of 28,042 clocks and a drift of 0.183 sample (scene 0
+of ``top_full_doppler_w_5``). The largest drift of a scene within both
+targets is 0.108 sample (0.072 % at a gate of 15,713 clocks), so in this
+draw the misses start between a drift of 0.108 and 0.183 sample. The same
+scene of 15,713 clocks gave 0.40 % on the RTL that took the delay at the
+gate start. Every band meets the phase target. In M the drift per clock is
+a quarter of that in W, so no scene of the draw reaches 0.03 sample. Few
+scenes reach the longest gates, because the gate is drawn uniform in its
+logarithm up to a limit set by the drawn PRI. Section 3.13 measures the
+longest gates at the largest reference rate directly.
+
+The following table gives the wide lines of the same run, both of which
+compare every output clock bit-exactly with the bit-true model that includes
+the rotator.
 
 ========================================  ====================  ====================  ===========
 Quantity                                  W, shift 14           M, shift 16           Bound
@@ -593,13 +618,13 @@ Scenes, pulses, contributions kept        10, 23, 248           10, 23, 306     
 Output clocks differing from bit-true     0                     0                     0
 Pulses compared with shift 0, skipped     23, 0                 23, 0                 --
 Segments measured (16,384 LSB or more)    25,629                77,928                --
-Rate bin remainder, RMS                   1.9·10^-4             2.5·10^-4             5.4·10^-4
-Bound for the drawn offsets, RMS          1.8·10^-4             2.5·10^-4             --
+Rate bin remainder, RMS                   1.8·10^-4             2.5·10^-4             5.4·10^-4
+Bound for the drawn offsets, RMS          1.7·10^-4             2.5·10^-4             --
 Rate bin remainder, worst                 1.1·10^-3             1.2·10^-3             --
 Segments above the bound with rounding    0 of 43,572           0 of 200,968          0
-NRMSE, mean and worst scene               0.0016 %, 0.0025 %    0.0031 %, 0.019 %     0.25 %
-Phase within the pulse, RMS               0.0071°               0.0067°               0.05°
-Played coefficient angle, RMS             0.0106°               0.0127°               0.05°
+NRMSE, mean and worst scene               0.0012 %, 0.0020 %    0.0028 %, 0.018 %     0.25 %
+Phase within the pulse, RMS               0.0065°               0.0067°               0.05°
+Played coefficient angle, RMS             0.0088°               0.0126°               0.05°
 ========================================  ====================  ====================  ===========
 
 The remainder follows the second-order bound of the offsets that were
