@@ -361,6 +361,16 @@ double-precision amplitude is taken per channel for contributions of at least
 1,024 LSB, as in the Amplitude unit specification, section 8. Both are held
 to 0.05° RMS. The port-level test ``top_phase_error_*`` is unchanged.
 
+The gate width is drawn over its whole range, and every gate is simulated
+whole with 25 scenes a line as before. The clocks grow little, because a
+scene runs for its PRI whatever its gate. On the RTL of commit ``9b8257e``
+``top_full_scenes_w_0`` simulated 832,749 clocks in 178 s (169 s of CPU
+time) with two jobs on the machine, against 793,394 clocks and 196 s of CPU
+time with the gates of at most 1,024 clocks in section 3.12, and passed with
+a worst NRMSE of 0.0079 %. ``top_full_scenes_w_2`` passed in 133 s. The
+other lines of section 3.7 were not run on the new draw, and the table below
+holds the figures of the earlier draw.
+
 Line 0 of W runs under ``make test``, and the other lines under ``make
 accuracy``, with ``top_phase_error_*`` and ``top_moving_targets_*``
 (section 8.6). The figures below are those of all eight lines of each build
