@@ -367,9 +367,10 @@ scene runs for its PRI whatever its gate. On the RTL of commit ``9b8257e``
 ``top_full_scenes_w_0`` simulated 832,749 clocks in 178 s (169 s of CPU
 time) with two jobs on the machine, against 793,394 clocks and 196 s of CPU
 time with the gates of at most 1,024 clocks in section 3.12, and passed with
-a worst NRMSE of 0.0079 %. ``top_full_scenes_w_2`` passed in 133 s. The
-other lines of section 3.7 were not run on the new draw, and the table below
-holds the figures of the earlier draw.
+a worst NRMSE of 0.0079 %. ``top_full_scenes_w_2`` passed in 133 s, and
+``top_full_scenes_m_0`` in 262 s with a worst NRMSE of 0.0091 %. The other
+lines of section 3.7 were not run on the new draw, and the table below holds
+the figures of the earlier draw.
 
 Line 0 of W runs under ``make test``, and the other lines under ``make
 accuracy``, with ``top_phase_error_*`` and ``top_moving_targets_*``
