@@ -159,11 +159,11 @@ D10   Low       Feature off, or every velocity zero: the rotators  A set with no
                 complex rotations per clock toggle in M for        specification, section 11.2)
                 nothing
 D11   High      W, gate of 30,000 clocks at a closing rate of      The double-precision model follows each               ``top_doppler_long``,
-                425 m/s: the fraction drifts by about 0.4 sample   contribution's own delay per sample and steps its     ``model_double_numpy``,
-                in the pulse. The double-precision model kept the  integer part. A moving contribution takes its         ``top_full_scenes_*``,
-                integer delay of the pulse start and extrapolated  integer delay and fraction at the middle of the       ``top_full_doppler_*``
-                like the design, so its figures did not measure    played local times, and the rotator's delay moment
-                the extrapolation, and the full-range draw capped  time runs from there, which cuts the error power by
+                425 m/s: the fraction drifts by about 0.4 sample   contribution's own delay per sample and steps its     ``top_doppler_long_targets``
+                in the pulse. The double-precision model kept the  integer part. A moving contribution takes its         (known),
+                integer delay of the pulse start and extrapolated  integer delay and fraction at the middle of the       ``top_doppler_echo_numpy``,
+                like the design, so its figures did not measure    played local times, and the rotator's delay moment    ``top_full_doppler_*``,
+                the extrapolation, and the full-range draw capped  time runs from there, which cuts the error power by   ``top_full_scenes_w_0``
                 the gate at 1,024 clocks                           eight. The draws cover the whole gate range, and the
                                                                    figures are given in bands of gate width (Numbers
                                                                    specification, section 5.4)
