@@ -88,11 +88,7 @@ module prt_top
 
   pulse_cmd_t                           gate_cmd;
   logic                                 gate_stop;
-  // The notice has no reader in this tree until the tap bank and the AGC take
-  // it to prepare their switch
-  /* verilator lint_off UNUSEDSIGNAL */
   notice_t                              update_notice;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Read by the testbench to measure the update time, so kept by the simulators
   pulse_cmd_t                           compute_cmd  /* verilator public_flat_rd */;
   logic                                 flush;
@@ -341,6 +337,11 @@ module prt_top
       .i_marker        (coarse_marker),
       .i_flush         (flush),
       .i_gate_width    ({scene[1].gate_width, scene[0].gate_width}),
+      .i_gate_delay    ({scene[1].gate_delay, scene[0].gate_delay}),
+      .i_coarse_delay  ({scene[1].coarse_delay, scene[0].coarse_delay}),
+      .i_pri           ({scene[1].pri, scene[0].pri}),
+      .i_cw_mode       ({scene[1].cw_mode, scene[0].cw_mode}),
+      .i_notice        (update_notice),
       .i_setq_valid    (setq_valid),
       .i_setq_header   (setq_header),
       .o_setq_rd_en    (setq_rd_en),

@@ -2,6 +2,7 @@
 // tb_taps_smoke.cpp : tap bank smoke test against an output-equation model
 // =============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -99,6 +100,14 @@ struct Marker {
   uint16_t pulse = 0;
   bool present = false;
   Set set;
+
+  // Continuous-wave update: its scene bank, notice clock, age and bank fields
+  bool cw = false;
+  int bank = 0;
+  int notice_clock = 0;
+  int age = 0;
+  int gate_delay = 0;
+  int coarse_delay = 0;
 };
 
 struct QueueEntry {
@@ -113,6 +122,7 @@ struct LogEntry {
 };
 
 struct Scenario {
+  int cw_banks = 0;
   std::vector<Group> data;
   std::vector<Marker> markers;
   std::vector<QueueEntry> queue;
@@ -190,13 +200,16 @@ static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES]
   for (const Marker& marker : scenario.markers) {
     if (marker.group <= group) {
       current = &marker;
-    } else if (group >= marker.group - ZERO_BEFORE_MARKER) {
+    } else if (group >= marker.group - ZERO_BEFORE_MARKER && !marker.cw) {
       return;
     }
   }
   if (current == nullptr || !current->present) {
     return;
   }
+
+  // A CW set reads the input before its marker as well
+  const int first_group = current->cw ? 0 : current->group;
   for (int tap = 0; tap < TAPS; tap++) {
     const Slot& slot = current->set.slot[tap];
     if (!slot_usable(slot)) {
@@ -207,12 +220,12 @@ static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES]
       Sample x1;
       int ch = BUILD_M ? lane : 0;
       if (BUILD_M) {
-        x0 = sample_at(scenario, current->group, group - slot.delay, lane);
-        x1 = sample_at(scenario, current->group, group - slot.delay - 1, lane);
+        x0 = sample_at(scenario, first_group, group - slot.delay, lane);
+        x1 = sample_at(scenario, first_group, group - slot.delay - 1, lane);
       } else {
         int64_t index = 4ll * group + lane - slot.delay;
-        x0 = w_sample(scenario, current->group, index);
-        x1 = w_sample(scenario, current->group, index - 1);
+        x0 = w_sample(scenario, first_group, index);
+        x1 = w_sample(scenario, first_group, index - 1);
       }
       const Coef& w0 = slot.w0[ch];
       const Coef& w1 = slot.w1[ch];
@@ -377,6 +390,139 @@ static Scenario fullscale_scenario() {
   return scenario;
 }
 
+// =============================================================================
+// Continuous-wave switches
+// =============================================================================
+
+// Clocks of a CW update, from the Tap Bank specification, section 12.2
+static const int NOTICE_TO_MARKER = 36;
+static const int LEAD_BEFORE_MARKER = 34;
+static const int NOTICE_SETUP = 2;
+static const int AGE_TRIGGER = 11;
+static const int AGE_FLYWHEEL_MAX = 27;
+static const int AGE_INTERNAL = -144;
+
+static int group_delay_of(int delay) {
+  return BUILD_M ? delay : delay / 4;
+}
+
+static int delay_of_group(int group_delay) {
+  return BUILD_M ? group_delay : 4 * group_delay + random_range(0, 3);
+}
+
+// Delays of update k: random over the range, every tap at the largest
+// delay, every tap back at 0 and 1, every tap of a copy at one delay, or
+// every tap of a copy in one bank at the broadcast limit and beyond
+static std::vector<int> cw_delays(int update) {
+  std::vector<int> delays;
+  const int largest_group = group_delay_of(max_delay());
+  switch (update % 6) {
+    case 0:
+      for (int tap = 0; tap < TAPS; tap++) {
+        delays.push_back(random_range(0, 9) == 0 ? -1 : random_range(0, max_delay()));
+      }
+      break;
+    case 1:
+      for (int tap = 0; tap < TAPS; tap++) {
+        delays.push_back(max_delay() - (tap % 2));
+      }
+      break;
+    case 2:
+      for (int tap = 0; tap < TAPS; tap++) {
+        delays.push_back(tap % 2);
+      }
+      break;
+    case 3:
+      for (int copy = 0; copy < TAPS / 8; copy++) {
+        int one = random_range(0, max_delay());
+        for (int tap = 0; tap < 8; tap++) {
+          delays.push_back(one);
+        }
+      }
+      break;
+    case 4:
+      // Eight taps of a copy whose first words lie in one bank
+      for (int copy = 0; copy < TAPS / 8; copy++) {
+        int base = random_range(12, largest_group - 16 * 8);
+        for (int tap = 0; tap < 8; tap++) {
+          delays.push_back(delay_of_group(base + 16 * tap));
+        }
+      }
+      break;
+    default:
+      for (int tap = 0; tap < TAPS; tap++) {
+        int group_delay = random_range(0, 1) ? random_range(9, 14) : random_range(largest_group - 20, largest_group);
+        delays.push_back(std::min(delay_of_group(group_delay), max_delay()));
+      }
+      break;
+  }
+  return delays;
+}
+
+static Scenario cw_scenario(int updates = 24, int pulsed = 0) {
+  Scenario scenario;
+
+  // Both banks hold CW scenes, unless pulsed markers of bank 1 follow
+  scenario.cw_banks = pulsed > 0 ? 1 : 3;
+  int group = 3000 + random_range(0, 127);
+  uint16_t pulse = static_cast<uint16_t>(random_range(0, 65535));
+  for (int update = 0; update < updates; update++) {
+    Marker marker;
+    marker.cw = true;
+    marker.bank = pulsed > 0 ? 0 : random_range(0, 1);
+    marker.group = group;
+    marker.pulse = pulse;
+    marker.present = true;
+    marker.set = random_set(marker.pulse, cw_delays(update));
+
+    // Trigger, flywheel and internal notices, some at the shortest notice
+    int kind = random_range(0, 3);
+    marker.age = kind == 0   ? AGE_TRIGGER
+                 : kind == 1 ? random_range(AGE_TRIGGER, AGE_FLYWHEEL_MAX)
+                 : kind == 2 ? AGE_INTERNAL
+                             : -random_range(0, 200);
+    int slack = (update % 3 == 1) ? 0 : random_range(0, 300);
+    int notice_span = std::max(marker.age, 0) + slack;
+    marker.gate_delay = random_range(0, notice_span);
+    marker.coarse_delay = notice_span - marker.gate_delay;
+    marker.notice_clock = marker.group - NOTICE_TO_MARKER - marker.gate_delay - marker.coarse_delay + marker.age;
+
+    // The set reaches the shadow before the lead starts, except one update
+    // whose set comes after it: late, then stale
+    int lead = marker.group - LEAD_BEFORE_MARKER;
+    if (update == 9) {
+      marker.present = false;
+      scenario.queue.push_back({lead + 3, marker.set});
+      scenario.log.push_back({LOG_SET_LATE, marker.pulse, 0});
+      scenario.log.push_back({LOG_SET_STALE, marker.pulse, marker.pulse});
+    } else {
+      int previous = scenario.markers.empty() ? 0 : scenario.markers.back().group + 40;
+      scenario.queue.push_back({previous, marker.set});
+    }
+    scenario.markers.push_back(marker);
+    pulse = static_cast<uint16_t>(pulse + 1);
+    group += 420 + random_range(0, 400);
+  }
+  scenario.data.resize(group + 2200 + pulsed * 2800);
+  fill_random(scenario, 0, group + 2200 + pulsed * 2800);
+
+  // Pulsed markers after the CW run, on live input, so that the masking of
+  // a pulsed marker shows right after a CW set
+  for (int extra = 0; extra < pulsed; extra++) {
+    Marker marker;
+    marker.bank = 1;
+    marker.group = group;
+    marker.pulse = pulse;
+    marker.present = true;
+    marker.set = random_set(marker.pulse, random_delays(extra));
+    scenario.queue.push_back({scenario.markers.back().group + 40, marker.set});
+    scenario.markers.push_back(marker);
+    pulse = static_cast<uint16_t>(pulse + 1);
+    group += 2400 + random_range(0, 15);
+  }
+  return scenario;
+}
+
 // A flush empties a loaded shadow and forgets the expected pulse
 static Scenario flush_scenario() {
   Scenario scenario;
@@ -461,6 +607,11 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_flush = 0;
   dut->i_marker = 0;
   dut->i_setq_valid = 0;
+  dut->i_notice = 0;
+  dut->i_cw_mode = 0;
+  dut->i_gate_delay = 0;
+  dut->i_coarse_delay = 0;
+  dut->i_pri = static_cast<uint32_t>(rng());
   for (int clock = 0; clock < 20; clock++) {
     for (int word = 0; word < 4; word++) {
       dut->i_data[word] = static_cast<uint32_t>(rng());
@@ -499,7 +650,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     check(tree_ok, "tree output", clock);
 
     uint64_t marker_out = dut->o_marker;
-    bool marker_valid = (marker_out >> 36) & 1;
+    bool marker_valid = (marker_out >> 46) & 1;
     const Marker* expected_marker = nullptr;
     for (const Marker& marker : scenario.markers) {
       if (marker.group == group) {
@@ -507,7 +658,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
       }
     }
     if (expected_marker != nullptr) {
-      bool ok = marker_valid && (((marker_out >> 35) & 1) == (expected_marker->present ? 1u : 0u)) &&
+      bool ok = marker_valid && (((marker_out >> 45) & 1) == (expected_marker->present ? 1u : 0u)) &&
                 (((marker_out >> 3) & 0xffff) == expected_marker->pulse);
       check(ok, "marker", clock);
     } else if (marker_valid) {
@@ -540,9 +691,24 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
       put_bits(dut->i_data, 32 * lane + 16, 16, static_cast<uint16_t>(sample.im));
     }
     dut->i_marker = 0;
+    dut->i_notice = 0;
+    dut->i_cw_mode = static_cast<uint8_t>(scenario.cw_banks);
     for (const Marker& marker : scenario.markers) {
       if (marker.group == clock) {
-        dut->i_marker = (1ull << 36) | (static_cast<uint64_t>(marker.pulse) << 3);
+        uint64_t bank = static_cast<uint64_t>(marker.bank);
+        dut->i_marker = (1ull << 46) | (static_cast<uint64_t>(marker.pulse) << 3) | (bank << 2);
+      }
+      if (marker.cw && marker.notice_clock == clock) {
+        // The other bank's fields hold values that must not be taken
+        uint64_t age = static_cast<uint64_t>(marker.age) & 0x3ff;
+        uint64_t bank = static_cast<uint64_t>(marker.bank);
+        dut->i_notice = (1ull << 55) | (age << 45) | (static_cast<uint64_t>(marker.pulse) << 3) | (bank << 2);
+        uint32_t other_gate = static_cast<uint32_t>(random_range(0, 65535));
+        uint32_t other_coarse = static_cast<uint32_t>(random_range(0, 32767));
+        uint32_t gate = static_cast<uint32_t>(marker.gate_delay);
+        uint32_t coarse = static_cast<uint32_t>(marker.coarse_delay);
+        dut->i_gate_delay = marker.bank ? (gate << 16) | other_gate : (other_gate << 16) | gate;
+        dut->i_coarse_delay = marker.bank ? (coarse << 15) | other_coarse : (other_coarse << 15) | coarse;
       }
     }
     bool flush = false;
@@ -619,6 +785,15 @@ int main(int argc, char** argv) {
     run(dut, random_scenario(), 0);
   } else if (test == "fullscale") {
     run(dut, fullscale_scenario(), 0);
+  } else if (test == "cw") {
+    run(dut, cw_scenario(), 0);
+  } else if (test == "cw_pulsed") {
+    run(dut, cw_scenario(8, 2), 0);
+  } else if (test == "cw_reset") {
+    // Reset in the lead of a CW switch, then a new CW run from reset
+    Scenario first = cw_scenario();
+    run(dut, first, first.markers[4].group - 20);
+    run(dut, cw_scenario(), 0);
   } else if (test == "flush") {
     run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
