@@ -41,6 +41,10 @@ constexpr int kInternalRefAfterStrobe = kNoticeLead + 1;
 // age of a notice, late + 11 for a flywheel update
 constexpr int kNoticeMin = kLateMax + 11;
 
+// The status unit closes the record of a drained run after this many idle
+// clocks (WINDOW_CLOCKS + LAT_TAPS + LAT_AGC)
+constexpr int kRecordIdleClocks = kWindowClocks + kLatTaps + kLatAgc;
+
 // A CW drain ends about D + 2,090 clocks after the gate closes
 constexpr int kDrainClocks = 2090;
 
@@ -1012,6 +1016,8 @@ void drain_case(Env& env, bool lock_loss) {
       break;
     }
   }
+  // The last record leaves through the idle count of the status unit
+  env.run(kRecordIdleClocks + 100);
   for (const Record& r : env.records) {
     std::printf("%s: record of CPI %llu at clock %lld, %llu pulses, broken %llu\n", what.c_str(),
                 (unsigned long long)record_field(r, 210, 16), (long long)r.cycle,
@@ -1401,6 +1407,12 @@ Scene doppler_scene(uint32_t id, const std::vector<double>& speeds, int early, i
   return s;
 }
 
+std::vector<DacGroup> port_output(const Env& env) {
+  std::vector<DacGroup> groups;
+  for (const OutputClock& o : env.output) groups.push_back(o.dac);
+  return groups;
+}
+
 struct PhaseStats {
   int count = 0;
   double sum2 = 0.0;
@@ -1419,17 +1431,23 @@ struct PhaseStats {
 // that contribution at that transmit sample, and the sums hold whatever
 // integer delay either side chose. Echoes within 16 clocks of a switch are
 // also counted apart.
-void check_echo_phase(Env& env, const Scene& s, const SamplePathResult& dbl, const SamplePathResult& bit,
-                      int64_t from, int64_t to, const std::string& what) {
+void check_echo_phase(Env& env, const std::vector<DacGroup>& output, const Scene& s, const SamplePathResult& dbl,
+                      const SamplePathResult& bit, int64_t from, int64_t to, const std::string& what,
+                      bool enforce = true) {
   const int spc = samples_per_clock(kBuild);
   const int chans = channels(kBuild);
   const int64_t spacing = impulse_spacing();
-  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(env.output.size()), int64_t(dbl.out_double.size())));
+  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(output.size()), int64_t(dbl.out_double.size())));
   std::vector<int64_t> residues;
   for (uint32_t t = 0; t < s.targets; ++t) {
     double programmed = range_for_inverse(s, double(s.target[t].y) / std::ldexp(1.0, 20));
     residues.push_back(((int64_t(std::floor(programmed)) % spacing) + spacing) % spacing);
   }
+  // The bit-true model is measured the same way, to tell a miss of the
+  // specification from one of the RTL, and its figures are only reported
+  auto fail = [&](const std::string& text) {
+    if (enforce) env.error(text);
+  };
   std::vector<PhaseStats> per_target(residues.size());
   PhaseStats at_switch;
   double error_power = 0.0;
@@ -1437,7 +1455,7 @@ void check_echo_phase(Env& env, const Scene& s, const SamplePathResult& dbl, con
   auto rtl = [&](int channel, int64_t q) -> std::complex<double> {
     int64_t m = kBuild == Build::W ? q / 4 : q;
     int lane = kBuild == Build::W ? int(q % 4) : channel;
-    const Cplx16& v = env.output[size_t(m)].dac.lane[size_t(lane)];
+    const Cplx16& v = output[size_t(m)].lane[size_t(lane)];
     return {double(v.re), double(v.im)};
   };
   auto model = [&](int channel, int64_t q) -> std::complex<double> {
@@ -1491,14 +1509,14 @@ void check_echo_phase(Env& env, const Scene& s, const SamplePathResult& dbl, con
     std::printf("%s: target %zu at %.0f m/s, %d echoes, phase error %.4f deg RMS, worst %.4f deg\n", what.c_str(), i,
                 double(s.target[i].vy) * kClockHz / std::ldexp(1.0, 40), per_target[i].count, per_target[i].rms(),
                 per_target[i].worst);
-    if (per_target[i].count < 100) env.error(what + ": too few echoes of target " + std::to_string(i));
-    if (per_target[i].rms() > kPhaseRmsLimit) env.error(what + ": phase error above 0.05 deg RMS");
-    if (per_target[i].worst > kPhaseMaxLimit) env.error(what + ": phase error above 0.25 deg");
+    if (per_target[i].count < 100) fail(what + ": too few echoes of target " + std::to_string(i));
+    if (per_target[i].rms() > kPhaseRmsLimit) fail(what + ": phase error above 0.05 deg RMS");
+    if (per_target[i].worst > kPhaseMaxLimit) fail(what + ": phase error above 0.25 deg");
   }
   std::printf("%s: %d echoes within 16 clocks of a switch, phase error %.4f deg RMS, worst %.4f deg\n", what.c_str(),
               at_switch.count, at_switch.rms(), at_switch.worst);
-  if (at_switch.count == 0) env.error(what + ": no echo near a switch");
-  if (nrmse > kNrmseLimit) env.error(what + ": NRMSE above 0.25%");
+  if (at_switch.count == 0) fail(what + ": no echo near a switch");
+  if (nrmse > kNrmseLimit) fail(what + ": NRMSE above 0.25%");
 }
 
 void test_doppler(Env& env) {
@@ -1518,7 +1536,10 @@ void test_doppler(Env& env) {
   auto updates = one_scene(triggers.pulses, s);
   SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "moving targets");
   SamplePathResult dbl = cw_expected(env, updates, Mode::Double, kGateOpen);
-  check_echo_phase(env, s, dbl, bit, first_marker(bit), end, "moving targets against the double model");
+  check_echo_phase(env, port_output(env), s, dbl, bit, first_marker(bit), end,
+                   "moving targets against the double model");
+  check_echo_phase(env, bit.out, s, dbl, bit, first_marker(bit), end,
+                   "bit-true model of the moving targets against the double model", false);
   expect_no_set_faults(env);
 }
 
@@ -1552,7 +1573,10 @@ void test_offset(Env& env) {
   auto updates = one_scene(triggers.pulses, s);
   SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "offsets at the window edges");
   SamplePathResult dbl = cw_expected(env, updates, Mode::Double, kGateOpen);
-  check_echo_phase(env, s, dbl, bit, first_marker(bit), end, "offsets at the window edges against the double model");
+  check_echo_phase(env, port_output(env), s, dbl, bit, first_marker(bit), end,
+                   "offsets at the window edges against the double model");
+  check_echo_phase(env, bit.out, s, dbl, bit, first_marker(bit), end,
+                   "bit-true model of the offsets at the window edges against the double model", false);
   check_log(env, {});
   expect_no_set_faults(env);
 }
