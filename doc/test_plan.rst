@@ -1367,6 +1367,58 @@ its peak at least 12 dB above the median of the spectrum. The script was
 checked on an echo built in NumPy from the same description, where every
 target passed in both builds.
 
+The following table gives one run of the 28 lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``), on the RTL of commit
+``3aadcd8``. The drain lines were run again on the same RTL after their
+record check was moved past the idle count of the status unit, and the
+Doppler and offset lines of W and the offset line of M again with the
+bit-true model measured beside the ports. CPU time is given for a line that
+passed and wall time for one that failed.
+
+========================  ========  ========  ===========  ===========
+Test                      W         M         W time (s)   M time (s)
+========================  ========  ========  ===========  ===========
+``top_cw_still``          Pass      Pass      250 CPU      306 CPU
+``top_cw_taps_move``      Pass      Pass      47 CPU       55 CPU
+``top_cw_notice``         Fail      Fail      38 wall      48 wall
+``top_cw_trigger``        Pass      Pass      33 CPU       42 CPU
+``top_cw_internal``       Fail      Fail      1 wall       3 wall
+``top_cw_swap``           Pass      Pass      32 CPU       35 CPU
+``top_cw_drain``          Pass      Pass      52 CPU       57 CPU
+``top_cw_agc``            Pass      Pass      29 CPU       34 CPU
+``top_cw_reset``          Pass      Pass      22 CPU       22 CPU
+``top_cw_fmcw``           Pass      Pass      45 CPU       47 CPU
+``top_cw_doppler``        Fail      Fail      204 wall     324 wall
+``top_cw_offset``         Fail      Fail      29 wall      32 wall
+``top_update_time_cw``    Pass      Pass      15 CPU       20 CPU
+``top_latency_cw``        Pass      Pass      4 CPU        6 CPU
+========================  ========  ========  ===========  ===========
+
+Every still set switched bit-exactly at every marker, with no sample lost,
+repeated or changed, in both builds. The update time was at most 1,154
+clocks from the update strobe in both builds against 2,600
+(``top_update_time_cw``), and the latency 72 clocks, equal to Λ, against 80
+(``top_latency_cw``). In ``top_cw_fmcw`` every target fell within c/2B in
+range (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz in Doppler.
+
+The failing lines are listed as known with their reasons in the Known
+issues, items 31 to 33. The internal-source lines stop on an assertion of
+the status unit. The Doppler and offset lines differ from the bit-true model
+from a few clocks after every switch. Measured the same way, the bit-true
+model against the double model gives the figures of the following table,
+which the tests report without failing on them.
+
+=============================  ===================  ============================
+Line                           NRMSE                Phase error per contribution
+=============================  ===================  ============================
+``top_cw_doppler_w``           0.30 %               0.018° to 0.032° RMS
+``top_cw_offset_w``            0.38 %               0.031° to 0.033° RMS
+``top_cw_offset_m``            0.059 %              0.021° to 0.030° RMS
+=============================  ===================  ============================
+
+``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take three to
+six minutes of CPU time each, above the minute that the other lines keep to.
+
 4 Cover points
 ==============
 
