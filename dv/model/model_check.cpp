@@ -7,9 +7,11 @@
 #include <cstdio>
 #include <cstring>
 #include <random>
+#include <set>
 #include <string>
 
 #include "prt_clutter.h"
+#include "prt_cw.h"
 #include "prt_rotator.h"
 #include "prt_desc.h"
 #include "prt_sample.h"
@@ -793,10 +795,544 @@ void check_doppler_descriptor() {
   expect(check(encode(s), context) == REASON_RANGE, "descriptor: shift 17 is RANGE");
 }
 
+// =============================================================================
+// Continuous-wave mode
+// =============================================================================
+
+void check_cw_descriptor() {
+  Scene s = base_scene();
+  s.cw_mode = true;
+  s.update_internal = true;
+  std::vector<uint8_t> bytes = encode(s);
+  expect(((bytes[6 * kBeatBytes + 8] >> 1) & 3u) == 3u, "CW descriptor: beat 6 bits 65 and 66");
+  Scene d = decode(bytes);
+  expect(d.cw_mode && d.update_internal, "CW descriptor: round trip");
+  s.update_internal = false;
+  d = decode(encode(s));
+  expect(d.cw_mode && !d.update_internal, "CW descriptor: trigger source");
+  expect(std::string(reason_name(REASON_MODE)) == "MODE", "CW descriptor: MODE reason name");
+
+  // WINDOW does not apply in CW: a gate that fills the PRI is accepted
+  Scene cw = base_scene();
+  cw.cw_mode = true;
+  cw.gate_width = 3840;
+  cw.gate_delay = kCwNoticeMinClocks;
+  CheckContext idle;
+  expect(check(encode(cw), idle) == REASON_OK, "CW descriptor: no WINDOW rule");
+  cw.cw_mode = false;
+  expect(check(encode(cw), idle) == REASON_WINDOW, "CW descriptor: WINDOW still applies when pulsed");
+  cw.cw_mode = true;
+
+  // RANGE with clutter on, also when the rest would fail later
+  CheckContext clutter;
+  clutter.clutter_enable = true;
+  expect(check(encode(cw), clutter) == REASON_RANGE, "CW descriptor: RANGE with clutter on");
+  Scene pulsed = base_scene();
+  expect(check(encode(pulsed), clutter) == REASON_OK, "CW descriptor: clutter on is fine for a pulsed scene");
+
+  // MODE and STEP against the active scene, skipped when active at once
+  CheckContext running;
+  running.scene_active = true;
+  running.active = pulsed;
+  expect(check(encode(cw), running) == REASON_MODE, "CW descriptor: CW after pulsed is MODE");
+  running.active = cw;
+  expect(check(encode(pulsed), running) == REASON_MODE, "CW descriptor: pulsed after CW is MODE");
+  Scene same = cw;
+  same.scene_id = 77;
+  same.pri = 5000;
+  expect(check(encode(same), running) == REASON_OK, "CW descriptor: swap with the same D");
+  same.coarse_delay = cw.coarse_delay + 1;
+  expect(check(encode(same), running) == REASON_STEP, "CW descriptor: swap to another D is STEP");
+  running.activates_at_once = true;
+  expect(check(encode(same), running) == REASON_OK, "CW descriptor: another D when active at once");
+  expect(check(encode(pulsed), running) == REASON_OK, "CW descriptor: other mode when active at once");
+  running.activates_at_once = false;
+  same.pri = 3000;
+  expect(check(encode(same), running) == REASON_RANGE, "CW descriptor: RANGE before MODE and STEP");
+
+  // The notice rule applies to the trigger source only, on gate_delay + D
+  expect(cw_notice_minimum() == 27, "CW descriptor: notice minimum from the package");
+  Scene notice = cw;
+  notice.gate_delay = 20;
+  notice.coarse_delay = 7;
+  expect(check(encode(notice), idle) == REASON_OK, "CW descriptor: notice at its least value");
+  notice.coarse_delay = 6;
+  expect(check(encode(notice), idle) == REASON_RANGE, "CW descriptor: notice one below is RANGE");
+  notice.update_internal = true;
+  expect(check(encode(notice), idle) == REASON_OK, "CW descriptor: internal source needs no notice");
+
+  // Gate delay within PRI_min less the guard, in place of WINDOW
+  Scene delay = cw;
+  delay.early = 100;
+  delay.gate_delay = 3840 - 100 - kGuardClocks;
+  expect(check(encode(delay), idle) == REASON_OK, "CW descriptor: gate delay at its limit");
+  delay.gate_delay += 1;
+  expect(check(encode(delay), idle) == REASON_RANGE, "CW descriptor: gate delay one past its limit is RANGE");
+
+  // The new scene's first update after the running one's at the ingress
+  CheckContext late;
+  late.scene_active = true;
+  late.active = cw;
+  late.active.gate_delay = 3400;
+  Scene next = cw;
+  next.early = 384;
+  next.update_internal = true;
+  next.gate_delay = 3400 + kGuardClocks - (3840 - 384);
+  expect(check(encode(next), late) == REASON_OK, "CW descriptor: second STEP term at its limit");
+  next.gate_delay -= 1;
+  expect(check(encode(next), late) == REASON_STEP, "CW descriptor: second STEP term one below");
+}
+
+void check_cw_triggers() {
+  TriggerConfig config;
+  config.pri = 4000;
+  config.early = 300;
+  config.late = 16;
+  config.glitch_len = 4;
+  config.missing_limit = 3;
+  config.cpi_len = 4;
+  config.cw = true;
+
+  // Offsets of an early and a late trigger, a flywheel update and the first
+  std::vector<uint8_t> v = pulses_at({100, 3800, 7816, 15816}, 20, 18000);
+  TriggerResult r = decide_triggers(v, config);
+  expect(r.pulses.size() == 5, "CW triggers: five updates");
+  if (r.pulses.size() == 5) {
+    expect(r.pulses[0].offset == 0, "CW triggers: first update has offset 0");
+    expect(r.pulses[1].offset == -300, "CW triggers: early trigger at the window edge has offset -300");
+    expect(r.pulses[2].offset == 16, "CW triggers: late trigger at the window edge has offset 16");
+    expect(!r.pulses[3].triggered && r.pulses[3].offset == 0 && r.pulses[3].ref == 11816,
+           "CW triggers: flywheel update at the predicted clock with offset 0");
+    expect(r.pulses[4].triggered && r.pulses[4].offset == 0, "CW triggers: on time after the flywheel");
+  }
+
+  // The same train in a pulsed scene carries no offset
+  config.cw = false;
+  TriggerResult pulsed = decide_triggers(v, config);
+  bool zero = true;
+  for (const PulseEvent& e : pulsed.pulses) zero = zero && e.offset == 0;
+  expect(zero && pulsed.pulses.size() == 5, "CW triggers: pulsed offsets are 0");
+
+  // Internal source: references every pri clocks from the ready clock plus
+  // 145, with the trigger ignored and nothing logged
+  config.cw = true;
+  config.internal = true;
+  config.arm_clock = 1000;
+  TriggerResult internal = decide_triggers(pulses_at({1200, 1300, 2000}, 2, 13000), config);
+  expect(internal.faults.empty() && internal.triggers == 0, "CW internal: no trigger fault or count");
+  bool spaced = internal.pulses.size() == 3;
+  for (size_t k = 0; spaced && k < internal.pulses.size(); ++k) {
+    spaced = internal.pulses[k].ref == 1145 + int64_t(k) * 4000 && internal.pulses[k].offset == 0;
+  }
+  expect(spaced, "CW internal: references at ready + 145 + k pri");
+  expect(internal.pulses.size() == 3 && internal.pulses[3 - 1].cpi_first == false && internal.pulses[0].cpi_first,
+         "CW internal: CPI numbering");
+
+  // An update whose strobe falls inside the run is issued, one later is not
+  TriggerResult edge = decide_triggers(std::vector<uint8_t>(size_t(1000 + 4000 + 1), 0), config);
+  expect(edge.pulses.size() == 2, "CW internal: strobe in the last clock of the run is issued");
+  edge = decide_triggers(std::vector<uint8_t>(size_t(1000 + 4000), 0), config);
+  expect(edge.pulses.size() == 1, "CW internal: strobe past the run is not issued");
+}
+
+// Continuous input with every sample distinct
+std::vector<AdcGroup> cw_input(size_t clocks) {
+  std::vector<AdcGroup> input(clocks);
+  for (size_t n = 0; n < clocks; ++n) {
+    for (int l = 0; l < kLanes; ++l) {
+      input[n].lane[l].re = int16_t((n * 4 + l) % 30011 - 15005);
+      input[n].lane[l].im = int16_t((n * 4 * 7 + l * 7 + 13) % 29989 - 14994);
+    }
+  }
+  return input;
+}
+
+Cplx16 input_sample(const std::vector<AdcGroup>& input, Build build, int channel, int64_t sample) {
+  const int spc = samples_per_clock(build);
+  if (sample < 0) return Cplx16{};
+  int64_t clock = sample / spc;
+  int lane = build == Build::W ? int(sample % 4) : channel;
+  return clock < int64_t(input.size()) ? input[size_t(clock)].lane[lane] : Cplx16{};
+}
+
+void check_cw_still(Build build) {
+  const std::string tag = build == Build::W ? "CW still W: " : "CW still M: ";
+  const int spc = samples_per_clock(build);
+  Scene scene;
+  scene.cw_mode = true;
+  scene.update_internal = true;
+  scene.pri = 3840;
+  scene.coarse_delay = 37;
+  scene.gate_delay = 5;
+  std::vector<AdcGroup> input = cw_input(20000);
+
+  // A still tap at d = 7 with W0 = 1/2 over five updates, then a drain
+  std::vector<PulsePlay> plays;
+  for (int k = 0; k < 5; ++k) {
+    PulsePlay p;
+    p.pulse = uint32_t(k);
+    p.cpi_first = k == 0;
+    p.gate_start = 1000 + 5 + k * 3840;
+    p.coarse = 37;
+    p.gain = {17, 0x8000};
+    p.scene = &scene;
+    p.set.present = true;
+    p.set.slot[3].valid = true;
+    p.set.slot[3].delay = 7;
+    for (int c = 0; c < kMaxChannels; ++c) p.set.slot[3].w0[c] = {1 << 16, 0};
+    plays.push_back(p);
+  }
+  PulseEvent last;
+  last.ref = 1000 + 4 * 3840;
+  const int64_t drain = last.ref + 100;
+  const int64_t close = cw_gate_close(last, scene, drain);
+  expect(close == last.ref + 3840 + 5, tag + "gate closes at the predicted reference of the next update");
+  cw_link_gates(plays, close);
+  expect(plays[0].gate_width == 3840 && plays[4].gate_width == 3840, tag + "gate parts join");
+
+  SamplePathConfig config;
+  config.build = build;
+  config.cw_mode = true;
+  config.initial_gain = {17, 0x8000};
+  SamplePathResult r = run_sample_path(input, plays, config);
+
+  // Every output sample from the first marker on is half the input sample
+  // S*(Lambda + D) + 7 before it, up to the gate close, and zero after the
+  // last gated sample has left the tap
+  const int64_t first = 1005 + 37 + kLatencyClocks;
+  int wrong = 0;
+  int markers = 0;
+  for (int64_t m = first; m < int64_t(r.out.size()); ++m) {
+    markers += r.out[size_t(m)].pulse_marker;
+    for (int l = 0; l < kLanes; ++l) {
+      const int channel = build == Build::W ? 0 : l;
+      const int64_t sample = (build == Build::W ? 4 * m + l : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+      const bool gated = sample >= int64_t(spc) * 1005 && sample < int64_t(spc) * close;
+      const Cplx16 x = gated ? input_sample(input, build, channel, sample) : Cplx16{};
+      bool sat = false;
+      Cplx16 want{agc_output(int64_t(x.re) << 16, {17, 0x8000}, &sat), agc_output(int64_t(x.im) << 16, {17, 0x8000}, &sat)};
+      if (r.out[size_t(m)].lane[l] != want) ++wrong;
+    }
+  }
+  expect(wrong == 0, tag + "input delayed and halved across every switch, " + std::to_string(wrong) + " wrong");
+  expect(markers == 5, tag + "one marker per update");
+  expect(r.marker_clocks.size() == 5 && r.marker_clocks[1] - r.marker_clocks[0] == 3840, tag + "markers pri apart");
+  expect(r.pulse_counts[0].gaps == 0 && r.pulse_counts.size() == 5, tag + "counts per update");
+
+  // DC tracker: it runs before the first update and holds its estimate over
+  // the whole run, so the output less the input is one constant
+  std::vector<AdcGroup> offset_input = input;
+  for (AdcGroup& g : offset_input) {
+    for (Cplx16& x : g.lane) x.re = int16_t(x.re / 2 + 300);
+  }
+  std::vector<PulsePlay> unity = plays;
+  for (PulsePlay& p : unity) {
+    for (int c = 0; c < kMaxChannels; ++c) p.set.slot[3].w0[c] = {1 << 16, 0};
+  }
+  SamplePathConfig dc = config;
+  dc.dc_enable = true;
+  dc.dc_shift = 4;
+  dc.initial_gain = {16, 0x8000};
+  for (PulsePlay& p : unity) p.gain = {16, 0x8000};
+  SamplePathResult held = run_sample_path(offset_input, unity, dc);
+  std::set<int> differences;
+  const int64_t last_clock = std::min<int64_t>(close + 37 + kLatencyClocks - 10, int64_t(held.out.size()));
+  for (int64_t m = first + 10; m < last_clock; ++m) {
+    const int64_t sample = (build == Build::W ? 4 * m : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+    differences.insert(held.out[size_t(m)].lane[0].re - input_sample(offset_input, build, 0, sample).re);
+  }
+  expect(differences.size() == 1 && *differences.begin() != 0, tag + "DC estimate held over the run");
+
+  // Automatic AGC over two CPIs of two updates: the peak of CPI 0 runs from
+  // 14 clocks before its first marker to 15 clocks before the next one
+  for (int k = 0; k < 5; ++k) {
+    plays[size_t(k)].cpi = uint32_t(k / 2);
+    plays[size_t(k)].cpi_first = k % 2 == 0;
+    plays[size_t(k)].scene_first = k == 0;
+    plays[size_t(k)].scene_gain = {17, 0x8000};
+  }
+  SamplePathConfig agc = config;
+  agc.agc_automatic = true;
+  agc.agc_target = 0x4000;
+  SamplePathResult a = run_sample_path(input, plays, agc);
+  uint64_t peak = 0;
+  for (int64_t m = a.marker_clocks[0] - kAgcLeadClocks; m <= a.marker_clocks[2] - 15; ++m) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int channel = build == Build::W ? 0 : l;
+      const int64_t sample = (build == Build::W ? 4 * m + l : m) - int64_t(spc) * (kLatencyClocks + 37) - 7;
+      const bool gated = sample >= int64_t(spc) * 1005 && sample < int64_t(spc) * close;
+      const Cplx16 x = gated ? input_sample(input, build, channel, sample) : Cplx16{};
+      peak = std::max<uint64_t>(peak, uint64_t(std::max(std::abs(int(x.re)), std::abs(int(x.im)))) << 16);
+    }
+  }
+  expect(a.cpi_peaks.size() == 3 && a.cpi_peaks[1] == peak, tag + "AGC peak window of a CW CPI");
+  expect(a.pulse_gains[2].fine == agc_update(peak, 0x4000, {17, 0x8000}).fine, tag + "AGC gain at the next CPI");
+  std::map<uint32_t, int64_t> records = cw_record_clocks(plays, a);
+  expect(records.size() == 2 && records[0] == a.marker_clocks[2] + 1 && records[1] == a.marker_clocks[4] + 1,
+         tag + "record after the next CPI's first marker");
+}
+
+// The double-precision echo is continuous across switches with early and
+// late triggers: the delay and phase of a fast radial target at the first
+// sample of update k + 1 are the same from the old set and the new one
+void check_cw_double(Build build) {
+  const std::string tag = build == Build::W ? "CW double W: " : "CW double M: ";
+  Scene s = base_scene();
+  s.cw_mode = true;
+  s.pri = 3840;
+  s.early = 300;
+  s.late = 16;
+  s.gate_delay = 9;
+  s.k_delay = 704374636544ull >> (build == Build::W ? 0 : 2);
+  s.k_phase = 286331153067ull;
+  s.doppler_enable = true;
+  s.target[0].x = 0;
+  s.target[0].y = int64_t(1000) << 20;
+  s.target[0].vx = 0;
+  s.target[0].vy = 1216800;
+  s.scat[0] = ScatRec{};
+  s.scat[0].paths = 1;
+  s.platform_x = s.platform_y = 0;
+  SwerlingRoots roots;
+  roots.fill(1.0);
+
+  std::vector<CwUpdatePlan> plan(4);
+  const int offsets[4] = {0, -300, 16, 0};
+  int64_t ref = 1000;
+  for (int k = 0; k < 4; ++k) {
+    if (k > 0) ref += s.pri + offsets[k];
+    plan[size_t(k)].event.ref = ref;
+    plan[size_t(k)].event.offset = offsets[k];
+    plan[size_t(k)].event.pulse = uint32_t(k);
+    plan[size_t(k)].scene = &s;
+    plan[size_t(k)].scene_first = k == 0;
+  }
+  const std::vector<int64_t> motion = cw_motion_clocks(plan);
+  expect(motion[1] == 3840 && motion[2] == 3840 + 3540 && motion[3] == 3840 + 3540 + 3856,
+         tag + "motion steps of pri + e");
+
+  double worst_delay = 0.0;
+  double worst_phase = 0.0;
+  for (size_t k = 0; k + 1 < plan.size(); ++k) {
+    const DoublePath a = scene_paths_double_at(s, build, motion[k], roots)[0];
+    const DoublePath b = scene_paths_double_at(s, build, motion[k + 1], roots)[0];
+    const double at = double(samples_per_clock(build)) * double(cw_update_start(plan[k + 1].event, s));
+    const double ma = at - cw_origin(plan[k].event, s, build);
+    const double mb = at - cw_origin(plan[k + 1].event, s, build);
+    expect(mb == double(samples_per_clock(build)) * offsets[k + 1], tag + "local time starts at S*e");
+    worst_delay = std::max(worst_delay, std::fabs((a.path.delay + a.path.alpha * ma) - (b.path.delay + b.path.alpha * mb)));
+    worst_phase = std::max(worst_phase, std::fabs(std::remainder((a.path.phase + a.path.beta * ma) -
+                                                                  (b.path.phase + b.path.beta * mb), 1.0)));
+  }
+  std::printf("CW double %s: largest step at a switch %.3g sample, %.3g turn\n", build == Build::W ? "W" : "M",
+              worst_delay, worst_phase);
+  expect(worst_delay < 1e-6 && worst_phase < 1e-6, tag + "delay and phase continuous across every switch");
+}
+
+// Segments at a CW switch: anchored to the group count, the one that holds
+// the switch group from the new set, and the old value held before it
+void check_cw_switch(Build build) {
+  const std::string tag = build == Build::W ? "CW switch W: " : "CW switch M: ";
+  const int s = samples_per_clock(build);
+
+  // Tap 1 (q = 1) has segments at the groups n = 3 mod 4. The switch group
+  // 1001 lies in the segment 999 to 1002, which starts two groups early.
+  const int64_t n0 = 1001;
+  expect(cw_segment_used(0, 1, n0, kGateOpen) == -2 && cw_segment_used(1, 1, n0, kGateOpen) == -2,
+         tag + "segment that holds the switch comes from the new set");
+  expect(cw_segment_used(2, 1, n0, kGateOpen) == 2 && cw_segment_used(5, 1, n0, kGateOpen) == 2,
+         tag + "later segments on the group count");
+
+  // The old update switched at group 1001 - 3840; its groups 999 and 1000
+  // hold the segment 995 to 998
+  const int64_t old_n0 = n0 - 3840;
+  expect(cw_segment_used(3838, 1, old_n0, 3840) == 3834 && cw_segment_used(3839, 1, old_n0, 3840) == 3834,
+         tag + "old value held up to the switch");
+  expect(cw_segment_used(3837, 1, old_n0, 3840) == 3834, tag + "segment before the hold plays as usual");
+
+  // Tap 3 (q = 3) has segments at n = 1 mod 4, so the switch starts a segment
+  // and no old value is held
+  expect(cw_segment_used(0, 3, n0, kGateOpen) == 0 && cw_segment_used(3839, 3, old_n0, 3840) == 3836,
+         tag + "aligned switch holds nothing");
+
+  // The last old value plays from its segment's start up to the switch, at
+  // most seven groups, for every phase of the switch
+  int64_t longest = 0;
+  for (int q = 0; q < 4; ++q) {
+    for (int64_t next = 3840; next < 3844; ++next) {
+      longest = std::max(longest, next - cw_segment_used(next - 1, q, old_n0, next));
+    }
+  }
+  expect(longest <= 7, tag + "an old value plays at most seven groups, " + std::to_string(longest));
+
+  // Signed local time from S*o with no clamp at zero
+  expect(cw_segment_time(-2, 100, -300, build) == 2 * s * (-302) + 4 * s - 1 - 200, tag + "signed local time");
+
+  // A still slot returns W0 and W1 at negative local times, and a moving one
+  // uses the moment time from S*pri/2
+  Scene scene;
+  scene.cw_mode = true;
+  scene.pri = 3840;
+  PulsePlay play;
+  play.scene = &scene;
+  play.offset = -300;
+  play.set.present = true;
+  Slot& slot = play.set.slot[1];
+  slot.valid = true;
+  slot.delay = 100;
+  slot.w0[0] = {5000, -7000};
+  slot.w1[0] = {-3000, 2000};
+  RotatedSlot still = cw_rotate(play, 1, -2, build);
+  expect(still.w0[0].re == 5000 && still.w0[0].im == -7000 && still.w1[0].re == -3000 && still.w1[0].im == 2000,
+         tag + "still slot unchanged at negative local time");
+  slot.beta_ref = 12345;
+  slot.c[0] = {1 << 20, 0};
+  const int64_t m2 = cw_segment_time(-2, 100, -300, build);
+  RotatedSlot moved = cw_rotate(play, 1, -2, build);
+  RotatedSlot direct = rotate_slot(slot, m2, 3840, build);
+  expect(m2 < 0 && moved.w0[0].re == direct.w0[0].re && moved.w1[0].im == direct.w1[0].im,
+         tag + "moving slot rotated at its signed time");
+  expect(moment_time(m2, 3840, build) == m2 - int64_t(s) * 3840, tag + "moment time from S*pri");
+}
+
+// A moving scene in CW under trigger offsets: the bit-true run against the
+// double-precision echo across every switch
+void check_cw_accuracy(Build build, uint64_t seed, bool single) {
+  const std::string tag = std::string(build == Build::W ? "CW accuracy W" : "CW accuracy M") + " seed " +
+                          std::to_string(seed) + (single ? " single target: " : ": ");
+  Scene scene = random_scene(seed, build);
+  if (single) {
+    // One fast receding target whose fraction stays inside [0, 1] over the
+    // run, so that any step at a switch is the model's and not the drift's
+    // Along the look direction of the first target, where the antenna table
+    // has gain
+    const double dx = double(scene.target[0].x - scene.platform_x);
+    const double dy = double(scene.target[0].y - scene.platform_y);
+    const double range = std::hypot(dx, dy);
+    const int64_t x0 = scene.target[0].x;
+    const int64_t y0 = scene.target[0].y;
+    scene.targets = 1;
+    scene.target[0].vx = int32_t(std::lround(1216800.0 * dx / range));
+    scene.target[0].vy = int32_t(std::lround(1216800.0 * dy / range));
+    scene.target[0].scatterers = 1;
+    scene.target[0].swerling = false;
+    scene.scat[0].offset_x = 0;
+    scene.scat[0].offset_y = 0;
+    scene.scat[0].paths = 1;
+    scene.path_extra[0] = 0;
+    scene.platform_vx = scene.platform_vy = 0;
+    scene.doppler_enable = true;
+    SwerlingRoots roots;
+    roots.fill(1.0);
+    for (int64_t step = 0; step < 64; ++step) {
+      scene.target[0].x = x0 + int64_t(std::lround(dx / range * double(step << 13)));
+      scene.target[0].y = y0 + int64_t(std::lround(dy / range * double(step << 13)));
+      const DoublePath p = scene_paths_double(scene, build, 0, roots)[0];
+      const double middle = p.path.delay + p.path.alpha * 0.5 * samples_per_clock(build) * 3840.0;
+      const double fraction = middle - std::floor(middle);
+      if (fraction > 0.25 && fraction < 0.35) break;
+    }
+  }
+  scene.cw_mode = true;
+  scene.doppler_enable = true;
+  scene.rate_bin_shift = 0;
+  scene.early = 384;
+  scene.late = 16;
+  scene.gate_delay = 30;
+  scene.pri = 3840;
+
+  const int offsets[8] = {0, -384, 16, 0, -5, 7, 0, -200};
+  std::vector<CwUpdatePlan> plan(8);
+  int64_t ref = 500;
+  for (int k = 0; k < 8; ++k) {
+    if (k > 0) ref += int64_t(scene.pri) + offsets[k];
+    plan[size_t(k)].event.ref = ref;
+    plan[size_t(k)].event.offset = offsets[k];
+    plan[size_t(k)].event.pulse = uint32_t(k);
+    plan[size_t(k)].event.cpi_first = k == 0;
+    plan[size_t(k)].scene = &scene;
+    plan[size_t(k)].scene_first = k == 0;
+  }
+  const int64_t clocks = ref + int64_t(scene.pri) + 200;
+  // Three complex tones within a tenth of the sample rate, so that the
+  // fraction drift of section 5.4 of the Numbers specification stays small
+  std::mt19937 rng{uint32_t(seed)};
+  std::uniform_real_distribution<double> tone(-0.1, 0.1);
+  const double f[3] = {tone(rng), tone(rng), tone(rng)};
+  std::vector<AdcGroup> input(static_cast<size_t>(clocks));
+  for (int64_t n = 0; n < clocks; ++n) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int64_t i = build == Build::W ? 4 * n + l : n;
+      std::complex<double> x = 0.0;
+      for (int t = 0; t < 3; ++t) x += std::polar(7000.0, 2.0 * M_PI * (f[t] * double(i) + 0.1 * t * l));
+      input[size_t(n)].lane[l] = {int16_t(std::lround(x.real())), int16_t(std::lround(x.imag()))};
+    }
+  }
+
+  SamplePathConfig config;
+  config.build = build;
+  config.cw_mode = true;
+  config.initial_gain = {17, 0x8000};
+  SamplePathResult bit = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue), config);
+  config.mode = Mode::Double;
+  SamplePathResult dbl = run_sample_path(input, cw_plays(plan, build, Mode::Double), config);
+
+  std::vector<std::complex<double>> reference;
+  std::vector<std::complex<double>> seen;
+  const int64_t from = bit.marker_clocks.front() + tap_delay_max(build) / samples_per_clock(build) + 2;
+  const int64_t to = std::min<int64_t>(bit.marker_clocks.back() + int64_t(scene.pri), int64_t(bit.out.size()));
+  for (int64_t m = from; m < to; ++m) {
+    for (int l = 0; l < kLanes; ++l) {
+      reference.push_back(dbl.out_double[size_t(m)][size_t(l)]);
+      seen.push_back({double(bit.out[size_t(m)].lane[l].re), double(bit.out[size_t(m)].lane[l].im)});
+    }
+  }
+  double peak = 0.0;
+  for (const auto& v : reference) peak = std::max(peak, std::abs(v));
+  expect(peak > 100.0, tag + "echo present, peak " + std::to_string(peak));
+  const double value_nrmse = nrmse(reference, seen);
+  std::printf("%sNRMSE %.4f %% over %lld clocks and 7 switches\n", tag.c_str(), 100.0 * value_nrmse,
+              (long long)(to - from));
+  expect(bit.saturated_clocks == 0, tag + "no saturation");
+  expect(value_nrmse <= 0.0025, tag + "NRMSE within 0.25 %");
+
+  // No step at a switch: the error of the 64 groups after each switch stays
+  // within twice the error of the 64 groups before it
+  for (size_t k = 1; single && k < bit.marker_clocks.size(); ++k) {
+    auto error = [&](int64_t a, int64_t b) {
+      double sum = 0.0;
+      for (int64_t m = a; m < b; ++m) {
+        for (int l = 0; l < kLanes; ++l) {
+          std::complex<double> y(bit.out[size_t(m)].lane[l].re, bit.out[size_t(m)].lane[l].im);
+          sum += std::norm(y - dbl.out_double[size_t(m)][size_t(l)]);
+        }
+      }
+      return std::sqrt(sum / double(kLanes * (b - a)));
+    };
+    const int64_t at = bit.marker_clocks[k];
+    const double before = error(at - 64, at);
+    const double after = error(at, at + 64);
+    expect(after <= 2.0 * before + 0.5, tag + "no step at switch " + std::to_string(k) + ", RMS " +
+                                            std::to_string(before) + " before and " + std::to_string(after) +
+                                            " after");
+  }
+}
 
 }  // namespace
 
 int main() {
+  check_cw_accuracy(Build::W, 11, false);
+  check_cw_accuracy(Build::M, 12, false);
+  check_cw_accuracy(Build::W, 13, true);
+  check_cw_accuracy(Build::M, 14, true);
+  check_cw_switch(Build::W);
+  check_cw_switch(Build::M);
+  check_cw_double(Build::W);
+  check_cw_double(Build::M);
+  check_cw_triggers();
+  check_cw_still(Build::W);
+  check_cw_still(Build::M);
+  check_cw_descriptor();
   check_rotator();
   check_rates();
   check_rate_bins();

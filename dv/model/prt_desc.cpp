@@ -4,6 +4,8 @@
 
 #include "prt_desc.h"
 
+#include "prt_cw.h"
+
 namespace prt {
 
 // =============================================================================
@@ -128,6 +130,8 @@ std::vector<uint8_t> encode(const Scene& s, bool corrupt_crc) {
   put(bytes, 6, 0, 32, s.noise_seed);
   put(bytes, 6, 32, 32, s.clutter_seed);
   put(bytes, 6, 64, 1, s.doppler_enable ? 1 : 0);
+  put(bytes, 6, 65, 1, s.cw_mode ? 1 : 0);
+  put(bytes, 6, 66, 1, s.update_internal ? 1 : 0);
   put(bytes, 6, 72, 5, s.rate_bin_shift);
 
   // Targets, two beats each as one 256-bit word
@@ -203,6 +207,8 @@ Scene decode(const std::vector<uint8_t>& b) {
   s.noise_seed = uint32_t(get(b, 6, 0, 32));
   s.clutter_seed = uint32_t(get(b, 6, 32, 32));
   s.doppler_enable = get(b, 6, 64, 1) != 0;
+  s.cw_mode = get(b, 6, 65, 1) != 0;
+  s.update_internal = get(b, 6, 66, 1) != 0;
   s.rate_bin_shift = uint32_t(get(b, 6, 72, 5));
 
   for (int t = 0; t < kMaxTargets; ++t) {
@@ -250,6 +256,7 @@ int check_fields(const Scene& s, const CheckContext& context) {
     }
   }
   if (!range_ok) return REASON_RANGE;
+  if (cw_range_reason(s, context.clutter_enable) != REASON_OK) return REASON_RANGE;
 
   // Budget and window against the scene's own PRI_min
   int pri_min = s.pri_min();
@@ -257,10 +264,20 @@ int check_fields(const Scene& s, const CheckContext& context) {
   int streaming = s.scatterer_count() > half ? s.scatterer_count() : half;
   if (kUpdateOverhead + streaming > pri_min) return REASON_BUDGET;
   long window = long(s.gate_delay) + s.arm_window + s.gate_width + kWindowClocks + kGuardClocks;
-  if (window > pri_min) return REASON_WINDOW;
+  if (!s.cw_mode && window > pri_min) return REASON_WINDOW;
 
-  // Step against the active scene, unless the new one activates at once
-  if (context.scene_active && !context.activates_at_once) {
+  // Mode and step against the active scene, unless the new one activates at
+  // once. A CW run keeps its coarse delay.
+  const bool follows = context.scene_active && !context.activates_at_once;
+  if (follows && s.cw_mode != context.active.cw_mode) return REASON_MODE;
+  if (follows && s.cw_mode) {
+    // The new scene's first update must also follow the running one's at
+    // the ingress
+    const bool step = s.coarse_delay != context.active.coarse_delay ||
+                      long(s.pri_min()) + s.gate_delay < long(context.active.gate_delay) + kGuardClocks;
+    return step ? REASON_STEP : REASON_OK;
+  }
+  if (follows) {
     // The new scene's first pulse follows the active scene's last by the
     // new PRI_min (Interface specification, section 4.5)
     const Scene& a = context.active;

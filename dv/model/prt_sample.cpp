@@ -10,6 +10,7 @@
 #include <stdexcept>
 
 #include "prt_clutter.h"
+#include "prt_cw.h"
 #include "prt_echo.h"
 #include "prt_rotator.h"
 
@@ -255,8 +256,10 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   // Rotator state of the active pulse: each tap's segment start and its
   // coefficients for that segment
   std::vector<uint8_t> moving(pulses.size(), 0);
+  std::vector<uint8_t> cw(pulses.size(), 0);
   for (size_t k = 0; k < pulses.size(); ++k) {
     moving[k] = set_moving(pulses[k].set);
+    cw[k] = config.cw_mode || (pulses[k].scene && pulses[k].scene->cw_mode);
     if (config.mode == Mode::BitTrue && pulses[k].set.present) {
       // The count runs over the scene's gate_width, also for an envelope
       // gate. Loads keep the spacing of their markers, so the next marker
@@ -265,8 +268,16 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       const uint32_t gate = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
       const int64_t next_load =
           k + 1 < pulses.size() ? result.marker_clocks[k + 1] - result.marker_clocks[k] : kNoNextLoad;
-      result.rotator_saturations[pulses[k].pulse] =
-          moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
+      if (cw[k]) {
+        result.rotator_saturations[pulses[k].pulse] =
+            moving[k] ? cw_rotator_saturations(pulses[k], cw_tap_group(result.marker_clocks[k]),
+                                               next_load == kNoNextLoad ? kGateOpen : next_load, config.build,
+                                               clocks + kLatencyClocks - result.marker_clocks[k])
+                      : 0;
+      } else {
+        result.rotator_saturations[pulses[k].pulse] =
+            moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
+      }
     }
   }
   std::array<RotatedSlot, kTaps> rotated{};
@@ -278,8 +289,10 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   const bool automatic = config.agc_automatic && config.mode == Mode::BitTrue;
   std::vector<uint64_t> clock_peak(size_t(out_clocks), 0);
   int64_t cpi_start = 0;
-  const bool extra = config.clutter_enable || config.noise_enable;
-  ClutterNoise clutter_noise(config.build, config.clutter_enable, config.noise_enable);
+  // The host masks the clutter enable while a CW scene is active
+  const bool clutter_on = config.clutter_enable && !config.cw_mode;
+  const bool extra = clutter_on || config.noise_enable;
+  ClutterNoise clutter_noise(config.build, clutter_on, config.noise_enable);
   if (extra) result.clutter.resize(size_t(out_clocks));
   for (int64_t m = 0; m < out_clocks; ++m) {
     DacGroup& out = result.out[size_t(m)];
@@ -302,7 +315,9 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
         for (int64_t j = cpi_start; j <= m - 15; ++j) peak = std::max(peak, clock_peak[size_t(j)]);
         gain = pulses[next].scene_first ? pulses[next].scene_gain : agc_update(peak, config.agc_target, gain);
         result.cpi_peaks.push_back(peak);
-        cpi_start = m;
+        // In CW the last groups before the marker carry echo and count
+        // toward the CPI that the marker starts
+        cpi_start = cw[next] ? std::max<int64_t>(m - kAgcLeadClocks, 0) : m;
       } else if (pulses[next].cpi_first) {
         gain = pulses[next].gain;
       }
@@ -318,7 +333,17 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     const PulsePlay& p = pulses[active];
     const bool rotating = config.mode == Mode::BitTrue && moving[active];
     const int64_t group = m - result.marker_clocks[active];
-    if (rotating) {
+    const int64_t next_switch =
+        active + 1 < pulses.size() ? result.marker_clocks[active + 1] - result.marker_clocks[active] : kGateOpen;
+    if (rotating && cw[active]) {
+      for (int tap = 0; tap < kTaps; ++tap) {
+        int64_t start =
+            cw_segment_used(group, tap % kSegmentClocks, cw_tap_group(result.marker_clocks[active]), next_switch);
+        if (start == rotated_start[size_t(tap)]) continue;
+        rotated_start[size_t(tap)] = start;
+        rotated[size_t(tap)] = cw_rotate(p, tap, start, config.build);
+      }
+    } else if (rotating) {
       const uint32_t gate = p.scene ? p.scene->gate_width : uint32_t(p.gate_width);
       for (int tap = 0; tap < kTaps; ++tap) {
         int64_t start = segment_start(group, tap % kSegmentClocks);
@@ -329,6 +354,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       }
     }
     const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);
+    const double echo_start = std::isnan(p.origin) ? double(pulse_sample) : double(spc) * p.coarse + p.origin;
 
     bool any_saturated = false;
     for (int l = 0; l < kLanes; ++l) {
@@ -363,7 +389,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
           return {double(v.real()), double(v.imag())};
         };
         for (const Contribution& c : quiet ? kNone : p.contributions) {
-          y += contribution_echo(c, channel, double(spc) * p.coarse, double(pulse_sample), sample, at);
+          y += contribution_echo(c, channel, double(spc) * p.coarse, echo_start, sample, at);
         }
         y += std::complex<double>(double(added[size_t(l)].real()), double(added[size_t(l)].imag())) *
              std::ldexp(1.0, -17);
