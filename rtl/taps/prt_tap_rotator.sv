@@ -13,12 +13,13 @@ module prt_tap_rotator
     input logic i_rst_n,
 
     // Matching decision, and whether it switches a CW update
-    input logic                  i_load,
-    input logic                  i_cw,
-    input logic                  i_found,
-    input logic  [    CPI_W-1:0] i_cpi,
-    input logic  [   GATE_W-1:0] i_gate_width,
-    input slot_t [COPY_TAPS-1:0] i_slot,
+    input logic                            i_load,
+    input logic                            i_cw,
+    input logic signed [TRIG_OFFSET_W-1:0] i_offset,
+    input logic                            i_found,
+    input logic        [        CPI_W-1:0] i_cpi,
+    input logic        [       GATE_W-1:0] i_gate_width,
+    input slot_t       [    COPY_TAPS-1:0] i_slot,
 
     // Active coefficient writes
     output logic  [COPY_TAPS-1:0]               o_write,
@@ -62,6 +63,31 @@ module prt_tap_rotator
 
   assign load_middle = LOCAL_W'(i_gate_width) << MIDDLE_SHIFT;
 
+  // Time origins of the set
+  // A CW set starts its local time at 2S.o + 4S - 1, so it can be negative,
+  // and a pulsed set keeps o = 0. Both origins are summed here at the load,
+  // which leaves the lanes one adder fewer in the issue clock.
+  localparam int SAMPLE_SHIFT = (BUILD == BUILD_W) ? 3 : 1;
+  localparam int SEGMENT_MIDDLE = (BUILD == BUILD_W) ? 15 : 3;
+  localparam int ORIGIN_W = LOCAL_W + 2;
+
+  logic signed [TRIG_OFFSET_W-1:0] load_offset;
+  logic signed [     ORIGIN_W-1:0] load_origin;
+  logic signed [     ORIGIN_W-1:0] origin_r;
+  logic signed [     ORIGIN_W-1:0] moment_origin_r;
+  logic                            cw_set_r;
+
+  assign load_offset = i_cw ? i_offset : '0;
+  assign load_origin = (ORIGIN_W'(load_offset) <<< SAMPLE_SHIFT) + ORIGIN_W'(SEGMENT_MIDDLE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_set_r <= 1'b0;
+    end else if (i_load) begin
+      cw_set_r <= i_cw;
+    end
+  end
+
   // A CW load lets the old set's last updates finish, and those read B0 and
   // B1 one clock and W0 and W1 three clocks after their issue, so these base
   // values of a CW set are taken from the shadow that much later
@@ -94,8 +120,10 @@ module prt_tap_rotator
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      gate_width_r <= i_gate_width;
-      middle_r     <= load_middle;
+      gate_width_r    <= i_gate_width;
+      middle_r        <= load_middle;
+      origin_r        <= load_origin;
+      moment_origin_r <= load_origin - $signed({2'b00, load_middle});
       for (int tap = 0; tap < COPY_TAPS; tap++) begin
         base_delay_r[tap] <= take[tap] ? i_slot[tap].delay : '0;
         base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
@@ -203,25 +231,28 @@ module prt_tap_rotator
         .BUILD   (BUILD),
         .CHANNELS(CHANNELS)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_kill       (i_load && !i_cw),
-        .i_middle     (middle_r),
-        .i_delay      (base_delay_r[FIRST+:LANE_TAPS]),
-        .i_beta       (base_beta_r[FIRST+:LANE_TAPS]),
-        .i_w0         (base_w0_r[FIRST+:LANE_TAPS]),
-        .i_w1         (base_w1_r[FIRST+:LANE_TAPS]),
-        .i_c          (base_c_r[FIRST+:LANE_TAPS]),
-        .i_b0         (base_b0_r[FIRST+:LANE_TAPS]),
-        .i_b1         (base_b1_r[FIRST+:LANE_TAPS]),
-        .i_issue      (issue),
-        .i_tap        (issue_tap),
-        .i_segment    (segment),
-        .o_write      (lane_write[lane]),
-        .o_tap        (lane_tap[lane]),
-        .o_w0         (lane_w0[lane]),
-        .o_w1         (lane_w1[lane]),
-        .o_saturations(lane_saturations[lane])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_kill         (i_load && !i_cw),
+        .i_signed       (cw_set_r),
+        .i_origin       (origin_r),
+        .i_moment_origin(moment_origin_r),
+        .i_middle       (middle_r),
+        .i_delay        (base_delay_r[FIRST+:LANE_TAPS]),
+        .i_beta         (base_beta_r[FIRST+:LANE_TAPS]),
+        .i_w0           (base_w0_r[FIRST+:LANE_TAPS]),
+        .i_w1           (base_w1_r[FIRST+:LANE_TAPS]),
+        .i_c            (base_c_r[FIRST+:LANE_TAPS]),
+        .i_b0           (base_b0_r[FIRST+:LANE_TAPS]),
+        .i_b1           (base_b1_r[FIRST+:LANE_TAPS]),
+        .i_issue        (issue),
+        .i_tap          (issue_tap),
+        .i_segment      (segment),
+        .o_write        (lane_write[lane]),
+        .o_tap          (lane_tap[lane]),
+        .o_w0           (lane_w0[lane]),
+        .o_w1           (lane_w1[lane]),
+        .o_saturations  (lane_saturations[lane])
     );
   end
 

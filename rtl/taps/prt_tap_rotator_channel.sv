@@ -6,7 +6,8 @@ module prt_tap_rotator_channel
   import prt_pkg::*;
   import prt_taps_pkg::*;
 #(
-    parameter int MOMENT_TIME_W = LOCAL_W + 1
+    parameter int MOMENT_TIME_W = LOCAL_W + 2,
+    parameter int TIME_FACTOR_W = MPI_W + 1
 ) (
     input logic i_clk,
 
@@ -15,9 +16,9 @@ module prt_tap_rotator_channel
     input moment_t                         i_c,
 
     // Stage 2: time factor and phase moments
-    input logic    [MPI_W-1:0] i_mpi,
-    input moment_t             i_b0,
-    input moment_t             i_b1,
+    input logic    [TIME_FACTOR_W-1:0] i_mpi,
+    input moment_t                     i_b0,
+    input moment_t                     i_b1,
 
     // Stage 4: base coefficients
     input coef_t i_w0,
@@ -97,8 +98,8 @@ module prt_tap_rotator_channel
   // Stage 1: delay moment products
   // ===========================================================================
 
-  // The moment time and each moment are split in two, and the time factor in three, so
-  // no product of stages 1 and 2 is wider than 27 bits. Synthesis built a
+  // The moment time and each moment are split in two, and the time factor
+  // in three, so no product of stages 1 and 2 is wider than 27 bits. Synthesis built a
   // whole product as one carry chain of nearly a clock, which missed when
   // the tap bank was timed as a whole.
   localparam int TIME_SPLIT = 10;
@@ -143,7 +144,7 @@ module prt_tap_rotator_channel
 
   assign mpi_piece[0] = PB_PART_W'($signed({1'b0, i_mpi[MPI_PIECE_W-1:0]}));
   assign mpi_piece[1] = PB_PART_W'($signed({1'b0, i_mpi[2*MPI_PIECE_W-1:MPI_PIECE_W]}));
-  assign mpi_piece[2] = PB_PART_W'($signed({1'b0, i_mpi[MPI_W-1:2*MPI_PIECE_W]}));
+  assign mpi_piece[2] = PB_PART_W'($signed(i_mpi[TIME_FACTOR_W-1:2*MPI_PIECE_W]));
   assign phase_moment[0] = i_b0.re;
   assign phase_moment[1] = i_b0.im;
   assign phase_moment[2] = i_b1.re;
@@ -185,7 +186,7 @@ module prt_tap_rotator_channel
   // Stage 3: phase terms
   // ===========================================================================
 
-  localparam int PB_FULL_W = MPI_W + MOMENT_W + 1;
+  localparam int PB_FULL_W = TIME_FACTOR_W + MOMENT_W;
 
   logic signed [    PB_FULL_W-1:0] pb_full[4];
   logic signed [ PHASE_TERM_W-1:0] pb_r   [4];

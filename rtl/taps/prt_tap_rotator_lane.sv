@@ -13,8 +13,12 @@ module prt_tap_rotator_lane
     input logic i_rst_n,
     input logic i_kill,
 
-    // Middle of the played samples in half samples
-    input logic [LOCAL_W-1:0] i_middle,
+    // Time origins of the set, and the middle of the played samples in
+    // half samples
+    input logic                      i_signed,
+    input logic signed [LOCAL_W+1:0] i_origin,
+    input logic signed [LOCAL_W+1:0] i_moment_origin,
+    input logic        [LOCAL_W-1:0] i_middle,
 
     // Base values of the lane's taps, zero for an invalid slot
     input logic    [LANE_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
@@ -38,11 +42,15 @@ module prt_tap_rotator_lane
     output logic  [  CHANNELS-1:0][3:0] o_saturations
 );
 
+  // A CW set takes a signed local time up to 8 (65,535 + 511) + 15 in W,
+  // one bit wider than the pulsed range, so the local time, the moment time
+  // and the time factor each carry a sign and one more bit
   localparam int SAMPLE_SHIFT = (BUILD == BUILD_W) ? 3 : 1;
-  localparam int SEGMENT_MIDDLE = (BUILD == BUILD_W) ? 15 : 3;
   localparam int TIME_W = SEGMENT_W + SAMPLE_SHIFT + 2;
   localparam int LOCAL_MAX = (1 << LOCAL_W) - 1;
-  localparam int MOMENT_TIME_W = LOCAL_W + 1;
+  localparam int SIGNED_LOCAL_W = LOCAL_W + 2;
+  localparam int MOMENT_TIME_W = LOCAL_W + 2;
+  localparam int TIME_FACTOR_W = MPI_W + 1;
 
   // round(pi 2^16) and round(2 pi 2^16)
   localparam int PI_FACTOR = 205_887;
@@ -80,25 +88,23 @@ module prt_tap_rotator_lane
   // Stage 0: local time at the segment middle
   // ===========================================================================
 
-  logic signed [       TIME_W-1:0] local_time;
-  // Selected only where it lies within the moment time's range
+  // Both sums are kept whole and selected only where they lie within range
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [       TIME_W-1:0] moment_sum;
+  logic signed [        TIME_W-1:0] local_time;
+  logic signed [        TIME_W-1:0] moment_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      LOCAL_W-1:0] m2;
-  logic        [      LOCAL_W-1:0] m2_r;
-  logic signed [MOMENT_TIME_W-1:0] moment_time;
+  logic signed [SIGNED_LOCAL_W-1:0] m2;
+  logic signed [SIGNED_LOCAL_W-1:0] m2_r;
+  logic signed [ MOMENT_TIME_W-1:0] moment_time;
 
-  assign local_time = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(SEGMENT_MIDDLE) - $signed(
+  assign local_time = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(i_origin) - $signed(
       TIME_W'(i_delay[i_tap]) << 1
   );
 
   // The moment time is summed beside the local time and selected by its
   // clamp, so no subtraction follows the clamp
-  assign moment_sum = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(SEGMENT_MIDDLE) - $signed(
+  assign moment_sum = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(i_moment_origin) - $signed(
       TIME_W'(i_delay[i_tap]) << 1
-  ) - $signed(
-      TIME_W'(i_middle)
   );
 
   // Base values are selected a clock ahead of their products. The input
@@ -126,18 +132,23 @@ module prt_tap_rotator_lane
     end
   end
 
+  // Clamps of a pulsed set
   always_comb begin
-    if (local_time < 0) begin
+    if (i_signed) begin
+      m2 = SIGNED_LOCAL_W'(local_time);
+    end else if (local_time < 0) begin
       m2 = '0;
     end else if (local_time > TIME_W'(LOCAL_MAX)) begin
-      m2 = LOCAL_W'(LOCAL_MAX);
+      m2 = SIGNED_LOCAL_W'(LOCAL_MAX);
     end else begin
-      m2 = LOCAL_W'(local_time);
+      m2 = SIGNED_LOCAL_W'(local_time);
     end
   end
 
   always_comb begin
-    if (local_time[TIME_W-1]) begin
+    if (i_signed) begin
+      moment_time = MOMENT_TIME_W'(moment_sum);
+    end else if (local_time[TIME_W-1]) begin
       moment_time = -$signed({1'b0, i_middle});
     end else if (local_time > TIME_W'(LOCAL_MAX)) begin
       moment_time = $signed(MOMENT_TIME_W'(LOCAL_MAX)) - $signed({1'b0, i_middle});
@@ -156,7 +167,7 @@ module prt_tap_rotator_lane
   // factor. They are kept, because synthesis would otherwise join the equal
   // registers and bring back the long nets.
   logic [CHANNELS-1:0][MOMENT_TIME_W-1:0] channel_time;
-  logic [CHANNELS-1:0][        MPI_W-1:0] channel_mpi;
+  logic [CHANNELS-1:0][TIME_FACTOR_W-1:0] channel_mpi;
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_time_copy
     (* keep *) logic [MOMENT_TIME_W-1:0] time_copy_r;
@@ -178,17 +189,17 @@ module prt_tap_rotator_lane
   // bits. Synthesis built a whole product as one carry chain of nearly a
   // clock, which missed when the tap bank was timed as a whole.
   localparam int PHASE_PART_W = BETA_SPLIT + PHASE_SPLIT + 1;
-  localparam int MPI_FULL_W = LOCAL_W + 18;
+  localparam int MPI_FULL_W = SIGNED_LOCAL_W + 19;
 
   logic signed [PHASE_PART_W-1:0] beta_half   [2];
   logic signed [PHASE_PART_W-1:0] m2_half     [2];
   logic signed [PHASE_PART_W-1:0] phase_part_r[2] [2];
-  logic        [  MPI_FULL_W-1:0] mpi_full;
+  logic signed [  MPI_FULL_W-1:0] mpi_full;
 
   assign beta_half[0] = PHASE_PART_W'($signed({1'b0, beta_r[BETA_SPLIT-1:0]}));
   assign beta_half[1] = PHASE_PART_W'($signed(beta_r[BETA_W-1:BETA_SPLIT]));
   assign m2_half[0] = PHASE_PART_W'($signed({1'b0, m2_r[PHASE_SPLIT-1:0]}));
-  assign m2_half[1] = PHASE_PART_W'($signed({1'b0, m2_r[LOCAL_W-1:PHASE_SPLIT]}));
+  assign m2_half[1] = PHASE_PART_W'($signed(m2_r[SIGNED_LOCAL_W-1:PHASE_SPLIT]));
   assign mpi_full = MPI_FULL_W'(m2_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
 
   always_ff @(posedge i_clk) begin
@@ -200,10 +211,10 @@ module prt_tap_rotator_lane
   end
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_mpi_copy
-    (* keep *) logic [MPI_W-1:0] mpi_r;
+    (* keep *) logic [TIME_FACTOR_W-1:0] mpi_r;
 
     always_ff @(posedge i_clk) begin
-      mpi_r <= MPI_W'(mpi_full >> 12);
+      mpi_r <= TIME_FACTOR_W'(mpi_full >>> 12);
     end
 
     assign channel_mpi[ch] = mpi_r;
@@ -345,7 +356,8 @@ module prt_tap_rotator_lane
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
     prt_tap_rotator_channel #(
-        .MOMENT_TIME_W(MOMENT_TIME_W)
+        .MOMENT_TIME_W(MOMENT_TIME_W),
+        .TIME_FACTOR_W(TIME_FACTOR_W)
     ) u_channel (
         .i_clk        (i_clk),
         .i_time       (channel_time[ch]),
@@ -380,6 +392,17 @@ module prt_tap_rotator_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write |-> !$isunknown(
       {o_w0, o_w1, o_saturations}
   ));
+
+  // A signed local time and its moment time never wrap
+  localparam logic signed [TIME_W-1:0] SIGNED_TOP = TIME_W'((1 << (SIGNED_LOCAL_W - 1)) - 1);
+  localparam logic signed [TIME_W-1:0] SIGNED_BOTTOM = -TIME_W'(1 << (SIGNED_LOCAL_W - 1));
+
+  a_signed_time_range :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_issue && i_signed |-> (local_time <= SIGNED_TOP) && (local_time >= SIGNED_BOTTOM)
+        && (moment_sum <= SIGNED_TOP) && (moment_sum >= SIGNED_BOTTOM)
+  );
 
   // At a zero phase the table gives the cosine 2^20 and the sine 0 exactly
   a_zero_phase :

@@ -197,13 +197,14 @@ module prt_taps
   // Lead control
   // ===========================================================================
 
-  logic                    lead_r;
-  logic                    lead_active_r;
-  logic [LEAD_COUNT_W-1:0] lead_count_r;
-  logic [     PULSE_W-1:0] lead_pulse_r;
-  logic                    main_switch;
-  logic                    swap;
-  logic                    cw_marker;
+  logic                            lead_r;
+  logic                            lead_active_r;
+  logic        [ LEAD_COUNT_W-1:0] lead_count_r;
+  logic        [      PULSE_W-1:0] lead_pulse_r;
+  logic signed [TRIG_OFFSET_W-1:0] lead_offset_r;
+  logic                            main_switch;
+  logic                            swap;
+  logic                            cw_marker;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,12 +212,14 @@ module prt_taps
       lead_active_r <= 1'b0;
       lead_count_r <= '0;
       lead_pulse_r <= '0;
+      lead_offset_r <= '0;
     end else begin
       lead_r <= lead_due;
       if (lead_due) begin
         lead_active_r <= 1'b1;
         lead_count_r  <= '0;
         lead_pulse_r  <= queue_head.info.pulse;
+        lead_offset_r <= queue_head.info.offset;
       end else if (lead_active_r) begin
         lead_count_r <= lead_count_r + 1'b1;
         if (lead_count_r == LEAD_COUNT_W'(LEAD_SWAP)) begin
@@ -512,6 +515,7 @@ module prt_taps
         .i_rst_n      (i_rst_n),
         .i_load       (restart),
         .i_cw         (cw_q[RESTART_STAGE]),
+        .i_offset     (lead_offset_r),
         .i_found      (match),
         .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
         .i_gate_width (played_length),

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vprt_tap_rotator.h"
+#include "prt_cw.h"
 #include "prt_model.h"
 #include "prt_rotator.h"
 
@@ -38,6 +39,9 @@ constexpr int kRotDepth = 10;
 constexpr int kReportAfter = kRotLead + 2049;
 constexpr uint32_t kLongGate = 30000;
 constexpr int kDelayMax = ROTATOR_BUILD_M ? 2046 : 8190;
+constexpr int kOffsetMin = -512;
+constexpr int kOffsetMax = 511;
+constexpr uint32_t kOffsetMask = (1u << 10) - 1;
 
 // slot_t field positions, from bit 0
 constexpr int kCoefBits = 36;
@@ -111,6 +115,7 @@ struct Load {
   std::array<Slot, kCopyTaps> slot{};
   int64_t next = -1;  // clock of the next load, -1 while none
   bool cw = false;     // a CW load lets the previous set's last updates finish
+  int offset = 0;      // trigger offset of a CW update, read with the load
   uint32_t expected_report = 0;
   bool reported = false;
   uint32_t seen_report = 0;
@@ -201,8 +206,12 @@ struct Bench {
       }
       if (!expect_write) continue;
 
+      // A CW set takes the signed local time of section 12.7, a pulsed set
+      // the clamped one of section 11.3
       const Slot& slot = governing->slot[size_t(tap)];
-      RotatedSlot r = rotate_slot(slot, segment_time(start, slot.delay, kBuild), governing->gate_width, kBuild);
+      const int64_t m2 = governing->cw ? cw_segment_time(start, slot.delay, governing->offset, kBuild)
+                                       : int64_t(segment_time(start, slot.delay, kBuild));
+      RotatedSlot r = rotate_slot(slot, m2, governing->gate_width, kBuild);
       ++writes_checked;
       if (slot.valid && segment_counted(start, slot.delay, governing->gate_width, kBuild)) {
         counted += uint32_t(r.saturations);
@@ -219,9 +228,9 @@ struct Bench {
         if (w0_re != e0.re || w0_im != e0.im || w1_re != e1.re || w1_im != e1.im) {
           char text[320];
           std::snprintf(text, sizeof text,
-                        "tap %d channel %d segment %lld (m2 %u, delay %d, beta_ref %d): W0 (%d, %d) W1 (%d, %d), "
+                        "tap %d channel %d segment %lld (m2 %lld, delay %d, beta_ref %d): W0 (%d, %d) W1 (%d, %d), "
                         "expected W0 (%d, %d) W1 (%d, %d)",
-                        tap, ch, (long long)start, segment_time(start, slot.delay, kBuild), slot.delay,
+                        tap, ch, (long long)start, (long long)m2, slot.delay,
                         slot.beta_ref, w0_re, w0_im, w1_re, w1_im, e0.re, e0.im, e1.re, e1.im);
           error(text);
           if (case_errors == 1) {
@@ -289,6 +298,7 @@ struct Bench {
     dut->i_rst_n = reset ? 0 : 1;
     dut->i_load = load ? 1 : 0;
     dut->i_cw = (load && pending->cw) ? 1 : 0;
+    dut->i_offset = (load ? uint32_t(pending->offset) : uint32_t(rng())) & kOffsetMask;
     // A CW set is read from the shadow up to three clocks after its load
     const Load* held = nullptr;
     if (!load && !reset && !loads.empty() && loads.back().cw && clock <= loads.back().clock + 3) {
@@ -393,6 +403,35 @@ struct Bench {
     }
   }
 
+  // Trigger offsets over the whole range, with both ends and zero often
+  int offset() {
+    switch (pick(0, 5)) {
+      case 0: return kOffsetMin;
+      case 1: return kOffsetMax;
+      case 2: return 0;
+      default: return int(pick(kOffsetMin, kOffsetMax));
+    }
+  }
+
+  // The PRI that a CW load takes for its played length, over its whole range
+  uint32_t cw_length() {
+    switch (pick(0, 5)) {
+      case 0: return 38400;
+      case 1: return 65535;
+      default: return uint32_t(pick(1, 65535));
+    }
+  }
+
+  // A CW load of a moving or wild set at the given offset. Delays near the
+  // top of the range and negative offsets start the local time below zero.
+  Load cw_load(int kind, int trigger_offset) {
+    Load l = random_load(kind);
+    l.cw = true;
+    l.offset = trigger_offset;
+    l.gate_width = cw_length();
+    return l;
+  }
+
   // A base set: still (zero rates and moments), realistic or wild
   Load random_load(int kind, bool found = true) {
     Load l;
@@ -430,6 +469,7 @@ struct Bench {
     dut->i_found = found ? 1 : 0;
     dut->i_cpi = l.cpi;
     dut->i_gate_width = l.gate_width;
+    dut->i_offset = uint32_t(rng()) & kOffsetMask;
     for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, l.slot[size_t(t)]);
     dut->i_clk = 0;
     dut->eval();
@@ -681,11 +721,51 @@ void case_cw(Bench& b) {
   for (int k = 0; k < 12; ++k) {
     Load l = b.random_load(k % 3 == 2 ? 0 : 1);
     l.cw = true;
+    l.offset = b.offset();
     b.load(l);
     b.run(int(b.pick(40, 700)));
   }
   b.run(2600);
   finish_case(b, "cw_loads", before);
+}
+
+// CW loads at both ends of the offset range and in between, on every delay
+// style, so the local time starts negative, crosses zero and runs past the
+// pulsed clamp at 2^19 - 1. A pulsed load between them must clamp again.
+void case_cw_offsets(Bench& b) {
+  int before = b.errors;
+  const int ends[] = {kOffsetMin, kOffsetMax, -1, 0, kOffsetMin, kOffsetMax};
+  for (int k = 0; k < 6; ++k) {
+    Load l = b.cw_load(k % 2 ? 2 : 1, ends[k]);
+    if (k < 2) {
+      for (Slot& s : l.slot) s.delay = kDelayMax - int(b.pick(0, 8));
+    }
+    b.load(l);
+    b.run(int(b.pick(200, 2600)));
+  }
+  b.load(b.random_load(1));
+  b.run(int(b.pick(200, 600)));
+  for (int k = 0; k < 12; ++k) {
+    b.load(b.cw_load(int(b.pick(1, 2)), b.offset()));
+    b.run(int(b.pick(40, 1200)));
+  }
+  b.run(2600);
+  finish_case(b, "cw_offsets", before);
+}
+
+// A CW set at the largest offset and the smallest delays played past group
+// 65,535, whose local time reaches 8 (65,535 + 511) + 15 in W
+void case_cw_long(Bench& b) {
+  int before = b.errors;
+  Load l = b.cw_load(1, kOffsetMax);
+  l.gate_width = 65535;
+  for (Slot& s : l.slot) s.delay = int(b.pick(0, 3));
+  b.load(l);
+  b.run(66000);
+  Load last = b.cw_load(2, kOffsetMin);
+  b.load(last);
+  b.run(2600);
+  finish_case(b, "cw_group_saturates", before);
 }
 
 void case_reset(Bench& b) {
@@ -730,6 +810,8 @@ int main(int argc, char** argv) {
   case_report_limit(b);
   case_long_gates(b);
   case_cw(b);
+  case_cw_offsets(b);
+  case_cw_long(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
               (long long)b.saturating_writes, (long long)b.reports_checked);
