@@ -96,16 +96,6 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    In continuous-wave mode the rotator does not yet take a signed  Local time before a tap's first sample is clamped at 0 and
-      local time from the trigger offset                              ``offset`` is not added, as in a pulsed scene (Tap Bank
-                                                                      specification, section 12.7). A moving contribution at
-                                                                      delay d therefore plays the phase of local time 0 for its
-                                                                      first d samples after each switch, up to some 54° at 28
-                                                                      kHz and the largest delay, and an early or late trigger
-                                                                      is not compensated. Sets with zero rates and moments, and
-                                                                      every pulsed scene, are exact. The bit-true model's
-                                                                      rotator takes an unsigned local time, so both change
-                                                                      together
 23    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
       ps                                                              noise ports, which has not changed, and the unit before
                                                                       the continuous-wave restart misses by 11 ps in the same
