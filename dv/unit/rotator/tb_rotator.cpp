@@ -206,8 +206,7 @@ struct Bench {
       }
       if (!expect_write) continue;
 
-      // A CW set takes the signed local time of section 12.7, a pulsed set
-      // the clamped one of section 11.3
+      // Signed local time with the offset for a CW set, clamped for a pulsed one
       const Slot& slot = governing->slot[size_t(tap)];
       const int64_t m2 = governing->cw ? cw_segment_time(start, slot.delay, governing->offset, kBuild)
                                        : int64_t(segment_time(start, slot.delay, kBuild));
