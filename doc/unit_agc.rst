@@ -292,12 +292,30 @@ pulse ahead, so the set computed at the last strobe before a drain is
 flushed unplayed, and the prime after the drain computes the same pulse
 again. A header whose ``info.pulse`` is newer than that of the last gate
 command, or that arrives before any gate command since reset, is therefore
-held in one register. It is added to the table three clocks after the gate
-command of its pulse, and ``i_flush`` discards it. Any other header, such as
-that of a late or stale set, goes to the table directly. Pulse numbers are
-compared modulo 2^16. At most one header is held, because the next compute
-command leaves only at the next strobe. The gate command leaves at most 16
-clocks after the strobe, long before the pulse's marker reaches the output.
+held. Any other header, such as that of a late or stale set, goes to the
+table directly. Pulse numbers are compared modulo 2^16.
+
+Up to two headers are held, in pulse order. The oldest is added to the table
+three clocks after the gate command of its pulse, and ``i_flush`` discards
+both. The compute command of the next pulse is requested at the strobe of
+the pulse just decided, and the gate command of that pulse follows its
+strobe by the delay in the following table. A set that takes less than this
+delay finishes while the header of the decided pulse still waits, so two are
+held. This happens with the internal source for any set shorter than 172
+clocks. A third header cannot arrive, because the next compute command is
+requested only at the next strobe, which comes at least
+``pri`` − ``early`` − ``late`` clocks (3,440) after the last and thus after
+every gate command of the earlier pulse.
+
+======================  ======================================
+Source of the pulse     Gate command after the strobe (clocks)
+======================  ======================================
+Accepted trigger        17
+Flywheel                17 − ``late``
+Internal source (CW)    ``NOTICE_LEAD_CLOCKS`` + 28 (172)
+======================  ======================================
+
+Every gate command comes long before its pulse's marker reaches the output.
 
 The rotator's report of a pulse is the latest of them. In the top it leaves
 the tap bank G + 2,065 clocks after the pulse's marker enters it, where G is
@@ -362,10 +380,15 @@ the clock before the next CPI's first marker, with no gap between the two.
 The reports reach the table in time also without a quiet gap. The rotator
 reports an update at the latest 4 clocks after the next marker enters the
 tap bank, which is 30 clocks before that marker leaves the output. A set
-header comes one update ahead. The ingress and timing reports of an update
-must reach ``prt_status`` at least two clocks before the next update's marker
-leaves the output, which holds when the ingress reports an update at the
-start of the next one on the input side.
+header comes one update ahead, and with the internal source the header of
+the next update can arrive before the gate command of the current one, which
+is the case of two held headers in 9.2. The ingress and timing reports of an
+update must reach ``prt_status`` at least two clocks before the next
+update's marker leaves the output. The ingress reports an update with the
+tag of the next one on the input side, which then still has to pass the
+coarse delay and the 36 clocks of the tap bank and the AGC, so this always
+holds. The ingress report of the last update of a run comes with the stop
+command and is counted by the drain close.
 
 Reset closes the open CPI without a record, marks every table group unused
 and discards a held set header. ``o_record`` is zero after reset.

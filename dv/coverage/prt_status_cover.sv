@@ -43,5 +43,5 @@ bind prt_status prt_status_cover status_cover (
     .i_rotated_report (i_rotator_report.valid && i_rotator_report.saturations != '0),
     .i_record         (o_record_valid),
     .i_record_coef_sat(o_record.coef_saturations != '0),
-    .i_hold_flushed   (hold_valid_r && flush_r)
+    .i_hold_flushed   (hold_valid_r[0] && flush_r)
 );

@@ -195,12 +195,16 @@ module prt_status
   // A set that finishes ahead of its pulse waits for the pulse's gate command.
   // The set computed at the last strobe before a drain is flushed unplayed and
   // primed again after it, so its counts must not reach the table twice.
-  logic               hold_valid_r;
-  logic [  CPI_W-1:0] hold_cpi_r;
-  logic [PULSE_W-1:0] hold_pulse_r;
-  logic [       11:0] hold_dropped_r;
-  logic [       31:0] hold_power_r;
-  logic [       11:0] hold_coef_r;
+  // Two sets can wait at once, because the internal source issues its gate
+  // command 172 clocks after the strobe that starts the next set.
+  localparam int HOLD_DEPTH = 2;
+
+  logic               hold_valid_r   [HOLD_DEPTH];
+  logic [  CPI_W-1:0] hold_cpi_r     [HOLD_DEPTH];
+  logic [PULSE_W-1:0] hold_pulse_r   [HOLD_DEPTH];
+  logic [       11:0] hold_dropped_r [HOLD_DEPTH];
+  logic [       31:0] hold_power_r   [HOLD_DEPTH];
+  logic [       11:0] hold_coef_r    [HOLD_DEPTH];
   logic               gated_seen_r;
   logic [PULSE_W-1:0] gated_pulse_r;
   logic               gated_seen;
@@ -210,6 +214,7 @@ module prt_status
   logic               set_hold;
   logic               set_pass;
   logic               hold_release;
+  logic               hold_to_second;
   logic               add_valid_r;
   logic [  CPI_W-1:0] add_cpi_r;
   logic [PULSE_W-1:0] add_pulse_r;
@@ -223,7 +228,11 @@ module prt_status
   assign set_ahead = !gated_seen || ((set_lead != '0) && !set_lead[PULSE_W-1]);
   assign set_hold = set_done_r && set_ahead && !flush_r;
   assign set_pass = set_done_r && !set_ahead;
-  assign hold_release = hold_valid_r && !flush_r && gate_valid_r && (gate_pulse_r == hold_pulse_r);
+  assign hold_release = hold_valid_r[0] && !flush_r && gate_valid_r
+                      && (gate_pulse_r == hold_pulse_r[0]);
+
+  // A new set goes behind the oldest one unless that one leaves now
+  assign hold_to_second = hold_valid_r[0] && !hold_release;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,23 +244,48 @@ module prt_status
     end
   end
 
+  // Hold valid bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_valid_r <= 1'b0;
+      hold_valid_r[0] <= 1'b0;
+      hold_valid_r[1] <= 1'b0;
+    end else if (flush_r) begin
+      hold_valid_r[0] <= 1'b0;
+      hold_valid_r[1] <= 1'b0;
+    end else if (hold_release) begin
+      hold_valid_r[0] <= hold_valid_r[1] || set_hold;
+      hold_valid_r[1] <= hold_valid_r[1] && set_hold;
     end else if (set_hold) begin
-      hold_valid_r <= 1'b1;
-    end else if (hold_release || flush_r) begin
-      hold_valid_r <= 1'b0;
+      hold_valid_r[0] <= 1'b1;
+      hold_valid_r[1] <= hold_valid_r[0];
     end
   end
 
+  // Oldest set
   always_ff @(posedge i_clk) begin
-    if (set_hold) begin
-      hold_cpi_r <= set_cpi_r;
-      hold_pulse_r <= set_pulse_r;
-      hold_dropped_r <= set_dropped_r;
-      hold_power_r <= set_power_r;
-      hold_coef_r <= set_coef_r;
+    if (hold_release && hold_valid_r[1]) begin
+      hold_cpi_r[0] <= hold_cpi_r[1];
+      hold_pulse_r[0] <= hold_pulse_r[1];
+      hold_dropped_r[0] <= hold_dropped_r[1];
+      hold_power_r[0] <= hold_power_r[1];
+      hold_coef_r[0] <= hold_coef_r[1];
+    end else if (set_hold && !hold_to_second) begin
+      hold_cpi_r[0] <= set_cpi_r;
+      hold_pulse_r[0] <= set_pulse_r;
+      hold_dropped_r[0] <= set_dropped_r;
+      hold_power_r[0] <= set_power_r;
+      hold_coef_r[0] <= set_coef_r;
+    end
+  end
+
+  // Second set
+  always_ff @(posedge i_clk) begin
+    if (set_hold && (hold_to_second || (hold_release && hold_valid_r[1]))) begin
+      hold_cpi_r[1] <= set_cpi_r;
+      hold_pulse_r[1] <= set_pulse_r;
+      hold_dropped_r[1] <= set_dropped_r;
+      hold_power_r[1] <= set_power_r;
+      hold_coef_r[1] <= set_coef_r;
     end
   end
 
@@ -265,11 +299,11 @@ module prt_status
 
   always_ff @(posedge i_clk) begin
     if (hold_release) begin
-      add_cpi_r <= hold_cpi_r;
-      add_pulse_r <= hold_pulse_r;
-      add_dropped_r <= hold_dropped_r;
-      add_power_r <= hold_power_r;
-      add_coef_r <= hold_coef_r;
+      add_cpi_r <= hold_cpi_r[0];
+      add_pulse_r <= hold_pulse_r[0];
+      add_dropped_r <= hold_dropped_r[0];
+      add_power_r <= hold_power_r[0];
+      add_coef_r <= hold_coef_r[0];
     end else begin
       add_cpi_r <= set_cpi_r;
       add_pulse_r <= set_pulse_r;
@@ -562,7 +596,27 @@ module prt_status
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_pass && hold_release));
 
   a_hold_not_replaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_hold && hold_valid_r |-> hold_release);
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    set_hold && hold_valid_r[1] |-> hold_release
+  );
+
+  a_hold_in_order :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    hold_valid_r[1] |-> hold_valid_r[0] && (hold_pulse_r[1] - hold_pulse_r[0] == PULSE_W'(1))
+  );
+
+  // A gate command never passes the oldest held set
+  logic [PULSE_W-1:0] hold_lag;
+
+  assign hold_lag = gate_pulse_r - hold_pulse_r[0];
+
+  a_hold_not_passed :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    gate_valid_r && hold_valid_r[0] && !flush_r |-> (hold_lag == '0) || hold_lag[PULSE_W-1]
+  );
 
   a_rot_restart_closed :
   assert property (
