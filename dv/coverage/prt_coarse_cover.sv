@@ -10,7 +10,8 @@ module prt_coarse_cover (
     input logic [3:0] i_tag_count,
     input logic       i_flush,
     input logic       i_delay_zero,
-    input logic       i_delay_max
+    input logic       i_delay_max,
+    input logic       i_join
 );
 
   coarse_release :
@@ -25,6 +26,8 @@ module prt_coarse_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_marker && i_delay_zero);
   coarse_release_dmax :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_marker && i_delay_max);
+  coarse_cw_join :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_join);
 
 endmodule
 
@@ -36,5 +39,6 @@ bind prt_coarse prt_coarse_cover coarse_cover (
     .i_tag_count(o_tag_count),
     .i_flush(i_flush),
     .i_delay_zero(i_scene[o_marker.info.bank].coarse_delay == '0),
-    .i_delay_max (i_scene[o_marker.info.bank].coarse_delay == prt_pkg::COARSE_W'(prt_pkg::COARSE_MAX_CLOCKS))
+    .i_delay_max (i_scene[o_marker.info.bank].coarse_delay == prt_pkg::COARSE_W'(prt_pkg::COARSE_MAX_CLOCKS)),
+    .i_join      (release_now && tag_head.joining)
 );

@@ -7,20 +7,24 @@ module prt_host_cover (
     input logic       i_rst_n,
     input logic       i_accepted,
     input logic       i_rejected,
-    input logic [2:0] i_reason,
+    input logic [3:0] i_reason,
     input logic       i_swap_pending,
     input logic       i_irq,
-    input logic       i_record
+    input logic       i_record,
+    input logic       i_new_cw,
+    input logic       i_clutter_cw,
+    input logic       i_notice_short
 );
 
   // Reason codes of the Interface specification, section 4.5
-  localparam logic [2:0] CRC = 3'd1;
-  localparam logic [2:0] BUDGET = 3'd2;
-  localparam logic [2:0] WINDOW = 3'd3;
-  localparam logic [2:0] STEP = 3'd4;
-  localparam logic [2:0] RANGE = 3'd5;
-  localparam logic [2:0] BUS = 3'd6;
-  localparam logic [2:0] BUSY = 3'd7;
+  localparam logic [3:0] CRC = 4'd1;
+  localparam logic [3:0] BUDGET = 4'd2;
+  localparam logic [3:0] WINDOW = 4'd3;
+  localparam logic [3:0] STEP = 4'd4;
+  localparam logic [3:0] RANGE = 4'd5;
+  localparam logic [3:0] BUS = 4'd6;
+  localparam logic [3:0] BUSY = 4'd7;
+  localparam logic [3:0] MODE = 4'd8;
 
   host_desc_accepted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_accepted);
@@ -38,6 +42,16 @@ module prt_host_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rejected && i_reason == BUS);
   host_reject_busy :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rejected && i_reason == BUSY);
+  host_reject_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rejected && i_reason == MODE);
+  host_reject_step_cw :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rejected && i_reason == STEP && i_new_cw);
+  host_reject_range_cw_clutter :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rejected && i_reason == RANGE && i_clutter_cw);
+  host_reject_range_notice :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rejected && i_reason == RANGE && i_notice_short);
+  host_cw_accepted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_accepted && i_new_cw);
   host_pending_swap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_pending);
   host_irq :
@@ -55,5 +69,10 @@ bind prt_host prt_host_cover host_cover (
     .i_reason      (reject_reason),
     .i_swap_pending(i_scene_swap && o_scene_pending),
     .i_irq         (o_irq),
-    .i_record      (i_record_valid)
+    .i_record      (i_record_valid),
+    .i_new_cw      (scene[load_bank].cw_mode),
+    .i_clutter_cw  (scene[load_bank].cw_mode && ctrl.clutter_enable && range_ok),
+    .i_notice_short(scene[load_bank].cw_mode && !scene[load_bank].update_internal
+                    && (32'(scene[load_bank].gate_delay) + 32'(scene[load_bank].coarse_delay)
+                        < 32'(prt_pkg::CW_NOTICE_MIN_CLOCKS)))
 );
