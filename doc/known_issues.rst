@@ -102,6 +102,15 @@ No.   Item                                                            Reason or 
                                                                       A continuous-wave scene with intra-pulse Doppler would
                                                                       apply the delay moment about the wrong time. Pulsed scenes
                                                                       are not affected
+23    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
+      ps                                                              noise ports, which has not changed, and the unit before
+                                                                      the continuous-wave restart misses by 11 ps in the same
+                                                                      run (AGC and Status specification, section 10). No layout
+                                                                      of the changed unit has been made
+24    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
+      scenes is not exercised                                         strobe from the last reference of the old scene (Timing
+                                                                      unit specification, section 9.3), but no test swaps the
+                                                                      source
 ====  ==============================================================  ==========================================================
 
 2 CI run time
