@@ -8,7 +8,9 @@ module prt_agc_cover (
     input logic       i_saturated,
     input logic       i_cpi_marker,
     input logic [1:0] i_mode,
-    input logic       i_scene_first
+    input logic       i_scene_first,
+    input logic       i_cw_restart,
+    input logic       i_cw_cpi_start
 );
 
   agc_saturation :
@@ -22,6 +24,10 @@ module prt_agc_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cpi_marker && i_mode == 2'd2);
   agc_scene_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cpi_marker && i_scene_first);
+  agc_cw_peak_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cw_restart);
+  agc_cw_cpi_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cw_cpi_start);
 
 endmodule
 
@@ -31,5 +37,7 @@ bind prt_agc prt_agc_cover agc_cover (
     .i_saturated  (o_saturations != '0),
     .i_cpi_marker (o_out_marker.valid && o_out_marker.info.cpi_first),
     .i_mode       (i_ctrl.agc_mode),
-    .i_scene_first(o_out_marker.info.scene_first)
+    .i_scene_first(o_out_marker.info.scene_first),
+    .i_cw_restart  (lead_start),
+    .i_cw_cpi_start(cpi_start && marker_cw)
 );
