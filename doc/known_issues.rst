@@ -96,12 +96,16 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    In continuous-wave mode the rotator takes the middle of the     The rotator has no continuous-wave inputs yet, so it forms
-      played samples from ``gate_width``                              h = S·``gate_width`` while ``prt_amp`` takes the delay at
-                                                                      S·``pri``/2 (Amplitude unit specification, section 4.2).
-                                                                      A continuous-wave scene with intra-pulse Doppler would
-                                                                      apply the delay moment about the wrong time. Pulsed scenes
-                                                                      are not affected
+22    In continuous-wave mode the rotator does not yet take a signed  Local time before a tap's first sample is clamped at 0 and
+      local time from the trigger offset                              ``offset`` is not added, as in a pulsed scene (Tap Bank
+                                                                      specification, section 12.7). A moving contribution at
+                                                                      delay d therefore plays the phase of local time 0 for its
+                                                                      first d samples after each switch, up to some 54° at 28
+                                                                      kHz and the largest delay, and an early or late trigger
+                                                                      is not compensated. Sets with zero rates and moments, and
+                                                                      every pulsed scene, are exact. The bit-true model's
+                                                                      rotator takes an unsigned local time, so both change
+                                                                      together
 23    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
       ps                                                              noise ports, which has not changed, and the unit before
                                                                       the continuous-wave restart misses by 11 ps in the same
@@ -111,6 +115,10 @@ No.   Item                                                            Reason or 
       scenes is not exercised                                         strobe from the last reference of the old scene (Timing
                                                                       unit specification, section 9.3), but no test swaps the
                                                                       source
+25    The CW tap bank tests use sets with zero rates and moments      The rotator testbench checks moving sets across CW loads,
+                                                                      and no test checks them through the whole tap bank
+26    The tap bank with the CW changes has not been synthesized or    Its changed modules were synthesized alone, the shadow in
+      laid out as a whole                                             build W only (Tap Bank specification, section 12.12)
 ====  ==============================================================  ==========================================================
 
 2 CI run time
