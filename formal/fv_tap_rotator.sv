@@ -1,0 +1,40 @@
+// =============================================================================
+// fv_tap_rotator.sv : coefficient rotator abstraction with free outputs
+// =============================================================================
+
+// Proofs of the tap switch read this in place of the rotator. No property
+// reads its coefficients or reports, so its outputs are left free. In
+// simulation the file is empty and the RTL rotator runs.
+`ifdef FORMAL
+module prt_tap_rotator
+  import prt_pkg::*;
+  import prt_taps_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_W,
+    parameter int CHANNELS = channels(BUILD)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                  i_load,
+    input logic                  i_cw,
+    input logic                  i_found,
+    input logic  [    CPI_W-1:0] i_cpi,
+    input logic  [   GATE_W-1:0] i_gate_width,
+    input slot_t [COPY_TAPS-1:0] i_slot,
+
+    output logic  [COPY_TAPS-1:0]               o_write,
+    output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w0,
+    output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w1,
+
+    output logic            [ROT_SAT_W-1:0] o_saturations,
+    output rotator_report_t                 o_report,
+    output logic                            o_busy
+);
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_clk, i_rst_n, i_load, i_cw, i_found, i_cpi, i_gate_width, i_slot};
+
+endmodule
+`endif
