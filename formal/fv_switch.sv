@@ -39,11 +39,19 @@ module fv_switch
   // each, taken in reset. Notices have an age from -4 to 27 clocks and never
   // more than the gate delay plus D, which is the least-notice rule.
   localparam int SMALL_W = 4;
-  localparam int WAIT_W = 7;
+  localparam int WAIT_W = 13;
   localparam int MARKER_CLOCKS = 36;
   localparam int AGE_BIAS = 4;
   localparam int AGE_MAX = LATE_MAX_CLOCKS + 11;
+
+  // The proof lets the next notice follow 16 clocks after a marker, which
+  // only the abstracted rotator accepts. Simulation runs the RTL rotator, so
+  // its markers keep the shortest PRI of the scene rules.
+`ifdef FORMAL
   localparam int REST_CLOCKS = 16;
+`else
+  localparam int REST_CLOCKS = PRI_MIN_CLOCKS;
+`endif
 
   logic [SMALL_W-1:0] gate_delay_r;
   logic [SMALL_W-1:0] coarse_delay_r;
