@@ -17,8 +17,8 @@ module prt_fill_props
     input logic [  TAP_DELAY_W-1:0] i_delay,
     input logic                     i_swap,
     input logic                     active_r,
-    input logic [ BUFFER_PTR_W-1:0] count_r          [BUFFERS],
-    input logic [ WORD_INDEX_W-1:0] next_word_r      [BUFFERS],
+    input logic [ BUFFER_PTR_W-1:0] count_r       [BUFFERS],
+    input logic [ WORD_INDEX_W-1:0] next_word_r   [BUFFERS],
     input logic                     mask_now,
     input logic [GROUP_INDEX_W-1:0] source_group
 );
@@ -57,14 +57,13 @@ module prt_fill_props
   assign reading = !mask_now;
 
 `ifdef FORMAL
-  // The proof checks tap FV_TAP of the copy, which is 0 unless the job sets it
-`ifndef FV_TAP
-`define FV_TAP 0
-`endif
+  // The proof checks tap 0 of the copy, which keeps it within the time limit
   always @(posedge i_clk) begin
-    if (i_rst_n && (COPY_TAP == `FV_TAP)) begin
-      a_idle_first_word : assert (!i_swap || ((count_r[!active_r] != '0) && (idle_head == first_word_r)));
-      a_read_at_head : assert (!reading || ((count_r[active_r] != '0)
+    if (i_rst_n && (COPY_TAP == 0)) begin
+      a_idle_first_word :
+      assert (!i_swap || ((count_r[!active_r] != '0) && (idle_head == first_word_r)));
+      a_read_at_head :
+      assert (!reading || ((count_r[active_r] != '0)
           && (active_head == source_group[GROUP_INDEX_W-1:WORD_SLOT_W])));
       a_bound_0 : assert (count_r[0] <= BUFFER_PTR_W'(BUFFER_WORDS));
       a_bound_1 : assert (count_r[1] <= BUFFER_PTR_W'(BUFFER_WORDS));

@@ -41,15 +41,15 @@ module fv_spare
   localparam int OFFSET_W = 8;
   localparam int LAG_SMALL_W = 7;
 
-  logic [ FRAME_PHASE_W-1:0] phase_r;
-  logic [ FRAME_PHASE_W-1:0] access_phase;
-  logic [    COPY_TAP_W-1:0] frame_r;
-  logic [WORD_INDEX_W-2:0]   pair_r;
-  logic [  BANK_ADDR_W-1:0]  addr_r;
-  logic [  WORD_INDEX_W-1:0] last_index_r;
-  logic                      word_new;
-  logic                      word_odd;
-  logic [  WORD_INDEX_W-1:0] word_index;
+  logic [FRAME_PHASE_W-1:0] phase_r;
+  logic [FRAME_PHASE_W-1:0] access_phase;
+  logic [   COPY_TAP_W-1:0] frame_r;
+  logic [ WORD_INDEX_W-2:0] pair_r;
+  logic [  BANK_ADDR_W-1:0] addr_r;
+  logic [ WORD_INDEX_W-1:0] last_index_r;
+  logic                     word_new;
+  logic                     word_odd;
+  logic [ WORD_INDEX_W-1:0] word_index;
 
   assign access_phase = phase_r + 1'b1;
   assign word_new = (phase_r[WORD_SLOT_W-1:0] == '1);

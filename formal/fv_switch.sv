@@ -75,14 +75,14 @@ module fv_switch
     ST_REST   = 2'd2
   } state_e;
 
-  state_e                           state_r;
-  logic        [       WAIT_W-1:0] wait_r;
-  logic        [      PULSE_W-1:0] pulse_r;
-  logic signed [ NOTICE_AGE_W-1:0] age;
-  logic        [       WAIT_W-1:0] marker_wait;
-  logic                            notice_go;
-  notice_t                         notice;
-  marker_t                         marker;
+  state_e                         state_r;
+  logic        [      WAIT_W-1:0] wait_r;
+  logic        [     PULSE_W-1:0] pulse_r;
+  logic signed [NOTICE_AGE_W-1:0] age;
+  logic        [      WAIT_W-1:0] marker_wait;
+  logic                           notice_go;
+  notice_t                        notice;
+  marker_t                        marker;
 
   always_comb begin
     age = NOTICE_AGE_W'(i_stim[8+:5]) - NOTICE_AGE_W'(AGE_BIAS);
@@ -173,16 +173,16 @@ module fv_switch
   // Tap bank, one copy
   // ===========================================================================
 
-  logic                          setq_rd_en;
-  logic        [TAP_INDEX_W-1:0] setq_rd_slot;
-  tree_group_t                   tree;
-  marker_t                       marker_out;
-  logic                          shadow_valid;
-  logic                          window_clear;
-  log_evt_t                      log_evt;
-  count_evt_t                    count;
-  rotator_report_t               rotator_report;
-  logic                          rotator_busy;
+  logic                              setq_rd_en;
+  logic            [TAP_INDEX_W-1:0] setq_rd_slot;
+  tree_group_t                       tree;
+  marker_t                           marker_out;
+  logic                              shadow_valid;
+  logic                              window_clear;
+  log_evt_t                          log_evt;
+  count_evt_t                        count;
+  rotator_report_t                   rotator_report;
+  logic                              rotator_busy;
 
   prt_taps #(
       .BUILD (BUILD_W),

@@ -40,7 +40,8 @@ module prt_switch_props
 `ifdef FORMAL
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      a_swap_last_old_group : assert (!swap || (marked_r && (read_group_r == switch_group_r - 1'b1)));
+      a_swap_last_old_group :
+      assert (!swap || (marked_r && (read_group_r == switch_group_r - 1'b1)));
       a_coef_two_after_swap : assert (i_coef_switch == swap_q[1]);
       a_coef_first_new_group : assert (!i_coef_switch || (read_group_q == switch_group_r));
       c_coef_switch : cover (i_coef_switch);
