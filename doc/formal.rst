@@ -149,6 +149,19 @@ flywheel   At most one compute command per pulse: from the        prove (PDR)  -
 flywheel   No ``o_flush`` while a compute command is              prove (PDR)  --     Pass    None
            outstanding: valid on ``o_compute_cmd``, or busy not
            yet seen high after it and then low
+spare      A spare-slot read never takes a bank clock with a      prove (PDR)  --     Pass    One window copy, RAM abstraction
+           write or a main read of that bank, writes never meet
+           main reads, and spare reads take only the free
+           phases of their bank
+switch     At a CW switch the buffer exchange comes in the clock  BMC3         72     Pass    One copy, rotator, MACs and tree
+           whose read group is the last group of the old set,                                 abstracted, gate delay and D 0 to 15,
+           and the MACs take the pending coefficients two                                     notice age −4 to 27
+           clocks later, when the switch group is the next to
+           enter them
+switch     At the exchange the idle buffer of tap 0 holds the     BMC3         56     Pass    As above
+           word before the first group of the new delay, every
+           unmasked read finds its word at the buffer head, and
+           no buffer holds more than three words
 =========  =====================================================  ===========  =====  ======  ======================================
 
 ``make formal`` passed with ``JOBS=4`` in 154 seconds of wall time: all
@@ -186,8 +199,63 @@ The longest task (``group/prove_results``) bounds the run on 8 cores with
 one task a core. The task times add up to 9 minutes, which bounds the
 run on 2 cores. Neither case was timed on an idle machine.
 
+The jobs ``spare`` and ``switch`` of continuous-wave mode were run with
+``formal/run.py --jobs 1 spare switch`` on the RTL of the tap bank as it
+joined the main line (commit ``3220be7``), one task at a time, with other
+jobs sharing the machine. The following table gives the time of each task.
+
+==========================  ======  ========
+Task                        Result  Time
+==========================  ======  ========
+``spare/cover``             Pass    1 s
+``spare/prove``             Pass    2 s
+``switch/cover``            Pass    58 s
+``switch/fill_tap0``        Pass    312 s
+``switch/switch``           Pass    148 s
+==========================  ======  ========
+
+``switch/fill_tap0`` is now the longest task of ``make formal``, within the
+480 s limit of ``formal/run.py`` by less than a third.
+
 3 Limits
 ========
+
+The ``spare`` harness drives one window copy as the tap bank does: a word
+completes every 8 clocks, so that the write of an even word takes access
+phase 0 and that of an odd word phase 8, and the spare slot owners follow
+the frame phase and number of the Tap Bank specification, section 12.4.
+The start phase and frame number are free, and so are the lags, broadcast
+flags, buffer numbers and spare requests of all eight taps. The proof
+therefore covers every request pattern, but the owner schedule of
+``prt_taps`` is taken from the specification. The simulation runs of the
+tap bank check the same properties with the owners that ``prt_taps``
+forms.
+
+The ``switch`` harness drives ``prt_taps`` with one copy (``COPIES`` 1) in
+build W. The rotator, the MACs and the adder tree are replaced by modules
+with free outputs (``fv_tap_rotator.sv``, ``fv_tap_mac.sv`` and
+``fv_tap_tree.sv``), because no property reads their data and the tree
+cannot be read by Yosys at one copy. Every update is a CW update of one
+scene, with a gate delay and D of 0 to 15 clocks each, taken in reset, and a
+notice age of −4 to 27 clocks that never exceeds their sum (the least
+notice rule). The marker arrives exactly in the clock that the notice sets,
+and the next notice waits 16 clocks after it. Slot delays and valid bits
+are free at every slot read. The properties of the switch are proved in
+task ``switch`` and those of the fill in task ``fill_tap0``, on tap 0 of
+the copy, so that each task stays within the limit of ``formal/run.py``
+(480 s a task). The depth of each task was chosen for that limit.
+
+Both tasks are bounded. The first exchange of the buffers can come 49
+clocks after the first notice, in clock 50 after reset, and the cover task
+reaches the exchange with two words filled in clock 52 and the coefficient
+switch in clock 53. Depth 72 of ``switch`` therefore covers every first
+update whose exchange falls in clocks 50 to 72, and depth 56 of
+``fill_tap0`` covers those in clocks 50 to 56. Neither bound reaches a
+second update, so a tap moving between two valid delays, and the switch
+groups of other frame phases, are checked only in simulation. The fill of
+every pair of delays and every frame phase is shown by the exhaustive
+check of the spare schedule in the Tap Bank specification, section 12.6,
+against the specification's rules rather than the RTL.
 
 The grouper has no parameter for its slot count. Its conservation proof is
 unbounded, over the full delay and rate ranges, so it covers drops on slot
@@ -251,5 +319,26 @@ PRI and early ranges in simulation and models the shadow coefficients and
 the scene path's busy flag, because the unit's own assertions check the
 shortest PRI and the compute handshake. All seven harnesses ran to the end
 with no assertion failure on seed 1 in the run of section 2, with the helper
-properties of section 1 as concurrent assertions. The ``group`` harness
+properties of section 1 as concurrent assertions.
+
+The ``switch`` harness reads the RTL rotator, MACs and tree in simulation.
+The abstraction files hold their module only when ``FORMAL`` is defined,
+and the job lists the RTL files beside them, so the simulator takes the
+real units and the proof reads only the files that its script names. The
+fill properties are bound into all eight prefetch units of the copy in
+simulation, where the harness keeps its markers at the shortest PRI of the
+scene rules, because the RTL rotator reports each set before the next.
+
+In the simulator, on seed 1 and the RTL of commit ``3220be7``, the
+``spare`` harness ran to the end with no assertion failure. The ``switch``
+harness ran to the end with no failure of the switch or fill properties,
+but it fails, because the tap bank's own assertions fail in the four-state
+simulator on its first CW update after reset: ``a_report_in_time`` of the
+rotator 42 clocks after reset, ``a_invalid_zero`` and ``a_result_known``
+from clock 52, ``a_load_reported`` from clock 3,919 and ``a_coef_known``
+of the MACs from clock 8,583. The tap bank testbenches run under Verilator
+in two states, and the four-state tap bank testbench holds the CW inputs at
+pulsed values, so no other run reaches this case. Whether the harness or
+the RTL breaks a rule has not been settled, and the failure is listed in
+the known issues. The ``group`` harness
 draws delays, rates and bin shifts over their full ranges in simulation.

@@ -119,6 +119,14 @@ No.   Item                                                            Reason or 
                                                                       and no test checks them through the whole tap bank
 26    The tap bank with the CW changes has not been synthesized or    Its changed modules were synthesized alone, the shadow in
       laid out as a whole                                             build W only (Tap Bank specification, section 12.12)
+27    The switch proof harness fails in the simulator on the          Rotator and MAC assertions fail on the first CW update
+      tap bank's own assertions, so ``make formal`` fails             after reset in four states (Formal proofs, section 4).
+                                                                      Its proofs pass
+28    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
+      after reset                                                     switches are checked in simulation only
+29    Mutant row 66 has no result, so ``make mutants`` fails          A reset value that no test can see. Its equivalence
+      on it                                                           proof on the window did not finish in its limit (Test
+                                                                      plan, section 9.5)
 ====  ==============================================================  ==========================================================
 
 2 CI run time

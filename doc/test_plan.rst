@@ -1238,90 +1238,123 @@ used, because Verilator reports no coverage for them.
 
 The following table lists the cover points.
 
-====================================  ===================  ====================================================
-Cover point                           Bound into           Condition
-====================================  ===================  ====================================================
-``group_equal_same_clock``            ``prt_group``        Both lanes valid, in the window, equal delays
-``group_equal_then_next``             ``prt_group``        As above, then a hit on the same delay next clock
-``group_back_to_back_hit``            ``prt_group``        A lane hits a delay given in the previous clock
-``group_out_of_window``               ``prt_group``        A valid lane marked out of window
-``group_flush_with_sets``             ``prt_group``        Flush with sets in the queue
-``group_empty_set``                   ``prt_group``        Set written without contributions
-``group_set_dropped``                 ``prt_group``        Set with a dropped contribution
-``group_set_coef_sat``                ``prt_group``        Set with a saturated coefficient
-``group_queue_full``                  ``prt_group``        Eight sets queued
-``group_pop_with_write``              ``prt_group``        Pop in the clock a set is written
-``group_other_bin_same_clock``        ``prt_group``        Both lanes valid, in the window, equal delays in
-                                                           different rate bins
-``group_other_bin_next``              ``prt_group``        A lane on a delay given in the previous clock, in
-                                                           another rate bin
-``group_key_other_lane``              ``prt_group``        A lane on the key, with nonzero rates, that the
-                                                           other lane gave in the previous clock
-``group_moment_saturation``           ``prt_group``        Slot read from the queue with a moment at its clamp
-                                                           value
-``taps_rotated_saturation``           ``prt_tap_rotator``  Rotated saturation counted
-``taps_rotator_cut_short``            ``prt_tap_rotator``  Load before the report of the open pulse
-``taps_rotator_group_limit``          ``prt_tap_rotator``  Write at least ``ROT_LEAD`` + 65,536 clocks after
-                                                           the load, with the group count held at 65,535.
-                                                           Only a moving set writes that late
-``taps_rotator_still_after_moving``   ``prt_tap_rotator``  Set judged still four clocks after its load, the
-                                                           set judged before it moving
-``taps_rotator_moving_after_still``   ``prt_tap_rotator``  Set judged moving four clocks after its load, the
-                                                           set judged before it still
-``status_rotated_report``             ``prt_status``       Rotated report with a nonzero count
-``status_record_rotated``             ``prt_status``       Record with coefficient saturations after such a
-                                                           report
-``status_hold_flushed``               ``prt_status``       Set header held ahead of its pulse and discarded
-                                                           by a flush
-``timing_pulse``                      ``prt_timing``       Pulse strobe
-``timing_trigger_accepted``           ``prt_timing``       Trigger in the accept window
-``timing_glitch``                     ``prt_timing``       Glitch
-``timing_early``                      ``prt_timing``       Early trigger
-``timing_missing``                    ``prt_timing``       Flywheel pulse for a missing trigger
-``timing_late``                       ``prt_timing``       Late trigger
-``timing_lock_lost``                  ``prt_timing``       Loss of lock
-``timing_flush``                      ``prt_timing``       Flush command
-``timing_scene_swap``                 ``prt_timing``       Scene swap strobe
-``timing_scene_at_once``              ``prt_timing``       Scene activated at once
-``timing_cpi_first``                  ``prt_timing``       Compute command of a CPI-first pulse
-``host_desc_accepted``                ``prt_host``         Descriptor accepted
-``host_reject_crc``                   ``prt_host``         Rejected with CRC
-``host_reject_budget``                ``prt_host``         Rejected with BUDGET
-``host_reject_window``                ``prt_host``         Rejected with WINDOW
-``host_reject_step``                  ``prt_host``         Rejected with STEP
-``host_reject_range``                 ``prt_host``         Rejected with RANGE
-``host_reject_bus``                   ``prt_host``         Rejected with BUS
-``host_reject_busy``                  ``prt_host``         Rejected with BUSY
-``host_pending_swap``                 ``prt_host``         Swap strobe with a scene pending
-``host_irq``                          ``prt_host``         Interrupt asserted
-``host_record``                       ``prt_host``         Status record received
-``log_two_sources``                   ``prt_log``          Two or more entries in one clock
-``log_push_and_pop``                  ``prt_log``          Entry added in the clock of a pop
-``log_full``                          ``prt_log``          64 entries held
-``log_dropped``                       ``prt_log``          Entry dropped on a full log
-``ingress_overrange_pulse``           ``prt_ingress``      Pulse with overrange in the gate
-``ingress_gap_pulse``                 ``prt_ingress``      Pulse with a valid gap in the gate
-``ingress_envelope_miss``             ``prt_ingress``      Armed envelope gate that never opened
-``ingress_lane_mismatch``             ``prt_ingress``      Lane mismatch log entry
-``ingress_envelope_mode``             ``prt_ingress``      Tag issued in envelope mode
-``ingress_dc_tracking``               ``prt_ingress``      Tag issued with DC tracking on
-``coarse_release``                    ``prt_coarse``       Release marker
-``coarse_empty_tag``                  ``prt_coarse``       Empty tag accepted
-``coarse_seven_tags``                 ``prt_coarse``       Seven or more tags held
-``coarse_flush``                      ``prt_coarse``       Flush
-``coarse_release_d0``                 ``prt_coarse``       Release at D = 0
-``coarse_release_dmax``               ``prt_coarse``       Release at D = 16,384
-``taps_marker_with_set``              ``prt_taps``         Marker with its set
-``taps_marker_without_set``           ``prt_taps``         Marker played with an empty set
-``taps_set_late``                     ``prt_taps``         ``SET_LATE`` counted
-``taps_set_stale``                    ``prt_taps``         ``SET_STALE`` counted
-``taps_flush``                        ``prt_taps``         Flush
-``agc_saturation``                    ``prt_agc``          Saturated output lane
-``agc_cpi_auto``                      ``prt_agc``          CPI-first marker in automatic mode, not scene-first
-``agc_cpi_manual``                    ``prt_agc``          CPI-first marker in manual mode
-``agc_cpi_frozen``                    ``prt_agc``          CPI-first marker in frozen mode
-``agc_scene_first``                   ``prt_agc``          CPI-first marker of a new scene
-====================================  ===================  ====================================================
+====================================  =====================  ====================================================
+Cover point                           Bound into             Condition
+====================================  =====================  ====================================================
+``group_equal_same_clock``            ``prt_group``          Both lanes valid, in the window, equal delays
+``group_equal_then_next``             ``prt_group``          As above, then a hit on the same delay next clock
+``group_back_to_back_hit``            ``prt_group``          A lane hits a delay given in the previous clock
+``group_out_of_window``               ``prt_group``          A valid lane marked out of window
+``group_flush_with_sets``             ``prt_group``          Flush with sets in the queue
+``group_empty_set``                   ``prt_group``          Set written without contributions
+``group_set_dropped``                 ``prt_group``          Set with a dropped contribution
+``group_set_coef_sat``                ``prt_group``          Set with a saturated coefficient
+``group_queue_full``                  ``prt_group``          Eight sets queued
+``group_pop_with_write``              ``prt_group``          Pop in the clock a set is written
+``group_other_bin_same_clock``        ``prt_group``          Both lanes valid, in the window, equal delays in
+                                                             different rate bins
+``group_other_bin_next``              ``prt_group``          A lane on a delay given in the previous clock, in
+                                                             another rate bin
+``group_key_other_lane``              ``prt_group``          A lane on the key, with nonzero rates, that the
+                                                             other lane gave in the previous clock
+``group_moment_saturation``           ``prt_group``          Slot read from the queue with a moment at its clamp
+                                                             value
+``taps_rotated_saturation``           ``prt_tap_rotator``    Rotated saturation counted
+``taps_rotator_cut_short``            ``prt_tap_rotator``    Load before the report of the open pulse
+``taps_rotator_group_limit``          ``prt_tap_rotator``    Write at least ``ROT_LEAD`` + 65,536 clocks after
+                                                             the load, with the group count held at 65,535.
+                                                             Only a moving set writes that late
+``taps_rotator_still_after_moving``   ``prt_tap_rotator``    Set judged still four clocks after its load, the
+                                                             set judged before it moving
+``taps_rotator_moving_after_still``   ``prt_tap_rotator``    Set judged moving four clocks after its load, the
+                                                             set judged before it still
+``status_rotated_report``             ``prt_status``         Rotated report with a nonzero count
+``status_record_rotated``             ``prt_status``         Record with coefficient saturations after such a
+                                                             report
+``status_hold_flushed``               ``prt_status``         Set header held ahead of its pulse and discarded
+                                                             by a flush
+``timing_pulse``                      ``prt_timing``         Pulse strobe
+``timing_trigger_accepted``           ``prt_timing``         Trigger in the accept window
+``timing_glitch``                     ``prt_timing``         Glitch
+``timing_early``                      ``prt_timing``         Early trigger
+``timing_missing``                    ``prt_timing``         Flywheel pulse for a missing trigger
+``timing_late``                       ``prt_timing``         Late trigger
+``timing_lock_lost``                  ``prt_timing``         Loss of lock
+``timing_flush``                      ``prt_timing``         Flush command
+``timing_scene_swap``                 ``prt_timing``         Scene swap strobe
+``timing_scene_at_once``              ``prt_timing``         Scene activated at once
+``timing_cpi_first``                  ``prt_timing``         Compute command of a CPI-first pulse
+``host_desc_accepted``                ``prt_host``           Descriptor accepted
+``host_reject_crc``                   ``prt_host``           Rejected with CRC
+``host_reject_budget``                ``prt_host``           Rejected with BUDGET
+``host_reject_window``                ``prt_host``           Rejected with WINDOW
+``host_reject_step``                  ``prt_host``           Rejected with STEP
+``host_reject_range``                 ``prt_host``           Rejected with RANGE
+``host_reject_bus``                   ``prt_host``           Rejected with BUS
+``host_reject_busy``                  ``prt_host``           Rejected with BUSY
+``host_pending_swap``                 ``prt_host``           Swap strobe with a scene pending
+``host_irq``                          ``prt_host``           Interrupt asserted
+``host_record``                       ``prt_host``           Status record received
+``log_two_sources``                   ``prt_log``            Two or more entries in one clock
+``log_push_and_pop``                  ``prt_log``            Entry added in the clock of a pop
+``log_full``                          ``prt_log``            64 entries held
+``log_dropped``                       ``prt_log``            Entry dropped on a full log
+``ingress_overrange_pulse``           ``prt_ingress``        Pulse with overrange in the gate
+``ingress_gap_pulse``                 ``prt_ingress``        Pulse with a valid gap in the gate
+``ingress_envelope_miss``             ``prt_ingress``        Armed envelope gate that never opened
+``ingress_lane_mismatch``             ``prt_ingress``        Lane mismatch log entry
+``ingress_envelope_mode``             ``prt_ingress``        Tag issued in envelope mode
+``ingress_dc_tracking``               ``prt_ingress``        Tag issued with DC tracking on
+``coarse_release``                    ``prt_coarse``         Release marker
+``coarse_empty_tag``                  ``prt_coarse``         Empty tag accepted
+``coarse_seven_tags``                 ``prt_coarse``         Seven or more tags held
+``coarse_flush``                      ``prt_coarse``         Flush
+``coarse_release_d0``                 ``prt_coarse``         Release at D = 0
+``coarse_release_dmax``               ``prt_coarse``         Release at D = 16,384
+``taps_marker_with_set``              ``prt_taps``           Marker with its set
+``taps_marker_without_set``           ``prt_taps``           Marker played with an empty set
+``taps_set_late``                     ``prt_taps``           ``SET_LATE`` counted
+``taps_set_stale``                    ``prt_taps``           ``SET_STALE`` counted
+``taps_flush``                        ``prt_taps``           Flush
+``agc_saturation``                    ``prt_agc``            Saturated output lane
+``agc_cpi_auto``                      ``prt_agc``            CPI-first marker in automatic mode, not scene-first
+``agc_cpi_manual``                    ``prt_agc``            CPI-first marker in manual mode
+``agc_cpi_frozen``                    ``prt_agc``            CPI-first marker in frozen mode
+``agc_scene_first``                   ``prt_agc``            CPI-first marker of a new scene
+``timing_cw_trigger_update``          ``prt_flywheel``       CW update on an accepted trigger
+``timing_cw_internal_update``         ``prt_flywheel``       CW update of the internal source
+``timing_cw_flywheel_update``         ``prt_flywheel``       CW update that the flywheel issues for a missing
+                                                             trigger
+``timing_cw_offset_early``            ``prt_flywheel``       Update issued with a negative trigger offset
+``timing_cw_offset_late``             ``prt_flywheel``       Update issued with a positive trigger offset
+``timing_cw_gate_stop``               ``prt_flywheel``       Stop command of the CW gate
+``timing_cw_drain_disable``           ``prt_flywheel``       Flush ending a CW drain that a disable started
+``timing_cw_drain_lock_lost``         ``prt_flywheel``       Flush ending a CW drain that a loss of lock started
+``ingress_cw_gate_open``              ``prt_gate``           CW command that opens the gate
+``ingress_cw_update_join``            ``prt_gate``           CW command that finds the gate open, gate delay 0
+``ingress_cw_update_join_delayed``    ``prt_gate``           As above, with a nonzero gate delay
+``ingress_cw_gate_stop``              ``prt_gate``           Stop taken with the gate open, gate delay 0
+``ingress_cw_gate_stop_delayed``      ``prt_gate``           As above, with a nonzero gate delay
+``host_reject_mode``                  ``prt_host``           Rejected with MODE
+``host_reject_step_cw``               ``prt_host``           CW scene rejected with STEP
+``host_reject_range_cw_clutter``      ``prt_host``           CW scene rejected with RANGE for clutter on, every
+                                                             field in range
+``host_reject_range_notice``          ``prt_host``           Trigger-sourced CW scene rejected with RANGE, gate
+                                                             delay plus D below ``CW_NOTICE_MIN_CLOCKS``
+``host_cw_accepted``                  ``prt_host``           CW descriptor accepted
+``coarse_cw_join``                    ``prt_coarse``         Release of a tag that joins the running read
+``agc_cw_peak_restart``               ``prt_agc``            CW peak window restarted ahead of a CPI-first
+                                                             marker
+``agc_cw_cpi_start``                  ``prt_agc``            CPI-first marker of a CW scene at the AGC
+``taps_cw_move_up``                   ``prt_tap_prefetch``   Buffer exchange to a longer delay
+``taps_cw_move_down``                 ``prt_tap_prefetch``   Buffer exchange to a shorter delay
+``taps_cw_move_same``                 ``prt_tap_prefetch``   Buffer exchange to the same delay
+``taps_cw_spare_fill``                ``prt_tap_prefetch``   Idle buffer takes a word from a spare-slot read
+``taps_cw_first_word_carried``        ``prt_tap_prefetch``   Exchange whose previous group ends the first word
+                                                             of the idle buffer
+``taps_cw_pending_taken``             ``prt_tap_mac``        CW switch that activates the pending coefficients
+``taps_cw_write_at_switch``           ``prt_tap_mac``        CW switch in the clock of a new-set write
+====================================  =====================  ====================================================
 
 5 Line and branch coverage
 ==========================
@@ -1525,6 +1558,69 @@ moving set for 66,000 clocks. In the CI run of section 8.3, before the hold,
 its count of 1,804 was that of these two cases alone. At the top level
 ``top_hold_group_limit_w`` reaches it with two markers 73,702 clocks apart
 around a quiet time, and no other line of this section reaches it.
+
+7.3 Continuous-wave mode
+------------------------
+
+Each cover point of continuous-wave mode in section 4 must be hit. The
+unit testbenches that test the mode were run through ``coverage.py
+--skip-test-list --only`` with the benches ``timing``, ``host``,
+``ingress_w``, ``agc`` and ``taps_smoke_w``, and the three coarse delay
+lines ``coarse_cw_1``, ``coarse_cw_2`` and ``coarse_cw_reset`` were run by
+the runner under Verilator with the cover bind files, into the same folder.
+Every run passed. The data were merged by ``coverage.py --report-only``.
+The timing, host, ingress and AGC benches ran on the RTL of commit
+``9e5b59d``, and the tap bank and coarse delay runs on that of commit
+``3220be7``, in which the tap bank joined. The other testbenches and the
+top-level lines were not run, so no line or branch figure is given here,
+and the top-level CW tests were not yet in the test list.
+
+The following table gives the count of each point and the runs that hit
+it.
+
+==================================  =====  ========================================
+Cover point                         Count  Hit by
+==================================  =====  ========================================
+``timing_cw_trigger_update``        12     ``unit_timing``
+``timing_cw_internal_update``       12     ``unit_timing``
+``timing_cw_flywheel_update``       6      ``unit_timing``
+``timing_cw_offset_early``          6      ``unit_timing``
+``timing_cw_offset_late``           2      ``unit_timing``
+``timing_cw_gate_stop``             4      ``unit_timing``
+``timing_cw_drain_disable``         2      ``unit_timing``
+``timing_cw_drain_lock_lost``       2      ``unit_timing``
+``ingress_cw_gate_open``            4      ``unit_ingress_w``
+``ingress_cw_update_join``          2      ``unit_ingress_w``
+``ingress_cw_update_join_delayed``  4      ``unit_ingress_w``
+``ingress_cw_gate_stop``            2      ``unit_ingress_w``
+``ingress_cw_gate_stop_delayed``    2      ``unit_ingress_w``
+``host_reject_mode``                2      ``unit_host``
+``host_reject_step_cw``             6      ``unit_host``
+``host_reject_range_cw_clutter``    4      ``unit_host``
+``host_reject_range_notice``        2      ``unit_host``
+``host_cw_accepted``                14     ``unit_host``
+``coarse_cw_join``                  106    ``coarse_cw_1``, ``coarse_cw_2``,
+                                           ``coarse_cw_reset``
+``agc_cw_peak_restart``             8      ``unit_agc_cw``
+``agc_cw_cpi_start``                8      ``unit_agc_cw``
+``taps_cw_move_up``                 1,117  ``unit_taps_cw_w``, ``unit_taps_cw_reset_w``,
+                                           ``unit_taps_cw_pulsed_w``
+``taps_cw_move_down``               759    As above
+``taps_cw_move_same``               44     As above
+``taps_cw_spare_fill``              3,917  As above
+``taps_cw_first_word_carried``      329    As above
+``taps_cw_pending_taken``           1,440  As above
+``taps_cw_write_at_switch``         480    As above
+==================================  =====  ========================================
+
+The counts of the timing, ingress and host points are those of two runs of
+each bench, because the coverage run starts each unit bench once for the
+bench and once for its line of the test list. ``host_reject_range_notice``
+needs a trigger-sourced CW scene whose gate delay plus D is below
+``CW_NOTICE_MIN_CLOCKS`` (27), and the host testbench loads such a scene.
+``taps_cw_move_same`` counts exchanges of
+taps whose new delay and lane offset equal the old ones, which includes the
+taps of invalid slots in both sets.
 
 8 CI run time
 =============
@@ -2086,3 +2182,90 @@ Eqy proved every partition of each proof, and ``make mutants-prove`` passed
 with five of five rows in 10 minutes of wall time and 856 CPU seconds.
 Other jobs shared the machine during the run, so these times carry the
 error stated in section 8.5.
+
+9.5 Rows of continuous-wave mode
+--------------------------------
+
+Rows 54 to 66 were drawn from the lines that continuous-wave mode added or
+changed since commit ``d6300b5``, and each draw was committed before any of
+its rows was run. Rows 54 to 60 come from the units on the main line before
+the tap bank (timing, ingress, coarse delay, host, AGC, amplitude, geometry
+and the rotator files). The AGC had no changed line then. Their six rows
+were shared among the units in proportion to the candidate lines, which
+gave two each to the timing and ingress units and one each to the host and
+amplitude units, half of them control rows. Row 59 did not build and moved
+to the removed rows, and row 60 was drawn in its place. Rows 61 to 66 come
+from the tap bank files once it joined the main line, three of them control
+rows. The following table gives the calls.
+
+=======  ===========  ========================  ====  =======  ================
+Rows     ``UNITS``    ``FILES``                 Rows  Control  ``SEED``
+=======  ===========  ========================  ====  =======  ================
+54-55    timing       all of the unit           2     1        ``cw-rows``
+56-57    ingress      all of the unit           2     1        ``cw-rows``
+58       host         all of the unit           1     1        ``cw-rows``
+59       amp          all of the unit           1     0        ``cw-rows``
+60       amp          all of the unit           1     0        ``cw-rows-2``
+61-66    taps         ``taps/*.sv``             6     3        ``cw-taps-rows``
+=======  ===========  ========================  ====  =======  ================
+
+Each call had the form ``make mutants-draw UNITS=timing COUNT=2 CONTROL=1
+SEED=cw-rows SINCE=d6300b5 TESTS="timing=unit_timing"``. The following
+table gives the result of each row.
+
+===  ==================================  =======  ==================================  ==================================
+Row  File                                Kind     Fault                               Result
+===  ==================================  =======  ==================================  ==================================
+54   ``timing/prt_flywheel.sv``          control  ``==`` to ``!=`` in the drain       Killed by ``unit_timing``
+                                                  start
+55   ``timing/prt_flywheel.sv``          data     Trigger offset formed as a sum      Killed by ``unit_timing``
+56   ``ingress/prt_gate.sv``             control  No first flag when a CW gate opens  Killed by ``unit_ingress_w``
+57   ``ingress/prt_gate.sv``             data     Reset value of the CW flag          Equivalent, ``prt_gate``
+58   ``host/prt_host.sv``                control  ``&&`` to ``||`` in the clutter     Killed by ``unit_host``
+                                                  mask
+60   ``amp/prt_amp_lane.sv``             data     ``||`` to ``&&`` in the window      Killed by ``unit_amp_w``
+                                                  check
+61   ``taps/prt_tap_prefetch.sv``        control  No push of a main read              Killed by ``unit_taps_cw_w``
+62   ``taps/prt_tap_prefetch.sv``        control  ``==`` to ``!=`` in the carry of    Killed by ``unit_taps_cw_w``
+                                                  the first word
+63   ``taps/prt_tap_prefetch.sv``        control  No push of a spare read             Killed by ``unit_taps_cw_w``
+64   ``taps/prt_taps.sv``                data     ``==`` to ``!=`` in the CW marker   Killed by ``unit_taps_cw_w``
+                                                  decision
+65   ``taps/prt_tap_rotator.sv``         data     ``&&`` to ``||`` in the phase load  Killed by ``unit_rotator_w``
+66   ``taps/prt_window.sv``              data     Reset value of the read buffer      Survived ``unit_taps_cw_w``, proof
+                                                  number                              not finished
+===  ==================================  =======  ==================================  ==================================
+
+Each row was run on its own with ``dv/mutants/mutants.py run`` and a table
+that holds only the rows being run. Row 54 keeps a CW drain from stopping
+its gate, and the timing testbench finds the block not idle before the
+flush. Row 55 gives every accepted CW update a wrong offset, which the first
+early trigger shows. Row 56 drops the tag of the first CW update. Row 58
+masks the clutter enable of every active scene, and the host testbench
+reads it back in a pulsed scene. Row 60 keeps contributions that lie before
+the window, which an assertion of the amplitude lane catches. Rows 61 to 64
+break the CW switch of the tap bank, and its CW smoke test fails on them.
+Rows 54 and 55 were run again after the flywheel changed for the compute
+command offset, and again after the tap bank joined, with the same result.
+
+Row 57 sets the CW flag of the gate at reset. The flag is read only in the
+delay state, and every command that reaches that state writes it first, so
+no test can catch the row. Eqy proved it equivalent on ``prt_gate`` with
+the sat strategy at depth 5 in 26 s of wall time.
+
+Row 65 loads the rotator's phase at every clock of a pulsed set. It passed
+``unit_taps_cw_w``, whose sets are all CW, and the rotator testbench kills
+it in its first pulsed load, so the row names that test.
+
+Row 66 sets the buffer number of the read data register at reset. The
+register is overwritten in the first clock after reset, and the prefetch
+reads it only with the read strobe, which resets low in the same clock, so
+no test can catch the row. It survived ``unit_taps_cw_w``. The eqy proof on
+``prt_window`` (sat strategy, depth 5) split the window with its RAM
+macros into some 20,000 partitions and had proved 2,173 of them, with none
+failed, after 23 minutes, and was stopped, because at that rate it would
+pass the 45-minute limit of a proof. The row has no result, and ``make
+mutants`` fails on it until it is proved on a smaller module or waived, and
+the table already holds its two waivers. Row 57 was proved again after
+``prt_gate.sv`` changed, with the same result, and row 56 was killed
+again.
