@@ -1762,6 +1762,14 @@ needs a trigger-sourced CW scene whose gate delay plus D is below
 taps whose new delay and lane offset equal the old ones, which includes the
 taps of invalid slots in both sets.
 
+After the top-level CW tests joined the test list, six of them were run
+under Verilator with the bind files on the RTL of commit ``74fce54``.
+``top_cw_taps_move_w``, ``top_cw_swap_w`` and ``top_cw_agc_w`` passed and
+hit every tap bank, host, AGC, coarse delay and trigger-sourced timing
+point of the table again. ``top_cw_internal_w``, ``top_cw_drain_w`` and
+``top_cw_offset_w`` failed, and failed the same way in the simulator, so
+their counts are not used here.
+
 8 CI run time
 =============
 
