@@ -1764,9 +1764,11 @@ taps of invalid slots in both sets.
 
 After the top-level CW tests joined the test list, six of them were run
 under Verilator with the bind files on the RTL of commit ``74fce54``.
-``top_cw_taps_move_w``, ``top_cw_swap_w`` and ``top_cw_agc_w`` passed and
-hit every tap bank, host, AGC, coarse delay and trigger-sourced timing
-point of the table again. ``top_cw_internal_w``, ``top_cw_drain_w`` and
+``top_cw_taps_move_w``, ``top_cw_swap_w`` and ``top_cw_agc_w`` passed.
+Together they hit every tap bank, AGC and coarse delay point of the table
+again, as well as MODE, the CW STEP and clutter rejections, the trigger
+update and both trigger offsets. They reach no gate stop, drain, flywheel
+or internal update and no rejection for too little notice. ``top_cw_internal_w``, ``top_cw_drain_w`` and
 ``top_cw_offset_w`` failed, and failed the same way in the simulator, so
 their counts are not used here.
 
