@@ -196,6 +196,7 @@ module fv_switch
       .i_gate_width    ({2{GATE_W'(64)}}),
       .i_gate_delay    ({2{GATE_W'(gate_delay_r)}}),
       .i_coarse_delay  ({2{COARSE_W'(coarse_delay_r)}}),
+      .i_pri           ({2{PRI_W'(PRI_MIN_CLOCKS)}}),
       .i_cw_mode       (2'b11),
       .i_notice        (notice),
       .i_setq_valid    (setq_valid_r),
