@@ -329,16 +329,10 @@ fill properties are bound into all eight prefetch units of the copy in
 simulation, where the harness keeps its markers at the shortest PRI of the
 scene rules, because the RTL rotator reports each set before the next.
 
-In the simulator, on seed 1 and the RTL of commit ``3220be7``, the
-``spare`` harness ran to the end with no assertion failure. The ``switch``
-harness ran to the end with no failure of the switch or fill properties,
-but it fails, because the tap bank's own assertions fail in the four-state
-simulator on its first CW update after reset: ``a_report_in_time`` of the
-rotator 42 clocks after reset, ``a_invalid_zero`` and ``a_result_known``
-from clock 52, ``a_load_reported`` from clock 3,919 and ``a_coef_known``
-of the MACs from clock 8,583. The tap bank testbenches run under Verilator
-in two states, and the four-state tap bank testbench holds the CW inputs at
-pulsed values, so no other run reaches this case. Whether the harness or
-the RTL breaks a rule has not been settled, and the failure is listed in
-the known issues. The ``group`` harness
+In the simulator, on seed 1, the ``spare`` and ``switch`` harnesses ran to
+the end with no assertion failure (``tools/formal_sim.sh`` through ``make
+formal-sim``). The ``switch`` harness drives ``i_pri`` of both banks at
+``PRI_MIN_CLOCKS``, because the rotator takes the PRI as the played length of
+a CW update. A first version left that port open, and the unknown length
+made the rotator's own assertions fail in four states. The ``group`` harness
 draws delays, rates and bin shifts over their full ranges in simulation.

@@ -180,14 +180,14 @@ No.   Item                                                            Reason or 
                                                                       hold the echo of the one before, which are the ones next
                                                                       to the switch. It passed on RTL whose switches zeroed the
                                                                       taps. The bit-true tests cover the switches
-36    The switch proof harness fails in the simulator on the          Rotator and MAC assertions fail on the first CW update
-      tap bank's own assertions, so ``make formal`` fails             after reset in four states (Formal proofs, section 4).
-                                                                      Its proofs pass
 37    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
-38    Mutant row 66 has no result, so ``make mutants`` fails          A reset value that no test can see. Its equivalence
-      on it                                                           proof on the window did not finish in its limit (Test
-                                                                      plan, section 9.5)
+38    Mutant row 66 is neither killed nor proved                      A reset value of the window copy that no test can see. It
+                                                                      is listed for ``make mutants-prove``, outside the
+                                                                      per-landing CI, and its equivalence proof on the window
+                                                                      did not finish within its limit of 45 minutes (Test plan,
+                                                                      section 9.5). ``make mutants`` reports it as left to that
+                                                                      target
 ====  ==============================================================  ==========================================================
 
 2 CI run time
