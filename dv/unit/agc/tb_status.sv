@@ -278,6 +278,117 @@ module tb_status;
       check("dropped", 3, seen[2].dropped);
       check("dropped power", 300, seen[2].dropped_power);
     end
+
+    // =========================================================================
+    // Continuous-wave run with the internal source
+    // =========================================================================
+
+    // The set of the next update finishes before the gate command of the
+    // current one, so two sets wait at once. Records close on the next CPI's
+    // first marker with no quiet gap, and the ingress report of an update
+    // comes at the start of the next one.
+    set_out(8, 15, 1, 10, 1);
+    step(3);
+    set_out(8, 16, 2, 20, 2);
+    step(3);
+    gate_out(15);
+    set_out(9, 17, 4, 40, 4);
+    step(3);
+    out_saturations = 3'd2;
+    marker_out(8, 1'b1, 1'b1, 1'b0);
+    step(10);
+    ingress_report.valid = 1'b1;
+    ingress_report.info.cpi = 16'd8;
+    ingress_report.overrange = 16'd6;
+    ingress_report.gaps = 16'd1;
+    gate_out(16);
+    step(3);
+    marker_out(8, 1'b0, 1'b1, 1'b0);
+    step(10);
+    set_out(9, 18, 8, 80, 8);
+    step(3);
+
+    // Last report of CPI 8 two clocks before CPI 9 leaves the output
+    ingress_report.valid = 1'b1;
+    ingress_report.info.cpi = 16'd8;
+    ingress_report.overrange = 16'd4;
+    gate_out(17);
+    step(2);
+    out_saturations = 3'd1;
+    marker_out(9, 1'b1, 1'b1, 1'b0);
+    check("continuous-wave records in the first marker clock", 3, seen.size());
+    step();
+    check("continuous-wave records one clock after the first marker", 4, seen.size());
+    step(3);
+    ingress_report.valid = 1'b1;
+    ingress_report.info.cpi = 16'd9;
+    ingress_report.overrange = 16'd2;
+    gate_out(18);
+    step(10);
+    marker_out(9, 1'b0, 1'b1, 1'b0);
+    step(5);
+
+    // Disable with two sets of CPI 10 waiting. The stop command brings the
+    // last report of CPI 9, and the flush discards both sets.
+    set_out(10, 19, 16, 160, 16);
+    step(3);
+    set_out(10, 20, 32, 320, 32);
+    step(3);
+    ingress_report.valid = 1'b1;
+    ingress_report.info.cpi = 16'd9;
+    ingress_report.gaps = 16'd7;
+    step(5);
+    flush = 1'b1;
+    step();
+    idle = 1'b1;
+    step(DRAIN_CLOCKS + 10);
+    idle = 1'b0;
+    step(5);
+
+    // The prime computes update 19 again
+    set_out(10, 19, 5, 50, 5);
+    step(3);
+    gate_out(19);
+    step(5);
+    marker_out(10, 1'b1, 1'b1, 1'b0);
+    step();
+    idle = 1'b1;
+    step(DRAIN_CLOCKS + 10);
+    idle = 1'b0;
+    step(5);
+
+    check("continuous-wave records", 6, seen.size());
+    if (seen.size() >= 4) begin
+      check("cw cpi", 8, seen[3].cpi);
+      check("cw pulses", 2, seen[3].pulses);
+      check("cw broken", 0, seen[3].broken);
+      check("cw dropped", 3, seen[3].dropped);
+      check("cw dropped power", 30, seen[3].dropped_power);
+      check("cw coefficient saturations", 3, seen[3].coef_saturations);
+      check("cw output saturations", 2, seen[3].out_saturations);
+      check("cw overrange", 10, seen[3].overrange);
+      check("cw gaps", 1, seen[3].gaps);
+      check("cw set faults", 0, seen[3].set_faults);
+    end
+    if (seen.size() >= 5) begin
+      check("cw cpi", 9, seen[4].cpi);
+      check("cw pulses", 2, seen[4].pulses);
+      check("cw broken", 0, seen[4].broken);
+      check("cw dropped", 12, seen[4].dropped);
+      check("cw dropped power", 120, seen[4].dropped_power);
+      check("cw coefficient saturations", 12, seen[4].coef_saturations);
+      check("cw output saturations", 1, seen[4].out_saturations);
+      check("cw overrange", 2, seen[4].overrange);
+      check("cw gaps", 7, seen[4].gaps);
+    end
+    if (seen.size() >= 6) begin
+      check("cw cpi", 10, seen[5].cpi);
+      check("cw pulses", 1, seen[5].pulses);
+      check("cw dropped", 5, seen[5].dropped);
+      check("cw dropped power", 50, seen[5].dropped_power);
+      check("cw coefficient saturations", 5, seen[5].coef_saturations);
+    end
+
     $display("%s status_smoke", (failed == 0) ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
