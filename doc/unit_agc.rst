@@ -405,7 +405,7 @@ same in both builds.
 Unit            Cells   Registers  Area (µm²)   Setup slack estimate
 ==============  ======  =========  ===========  ====================
 ``prt_agc``     28,637  5,733      4,318        −16 ps
-``prt_status``  14,091  3,533      2,072        +73 ps
+``prt_status``  14,241  3,622      2,108        +24 ps
 ==============  ======  =========  ===========  ====================
 
 The ``prt_agc`` row is of the unit with the continuous-wave peak restart,
@@ -416,7 +416,10 @@ the latest path is the sum of the tree, clutter and noise from the
 ``i_noise`` and ``i_clutter`` ports into the sum register, which the restart
 does not touch. The miss is within the 3 % by which a layout parts from the estimate, and no layout
 of the changed unit has been made. The ``prt_status`` row is of the unit with
-its set header hold, from the same script run on that unit alone, and its
-RTL has not changed since. Synthesis trades spare time for area, so the slack
-is small. The layout and equivalence results of ``make pnr`` are given in the
-Implementation report, sections 5 and 6, for the unit before the restart.
+its two-entry set header hold, from the same script run on that unit alone.
+The same run on the unit with the one-entry hold gave 14,037 cells, 3,533
+registers and +25 ps, where an earlier run had given 14,091 cells and an
+estimate of +73 ps. Synthesis trades spare time for area, so the slack is
+small. The layout and equivalence results of ``make pnr`` are given in the
+Implementation report, sections 5 and 6, for the units before the restart
+and the two-entry hold.
