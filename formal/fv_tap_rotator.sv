@@ -18,6 +18,7 @@ module prt_tap_rotator
 
     input logic                  i_load,
     input logic                  i_cw,
+    input logic signed [TRIG_OFFSET_W-1:0] i_offset,
     input logic                  i_found,
     input logic  [    CPI_W-1:0] i_cpi,
     input logic  [   GATE_W-1:0] i_gate_width,
@@ -34,7 +35,7 @@ module prt_tap_rotator
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_clk, i_rst_n, i_load, i_cw, i_found, i_cpi, i_gate_width, i_slot};
+  assign unused_inputs = ^{i_clk, i_rst_n, i_load, i_cw, i_offset, i_found, i_cpi, i_gate_width, i_slot};
 
 endmodule
 `endif
