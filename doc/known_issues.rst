@@ -179,7 +179,7 @@ No.   Item                                                            Reason or 
                                                                       ``top_cw_offset_w`` (0.38 %, ±425 m/s), where the
                                                                       fraction crosses 0 or 1 inside an update (item 27). The
                                                                       carrier phase stays within 0.05° RMS per contribution,
-                                                                      0.018° to 0.033°. ``top_cw_offset_m`` gives 0.059 %. The
+                                                                      0.018° to 0.033°. The M lines give 0.065 % and 0.059 %. The
                                                                       test reports these figures and fails only on the ports
 34    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
       switch                                                          scene before it, so ``top_cw_taps_move`` and

@@ -1371,8 +1371,8 @@ The following table gives one run of the 28 lines in the simulator
 (``dv/run_tests.py --sim simulator --jobs 2``), on the RTL of commit
 ``3aadcd8``. The drain lines were run again on the same RTL after their
 record check was moved past the idle count of the status unit, and the
-Doppler and offset lines of W and the offset line of M again with the
-bit-true model measured beside the ports. CPU time is given for a line that
+Doppler and offset lines again with the bit-true model measured beside the
+ports. CPU time is given for a line that
 passed and wall time for one that failed.
 
 ========================  ========  ========  ===========  ===========
@@ -1412,6 +1412,7 @@ which the tests report without failing on them.
 Line                           NRMSE                Phase error per contribution
 =============================  ===================  ============================
 ``top_cw_doppler_w``           0.30 %               0.018° to 0.032° RMS
+``top_cw_doppler_m``           0.065 %              0.017° to 0.034° RMS
 ``top_cw_offset_w``            0.38 %               0.031° to 0.033° RMS
 ``top_cw_offset_m``            0.059 %              0.021° to 0.030° RMS
 =============================  ===================  ============================
