@@ -152,31 +152,26 @@ No.   Item                                                            Reason or 
                                                                       the added error of a wide bin over longer gates is
                                                                       measured only by ``top_doppler_probe_long_gate_*`` at one
                                                                       less shift per doubling
-31    With the internal source the status unit stops on its           ``top_cw_internal_w``, ``_m`` and the internal-source half
-      assertion ``a_hold_not_replaced`` some 310 clocks after the     of ``top_cw_notice_w``, ``_m`` stop there on commit
-      enable                                                          ``3aadcd8``, with or without the trigger input toggling.
-                                                                      The trigger-source half of ``top_cw_notice`` passes. All
-                                                                      four lines are listed as known
-32    In CW, moving sets leave the bit-true model from a few clocks   ``top_cw_doppler_w``, ``_m`` and ``top_cw_offset_w``,
-      after every switch                                              ``_m`` on commit ``3aadcd8``. In W, 115 to 300 output
-                                                                      clocks of each update differ, and the carrier phase error
-                                                                      against the double model is 0.19° to 11.6° RMS per
-                                                                      contribution, with an NRMSE of 10.5 %. The rotator's
-                                                                      signed local time is still open in the tap bank. Still
-                                                                      sets switch bit-exactly in every other CW test
-33    The bit-true model misses the NRMSE target against the double   Measured on the impulse input of ``top_cw_doppler_w``
+31    In CW, moving sets differ from the bit-true model by 1 to 5     ``top_cw_doppler_w``, ``_m`` and ``top_cw_offset_w``,
+      LSB in most updates                                             ``_m`` on commit ``03c9a9d``, in 132 to 138 of 201
+                                                                      updates of the Doppler lines and 24 of 25 of the offset
+                                                                      lines, from a few to 200 clocks after a marker. Against
+                                                                      the double model the ports are within 0.034° RMS of phase
+                                                                      per contribution, as the bit-true model is. Still sets
+                                                                      switch bit-exactly in every other CW test
+32    The bit-true model misses the NRMSE target against the double   Measured on the impulse input of ``top_cw_doppler_w``
       model for fast targets under a wideband input in CW, in W       (0.30 %, four targets up to 400 m/s) and
                                                                       ``top_cw_offset_w`` (0.38 %, ±425 m/s), where the
                                                                       fraction crosses 0 or 1 inside an update (item 27). The
                                                                       carrier phase stays within 0.05° RMS per contribution,
                                                                       0.018° to 0.033°. The M lines give 0.065 % and 0.059 %. The
-                                                                      test reports these figures and fails only on the ports
-34    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
+                                                                      ports of the RTL of ``03c9a9d`` give the same NRMSE
+33    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
       switch                                                          scene before it, so ``top_cw_taps_move`` and
                                                                       ``top_cw_notice`` swap every two updates, and in between
                                                                       the taps move by less than a sample at 2,500 m/s. Found
                                                                       by reasoning
-35    ``top_cw_fmcw`` cannot see a fault at a switch                  The dechirp skips the samples of each chirp that still
+34    ``top_cw_fmcw`` cannot see a fault at a switch                  The dechirp skips the samples of each chirp that still
                                                                       hold the echo of the one before, which are the ones next
                                                                       to the switch. It passed on RTL whose switches zeroed the
                                                                       taps. The bit-true tests cover the switches

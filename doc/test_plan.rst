@@ -1370,26 +1370,28 @@ target passed in both builds.
 The following table gives one run of the 28 lines in the simulator
 (``dv/run_tests.py --sim simulator --jobs 2``), on the RTL of commit
 ``3aadcd8``. The drain lines were run again on the same RTL after their
-record check was moved past the idle count of the status unit, and the
-Doppler and offset lines again with the bit-true model measured beside the
-ports. CPU time is given for a line that
-passed and wall time for one that failed.
+record check was moved past the idle count of the status unit. The notice,
+internal-source, Doppler and offset lines were run again on the RTL of
+commit ``03c9a9d``, which holds the status unit's fix of its set headers and
+the rotator's signed local time, with the bit-true model measured beside the
+ports, and the table gives that run for them. CPU times are those of the
+runner's ``usage.tsv``.
 
 ========================  ========  ========  ===========  ===========
 Test                      W         M         W time (s)   M time (s)
 ========================  ========  ========  ===========  ===========
 ``top_cw_still``          Pass      Pass      250 CPU      306 CPU
 ``top_cw_taps_move``      Pass      Pass      47 CPU       55 CPU
-``top_cw_notice``         Fail      Fail      38 wall      48 wall
+``top_cw_notice``         Pass      Pass      50 CPU       60 CPU
 ``top_cw_trigger``        Pass      Pass      33 CPU       42 CPU
-``top_cw_internal``       Fail      Fail      1 wall       3 wall
+``top_cw_internal``       Pass      Pass      40 CPU       52 CPU
 ``top_cw_swap``           Pass      Pass      32 CPU       35 CPU
 ``top_cw_drain``          Pass      Pass      52 CPU       57 CPU
 ``top_cw_agc``            Pass      Pass      29 CPU       34 CPU
 ``top_cw_reset``          Pass      Pass      22 CPU       22 CPU
 ``top_cw_fmcw``           Pass      Pass      45 CPU       47 CPU
-``top_cw_doppler``        Fail      Fail      204 wall     324 wall
-``top_cw_offset``         Fail      Fail      29 wall      32 wall
+``top_cw_doppler``        Fail      Fail      211 CPU      230 CPU
+``top_cw_offset``         Fail      Fail      25 CPU       27 CPU
 ``top_update_time_cw``    Pass      Pass      15 CPU       20 CPU
 ``top_latency_cw``        Pass      Pass      4 CPU        6 CPU
 ========================  ========  ========  ===========  ===========
@@ -1402,11 +1404,14 @@ clocks from the update strobe in both builds against 2,600
 range (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz in Doppler.
 
 The failing lines are listed as known with their reasons in the Known
-issues, items 31 to 33. The internal-source lines stop on an assertion of
-the status unit. The Doppler and offset lines differ from the bit-true model
-from a few clocks after every switch. Measured the same way, the bit-true
-model against the double model gives the figures of the following table,
-which the tests report without failing on them.
+issues, items 31 and 32. On ``3aadcd8`` the internal-source lines stopped on
+an assertion of the status unit, and moving sets left the bit-true model by
+degrees after every switch. On ``03c9a9d`` the Doppler and offset lines
+still differ from the bit-true model by 1 to 5 LSB in most updates, while
+their ports are within 0.034° RMS of phase per contribution of the double
+model. The bit-true model against the double model gives the figures of the
+following table, which the tests report without failing on them. The ports
+give the same NRMSE, so the W lines also fail on it.
 
 =============================  ===================  ============================
 Line                           NRMSE                Phase error per contribution
@@ -1417,8 +1422,8 @@ Line                           NRMSE                Phase error per contribution
 ``top_cw_offset_m``            0.059 %              0.021° to 0.030° RMS
 =============================  ===================  ============================
 
-``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take three to
-six minutes of CPU time each, above the minute that the other lines keep to.
+``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
+five minutes of CPU time each, above the minute that the other lines keep to.
 
 4 Cover points
 ==============
