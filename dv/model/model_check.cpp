@@ -1129,30 +1129,29 @@ void check_cw_double(Build build) {
   expect(worst_delay < 1e-6 && worst_phase < 1e-6, tag + "delay and phase continuous across every switch");
 }
 
-// Segments at a CW switch: anchored to the group count, the one that holds
-// the switch group from the new set, and the old value held before it
+// Segments at a CW switch: counted from each set's own marker, the one that
+// holds the switch group from the new set, and the old value held before it
 void check_cw_switch(Build build) {
   const std::string tag = build == Build::W ? "CW switch W: " : "CW switch M: ";
   const int s = samples_per_clock(build);
 
-  // Tap 1 (q = 1) has segments at the groups n = 3 mod 4. The switch group
-  // 1001 lies in the segment 999 to 1002, which starts two groups early.
+  // Tap 1 (q = 1) has its first segment at a = -1, groups -1 to 2 of the set,
+  // whatever the switch group's place in the tap bank's count
   const int64_t n0 = 1001;
-  expect(cw_segment_used(0, 1, n0, kGateOpen) == -2 && cw_segment_used(1, 1, n0, kGateOpen) == -2,
+  expect(cw_segment_used(0, 1, n0, kGateOpen) == -1 && cw_segment_used(2, 1, n0, kGateOpen) == -1,
          tag + "segment that holds the switch comes from the new set");
-  expect(cw_segment_used(2, 1, n0, kGateOpen) == 2 && cw_segment_used(5, 1, n0, kGateOpen) == 2,
-         tag + "later segments on the group count");
+  expect(cw_segment_used(3, 1, n0, kGateOpen) == 3 && cw_segment_used(6, 1, n0, kGateOpen) == 3,
+         tag + "later segments counted from the marker");
+  expect(cw_segment_used(0, 1, 1002, kGateOpen) == -1, tag + "segments independent of the switch group");
 
-  // The old update switched at group 1001 - 3840; its groups 999 and 1000
-  // hold the segment 995 to 998
+  // The old update switched 3,840 groups earlier; its segment 3839 to 3842
+  // straddles the next switch, so groups 3839 holds the segment 3835 to 3838
   const int64_t old_n0 = n0 - 3840;
-  expect(cw_segment_used(3838, 1, old_n0, 3840) == 3834 && cw_segment_used(3839, 1, old_n0, 3840) == 3834,
-         tag + "old value held up to the switch");
-  expect(cw_segment_used(3837, 1, old_n0, 3840) == 3834, tag + "segment before the hold plays as usual");
+  expect(cw_segment_used(3839, 1, old_n0, 3840) == 3835, tag + "old value held up to the switch");
+  expect(cw_segment_used(3838, 1, old_n0, 3840) == 3835, tag + "segment before the hold plays as usual");
 
-  // Tap 3 (q = 3) has segments at n = 1 mod 4, so the switch starts a segment
-  // and no old value is held
-  expect(cw_segment_used(0, 3, n0, kGateOpen) == 0 && cw_segment_used(3839, 3, old_n0, 3840) == 3836,
+  // Tap 0 (q = 0) starts a segment at every switch, so no old value is held
+  expect(cw_segment_used(0, 0, n0, kGateOpen) == 0 && cw_segment_used(3839, 0, old_n0, 3840) == 3836,
          tag + "aligned switch holds nothing");
 
   // The last old value plays from its segment's start up to the switch, at

@@ -115,9 +115,11 @@ int64_t cw_segment_time(int64_t start, int delay, int offset, Build build) {
   return 2 * s * (start + offset) + 4 * s - 1 - 2 * int64_t(delay);
 }
 
+// Segments are counted from the set's own marker (Tap Bank specification,
+// section 12.7), whatever the marker's group is in the tap bank's count
 int64_t cw_segment_used(int64_t group, int phase, int64_t switch_group, int64_t next_switch) {
-  const int64_t n = switch_group + group;
-  const int64_t start = n - (((n + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks) - switch_group;
+  (void)switch_group;
+  const int64_t start = group - (((group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
   const bool straddles = next_switch != kGateOpen && start < next_switch && start + kSegmentClocks > next_switch;
   return straddles ? start - kSegmentClocks : start;
 }
