@@ -126,7 +126,7 @@ The following table gives the register map. Offsets are in bytes.
 Offset  Name                  Access  Reset        Fields
 ======  ====================  ======  ===========  ============================================
 0x000   ``ID``                RO      0x50525453   "PRTS"
-0x004   ``VERSION``           RO      0x01010100   Release and capabilities, see below
+0x004   ``VERSION``           RO      0x03010200   Release and capabilities, see below
 0x008   ``CTRL``              RW      0            See 3.3
 0x00C   ``STATUS``            RO      --           See 3.4
 0x010   ``DESC_ADDR_LO``      RW      0            Descriptor address bits 31:0
@@ -154,8 +154,8 @@ Offset  Name                  Access  Reset        Fields
 ``VERSION`` holds the release in bits 23:16 (major) and 15:8 (minor). Bit
 24 is 1 when the block can play intra-pulse Doppler (5.4), bit 25 is 1 when
 it can play continuous-wave scenes (4.2), and bit 31 is 1 in build M. The
-other bits are zero. Release 1.1 reads 0x01010100 in build W, with bit 25
-clear.
+other bits are zero. Version 1.2 reads 0x03010200 in build W, and version
+1.1 read 0x01010100, with bit 25 clear.
 
 3.3 CTRL
 --------

@@ -108,7 +108,7 @@ storage.
 ====================  ===========================================================================
 Register              Rule
 ====================  ===========================================================================
-``VERSION``           ``VERSION_VALUE`` of ``prt_pkg``, with bit 31 set in build M (0x01010100 and 0x81010100 in release 1.1)
+``VERSION``           ``VERSION_VALUE`` of ``prt_pkg``, with bit 31 set in build M (0x03010200 and 0x83010200 in version 1.2)
 ``STATUS``            See 3.3
 ``DOORBELL``          A write with ``wstrb[0]`` and ``wdata[0]`` set rings the doorbell, reads return 0
 ``DESC_RESULT``       Bits 3:0 reason of the last doorbell, bit 8 done, bit 9 fetching

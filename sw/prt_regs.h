@@ -37,7 +37,7 @@
 #define PRT_REG_LOG_DATA_HI    0x188u
 
 #define PRT_ID_VALUE           0x50525453u
-#define PRT_VERSION_VALUE      0x01010100u
+#define PRT_VERSION_VALUE      0x03010200u
 #define PRT_VERSION_BUILD_M    0x80000000u
 
 #define PRT_RECORD_WORDS       8u

@@ -240,8 +240,9 @@ void test_axil_after_reset(Env& env) {
   uint32_t version = env.read(PRT_REG_VERSION);
   env.expect_eq("VERSION", PRT_VERSION_VALUE | (kBuild == Build::M ? PRT_VERSION_BUILD_M : 0), version);
   env.expect_eq("VERSION major", 1, PRT_VERSION_MAJOR(version));
-  env.expect_eq("VERSION minor", 1, PRT_VERSION_MINOR(version));
+  env.expect_eq("VERSION minor", 2, PRT_VERSION_MINOR(version));
   env.expect_eq("VERSION Doppler capability", PRT_VERSION_CAP_DOPPLER, version & PRT_VERSION_CAP_DOPPLER);
+  env.expect_eq("VERSION continuous-wave capability", PRT_VERSION_CAP_CW, version & PRT_VERSION_CAP_CW);
   env.expect_eq("CTRL reset", 0, env.read(PRT_REG_CTRL));
   env.expect_eq("TRIG_CFG reset", PRT_TRIG_CFG_RESET, env.read(PRT_REG_TRIG_CFG));
   env.expect_eq("AGC_TARGET reset", PRT_AGC_TARGET_RESET, env.read(PRT_REG_AGC_TARGET));

@@ -464,7 +464,7 @@ package prt_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5052_5453;  // "PRTS"
   // Major in bits 23:16, minor in 15:8, capabilities from bit 24, build M in 31
-  localparam logic [31:0] VERSION_VALUE = 32'h0101_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0301_0200;
   localparam int VERSION_CAP_DOPPLER = 24;
   localparam int VERSION_CAP_CW = 25;
 

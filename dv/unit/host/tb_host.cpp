@@ -598,7 +598,7 @@ int main(int argc, char** argv) {
   tb.top->eval();
   check(tb.top->o_axil_arready, "arready in the first clock after reset");
   check_equal(tb.read(kRegId), 0x50525453u, "ID");
-  check_equal(tb.read(kRegVersion), 0x01010100u, "VERSION");
+  check_equal(tb.read(kRegVersion), 0x03010200u, "VERSION");
   check_equal(tb.read(kRegCtrl), 0, "CTRL reset");
   check_equal(tb.read(kRegDescResult), 0, "DESC_RESULT reset");
   check_equal(tb.read(kRegTrigCfg), 0x304, "TRIG_CFG reset");
