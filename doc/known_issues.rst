@@ -11,9 +11,9 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang. Items 17 and 23 hold the known failures of
-the test list, all of them measures of intra-pulse Doppler against the echo
-model.
+known data corruption or hang. Items 17, 26 and 29 hold the known failures
+of the test list, all of them measures of intra-pulse Doppler against the
+echo model, in pulsed and continuous-wave scenes.
 
 The following table lists the open items.
 
@@ -88,41 +88,49 @@ No.   Item                                                            Reason or 
                                                                       ``_m``, listed as known, Test plan, section 3.13). The
                                                                       line ``top_full_doppler_w_5`` is listed as known
 18    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
-      the 200-scene W test, the moving-target and port phase-error    section 8.6). Every one of these lines passed on the final
-      tests and the 400 full-range scenes with intra-pulse Doppler    RTL (Test plan, section 3.12), and ``top_full_scenes_w_0``
-      run under ``make accuracy``, outside the per-landing CI         in CI measures the NRMSE and carrier phase targets on
-                                                                      every landing
+      the 200-scene W test, the moving-target and port phase-error    section 8.6). With the draw over the whole gate range,
+      tests, the 400 full-range scenes with intra-pulse Doppler and   15 of the 16 Doppler lines, ``top_full_scenes_w_2``,
+      ``top_doppler_long_targets`` run under ``make accuracy``,       ``top_full_scenes_m_0`` and ``top_rms_error_200_w_0``
+      outside the per-landing CI                                      passed on the RTL of the middle reference (Test plan,
+                                                                      section 3.8). The other release lines were not rerun
+                                                                      with the new draw, and ``top_full_doppler_w_5`` and
+                                                                      ``top_doppler_long_targets`` are listed as known
 19    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators
                                                                       finished
-20    Five mutant rows proved equivalent by eqy run under ``make      Rows 17, 35, 36, 38 and 47 (Test plan, section 9). Their
-      mutants-prove``, outside the per-landing CI                     proofs took most of the CPU time of the mutant step. A
-                                                                      change of the file that holds such a row must be followed
-                                                                      by ``make mutants-prove``, because ``make mutants``
-                                                                      reports these rows as left to that target. All five were
-                                                                      proved by ``make mutants-prove`` on the final RTL (Test
-                                                                      plan, section 9.4)
+20    Seven mutant rows are left to ``make mutants-prove``,           Rows 17, 35, 36, 38, 47, 57 and 66 (Test plan, section 9).
+      outside the per-landing CI                                      ``make mutants`` reports them as left to that target.
+                                                                      Rows 35, 36, 38 and 47 were proved on the rotator of the
+                                                                      middle reference and row 57 on the gate of CW mode, but
+                                                                      the signed CW local time changed the rotator files after
+                                                                      that, and ``make mutants-prove`` has not been run again.
+                                                                      Row 66 is neither killed nor proved: a reset value of the
+                                                                      window copy that no test can see, whose proof did not
+                                                                      finish within its limit of 45 minutes
 21    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
       lines, branches and cover points the other tests hit            plan, section 8.5). A later change of the RTL whose lines
                                                                       only a left-out test reaches lowers the figures without
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-23    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
+22    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
       ps                                                              noise ports, which has not changed, and the unit before
                                                                       the continuous-wave restart misses by 11 ps in the same
                                                                       run (AGC and Status specification, section 10). No layout
                                                                       of the changed unit has been made
-24    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
+23    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
       scenes is not exercised                                         strobe from the last reference of the old scene (Timing
                                                                       unit specification, section 9.3), but no test swaps the
                                                                       source
-25    The CW tap bank tests use sets with zero rates and moments      The rotator testbench checks moving sets across CW loads,
-                                                                      and no test checks them through the whole tap bank
-26    The tap bank with the CW changes has not been synthesized or    Its changed modules were synthesized alone, the shadow in
-      laid out as a whole                                             build W only (Tap Bank specification, section 12.12)
-27    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
+24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
+      netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
+                                                                      top netlists were not run in this change. The changed
+                                                                      units and tap bank modules were synthesized alone, and
+                                                                      each met the estimate but ``prt_agc`` (item 22; AGC and
+                                                                      Status, Amplitude, Timing and Tap Bank specifications).
+                                                                      Item 16 was not tried again
+25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
       spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
                                                                       PRI of 38,400 clocks and 425 m/s (Numbers specification,
                                                                       section 5.4). The random W scene of seed 11 of the model
@@ -132,7 +140,7 @@ No.   Item                                                            Reason or 
                                                                       error at the ends of the updates, and 0.01 % with
                                                                       intra-pulse Doppler off. Found by reasoning and the model,
                                                                       not measured on the RTL
-28    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
+26    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
       the first or last echo sample up to the excursion early or      holds for a smooth input, while the gated input steps at
       late                                                            the gate edges. There the echo model's integer delay
                                                                       differs from the tap's, and the output differs from it by
@@ -142,47 +150,35 @@ No.   Item                                                            Reason or 
                                                                       ``top_doppler_probe_long_gate_w`` (0.2 sample at the gate
                                                                       start, one output clock of 48,947) show it and are listed
                                                                       as known
-29    The carrier phase of a moving contribution is applied at the    The echo model plays the transmit instant m − f, so each
+27    The carrier phase of a moving contribution is applied at the    The echo model plays the transmit instant m − f, so each
       transmit sample of the tap's first sample                       contribution carries a constant phase offset of β·f, at
                                                                       most 0.0066° in W and 0.027° in M at 425 m/s and 10 GHz.
                                                                       It is found by reasoning and is part of the measured phase
                                                                       within the pulse
-30    The wide-bin lines draw gates of at most 1,024 clocks           Their shift is the widest recommended for gates of up to
+28    The wide-bin lines draw gates of at most 1,024 clocks           Their shift is the widest recommended for gates of up to
                                                                       2,048 clocks (Interface specification, section 5.4), so
                                                                       the added error of a wide bin over longer gates is
                                                                       measured only by ``top_doppler_probe_long_gate_*`` at one
                                                                       less shift per doubling
-31    In CW, moving sets differ from the bit-true model by 1 to 5     ``top_cw_doppler_w``, ``_m`` and ``top_cw_offset_w``,
-      LSB in most updates                                             ``_m`` on commit ``03c9a9d``, in 132 to 138 of 201
-                                                                      updates of the Doppler lines and 24 of 25 of the offset
-                                                                      lines, from a few to 200 clocks after a marker. Against
-                                                                      the double model the ports are within 0.034° RMS of phase
-                                                                      per contribution, as the bit-true model is. Still sets
-                                                                      switch bit-exactly in every other CW test
-32    The bit-true model misses the NRMSE target against the double   Measured on the impulse input of ``top_cw_doppler_w``
-      model for fast targets under a wideband input in CW, in W       (0.30 %, four targets up to 400 m/s) and
-                                                                      ``top_cw_offset_w`` (0.38 %, ±425 m/s), where the
-                                                                      fraction crosses 0 or 1 inside an update (item 27). The
-                                                                      carrier phase stays within 0.05° RMS per contribution,
-                                                                      0.018° to 0.033°. The M lines give 0.065 % and 0.059 %. The
-                                                                      ports of the RTL of ``03c9a9d`` give the same NRMSE
-33    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
+29    The NRMSE target is missed in CW in W on a wideband input       ``top_cw_doppler_w`` gives 0.30 % (four targets up to 400
+                                                                      m/s) and ``top_cw_offset_w`` 0.38 % (±425 m/s) against
+                                                                      the double model on an impulse input, where fractions
+                                                                      cross 0 or 1 within an update (item 25). Every output
+                                                                      clock is bit-exact with the bit-true model, the carrier
+                                                                      phase stays within 0.018° to 0.033° RMS per contribution,
+                                                                      and the M lines give 0.065 % and 0.059 %. Both W lines
+                                                                      are listed as known
+30    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
       switch                                                          scene before it, so ``top_cw_taps_move`` and
                                                                       ``top_cw_notice`` swap every two updates, and in between
                                                                       the taps move by less than a sample at 2,500 m/s. Found
                                                                       by reasoning
-34    ``top_cw_fmcw`` cannot see a fault at a switch                  The dechirp skips the samples of each chirp that still
+31    ``top_cw_fmcw`` cannot see a fault at a switch                  The dechirp skips the samples of each chirp that still
                                                                       hold the echo of the one before, which are the ones next
                                                                       to the switch. It passed on RTL whose switches zeroed the
                                                                       taps. The bit-true tests cover the switches
-37    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
+32    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
-38    Mutant row 66 is neither killed nor proved                      A reset value of the window copy that no test can see. It
-                                                                      is listed for ``make mutants-prove``, outside the
-                                                                      per-landing CI, and its equivalence proof on the window
-                                                                      did not finish within its limit of 45 minutes (Test plan,
-                                                                      section 9.5). ``make mutants`` reports it as left to that
-                                                                      target
 ====  ==============================================================  ==========================================================
 
 2 CI run time

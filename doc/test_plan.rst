@@ -1375,7 +1375,10 @@ internal-source, Doppler and offset lines were run again on the RTL of
 commit ``03c9a9d``, which holds the status unit's fix of its set headers and
 the rotator's signed local time, with the bit-true model measured beside the
 ports, and the table gives that run for them. CPU times are those of the
-runner's ``usage.tsv``.
+runner's ``usage.tsv``. The Doppler and offset lines were run a last time
+on the RTL of version 1.2 with the model's segment count of section 3.14
+fixed, where the M lines passed and the W lines failed only on the NRMSE
+target.
 
 ========================  ========  ========  ===========  ===========
 Test                      W         M         W time (s)   M time (s)
@@ -1390,8 +1393,8 @@ Test                      W         M         W time (s)   M time (s)
 ``top_cw_agc``            Pass      Pass      29 CPU       34 CPU
 ``top_cw_reset``          Pass      Pass      22 CPU       22 CPU
 ``top_cw_fmcw``           Pass      Pass      45 CPU       47 CPU
-``top_cw_doppler``        Fail      Fail      211 CPU      230 CPU
-``top_cw_offset``         Fail      Fail      25 CPU       27 CPU
+``top_cw_doppler``        Known     Pass      211 CPU      341 CPU
+``top_cw_offset``         Known     Pass      25 CPU       41 CPU
 ``top_update_time_cw``    Pass      Pass      15 CPU       20 CPU
 ``top_latency_cw``        Pass      Pass      4 CPU        6 CPU
 ========================  ========  ========  ===========  ===========
@@ -1403,15 +1406,15 @@ clocks from the update strobe in both builds against 2,600
 (``top_latency_cw``). In ``top_cw_fmcw`` every target fell within c/2B in
 range (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz in Doppler.
 
-The failing lines are listed as known with their reasons in the Known
-issues, items 31 and 32. On ``3aadcd8`` the internal-source lines stopped on
-an assertion of the status unit, and moving sets left the bit-true model by
-degrees after every switch. On ``03c9a9d`` the Doppler and offset lines
-still differ from the bit-true model by 1 to 5 LSB in most updates, while
-their ports are within 0.034° RMS of phase per contribution of the double
-model. The bit-true model against the double model gives the figures of the
-following table, which the tests report without failing on them. The ports
-give the same NRMSE, so the W lines also fail on it.
+On the final RTL of version 1.2 every CW line is bit-exact with the
+bit-true model in every output clock. Earlier runs found three faults, each
+fixed before it: the status unit held one set header where the internal
+source can finish two ahead of their gate commands, the rotator clamped the
+CW local time at zero, and the bit-true model counted the CW segments from
+the tap bank's group count instead of the set's own marker. The bit-true
+model against the double model gives the figures of the following table. The
+ports give the same NRMSE, so the W lines fail on it and are listed as
+known (Known issues, item 29).
 
 =============================  ===================  ============================
 Line                           NRMSE                Phase error per contribution
