@@ -179,6 +179,14 @@ No.   Item                                                            Reason or 
                                                                       taps. The bit-true tests cover the switches
 32    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
+33    The NRMSE and carrier phase of continuous-wave mode have not    No full-range CW scene line exists yet. The CW figures of
+      been measured over 200 full-range scenes per build              the README come from the directed lines ``top_cw_doppler``
+                                                                      and ``top_cw_offset`` (Test plan, section 3.14), whose
+                                                                      draws keep velocities within the reference ranges
+34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
+      proof flow                                                      there, so the CW switch proof takes a stand-in tree with
+                                                                      free outputs (Formal proofs, section 3). Synthesis and
+                                                                      simulation read the RTL as it is
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -7,9 +7,11 @@ fractional-delay taps, and scales the result to 16 bits in a two-stage AGC.
 It runs on one 384 MHz clock, at 1,536 MS/s on one channel (build W) or
 384 MS/s on each of four channels (build M), in ASAP7.
 
-Version 1.1, which adds intra-pulse Doppler to version 1.0. The `VERSION`
-register reads major version 1 in bits 23:16, minor version 1 in bits 15:8
-and the Doppler capability in bit 24 (Interface specification, section 3.2).
+Version 1.2, which adds continuous-wave mode for FMCW radars to version 1.1
+and takes the delay of a moving contribution at the middle of the played
+samples. The `VERSION` register reads major version 1 in bits 23:16, minor
+version 2 in bits 15:8, the Doppler capability in bit 24 and the
+continuous-wave capability in bit 25 (Interface specification, section 3.2).
 
 ## Block diagram
 
@@ -43,8 +45,16 @@ and the Doppler capability in bit 24 (Interface specification, section 3.2).
   phase move within the pulse at its own range rate. Taps are keyed on delay
   and rate bin, and a coefficient rotator in the tap bank rewrites every
   tap's coefficients every 4 clocks from the delay and phase moments of its
-  group, and holds a set that does not move. Off, the output is
-  bit-identical to version 1.0.
+  group, and holds a set that does not move. A moving contribution takes its
+  integer delay and fraction at the middle of the played samples. Off, the
+  output is bit-identical to version 1.0.
+- Continuous-wave mode, on per scene: the transmit never stops, and the
+  coefficient set changes at every update exactly at one output group, with
+  no sample lost, repeated or zeroed. Updates come from the trigger, with the
+  glitch filter, flywheel and trigger offsets, or from an internal source
+  every PRI. Each tap has a second prefetch buffer filled from spare slots of
+  the read schedule and a pending coefficient register, and the rotator plays
+  a signed local time. Off, the output is bit-identical to version 1.1.
 - AGC with coarse shift and fine gain, updated per CPI.
 - Error log, saturating counters and a per-CPI status record.
 
@@ -118,6 +128,24 @@ check of the Test plan instead of a requirement.
 | Update time of 2,048 moving contributions, bin shift 0 and 16 | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_doppler_w`, `_m`) |
 | Latency at zero programmed delay with a moving target | at most 80 clocks | 72 clocks in W and M | `make test` (`top_latency_doppler_w`, `_m`) |
 | Range and Doppler of isolated moving targets under a long chirp | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M); phase slope within 0.20 % (W) and 0.053 % (M) of the physical rate | `make test` (`top_doppler_chirp_w`, `_m`) |
+
+The pulsed figures above are of pulsed scenes. Moving contributions take
+their delay at the middle of the played samples since version 1.2, so the
+Doppler rows give the RTL of the middle reference (commit `9b8257e`, whose
+pulsed output equals that of version 1.2), against the echo model.
+
+The following table gives the figures of continuous-wave mode (version
+1.2), on the final RTL. Every test named compares every output clock
+bit-exactly with the bit-true model and runs in both builds.
+
+| Target | Requirement | Measured | Make target (test) |
+|---|---|---|---|
+| Switch of a still set under a continuous chirp, 200 updates | no sample lost, repeated or changed | output equal to the input delayed and scaled at every switch, W and M | `make test` (`top_cw_still_w`, `_m`) |
+| NRMSE and carrier phase of moving targets up to 425 m/s with intra-pulse Doppler, impulse input, 200 and 25 updates | at most 0.25 % and 0.05 degrees RMS | M: 0.065 % and 0.059 %, phase 0.017 to 0.034 degrees RMS per contribution. W: 0.30 % and 0.38 %, phase 0.018 to 0.033 degrees RMS; NRMSE missed in W (Known issues, item 29) | `make test` (`top_cw_doppler_m`, `top_cw_offset_m`; `top_cw_doppler_w` and `top_cw_offset_w` are known) |
+| NRMSE and carrier phase over 200 full-range CW scenes per build | at most 0.25 % and 0.05 degrees RMS | not run (Known issues, item 33) | -- |
+| Range and Doppler of isolated targets under an FMCW transmit signal | within c/2B and one Doppler bin | every target within c/2B (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz | `make test` (`top_cw_fmcw_w`, `_m`) |
+| Update time of 2,048 contributions with CW on | within 2,600 clocks of the update strobe | 1,154 clocks worst, W and M | `make test` (`top_update_time_cw_w`, `_m`) |
+| Latency at zero programmed delay in CW | at most 80 clocks | 72 clocks in W and M | `make test` (`top_latency_cw_w`, `_m`) |
 
 The following table gives the verification and implementation figures.
 
