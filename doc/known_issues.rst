@@ -187,13 +187,27 @@ No.   Item                                                            Reason or 
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
                                                                       simulation read the RTL as it is
+35    The lines changed for version 1.2 are covered below the rest    264 of 268 lines and 246 of 250 branches against 99.4 %
+                                                                      and 99.3 % for the rest (``coverage.py --new-since
+                                                                      d6300b5`` on the CI run). The uncovered ones are the
+                                                                      saturation of the trigger offset in the flywheel, which
+                                                                      the scene rules never reach (−384 to 16 clocks), an else
+                                                                      branch of the flywheel and one of the rotator. They are
+                                                                      neither excluded nor hit by a test
+36    The CI of version 1.2 has not been measured on 2 cores          It passed in 22 minutes 41 seconds on 8 cores from a
+                                                                      fresh clone (Test plan, section 8). Version 1.1 took 48
+                                                                      minutes 42 seconds on 2 cores and 14 minutes 20 seconds
+                                                                      on 8, and the test step of version 1.2 adds some 1,900 CPU
+                                                                      seconds of CW and long-gate lines
 ====  ==============================================================  ==========================================================
 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) of the final RTL of version 1.1 took 14
-minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
+The full CI (``bash .ci/run``) of version 1.2 took 22 minutes 41 seconds
+on 8 cores from a fresh clone with an empty HOME, every step passing. It
+was not measured on 2 cores. The full CI of the final RTL of version 1.1
+took 14 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
 minutes 42 seconds on 2 cores, with
 every step passing, against targets of 30 and 100 minutes (Test plan,
 section 8.6). Version 1.0 took 18 minutes 50 seconds on 8 cores and 49

@@ -2480,3 +2480,30 @@ mutants`` fails on it until it is proved on a smaller module or waived, and
 the table already holds its two waivers. Row 57 was proved again after
 ``prt_gate.sv`` changed, with the same result, and row 56 was killed
 again.
+
+8.7 Version 1.2
+---------------
+
+The full CI of version 1.2 (``bash .ci/run``) was run once from a fresh
+clone of commit ``0a89dd5`` in an empty folder, with an empty HOME and
+compiler cache, nothing else running on the 8 cores, and ``JOBS`` at 8. It
+took 1,361 s (22 minutes 41 seconds), against the target of 30 minutes,
+and every step passed. The following table gives the result of each step.
+
+==========  ==============================================================
+Step        Result
+==========  ==============================================================
+lint        Both builds clean, mutant table with no stale row
+elab        No latch, loop, undriven or multiply driven net in W and M
+test        271 passed, 0 failed, 7 known failures (Known issues, items
+            17, 26 and 29)
+coverage    57 test runs passed, 99.4 % lines, 99.2 % branches, 97 of 98
+            cover points hit and one excluded
+formal      26 of 26 proof and cover tasks, 9 of 9 harnesses in the
+            simulator
+mutants     46 killed, 2 waived, 7 left to ``make mutants-prove``
+==========  ==============================================================
+
+The CW and long-gate lines add some 1,900 s of CPU time to the test step,
+with ``top_cw_still`` and ``top_cw_doppler`` at 275 to 341 s each. The CI
+was not run on 2 cores (Known issues, item 36).

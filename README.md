@@ -151,16 +151,16 @@ The following table gives the verification and implementation figures.
 
 | Check | Measured | Make target |
 |---|---|---|
-| Tests, both builds, in the simulator | 232 passed, 0 failed, and 2 known failures (the four-state rotator tests, Known issues), in the 8-core CI run of the final RTL, the lines under `make accuracy` left out. Version 1.0: 172 passed, 0 failed before its CORDIC change | `make test` |
-| Full-range scene lines outside CI | 42 lines, every one passed on the final RTL: the release lines of both builds, the eight 200-scene W lines, and the 18 lines of intra-pulse Doppler (Test plan, section 3.12). The port phase-error and moving-target tests passed on it as well | `make accuracy` |
-| Line and branch coverage of the RTL | 99.5 % lines (3,659 of 3,679), 99.3 % branches (3,070 of 3,093), 69 of 70 cover points hit and one excluded with its reason, in the CI run on 2 cores. The lines added or changed since release 1.0: 643 of 643 lines and 411 of 411 branches, against 99.3 % and 99.1 % for the rest. Version 1.0: 99.4 % lines, 99.1 % branches, 57 of 58 cover points | `make coverage` |
+| Tests, both builds, in the simulator | 271 passed, 0 failed, and 7 known failures (measures of intra-pulse Doppler against the echo model in long gates and at gate edges, and the NRMSE of the two W CW lines, Known issues), in the 8-core CI run of version 1.2, the lines under `make accuracy` left out. Version 1.1: 232 passed, 0 failed | `make test` |
+| Full-range scene lines outside CI | With the gate drawn over its whole range: 15 of the 16 Doppler lines passed on the RTL of the middle reference, `top_full_doppler_w_5` is known (0.64 %). Release lines: see the Test plan, section 3.7. The port phase-error and moving-target tests were not rerun in version 1.2 | `make accuracy` |
+| Line and branch coverage of the RTL | 99.4 % lines (3,867 of 3,891), 99.2 % branches (3,248 of 3,273), 97 of 98 cover points hit and one excluded with its reason, in the 8-core CI run of version 1.2. The lines changed since commit d6300b5, the start of version 1.2: 264 of 268 lines (98.5 %) and 246 of 250 branches (98.4 %), against 99.4 % and 99.3 % for the rest; the uncovered ones are the saturation of the trigger offset, which the scene rules never reach, and two else branches (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
-| Formal proofs | 21 of 21 proof and cover tasks, the grouper and set queue proofs unbounded by k-induction or PDR, and the properties of the seven harnesses as assertions in the simulator | `make formal` |
-| Mutants | 43 rows (13 drawn from the lines of intra-pulse Doppler and the still-set hold): 36 killed and 2 waived by `make mutants` in the CI run, 5 proved equivalent by `make mutants-prove` on the final RTL | `make mutants`, `make mutants-prove` |
-| Full CI (`bash .ci/run`) | Final RTL: 14 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores (`JOBS=8`) and 48 minutes 42 seconds on 2 cores (`JOBS=2`), every step passing, against targets of 30 and 100 minutes (Test plan, section 8.6). Version 1.0: 18 minutes 50 seconds on 8 cores, 49 minutes 12 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | Final RTL (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
-| Layout and equivalence | Every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit in W and M but the tap bank, with the RTL of version 1.1 where it changed. Tap bank modules in W and M: `prt_tap_rotator` and `prt_tap_mac` on the final RTL, `prt_tap_shadow`, `prt_window`, `prt_tap_prefetch` and `prt_tap_tree`. The tap bank at one window copy on the final RTL in W and M, at +22.3 ps (W) and +20.5 ps (M) of BC hold. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
-| Netlist tests from X | W top netlists of every RTL of version 1.1 that was synthesized, the final one included: `coarse_d0` bit-true and the X check after reset pass. M top netlists of the first RTL, of 639ead6 and of the final RTL: the X check passes, and `coarse_d0` was not run because its harness build needs some 23 GB (Known issues). Timing unit smoke test passes. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
+| Formal proofs | 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
+| Mutants | 55 rows (12 drawn from the lines of CW mode and the middle reference): 46 killed and 2 waived by `make mutants` in the CI run, 7 left to `make mutants-prove`, of which row 66 is unresolved and the rotator rows were proved before the last rotator change (Known issues, item 20) | `make mutants`, `make mutants-prove` |
+| Full CI (`bash .ci/run`) | Version 1.2: 22 minutes 41 seconds on 8 cores from a fresh clone with an empty HOME, every step passing, against the target of 30 minutes. Not measured on 2 cores in version 1.2 (Known issues, item 36). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
+| Synthesis at the slow corner, 2,604 ps | Version 1.2: the changed units and tap bank modules alone, each meeting the estimate but `prt_agc` (−16 ps at its unit ports, Known issues, item 22); the tops were not synthesized (item 24). Version 1.1 (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
+| Layout and equivalence | Not run on version 1.2 (Known issues, item 24). Version 1.1: every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit in W and M but the tap bank, with the RTL of version 1.1 where it changed. Tap bank modules in W and M: `prt_tap_rotator` and `prt_tap_mac` on the final RTL, `prt_tap_shadow`, `prt_window`, `prt_tap_prefetch` and `prt_tap_tree`. The tap bank at one window copy on the final RTL in W and M, at +22.3 ps (W) and +20.5 ps (M) of BC hold. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
+| Netlist tests from X | Not run on version 1.2 (Known issues, item 24). Version 1.1: W top netlists of every RTL of version 1.1 that was synthesized, the final one included: `coarse_d0` bit-true and the X check after reset pass. M top netlists of the first RTL, of 639ead6 and of the final RTL: the X check passes, and `coarse_d0` was not run because its harness build needs some 23 GB (Known issues). Timing unit smoke test passes. Version 1.0: W `coarse_d0` and the X check pass; M before its CORDIC change the same | `make gate` |
 
 Synthesis, layout, equivalence and the netlist tests are described in the
 Implementation report (`doc/`). Layout is done unit by unit, and the tap
