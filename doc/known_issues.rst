@@ -91,10 +91,12 @@ No.   Item                                                            Reason or 
       the 200-scene W test, the moving-target and port phase-error    section 8.6). With the draw over the whole gate range,
       tests, the 400 full-range scenes with intra-pulse Doppler and   15 of the 16 Doppler lines, ``top_full_scenes_w_2``,
       ``top_doppler_long_targets`` run under ``make accuracy``,       ``top_full_scenes_m_0`` and ``top_rms_error_200_w_0``
-      outside the per-landing CI                                      passed on the RTL of the middle reference (Test plan,
-                                                                      section 3.8). The other release lines were not rerun
-                                                                      with the new draw, and ``top_full_doppler_w_5`` and
-                                                                      ``top_doppler_long_targets`` are listed as known
+      outside the per-landing CI                                      passed on the RTL of the middle reference, and the other
+                                                                      13 release lines on version 1.2 (Test plan, sections 3.7
+                                                                      and 3.8). ``top_rms_error_200_w_1`` to ``_7`` and the port
+                                                                      and moving-target tests were not rerun, and
+                                                                      ``top_full_doppler_w_5`` and ``top_doppler_long_targets``
+                                                                      are listed as known
 19    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators

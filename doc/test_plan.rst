@@ -370,8 +370,14 @@ time) with two jobs on the machine, against 793,394 clocks and 196 s of CPU
 time with the gates of at most 1,024 clocks in section 3.12, and passed with
 a worst NRMSE of 0.0079 %. ``top_full_scenes_w_2`` passed in 133 s, and
 ``top_full_scenes_m_0`` in 262 s with a worst NRMSE of 0.0091 %. The other
-lines of section 3.7 were not run on the new draw, and the table below holds
-the figures of the earlier draw.
+13 lines ran on the new draw on the RTL of version 1.2 (commit ``03b2181``,
+``dv/run_tests.py --sim simulator --jobs 8 --only top_full_scenes_...``),
+and every one passed, bit-exact with the bit-true model in every output
+clock. Over the 16 lines the worst scene NRMSE was 0.057 % in W
+(``top_full_scenes_w_4``) and 0.031 % in M (``top_full_scenes_m_6``), the
+phase word at most 0.0083° RMS in a line and the contribution angle at most
+0.0120° RMS in a line. The table below holds the figures of the earlier
+draw.
 
 Line 0 of W runs under ``make test``, and the other lines under ``make
 accuracy``, with ``top_phase_error_*`` and ``top_moving_targets_*``

@@ -152,7 +152,7 @@ The following table gives the verification and implementation figures.
 | Check | Measured | Make target |
 |---|---|---|
 | Tests, both builds, in the simulator | 271 passed, 0 failed, and 7 known failures (measures of intra-pulse Doppler against the echo model in long gates and at gate edges, and the NRMSE of the two W CW lines, Known issues), in the 8-core CI run of version 1.2, the lines under `make accuracy` left out. Version 1.1: 232 passed, 0 failed | `make test` |
-| Full-range scene lines outside CI | With the gate drawn over its whole range: 15 of the 16 Doppler lines passed on the RTL of the middle reference, `top_full_doppler_w_5` is known (0.64 %). Release lines: see the Test plan, section 3.7. The port phase-error and moving-target tests were not rerun in version 1.2 | `make accuracy` |
+| Full-range scene lines outside CI | With the gate drawn over its whole range: all 16 feature-off lines passed on version 1.2, worst scene NRMSE 0.057 % (W) and 0.031 % (M), contribution angle at most 0.0120 degrees RMS in a line (Test plan, section 3.7); 15 of the 16 Doppler lines passed on the RTL of the middle reference, and `top_full_doppler_w_5` is known (0.64 %). The port phase-error and moving-target tests were not rerun in version 1.2 | `make test` (`top_full_scenes_w_0`), `make accuracy` |
 | Line and branch coverage of the RTL | 99.4 % lines (3,867 of 3,891), 99.2 % branches (3,248 of 3,273), 97 of 98 cover points hit and one excluded with its reason, in the 8-core CI run of version 1.2. The lines changed since commit d6300b5, the start of version 1.2: 264 of 268 lines (98.5 %) and 246 of 250 branches (98.4 %), against 99.4 % and 99.3 % for the rest; the uncovered ones are the saturation of the trigger offset, which the scene rules never reach, and two else branches (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
 | Formal proofs | 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
