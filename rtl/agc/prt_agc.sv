@@ -149,17 +149,54 @@ module prt_agc
 
   // Tree, clutter and noise stay below 2^40 in magnitude, so the sum keeps
   // the tree width and cannot wrap
-  values_t in_r;
-  values_t sum_r;
+  localparam int SUM_LOW_W = 21;
+  localparam int SUM_CARRY_W = 2;
+  localparam int SUM_HIGH_W = TREE_W - SUM_LOW_W;
+
+  typedef logic [SUM_LOW_W+SUM_CARRY_W-1:0] sum_low_t;
+  typedef logic [SUM_HIGH_W-1:0] sum_high_t;
+
+  values_t   in_r;
+  values_t   clutter;
+  values_t   noise;
+  sum_low_t  sum_low_r [COMPONENTS];
+  sum_high_t sum_high_r[COMPONENTS];
+  values_t   sum;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      clutter[2*lane]   = i_clutter[lane].re;
+      clutter[2*lane+1] = i_clutter[lane].im;
+      noise[2*lane]     = i_noise[lane].re;
+      noise[2*lane+1]   = i_noise[lane].im;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       in_r[2*lane]   <= i_tree[lane].re;
       in_r[2*lane+1] <= i_tree[lane].im;
     end
-    for (int lane = 0; lane < LANES; lane++) begin
-      sum_r[2*lane]   <= in_r[2*lane] + i_clutter[lane].re + i_noise[lane].re;
-      sum_r[2*lane+1] <= in_r[2*lane+1] + i_clutter[lane].im + i_noise[lane].im;
+  end
+
+  // Split the sum at bit 21 because the clutter and noise ports arrive late
+  // in the clock. The carry of the low part is added in the next clock,
+  // which was a plain copy, and the latency stays the same.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < COMPONENTS; c++) begin
+      sum_low_r[c] <= sum_low_t'(in_r[c][SUM_LOW_W-1:0]) + sum_low_t'(clutter[c][SUM_LOW_W-1:0])
+          + sum_low_t'(noise[c][SUM_LOW_W-1:0]);
+      sum_high_r[c] <= in_r[c][TREE_W-1:SUM_LOW_W] + clutter[c][TREE_W-1:SUM_LOW_W]
+          + noise[c][TREE_W-1:SUM_LOW_W];
+    end
+  end
+
+  // Carry of the low part
+  always_comb begin
+    for (int c = 0; c < COMPONENTS; c++) begin
+      sum[c][SUM_LOW_W-1:0] = sum_low_r[c][SUM_LOW_W-1:0];
+      sum[c][TREE_W-1:SUM_LOW_W] = sum_high_r[c]
+          + SUM_HIGH_W'(sum_low_r[c][SUM_LOW_W+SUM_CARRY_W-1:SUM_LOW_W]);
     end
   end
 
@@ -258,7 +295,7 @@ module prt_agc
     for (int c = 0; c < COMPONENTS; c++) begin
       abs_r[c] <= '0;
       if (live_r[1]) begin
-        abs_r[c] <= sum_r[c][TREE_W-1] ? PEAK_W'(-sum_r[c]) : PEAK_W'(sum_r[c]);
+        abs_r[c] <= sum[c][TREE_W-1] ? PEAK_W'(-sum[c]) : PEAK_W'(sum[c]);
       end
     end
 
@@ -425,7 +462,7 @@ module prt_agc
   gain_t       [     STAGES-1:4] gain_pipe_r;
 
   always_ff @(posedge i_clk) begin
-    mul_r <= sum_r;
+    mul_r <= sum;
     gain_pipe_r[4] <= gain_r;
     for (int s = 5; s < STAGES; s++) begin
       gain_pipe_r[s] <= gain_pipe_r[s-1];
