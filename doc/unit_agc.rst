@@ -92,8 +92,14 @@ lane saturates when its I or Q is clamped, which sets its ``o_dac_ovr`` bit.
 
 The multiply is split into three partial products of s (bits 13:0, 27:14
 and 40:28) with the fine gain, and the sum, the rounding and the saturation
-each take a clock of their own. The input register and the sum take the two
-clocks before the multiply.
+each take a clock of their own. The three clocks before the multiply hold the
+input register and the sum. The sum is split at bit 21 because the clutter
+and noise ports are timed late in the clock. In the second clock the low 21
+bits of the three operands are added with their carry, and the high 20 bits
+are added without it. In the third clock the carry is added to the high
+part, and the magnitude for the peak of section 5 is taken from the same
+result. That clock was a plain copy of the sum before the split, so the
+latency and the timing of every output are unchanged.
 
 5 Peak measurement
 ==================
@@ -404,22 +410,21 @@ same in both builds.
 ==============  ======  =========  ===========  ====================
 Unit            Cells   Registers  Area (µm²)   Setup slack estimate
 ==============  ======  =========  ===========  ====================
-``prt_agc``     28,637  5,733      4,318        −16 ps
+``prt_agc``     28,579  5,749      4,316        +25 ps
 ``prt_status``  14,241  3,622      2,108        +24 ps
 ==============  ======  =========  ===========  ====================
 
-The ``prt_agc`` row is of the unit with the continuous-wave peak restart,
-from the synthesis script of ``make synth`` run on that unit alone in build
-W. The same run on the unit as it was before the restart gave 27,784 cells
-and an estimate of −11 ps, where release 1.0 had given +16 ps. In both runs
-the latest path is the sum of the tree, clutter and noise from the
-``i_noise`` and ``i_clutter`` ports into the sum register, which the restart
-does not touch. The miss is within the 3 % by which a layout parts from the estimate, and no layout
-of the changed unit has been made. The ``prt_status`` row is of the unit with
-its two-entry set header hold, from the same script run on that unit alone.
-The same run on the unit with the one-entry hold gave 14,037 cells, 3,533
-registers and +25 ps, where an earlier run had given 14,091 cells and an
-estimate of +73 ps. Synthesis trades spare time for area, so the slack is
-small. The layout and equivalence results of ``make pnr`` are given in the
+The ``prt_agc`` row is of the unit with the sum split of section 4, from the
+synthesis script of ``make synth`` run on that unit alone. Its latest path
+runs from the gain in use through a fine-gain partial product. The same run
+on the unit before the split gave 28,637 cells, 5,733 registers and an
+estimate of −16 ps, with the latest path from the ``i_clutter`` and
+``i_noise`` ports into the sum register. No layout of the split unit has
+been made. The ``prt_status`` row is of the unit with its two-entry set
+header hold, from the same script run on that unit alone. The same run on
+the unit with the one-entry hold gave 14,037 cells, 3,533 registers and
++25 ps, where an earlier run had given 14,091 cells and an estimate of
++73 ps. Synthesis trades spare time for area, so the slack is small. The
+layout and equivalence results of ``make pnr`` are given in the
 Implementation report, sections 5 and 6, for the units before the restart
 and the two-entry hold.
