@@ -1298,56 +1298,61 @@ delays far apart can only come from a swap.
 The following table gives the tests. Each runs in both builds, with the
 suffix ``_w`` or ``_m``.
 
-=======================  ==================================================  ==============================================
-Test                     Stimulus                                            Checks
-=======================  ==================================================  ==============================================
-``top_cw_still``         Two still echoes, D = 600, under a chirp of 2,000   Every output clock against the model and
-                         samples, 200 updates on triggers jittered by up     against a delayed copy of the input made
-                         to 2 clocks                                         from the first set alone, which the model
-                                                                             must match as well; every set equal, no log
-                                                                             entry, no set fault
-``top_cw_taps_move``     18 scenes of 32 taps, from d = 0, up to the         Every set with 32 slots and different from
-                         largest d, and packed into one window word per      the one before; every output clock; no set
-                         copy, in turn, swapped every CPI of two updates     fault
-``top_cw_notice``        12 scenes at the least notice, ``gate_delay`` 0     As ``top_cw_taps_move``, and a trigger-
-                         and D = ``CW_NOTICE_MIN_CLOCKS`` (27) with the      sourced scene one clock short of the least
-                         trigger source, then both at 0 with the internal    notice refused with RANGE
-                         source; every tap of every copy moves to group
-                         delays 1,000 + 16k whose first words lie in one
-                         bank, and the next scene uses the other bank
-``top_cw_trigger``       A glitch, an early and a missing trigger in the     Every output clock up to idle, with the gate
-                         second CPI, then no triggers until lock is lost     closed at the strobe of the lost window;
-                                                                             log, trigger counters, a broken record,
-                                                                             ``STATUS.LOCK_LOST``
-``top_cw_internal``      Internal source, 40 updates, trigger input          Updates ``pri`` apart, every output clock,
-                         toggling at random with glitches and long pulses    an empty log, trigger counters at 0
-``top_cw_swap``          A swap with the same D, then a scene with another   Reasons STEP, MODE, RANGE and CRC, the
-                         D, a pulsed scene, a CW scene with                  active scene kept, the log, every output
-                         ``CTRL.CLUTTER_ENABLE`` set and a bad CRC, each in  clock with the swap at its CPI boundary
-                         mid-CPI
-``top_cw_drain``         A disable in mid-update and, after a reset, a loss  Every output clock up to idle with the gate
-                         of lock, each followed by a pulsed scene            closed at the stop reference, zero output
-                                                                             once the window has drained, a broken
-                                                                             record, the pulsed scene accepted at once
-                                                                             and its pulses compared with the model
-``top_cw_agc``           Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
-                         stepping every CPI                                  CPI-first marker; the gain changes at CPI
-                                                                             boundaries only, and at least three times
-``top_cw_reset``         Reset in mid-update, a write and a read in the      Both accepted in the first clock, quiet
-                         first clock after it, then a reload and 9 updates   output, every output clock of the second run
-``top_cw_doppler``       Four targets at 400, 250, −150 and −400 m/s with    Every output clock; per echo phase and
-                         intra-pulse Doppler, one impulse every 257 (W) or   NRMSE against the double model, below
-                         67 (M) samples, 200 updates
-``top_cw_offset``        Two targets at ±425 m/s with intra-pulse Doppler,   As ``top_cw_doppler``, and the offset of
-                         accepted triggers at both edges of an accept        every update as the stimulus sets it
-                         window of −384 to +16 clocks, 24 updates
-``top_cw_fmcw``          Four targets from 40 to 350 m/s, a sawtooth chirp   ``tests/cw_fmcw.py``, below
-                         of one update locked to the triggers, 32 chirps
-``top_latency_cw``       One still echo at d = 0 and D = 0, one impulse in   First echo exactly Λ clocks after its input
-                         the middle of an update                             and at most 80 clocks
-``top_update_time_cw``   2,048 moving contributions with intra-pulse         Every set within 2,600 clocks of its update
-                         Doppler, 10 updates                                 strobe, no set fault
-=======================  ==================================================  ==============================================
+===============================  ==================================================  ==============================================
+Test                             Stimulus                                            Checks
+===============================  ==================================================  ==============================================
+``top_cw_still``                 Two still echoes, D = 600, under a chirp of 2,000   Every output clock against the model and
+                                 samples, 200 updates on triggers jittered by up     against a delayed copy of the input made
+                                 to 2 clocks                                         from the first set alone, which the model
+                                                                                     must match as well; every set equal, no log
+                                                                                     entry, no set fault
+``top_cw_taps_move``             18 scenes of 32 taps, from d = 0, up to the         Every set with 32 slots and different from
+                                 largest d, and packed into one window word per      the one before; every output clock; no set
+                                 copy, in turn, swapped every CPI of two updates     fault
+``top_cw_notice``                12 scenes at the least notice, ``gate_delay`` 0     As ``top_cw_taps_move``, and a trigger-
+                                 and D = ``CW_NOTICE_MIN_CLOCKS`` (27) with the      sourced scene one clock short of the least
+                                 trigger source, then both at 0 with the internal    notice refused with RANGE
+                                 source; every tap of every copy moves to group
+                                 delays 1,000 + 16k whose first words lie in one
+                                 bank, and the next scene uses the other bank
+``top_cw_trigger``               A glitch, an early and a missing trigger in the     Every output clock up to idle, with the gate
+                                 second CPI, then no triggers until lock is lost     closed at the strobe of the lost window;
+                                                                                     log, trigger counters, a broken record,
+                                                                                     ``STATUS.LOCK_LOST``
+``top_cw_internal``              Internal source, 40 updates, trigger input          Updates ``pri`` apart, every output clock,
+                                 toggling at random with glitches and long pulses    an empty log, trigger counters at 0
+``top_cw_swap``                  A swap with the same D, then a scene with another   Reasons STEP, MODE, RANGE and CRC, the
+                                 D, a pulsed scene, a CW scene with                  active scene kept, the log, every output
+                                 ``CTRL.CLUTTER_ENABLE`` set and a bad CRC, each in  clock with the swap at its CPI boundary
+                                 mid-CPI
+``top_cw_drain``                 A disable in mid-update and, after a reset, a loss  Every output clock up to idle with the gate
+                                 of lock, each followed by a pulsed scene            closed at the stop reference, zero output
+                                                                                     once the window has drained, a broken
+                                                                                     record, the pulsed scene accepted at once
+                                                                                     and its pulses compared with the model
+``top_cw_agc``                   Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
+                                 stepping every CPI                                  CPI-first marker; the gain changes at CPI
+                                                                                     boundaries only, and at least three times
+``top_cw_reset``                 Reset in mid-update, a write and a read in the      Both accepted in the first clock, quiet
+                                 first clock after it, then a reload and 9 updates   output, every output clock of the second run
+``top_cw_doppler``               Four targets at 400, 250, −150 and −400 m/s with    Every output clock; per echo phase and
+                                 intra-pulse Doppler, one impulse every 257 (W) or   NRMSE against the double model, below
+                                 67 (M) samples, 200 updates
+``top_cw_offset``                Two targets at ±425 m/s with intra-pulse Doppler,   As ``top_cw_doppler``, and the offset of
+                                 accepted triggers at both edges of an accept        every update as the stimulus sets it
+                                 window of −384 to +16 clocks, 24 updates
+``top_cw_fmcw``                  Four targets from 40 to 350 m/s, a sawtooth chirp   ``tests/cw_fmcw.py``, below
+                                 of one update locked to the triggers, 32 chirps
+``top_latency_cw``               One still echo at d = 0 and D = 0, one impulse in   First echo exactly Λ clocks after its input
+                                 the middle of an update                             and at most 80 clocks
+``top_update_time_cw``           2,048 moving contributions with intra-pulse         Every set within 2,600 clocks of its update
+                                 Doppler, 10 updates                                 strobe, no set fault
+``top_cw_coef_saturation``       Two receding targets a quarter turn apart in one    ``coef_saturations`` of every record against
+                                 slot, whose coefficient clamps near both ends of    the bit-true model, and every output clock
+                                 each update, one update per CPI, 12 updates. The
+                                 ``_late`` lines add every second trigger 8 clocks
+                                 late, with a delay below 16 samples
+===============================  ==================================================  ==============================================
 
 The Doppler and offset tests drive an impulse on every channel at a fixed
 spacing and place each target's delay a quarter of that spacing from the
