@@ -13,12 +13,30 @@ struct Edge {
   int64_t width;
 };
 
+// A trigger event is decided this many clocks after its reference, the
+// delay of the synchronizer and the filter
+constexpr int64_t kEventClocks = kSyncStages + kGlitchMax - 1;
+
 class Decider {
  public:
-  Decider(const TriggerConfig& config, TriggerResult& result) : config_(config), result_(result) {
+  Decider(const TriggerConfig& config, TriggerResult& result) : config_(&config), result_(result) {
     pulse_ = config.first_pulse;
     cpi_ = config.first_cpi;
     arm_clock_ = config.arm_clock;
+  }
+
+  Decider(const std::vector<TriggerScene>& scenes, TriggerResult& result)
+      : Decider(scenes.front().config, result) {
+    scenes_ = &scenes;
+  }
+
+  bool internal_source() const { return config_->cw && config_->internal; }
+
+  // Strobe of the next internal pulse, NOTICE_LEAD_CLOCKS + 1 clocks before
+  // its reference
+  int64_t internal_strobe() const {
+    if (!locked_) return arm_clock_;
+    return last_ref_ + (config_->pri < 1 ? 1 : config_->pri) - kNoticeLeadClocks - 1;
   }
 
   void trigger(int64_t t) {
@@ -29,13 +47,13 @@ class Decider {
       return;
     }
     int64_t delta = t - last_ref_;
-    int64_t open = config_.pri - config_.early;
-    int64_t close = config_.pri + config_.late;
+    int64_t open = config_->pri - config_->early;
+    int64_t close = config_->pri + config_->late;
     if (delta >= open && delta <= close) {
-      issue(t, true, config_.cw ? int(sat_signed(delta - config_.pri, kTriggerOffsetW)) : 0);
+      issue(t, true, config_->cw ? int(sat_signed(delta - config_->pri, kTriggerOffsetW)) : 0);
     } else if (after_missing_) {
       ++result_.late;
-      fault(t, LOG_LATE, uint32_t(delta - config_.late), last_pulse_);
+      fault(t, LOG_LATE, uint32_t(delta - late_missed_), last_pulse_);
     } else {
       ++result_.early;
       fault(t, LOG_EARLY, uint32_t(open - delta), pulse_);
@@ -51,14 +69,15 @@ class Decider {
     fault(t, LOG_GLITCH, uint32_t(width > 15 ? 15 : width), pulse_);
   }
 
-  // Flywheel pulses for every window that closed before clock t
+  // Flywheel pulses for every window that closed before clock t, up to a
+  // pulse that passes the run to the internal source
   void flywheel_until(int64_t t) {
-    while (locked_ && t > last_ref_ + config_.pri + config_.late) {
-      int64_t ref = last_ref_ + config_.pri;
-      int64_t decision = ref + config_.late;
-      if (config_.missing_limit > 0 && missing_run_ + 1 >= config_.missing_limit) {
+    while (locked_ && !internal_source() && t > last_ref_ + config_->pri + config_->late) {
+      int64_t ref = last_ref_ + config_->pri;
+      int64_t decision = ref + config_->late;
+      if (config_->missing_limit > 0 && missing_run_ + 1 >= config_->missing_limit) {
         ++result_.lock_lost;
-        fault(decision, LOG_LOCK_LOST, uint32_t(config_.missing_limit), last_pulse_);
+        fault(decision, LOG_LOCK_LOST, uint32_t(config_->missing_limit), last_pulse_);
         result_.broken_cpis.push_back(cpi_);
         locked_ = false;
         missing_run_ = 0;
@@ -66,13 +85,16 @@ class Decider {
           cpi_index_ = 0;
           ++cpi_;
         }
-        arm_clock_ = decision + config_.rearm_clocks;
+        arm_clock_ = decision + config_->rearm_clocks;
         return;
       }
       ++result_.missing;
       ++missing_run_;
+      int late = config_->late;
       issue(ref, false);
       fault(decision, LOG_MISSING, 0, last_pulse_);
+      after_missing_ = true;
+      late_missed_ = late;
     }
   }
 
@@ -88,17 +110,29 @@ class Decider {
     result_.pulses.push_back(event);
     last_pulse_ = pulse_;
     ++pulse_;
-    if (++cpi_index_ >= (config_.cpi_len < 1 ? 1 : config_.cpi_len)) {
+    if (++cpi_index_ >= (config_->cpi_len < 1 ? 1 : config_->cpi_len)) {
       cpi_index_ = 0;
       ++cpi_;
+      next_scene();
     }
     if (triggered) {
       ++result_.triggers;
       missing_run_ = 0;
     }
-    after_missing_ = !triggered;
+    // Only a flywheel pulse makes an event before the next window LATE,
+    // and the caller marks it
+    after_missing_ = false;
     last_ref_ = ref;
     locked_ = true;
+  }
+
+  // The next scene takes over with the first pulse of a CPI
+  void next_scene() {
+    if (!scenes_ || scene_ + 1 >= scenes_->size()) return;
+    if (++scene_cpis_ < (*scenes_)[scene_].cpis) return;
+    scene_cpis_ = 0;
+    ++scene_;
+    config_ = &(*scenes_)[scene_].config;
   }
 
   void fault(int64_t clock, int code, uint32_t info, uint32_t pulse) {
@@ -110,7 +144,11 @@ class Decider {
     result_.faults.push_back(f);
   }
 
-  const TriggerConfig& config_;
+  const TriggerConfig* config_;
+  const std::vector<TriggerScene>* scenes_ = nullptr;
+  size_t scene_ = 0;
+  int scene_cpis_ = 0;
+  int late_missed_ = 0;
   TriggerResult& result_;
   bool locked_ = false;
   bool after_missing_ = false;
@@ -157,6 +195,52 @@ TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const Trigger
 
   // Windows that close before the end of the run
   decider.flywheel_until(length);
+  return result;
+}
+
+TriggerResult decide_trigger_scenes(const std::vector<uint8_t>& sampled, const std::vector<TriggerScene>& scenes) {
+  TriggerResult result;
+  if (scenes.empty()) return result;
+  Decider decider(scenes, result);
+  const int64_t length = int64_t(sampled.size());
+  const int glitch_len = scenes.front().config.glitch_len;
+  const int64_t filter = glitch_len < 1 ? 1 : (glitch_len > kGlitchMax ? kGlitchMax : glitch_len);
+
+  // Rising edges in clock order, each with its high run
+  std::vector<Edge> edges;
+  for (int64_t t = 0; t < length; ++t) {
+    if (!sampled[t] || (t > 0 && sampled[t - 1])) continue;
+    int64_t width = 0;
+    while (t + width < length && sampled[t + width]) ++width;
+    edges.push_back({t, width});
+  }
+
+  size_t next = 0;
+  for (;;) {
+    if (decider.internal_source()) {
+      // Events decided before the strobe belong to the internal pulse and
+      // are ignored
+      int64_t strobe = decider.internal_strobe();
+      if (strobe >= length) break;
+      while (next < edges.size() && edges[next].clock + kEventClocks < strobe) ++next;
+      decider.internal(strobe + kNoticeLeadClocks + 1);
+      continue;
+    }
+    if (next >= edges.size()) {
+      decider.flywheel_until(length);
+      if (decider.internal_source()) continue;
+      break;
+    }
+    const Edge& edge = edges[next];
+    decider.flywheel_until(edge.clock);
+    if (decider.internal_source()) continue;
+    ++next;
+    if (edge.width >= filter) {
+      decider.trigger(edge.clock);
+    } else if (edge.clock + edge.width < length) {
+      decider.glitch(edge.clock, edge.width);
+    }
+  }
   return result;
 }
 

@@ -68,4 +68,18 @@ struct TriggerResult {
 // close inside it
 TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const TriggerConfig& config);
 
+// One scene of a run whose scenes change at CPI boundaries. The scene holds
+// for cpis CPIs, and the last one for the rest of the run. Only the first
+// scene's numbering and arming fields are read.
+struct TriggerScene {
+  TriggerConfig config;
+  int cpis = 0;
+};
+
+// As decide_triggers, with the fields of each pulse's own scene. The window
+// or internal strobe of a scene's first pulse is placed from the reference
+// of the last pulse of the scene before, and a trigger seen after the strobe
+// of an internal pulse and before the next window is EARLY.
+TriggerResult decide_trigger_scenes(const std::vector<uint8_t>& sampled, const std::vector<TriggerScene>& scenes);
+
 }  // namespace prt
