@@ -1581,6 +1581,246 @@ void test_offset(Env& env) {
   expect_no_set_faults(env);
 }
 
+// =============================================================================
+// top_cw_source_swap
+// =============================================================================
+
+// The first trigger comes this long after the enable, past the 17-bit range
+// of the flywheel's clock count
+constexpr int64_t kArmWaitClocks = 135000;
+
+// Impulses at least this often in every channel, so a longer run of zero
+// output clocks after the first marker is a gap
+int64_t impulse_period_clocks() { return impulse_spacing() / samples_per_clock(kBuild) + 1; }
+
+struct SourcePlan {
+  const Scene* scene;
+  int count;
+};
+
+// Strobe of an update as the timing unit places it: after a trigger's
+// reference, after the end of a flywheel window, or ahead of an internal
+// reference
+int64_t expected_strobe(const PulseEvent& e, const Scene& s) {
+  if (s.update_internal) return e.ref - kInternalRefAfterStrobe;
+  if (e.triggered) return e.ref + kStrobeAfterRef;
+  return e.ref + std::min<int64_t>(s.late, kLateMax) + kStrobeAfterRef;
+}
+
+// Longest run of all-zero output clocks in [from, to)
+int64_t longest_zero_run(const Env& env, int64_t from, int64_t to, int64_t* at) {
+  int64_t best = 0;
+  int64_t run = 0;
+  to = std::min<int64_t>(to, int64_t(env.output.size()));
+  for (int64_t m = from; m < to; ++m) {
+    bool zero = true;
+    for (const Cplx16& v : env.output[size_t(m)].dac.lane) zero = zero && v == Cplx16{};
+    run = zero ? run + 1 : 0;
+    if (run > best) {
+      best = run;
+      *at = m - run + 1;
+    }
+  }
+  return best;
+}
+
+// CW scenes of the trigger and the internal source in turn: A (trigger,
+// ending on a flywheel update), B (internal, with the trigger input
+// toggling) and C (trigger, after an early trigger that the internal
+// update leaves), two CPIs each, with moving targets and intra-pulse Doppler
+void test_source_swap(Env& env) {
+  Scene a = doppler_scene(0xC7A, {250.0, 100.0, -150.0, -250.0}, 64, 16);
+  a.cpi_len = 8;
+  Scene b = a;
+  b.scene_id = 0xC7B;
+  b.update_internal = true;
+  b.pri = 4224;
+  Scene c = a;
+  c.scene_id = 0xC7C;
+  c.pri = 3968;
+  c.early = 128;
+  c.late = 12;
+  const int cpi = int(a.cpi_len);
+  const std::vector<SourcePlan> plan = {{&a, 2 * cpi}, {&b, 2 * cpi}, {&c, 2 * cpi}};
+  const int total = 6 * cpi;
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  bring_up(env);
+  env.expect_eq("scene A, trigger source", REASON_OK, load(env, a, 0));
+  int64_t enabled = enable(env);
+
+  // Planned references, offsets and trigger clocks
+  const int offsets_a[] = {0, -64, 16, 1, -1, 0, -30, 9};
+  const int offsets_c[] = {0, 12, -128, 5, -7, 0, 11, -64};
+  std::vector<int64_t> refs;
+  std::vector<int> offsets;
+  std::vector<int64_t> triggers;
+  int64_t ref = enabled + kArmWaitClocks;
+  for (int k = 0; k < total + 1; ++k) {
+    int e = 0;
+    if (k == 0) {
+      triggers.push_back(ref);
+    } else if (k < 2 * cpi) {
+      e = k == 2 * cpi - 1 ? 0 : offsets_a[k % 8];
+      ref += int64_t(a.pri) + e;
+      if (k != 2 * cpi - 1) triggers.push_back(ref);
+    } else if (k < 4 * cpi) {
+      ref += int64_t(b.pri);
+    } else {
+      e = k == 4 * cpi ? 3 - int(c.early) : offsets_c[k % 8];
+      ref += int64_t(c.pri) + e;
+      triggers.push_back(ref);
+    }
+    if (k < total) {
+      refs.push_back(ref);
+      offsets.push_back(e);
+    }
+  }
+  for (int64_t t : triggers) env.trigger.at_cycle(t, 600.0, 6);
+
+  // Toggles between the internal strobes, which nothing logs or counts
+  for (int k = 2 * cpi; k < 4 * cpi - 1; ++k) {
+    env.trigger.at_cycle(refs[size_t(k)] + 700, 300.0, 2);
+    env.trigger.at_cycle(refs[size_t(k)] + 1900, 600.0, 6);
+  }
+
+  // Early for the first window of C, placed from the last internal update
+  const int64_t early_trigger = refs[size_t(4 * cpi - 1)] + 1000;
+  env.trigger.at_cycle(early_trigger, 600.0, 6);
+
+  // B pending before the strobe that starts CPI 2, C before the one that
+  // starts CPI 4, each rung once its bank is free
+  for (int j = 1; j < 3; ++j) {
+    int64_t ring = refs[size_t((2 * j - 1) * cpi)] + int64_t(a.gate_delay) + int64_t(a.coarse_delay) + 300;
+    run_to(env, ring);
+    const Scene& next = j == 1 ? b : c;
+    env.expect_eq("swap to scene " + std::string(j == 1 ? "B" : "C") + " reason", REASON_OK,
+                  uint64_t(load(env, next, j)));
+    PulseEvent last;
+    last.ref = refs[size_t(2 * j * cpi - 1)];
+    last.triggered = false;
+    int64_t strobe = expected_strobe(last, *plan[size_t(j - 1)].scene);
+    if (int64_t(env.input.size()) + 50 > strobe) {
+      env.error("swap " + std::to_string(j) + " pending only at clock " + std::to_string(env.input.size()) +
+                ", strobe of the CPI boundary at " + std::to_string(strobe));
+    }
+  }
+  run_to(env, refs.back() + int64_t(c.pri) / 2);
+  int64_t end = int64_t(env.input.size());
+  env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+
+  // Model decisions, each scene with its own source and windows
+  std::vector<TriggerScene> trigger_scenes;
+  for (const SourcePlan& p : plan) {
+    TriggerScene t;
+    t.config = trigger_config(*p.scene, enabled + kArmWaitClocks);
+    t.config.internal = p.scene->update_internal;
+    t.cpis = p.count / cpi;
+    trigger_scenes.push_back(t);
+  }
+  TriggerResult decided = decide_trigger_scenes(std::vector<uint8_t>(env.trigger_levels.begin(),
+                                                                     env.trigger_levels.begin() + end),
+                                                trigger_scenes);
+  env.expect_eq("updates", uint64_t(total), decided.pulses.size());
+  if (decided.pulses.size() < size_t(total)) return;
+  decided.pulses.resize(size_t(total));
+  for (int k = 0; k < total; ++k) {
+    const PulseEvent& e = decided.pulses[size_t(k)];
+    if (e.ref != refs[size_t(k)] || e.offset != offsets[size_t(k)]) {
+      env.error("stimulus: update " + std::to_string(k) + " decided at " + std::to_string(e.ref) + " offset " +
+                std::to_string(e.offset) + ", planned " + std::to_string(refs[size_t(k)]) + " offset " +
+                std::to_string(offsets[size_t(k)]));
+    }
+  }
+  bool faults_as_planned = decided.faults.size() == 2 && decided.faults[0].entry.code == LOG_MISSING &&
+                           decided.faults[1].entry.code == LOG_EARLY;
+  if (!faults_as_planned) env.error("stimulus: the model expects other trigger faults than a MISSING and an EARLY");
+
+  std::vector<const Scene*> scene_of;
+  for (const SourcePlan& p : plan) scene_of.insert(scene_of.end(), size_t(p.count), p.scene);
+  auto updates = cw_updates(decided.pulses, scene_of);
+
+  // Strobes placed from the last reference of the scene before
+  if (env.need_probes()) {
+    int wrong = 0;
+    for (int k = 0; k < total; ++k) {
+      int64_t want = expected_strobe(decided.pulses[size_t(k)], *scene_of[size_t(k)]);
+      int64_t seen = k < int(env.strobe_clocks.size()) ? env.strobe_clocks[size_t(k)] : -1;
+      if (seen == want) continue;
+      if (wrong++ < 8) {
+        std::printf("ERROR update %d of scene %X: strobe at clock %lld, expected %lld\n", k,
+                    unsigned(scene_of[size_t(k)]->scene_id), (long long)seen, (long long)want);
+      }
+    }
+    if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
+  }
+
+  // Every output clock against the bit-true model
+  SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "source swaps");
+  expect_markers(env, bit, end, "source swaps");
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : decided.faults) expected.push_back(f.entry);
+  check_log(env, expected);
+  check_trigger_counters(env, decided);
+  expect_no_set_faults(env);
+
+  // Records of every closed CPI, with the scene of its updates
+  int checked = 0;
+  for (const auto& item : cw_record_clocks(cw_plays(updates, kBuild, Mode::BitTrue), bit)) {
+    if (item.second >= end) continue;
+    const Scene& owner = *scene_of[std::min(size_t(item.first) * size_t(cpi), scene_of.size() - 1)];
+    const Record* found = nullptr;
+    for (const Record& r : env.records) {
+      if (record_field(r, 210, 16) == item.first) found = &r;
+    }
+    std::string what = "record of CPI " + std::to_string(item.first);
+    if (!found) {
+      env.error("no " + what);
+      continue;
+    }
+    env.expect_eq(what + " clock", uint64_t(item.second), uint64_t(found->cycle));
+    env.expect_eq(what + " scene_id", owner.scene_id, record_field(*found, 178, 32));
+    env.expect_eq(what + " pulses", owner.cpi_len, record_field(*found, 167, 11));
+    env.expect_eq(what + " broken", 0, record_field(*found, 166, 1));
+    ++checked;
+  }
+  if (checked < 5) env.error("only " + std::to_string(checked) + " records checked");
+
+  // No gap in the echoes from the first switch on, the source switches
+  // included. The window fills after the first marker, so that update is
+  // left out.
+  int64_t gap_at = 0;
+  int64_t from = bit.marker_clocks.size() > 1 ? bit.marker_clocks[1] : end;
+  int64_t gap = longest_zero_run(env, from, end, &gap_at);
+  std::printf("source swaps: longest run of zero output clocks %lld at clock %lld, impulse period %lld clocks\n",
+              (long long)gap, (long long)gap_at, (long long)impulse_period_clocks());
+  if (gap >= impulse_period_clocks()) env.error("gap in the output at clock " + std::to_string(gap_at));
+
+  // Accuracy and phase across the switches against the double model
+  SamplePathResult dbl = cw_expected(env, updates, Mode::Double, kGateOpen);
+  check_echo_phase(env, port_output(env), a, dbl, bit, first_marker(bit), end,
+                   "source swaps against the double model");
+  check_echo_phase(env, bit.out, a, dbl, bit, first_marker(bit), end,
+                   "bit-true model of the source swaps against the double model", false);
+
+  // Update time of every set from its strobe
+  if (env.need_probes()) {
+    int64_t worst = 0;
+    int measured = 0;
+    size_t next = 0;
+    for (int64_t strobe : env.strobe_clocks) {
+      while (next < env.compute_clocks.size() && env.compute_clocks[next] <= strobe) ++next;
+      if (next >= env.compute_clocks.size() || next >= env.set_done_clocks.size()) break;
+      worst = std::max(worst, env.set_done_clocks[next] - strobe);
+      ++measured;
+      ++next;
+    }
+    std::printf("source swaps: update time of %d sets, worst %lld clocks from the strobe (target at most 2,600)\n",
+                measured, (long long)worst);
+    if (measured < total - 2) env.error("only " + std::to_string(measured) + " sets measured");
+    if (worst > 2600) env.error("update time above 2,600 clocks");
+  }
+}
+
 Register r01("cw_still", test_still);
 Register r02("cw_taps_move", test_taps_move);
 Register r03("cw_notice", test_notice);
@@ -1595,6 +1835,7 @@ Register r11("cw_update_time", test_update_time);
 Register r12("cw_fmcw", test_fmcw);
 Register r13("cw_doppler", test_doppler);
 Register r14("cw_offset", test_offset);
+Register r15("cw_source_swap", test_source_swap);
 
 }  // namespace
 }  // namespace tb
