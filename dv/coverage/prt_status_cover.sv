@@ -8,7 +8,8 @@ module prt_status_cover (
     input logic i_rotated_report,
     input logic i_record,
     input logic i_record_coef_sat,
-    input logic i_hold_flushed
+    input logic i_hold_flushed,
+    input logic i_two_held
 );
 
   logic pending_r;
@@ -34,6 +35,8 @@ module prt_status_cover (
                   && i_record_coef_sat);
   status_hold_flushed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_flushed);
+  status_two_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_two_held);
 
 endmodule
 
@@ -43,5 +46,6 @@ bind prt_status prt_status_cover status_cover (
     .i_rotated_report (i_rotator_report.valid && i_rotator_report.saturations != '0),
     .i_record         (o_record_valid),
     .i_record_coef_sat(o_record.coef_saturations != '0),
-    .i_hold_flushed   (hold_valid_r[0] && flush_r)
+    .i_hold_flushed   (hold_valid_r[0] && flush_r),
+    .i_two_held       (hold_valid_r[0] && hold_valid_r[1])
 );
