@@ -121,10 +121,16 @@ No.   Item                                                            Reason or 
                                                                       the continuous-wave restart misses by 11 ps in the same
                                                                       run (AGC and Status specification, section 10). No layout
                                                                       of the changed unit has been made
-23    A change of update source at a scene swap between two CW        The timing unit places the new scene's window or internal
-      scenes is not exercised                                         strobe from the last reference of the old scene (Timing
-                                                                      unit specification, section 9.3), but no test swaps the
-                                                                      source
+23    A change of update source at a scene swap between two CW        ``top_cw_source_swap_w`` and ``_m`` swap from the trigger
+      scenes is exercised in one pattern only                         source, ending on a flywheel update, to the internal
+                                                                      source and back, and pass bit-exactly with every strobe
+                                                                      where the last reference of the old scene places it (Test
+                                                                      plan, section 3.15). No test swaps the source next to a
+                                                                      loss of lock, a disable or a missing first trigger of the
+                                                                      new scene. Whether an internal update clears the count
+                                                                      of consecutive missing triggers is not stated (Timing unit
+                                                                      specification, sections 5.2 and 9.3), so no trigger is
+                                                                      missing in the test after the internal scene
 24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
       netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
                                                                       top netlists were not run in this change. The changed
@@ -189,13 +195,18 @@ No.   Item                                                            Reason or 
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
                                                                       simulation read the RTL as it is
-35    The lines changed for version 1.2 are covered below the rest    264 of 268 lines and 246 of 250 branches against 99.4 %
-                                                                      and 99.3 % for the rest (``coverage.py --new-since
-                                                                      d6300b5`` on the CI run). The uncovered ones are the
-                                                                      saturation of the trigger offset in the flywheel, which
-                                                                      the scene rules never reach (−384 to 16 clocks), an else
-                                                                      branch of the flywheel and one of the rotator. They are
-                                                                      neither excluded nor hit by a test
+35    The coverage of the lines changed for version 1.2 has not been  The CI run gave 264 of 268 lines and 246 of 250 branches
+      measured again over the whole coverage set                      against 99.4 % and 99.3 % for the rest (``coverage.py
+                                                                      --new-since d6300b5``). Of the four points it missed, the
+                                                                      saturation of the flywheel's clock count is now taken by
+                                                                      ``top_cw_source_swap``, and the saturations of the trigger
+                                                                      offset and of the rotator's report age, which the scene
+                                                                      rules and an assertion keep out of reach, are excluded
+                                                                      with their reasons. A partial run of the new lines and
+                                                                      five unit benches left none of the four uncovered and hit
+                                                                      the new cover point ``status_two_held`` (Test plan,
+                                                                      section 7.4). ``make coverage`` was not run, because its
+                                                                      builds needed more memory than could be given to them
 36    The CI of version 1.2 has not been measured on 2 cores          It passed in 22 minutes 41 seconds on 8 cores from a
                                                                       fresh clone (Test plan, section 8). Version 1.1 took 48
                                                                       minutes 42 seconds on 2 cores and 14 minutes 20 seconds

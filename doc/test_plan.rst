@@ -165,6 +165,9 @@ accepted one plays its own set, the later ones are
 early, records and counters as the model gives them
 Pulse and CPI numbering, CPI-first compute command     Timing testbench; ``timing_pulse``,
                                                        ``timing_cpi_first``
+Change of update source at a CW swap, placed from the  ``top_cw_source_swap`` (section 3.15)
+last reference of the old scene, both ways
+First trigger long after the enable                    ``top_cw_source_swap``
 =====================================================  ======================================================
 
 3.4 Sample path
@@ -1434,6 +1437,68 @@ Line                           NRMSE                Phase error per contribution
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
 
+3.15 Change of update source at a CW swap
+-----------------------------------------
+
+A swap between two CW scenes may change the update source. The new scene's
+first window, or its first internal strobe, is placed from the reference of
+the old scene's last update (Timing unit specification, section 9.3).
+``top_cw_source_swap`` (case ``cw_source_swap``, both builds) runs three
+scenes of the same D, each for two CPIs of 8 updates, with the stimulus of
+the following table.
+
+=====  ================  ==========  ================  ==================================================
+Scene  Source            PRI         Accept window     Stimulus
+=====  ================  ==========  ================  ==================================================
+A      Trigger           3,840       −64 to +16        First trigger 135,000 clocks after the enable,
+                                                       triggers at both window edges and in between, no
+                                                       trigger for the last update, so the flywheel
+                                                       issues it
+B      Internal          4,224       Not used          A glitch and a long trigger pulse between every
+                                                       two strobes, which nothing logs or counts
+C      Trigger           3,968       −128 to +12       A trigger 1,000 clocks after the last internal
+                                                       reference (EARLY), then the first update 125
+                                                       clocks early, then triggers at both window edges
+=====  ================  ==========  ================  ==================================================
+
+Every scene holds the same four targets at 250, 100, −150 and −250 m/s with
+intra-pulse Doppler on, under one impulse every 257 (W) or 67 (M) samples
+as in ``top_cw_doppler``. B is rung after the first update of A's second
+CPI and C after that of B's second CPI, so each is pending before the strobe
+that starts the next CPI. The first trigger comes after the flywheel's
+17-bit clock count has saturated, which no other test reaches.
+
+The trigger model (``decide_trigger_scenes``) decides the run with the
+fields of each update's own scene. The test checks that its references and
+offsets are those of the stimulus, and that every pulse strobe inside the
+block lies where that reference gives it: 10 clocks after a trigger,
+``late`` + 10 clocks after a flywheel reference and
+``NOTICE_LEAD_CLOCKS`` + 1 clocks before an internal one. It then checks
+every output clock against the bit-true model, the markers, a log of exactly
+the MISSING of update 15 and the EARLY before update 32, the trigger
+counters, the status record of every closed CPI with its own scene, no run of
+zero output clocks as long as the impulse period from the first switch on,
+the NRMSE and per-contribution phase against the double model as in
+section 3.14, and the update time of every set from its strobe. The targets
+move at up to 250 m/s, below those of ``top_cw_doppler``, because a W run at
+400 m/s misses the NRMSE target on the fraction crossings of Known issues,
+item 29, which this test does not set out to measure.
+
+The following table gives the run of both lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit ``6733736``.
+Both passed, with every strobe in place and every output clock bit-exact.
+
+========================  =========  ============================  ===========  ========
+Line                      NRMSE      Phase error per contribution  Update time  CPU time
+========================  =========  ============================  ===========  ========
+``top_cw_source_swap_w``  0.233 %    0.014° to 0.023° RMS          148 clocks   95 s
+``top_cw_source_swap_m``  0.037 %    0.013° to 0.022° RMS          148 clocks   122 s
+========================  =========  ============================  ===========  ========
+
+The largest phase error of one echo was 0.064° (W) and 0.056° (M), and the
+echoes within 16 clocks of a switch gave 0.017° and 0.019° RMS. The bit-true
+model gives the same figures against the double model.
+
 4 Cover points
 ==============
 
@@ -1480,6 +1545,7 @@ Cover point                           Bound into             Condition
                                                              report
 ``status_hold_flushed``               ``prt_status``         Set header held ahead of its pulse and discarded
                                                              by a flush
+``status_two_held``                   ``prt_status``         Two set headers held ahead of their gate commands
 ``timing_pulse``                      ``prt_timing``         Pulse strobe
 ``timing_trigger_accepted``           ``prt_timing``         Trigger in the accept window
 ``timing_glitch``                     ``prt_timing``         Glitch
@@ -1580,8 +1646,12 @@ the set discard on a full queue that an assertion rules out, the failure
 action of an assertion that the simulator counts as lines, the limit arms of
 two clamp functions and the high-half arms of two half-select functions of
 the rotator channel, which end in ``return`` and are never counted by
-Verilator, and the unreachable BUDGET check of section 6. The run stops when an exclusion has no reason or
-its text is no longer found.
+Verilator, the unreachable BUDGET check of section 6, the saturation arms
+of the CW trigger offset in the flywheel, which the accept window keeps
+within −384 to 16 clocks, and the saturation of the rotator's report age, a
+count outside synthesis that its own assertion bounds far below the limit.
+The run stops when an exclusion has no reason or its text is no longer
+found.
 
 The report is printed per unit (the folder under ``rtl/``) and in total, and
 written to ``coverage.txt`` in the build folder with the uncovered lines and
@@ -1838,6 +1908,46 @@ update and both trigger offsets. They reach no gate stop, drain, flywheel
 or internal update and no rejection for too little notice. ``top_cw_internal_w``, ``top_cw_drain_w`` and
 ``top_cw_offset_w`` failed, and failed the same way in the simulator, so
 their counts are not used here.
+
+7.4 Lines changed for version 1.2
+---------------------------------
+
+The CI run of version 1.2 left four points of the lines changed since commit
+``d6300b5`` uncovered: the two saturation arms of the CW trigger offset in
+``timing/prt_flywheel.sv``, the saturation of its clock count, and the
+saturation of the report age in ``taps/prt_tap_rotator.sv``. The offset and
+the report age cannot reach their limits within the scene rules, so both are
+excluded with their reasons (section 5). The clock count saturates when no
+pulse is decided for 131,071 clocks, which happens while the block is
+armed. ``top_cw_source_swap`` gives its first trigger 135,000 clocks after
+the enable for this reason (section 3.15). ``status_two_held`` was added
+for the status unit holding two set headers.
+
+These points were checked on a partial run, not on the whole coverage set.
+``top_cw_source_swap_w`` and ``_m`` were run by the runner under Verilator
+with the cover bind files, as the coverage run starts them, and the unit
+benches ``timing``, ``status``, ``agc``, ``rotator_w`` and ``rotator_m``
+through ``coverage.py --skip-test-list --only``, into one folder, on the RTL
+of commit ``6733736``. Every run passed. ``coverage.py --report-only --new-since
+d6300b5`` on that folder found none of the four points uncovered. The
+saturation arm of the clock count was taken in 5,666 clocks of each top
+line. ``status_two_held`` was hit 580 times in each top line and 28 times in
+each run of the status bench. The following table gives the other figures
+of the partial run, which cover only the units that it reaches and are no
+measure of the whole RTL.
+
+===========================  ====================  ====================
+Part                         Lines                 Branches
+===========================  ====================  ====================
+Changed since ``d6300b5``    257 of 262, 98.1 %    227 of 245, 92.7 %
+Rest                         2,805 of 3,623,       2,208 of 3,023,
+                             77.4 %                73.0 %
+===========================  ====================  ====================
+
+The whole coverage set (``make coverage``) was not run with these changes,
+because its builds need 4 to 8 GB, more than the share of the machine that
+could be given to it, so the figures of the changed lines against the rest
+over the whole set are not measured.
 
 8 CI run time
 =============
