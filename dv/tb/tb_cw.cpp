@@ -1626,8 +1626,9 @@ int64_t longest_zero_run(const Env& env, int64_t from, int64_t to, int64_t* at) 
 
 // CW scenes of the trigger and the internal source in turn: A (trigger,
 // ending on a flywheel update), B (internal, with the trigger input
-// toggling) and C (trigger, after an early trigger that the internal
-// update leaves), two CPIs each, with moving targets and intra-pulse Doppler
+// toggling) and C (trigger, an early trigger and then a flywheel update
+// after the last internal one), two CPIs each, with moving targets and
+// intra-pulse Doppler
 void test_source_swap(Env& env) {
   Scene a = doppler_scene(0xC7A, {250.0, 100.0, -150.0, -250.0}, 64, 16);
   a.cpi_len = 8;
@@ -1666,9 +1667,9 @@ void test_source_swap(Env& env) {
     } else if (k < 4 * cpi) {
       ref += int64_t(b.pri);
     } else {
-      e = k == 4 * cpi ? 3 - int(c.early) : offsets_c[k % 8];
+      e = k == 4 * cpi ? 0 : (k == 4 * cpi + 1 ? 3 - int(c.early) : offsets_c[k % 8]);
       ref += int64_t(c.pri) + e;
-      triggers.push_back(ref);
+      if (k != 4 * cpi) triggers.push_back(ref);
     }
     if (k < total) {
       refs.push_back(ref);
@@ -1731,9 +1732,15 @@ void test_source_swap(Env& env) {
                 std::to_string(offsets[size_t(k)]));
     }
   }
-  bool faults_as_planned = decided.faults.size() == 2 && decided.faults[0].entry.code == LOG_MISSING &&
-                           decided.faults[1].entry.code == LOG_EARLY;
-  if (!faults_as_planned) env.error("stimulus: the model expects other trigger faults than a MISSING and an EARLY");
+  int missing = 0;
+  int early = 0;
+  for (const TriggerFault& f : decided.faults) {
+    missing += f.entry.code == LOG_MISSING;
+    early += f.entry.code == LOG_EARLY;
+  }
+  if (decided.faults.size() != 3 || missing != 2 || early != 1) {
+    env.error("stimulus: the model expects other trigger faults than two MISSING and one EARLY");
+  }
 
   std::vector<const Scene*> scene_of;
   for (const SourcePlan& p : plan) scene_of.insert(scene_of.end(), size_t(p.count), p.scene);
