@@ -126,11 +126,11 @@ No.   Item                                                            Reason or 
                                                                       source and back, and pass bit-exactly with every strobe
                                                                       where the last reference of the old scene places it (Test
                                                                       plan, section 3.15). No test swaps the source next to a
-                                                                      loss of lock, a disable or a missing first trigger of the
-                                                                      new scene. Whether an internal update clears the count
-                                                                      of consecutive missing triggers is not stated (Timing unit
-                                                                      specification, sections 5.2 and 9.3), so no trigger is
-                                                                      missing in the test after the internal scene
+                                                                      loss of lock or a disable. Whether an internal update
+                                                                      clears the count of consecutive missing triggers is not
+                                                                      stated (Timing unit specification, sections 5.2 and 9.3),
+                                                                      so the test misses only one trigger after the internal
+                                                                      scene, which leaves the count below the limit either way
 24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
       netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
                                                                       top netlists were not run in this change. The changed
@@ -202,11 +202,12 @@ No.   Item                                                            Reason or 
                                                                       ``top_cw_source_swap``, and the saturations of the trigger
                                                                       offset and of the rotator's report age, which the scene
                                                                       rules and an assertion keep out of reach, are excluded
-                                                                      with their reasons. A partial run of the new lines and
+                                                                      with their reasons. A partial run of the new W line and
                                                                       five unit benches left none of the four uncovered and hit
                                                                       the new cover point ``status_two_held`` (Test plan,
-                                                                      section 7.4). ``make coverage`` was not run, because its
-                                                                      builds needed more memory than could be given to them
+                                                                      section 7.4). The whole set was started and stopped in
+                                                                      its builds, which needed more memory than could be given
+                                                                      to them
 36    The CI of version 1.2 has not been measured on 2 cores          It passed in 22 minutes 41 seconds on 8 cores from a
                                                                       fresh clone (Test plan, section 8). Version 1.1 took 48
                                                                       minutes 42 seconds on 2 cores and 14 minutes 20 seconds

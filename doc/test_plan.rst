@@ -1457,8 +1457,10 @@ A      Trigger           3,840       −64 to +16        First trigger 135,000 c
 B      Internal          4,224       Not used          A glitch and a long trigger pulse between every
                                                        two strobes, which nothing logs or counts
 C      Trigger           3,968       −128 to +12       A trigger 1,000 clocks after the last internal
-                                                       reference (EARLY), then the first update 125
-                                                       clocks early, then triggers at both window edges
+                                                       reference (EARLY), no trigger in the first window,
+                                                       so the flywheel issues the first update, then the
+                                                       second update 125 clocks early and triggers at
+                                                       both window edges
 =====  ================  ==========  ================  ==================================================
 
 Every scene holds the same four targets at 250, 100, −150 and −250 m/s with
@@ -1475,7 +1477,7 @@ block lies where that reference gives it: 10 clocks after a trigger,
 ``late`` + 10 clocks after a flywheel reference and
 ``NOTICE_LEAD_CLOCKS`` + 1 clocks before an internal one. It then checks
 every output clock against the bit-true model, the markers, a log of exactly
-the MISSING of update 15 and the EARLY before update 32, the trigger
+the MISSING of updates 15 and 32 and the EARLY before update 32, the trigger
 counters, the status record of every closed CPI with its own scene, no run of
 zero output clocks as long as the impulse period from the first switch on,
 the NRMSE and per-contribution phase against the double model as in
@@ -1491,12 +1493,12 @@ Both passed, with every strobe in place and every output clock bit-exact.
 ========================  =========  ============================  ===========  ========
 Line                      NRMSE      Phase error per contribution  Update time  CPU time
 ========================  =========  ============================  ===========  ========
-``top_cw_source_swap_w``  0.233 %    0.014° to 0.023° RMS          148 clocks   95 s
-``top_cw_source_swap_m``  0.037 %    0.013° to 0.022° RMS          148 clocks   122 s
+``top_cw_source_swap_w``  0.233 %    0.014° to 0.023° RMS          148 clocks   113 s
+``top_cw_source_swap_m``  0.037 %    0.013° to 0.021° RMS          148 clocks   131 s
 ========================  =========  ============================  ===========  ========
 
 The largest phase error of one echo was 0.064° (W) and 0.056° (M), and the
-echoes within 16 clocks of a switch gave 0.017° and 0.019° RMS. The bit-true
+echoes within 16 clocks of a switch gave 0.018° and 0.017° RMS. The bit-true
 model gives the same figures against the double model.
 
 4 Cover points
@@ -1924,30 +1926,33 @@ the enable for this reason (section 3.15). ``status_two_held`` was added
 for the status unit holding two set headers.
 
 These points were checked on a partial run, not on the whole coverage set.
-``top_cw_source_swap_w`` and ``_m`` were run by the runner under Verilator
-with the cover bind files, as the coverage run starts them, and the unit
-benches ``timing``, ``status``, ``agc``, ``rotator_w`` and ``rotator_m``
-through ``coverage.py --skip-test-list --only``, into one folder, on the RTL
-of commit ``6733736``. Every run passed. ``coverage.py --report-only --new-since
-d6300b5`` on that folder found none of the four points uncovered. The
-saturation arm of the clock count was taken in 5,666 clocks of each top
-line. ``status_two_held`` was hit 580 times in each top line and 28 times in
-each run of the status bench. The following table gives the other figures
-of the partial run, which cover only the units that it reaches and are no
-measure of the whole RTL.
+``top_cw_source_swap_w`` was run by the runner under Verilator with the
+cover bind files, as the coverage run starts it, and the unit benches
+``timing``, ``status``, ``agc``, ``rotator_w`` and ``rotator_m`` through
+``coverage.py --skip-test-list --only``, into one folder, on the RTL of
+commit ``6733736``. Every run passed. ``coverage.py --report-only
+--new-since d6300b5`` on that folder found none of the four points
+uncovered. The saturation arm of the clock count was taken in 5,666 clocks
+of the top line, and ``status_two_held`` was hit 580 times there and 28
+times in each run of the status bench. ``top_cw_source_swap_m``, run the
+same way before the flywheel update of scene C was added, gave the same two
+counts. The following table gives the other figures of the partial run,
+which cover only the units that it reaches and are no measure of the whole
+RTL.
 
 ===========================  ====================  ====================
 Part                         Lines                 Branches
 ===========================  ====================  ====================
-Changed since ``d6300b5``    257 of 262, 98.1 %    227 of 245, 92.7 %
-Rest                         2,805 of 3,623,       2,208 of 3,023,
-                             77.4 %                73.0 %
+Changed since ``d6300b5``    257 of 262, 98.1 %    226 of 245, 92.2 %
+Rest                         2,692 of 3,531,       2,131 of 2,968,
+                             76.2 %                71.8 %
 ===========================  ====================  ====================
 
-The whole coverage set (``make coverage``) was not run with these changes,
-because its builds need 4 to 8 GB, more than the share of the machine that
-could be given to it, so the figures of the changed lines against the rest
-over the whole set are not measured.
+The whole coverage set (``coverage.py --jobs 2``) was started with these
+changes and stopped during its builds, which took about 4 GB, more than
+the share of the machine's memory that could be given to it. The figures of
+the changed lines against the rest over the whole set are therefore not
+measured.
 
 8 CI run time
 =============
