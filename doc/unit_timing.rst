@@ -130,7 +130,8 @@ When no event has an offset up to ``pri + late``, the flywheel decides in the
 clock in which an event of offset ``pri + late`` would have been seen. It
 issues the pulse with reference R + ``pri`` (the predicted clock), counts a
 missing trigger and logs MISSING with info 0. The consecutive-missing count
-then increments, and an accepted trigger clears it.
+then increments, and an accepted trigger or a pulse of the internal source
+clears it.
 
 When ``missing_limit`` is not zero and the missing trigger would bring the
 consecutive count to ``missing_limit`` or above, no pulse is issued. Lock is
@@ -417,7 +418,9 @@ and its reference is then the clock of the strobe plus
 A change of source at a scene swap takes effect with the new scene's first
 pulse. Its window, or its internal strobe, is placed from the reference of
 the last pulse of the old scene. A trigger before the window after a pulse
-of the internal source is EARLY.
+of the internal source is EARLY. Each pulse of the internal source clears the
+consecutive-missing count, so a trigger-sourced scene that follows an
+internal one counts its missing triggers from zero.
 
 9.4 First pulse after enable
 ----------------------------

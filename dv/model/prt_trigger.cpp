@@ -60,7 +60,11 @@ class Decider {
     }
   }
 
-  void internal(int64_t t) { issue(t, false); }
+  // A pulse of the internal source clears the run of missing triggers
+  void internal(int64_t t) {
+    missing_run_ = 0;
+    issue(t, false);
+  }
 
   void glitch(int64_t t, int64_t width) {
     flywheel_until(t);
