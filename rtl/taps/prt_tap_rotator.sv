@@ -195,13 +195,16 @@ module prt_tap_rotator
 
   // A segment counts while 2S.a + 4S - 1 - 2d < 2S.G, which for integers is
   // a < G - 1 + floor(d / S). The bound is kept per tap, and the compare is
-  // made one clock after the issue from registered values.
+  // made one clock after the issue from registered values. A CW update also
+  // plays the segments past the bound when its next switch comes late, so
+  // these are counted apart as its tail.
   localparam int DELAY_SHIFT = (BUILD == BUILD_W) ? 2 : 0;
   localparam int BOUND_W = SEGMENT_W + 1;
 
   logic signed [   BOUND_W-1:0] count_bound_r[COPY_TAPS];
   logic signed [ SEGMENT_W-1:0] segment_q;
   logic        [LANE_TAP_W-1:0] issue_tap_q;
+  logic                         cw_issue_q;
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < COPY_TAPS; tap++) begin
@@ -210,6 +213,7 @@ module prt_tap_rotator
     end
     segment_q   <= segment;
     issue_tap_q <= issue_tap;
+    cw_issue_q  <= cw_set_r;
   end
 
   // ===========================================================================
@@ -222,7 +226,10 @@ module prt_tap_rotator
   coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
   logic  [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
   logic  [ROT_LANES-1:0]                      lane_counted;
+  logic  [ROT_LANES-1:0]                      lane_tail;
+  logic  [ROT_LANES-1:0]                      in_bound;
   logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      counted_q;
+  logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      tail_q;
 
   for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane
     localparam int FIRST = lane * LANE_TAPS;
@@ -256,12 +263,20 @@ module prt_tap_rotator
     );
   end
 
-  // The counted flag of each lane leaves with the result
+  // The counted and tail flags of each lane leave with the result
+  always_comb begin
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      in_bound[lane] = BOUND_W'(segment_q) < count_bound_r[lane*LANE_TAPS+int'(issue_tap_q)];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
-      counted_q[lane][2] <= BOUND_W'(segment_q) < count_bound_r[lane*LANE_TAPS+int'(issue_tap_q)];
+      counted_q[lane][2] <= in_bound[lane];
+      tail_q[lane][2]    <= cw_issue_q && !in_bound[lane];
       for (int stage = 3; stage <= ROT_DEPTH; stage++) begin
         counted_q[lane][stage] <= counted_q[lane][stage-1];
+        tail_q[lane][stage]    <= tail_q[lane][stage-1];
       end
     end
   end
@@ -269,6 +284,7 @@ module prt_tap_rotator
   always_comb begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
       lane_counted[lane] = lane_write[lane] && counted_q[lane][ROT_DEPTH];
+      lane_tail[lane]    = lane_write[lane] && tail_q[lane][ROT_DEPTH];
     end
   end
 
@@ -286,14 +302,20 @@ module prt_tap_rotator
   // ===========================================================================
 
   logic [ROT_SAT_W-1:0] clock_saturations;
+  logic [ROT_SAT_W-1:0] clock_tail_saturations;
   logic [ROT_SAT_W-1:0] saturations_r;
+  logic [ROT_SAT_W-1:0] tail_saturations_r;
 
   always_comb begin
     clock_saturations = '0;
+    clock_tail_saturations = '0;
     for (int lane = 0; lane < ROT_LANES; lane++) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (lane_counted[lane]) begin
           clock_saturations = clock_saturations + ROT_SAT_W'(lane_saturations[lane][ch]);
+        end
+        if (lane_tail[lane]) begin
+          clock_tail_saturations = clock_tail_saturations + ROT_SAT_W'(lane_saturations[lane][ch]);
         end
       end
     end
@@ -301,9 +323,11 @@ module prt_tap_rotator
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      saturations_r <= '0;
+      saturations_r      <= '0;
+      tail_saturations_r <= '0;
     end else begin
-      saturations_r <= clock_saturations;
+      saturations_r      <= clock_saturations;
+      tail_saturations_r <= clock_tail_saturations;
     end
   end
 
@@ -320,12 +344,31 @@ module prt_tap_rotator
     return sum[REPORT_SAT_W] ? '1 : sum[REPORT_SAT_W-1:0];
   endfunction
 
+  function automatic logic [REPORT_SAT_W-1:0] add_totals(input logic [REPORT_SAT_W-1:0] first,
+                                                         input logic [REPORT_SAT_W-1:0] second);
+    logic [REPORT_SAT_W:0] sum;
+    sum = {1'b0, first} + {1'b0, second};
+    return sum[REPORT_SAT_W] ? '1 : sum[REPORT_SAT_W-1:0];
+  endfunction
+
   // A pulse is open from its load until its report. The report comes after
   // the last counted segment, or two clocks after the next load when that
   // load cuts the pulse short. A long gate takes the wait past the segment
   // counter's wrap, so the wait has a counter of its own.
   localparam int REPORT_WAIT = ROT_LEAD + WINDOW_SEGMENTS - 2;
   localparam int REPORT_WAIT_W = GATE_W + 1;
+
+  // A CW load lets the old set's updates in flight finish, so a pulse that
+  // it cuts short is reported ROT_DEPTH clocks later with their results and
+  // its tail, and the new pulse counts from then on. A CW pulse that reaches
+  // its report without a next load drops its tail.
+  logic                                cut_start;
+  logic            [      ROT_DEPTH:1] cw_cut_q;
+  logic            [    ROT_DEPTH+1:1] cw_restart_q;
+  logic                                cw_cut_r;
+  logic                                restart_total;
+  logic            [ REPORT_SAT_W-1:0] tail_r;
+  logic            [ REPORT_SAT_W-1:0] tail_nxt;
 
   logic                                load_q;
   logic            [REPORT_WAIT_W-1:0] report_wait_r;
@@ -342,6 +385,23 @@ module prt_tap_rotator
   assign report_due = open_r && !load_q && (report_wait_r == '0);
   assign report_now = report_due || cut_r;
   assign total_nxt  = add_saturating(total_r, saturations_r);
+  assign cut_start  = i_load && open_r && !report_due;
+  assign tail_nxt   = add_saturating(tail_r, tail_saturations_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_cut_q     <= '0;
+      cw_restart_q <= '0;
+    end else begin
+      cw_cut_q     <= {cw_cut_q[ROT_DEPTH-1:1], cut_start && i_cw};
+      cw_restart_q <= {cw_restart_q[ROT_DEPTH:1], i_load && i_cw};
+    end
+  end
+
+  // Outside an open pulse nothing is counted. The totals are also cleared in
+  // the clock after a pulsed load, which drops the last write of a set whose
+  // report has already been given.
+  assign restart_total = report_now || !open_r || (load_q && !cw_set_r) || cw_restart_q[ROT_DEPTH+1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -349,7 +409,9 @@ module prt_tap_rotator
       report_wait_r <= '0;
       open_r <= 1'b0;
       cut_r <= 1'b0;
+      cw_cut_r <= 1'b0;
       total_r <= '0;
+      tail_r <= '0;
       report_r.valid <= 1'b0;
     end else begin
       load_q <= i_load;
@@ -358,13 +420,20 @@ module prt_tap_rotator
       end else if (report_wait_r != '0) begin
         report_wait_r <= report_wait_r - 1'b1;
       end
-      cut_r <= i_load && open_r && !report_due;
+      cut_r <= (cut_start && !i_cw) || cw_cut_q[ROT_DEPTH];
       if (i_load) begin
         open_r <= 1'b1;
       end else if (report_due) begin
         open_r <= 1'b0;
       end
-      total_r <= report_now ? '0 : total_nxt;
+      cw_cut_r <= cw_cut_q[ROT_DEPTH];
+      if (restart_total) begin
+        total_r <= '0;
+        tail_r  <= '0;
+      end else begin
+        total_r <= total_nxt;
+        tail_r  <= tail_nxt;
+      end
       report_r.valid <= report_now;
     end
   end
@@ -376,7 +445,7 @@ module prt_tap_rotator
     end
     if (report_now) begin
       report_r.cpi <= cut_r ? cut_cpi_r : cpi_r;
-      report_r.saturations <= total_nxt;
+      report_r.saturations <= cw_cut_r ? add_totals(total_nxt, tail_nxt) : total_nxt;
     end
   end
 
@@ -403,12 +472,21 @@ module prt_tap_rotator
   assign still = (rotates_r == '0);
 
   // Only a set with a nonzero rate or moment can saturate, so only such a
-  // pulse holds the status record's drain close until its report is out.
+  // pulse holds the status record's drain close until its report is out. A
+  // rotating pulse cut short by a CW load stays busy up to its late report.
+  logic cut_busy_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= 1'b0;
+      cut_busy_r <= 1'b0;
+      busy_r     <= 1'b0;
     end else begin
-      busy_r <= open_r && !load_q && (rotates_r != '0);
+      if (cut_start && i_cw) begin
+        cut_busy_r <= (rotates_r != '0);
+      end else if (cw_cut_q[ROT_DEPTH]) begin
+        cut_busy_r <= 1'b0;
+      end
+      busy_r <= (open_r && !load_q && (rotates_r != '0)) || cut_busy_r;
     end
   end
 

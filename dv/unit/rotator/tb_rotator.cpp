@@ -114,9 +114,11 @@ struct Load {
   uint32_t gate_width = 2048;
   std::array<Slot, kCopyTaps> slot{};
   int64_t next = -1;  // clock of the next load, -1 while none
+  bool next_cw = false;  // the next load is a CW load
   bool cw = false;     // a CW load lets the previous set's last updates finish
   int offset = 0;      // trigger offset of a CW update, read with the load
   uint32_t expected_report = 0;
+  uint32_t expected_tail = 0;  // CW segments past the bound, counted when a CW load cuts the pulse
   bool reported = false;
   uint32_t seen_report = 0;
 };
@@ -129,11 +131,13 @@ struct Bench {
   int case_errors = 0;
   int64_t writes_checked = 0;
   int64_t saturating_writes = 0;
+  int64_t tail_writes = 0;
   int64_t reports_checked = 0;
 
   // Loads since the last reset, and the expected o_saturations of each clock
   std::deque<Load> loads;
   std::deque<std::pair<int64_t, uint32_t>> saturation_by_clock;
+  std::deque<std::pair<int64_t, uint32_t>> tail_by_clock;
   int64_t reset_edge = -1;
   int64_t saturation_sum_window = 0;
 
@@ -186,6 +190,7 @@ struct Bench {
       }
     }
     uint32_t counted = 0;
+    uint32_t tail = 0;
     for (int tap = 0; tap < kCopyTaps; ++tap) {
       const int phase = tap % kSegmentClocks;
       bool expect_write = false;
@@ -212,9 +217,14 @@ struct Bench {
                                        : int64_t(segment_time(start, slot.delay, kBuild));
       RotatedSlot r = rotate_slot(slot, m2, governing->gate_width, kBuild);
       ++writes_checked;
-      if (slot.valid && segment_counted(start, slot.delay, governing->gate_width, kBuild)) {
+      // A CW set's segments past the bound still play up to the next switch
+      const bool in_bound = segment_counted(start, slot.delay, governing->gate_width, kBuild);
+      if (slot.valid && in_bound) {
         counted += uint32_t(r.saturations);
         if (r.saturations) ++saturating_writes;
+      } else if (slot.valid && governing->cw) {
+        tail += uint32_t(r.saturations);
+        if (r.saturations) ++tail_writes;
       }
       for (int ch = 0; ch < kChannels; ++ch) {
         const int at = (tap * kChannels + ch) * kCoefBits;
@@ -252,14 +262,25 @@ struct Bench {
       error("o_saturations " + std::to_string(int(dut->o_saturations)) + ", expected " +
             std::to_string(expect_saturations));
     }
+    uint32_t expect_tail = 0;
+    if (!tail_by_clock.empty() && tail_by_clock.back().first == clock - 1 && reset_edge != clock - 1) {
+      expect_tail = tail_by_clock.back().second;
+    }
     saturation_by_clock.emplace_back(clock, counted);
     if (saturation_by_clock.size() > 4) saturation_by_clock.pop_front();
+    tail_by_clock.emplace_back(clock, tail);
+    if (tail_by_clock.size() > 4) tail_by_clock.pop_front();
 
     // Each load's report sums o_saturations from the second clock after it,
-    // the first that counts its own writes, up to the clock before the report
+    // the first that counts its own writes, up to the clock before the report.
+    // A CW load counts from ROT_DEPTH clocks later.
     check_report();
     for (Load& l : loads) {
-      if (l.clock + 1 < clock && !l.reported) l.expected_report += expect_saturations;
+      const int64_t first = l.clock + 2 + (l.cw ? kRotDepth : 0);
+      if (first <= clock && !l.reported) {
+        l.expected_report += expect_saturations;
+        l.expected_tail += expect_tail;
+      }
     }
   }
 
@@ -269,8 +290,10 @@ struct Bench {
     Load* due = nullptr;
     for (Load& l : loads) {
       if (l.reported) continue;
+      // A CW load reports the pulse it cuts short once the old set's last
+      // results are written
       int64_t at = l.clock + kReportAfter + int64_t(l.gate_width);
-      if (l.next >= 0) at = std::min(at, l.next + 2);
+      if (l.next >= 0) at = std::min(at, l.next + 2 + (l.next_cw ? kRotDepth : 0));
       if (at == clock) due = &l;
     }
     if (valid != (due != nullptr)) {
@@ -282,7 +305,8 @@ struct Bench {
     ++reports_checked;
     uint32_t cpi = uint32_t((report >> 16) & 0xFFFF);
     uint32_t count = uint32_t(report & 0xFFFF);
-    uint32_t expected = std::min<uint32_t>(due->expected_report, 65535);
+    const bool cut_by_cw = due->next_cw && clock == due->next + 2 + kRotDepth;
+    uint32_t expected = std::min<uint32_t>(due->expected_report + (cut_by_cw ? due->expected_tail : 0), 65535);
     due->seen_report = count;
     if (cpi != due->cpi || count != expected) {
       char text[160];
@@ -328,9 +352,13 @@ struct Bench {
     if (reset) {
       loads.clear();
       saturation_by_clock.clear();
+      tail_by_clock.clear();
       reset_edge = clock;
     } else if (load) {
-      if (!loads.empty()) loads.back().next = clock;
+      if (!loads.empty()) {
+        loads.back().next = clock;
+        loads.back().next_cw = pending->cw;
+      }
       Load l = *pending;
       l.clock = clock;
       loads.push_back(l);
@@ -473,7 +501,10 @@ struct Bench {
     dut->i_clk = 0;
     dut->eval();
     check_outputs();
-    if (!loads.empty()) loads.back().next = clock;
+    if (!loads.empty()) {
+      loads.back().next = clock;
+      loads.back().next_cw = expected.cw;
+    }
     expected.clock = clock;
     loads.push_back(expected);
     while (loads.size() > 4 && loads.front().reported) loads.pop_front();
@@ -767,6 +798,27 @@ void case_cw_long(Bench& b) {
   finish_case(b, "cw_group_saturates", before);
 }
 
+// CW updates that outlast the counted segments of their played length, as a
+// late trigger or a larger gate delay makes them. Short lengths and small
+// delays put the bound early, and wild sets clamp often. The tail counts
+// when the next CW load cuts the pulse and is dropped when the report comes
+// first, as for the last set here.
+void case_cw_tail(Bench& b) {
+  int before = b.errors;
+  const int64_t tails = b.tail_writes;
+  for (int k = 0; k < 16; ++k) {
+    Load l = b.cw_load(k % 4 == 3 ? 1 : 2, b.offset());
+    l.gate_width = uint32_t(b.pick(1, 300));
+    for (Slot& s : l.slot) s.delay = int(b.pick(0, 4 * kSegmentClocks));
+    b.load(l);
+    const int played = int(l.gate_width) + kRotLead;
+    b.run(std::max(32, played + int(b.pick(0, 2000))));
+  }
+  b.run(2600);
+  if (b.tail_writes == tails) b.error("no saturating write past the bound");
+  finish_case(b, "cw_tail", before);
+}
+
 void case_reset(Bench& b) {
   int before = b.errors;
   b.load(b.random_load(2));
@@ -811,9 +863,11 @@ int main(int argc, char** argv) {
   case_cw(b);
   case_cw_offsets(b);
   case_cw_long(b);
+  case_cw_tail(b);
 
-  std::printf("%lld writes checked, %lld with counted saturations, %lld reports\n", (long long)b.writes_checked,
-              (long long)b.saturating_writes, (long long)b.reports_checked);
+  std::printf("%lld writes checked, %lld with counted saturations, %lld with tail saturations, %lld reports\n",
+              (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.tail_writes,
+              (long long)b.reports_checked);
   int passed = 0;
   int failed = 0;
   for (const Result& r : results) (r.pass ? passed : failed)++;
