@@ -17,7 +17,7 @@ module prt_coarse
     input logic             i_gate,
     input pulse_cmd_t       i_tag,
     input logic             i_tag_empty,
-    // Only the coarse delay of each bank is read
+    // Only the coarse delay and CW flag of each bank are read
     /* verilator lint_off UNUSEDSIGNAL */
     input scene_t     [1:0] i_scene,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -450,6 +450,14 @@ module prt_coarse
 
   a_empty_tag_no_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && i_tag_empty |-> !i_gate);
+
+  // Only a tag of a CW bank may find the gate open, so a pulsed tag never
+  // joins the run of a CW scene
+  a_pulsed_tag_not_joining :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_tag.valid && !i_tag_empty && !i_scene[i_tag.info.bank].cw_mode |-> !gate_r
+  );
 
   a_release_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) release_now |-> wait_left == '0);

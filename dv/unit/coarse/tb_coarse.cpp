@@ -39,6 +39,7 @@ struct Pulse {
   uint16_t number = 0;
   uint16_t cpi = 0;
   bool cpi_first = false;
+  bool cw = false;
   int64_t release() const { return start + kLatency + delay; }
   int64_t last_out() const { return empty ? release() : release() + width - 1; }
 };
@@ -98,6 +99,7 @@ class Planner {
   // by a reset at clock cut, if that falls inside it.
   void add_run(Plan& plan, int delay, const std::vector<int>& lengths, int gap, int64_t cut = -1) {
     Planner::add(plan, delay, lengths[0], false, gap);
+    plan.pulses.back().cw = true;
     const int first_bank = plan.pulses.back().bank;
     have_[0] = have_[1] = true;
     delay_[0] = delay_[1] = delay;
@@ -110,6 +112,7 @@ class Planner {
       p.number = number_++;
       p.cpi_first = (p.number % 4) == 0;
       p.cpi = uint16_t(p.number / 4);
+      p.cw = true;
       p.bank = int(k / 3) % 2 ? 1 - first_bank : first_bank;
       p.start = start;
       start += p.width;
@@ -184,6 +187,7 @@ class Bench {
     std::vector<int> tag_at(size_t(length), -1);
     for (size_t i = 0; i < plan_.pulses.size(); ++i) tag_at[size_t(plan_.pulses[i].start)] = int(i);
     int coarse[2] = {0, 0};
+    bool cw[2] = {false, false};
 
     for (int64_t t = 0; t < length; ++t) {
       // Stimulus
@@ -204,6 +208,7 @@ class Bench {
       if (index >= 0) {
         const Pulse& p = plan_.pulses[size_t(index)];
         coarse[p.bank] = p.delay;
+        cw[p.bank] = p.cw;
         top_->i_tag_valid = 1;
         top_->i_tag_empty = p.empty;
         top_->i_tag_pulse = p.number;
@@ -215,6 +220,8 @@ class Bench {
       top_->i_gate = t <= gate_until;
       top_->i_coarse_bank0 = coarse[0];
       top_->i_coarse_bank1 = coarse[1];
+      top_->i_cw_bank0 = cw[0];
+      top_->i_cw_bank1 = cw[1];
 
       // Ten time units a clock, so an assertion message gives clock * 10 + 5
       top_->i_clk = 0;

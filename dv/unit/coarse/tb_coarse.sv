@@ -18,6 +18,8 @@ module tb_coarse
     input  logic                i_flush,
     input  logic [COARSE_W-1:0] i_coarse_bank0,
     input  logic [COARSE_W-1:0] i_coarse_bank1,
+    input  logic                i_cw_bank0,
+    input  logic                i_cw_bank1,
     output logic [ GROUP_W-1:0] o_data,
     output logic                o_marker_valid,
     output logic                o_marker_set_present,
@@ -52,11 +54,13 @@ module tb_coarse
     tag.info.scene_first = 1'b0;
   end
 
-  // Only the coarse delay differs between the two banks
+  // Only the coarse delay and CW flag differ between the two banks
   always_comb begin
     scene = '0;
     scene[0].coarse_delay = i_coarse_bank0;
     scene[1].coarse_delay = i_coarse_bank1;
+    scene[0].cw_mode = i_cw_bank0;
+    scene[1].cw_mode = i_cw_bank1;
     scene[0].pri = 16'(PRI_MIN_CLOCKS);
     scene[1].pri = 16'(PRI_MIN_CLOCKS);
   end
