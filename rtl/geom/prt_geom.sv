@@ -114,8 +114,8 @@ module prt_geom
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      advance_r <= $signed({1'b0, i_scene[i_compute.info.bank].pri})
-          + ADVANCE_W'(i_compute.info.offset);
+      advance_r <= $signed({1'b0, i_scene[i_compute.info.bank].pri}) +
+          ADVANCE_W'(i_compute.info.offset);
     end
   end
 

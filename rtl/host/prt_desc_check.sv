@@ -219,11 +219,11 @@ module prt_desc_check
   // Stage 3: compare the new scene, finish the step sum
   always_ff @(posedge i_clk) begin
     if (stage_r[2]) begin
-      window_ok_r <= (window_need_r <= SUM_W'(i_scene_new.pri));
-      budget_ok_r <= (budget_need_r <= SUM_W'(i_scene_new.pri));
+      window_ok_r  <= (window_need_r <= SUM_W'(i_scene_new.pri));
+      budget_ok_r  <= (budget_need_r <= SUM_W'(i_scene_new.pri));
       // A CW gate delay within one PRI keeps the updates in flight as in pulsed mode
       cw_gate_ok_r <= !i_scene_new.cw_mode || (cw_gate_left_r <= SUM_W'(i_scene_new.pri));
-      step_need_r <= step_partial_r + SUM_W'(i_scene_active.coarse_delay);
+      step_need_r  <= step_partial_r + SUM_W'(i_scene_active.coarse_delay);
     end
   end
 
