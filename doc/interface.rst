@@ -491,7 +491,9 @@ the prefetch of the tap bank can serve. With the internal source the notice is
 always long enough, and the rule does not apply. The gate delay rule takes the
 place of WINDOW, so that no more updates are in flight than in pulsed mode,
 and the second term of the continuous-wave STEP keeps the first update of the
-new scene after the last of the active one at the ingress.
+new scene after the last of the active one at the ingress. STEP lets a
+continuous-wave scene change ``gate_delay``, which moves the instant that its
+positions refer to (section 5.5).
 
 PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
 (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
@@ -669,6 +671,19 @@ then stays open, so every input clock is played. ``CTRL.GATE_ENVELOPE``,
 from output clock n_ref,k + ``gate_delay`` + Λ + D, which carries
 ``o_pulse_marker``, and the echo formula of section 5.3 holds with x the
 continuous input. D is the same for every update of a run.
+
+The positions of an update's set are those at input clock n_pred +
+``gate_delay``, with n_pred the update's predicted reference (its reference
+when the offset is zero). This is transmit sample 0 of section 5.4, and the
+first input clock that the update would play with a zero offset. The
+positions and velocities of a CW descriptor therefore describe the scene at
+that clock of its first update, and every later update advances them by one
+step (Geometry unit specification, section 4.2). A new scene continues the
+motion of the active scene A when its positions are those of A's bodies at
+input clock n_pred + ``gate_delay``\ (new) of its first update. A scene that
+changes ``gate_delay`` moves that clock by the difference, so positions
+advanced by the PRIs alone make the emulated motion step by the velocity
+times gate_delay(new) − gate_delay(A) at the swap.
 
 A run ends when ``ENABLE`` is cleared or lock is lost. No further update is
 issued, and the gate closes at input clock n_stop + ``gate_delay``, where
