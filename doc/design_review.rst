@@ -189,9 +189,9 @@ C1    High      W, CW, D = 0. The tag of an update is written at   The tap bank 
                 its start and its release leaves the coarse delay  notice of the timing unit, which comes ahead of the   ``unit_taps_cw``
                 6 clocks later, so the tap bank has about 20       release by the gate delay and D and more. The lead
                 clocks of notice. Eight taps of one copy moving    is set so that the spare slots fill every tap within
-                to group delays 1,000 to 1,112 in steps of 16 need the shortest notice, and a trigger-sourced CW scene
-                their first words from one bank, 8 to 16 reads     with too little gate delay plus D is rejected with
-                against 7 spare slots per frame                    RANGE
+                to group delays 1,000 to 1,112 in steps of 16      the shortest notice, and a trigger-sourced CW scene
+                need their first words from one bank, 8 to 16      with too little gate delay plus D is rejected with
+                reads against 7 spare slots per frame              RANGE
 C2    High      A CW scene runs and the enable is cleared or lock  The ingress closes the gate at the first update that  ``top_cw_drain``
                 is lost. The gate never closes, so the coarse      is not issued, so the coarse output falls to zero,
                 delay keeps playing, the drain never ends, every   the echoes stop and the drain ends as in pulsed mode
@@ -219,7 +219,21 @@ C6    Medium    The fix of C5 alone, with the flywheel             The set compu
                 clock, while the early set's local time started    specification, section 4.2)
                 at −384 clocks, so the 10° step moves to the
                 following switch
+C7    Low       W, CW, one update per CPI, coefficients that       A pulse that a CW load cuts short is reported         ``top_cw_coef_saturation``,
+                clamp at both ends of each update. The old set's   ``ROT_DEPTH`` clocks after the load, with the last    ``top_cw_coef_saturation_late``,
+                results written in the 10 clocks after a CW load   results. Segments past the gate bound are summed      ``unit_rotator``
+                are counted with the next update, so the record    apart and added when the next CW load cuts the
+                shows 726 and 295 against 729 and 292, and a       pulse (Tap Bank specification, section 12.7)
+                trigger 8 clocks late with d below 32 samples
+                loses the counts of the segments past the bound
+C8    Low       CW swap from a scene with ``gate_delay`` 100 to    None in the design, because each update's time        None, a rule for the host
+                one with 1,100 and the same positions advanced     starts at its own gate. The Interface
+                by the PRIs. Each update's time starts at its      specification, section 5.5, gives the input clock
+                gate, so every target jumps by v times 1,000       that a CW scene's positions refer to, so the host
+                clocks of motion at the swap                       can load a continuous scene
 ====  ========  =================================================  ====================================================  ==========================
 
 C6 was found while the specification of the timing unit was written, by
 working the case of C5 through two switches.
+
+C7 and C8 were found by a review of the version 1.2 RTL.
