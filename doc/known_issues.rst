@@ -13,7 +13,7 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26 and 29 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes, and item 37 those of a status count.
+pulsed and continuous-wave scenes.
 
 The following table lists the open items.
 
@@ -201,20 +201,16 @@ No.   Item                                                            Reason or 
                                                                       minutes 42 seconds on 2 cores and 14 minutes 20 seconds
                                                                       on 8, and the test step of version 1.2 adds some 1,900 CPU
                                                                       seconds of CW and long-gate lines
-37    In continuous-wave mode the rotator counts the saturations of   A CW load lets the old set's updates in flight finish, and
-      the old set's last results with the next update                 their results written in the ROT_DEPTH clocks after the
-                                                                      load are added to the report of the new update. The bit-
-                                                                      true model counts them with the update that plays them,
-                                                                      and the Tap Bank specification, section 12, does not say
-                                                                      which is meant. ``coef_saturations`` of a CW record then
-                                                                      differs from the model at a CPI boundary where the last
-                                                                      results clamp (``top_cw_coef_saturation_w``: 726 against
-                                                                      729 and 295 against 292 with one update per CPI; ``_m`` by
-                                                                      12). With every second trigger 8 clocks late,
-                                                                      ``top_cw_coef_saturation_late_w`` also differs by one
-                                                                      count in one update that this does not explain. Every
-                                                                      output clock matches the model in the four lines, which
-                                                                      are listed as known
+37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of the
+      CW load, or that outlasts its PRI by more than 2,060 clocks,    Tap Bank specification, section 11.5, and drops those
+      differs from the bit-true model                                 played past it (section 12.7). The model counts every
+                                                                      segment up to the next switch, or up to the gate close
+                                                                      for the last update of a run. A swap to a scene with a
+                                                                      longer PRI or a much larger ``gate_delay`` then reports
+                                                                      the old scene's last update before its switch, and a
+                                                                      disable or loss of lock ends a run whose last update
+                                                                      need not match the bound. Found by reasoning, no test
+                                                                      covers either case
 ====  ==============================================================  ==========================================================
 
 2 CI run time
