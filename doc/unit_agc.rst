@@ -326,8 +326,10 @@ Every gate command comes long before its pulse's marker reaches the output.
 The rotator's report of a pulse is the latest of them. In the top it leaves
 the tap bank G + 2,065 clocks after the pulse's marker enters it, where G is
 ``gate_width`` of the pulse's scene, or 4 clocks after the next marker enters
-it when that marker comes first (Tap Bank specification, section 11.7). It
-reaches the table two clocks later.
+it when that marker comes first (Tap Bank specification, section 11.7). A
+CW update that the next load cuts short is reported 14 clocks after the next
+marker enters, because the old set's results still in the rotator are
+counted with it. The report reaches the table two clocks later.
 
 When the next CPI's first marker closes the record, the marker leaves the
 output 36 clocks (``LAT_TAPS`` + ``LAT_AGC``) after it enters the tap bank.
@@ -384,8 +386,9 @@ saturations of CPI n are those of the output groups from its first marker to
 the clock before the next CPI's first marker, with no gap between the two.
 
 The reports reach the table in time also without a quiet gap. The rotator
-reports an update at the latest 4 clocks after the next marker enters the
-tap bank, which is 30 clocks before that marker leaves the output. A set
+reports a pulsed update at the latest 4 clocks after the next marker enters
+the tap bank, which is 30 clocks before that marker leaves the output, and a
+CW update at the latest 14 clocks after it, which is 20 clocks before. A set
 header comes one update ahead, and with the internal source the header of
 the next update can arrive before the gate command of the current one, which
 is the case of two held headers in 9.2. The ingress and timing reports of an
