@@ -1828,6 +1828,456 @@ void test_source_swap(Env& env) {
   }
 }
 
+// =============================================================================
+// top_cw_source_swap_lock
+// =============================================================================
+
+// Least significant bits of status record fields
+constexpr int kRecordCpiLsb = 210;
+constexpr int kRecordSceneLsb = 178;
+constexpr int kRecordPulsesLsb = 167;
+constexpr int kRecordBrokenLsb = 166;
+constexpr int kRecordTriggerFaultsLsb = 8;
+
+// The trigger after a loss of lock comes this long after the decision, well
+// past the drain and the priming set
+constexpr int64_t kRelockClocks = 15000;
+
+// Output clocks in [from, to) with a nonzero lane
+int64_t nonzero_clocks(const Env& env, int64_t from, int64_t to) {
+  int64_t count = 0;
+  to = std::min<int64_t>(to, int64_t(env.output.size()));
+  for (int64_t m = from; m < to; ++m) {
+    bool zero = true;
+    for (const Cplx16& v : env.output[size_t(m)].dac.lane) zero = zero && v == Cplx16{};
+    count += !zero;
+  }
+  return count;
+}
+
+const Record* find_record(Env& env, uint32_t cpi) {
+  const Record* found = nullptr;
+  for (const Record& r : env.records) {
+    if (record_field(r, kRecordCpiLsb, 16) == cpi) found = &r;
+  }
+  return found;
+}
+
+// Output of a run that drained and started again: the update before the
+// restart has its gate closed at gate_end, and the motion continues
+SamplePathResult restarted_expected(const Env& env, const std::vector<CwUpdatePlan>& updates, size_t last_before,
+                                    int64_t gate_end) {
+  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue);
+  PulsePlay& closed = plays[last_before];
+  closed.gate_width = int(std::clamp<int64_t>(gate_end - closed.gate_start, 0, INT32_MAX));
+  SamplePathConfig config;
+  config.build = kBuild;
+  config.mode = Mode::BitTrue;
+  config.initial_gain = kUnity;
+  config.cw_mode = true;
+  return run_sample_path(env.input, plays, config);
+}
+
+// A (trigger, missing_limit 3) ends on two flywheel updates, B (internal)
+// follows for two CPIs, and C (trigger) gets no trigger. The internal
+// updates clear the missing count, so C's first two windows give flywheel
+// updates and the third loses lock. The unit drains, primes again and locks
+// on the next trigger.
+void test_source_swap_lock(Env& env) {
+  Scene a = doppler_scene(0xC8A, {250.0, 100.0, -150.0, -250.0}, 64, 16);
+  a.cpi_len = 8;
+  Scene b = a;
+  b.scene_id = 0xC8B;
+  b.update_internal = true;
+  b.pri = 4224;
+  Scene c = a;
+  c.scene_id = 0xC8C;
+  c.pri = 3968;
+  c.early = 128;
+  c.late = 12;
+  const int cpi = int(a.cpi_len);
+  const int missed_in_c = 2;
+  const int before_loss = 4 * cpi + missed_in_c;
+  const int relocked = 4;
+  const std::vector<SourcePlan> plan = {{&a, 2 * cpi}, {&b, 2 * cpi}, {&c, missed_in_c + relocked}};
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  bring_up(env);
+  env.expect_eq("scene A, trigger source", REASON_OK, load(env, a, 0));
+  int64_t enabled = enable(env);
+  const int64_t arm = enabled + kFirstTriggerDelay;
+
+  // Planned references up to the loss of lock. The last two windows of A
+  // and every window of C get no trigger.
+  const int offsets_a[] = {0, -64, 16, 1, -1, 0, -30, 9};
+  std::vector<int64_t> refs;
+  std::vector<int> offsets;
+  int64_t ref = arm;
+  for (int k = 0; k < before_loss; ++k) {
+    int e = 0;
+    if (k == 0) {
+      env.trigger.at_cycle(ref, 600.0, 6);
+    } else if (k < 2 * cpi) {
+      bool missed = k >= 2 * cpi - 2;
+      e = missed ? 0 : offsets_a[k % 8];
+      ref += int64_t(a.pri) + e;
+      if (!missed) env.trigger.at_cycle(ref, 600.0, 6);
+    } else if (k < 4 * cpi) {
+      ref += int64_t(b.pri);
+    } else {
+      ref += int64_t(c.pri);
+    }
+    refs.push_back(ref);
+    offsets.push_back(e);
+  }
+
+  // Toggles between the internal strobes, which nothing logs or counts
+  for (int k = 2 * cpi; k < 4 * cpi - 1; ++k) {
+    env.trigger.at_cycle(refs[size_t(k)] + 700, 300.0, 2);
+    env.trigger.at_cycle(refs[size_t(k)] + 1900, 600.0, 6);
+  }
+
+  // Loss of lock at the end of the third window of C, then triggers again
+  const int64_t loss_decision = refs.back() + int64_t(c.pri) + int64_t(c.late);
+  const int64_t relock = loss_decision + kRelockClocks;
+  for (int k = 0; k < relocked; ++k) env.trigger.at_cycle(relock + int64_t(k) * c.pri, 600.0, 6);
+
+  // Swaps rung once the bank is free, each pending before its CPI boundary
+  for (int j = 1; j < 3; ++j) {
+    int64_t ring = refs[size_t((2 * j - 1) * cpi)] + int64_t(a.gate_delay) + int64_t(a.coarse_delay) + 300;
+    run_to(env, ring);
+    const Scene& next = j == 1 ? b : c;
+    env.expect_eq("swap to scene " + std::string(j == 1 ? "B" : "C") + " reason", REASON_OK,
+                  uint64_t(load(env, next, j)));
+    PulseEvent last;
+    last.ref = refs[size_t(2 * j * cpi - 1)];
+    last.triggered = false;
+    int64_t strobe = expected_strobe(last, *plan[size_t(j - 1)].scene);
+    if (int64_t(env.input.size()) + 50 > strobe) {
+      env.error("swap " + std::to_string(j) + " pending only at clock " + std::to_string(env.input.size()) +
+                ", strobe of the CPI boundary at " + std::to_string(strobe));
+    }
+  }
+  run_to(env, loss_decision + 2000);
+  env.expect_eq("STATUS.LOCK_LOST", PRT_STATUS_LOCK_LOST, env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST);
+  run_to(env, relock + int64_t(relocked - 1) * c.pri + int64_t(c.pri) / 2);
+  int64_t end = int64_t(env.input.size());
+  env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+
+  // Model decisions, each scene with its own source and windows
+  std::vector<TriggerScene> trigger_scenes;
+  for (const SourcePlan& p : plan) {
+    TriggerScene t;
+    t.config = trigger_config(*p.scene, arm);
+    t.config.internal = p.scene->update_internal;
+    t.config.rearm_clocks = kRelockClocks - 2000;
+    t.cpis = p.count / cpi;
+    trigger_scenes.push_back(t);
+  }
+  TriggerResult decided = decide_trigger_scenes(env.trigger_levels, trigger_scenes);
+  const int total = before_loss + relocked;
+  env.expect_eq("updates", uint64_t(total), decided.pulses.size());
+  if (decided.pulses.size() < size_t(total)) return;
+  for (int k = 0; k < before_loss; ++k) {
+    const PulseEvent& e = decided.pulses[size_t(k)];
+    if (e.ref != refs[size_t(k)] || e.offset != offsets[size_t(k)]) {
+      env.error("stimulus: update " + std::to_string(k) + " decided at " + std::to_string(e.ref) + " offset " +
+                std::to_string(e.offset) + ", planned " + std::to_string(refs[size_t(k)]) + " offset " +
+                std::to_string(offsets[size_t(k)]));
+    }
+  }
+  const PulseEvent& first_relocked = decided.pulses[size_t(before_loss)];
+  if (first_relocked.ref != relock || !first_relocked.cpi_first || first_relocked.cpi != 5) {
+    env.error("stimulus: the model does not lock again on the trigger at " + std::to_string(relock));
+  }
+
+  // Two MISSING in A, two in C, then LOCK_LOST naming the last update
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : decided.faults) expected.push_back(f.entry);
+  std::vector<LogEntry> planned;
+  for (int k : {2 * cpi - 2, 2 * cpi - 1, 4 * cpi, 4 * cpi + 1}) planned.push_back({LOG_MISSING, uint32_t(k), 0});
+  planned.push_back({LOG_LOCK_LOST, uint32_t(before_loss - 1), 3});
+  if (sorted(expected) != sorted(planned)) env.error("stimulus: the model expects other trigger faults");
+  env.expect_eq("lock lost", 1, uint64_t(decided.lock_lost));
+
+  std::vector<const Scene*> scene_of;
+  for (const SourcePlan& p : plan) scene_of.insert(scene_of.end(), size_t(p.count), p.scene);
+  std::vector<PulseEvent> first_run(decided.pulses.begin(), decided.pulses.begin() + before_loss);
+  scene_of.resize(size_t(before_loss));
+  auto updates = cw_updates(first_run, scene_of);
+
+  // Strobes up to the loss of lock, and of the update that locks again
+  if (env.need_probes()) {
+    int wrong = 0;
+    for (int k = 0; k <= before_loss; ++k) {
+      const Scene& owner = k < before_loss ? *scene_of[size_t(k)] : c;
+      int64_t want = expected_strobe(decided.pulses[size_t(k)], owner);
+      int64_t seen = k < int(env.strobe_clocks.size()) ? env.strobe_clocks[size_t(k)] : -1;
+      if (seen == want) continue;
+      if (wrong++ < 8) {
+        std::printf("ERROR update %d of scene %X: strobe at clock %lld, expected %lld\n", k, unsigned(owner.scene_id),
+                    (long long)seen, (long long)want);
+      }
+    }
+    if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
+    env.expect_eq("strobes", uint64_t(total), env.strobe_clocks.size());
+  }
+
+  // Every output clock up to the update that locks again, the drain included
+  const int64_t drain = cw_lock_loss_drain(decided);
+  SamplePathResult bit = compare_bit_true(env, updates, drain, 0, relock, "source swaps and loss of lock");
+  expect_markers(env, bit, relock, "source swaps and loss of lock");
+  int64_t gate_end = cw_gate_close(first_run.back(), c, drain);
+  int64_t quiet = gate_end + int64_t(c.coarse_delay) + kLatencyClocks + kWindowClocks + 64;
+  for (int64_t m = quiet; m < relock; ++m) {
+    bool zero = true;
+    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[size_t(m)].dac.lane[size_t(l)] == Cplx16{};
+    if (!zero) {
+      env.error("output not zero at clock " + std::to_string(m) + " after the drain");
+      break;
+    }
+  }
+  check_log(env, expected);
+  check_trigger_counters(env, decided);
+  expect_no_set_faults(env);
+
+  // Records of the closed CPIs, and of the CPI that lost lock
+  const int missing_per_cpi[] = {0, 2, 0, 0, missed_in_c};
+  for (uint32_t n = 0; n < 5; ++n) {
+    std::string what = "record of CPI " + std::to_string(n);
+    const Record* found = find_record(env, n);
+    if (!found) {
+      env.error("no " + what);
+      continue;
+    }
+    const Scene& owner = *scene_of[size_t(n) * size_t(cpi)];
+    const bool lost = n == 4;
+    env.expect_eq(what + " scene_id", owner.scene_id, record_field(*found, kRecordSceneLsb, 32));
+    env.expect_eq(what + " pulses", lost ? uint64_t(missed_in_c) : owner.cpi_len,
+                  record_field(*found, kRecordPulsesLsb, 11));
+    env.expect_eq(what + " broken", lost ? 1 : 0, record_field(*found, kRecordBrokenLsb, 1));
+    env.expect_eq(what + " trigger_faults", uint64_t(missing_per_cpi[n]),
+                  record_field(*found, kRecordTriggerFaultsLsb, 8));
+  }
+  for (const auto& item : cw_record_clocks(cw_plays(updates, kBuild, Mode::BitTrue), bit)) {
+    const Record* found = find_record(env, item.first);
+    if (found && item.first < 4) {
+      env.expect_eq("record of CPI " + std::to_string(item.first) + " clock", uint64_t(item.second),
+                    uint64_t(found->cycle));
+    }
+  }
+  if (find_record(env, 5)) env.error("record of CPI 5 written while it runs");
+
+  // The run after the loss of lock, its sets continuing the motion of C,
+  // against the same model with the gate closed from the drain until the
+  // update that locks again
+  std::vector<const Scene*> scene_of_all = scene_of;
+  scene_of_all.resize(size_t(total), &c);
+  SamplePathResult again =
+      restarted_expected(env, cw_updates(decided.pulses, scene_of_all), size_t(before_loss - 1), gate_end);
+  if (env.compare(again, relock, end, "after the loss of lock, bit-true")) {
+    describe_mismatches(env, again, relock, end, "after the loss of lock");
+  }
+
+  std::printf("loss of lock: drain at clock %lld, gate closed at %lld, locked again at %lld, %lld of %lld output "
+              "clocks nonzero after it\n",
+              (long long)drain, (long long)gate_end, (long long)relock, (long long)nonzero_clocks(env, relock, end),
+              (long long)(end - relock));
+
+  // The run after the loss of lock is CPI 5, from the pulse after the last
+  uint64_t markers = 0;
+  for (int64_t m = relock; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
+  if (markers < uint64_t(relocked - 1)) {
+    env.error(std::to_string(markers) + " markers after the trigger that locks again, expected at least " +
+              std::to_string(relocked - 1));
+  }
+  env.expect_eq("pulse of the update that locks again", uint64_t(before_loss), first_relocked.pulse);
+}
+
+// =============================================================================
+// top_cw_source_swap_disable
+// =============================================================================
+
+// A (trigger) for one CPI, then B (internal) disabled in its third update
+// and enabled again, one more CPI of B, and a swap to C (trigger) whose
+// first window is placed from the last internal update
+void test_source_swap_disable(Env& env) {
+  Scene a = doppler_scene(0xC9A, {250.0, 100.0, -150.0, -250.0}, 64, 16);
+  a.cpi_len = 8;
+  Scene b = a;
+  b.scene_id = 0xC9B;
+  b.update_internal = true;
+  b.pri = 4224;
+  Scene c = a;
+  c.scene_id = 0xC9C;
+  c.pri = 3968;
+  c.early = 128;
+  c.late = 12;
+  const int cpi = int(a.cpi_len);
+  const int b_before = 3;
+  const int first_count = cpi + b_before;
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  bring_up(env);
+  env.expect_eq("scene A, trigger source", REASON_OK, load(env, a, 0));
+  int64_t enabled = enable(env);
+  const int64_t arm = enabled + kFirstTriggerDelay;
+
+  // A's triggers, then B rung once A's first update has freed the bank
+  const int offsets_a[] = {0, -64, 16, 1, -1, 0, -30, 9};
+  int64_t ref = arm;
+  for (int k = 0; k < cpi; ++k) {
+    ref += k ? int64_t(a.pri) + offsets_a[k] : 0;
+    env.trigger.at_cycle(ref, 600.0, 6);
+  }
+  const int64_t last_a = ref;
+  run_to(env, arm + int64_t(a.gate_delay) + int64_t(a.coarse_delay) + 300);
+  env.expect_eq("swap to scene B reason", REASON_OK, uint64_t(load(env, b, 1)));
+
+  // Disable a third of the way into B's third update
+  const int64_t third_b = last_a + int64_t(b_before) * b.pri;
+  run_to(env, third_b + int64_t(b.pri) / 3);
+  env.write(PRT_REG_CTRL, kManual);
+  const int64_t stopped = int64_t(env.input.size());
+  if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
+  env.run(kRecordIdleClocks + 100);
+  const int64_t restarted = enable(env);
+
+  // B again for one CPI, then C rung once its first update is out
+  auto strobe_after = [&](int64_t from, int64_t limit) -> int64_t {
+    for (;;) {
+      for (int64_t t : env.strobe_clocks) {
+        if (t >= from) return t;
+      }
+      if (int64_t(env.input.size()) > limit) return -1;
+      env.run(64);
+    }
+  };
+  const int64_t first_again = strobe_after(restarted, restarted + 20000);
+  if (first_again < 0) {
+    env.error("no update after the new enable");
+    return;
+  }
+  const int64_t ref_again = first_again + kInternalRefAfterStrobe;
+  run_to(env, ref_again + int64_t(b.gate_delay) + int64_t(b.coarse_delay) + 300);
+  env.expect_eq("swap to scene C reason", REASON_OK, uint64_t(load(env, c, 2)));
+  const int64_t last_b = ref_again + int64_t(cpi - 1) * b.pri;
+  if (int64_t(env.input.size()) + 50 > last_b - kInternalRefAfterStrobe) {
+    env.error("swap to C pending only at clock " + std::to_string(env.input.size()));
+  }
+  const int offsets_c[] = {0, 12, -128, 5, -7, 0, 11, -64};
+  ref = last_b;
+  for (int k = 0; k < cpi; ++k) {
+    ref += int64_t(c.pri) + offsets_c[k];
+    env.trigger.at_cycle(ref, 600.0, 6);
+  }
+  run_to(env, ref + int64_t(c.pri) / 2);
+  const int64_t end = int64_t(env.input.size());
+
+  // Model decisions of the run before the disable and of the one after it
+  TriggerScene scene_a;
+  scene_a.config = trigger_config(a, arm);
+  scene_a.cpis = 1;
+  TriggerScene scene_b;
+  scene_b.config = trigger_config(b, arm);
+  scene_b.config.internal = true;
+  TriggerResult before = decide_trigger_scenes(
+      std::vector<uint8_t>(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped), {scene_a, scene_b});
+  env.expect_eq("updates before the disable", uint64_t(first_count), before.pulses.size());
+  if (before.pulses.size() != size_t(first_count)) return;
+  TriggerScene again_b = scene_b;
+  again_b.config.arm_clock = first_again;
+  again_b.config.first_pulse = before.pulses.back().pulse + 1;
+  again_b.config.first_cpi = before.pulses.back().cpi + 1;
+  again_b.cpis = 1;
+  TriggerScene scene_c;
+  scene_c.config = trigger_config(c, arm);
+  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
+  std::copy(env.trigger_levels.begin() + restarted, env.trigger_levels.end(), levels.begin() + restarted);
+  TriggerResult after = decide_trigger_scenes(levels, {again_b, scene_c});
+  env.expect_eq("updates after the new enable", uint64_t(2 * cpi), after.pulses.size());
+  if (after.pulses.size() != size_t(2 * cpi)) return;
+  if (after.pulses.front().ref != ref_again || after.pulses.front().pulse != uint32_t(first_count) ||
+      after.pulses.front().cpi != 2 || !after.pulses.front().cpi_first) {
+    env.error("stimulus: the model does not start again at the strobe after the new enable");
+  }
+  for (int k = 0; k < cpi; ++k) {
+    if (after.pulses[size_t(cpi + k)].offset != offsets_c[k]) {
+      env.error("stimulus: offset of C's update " + std::to_string(k));
+    }
+  }
+
+  TriggerResult all = before;
+  all.pulses.insert(all.pulses.end(), after.pulses.begin(), after.pulses.end());
+  all.faults.insert(all.faults.end(), after.faults.begin(), after.faults.end());
+  all.triggers += after.triggers;
+  all.glitches += after.glitches;
+  all.early += after.early;
+  all.missing += after.missing;
+  all.late += after.late;
+  all.lock_lost += after.lock_lost;
+  env.expect_eq("trigger faults in the model", 0, all.faults.size());
+  std::vector<const Scene*> scene_of(size_t(cpi), &a);
+  scene_of.resize(size_t(first_count + cpi), &b);
+  scene_of.resize(all.pulses.size(), &c);
+
+  // Strobes of every update
+  if (env.need_probes()) {
+    int wrong = 0;
+    for (size_t k = 0; k < all.pulses.size(); ++k) {
+      int64_t want = expected_strobe(all.pulses[k], *scene_of[k]);
+      int64_t seen = k < env.strobe_clocks.size() ? env.strobe_clocks[k] : -1;
+      if (seen == want) continue;
+      if (wrong++ < 8) {
+        std::printf("ERROR update %zu of scene %X: strobe at clock %lld, expected %lld\n", k,
+                    unsigned(scene_of[k]->scene_id), (long long)seen, (long long)want);
+      }
+    }
+    if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
+    env.expect_eq("strobes", all.pulses.size(), env.strobe_clocks.size());
+  }
+
+  // Every output clock: up to the new enable with the drain of the disable,
+  // and from it on with the gate closed in between
+  std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + first_count);
+  auto updates_before = cw_updates(before.pulses, scene_before);
+  SamplePathResult bit = compare_bit_true(env, updates_before, stopped, 0, restarted, "disable during B");
+  expect_markers(env, bit, restarted, "disable during B");
+  const int64_t gate_end = cw_gate_close(before.pulses.back(), b, stopped);
+  auto updates = cw_updates(all.pulses, scene_of);
+  SamplePathResult again = restarted_expected(env, updates, size_t(first_count - 1), gate_end);
+  if (env.compare(again, restarted, end, "after the new enable, bit-true")) {
+    describe_mismatches(env, again, restarted, end, "after the new enable");
+  }
+  std::printf("disable: stopped at clock %lld, gate closed at %lld, enabled again at %lld, first strobe at %lld, "
+              "%lld of %lld output clocks nonzero after it\n",
+              (long long)stopped, (long long)gate_end, (long long)restarted, (long long)first_again,
+              (long long)nonzero_clocks(env, restarted, end), (long long)(end - restarted));
+  uint64_t markers = 0;
+  for (int64_t m = restarted; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
+  uint64_t want_markers = 0;
+  for (int64_t m : again.marker_clocks) want_markers += m >= restarted && m < end;
+  env.expect_eq("markers after the new enable", want_markers, markers);
+  check_log(env, {});
+  check_trigger_counters(env, all);
+  expect_no_set_faults(env);
+
+  // Records: A whole, B broken by the disable, B whole again
+  const uint64_t pulses[] = {uint64_t(cpi), uint64_t(b_before), uint64_t(cpi)};
+  const Scene* owners[] = {&a, &b, &b};
+  for (uint32_t n = 0; n < 3; ++n) {
+    std::string what = "record of CPI " + std::to_string(n);
+    const Record* found = find_record(env, n);
+    if (!found) {
+      env.error("no " + what);
+      continue;
+    }
+    env.expect_eq(what + " scene_id", owners[n]->scene_id, record_field(*found, kRecordSceneLsb, 32));
+    env.expect_eq(what + " pulses", pulses[n], record_field(*found, kRecordPulsesLsb, 11));
+    env.expect_eq(what + " broken", n == 1 ? 1 : 0, record_field(*found, kRecordBrokenLsb, 1));
+    env.expect_eq(what + " trigger_faults", 0, record_field(*found, kRecordTriggerFaultsLsb, 8));
+  }
+  env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+}
+
 Register r01("cw_still", test_still);
 Register r02("cw_taps_move", test_taps_move);
 Register r03("cw_notice", test_notice);
@@ -1843,6 +2293,8 @@ Register r12("cw_fmcw", test_fmcw);
 Register r13("cw_doppler", test_doppler);
 Register r14("cw_offset", test_offset);
 Register r15("cw_source_swap", test_source_swap);
+Register r16("cw_source_swap_lock", test_source_swap_lock);
+Register r17("cw_source_swap_disable", test_source_swap_disable);
 
 }  // namespace
 }  // namespace tb
