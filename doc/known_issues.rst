@@ -121,16 +121,16 @@ No.   Item                                                            Reason or 
                                                                       the continuous-wave restart misses by 11 ps in the same
                                                                       run (AGC and Status specification, section 10). No layout
                                                                       of the changed unit has been made
-23    A change of update source at a scene swap between two CW        ``top_cw_source_swap_w`` and ``_m`` swap from the trigger
-      scenes is exercised in one pattern only                         source, ending on a flywheel update, to the internal
-                                                                      source and back, and pass bit-exactly with every strobe
-                                                                      where the last reference of the old scene places it (Test
-                                                                      plan, section 3.15). No test swaps the source next to a
-                                                                      loss of lock or a disable. Whether an internal update
-                                                                      clears the count of consecutive missing triggers is not
-                                                                      stated (Timing unit specification, sections 5.2 and 9.3),
-                                                                      so the test misses only one trigger after the internal
-                                                                      scene, which leaves the count below the limit either way
+23    A change of update source at a swap between two CW scenes is    ``top_cw_source_swap``, ``top_cw_source_swap_lock`` and
+      not tested with a drain before the new scene's first update     ``top_cw_source_swap_disable`` pass bit-exactly in both
+                                                                      builds (Test plan, section 3.15). They swap the source,
+                                                                      lose lock after an internal scene and disable during one,
+                                                                      but every drain comes after the new scene has played.
+                                                                      A disable or loss of lock between a source-changing swap
+                                                                      and the new scene's first update, where the priming
+                                                                      command takes the scene-first flag, and a disable during
+                                                                      a trigger-sourced scene followed by a swap to the
+                                                                      internal source, are not run
 24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
       netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
                                                                       top netlists were not run in this change. The changed

@@ -168,6 +168,10 @@ Pulse and CPI numbering, CPI-first compute command     Timing testbench; ``timin
 Change of update source at a CW swap, placed from the  ``top_cw_source_swap`` (section 3.15)
 last reference of the old scene, both ways
 First trigger long after the enable                    ``top_cw_source_swap``
+Missing count cleared by an internal update, then a    ``top_cw_source_swap_lock``
+loss of lock and a re-prime in the scene after it
+Disable and new enable during an internal scene, then  ``top_cw_source_swap_disable``
+a swap to the trigger source
 =====================================================  ======================================================
 
 3.4 Sample path
@@ -1505,6 +1509,62 @@ Line                      NRMSE      Phase error per contribution  Update time  
 The largest phase error of one echo was 0.064° (W) and 0.056° (M), and the
 echoes within 16 clocks of a switch gave 0.018° and 0.017° RMS. The bit-true
 model gives the same figures against the double model.
+
+Two more lines swap the source next to a loss of lock and a disable, on the
+same four targets and impulses. Each update of the internal source clears
+the consecutive-missing count (Timing unit specification, sections 5.2 and
+9.3), so a trigger-sourced scene after an internal one counts its missing
+triggers from zero. The following table gives their stimulus. CPIs have 8
+updates and ``missing_limit`` is 3.
+
+==================================  ==============================================================================
+Line                                Stimulus
+==================================  ==============================================================================
+``top_cw_source_swap_lock``         A (trigger) for two CPIs whose last two windows get no trigger, so A ends with
+                                    a missing count of 2. B (internal) for two CPIs, with the trigger input
+                                    toggling. C (trigger) gets no trigger in its first three windows, then a
+                                    trigger 15,000 clocks after the loss of lock and three more ``pri`` apart
+``top_cw_source_swap_disable``      A (trigger) for one CPI, B (internal) disabled a third of the way into its
+                                    third update, enabled again once idle, one CPI of B, then C (trigger) for one
+                                    CPI with accepted triggers from −128 to +12 clocks of the predicted clock
+==================================  ==============================================================================
+
+In ``top_cw_source_swap_lock`` C's first two windows give flywheel updates
+with MISSING, and the third loses lock. A count carried over from A would
+lose lock in C's first window instead. The test checks the strobes of every
+update up to the loss of lock and of the update that locks again, every
+output clock up to that update against the bit-true model with the gate
+closed at the stop reference of the loss of lock, zero output once the
+window has drained, and a log of exactly the MISSING of updates 14, 15, 32
+and 33 and LOCK_LOST with pulse 33 and info 3. It also checks
+``STATUS.LOCK_LOST``, the trigger counters, the records of CPIs 0 to 3 whole
+and in their own scenes, and the record of CPI 4 broken with 2 pulses and 2
+trigger faults. The run after the re-prime starts at pulse 34 of CPI 5 and
+is compared clock by clock with the same model, the gate closed from the
+drain until the new update and the motion of C continuing (Geometry unit
+specification, section 4.2).
+
+In ``top_cw_source_swap_disable`` the first update after the new enable is
+pulse 11 of CPI 2, with its reference ``NOTICE_LEAD_CLOCKS`` + 1 clocks after
+its strobe, and C's first window is placed from B's last reference. The test
+checks every strobe, every output clock before and after the new enable in
+the same way, the markers, an empty log, the trigger counters, and the
+records of CPI 0 (A, whole), CPI 1 (B, 3 pulses, broken) and CPI 2 (B,
+whole).
+
+The following table gives the run of these lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
+``f16234a``. All four passed, and the run after the re-prime or the new
+enable matched the model from its first update on.
+
+==================================  ========  ========
+Line                                Result    CPU time
+==================================  ========  ========
+``top_cw_source_swap_lock_w``       Pass      62 s
+``top_cw_source_swap_lock_m``       Pass      64 s
+``top_cw_source_swap_disable_w``    Pass      45 s
+``top_cw_source_swap_disable_m``    Pass      43 s
+==================================  ========  ========
 
 4 Cover points
 ==============
