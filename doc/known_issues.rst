@@ -76,27 +76,27 @@ No.   Item                                                            Reason or 
                                                                       specification, section 5.4). Over 200 scenes per build
                                                                       with gates up to the WINDOW rule's limit, W misses in one
                                                                       of 8 scenes above 8,192 clocks (0.64 % at 28,042 clocks
-                                                                      and a drift of 0.183 sample), and the misses start
-                                                                      between a drift of 0.108 and 0.183 sample. M has no miss
-                                                                      up to its largest drift of 0.028 sample. The gates up to
-                                                                      8,192 clocks and the phase target are met in both builds
-                                                                      (``make accuracy``, ``top_full_doppler_*``, Test plan,
-                                                                      section 3.8). Under a chirp over 0.6 of the sample rate
-                                                                      and a gate of 32,000 clocks at 425 m/s the NRMSE is 8.9 %
-                                                                      (W) and 2.2 % (M) in a pulse whose fractions lie near an
-                                                                      integer at the middle (``top_doppler_long_targets_w``,
-                                                                      ``_m``, listed as known, Test plan, section 3.13). The
-                                                                      line ``top_full_doppler_w_5`` is listed as known
+                                                                      and a drift of 0.183 sample), and the misses start between
+                                                                      a drift of 0.108 and 0.183 sample. M has no miss up to its
+                                                                      largest drift of 0.028 sample. The gates up to 8,192
+                                                                      clocks and the phase target are met in both builds (``make
+                                                                      accuracy``, ``top_full_doppler_*`` on the RTL of
+                                                                      version 1.2, commit ``6733736``, Test plan, section 3.8).
+                                                                      Under a chirp over 0.6 of the sample rate and a gate of
+                                                                      32,000 clocks at 425 m/s the NRMSE is 8.9 % (W) and 2.2 %
+                                                                      (M) in a pulse whose fractions lie near an integer at the
+                                                                      middle (``top_doppler_long_targets_w``, ``_m``, on the
+                                                                      same commit, Test plan, section 3.13). These three lines
+                                                                      are listed as known
 18    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
       the 200-scene W test, the moving-target and port phase-error    section 8.6). With the draw over the whole gate range,
-      tests, the 400 full-range scenes with intra-pulse Doppler and   15 of the 16 Doppler lines, ``top_full_scenes_w_2``,
-      ``top_doppler_long_targets`` run under ``make accuracy``,       ``top_full_scenes_m_0`` and ``top_rms_error_200_w_0``
-      outside the per-landing CI                                      passed on the RTL of the middle reference, and the other
-                                                                      13 release lines on version 1.2 (Test plan, sections 3.7
-                                                                      and 3.8). ``top_rms_error_200_w_1`` to ``_7`` and the port
-                                                                      and moving-target tests were not rerun, and
-                                                                      ``top_full_doppler_w_5`` and ``top_doppler_long_targets``
-                                                                      are listed as known
+      tests, the 400 full-range scenes with intra-pulse Doppler and   ``top_full_scenes_w_2`` and ``_m_0`` passed on the RTL of
+      ``top_doppler_long_targets`` run under ``make accuracy``,       the middle reference and the other 13 feature-off lines on
+      outside the per-landing CI                                      version 1.2 (Test plan, section 3.7). Every other line ran
+                                                                      on the RTL of version 1.2 (commit ``6733736``, Test
+                                                                      plan, section 3.12). All of them passed but
+                                                                      ``top_full_doppler_w_5`` and ``top_doppler_long_targets``,
+                                                                      which are listed as known (item 17)
 19    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators

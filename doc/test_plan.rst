@@ -440,6 +440,14 @@ Clocks simulated                          2,566,690             --
 The worst scene is in ``top_rms_error_200_w_7``, and the worst scene of each
 line lies between 0.043 % and 0.059 %.
 
+All eight lines ran again on the RTL of version 1.2 (commit
+``6733736``), lines 1 to 7 in one call of the runner as ``make accuracy``
+runs them and line 0 in a call of its own (``dv/run_tests.py --sim simulator
+--jobs 2 --only top_rms_error_200_w_...``). All eight passed with every
+output clock bit-exact with the bit-true model, and they gave the figures of
+the table above to the digits given, with the same clocks in each line as on
+commit ``e32134a`` (section 3.12).
+
 3.8 Scenes over the full ranges with intra-pulse Doppler
 --------------------------------------------------------
 
@@ -569,15 +577,17 @@ NRMSE, the phase within the pulse and the largest drift, and the smallest
 drift of a scene that misses a target.
 
 The figures below are those of the sixteen lines of ``make accuracy`` and
-the two wide lines on the RTL of commit ``9b8257e``, which takes the delay
-at the middle of the gate, against the double-precision model of this
-section. The lines ran in one call of the runner (``dv/run_tests.py --sim
-simulator --jobs 2 --only top_full_doppler_...``). No output clock differed
-from the bit-true model. Fifteen lines and both wide lines passed, and
-``top_full_doppler_w_5`` failed on the NRMSE of one scene and is listed as
-known. The NRMSE mean is taken over scenes, and the phase figures over
-contribution samples and coefficient samples. The following table gives the
-totals at shift 0.
+the two wide lines on the RTL of version 1.2 (commit ``6733736``), in
+which the rotator counts signed local time for continuous-wave mode, against
+the double-precision model of this section. The eighteen lines ran in one
+call of the runner (``dv/run_tests.py --sim simulator --jobs 2 --only
+top_full_doppler_...``). No output clock differed from the bit-true model.
+Fifteen lines and both wide lines passed, and ``top_full_doppler_w_5``
+failed on the NRMSE of one scene and is listed as known. Every figure of the
+tables below equals, to the digits given, that of the same lines on the RTL
+of the middle reference (commit ``9b8257e``). The NRMSE mean is taken over
+scenes, and the phase figures over contribution samples and coefficient
+samples. The following table gives the totals at shift 0.
 
 ========================================  ====================  ====================  ========
 Quantity                                  W, lines 0 to 7       M, lines 0 to 7       Target
@@ -1192,6 +1202,89 @@ earlier run on commit ``639ead6`` at a load average of 8 to 32 they took
 332 s and 277 s. Timed alone on release 1.0, the release lines ran at
 7,100 (W) and 6,700 (M) clocks per second.
 
+The lines of ``make accuracy`` other than the feature-off full-range lines
+of section 3.7 ran again on the RTL of version 1.2 (commit
+``6733736``), with the two wide lines and ``top_rms_error_200_w_0``. They
+ran with two jobs in five calls of the runner, one after the other
+(``dv/run_tests.py --sim simulator --jobs 2 --only ...``): the eighteen
+Doppler lines, lines 1 to 7 of ``top_rms_error_200_w``, the port phase-error
+and moving-target tests, ``top_doppler_long_targets_*``, and line 0.
+Synthesis, layouts and other simulations ran beside them at a load average
+of about 13 to 22 on 8 cores. ``top_full_doppler_w_5`` and both
+``top_doppler_long_targets`` lines failed as listed (Known issues, item 17),
+and every other line passed. The port phase-error and moving-target tests
+compare the output with the double-precision model only. Every other line
+compared every output clock of its run with the bit-true model and found no
+difference. The following table gives each line.
+
+====================================  ========  =======  ======  =========  ===========
+Line                                  Result    Wall     CPU     Clocks     Clocks per
+                                                (s)      (s)                CPU second
+====================================  ========  =======  ======  =========  ===========
+``top_full_doppler_w_0``              Pass        545     339    849,792        2,507
+``top_full_doppler_w_1``              Pass        618     380    886,016        2,329
+``top_full_doppler_w_2``              Pass        384     236    616,713        2,610
+``top_full_doppler_w_3``              Pass        353     226    614,917        2,727
+``top_full_doppler_w_4``              Pass        341     220    543,076        2,471
+``top_full_doppler_w_5``              Known       394     267    660,307        2,474
+``top_full_doppler_w_6``              Pass        344     261    611,865        2,348
+``top_full_doppler_w_7``              Pass        329     256    676,614        2,640
+``top_full_doppler_m_0``              Pass        911     552    950,880        1,723
+``top_full_doppler_m_1``              Pass        822     471    795,430        1,690
+``top_full_doppler_m_2``              Pass        492     367    686,007        1,868
+``top_full_doppler_m_3``              Pass        564     407    712,220        1,749
+``top_full_doppler_m_4``              Pass        410     306    569,900        1,865
+``top_full_doppler_m_5``              Pass        460     367    688,415        1,877
+``top_full_doppler_m_6``              Pass        512     388    698,115        1,799
+``top_full_doppler_m_7``              Pass        543     363    657,330        1,810
+``top_full_doppler_wide_w``           Pass        116      86    244,082        2,838
+``top_full_doppler_wide_m``           Pass        171     109    233,475        2,150
+``top_rms_error_200_w_0``             Pass        111     110    321,978        2,935
+``top_rms_error_200_w_1``             Pass        158     111    323,997        2,922
+``top_rms_error_200_w_2``             Pass        148     106    320,447        3,009
+``top_rms_error_200_w_3``             Pass        159     119    318,714        2,669
+``top_rms_error_200_w_4``             Pass        162     122    321,448        2,646
+``top_rms_error_200_w_5``             Pass        144     107    318,813        2,974
+``top_rms_error_200_w_6``             Pass        144     107    321,166        2,996
+``top_rms_error_200_w_7``             Pass        103     102    320,127        3,142
+``top_phase_error_w``                 Pass        396     254    678,212        2,670
+``top_phase_error_m``                 Pass        450     288    611,849        2,127
+``top_moving_targets_w``              Pass        172     137    503,601        3,676
+``top_moving_targets_2_w``            Pass        162     137    503,605        3,679
+``top_moving_targets_m``              Pass        280     202    503,659        2,488
+``top_moving_targets_2_m``            Pass        290     201    503,653        2,507
+``top_doppler_long_targets_w``        Known        34      28     83,336        2,955
+``top_doppler_long_targets_m``        Known        39      34     83,394        2,475
+====================================  ========  =======  ======  =========  ===========
+
+The 34 lines took 7,765 s of CPU time. The eight 200-scene lines simulated
+the same clocks as on commit ``e32134a`` in the table above and took 1.5
+times their CPU time there, on a machine more heavily loaded than then. The
+sixteen Doppler lines of shift 0 simulated in total the clocks of their run
+on commit ``9b8257e`` (section 3.8).
+
+The port phase-error test measures the carrier phase at the ports for
+contributions at 10 GHz up to 6.4 km, and the moving-target tests check
+every target in range and Doppler with ``dv/tests/range_doppler.py`` and
+take the RMS error over the RMS signal against the double-precision model.
+The following table gives their results on the same run.
+
+========================================  ====================  ====================  ========
+Quantity                                  W                     M                     Target
+========================================  ====================  ====================  ========
+Phase error test, contributions           60 in 10 scenes       240 in 10 scenes      --
+Phase error test, carrier phase RMS       0.0133°               0.0135°               0.05°
+Phase error test, carrier phase worst     0.033°                0.034°                --
+Moving targets, within c/2B and one bin   16 of 16 targets      64 of 64 target       all
+                                                                channels
+Moving targets, RMS error over RMS        0.044 %, 0.048 %      0.040 %, 0.042 %      --
+signal (first and second test)
+========================================  ====================  ====================  ========
+
+The carrier phase figures equal those of version 1.1 (commit ``e32134a``),
+and every target lies within c/2B in range and one Doppler bin, as on that
+commit.
+
 3.13 Long gates with intra-pulse Doppler
 ----------------------------------------
 
@@ -1267,6 +1360,14 @@ Numbers specification, section 5.4, predicts. In the second pulse the
 targets have moved by one PRI, their fractions lie further inside [0, 1],
 and the NRMSE is within the target. The carrier phase is within its target
 in both pulses.
+
+``top_doppler_long_targets_w`` and ``_m`` ran again on the RTL of
+version 1.2 (commit ``6733736``, ``dv/run_tests.py --sim simulator --jobs 2
+--only top_doppler_long_targets_w,top_doppler_long_targets_m``, as ``make
+accuracy`` runs them). Every output clock was bit-exact with the bit-true
+model, and the NRMSE of both pulses and the carrier phase equal those of the
+table above to the digits given. Both lines fail on the NRMSE of the first
+pulse and stay listed as known.
 
 3.14 Continuous-wave mode
 -------------------------

@@ -103,10 +103,10 @@ intra-pulse Doppler off it equals that of version 1.0 to the digits given.
 | Latency at zero programmed delay | at most 80 clocks | 72 clocks in W and M, equal to the package constant | `make test` (`top_latency_w`, `top_latency_m`) |
 | NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make test` (`top_full_scenes_w_0`) and `make accuracy` (`top_full_scenes_w_1` to `_7`, `top_full_scenes_m_0` to `_7`) |
 | Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M), same scenes | `make test` (`top_full_scenes_w_0`) and `make accuracy` (the other `top_full_scenes_*` lines) |
-| Carrier phase error at the ports, 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M) | `make accuracy` (`top_phase_error_w`, `top_phase_error_m`) |
+| Carrier phase error at the ports, 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M), on e32134a and again on the RTL of version 1.2 at commit 6733736 | `make accuracy` (`top_phase_error_w`, `top_phase_error_m`) |
 | Update time of 2,048 contributions | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_w`, `top_update_time_m`) |
 | Range and Doppler of isolated targets | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M) | `make test` (`top_range_doppler_w`, `top_range_doppler_m`) |
-| Range and Doppler of moving targets from the reference parameter ranges | within c/2B and one Doppler bin | 16 of 16 targets in two W scenes, 64 of 64 target channels in two M scenes | `make accuracy` (`top_moving_targets_w`, `top_moving_targets_2_w`, `top_moving_targets_m`, `top_moving_targets_2_m`) |
+| Range and Doppler of moving targets from the reference parameter ranges | within c/2B and one Doppler bin | 16 of 16 targets in two W scenes, 64 of 64 target channels in two M scenes, on e32134a and again on 6733736 | `make accuracy` (`top_moving_targets_w`, `top_moving_targets_2_w`, `top_moving_targets_m`, `top_moving_targets_2_m`) |
 
 Every output clock of the 400 full-range scenes is also bit-exact with the
 bit-true model. The Test plan, section 3.7, gives the scene draw and the
@@ -119,10 +119,10 @@ check of the Test plan instead of a requirement.
 
 | Target | Requirement or bound | Measured | Make target (test) |
 |---|---|---|---|
-| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets and gates up to the WINDOW rule's limit | at most 0.25 % over 200 random scenes | On the RTL of 9b8257e, W: 0.0076 % mean, 0.64 % worst over 200 scenes, worst 0.011 % up to 1,024 clocks, 0.056 % up to 8,192 and 0.64 % above (one miss of 8 scenes, at a drift of 0.183 sample); M: 0.0050 % mean, 0.065 % worst, no miss. Against the echo model; missed above 8,192 clocks in W (Known issues, item 17) | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
-| Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | On the RTL of 9b8257e, W 0.0086 degrees RMS, M 0.0096 (same scenes), at most 0.0154 in any band of gate width; played coefficient angle of at least 1,024 LSB 0.0157 (W), 0.0162 (M) | `make accuracy` (`top_full_doppler_*`) |
-| NRMSE and carrier phase over a gate of 32,000 clocks at 425 m/s under a chirp over 0.6 of the sample rate | at most 0.25 % and 0.05 degrees RMS | NRMSE 8.9 % (W) and 2.2 % (M) in the first pulse, 0.17 % and 0.055 % in the second; phase 0.031 (W) and 0.033 (M) degrees RMS; missed (Known issues, item 17) | `make test` (`top_doppler_long_w`, `_m`) and `make accuracy` (`top_doppler_long_targets_w`, `_m`) |
-| Added error of the widest recommended bin (shift 14 in W, 16 in M) | bound of the Numbers specification, section 5.3: 5.4·10^-4 RMS of the member amplitudes for a full bin | W 1.9·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.019 % | `make test` (`top_full_doppler_wide_w`, `_m`) |
+| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets and gates up to the WINDOW rule's limit | at most 0.25 % over 200 random scenes | On the RTL of version 1.2 at commit 6733736, W: 0.0076 % mean, 0.64 % worst over 200 scenes, worst 0.011 % up to 1,024 clocks, 0.056 % up to 8,192 and 0.64 % above (one miss of 8 scenes, at a drift of 0.183 sample); M: 0.0050 % mean, 0.065 % worst, no miss. Against the echo model; missed above 8,192 clocks in W (Known issues, item 17) | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
+| Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | On 6733736, W 0.0086 degrees RMS, M 0.0096 (same scenes), at most 0.0154 in any band of gate width; played coefficient angle of at least 1,024 LSB 0.0157 (W), 0.0162 (M) | `make accuracy` (`top_full_doppler_*`) |
+| NRMSE and carrier phase over a gate of 32,000 clocks at 425 m/s under a chirp over 0.6 of the sample rate | at most 0.25 % and 0.05 degrees RMS | On 6733736, NRMSE 8.9 % (W) and 2.2 % (M) in the first pulse, 0.17 % and 0.055 % in the second; phase 0.031 (W) and 0.033 (M) degrees RMS; missed (Known issues, item 17) | `make test` (`top_doppler_long_w`, `_m`) and `make accuracy` (`top_doppler_long_targets_w`, `_m`) |
+| Added error of the widest recommended bin (shift 14 in W, 16 in M) | bound of the Numbers specification, section 5.3: 5.4·10^-4 RMS of the member amplitudes for a full bin | On 6733736, W 1.8·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.018 % | `make test` (`top_full_doppler_wide_w`, `_m`) |
 | Phase at d = 0 and 425 m/s, first 16 clocks of the window | at most 0.05 degrees RMS | 0.0311 degrees RMS (W and M) | `make test` (`top_doppler_d0_w`, `_m`) |
 | Phase slope within the pulse against the step between pulses (radial target) | check of the Test plan, section 3.9: within 10^-4 turn over a PRI | within 4.1·10^-5 turn (W and M) | `make test` (`top_doppler_radial_w`, `_m`) |
 | Update time of 2,048 moving contributions, bin shift 0 and 16 | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_doppler_w`, `_m`) |
@@ -130,9 +130,11 @@ check of the Test plan instead of a requirement.
 | Range and Doppler of isolated moving targets under a long chirp | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M); phase slope within 0.20 % (W) and 0.053 % (M) of the physical rate | `make test` (`top_doppler_chirp_w`, `_m`) |
 
 The pulsed figures above are of pulsed scenes. Moving contributions take
-their delay at the middle of the played samples since version 1.2, so the
-Doppler rows give the RTL of the middle reference (commit `9b8257e`, whose
-pulsed output equals that of version 1.2), against the echo model.
+their delay at the middle of the played samples since version 1.2. The
+full-range, long-gate and wide-bin rows are of the RTL of version 1.2
+(commit `6733736`) against the echo model, and they equal those of the RTL
+of the middle reference (commit `9b8257e`) to the digits given (Test plan,
+section 3.12).
 
 The following table gives the figures of continuous-wave mode (version
 1.2), on the final RTL. Every test named compares every output clock
@@ -152,7 +154,7 @@ The following table gives the verification and implementation figures.
 | Check | Measured | Make target |
 |---|---|---|
 | Tests, both builds, in the simulator | 271 passed, 0 failed, and 7 known failures (measures of intra-pulse Doppler against the echo model in long gates and at gate edges, and the NRMSE of the two W CW lines, Known issues), in the 8-core CI run of version 1.2, the lines under `make accuracy` left out. Version 1.1: 232 passed, 0 failed | `make test` |
-| Full-range scene lines outside CI | With the gate drawn over its whole range: all 16 feature-off lines passed on version 1.2, worst scene NRMSE 0.057 % (W) and 0.031 % (M), contribution angle at most 0.0120 degrees RMS in a line (Test plan, section 3.7); 15 of the 16 Doppler lines passed on the RTL of the middle reference, and `top_full_doppler_w_5` is known (0.64 %). The port phase-error and moving-target tests were not rerun in version 1.2 | `make test` (`top_full_scenes_w_0`), `make accuracy` |
+| Full-range scene lines outside CI | With the gate drawn over its whole range: all 16 feature-off lines passed on version 1.2, worst scene NRMSE 0.057 % (W) and 0.031 % (M), contribution angle at most 0.0120 degrees RMS in a line (Test plan, section 3.7). On commit 6733736: 15 of the 16 Doppler lines and both wide lines passed, `top_full_doppler_w_5` is known (0.64 %), all eight 200-scene W lines and the port phase-error and moving-target tests passed, and `top_doppler_long_targets_w` and `_m` are known (8.9 % and 2.2 %), every figure as before (Test plan, section 3.12) | `make test` (`top_full_scenes_w_0`), `make accuracy` |
 | Line and branch coverage of the RTL | 99.4 % lines (3,867 of 3,891), 99.2 % branches (3,248 of 3,273), 97 of 98 cover points hit and one excluded with its reason, in the 8-core CI run of version 1.2. The lines changed since commit d6300b5, the start of version 1.2: 264 of 268 lines (98.5 %) and 246 of 250 branches (98.4 %), against 99.4 % and 99.3 % for the rest; the uncovered ones are the saturation of the trigger offset, which the scene rules never reach, and two else branches (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
 | Formal proofs | 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
