@@ -183,25 +183,64 @@ def legal(work):
     return True
 
 
+HARNESS_DIR = os.path.dirname(os.path.abspath(__file__))
+
+
+def harness_file(module):
+    """A proof top kept beside the table, which wraps an RTL module"""
+    path = os.path.join(HARNESS_DIR, f"{module}.sv")
+    return path if os.path.exists(path) else None
+
+
+def rtl_sources(work, side):
+    sources = []
+    with open(os.path.join(work, side, "prt_w.f")) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line and not line.startswith("-"):
+                sources.append(os.path.join(side, line))
+    return sources
+
+
 def eqy_job(work, module):
     # Arrays are mapped to registers, because the sat strategy skips a
     # partition that holds a memory, and unnamed read ports of arrays are
     # paired wrongly across the gold and gate partitions
-    sources = []
-    with open(os.path.join(work, "gold", "prt_w.f")) as handle:
-        for line in handle:
-            line = line.split("//")[0].strip()
-            if line and not line.startswith("-"):
-                sources.append(line)
+    harness = harness_file(module)
     sections = []
     for side in ("gold", "gate"):
-        files = " ".join(os.path.join(side, f) for f in sources)
-        sections.append(
-            f"[{side}]\nread_slang {files} --top {module}\nhierarchy -top {module}\n"
-            f"blackbox fakeram7_256x256 fakeram7_64x256\nprep -top {module}\n"
-            f"memory_map\nopt_clean\n"
-        )
-    return "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n"
+        files = " ".join(rtl_sources(work, side) + ([harness] if harness else []))
+        sections.append(f"[{side}]\nread_slang {files} --top {module}\nhierarchy -top {module}\n"
+                        f"blackbox fakeram7_256x256 fakeram7_64x256\n")
+        if harness:
+            # Only the ports of a harness are matched, so each output is
+            # proved as one partition that holds its whole cone
+            sections[-1] += (f"prep -flatten -top {module}\nmemory_map\n"
+                             f"rename -hide w:*\nopt_clean -purge\n")
+        else:
+            sections[-1] += f"prep -top {module}\nmemory_map\nopt_clean\n"
+    if harness:
+        strategy = "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n"
+    else:
+        strategy = "[strategy sat]\nuse sat\ndepth 5\n"
+    return "\n".join(sections) + "\n" + strategy
+
+
+def fanout_script(work, row, harness):
+    """Yosys script that fails unless the mutated register reaches no output
+    of its module but those that the harness passes on"""
+    register = re.match(r"\s*(\w+)\s*<=", row["old"])
+    if not register:
+        return None
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(harness) as handle:
+        kept = re.findall(r"^\s*output\s+logic\s+(?:\[[^\]]*\]\s*)?(\w+)", handle.read(), re.M)
+    name = register.group(1)
+    outside = f"w:{name} %co* o:* %i" + "".join(f" o:{port} %d" for port in kept)
+    return (f"read_slang {' '.join(rtl_sources(work, 'gate'))} --top {module}\n"
+            f"hierarchy -top {module}\nblackbox fakeram7_256x256 fakeram7_64x256\n"
+            f"prep -top {module}\nselect -assert-count 1 w:{name}\n"
+            f"select -assert-none {outside}\n")
 
 
 def run_one(args, row):
@@ -233,6 +272,22 @@ def run_one(args, row):
         os.rename(os.path.join(work, "rtl"), os.path.join(work, "gate"))
         with open(os.path.join(work, "mutant.eqy"), "w") as handle:
             handle.write(eqy_job(work, module))
+
+        # A harness proves only the outputs that it passes on, so the other
+        # outputs of the module must lie outside the register's fan-out
+        harness = harness_file(module)
+        if harness:
+            script = fanout_script(work, row, harness)
+            if script is None:
+                return row, "survived"
+            with open(os.path.join(work, "fanout.ys"), "w") as handle:
+                handle.write(script)
+            with open(os.path.join(work, "fanout.log"), "w") as handle:
+                status = subprocess.run(["yosys", "-q", "fanout.ys"], cwd=work, stdout=handle,
+                                        stderr=subprocess.STDOUT).returncode
+            if status != 0:
+                return row, "survived"
+
         # A proof of the rotator lane runs some 2,200 partitions one after
         # another, so it gets three times the limit of a test
         with open(os.path.join(work, "run.log"), "w") as handle:
