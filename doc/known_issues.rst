@@ -53,7 +53,8 @@ No.   Item                                                            Reason or 
       entry                                                           clocks). The flywheel progress proof bounds busy to 3
                                                                       clocks in a row (Formal Proofs, section 3)
 11    Two mutant rows are waived                                      Rows 3 and 14 of the mutant table, each with its reason in
-                                                                      the table
+                                                                      the table. Row 66, a reset value that no test can see
+                                                                      either, is proved instead (item 20)
 12    Dropping a finished set on a full set queue is not exercised    An assertion forbids it, and at most seven sets are in
                                                                       flight
 13    The update-time test reads three signals inside the top         A metacomment keeps them visible to every simulator
@@ -101,15 +102,15 @@ No.   Item                                                            Reason or 
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators
                                                                       finished
-20    Seven mutant rows are left to ``make mutants-prove``,           Rows 17, 35, 36, 38, 47, 57 and 66 (Test plan, section 9).
-      outside the per-landing CI                                      ``make mutants`` reports them as left to that target.
-                                                                      Rows 35, 36, 38 and 47 were proved on the rotator of the
-                                                                      middle reference and row 57 on the gate of CW mode, but
-                                                                      the signed CW local time changed the rotator files after
-                                                                      that, and ``make mutants-prove`` has not been run again.
-                                                                      Row 66 is neither killed nor proved: a reset value of the
-                                                                      window copy that no test can see, whose proof did not
-                                                                      finish within its limit of 45 minutes
+20    Seven mutant rows are left to ``make mutants-prove``,           Rows 17, 35, 36, 38, 47, 57 and 66 (Test plan, sections
+      outside the per-landing CI                                      9.4 and 9.5). ``make mutants`` reports them as left to
+                                                                      that target. ``make mutants-prove`` passed all seven on
+                                                                      commit ``695853c`` in 19 minutes with two jobs. It must
+                                                                      pass again whenever a file that holds such a row changes,
+                                                                      and the per-landing CI does not check that. Row 66 is
+                                                                      proved through a harness that passes on the window's
+                                                                      buffer number only under its read strobe, after a check
+                                                                      that the row reaches no other window output
 21    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
       lines, branches and cover points the other tests hit            plan, section 8.5). A later change of the RTL whose lines
                                                                       only a left-out test reaches lowers the figures without

@@ -2379,31 +2379,51 @@ the line that still holds the original statement, and it was killed.
 9.4 Equivalence proofs
 ----------------------
 
-``make mutants-prove`` was run once with ``JOBS=2`` on commit ``e8c4317``,
-whose RTL is that of commit ``e32134a`` (the still-set hold). It takes the
-five rows with an ``eqy:`` test and proves each on the module that the row
-names, with the sat strategy at depth 5, and runs no test. Row 17 widens by
-two bits the slice of the CPI number that forms the gate index of the status
-unit, and the assignment to the ``INDEX_W``-bit index drops those bits
-again, so the logic does not change. The following table gives the result
-and the wall-clock and CPU time of each proof.
+``make mutants-prove`` takes the seven rows with an ``eqy:`` test and
+proves each on the module that the row names, with the sat strategy at
+depth 5, or through its harness (section 9.5), and runs no test. Row 17
+widens by two bits the slice of the CPI number that forms the gate index of
+the status unit, and the assignment to the ``INDEX_W``-bit index drops those
+bits again, so the logic does not change. It was run with ``JOBS=2`` on
+commit ``695853c``, whose RTL is that of the merge ``99d4598``: the rotator
+with the signed CW local time and the AGC with its split input sum. The
+following table gives the result and the wall-clock and CPU time of each
+proof.
 
 ===  ===========================  ==================================  ==========  =====  =====
 Row  Module                       Fault                               Result      Wall   CPU
 ===  ===========================  ==================================  ==========  =====  =====
-17   ``prt_status``               Gate index slice two bits wider     Equivalent  134 s  114 s
-35   ``prt_tap_rotator_lane``     ``<`` to ``<=`` in the local time   Equivalent  245 s  226 s
+17   ``prt_status``               Gate index slice two bits wider     Equivalent  173 s  121 s
+35   ``prt_tap_rotator_lane``     ``<`` to ``<=`` in the local time   Equivalent  558 s  263 s
                                   clamp
-36   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp18``      Equivalent  225 s  145 s
-38   ``prt_tap_rotator_lane``     W0 register array two elements      Equivalent  244 s  225 s
+36   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp18``      Equivalent  330 s  153 s
+38   ``prt_tap_rotator_lane``     W0 register array two elements      Equivalent  551 s  262 s
                                   wider
-47   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp24``      Equivalent  224 s  146 s
+47   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp24``      Equivalent  335 s  154 s
+57   ``prt_gate``                 Reset value of the CW flag          Equivalent  48 s   23 s
+66   ``fv_window_read``           Reset value of the read buffer      Equivalent  4 s    2 s
+                                  number
 ===  ===========================  ==================================  ==========  =====  =====
 
-Eqy proved every partition of each proof, and ``make mutants-prove`` passed
-with five of five rows in 10 minutes of wall time and 856 CPU seconds.
-Other jobs shared the machine during the run, so these times carry the
-error stated in section 8.5.
+Eqy proved every partition of each proof (2,236 for each lane row, 1,359
+for each channel row, 787 for row 17, 200 for row 57 and one for row 66),
+and ``make mutants-prove`` passed with seven of seven rows in 19 minutes 13
+seconds of wall time and 979 CPU seconds. Other jobs kept the 8 cores at a
+load of 15 to 18 during the run, so the wall times are long against the CPU
+times and carry the error stated in section 8.5.
+
+The flow was checked with control faults that reach an output, proved on
+the same modules in the same way. The following table gives them. Each
+failed, so a passing row is not an artefact of the partitioning.
+
+===========================  =========================================  ==================================
+Module                       Control fault                              Failed partitions
+===========================  =========================================  ==================================
+``prt_gate``                 ``||`` to ``&&`` in ``o_hold``             ``o_hold``
+``prt_gate``                 State register reset to ``ST_ARMED``       ``state_r``
+``prt_tap_rotator_channel``  ``>`` to ``<`` in ``clamp18``              4 of 1,359 (``result``)
+``prt_status``               Gate index inverted                        ``gate_index``
+===========================  =========================================  ==================================
 
 9.5 Rows of continuous-wave mode
 --------------------------------
@@ -2454,8 +2474,8 @@ Row  File                                Kind     Fault                         
 64   ``taps/prt_taps.sv``                data     ``==`` to ``!=`` in the CW marker   Killed by ``unit_taps_cw_w``
                                                   decision
 65   ``taps/prt_tap_rotator.sv``         data     ``&&`` to ``||`` in the phase load  Killed by ``unit_rotator_w``
-66   ``taps/prt_window.sv``              data     Reset value of the read buffer      Survived ``unit_taps_cw_w``, proof
-                                                  number                              not finished
+66   ``taps/prt_window.sv``              data     Reset value of the read buffer      Equivalent under the read strobe,
+                                                  number                              ``fv_window_read``
 ===  ==================================  =======  ==================================  ==================================
 
 Each row was run on its own with ``dv/mutants/mutants.py run`` and a table
@@ -2480,15 +2500,46 @@ Row 65 loads the rotator's phase at every clock of a pulsed set. It passed
 it in its first pulsed load, so the row names that test.
 
 Row 66 sets the buffer number of the read data register at reset. The
-register is overwritten in the first clock after reset, and the prefetch
-reads it only with the read strobe, which resets low in the same clock, so
-no test can catch the row. It survived ``unit_taps_cw_w``. The eqy proof on
-``prt_window`` (sat strategy, depth 5) split the window with its RAM
-macros into some 20,000 partitions and had proved 2,173 of them, with none
-failed, after 23 minutes, and was stopped, because at that rate it would
-pass the 45-minute limit of a proof. The row has no result, and ``make
-mutants`` fails on it until it is proved on a smaller module or waived, and
-the table already holds its two waivers. Row 57 was proved again after
+register keeps its reset value only until the first clock after reset, when
+it takes ``data_buffer_q``, and ``read_valid_r`` is low over the same
+clocks, so ``o_read_buffer`` differs from the original only while
+``o_read_valid`` is low. A prefetch buffer compares the buffer number only in a main read, which
+requires ``i_read_valid``, so no sequence of inputs can make the row visible
+at an output. A CW scene right after reset, a first switch, a disable and
+re-enable, a pulsed scene after a CW one and a reset in mid-traffic all
+leave the register alone except through reset, and the row survived
+``unit_taps_cw_w``. The earlier proof on ``prt_window`` alone could not
+pass, because the window's own ``o_read_buffer`` differs while reset is
+held, and it was stopped after 23 minutes with 2,173 of some 20,000
+partitions proved.
+
+The row is now proved through the harness ``fv_window_read`` of the mutant
+folder, which wraps ``prt_window`` and passes on only ``o_read_buffer``
+while ``o_read_valid`` is high. Before the proof the script checks that
+``read_buffer_r`` reaches no window output but ``o_read_buffer``, so every
+other output is unchanged by the row. Only the harness ports are matched,
+so the proof is one partition of six registers per side (the issue, data
+and read stages of the strobe and the buffer number), and the sby strategy
+of eqy (smtbmc with Yices) passes it by k-induction at depth 5 in 2 s of
+wall time. The following table gives the control faults that were run the
+same way, each of which failed as it must.
+
+============================================  ==================================
+Control fault                                 Result
+============================================  ==================================
+``read_buffer_r`` takes ``!data_buffer_q``    Proof fails on ``o_read_buffer``
+``read_tap_r`` set to ones at reset           Fan-out check fails on
+                                              ``o_read_tap``
+``read_valid_r`` set at reset (row 14)        Fan-out check fails on
+                                              ``o_read_valid``
+============================================  ==================================
+
+The harness uses the sby strategy because the sat strategy passed the
+inverted buffer number in a first form of the harness that kept the
+window's internal names as match points. With only the ports matched the
+sat strategy failed it as well.
+
+Row 57 was proved again after
 ``prt_gate.sv`` changed, with the same result, and row 56 was killed
 again.
 
