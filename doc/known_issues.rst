@@ -105,7 +105,7 @@ No.   Item                                                            Reason or 
 20    Seven mutant rows are left to ``make mutants-prove``,           Rows 17, 35, 36, 38, 47, 57 and 66 (Test plan, sections
       outside the per-landing CI                                      9.4 and 9.5). ``make mutants`` reports them as left to
                                                                       that target. ``make mutants-prove`` passed all seven on
-                                                                      commit ``695853c`` in 19 minutes with two jobs. It must
+                                                                      commit ``27212da`` in 19 minutes with two jobs. It must
                                                                       pass again whenever a file that holds such a row changes,
                                                                       and the per-landing CI does not check that. Row 66 is
                                                                       proved through a harness that passes on the window's

@@ -2525,7 +2525,10 @@ for each channel row, 787 for row 17, 200 for row 57 and one for row 66),
 and ``make mutants-prove`` passed with seven of seven rows in 19 minutes 13
 seconds of wall time and 979 CPU seconds. Other jobs kept the 8 cores at a
 load of 15 to 18 during the run, so the wall times are long against the CPU
-times and carry the error stated in section 8.5.
+times and carry the error stated in section 8.5. It was run again on commit
+``27212da``, after the fix of the rotator's CW saturation count, which
+changed ``prt_tap_rotator.sv`` and no module of these rows, and passed with
+seven of seven rows in 18 minutes 32 seconds and 1,023 CPU seconds.
 
 The flow was checked with control faults that reach an output, proved on
 the same modules in the same way. The following table gives them. Each
