@@ -2278,6 +2278,435 @@ void test_source_swap_disable(Env& env) {
   env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 }
 
+// =============================================================================
+// top_cw_source_swap_restart
+// =============================================================================
+
+// Missing limit of 1, so the first window without a trigger loses lock
+constexpr uint32_t kTrigOneMissing = 0x104;
+
+// Expected output of a run that drained and started again more than once:
+// each listed update has its gate closed at the clock paired with it
+SamplePathResult closed_expected(const Env& env, const std::vector<CwUpdatePlan>& updates,
+                                 const std::vector<std::pair<size_t, int64_t>>& closes) {
+  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue);
+  for (const auto& close : closes) {
+    PulsePlay& closed = plays[close.first];
+    closed.gate_width = int(std::clamp<int64_t>(close.second - closed.gate_start, 0, INT32_MAX));
+  }
+  SamplePathConfig config;
+  config.build = kBuild;
+  config.mode = Mode::BitTrue;
+  config.initial_gain = kUnity;
+  config.cw_mode = true;
+  return run_sample_path(env.input, plays, config);
+}
+
+// First strobe seen at or after clock from, running the block up to limit
+int64_t strobe_after(Env& env, int64_t from, int64_t limit) {
+  for (;;) {
+    for (int64_t t : env.strobe_clocks) {
+      if (t >= from) return t;
+    }
+    if (int64_t(env.input.size()) > limit) return -1;
+    env.run(64);
+  }
+}
+
+TriggerResult joined(const TriggerResult& before, const TriggerResult& after) {
+  TriggerResult all = before;
+  all.pulses.insert(all.pulses.end(), after.pulses.begin(), after.pulses.end());
+  all.faults.insert(all.faults.end(), after.faults.begin(), after.faults.end());
+  all.triggers += after.triggers;
+  all.glitches += after.glitches;
+  all.early += after.early;
+  all.missing += after.missing;
+  all.late += after.late;
+  all.lock_lost += after.lock_lost;
+  return all;
+}
+
+void check_strobes(Env& env, const TriggerResult& all, const std::vector<const Scene*>& scene_of) {
+  if (!env.need_probes()) return;
+  int wrong = 0;
+  for (size_t k = 0; k < all.pulses.size(); ++k) {
+    int64_t want = expected_strobe(all.pulses[k], *scene_of[k]);
+    int64_t seen = k < env.strobe_clocks.size() ? env.strobe_clocks[k] : -1;
+    if (seen == want) continue;
+    if (wrong++ < 8) {
+      std::printf("ERROR update %zu of scene %X: strobe at clock %lld, expected %lld\n", k,
+                  unsigned(scene_of[k]->scene_id), (long long)seen, (long long)want);
+    }
+  }
+  if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
+  env.expect_eq("strobes", all.pulses.size(), env.strobe_clocks.size());
+}
+
+struct RecordPlan {
+  const Scene* owner;
+  uint64_t pulses;
+  uint64_t broken;
+  uint64_t trigger_faults;
+};
+
+void check_record_plan(Env& env, const std::vector<RecordPlan>& plan) {
+  for (uint32_t n = 0; n < plan.size(); ++n) {
+    std::string what = "record of CPI " + std::to_string(n);
+    const Record* found = find_record(env, n);
+    if (!found) {
+      env.error("no " + what);
+      continue;
+    }
+    std::printf("record of CPI %u at clock %lld, scene %llX, %llu pulses, broken %llu\n", n, (long long)found->cycle,
+                (unsigned long long)record_field(*found, kRecordSceneLsb, 32),
+                (unsigned long long)record_field(*found, kRecordPulsesLsb, 11),
+                (unsigned long long)record_field(*found, kRecordBrokenLsb, 1));
+    env.expect_eq(what + " scene_id", plan[n].owner->scene_id, record_field(*found, kRecordSceneLsb, 32));
+    env.expect_eq(what + " pulses", plan[n].pulses, record_field(*found, kRecordPulsesLsb, 11));
+    env.expect_eq(what + " broken", plan[n].broken, record_field(*found, kRecordBrokenLsb, 1));
+    env.expect_eq(what + " trigger_faults", plan[n].trigger_faults, record_field(*found, kRecordTriggerFaultsLsb, 8));
+  }
+}
+
+// A (trigger) for one CPI with a swap to B (internal) pending, disabled
+// while the swapping command's set is computed. The new enable primes B as a
+// new scene. B plays one CPI with a swap to C (trigger) pending, and C's first
+// window gets no trigger, so lock is lost before C's first update. The unit
+// primes C again as a new scene and locks on the next trigger.
+void test_source_swap_restart(Env& env) {
+  Scene a = doppler_scene(0xCAA, {250.0, 100.0, -150.0, -250.0}, 64, 16);
+  a.cpi_len = 8;
+  Scene b = a;
+  b.scene_id = 0xCAB;
+  b.update_internal = true;
+  b.pri = 4224;
+  Scene c = a;
+  c.scene_id = 0xCAC;
+  c.pri = 3968;
+  c.early = 128;
+  c.late = 12;
+  const int cpi = int(a.cpi_len);
+  const int relocked = 4;
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  bring_up(env, kTrigOneMissing);
+  env.expect_eq("scene A, trigger source", REASON_OK, load(env, a, 0));
+  int64_t enabled = enable(env);
+  const int64_t arm = enabled + kFirstTriggerDelay;
+
+  // A's triggers, then B rung once A's first update has freed the bank
+  const int offsets_a[] = {0, -64, 16, 1, -1, 0, -30, 9};
+  int64_t ref = arm;
+  for (int k = 0; k < cpi; ++k) {
+    ref += k ? int64_t(a.pri) + offsets_a[k] : 0;
+    env.trigger.at_cycle(ref, 600.0, 6);
+  }
+  const int64_t last_a = ref;
+  run_to(env, arm + int64_t(a.gate_delay) + int64_t(a.coarse_delay) + 300);
+  env.expect_eq("swap to scene B reason", REASON_OK, uint64_t(load(env, b, 1)));
+  if (int64_t(env.input.size()) + 50 > last_a + kStrobeAfterRef) {
+    env.error("swap to B pending only at clock " + std::to_string(env.input.size()));
+  }
+
+  // Disable while the swapping command's set is computed, long before B's
+  // first strobe
+  run_to(env, last_a + kStrobeAfterRef + 40);
+  env.write(PRT_REG_CTRL, kManual);
+  const int64_t stopped = int64_t(env.input.size());
+  if (stopped >= last_a + int64_t(b.pri) - kInternalRefAfterStrobe) env.error("disable after B's first strobe");
+  if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
+  env.run(kRecordIdleClocks + 100);
+  const int64_t restarted = enable(env);
+
+  // B for one CPI, with the trigger input toggling, then C rung once B's
+  // first update is out
+  const int64_t first_again = strobe_after(env, restarted, restarted + 20000);
+  if (first_again < 0) {
+    env.error("no update after the new enable");
+    return;
+  }
+  const int64_t ref_again = first_again + kInternalRefAfterStrobe;
+  for (int k = 0; k < cpi - 1; ++k) {
+    env.trigger.at_cycle(ref_again + int64_t(k) * b.pri + 700, 300.0, 2);
+    env.trigger.at_cycle(ref_again + int64_t(k) * b.pri + 1900, 600.0, 6);
+  }
+  run_to(env, ref_again + int64_t(b.gate_delay) + int64_t(b.coarse_delay) + 300);
+  env.expect_eq("swap to scene C reason", REASON_OK, uint64_t(load(env, c, 2)));
+  const int64_t last_b = ref_again + int64_t(cpi - 1) * b.pri;
+  if (int64_t(env.input.size()) + 50 > last_b - kInternalRefAfterStrobe) {
+    env.error("swap to C pending only at clock " + std::to_string(env.input.size()));
+  }
+
+  // No trigger in C's first window, then triggers again well after the drain
+  const int64_t loss_decision = last_b + int64_t(c.pri) + std::min<int64_t>(c.late, kLateMax) + kStrobeAfterRef;
+  const int64_t relock = loss_decision + kRelockClocks;
+  for (int k = 0; k < relocked; ++k) env.trigger.at_cycle(relock + int64_t(k) * c.pri, 600.0, 6);
+  run_to(env, loss_decision + 2000);
+  env.expect_eq("STATUS.LOCK_LOST", PRT_STATUS_LOCK_LOST, env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST);
+  run_to(env, relock + int64_t(relocked - 1) * c.pri + int64_t(c.pri) / 2);
+  const int64_t end = int64_t(env.input.size());
+  env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+
+  // Model decisions of the run before the disable and of the one after it
+  TriggerScene scene_a;
+  scene_a.config = trigger_config(a, arm, 4, 1);
+  scene_a.cpis = 1;
+  TriggerScene scene_b;
+  scene_b.config = trigger_config(b, arm, 4, 1);
+  scene_b.config.internal = true;
+  TriggerResult before = decide_trigger_scenes(
+      std::vector<uint8_t>(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped), {scene_a, scene_b});
+  env.expect_eq("updates before the disable", uint64_t(cpi), before.pulses.size());
+  if (before.pulses.size() != size_t(cpi)) return;
+  TriggerScene again_b = scene_b;
+  again_b.config.arm_clock = first_again;
+  again_b.config.first_pulse = before.pulses.back().pulse + 1;
+  again_b.config.first_cpi = before.pulses.back().cpi + 1;
+  again_b.cpis = 1;
+  TriggerScene scene_c;
+  scene_c.config = trigger_config(c, arm, 4, 1);
+  scene_c.config.rearm_clocks = kRelockClocks - 2000;
+  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
+  std::copy(env.trigger_levels.begin() + restarted, env.trigger_levels.end(), levels.begin() + restarted);
+  TriggerResult after = decide_trigger_scenes(levels, {again_b, scene_c});
+  env.expect_eq("updates after the new enable", uint64_t(cpi + relocked), after.pulses.size());
+  if (after.pulses.size() != size_t(cpi + relocked)) return;
+  if (after.pulses.front().ref != ref_again || after.pulses.front().pulse != uint32_t(cpi) ||
+      after.pulses.front().cpi != 1 || !after.pulses.front().cpi_first) {
+    env.error("stimulus: the model does not start B again at the strobe after the new enable");
+  }
+  const PulseEvent& first_relocked = after.pulses[size_t(cpi)];
+  if (first_relocked.ref != relock || !first_relocked.cpi_first || first_relocked.cpi != 2 ||
+      first_relocked.pulse != uint32_t(2 * cpi)) {
+    env.error("stimulus: the model does not lock again on the trigger at " + std::to_string(relock));
+  }
+  const std::vector<LogEntry> planned = {{LOG_LOCK_LOST, uint32_t(2 * cpi - 1), 1}};
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : after.faults) expected.push_back(f.entry);
+  if (sorted(expected) != sorted(planned)) env.error("stimulus: the model expects other trigger faults");
+  const int64_t drain = cw_lock_loss_drain(after);
+
+  TriggerResult all = joined(before, after);
+  std::vector<const Scene*> scene_of(size_t(cpi), &a);
+  scene_of.resize(size_t(2 * cpi), &b);
+
+  // The swapping commands are out before each drain
+  if (env.need_probes()) {
+    auto commands = [&](int64_t from, int64_t to) {
+      std::vector<int64_t> found;
+      for (int64_t t : env.compute_clocks) {
+        if (t >= from && t < to) found.push_back(t);
+      }
+      return found;
+    };
+    auto done_after = [&](int64_t from) -> int64_t {
+      for (int64_t t : env.set_done_clocks) {
+        if (t > from) return t;
+      }
+      return -1;
+    };
+    const int64_t strobe_a = expected_strobe(before.pulses.back(), a);
+    const int64_t strobe_b = expected_strobe(after.pulses[size_t(cpi - 1)], b);
+    auto to_b = commands(strobe_a, stopped);
+    auto to_c = commands(strobe_b, drain);
+    if (to_b.size() != 1 || to_c.size() != 1) {
+      env.error("stimulus: " + std::to_string(to_b.size()) + " commands before the disable and " +
+                std::to_string(to_c.size()) + " before the loss of lock, expected one each");
+    } else {
+      std::printf("swap to B: command at clock %lld, set done at %lld, disable at %lld\n", (long long)to_b[0],
+                  (long long)done_after(to_b[0]), (long long)stopped);
+      std::printf("swap to C: command at clock %lld, set done at %lld, loss of lock at %lld\n", (long long)to_c[0],
+                  (long long)done_after(to_c[0]), (long long)drain);
+    }
+  }
+  scene_of.resize(all.pulses.size(), &c);
+  check_strobes(env, all, scene_of);
+
+  // Every output clock: up to the new enable with the drain of the disable,
+  // and from it on with the gates closed by the disable and the loss of lock
+  std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + cpi);
+  SamplePathResult bit =
+      compare_bit_true(env, cw_updates(before.pulses, scene_before), stopped, 0, restarted, "disable after the swap");
+  expect_markers(env, bit, restarted, "disable after the swap");
+  const int64_t gate_disable = cw_gate_close(before.pulses.back(), a, stopped);
+  const int64_t gate_lock = cw_gate_close(all.pulses[size_t(2 * cpi - 1)], b, drain);
+  auto updates = cw_updates(all.pulses, scene_of);
+  SamplePathResult again =
+      closed_expected(env, updates, {{size_t(cpi - 1), gate_disable}, {size_t(2 * cpi - 1), gate_lock}});
+  if (env.compare(again, restarted, end, "after the new enable, bit-true")) {
+    describe_mismatches(env, again, restarted, end, "after the new enable");
+  }
+  const int64_t quiet = gate_lock + int64_t(b.coarse_delay) + kLatencyClocks + kWindowClocks + 64;
+  for (int64_t m = quiet; m < relock; ++m) {
+    bool zero = true;
+    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[size_t(m)].dac.lane[size_t(l)] == Cplx16{};
+    if (!zero) {
+      env.error("output not zero at clock " + std::to_string(m) + " after the loss of lock");
+      break;
+    }
+  }
+  std::printf("restart: disabled at clock %lld, gate closed at %lld, enabled again at %lld, first strobe at %lld; "
+              "lock lost at %lld, gate closed at %lld, locked again at %lld; %lld of %lld output clocks nonzero "
+              "after the new enable\n",
+              (long long)stopped, (long long)gate_disable, (long long)restarted, (long long)first_again,
+              (long long)drain, (long long)gate_lock, (long long)relock, (long long)nonzero_clocks(env, restarted, end),
+              (long long)(end - restarted));
+  uint64_t markers = 0;
+  for (int64_t m = restarted; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
+  uint64_t want_markers = 0;
+  for (int64_t m : again.marker_clocks) want_markers += m >= restarted && m < end;
+  env.expect_eq("markers after the new enable", want_markers, markers);
+  check_log(env, expected);
+  check_trigger_counters(env, all);
+  expect_no_set_faults(env);
+
+  // Records: A whole and closed by the disable, B whole and broken by the
+  // loss of lock, C still running
+  check_record_plan(env, {{&a, uint64_t(cpi), 0, 0}, {&b, uint64_t(cpi), 1, 0}});
+  if (find_record(env, 2)) env.error("record of CPI 2 written while it runs");
+}
+
+// =============================================================================
+// top_cw_source_swap_to_internal
+// =============================================================================
+
+// A (trigger) disabled in a flywheel update of its second CPI, enabled
+// again for one more CPI of A, and a swap to B (internal) whose first strobe
+// is placed from A's last trigger
+void test_source_swap_to_internal(Env& env) {
+  Scene a = doppler_scene(0xCBA, {250.0, 100.0, -150.0, -250.0}, 64, 16);
+  a.cpi_len = 8;
+  Scene b = a;
+  b.scene_id = 0xCBB;
+  b.update_internal = true;
+  b.pri = 4224;
+  const int cpi = int(a.cpi_len);
+  const int a_before = cpi + 3;
+  const int b_count = cpi + 2;
+  impulse_stimulus(env, impulse_spacing(), 20000);
+  bring_up(env);
+  env.expect_eq("scene A, trigger source", REASON_OK, load(env, a, 0));
+  int64_t enabled = enable(env);
+  const int64_t arm = enabled + kFirstTriggerDelay;
+
+  // A's triggers, the last window before the disable left empty
+  const int offsets_a[] = {0, -64, 16, 1, -1, 0, -30, 9};
+  int64_t ref = arm;
+  for (int k = 0; k < a_before; ++k) {
+    bool missed = k == a_before - 1;
+    ref += k ? int64_t(a.pri) + (missed ? 0 : offsets_a[k % 8]) : 0;
+    if (!missed) env.trigger.at_cycle(ref, 600.0, 6);
+  }
+
+  // Disable a third of the way into the flywheel update
+  run_to(env, ref + int64_t(a.pri) / 3);
+  env.write(PRT_REG_CTRL, kManual);
+  const int64_t stopped = int64_t(env.input.size());
+  if (!wait_idle(env, int64_t(a.pri) + a.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
+  env.run(kRecordIdleClocks + 100);
+  const int64_t restarted = enable(env);
+  const int64_t arm_again = restarted + kFirstTriggerDelay;
+
+  // A again for one CPI, B rung once its first update is out
+  const int offsets_again[] = {0, 12, -64, 5, -7, 0, 11, -30};
+  ref = arm_again;
+  for (int k = 0; k < cpi; ++k) {
+    ref += k ? int64_t(a.pri) + offsets_again[k] : 0;
+    env.trigger.at_cycle(ref, 600.0, 6);
+  }
+  const int64_t last_a = ref;
+  run_to(env, arm_again + int64_t(a.gate_delay) + int64_t(a.coarse_delay) + 300);
+  env.expect_eq("swap to scene B reason", REASON_OK, uint64_t(load(env, b, 1)));
+  if (int64_t(env.input.size()) + 50 > last_a + kStrobeAfterRef) {
+    env.error("swap to B pending only at clock " + std::to_string(env.input.size()));
+  }
+
+  // Toggles between B's strobes, which nothing logs or counts
+  for (int k = 1; k < b_count; ++k) {
+    env.trigger.at_cycle(last_a + int64_t(k) * b.pri + 700, 300.0, 2);
+    env.trigger.at_cycle(last_a + int64_t(k) * b.pri + 1900, 600.0, 6);
+  }
+  run_to(env, last_a + int64_t(b_count) * b.pri + int64_t(b.pri) / 2);
+  const int64_t end = int64_t(env.input.size());
+  env.expect_eq("SCENE_ACTIVE at the end", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+
+  // Model decisions of the run before the disable and of the one after it
+  TriggerScene scene_a;
+  scene_a.config = trigger_config(a, arm);
+  TriggerResult before = decide_trigger_scenes(
+      std::vector<uint8_t>(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped), {scene_a});
+  env.expect_eq("updates before the disable", uint64_t(a_before), before.pulses.size());
+  if (before.pulses.size() != size_t(a_before)) return;
+  TriggerScene again_a;
+  again_a.config = trigger_config(a, arm_again);
+  again_a.config.first_pulse = before.pulses.back().pulse + 1;
+  again_a.config.first_cpi = before.pulses.back().cpi + 1;
+  again_a.cpis = 1;
+  TriggerScene scene_b;
+  scene_b.config = trigger_config(b, arm_again);
+  scene_b.config.internal = true;
+  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
+  std::copy(env.trigger_levels.begin() + restarted, env.trigger_levels.end(), levels.begin() + restarted);
+  TriggerResult after = decide_trigger_scenes(levels, {again_a, scene_b});
+  env.expect_eq("updates after the new enable", uint64_t(cpi + b_count), after.pulses.size());
+  if (after.pulses.size() != size_t(cpi + b_count)) return;
+  if (after.pulses.front().ref != arm_again || after.pulses.front().pulse != uint32_t(a_before) ||
+      after.pulses.front().cpi != 2 || !after.pulses.front().cpi_first) {
+    env.error("stimulus: the model does not start A again on the first trigger after the new enable");
+  }
+  if (after.pulses[size_t(cpi)].ref != last_a + int64_t(b.pri)) {
+    env.error("stimulus: the model does not place B's first update from A's last trigger");
+  }
+  const std::vector<LogEntry> planned = {{LOG_MISSING, uint32_t(a_before - 1), 0}};
+  std::vector<LogEntry> expected;
+  for (const TriggerFault& f : before.faults) expected.push_back(f.entry);
+  for (const TriggerFault& f : after.faults) expected.push_back(f.entry);
+  if (sorted(expected) != sorted(planned)) env.error("stimulus: the model expects other trigger faults");
+
+  TriggerResult all = joined(before, after);
+  std::vector<const Scene*> scene_of(size_t(a_before + cpi), &a);
+  scene_of.resize(all.pulses.size(), &b);
+  check_strobes(env, all, scene_of);
+
+  // Every output clock: up to the new enable with the drain of the disable,
+  // and from it on with the gate closed in between
+  std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + a_before);
+  SamplePathResult bit =
+      compare_bit_true(env, cw_updates(before.pulses, scene_before), stopped, 0, restarted, "disable during A");
+  expect_markers(env, bit, restarted, "disable during A");
+  const int64_t gate_end = cw_gate_close(before.pulses.back(), a, stopped);
+  auto updates = cw_updates(all.pulses, scene_of);
+  SamplePathResult again = closed_expected(env, updates, {{size_t(a_before - 1), gate_end}});
+  if (env.compare(again, restarted, end, "after the new enable, bit-true")) {
+    describe_mismatches(env, again, restarted, end, "after the new enable");
+  }
+  std::printf("to internal: disabled at clock %lld, gate closed at %lld, enabled again at %lld, B from %lld, "
+              "%lld of %lld output clocks nonzero after the new enable\n",
+              (long long)stopped, (long long)gate_end, (long long)restarted, (long long)(last_a + b.pri),
+              (long long)nonzero_clocks(env, restarted, end), (long long)(end - restarted));
+  uint64_t markers = 0;
+  for (int64_t m = restarted; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
+  uint64_t want_markers = 0;
+  for (int64_t m : again.marker_clocks) want_markers += m >= restarted && m < end;
+  env.expect_eq("markers after the new enable", want_markers, markers);
+  check_log(env, expected);
+  check_trigger_counters(env, all);
+  expect_no_set_faults(env);
+
+  // Records: A whole, A broken by the disable, A whole again, B whole
+  check_record_plan(env, {{&a, uint64_t(cpi), 0, 0},
+                          {&a, uint64_t(a_before - cpi), 1, 1},
+                          {&a, uint64_t(cpi), 0, 0},
+                          {&b, uint64_t(cpi), 0, 0}});
+  const auto clocks = cw_record_clocks(cw_plays(updates, kBuild, Mode::BitTrue), again);
+  for (uint32_t n : {2u, 3u}) {
+    const Record* found = find_record(env, n);
+    auto it = clocks.find(n);
+    if (found && it != clocks.end()) {
+      env.expect_eq("record of CPI " + std::to_string(n) + " clock", uint64_t(it->second), uint64_t(found->cycle));
+    }
+  }
+}
+
 Register r01("cw_still", test_still);
 Register r02("cw_taps_move", test_taps_move);
 Register r03("cw_notice", test_notice);
@@ -2295,6 +2724,8 @@ Register r14("cw_offset", test_offset);
 Register r15("cw_source_swap", test_source_swap);
 Register r16("cw_source_swap_lock", test_source_swap_lock);
 Register r17("cw_source_swap_disable", test_source_swap_disable);
+Register r18("cw_source_swap_restart", test_source_swap_restart);
+Register r19("cw_source_swap_to_internal", test_source_swap_to_internal);
 
 }  // namespace
 }  // namespace tb
