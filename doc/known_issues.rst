@@ -121,16 +121,15 @@ No.   Item                                                            Reason or 
                                                                       the continuous-wave restart misses by 11 ps in the same
                                                                       run (AGC and Status specification, section 10). No layout
                                                                       of the changed unit has been made
-23    A change of update source at a swap between two CW scenes is    ``top_cw_source_swap``, ``top_cw_source_swap_lock`` and
-      not tested with a drain before the new scene's first update     ``top_cw_source_swap_disable`` pass bit-exactly in both
-                                                                      builds (Test plan, section 3.15). They swap the source,
-                                                                      lose lock after an internal scene and disable during one,
-                                                                      but every drain comes after the new scene has played.
-                                                                      A disable or loss of lock between a source-changing swap
-                                                                      and the new scene's first update, where the priming
-                                                                      command takes the scene-first flag, and a disable during
-                                                                      a trigger-sourced scene followed by a swap to the
-                                                                      internal source, are not run
+23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart`` and
+                                                                      ``top_cw_source_swap_to_internal`` pass bit-exactly in
+                                                                      both builds (Test plan, section 3.15), with a disable
+                                                                      while the set of a swap to the internal source is
+                                                                      computed and a loss of lock after the set of a swap to
+                                                                      the trigger source is written. A disable between a swap
+                                                                      to the trigger source and that scene's first window,
+                                                                      and a disable after the set of a swap to the internal
+                                                                      source is written, are not run
 24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
       netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
                                                                       top netlists were not run in this change. The changed

@@ -172,6 +172,11 @@ Missing count cleared by an internal update, then a    ``top_cw_source_swap_lock
 loss of lock and a re-prime in the scene after it
 Disable and new enable during an internal scene, then  ``top_cw_source_swap_disable``
 a swap to the trigger source
+Disable and loss of lock between a source-changing     ``top_cw_source_swap_restart``
+swap and the new scene's first update, priming with
+the scene-first flag
+Disable and new enable during a trigger-sourced        ``top_cw_source_swap_to_internal``
+scene, then a swap to the internal source
 =====================================================  ======================================================
 
 3.4 Sample path
@@ -1565,6 +1570,69 @@ Line                                Result    CPU time
 ``top_cw_source_swap_disable_w``    Pass      45 s
 ``top_cw_source_swap_disable_m``    Pass      43 s
 ==================================  ========  ========
+
+Two further lines drain the block next to a source-changing swap. A swapping
+command whose pulse is never issued before a drain passes its
+``scene_first`` flag to the priming command after the flush (Timing unit
+specification, section 6.2), so the restart must start the new scene from
+its own positions and gain. Both lines use the same four targets and
+impulses, and CPIs of 8 updates. The following table gives their stimulus.
+
+=====================================  ===========================================================================
+Line                                   Stimulus
+=====================================  ===========================================================================
+``top_cw_source_swap_restart``         ``missing_limit`` is 1. A (trigger) for one CPI with B (internal) pending,
+                                       disabled about 50 clocks after A's last reference, while the swapping set
+                                       is computed, and enabled again once idle. B plays one CPI with the trigger
+                                       input toggling and C (trigger) pending. C's first window gets no trigger,
+                                       so lock is lost after the swapping set has been written, and triggers
+                                       come again 15,000 clocks after the decision
+``top_cw_source_swap_to_internal``     ``missing_limit`` is 3. A (trigger) for 11 updates, the last one a
+                                       flywheel update, disabled a third of the way into it and enabled again
+                                       once idle. A plays one more CPI from the first trigger after the new
+                                       enable, with B (internal) pending, and B plays 10 updates with the trigger
+                                       input toggling
+=====================================  ===========================================================================
+
+In ``top_cw_source_swap_restart`` the test checks, from the probes inside the
+block, that exactly one compute command lies between the last strobe of the
+old scene and each drain. The first update after the new enable is pulse 8
+of CPI 1 in B, and the update that locks again is pulse 16 of CPI 2 in C,
+each the first of its scene in the model. The test checks every strobe,
+every output clock against the bit-true model with the gates closed at the
+stop references of the disable and of the loss of lock, zero output from the
+drained window until the trigger that locks again, the markers,
+``STATUS.LOCK_LOST``, a log of exactly LOCK_LOST with pulse 15 and info 1,
+and the trigger counters. The record of CPI 0 (A, 8 pulses) is whole,
+because it was closed by a disable with all its pulses, and that of CPI 1
+(B, 8 pulses) is broken, because the loss of lock was reported with B's last
+pulse (AGC and Status specification, section 9.3). No record of CPI 2 may be
+written while it runs. When the expected output was computed with the
+``scene_first`` flag cleared on either restart, the line failed at the first
+echo after that restart.
+
+In ``top_cw_source_swap_to_internal`` the first update after the new enable
+is pulse 11 of CPI 2 at the first trigger, and B's first internal reference
+is A's last reference plus B's ``pri``. The test checks every strobe, every
+output clock before and after the new enable against the bit-true model, the
+markers, a log of exactly the MISSING of update 10, the trigger counters, the
+records of CPI 0 (A, whole), CPI 1 (A, 3 pulses, broken, 1 trigger fault),
+CPI 2 (A, whole) and CPI 3 (B, whole), and the clocks of the records of CPIs
+2 and 3.
+
+The following table gives the run of these lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
+``542e843``. All four passed with every strobe in place and every output
+clock bit-exact.
+
+======================================  ========  ========
+Line                                    Result    CPU time
+======================================  ========  ========
+``top_cw_source_swap_restart_w``        Pass      30 s
+``top_cw_source_swap_restart_m``        Pass      39 s
+``top_cw_source_swap_to_internal_w``    Pass      39 s
+``top_cw_source_swap_to_internal_m``    Pass      52 s
+======================================  ========  ========
 
 4 Cover points
 ==============
