@@ -312,7 +312,8 @@ Field                     Bits   Meaning
 ``cpi``                   16     CPI number
 ``scene_id``              32     Scene of the CPI
 ``pulses``                11     Pulses released in the CPI
-``broken``                1      The CPI ended on a loss of lock or a disable
+``broken``                1      Lock was lost in the CPI, or its pulse count
+                                 differs from ``cpi_len``
 ``gain_shift``            6      AGC shift applied in the CPI
 ``gain_fine``             16     AGC fine gain applied in the CPI
 ``dropped``               16     Contributions dropped, saturating
