@@ -158,7 +158,7 @@ The following table gives the verification and implementation figures.
 | Line and branch coverage of the RTL | 99.4 % lines (3,867 of 3,891), 99.2 % branches (3,248 of 3,273), 97 of 98 cover points hit and one excluded with its reason, in the 8-core CI run of version 1.2. The lines changed since commit d6300b5, the start of version 1.2: 264 of 268 lines (98.5 %) and 246 of 250 branches (98.4 %), against 99.4 % and 99.3 % for the rest; the uncovered ones are the saturation of the trigger offset, which the scene rules never reach, and two else branches (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
 | Formal proofs | 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
-| Mutants | 55 rows (12 drawn from the lines of CW mode and the middle reference): 46 killed and 2 waived by `make mutants` in the CI run, 7 left to `make mutants-prove`, of which row 66 is unresolved and the rotator rows were proved before the last rotator change (Known issues, item 20) | `make mutants`, `make mutants-prove` |
+| Mutants | 55 rows (12 drawn from the lines of CW mode and the middle reference): 46 killed and 2 waived by `make mutants` in the CI run of version 1.2, and the other 7 proved equivalent by `make mutants-prove` on the final RTL (27212da), row 66 through a harness of the window read (Test plan, section 9) | `make mutants`, `make mutants-prove` |
 | Full CI (`bash .ci/run`) | Version 1.2: 22 minutes 41 seconds on 8 cores from a fresh clone with an empty HOME, every step passing, against the target of 30 minutes. Not measured on 2 cores in version 1.2 (Known issues, item 36). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Version 1.2, final RTL (347847c): W 2.19 million cells, met by 35 ps; M 3.32 million cells, met by 28 ps. On 6733736, before the split AGC sum and the CW saturation count, W met by 38 ps. Alone, `prt_agc` with its split sum meets the estimate by 25 ps and the rotator with the CW count by 4 ps (W) and 1 ps (M). Version 1.1 (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
 | Layout and equivalence | Not run on version 1.2 (Known issues, item 24). Version 1.1: every net routed, no router DRC, no negative setup or hold slack at WC and BC, and every routed netlist equivalent to its RTL, for every unit in W and M but the tap bank, with the RTL of version 1.1 where it changed. Tap bank modules in W and M: `prt_tap_rotator` and `prt_tap_mac` on the final RTL, `prt_tap_shadow`, `prt_window`, `prt_tap_prefetch` and `prt_tap_tree`. The tap bank at one window copy on the final RTL in W and M, at +22.3 ps (W) and +20.5 ps (M) of BC hold. The full-size tap bank and the whole top were not laid out (Known issues) | `make pnr` |
