@@ -11,7 +11,7 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang. Items 17, 26 and 29 hold the known failures
+known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list, all of them measures of intra-pulse Doppler against the
 echo model, in pulsed and continuous-wave scenes.
 
@@ -181,10 +181,22 @@ No.   Item                                                            Reason or 
                                                                       taps. The bit-true tests cover the switches
 32    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
-33    The NRMSE and carrier phase of continuous-wave mode have not    No full-range CW scene line exists yet. The CW figures of
-      been measured over 200 full-range scenes per build              the README come from the directed lines ``top_cw_doppler``
-                                                                      and ``top_cw_offset`` (Test plan, section 3.14), whose
-                                                                      draws keep velocities within the reference ranges
+33    Full-range continuous-wave scenes at the format's velocities    Over 100 scenes of W and 75 of M, with range rates up to
+      and carriers miss the NRMSE and phase targets                   about 8,300 m/s and carriers up to 38.4 GHz, every output
+                                                                      clock is bit-exact with the bit-true model. The worst
+                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and 10 (W) and
+                                                                      35 (M) scenes are within 0.25 %. The misses start at a
+                                                                      drift of 0.092 sample over the update, because the tap
+                                                                      extrapolates the fraction from one integer delay (item
+                                                                      25). The phase within the update is 0.374° (W) and 0.379°
+                                                                      (M) RMS, within 0.05° in every scene whose largest Doppler
+                                                                      frequency is at most 30 kHz and above it in most others,
+                                                                      because the 4-clock coefficient update and the offset of
+                                                                      item 27 grow with that frequency. The phase word and the
+                                                                      contribution angle meet the target (0.0195° and 0.0216°
+                                                                      RMS in W, 0.0195° and 0.0205° in M). ``make accuracy``,
+                                                                      ``top_full_cw_*``, every line listed as known (Test plan,
+                                                                      section 3.15)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
@@ -201,6 +213,18 @@ No.   Item                                                            Reason or 
                                                                       minutes 42 seconds on 2 cores and 14 minutes 20 seconds
                                                                       on 8, and the test step of version 1.2 adds some 1,900 CPU
                                                                       seconds of CW and long-gate lines
+37    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
+      than their whole range                                          rate, D follows from the placement of the scene (at most
+                                                                      3,403 clocks), extra path lengths are at most 27 m, every
+                                                                      scene has at least one target, scatterer and path, and the
+                                                                      AGC, noise and clutter fields are fixed. The reasons are
+                                                                      given in the Test plan, section 3.15
+38    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
+      ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
+      later than about D + 2,120                                      in ``top_full_cw_*``, up to 59,950 clocks late at an
+                                                                      ``arm_window`` of 63,063. The output is bit-exact, and the
+                                                                      next scene loads once the block is idle. The lines print
+                                                                      the delay and do not fail on it
 ====  ==============================================================  ==========================================================
 
 2 CI run time

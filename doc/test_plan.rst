@@ -1434,6 +1434,223 @@ Line                           NRMSE                Phase error per contribution
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
 
+3.15 Continuous-wave scenes over the full ranges
+------------------------------------------------
+
+The lines ``top_full_cw_w_0`` to ``top_full_cw_w_7`` and ``top_full_cw_m_0``
+to ``top_full_cw_m_7`` (case ``full_cw``) run 25 random continuous-wave
+scenes each, 200 per build, with ``doppler_enable`` at 1 and
+``rate_bin_shift`` at 0. They run under ``make accuracy`` and are left out of
+``make test`` and ``make coverage``.
+
+Each scene is loaded and enabled, runs two updates and is disabled a third of
+a PRI into its second update. The next scene is loaded once the block is
+idle. The first update ends at the switch to the second, and the second
+plays a whole PRI up to the gate close of the drain (Interface
+specification, section 5.5), so every scene has two whole updates after its
+first switch and both ends of each are measured. Even scenes take their
+updates from the trigger through the flywheel and odd scenes from the
+internal source, 13 and 12 scenes a line. A trigger-sourced scene triggers
+its first update 1,200 clocks after its update budget from the enable, and
+its second one PRI later plus an offset drawn from −``early`` to +``late``.
+In one trigger-sourced scene of eight the second trigger is left out, so
+the flywheel issues the update.
+
+The draw is that of sections 3.7 and 3.8, extended targets included, with
+the changes of the following table. Ranges are uniform unless stated.
+
+==============================  ===============================================================
+Quantity                        Draw
+==============================  ===============================================================
+Mode                            ``cw_mode`` 1, ``update_internal`` 0 in even scenes and 1 in
+                                odd ones, ``doppler_enable`` 1, ``rate_bin_shift`` 0
+Platform and target velocity    The whole 24-bit field on each axis (±2,930 m/s), so range
+                                rates reach about 8,300 m/s
+Carrier                         ``k_phase`` from 1 LSB over the whole 40-bit field, up to
+                                38.4 GHz
+Amplitude factors               0 to 1 (0 to 65,535) for each target and scatterer
+M channel phase                 The whole 16-bit field per channel
+CPI length                      1 in a quarter of the scenes, so that the second update takes a
+                                new Swerling draw, and 2 to 1,024 in the others
+Accept window                   ``early`` 0 to 384, ``late`` 0 to 16 clocks
+Gate delay                      From the least that the notice rule allows (the larger of 0
+                                and 27 − D with the trigger source, 0 with the internal one)
+                                up to PRI_min − 64, uniform in the logarithm of one more than
+                                the value
+``gate_width``, ``arm_window``  1 to 65,535 and 0 to 65,535, uniform in the logarithm of one
+                                more than the value. Neither is used in a CW scene, and both
+                                are range-checked
+Amplitude scale                 As in section 3.7, with every magnitude multiplied by 1 + 2h,
+                                where h = \|α\|·S·(``pri`` + ``late``)/2 is the largest
+                                extrapolation of a fraction within an update
+==============================  ===============================================================
+
+The following quantities are drawn over less than their field, for the
+reasons given (Known issues, item 37).
+
+==============================  ===============================================================
+Quantity and draw               Reason
+==============================  ===============================================================
+``k_delay`` at the physical     Any other value describes no radar at the block's sample rate
+value of the sample rate
+``coarse_delay`` from the       A farther scene cannot reach 0.2 of full scale at the largest
+placement of section 3.7, at    amplitude scale, because the echo falls as 1/R²
+most 3,403 clocks in these
+lines
+Extra path length 0 to 27 m     Longer paths spread a scene past the window, as in section 3.7
+At least one target, scatterer  A zero count adds no echo to measure
+and path
+AGC, noise and clutter fields   The AGC is manual at unity and noise and clutter are off,
+at 17, 0x8000 and 0             because the NRMSE target is noise- and clutter-free and a CW
+                                scene refuses clutter
+==============================  ===============================================================
+
+Every output clock of a line is compared bit for bit with the bit-true model
+of its runs (``cw_plays`` and ``run_sample_path`` with ``cw_mode``). The NRMSE
+is taken per scene as in section 3.7, from the scene's load to the next
+scene's, against the double-precision model, which takes the contributions
+that each update's bit-true set kept, moves them by the same PRI + e steps
+and evaluates the echo model per contribution and sample as in section 3.8,
+with local time 0 at the predicted reference of the update. The carrier
+phase word and the contribution angle are measured as in section 3.7 on
+every update. The phase within the update is measured as the phase within
+the pulse of section 3.8, over every output sample of each update from its
+switch up to the next switch or the gate close, where each tap plays the
+segment of the CW rule of the bit-true model (a segment that holds the next
+switch is replaced by the one before it). The played coefficient angle and
+the rate bin remainder of section 3.8 are not measured.
+
+A line fails when an output clock differs from the bit-true model, when a
+scene's NRMSE exceeds 0.25 %, when the carrier phase word, the contribution
+angle or the phase within the update of the line exceeds 0.05° RMS, on any
+saturation of section 3.7 or of the rotator, or when there is nothing to
+measure. Each line prints, for every scene, the PRI, the update source, D,
+the largest count of kept contributions, the largest drift \|α\|·S·``pri``
+of a kept contribution, the NRMSE, the phase within the update and the
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,090. It then
+prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
+and above) and by update source.
+
+The figures below are those of the 7 lines that finished
+(``top_full_cw_w_0``, ``top_full_cw_w_1``, ``top_full_cw_w_2``,
+``top_full_cw_w_3``, ``top_full_cw_m_0``, ``top_full_cw_m_1``,
+``top_full_cw_m_2``) on the RTL of commit ``6733736`` (version 1.2), run by
+``dv/run_tests.py --sim simulator --only top_full_cw_...`` with at most
+three lines at a time on a shared machine. The lines ``top_full_cw_w_4``,
+``top_full_cw_w_5``, ``top_full_cw_w_6``, ``top_full_cw_w_7``,
+``top_full_cw_m_3``, ``top_full_cw_m_4``, ``top_full_cw_m_5``,
+``top_full_cw_m_6``, ``top_full_cw_m_7`` were started but had not finished
+when the run was stopped, so their scenes are not in the figures. No output
+clock of any scene differed from the bit-true model, and no model, rotator
+or record saturation was seen. Every line misses the NRMSE target in some
+scenes and the phase target within the update, and every line is listed as
+known (Known issues, item 33). The NRMSE mean is taken over scenes, and the
+phase figures over contributions and contribution samples. The following
+table gives the totals.
+
+============================================  ===================  ================  ======
+Quantity                                      W, lines 0, 1, 2, 3  M, lines 0, 1, 2  Target
+============================================  ===================  ================  ======
+Scenes, of them at 2,048 contributions        100, 16              75, 12            200
+Scenes by source, trigger and internal        52, 48               39, 36            --
+Updates                                       200                  150               --
+Contributions kept, of those computed         6,391 of 126,500     4,897 of 95,746   --
+Scenes not bit-exact with the bit-true model  0                    0                 0
+NRMSE, mean over scenes                       8.36 %               1.38 %            --
+NRMSE, worst scene                            64.8 %               17.2 %            0.25 %
+Scenes within 0.25 %                          10                   35                --
+Carrier phase word, RMS                       0.0195°              0.0195°           0.05°
+Carrier phase word, worst                     0.0997°              0.0987°           --
+Angles of at least 1,024 LSB measured         2,314                7,732             --
+Contribution angle, RMS                       0.0216°              0.0205°           0.05°
+Contribution angle, worst                     0.113°               0.109°            --
+Phase within the update, RMS                  0.374°               0.379°            0.05°
+Phase within the update, worst                6.21°                6.29°             --
+Scenes within both targets                    6                    8                 --
+Largest drift (samples)                       5.27                 1.37              --
+Largest D (clocks)                            3,403                3,218             16,384
+Clocks simulated                              4,428,606            3,197,487         --
+============================================  ===================  ================  ======
+
+The following table gives the scenes by PRI band and by update source. The
+phase within the update of a group is the largest of the eight lines'
+figures for it, and a miss is a scene above either target.
+
+=========================  ======  ===========  ============  ==========  =============  ======
+PRI band or source, build  Scenes  NRMSE, mean  NRMSE, worst  Phase, RMS  Largest drift  Misses
+=========================  ======  ===========  ============  ==========  =============  ======
+Up to 10,000, W            40      2.78 %       11.5 %        0.452°      1.31           35
+10,001 to 20,000, W        32      5.73 %       26.2 %        0.287°      2.29           31
+Above 20,000, W            28      19.3 %       64.8 %        0.523°      5.27           28
+Trigger source, W          52      9.12 %       64.8 %        0.500°      3.89           49
+Internal source, W         48      7.54 %       55.5 %        0.472°      5.27           45
+Up to 10,000, M            32      0.208 %      1.08 %        0.410°      0.274          28
+10,001 to 20,000, M        21      0.397 %      2.01 %        0.457°      0.544          18
+Above 20,000, M            22      4.01 %       17.2 %        0.543°      1.37           21
+Trigger source, M          39      0.861 %      15.0 %        0.425°      1.37           36
+Internal source, M         36      1.94 %       17.2 %        0.595°      1.2            31
+=========================  ======  ===========  ============  ==========  =============  ======
+
+The NRMSE follows the drift \|α\|·S·``pri`` of the fraction over an update,
+which reaches 5.27 sample in W and 1.37 in M at the format's
+velocities. The tap keeps one integer delay per update and extrapolates the
+fraction past 0 and 1 at both ends of it (Known issues, item 25),
+while the echo model steps its integer delay, so on the white input of
+these lines the error grows with the drift. The misses start at a drift of
+0.092 sample, and every scene with a drift of at most 0.05 sample is
+within the target. The trigger-sourced and internal scenes differ only by
+their draws.
+
+The phase within the update follows the largest Doppler frequency α·f_c of
+a scene, which reaches 1.42 MHz at range rates of about 8,300 m/s and a
+carrier of up to 38.4 GHz. It contains the hold of each coefficient over
+its 4-clock segment and the constant offset β·f of the Known issues,
+item 27, and both grow with that frequency. The following table gives the scenes by their largest
+Doppler frequency. The reference range rate of 425 m/s gives 28 kHz at
+10 GHz.
+
+================================  ======  ====================================  ==================
+Largest Doppler frequency, build  Scenes  Phase within the update, worst scene  Scenes above 0.05°
+================================  ======  ====================================  ==================
+Up to 30 kHz, W                   8       0.0212°                               0
+30 to 100 kHz, W                  12      0.0880°                               2
+100 to 300 kHz, W                 37      0.308°                                36
+Above 300 kHz, W                  43      1.01°                                 43
+Up to 30 kHz, M                   5       0.0388°                               0
+30 to 100 kHz, M                  9       0.116°                                5
+100 to 300 kHz, M                 25      0.308°                                25
+Above 300 kHz, M                  36      1.25°                                 36
+================================  ======  ====================================  ==================
+
+The carrier phase word and the contribution angle meet the target in both
+builds. In W they are 0.0195° and 0.0216° RMS against 0.0067° and 0.0106°
+in section 3.7, whose carrier is at most 10 GHz against 38.4 GHz here.
+
+The lines also time the drain. ``STATUS.IDLE`` rises 30 to 35 clocks after
+D + 2,090 from the gate close in most scenes, but in a scene whose
+``arm_window`` is larger it rises ``arm_window`` + 41 clocks after the gate
+close, up to 59,950 clocks late at an ``arm_window`` of 63,063,
+although the Interface specification, section 5.5, leaves ``arm_window``
+unused in CW (Known issues, item 38). The lines report the delay and do not
+fail on it. A large ``arm_window`` thus lengthens a line, which is why it is
+drawn uniform in its logarithm.
+
+The following table gives each line with its worst scene NRMSE, its phase
+within the update, its run time from the runner's ``usage.tsv`` and the
+clocks from its last line.
+
+===================  ======  ============  ==========  ========  =======  =========
+Line                 Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s)  Clocks
+===================  ======  ============  ==========  ========  =======  =========
+``top_full_cw_w_0``  Known   64.8 %        0.399°      947       468      1,135,884
+``top_full_cw_w_1``  Known   26.2 %        0.263°      837       403      983,506
+``top_full_cw_w_2``  Known   49.0 %        0.322°      706       398      1,018,778
+``top_full_cw_w_3``  Known   55.5 %        0.455°      1,033     590      1,290,438
+``top_full_cw_m_0``  Known   5.10 %        0.474°      1,113     568      961,226
+``top_full_cw_m_1``  Known   16.7 %        0.342°      1,178     599      1,053,105
+``top_full_cw_m_2``  Known   17.2 %        0.331°      1,332     686      1,183,156
+===================  ======  ============  ==========  ========  =======  =========
+
 4 Cover points
 ==============
 
