@@ -181,20 +181,20 @@ No.   Item                                                            Reason or 
                                                                       taps. The bit-true tests cover the switches
 32    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
-33    Full-range continuous-wave scenes at the format's velocities    Over 100 scenes of W and 75 of M, with range rates up to
+33    Full-range continuous-wave scenes at the format's velocities    Over 200 scenes of W and 200 of M, with range rates up to
       and carriers miss the NRMSE and phase targets                   about 8,300 m/s and carriers up to 38.4 GHz, every output
                                                                       clock is bit-exact with the bit-true model. The worst
-                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and 10 (W) and
-                                                                      35 (M) scenes are within 0.25 %. The misses start at a
-                                                                      drift of 0.092 sample over the update, because the tap
+                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and 15 (W) and
+                                                                      82 (M) scenes are within 0.25 %. The misses start at a
+                                                                      drift of 0.046 sample over the update, because the tap
                                                                       extrapolates the fraction from one integer delay (item
-                                                                      25). The phase within the update is 0.374° (W) and 0.379°
+                                                                      25). The phase within the update is 0.364° (W) and 0.410°
                                                                       (M) RMS, within 0.05° in every scene whose largest Doppler
                                                                       frequency is at most 30 kHz and above it in most others,
                                                                       because the 4-clock coefficient update and the offset of
                                                                       item 27 grow with that frequency. The phase word and the
-                                                                      contribution angle meet the target (0.0195° and 0.0216°
-                                                                      RMS in W, 0.0195° and 0.0205° in M). ``make accuracy``,
+                                                                      contribution angle meet the target (0.0201° and 0.0221°
+                                                                      RMS in W, 0.0206° and 0.0221° in M). ``make accuracy``,
                                                                       ``top_full_cw_*``, every line listed as known (Test plan,
                                                                       section 3.15)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
@@ -221,8 +221,8 @@ No.   Item                                                            Reason or 
                                                                       given in the Test plan, section 3.15
 38    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
       ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
-      later than about D + 2,120                                      in ``top_full_cw_*``, up to 59,950 clocks late at an
-                                                                      ``arm_window`` of 63,063. The output is bit-exact, and the
+      later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
+                                                                      ``arm_window`` of 65,109. The output is bit-exact, and the
                                                                       next scene loads once the block is idle. The lines print
                                                                       the delay and do not fail on it
 ====  ==============================================================  ==========================================================

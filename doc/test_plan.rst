@@ -1531,46 +1531,39 @@ clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,090. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
-The figures below are those of the 7 lines that finished
-(``top_full_cw_w_0``, ``top_full_cw_w_1``, ``top_full_cw_w_2``,
-``top_full_cw_w_3``, ``top_full_cw_m_0``, ``top_full_cw_m_1``,
-``top_full_cw_m_2``) on the RTL of commit ``6733736`` (version 1.2), run by
-``dv/run_tests.py --sim simulator --only top_full_cw_...`` with at most
-three lines at a time on a shared machine. The lines ``top_full_cw_w_4``,
-``top_full_cw_w_5``, ``top_full_cw_w_6``, ``top_full_cw_w_7``,
-``top_full_cw_m_3``, ``top_full_cw_m_4``, ``top_full_cw_m_5``,
-``top_full_cw_m_6``, ``top_full_cw_m_7`` were started but had not finished
-when the run was stopped, so their scenes are not in the figures. No output
-clock of any scene differed from the bit-true model, and no model, rotator
-or record saturation was seen. Every line misses the NRMSE target in some
-scenes and the phase target within the update, and every line is listed as
-known (Known issues, item 33). The NRMSE mean is taken over scenes, and the
-phase figures over contributions and contribution samples. The following
+The figures below are those of the sixteen lines on the RTL of commit
+``6733736`` (version 1.2), run by ``dv/run_tests.py --sim simulator --only
+top_full_cw_...`` with at most three lines at a time on a shared machine. No
+output clock of any scene differed from the bit-true model, and no model,
+rotator or record saturation was seen. Every line misses the NRMSE target in
+some scenes and the phase target within the update, and every line is listed
+as known (Known issues, item 33). The NRMSE mean is taken over scenes, and
+the phase figures over contributions and contribution samples. The following
 table gives the totals.
 
-============================================  ===================  ================  ======
-Quantity                                      W, lines 0, 1, 2, 3  M, lines 0, 1, 2  Target
-============================================  ===================  ================  ======
-Scenes, of them at 2,048 contributions        100, 16              75, 12            200
-Scenes by source, trigger and internal        52, 48               39, 36            --
-Updates                                       200                  150               --
-Contributions kept, of those computed         6,391 of 126,500     4,897 of 95,746   --
-Scenes not bit-exact with the bit-true model  0                    0                 0
-NRMSE, mean over scenes                       8.36 %               1.38 %            --
-NRMSE, worst scene                            64.8 %               17.2 %            0.25 %
-Scenes within 0.25 %                          10                   35                --
-Carrier phase word, RMS                       0.0195°              0.0195°           0.05°
-Carrier phase word, worst                     0.0997°              0.0987°           --
-Angles of at least 1,024 LSB measured         2,314                7,732             --
-Contribution angle, RMS                       0.0216°              0.0205°           0.05°
-Contribution angle, worst                     0.113°               0.109°            --
-Phase within the update, RMS                  0.374°               0.379°            0.05°
-Phase within the update, worst                6.21°                6.29°             --
-Scenes within both targets                    6                    8                 --
-Largest drift (samples)                       5.27                 1.37              --
-Largest D (clocks)                            3,403                3,218             16,384
-Clocks simulated                              4,428,606            3,197,487         --
-============================================  ===================  ================  ======
+============================================  =================  =================  ======
+Quantity                                      W, lines 0 to 7    M, lines 0 to 7    Target
+============================================  =================  =================  ======
+Scenes, of them at 2,048 contributions        200, 32            200, 32            200
+Scenes by source, trigger and internal        104, 96            104, 96            --
+Updates                                       400                400                --
+Contributions kept, of those computed         12,775 of 249,984  12,963 of 242,084  --
+Scenes not bit-exact with the bit-true model  0                  0                  0
+NRMSE, mean over scenes                       8.06 %             1.18 %             --
+NRMSE, worst scene                            64.8 %             17.2 %             0.25 %
+Scenes within 0.25 %                          15                 82                 --
+Carrier phase word, RMS                       0.0201°            0.0206°            0.05°
+Carrier phase word, worst                     0.0997°            0.0987°            --
+Angles of at least 1,024 LSB measured         4,568              20,492             --
+Contribution angle, RMS                       0.0221°            0.0221°            0.05°
+Contribution angle, worst                     0.113°             0.115°             --
+Phase within the update, RMS                  0.364°             0.410°             0.05°
+Phase within the update, worst                6.21°              6.29°              --
+Scenes within both targets                    7                  17                 --
+Largest drift (samples)                       5.27               1.37               --
+Largest D (clocks)                            3,403              3,218              16,384
+Clocks simulated                              8,851,941          8,768,937          --
+============================================  =================  =================  ======
 
 The following table gives the scenes by PRI band and by update source. The
 phase within the update of a group is the largest of the eight lines'
@@ -1579,65 +1572,66 @@ figures for it, and a miss is a scene above either target.
 =========================  ======  ===========  ============  ==========  =============  ======
 PRI band or source, build  Scenes  NRMSE, mean  NRMSE, worst  Phase, RMS  Largest drift  Misses
 =========================  ======  ===========  ============  ==========  =============  ======
-Up to 10,000, W            40      2.78 %       11.5 %        0.452°      1.31           35
-10,001 to 20,000, W        32      5.73 %       26.2 %        0.287°      2.29           31
-Above 20,000, W            28      19.3 %       64.8 %        0.523°      5.27           28
-Trigger source, W          52      9.12 %       64.8 %        0.500°      3.89           49
-Internal source, W         48      7.54 %       55.5 %        0.472°      5.27           45
-Up to 10,000, M            32      0.208 %      1.08 %        0.410°      0.274          28
-10,001 to 20,000, M        21      0.397 %      2.01 %        0.457°      0.544          18
-Above 20,000, M            22      4.01 %       17.2 %        0.543°      1.37           21
-Trigger source, M          39      0.861 %      15.0 %        0.425°      1.37           36
-Internal source, M         36      1.94 %       17.2 %        0.595°      1.2            31
+Up to 10,000, W            84      2.24 %       11.5 %        0.517°      1.31           78
+10,001 to 20,000, W        56      5.58 %       26.2 %        0.368°      2.29           55
+Above 20,000, W            60      18.5 %       64.8 %        0.523°      5.27           60
+Trigger source, W          104     8.06 %       64.8 %        0.500°      4.33           101
+Internal source, W         96      8.07 %       59.4 %        0.472°      5.27           92
+Up to 10,000, M            79      0.326 %      2.76 %        0.578°      0.339          69
+10,001 to 20,000, M        57      0.623 %      3.26 %        0.552°      0.643          52
+Above 20,000, M            64      2.73 %       17.2 %        0.543°      1.37           62
+Trigger source, M          104     0.968 %      15.0 %        0.582°      1.37           96
+Internal source, M         96      1.41 %       17.2 %        0.595°      1.2            87
 =========================  ======  ===========  ============  ==========  =============  ======
 
 The NRMSE follows the drift \|α\|·S·``pri`` of the fraction over an update,
-which reaches 5.27 sample in W and 1.37 in M at the format's
-velocities. The tap keeps one integer delay per update and extrapolates the
-fraction past 0 and 1 at both ends of it (Known issues, item 25),
-while the echo model steps its integer delay, so on the white input of
-these lines the error grows with the drift. The misses start at a drift of
-0.092 sample, and every scene with a drift of at most 0.05 sample is
-within the target. The trigger-sourced and internal scenes differ only by
-their draws.
+which reaches 5.27 sample in W and 1.37 in M at the format's velocities. The
+tap keeps one integer delay per update and extrapolates the fraction past 0
+and 1 at both ends of it (Known issues, item 25), while the echo model steps
+its integer delay, so on the white input of these lines the error grows with
+the drift. The misses start at a drift of 0.046 sample, and 11 of the 12
+scenes with a drift of at most 0.05 sample are within the target. The
+trigger-sourced and internal scenes differ only by their draws.
 
-The phase within the update follows the largest Doppler frequency α·f_c of
-a scene, which reaches 1.42 MHz at range rates of about 8,300 m/s and a
-carrier of up to 38.4 GHz. It contains the hold of each coefficient over
-its 4-clock segment and the constant offset β·f of the Known issues,
-item 27, and both grow with that frequency. The following table gives the scenes by their largest
-Doppler frequency. The reference range rate of 425 m/s gives 28 kHz at
-10 GHz.
+The phase within the update follows the largest Doppler frequency α·f_c of a
+scene, which reaches 1.55 MHz at range rates of about 8,300 m/s and a
+carrier of up to 38.4 GHz. It contains the hold of each coefficient over its
+4-clock segment and the constant offset β·f of the Known issues, item 27,
+and both grow with that frequency. The following table gives the scenes by
+their largest Doppler frequency. The reference range rate of 425 m/s gives
+28 kHz at 10 GHz.
 
 ================================  ======  ====================================  ==================
 Largest Doppler frequency, build  Scenes  Phase within the update, worst scene  Scenes above 0.05°
 ================================  ======  ====================================  ==================
-Up to 30 kHz, W                   8       0.0212°                               0
-30 to 100 kHz, W                  12      0.0880°                               2
-100 to 300 kHz, W                 37      0.308°                                36
-Above 300 kHz, W                  43      1.01°                                 43
-Up to 30 kHz, M                   5       0.0388°                               0
-30 to 100 kHz, M                  9       0.116°                                5
-100 to 300 kHz, M                 25      0.308°                                25
-Above 300 kHz, M                  36      1.25°                                 36
+Up to 30 kHz, W                   12      0.0266°                               0
+30 to 100 kHz, W                  26      0.0981°                               9
+100 to 300 kHz, W                 62      0.317°                                61
+Above 300 kHz, W                  100     1.15°                                 100
+Up to 30 kHz, M                   12      0.0388°                               0
+30 to 100 kHz, M                  22      0.116°                                11
+100 to 300 kHz, M                 63      0.337°                                62
+Above 300 kHz, M                  103     1.25°                                 103
 ================================  ======  ====================================  ==================
 
 The carrier phase word and the contribution angle meet the target in both
-builds. In W they are 0.0195° and 0.0216° RMS against 0.0067° and 0.0106°
+builds. In W they are 0.0201° and 0.0221° RMS against 0.0067° and 0.0106°
 in section 3.7, whose carrier is at most 10 GHz against 38.4 GHz here.
 
-The lines also time the drain. ``STATUS.IDLE`` rises 30 to 35 clocks after
-D + 2,090 from the gate close in most scenes, but in a scene whose
+The lines also time the drain. ``STATUS.IDLE`` rises 30 to 79 clocks after D
++ 2,090 from the gate close in most scenes, but in a scene whose
 ``arm_window`` is larger it rises ``arm_window`` + 41 clocks after the gate
-close, up to 59,950 clocks late at an ``arm_window`` of 63,063,
-although the Interface specification, section 5.5, leaves ``arm_window``
-unused in CW (Known issues, item 38). The lines report the delay and do not
-fail on it. A large ``arm_window`` thus lengthens a line, which is why it is
-drawn uniform in its logarithm.
+close, up to 61,946 clocks late at an ``arm_window`` of 65,109, although the
+Interface specification, section 5.5, leaves ``arm_window`` unused in CW
+(Known issues, item 38). The lines report the delay and do not fail on it. A
+large ``arm_window`` thus lengthens a line, which is why it is drawn uniform
+in its logarithm.
 
 The following table gives each line with its worst scene NRMSE, its phase
 within the update, its run time from the runner's ``usage.tsv`` and the
-clocks from its last line.
+clocks from its last line. The CPU time of ``top_full_cw_w_4`` was not
+recorded, and every other line took at most 686 s of CPU time, within the
+15 minutes allowed for a line.
 
 ===================  ======  ============  ==========  ========  =======  =========
 Line                 Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s)  Clocks
@@ -1646,9 +1640,18 @@ Line                 Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s)  Clocks
 ``top_full_cw_w_1``  Known   26.2 %        0.263°      837       403      983,506
 ``top_full_cw_w_2``  Known   49.0 %        0.322°      706       398      1,018,778
 ``top_full_cw_w_3``  Known   55.5 %        0.455°      1,033     590      1,290,438
+``top_full_cw_w_4``  Known   28.1 %        0.402°      762       --       927,765
+``top_full_cw_w_5``  Known   28.2 %        0.354°      437       387      1,187,106
+``top_full_cw_w_6``  Known   60.5 %        0.347°      480       430      1,387,827
+``top_full_cw_w_7``  Known   23.9 %        0.302°      654       574      920,637
 ``top_full_cw_m_0``  Known   5.10 %        0.474°      1,113     568      961,226
 ``top_full_cw_m_1``  Known   16.7 %        0.342°      1,178     599      1,053,105
 ``top_full_cw_m_2``  Known   17.2 %        0.331°      1,332     686      1,183,156
+``top_full_cw_m_3``  Known   4.14 %        0.504°      1,136     620      1,058,328
+``top_full_cw_m_4``  Known   5.99 %        0.440°      1,189     680      1,136,775
+``top_full_cw_m_5``  Known   3.48 %        0.348°      675       576      1,233,728
+``top_full_cw_m_6``  Known   12.1 %        0.433°      492       453      1,026,597
+``top_full_cw_m_7``  Known   5.10 %        0.395°      549       495      1,116,022
 ===================  ======  ============  ==========  ========  =======  =========
 
 4 Cover points
