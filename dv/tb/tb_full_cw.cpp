@@ -62,6 +62,14 @@ constexpr uint64_t kPhaseWordMax = (uint64_t(1) << 40) - 1;
 constexpr int32_t kVelocityWordMax = (int32_t(1) << 23) - 1;
 constexpr int32_t kVelocityWordMin = -(int32_t(1) << 23);
 
+// Reference ranges, which the accuracy targets apply to: carrier 1 to 10 GHz,
+// platform 250 m/s and targets 50 m/s on each axis, as the other full-range
+// lines draw them
+constexpr double kCarrierLow    = 1e9;
+constexpr double kCarrierHigh   = 10e9;
+constexpr double kPlatformSpeed = 250.0;
+constexpr double kTargetSpeed   = 50.0;
+
 // Updates per scene. Update 0 ends at the switch to update 1, which plays a
 // whole PRI up to the gate close of the drain.
 constexpr int kUpdates = 2;
@@ -217,7 +225,7 @@ void extend(Scene& s, std::mt19937_64& rng, bool full) {
   }
 }
 
-Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool internal) {
+Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool internal, bool format) {
   auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); };
   auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
   // Uniform in the logarithm of one more than the value
@@ -225,7 +233,11 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool internal) {
     double value = (low + 1) * std::exp(uniform(0.0, std::log(double(high + 1) / double(low + 1)))) - 1.0;
     return int(std::clamp<int64_t>(std::llround(value), low, high));
   };
-  auto velocity = [&] { return int32_t(std::uniform_int_distribution<int32_t>(kVelocityWordMin, kVelocityWordMax)(rng)); };
+  const double velocity_lsb = std::ldexp(1.0, 40) / kClockHz;
+  auto velocity = [&](double speed) {
+    if (format) return int32_t(std::uniform_int_distribution<int32_t>(kVelocityWordMin, kVelocityWordMax)(rng));
+    return int32_t(std::llround(uniform(-speed, speed) * velocity_lsb));
+  };
 
   const double samples_per_metre = 2.0 * samples_per_clock(kBuild) * kClockHz / kLightSpeed;
   const double window_metres = tap_delay_max(kBuild) / samples_per_metre;
@@ -242,7 +254,11 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool internal) {
 
     // Radar and update timing
     s.k_delay = uint64_t(std::llround(samples_per_metre * std::ldexp(1.0, 36)));
-    s.k_phase = std::uniform_int_distribution<uint64_t>(1, kPhaseWordMax)(rng);
+    if (format) {
+      s.k_phase = std::uniform_int_distribution<uint64_t>(1, kPhaseWordMax)(rng);
+    } else {
+      s.k_phase = uint64_t(std::llround(2.0 * uniform(kCarrierLow, kCarrierHigh) / kLightSpeed * std::ldexp(1.0, 32)));
+    }
     d.carrier = std::ldexp(double(s.k_phase), -32) * kLightSpeed / 2.0;
     s.pri = uint32_t(std::llround(kPriMin * std::pow(double(kPriMax) / kPriMin, uniform(0.0, 1.0))));
     s.cpi_len = uint32_t(pick(0, 3) == 0 ? pick(1, kUpdates - 1) : pick(kUpdates, kCpiMax));
@@ -286,8 +302,8 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool internal) {
     double platform_y = uniform(kPlatformLow, kPlatformHigh);
     s.platform_x = std::llround(platform_x * kMetre);
     s.platform_y = std::llround(platform_y * kMetre);
-    s.platform_vx = velocity();
-    s.platform_vy = velocity();
+    s.platform_vx = velocity(kPlatformSpeed);
+    s.platform_vy = velocity(kPlatformSpeed);
 
     // Targets, scatterers and paths
     s.targets = uint32_t(full ? kMaxTargets : pick(1, kMaxTargets));
@@ -300,8 +316,8 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool internal) {
       } while (std::hypot(x - platform_x, y - platform_y) < kNearest + 2.0 * kScatterOffset);
       target.x = std::llround(x * kMetre);
       target.y = std::llround(y * kMetre);
-      target.vx = velocity();
-      target.vy = velocity();
+      target.vx = velocity(kTargetSpeed);
+      target.vy = velocity(kTargetSpeed);
       target.priority = uint32_t(pick(0, 255));
       target.scatterers = uint32_t(full ? kMaxScatterers : pick(1, kMaxScatterers));
       target.swerling = true;
@@ -485,7 +501,7 @@ bool wait_idle(Env& env) {
   return env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, kIdleLimit);
 }
 
-void full_cw(Env& env) {
+void run_full_cw(Env& env, bool format) {
   std::mt19937_64 rng(uint64_t(env.seed) * 0x9E3779B97F4A7C15ull + 29);
   std::mt19937 edges(env.seed);
   std::uniform_real_distribution<double> sub_clock(0.0, kClockPs * 0.999);
@@ -504,7 +520,7 @@ void full_cw(Env& env) {
   for (int k = 0; k < kScenesPerLine; ++k) {
     bool full = k % kFullEvery == 1;
     bool internal = k % 2 == 1;
-    draws.push_back(draw_scene(rng, 0x7000 + uint32_t(k), full, internal));
+    draws.push_back(draw_scene(rng, 0x7000 + uint32_t(k), full, internal, format));
     const Draw& d = draws.back();
     const Scene& s = d.scene;
     if (!d.valid) {
@@ -823,7 +839,11 @@ void full_cw(Env& env) {
   if (within.value() > kPhaseTarget) env.error("phase within the update above 0.05 deg RMS");
 }
 
+void full_cw(Env& env) { run_full_cw(env, false); }
+void full_cw_format(Env& env) { run_full_cw(env, true); }
+
 Register r_full_cw("full_cw", full_cw);
+Register r_full_cw_format("full_cw_format", full_cw_format);
 
 }  // namespace
 }  // namespace tb
