@@ -12,13 +12,32 @@ root="$(pwd)"
 cells="${FLOW_HOME:?FLOW_HOME must name the flow scripts}/platforms/asap7/verilog/stdcell"
 limit="${GATE_TIMEOUT:-1800}"
 jobs="${GATE_JOBS:-2}"
+steps="${GATE_STEPS:-harness xcheck}"
+opt_fast="${GATE_OPT_FAST:--O1}"
+read -r -a extra_args <<< "${GATE_ARGS:-}"
 
 [ -f "$netlist" ] || { echo "gate $kind: no netlist $netlist"; exit 1; }
 mkdir -p "$out"
+out="$(cd "$out" && pwd)"
 case "$netlist" in
   /*) ;;
   *) netlist="$root/$netlist" ;;
 esac
+
+# Peak resident size of a step in kB, where GNU time is installed
+measure() {
+  local name="$1"
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f %M -o "$out/$name.peak" "$@"
+  else
+    "$@"
+  fi
+}
+
+peak() {
+  [ -f "$out/$1.peak" ] && echo ", peak $(tail -1 "$out/$1.peak") kB"
+}
 
 # =============================================================================
 # Timing unit smoke test, from X
@@ -67,37 +86,45 @@ seed="$(awk -v name="top_${test_case}_$build" '$1 == name { print $5 }' dv/tests
 
 # Harness build in the Verilator-compatible mode, without internal probes
 status=0
-start=$SECONDS
-timeout "$limit" poppy verilate --cc --exe --build -j "$jobs" --assert \
-  --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-  --top-module prt_top --Mdir "$out/obj" -o sim \
-  -CFLAGS "-std=c++17 -I$root/dv/model -I$root/sw -DPRT_BUILD=$build_value -DPRT_GATE" \
-  -MAKEFLAGS "-j$jobs OPT_FAST=-O1" -f "$out/netlist.f" \
-  "$root"/dv/tb/tb_*.cpp "$root"/dv/model/prt_*.cpp > "$out/build.log" 2>&1 || status=1
-echo "gate top $build: harness built in $((SECONDS - start)) s"
-
-if [ "$status" -eq 0 ] && [ -x "$out/obj/sim" ]; then
+if [[ " $steps " == *" harness "* ]]; then
   start=$SECONDS
-  (cd "$out" && timeout "$limit" ./obj/sim "+test=$test_case" "+seed=$seed" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed") > "$out/test.log" 2>&1 || status=1
-  echo "gate top $build: $test_case ran in $((SECONDS - start)) s"
-  grep -E '^(PASS|FAIL|ERROR)' "$out/test.log" | head -5 || true
-  grep -q "^PASS $test_case" "$out/test.log" || status=1
+  measure build timeout "$limit" poppy verilate --cc --exe --build -j "$jobs" --assert \
+    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+    "${extra_args[@]}" --top-module prt_top --Mdir "$out/obj" -o sim \
+    -CFLAGS "-std=c++17 -I$root/dv/model -I$root/sw -DPRT_BUILD=$build_value -DPRT_GATE" \
+    -MAKEFLAGS "-j$jobs OPT_FAST=$opt_fast" -f "$out/netlist.f" \
+    "$root"/dv/tb/tb_*.cpp "$root"/dv/model/prt_*.cpp > "$out/build.log" 2>&1 || status=1
+  echo "gate top $build: harness built in $((SECONDS - start)) s$(peak build)"
+
+  if [ "$status" -eq 0 ] && [ -x "$out/obj/sim" ]; then
+    start=$SECONDS
+    (cd "$out" && measure test timeout "$limit" ./obj/sim "+test=$test_case" "+seed=$seed" \
+      +verilator+rand+reset+2 "+verilator+seed+$seed") > "$out/test.log" 2>&1 || status=1
+    echo "gate top $build: $test_case ran in $((SECONDS - start)) s$(peak test)"
+    grep -E '^(PASS|FAIL|ERROR)' "$out/test.log" | head -5 || true
+    grep -q "^PASS $test_case" "$out/test.log" || status=1
+  else
+    echo "gate top $build: harness build failed, see $out/build.log"
+    status=1
+  fi
 else
-  echo "gate top $build: harness build failed, see $out/build.log"
-  status=1
+  echo "gate top $build: $test_case not run (GATE_STEPS)"
 fi
 
 # Four-state run from X with inputs idle and a read after reset
+if [[ " $steps " != *" xcheck "* ]]; then
+  echo "gate top $build: X check not run (GATE_STEPS)"
+  exit "$status"
+fi
 {
   echo "$root/rtl/common/prt_pkg.sv"
   cat "$out/netlist.f"
   echo "$root/dv/gate/tb_top_xcheck.sv"
 } > "$out/xcheck.f"
 start=$SECONDS
-timeout "$limit" poppy sim -f "$out/xcheck.f" --top tb_top_xcheck \
+measure xcheck timeout "$limit" poppy sim -f "$out/xcheck.f" --top tb_top_xcheck \
   --seed 1 -nospecify > "$out/xcheck.log" 2>&1 || status=1
-echo "gate top $build: X check ran in $((SECONDS - start)) s"
+echo "gate top $build: X check ran in $((SECONDS - start)) s$(peak xcheck)"
 grep -E '^(ERROR|top x-check)' "$out/xcheck.log" | head -5 || true
 grep -q '^top x-check: .* 0 failed$' "$out/xcheck.log" || status=1
 exit "$status"
