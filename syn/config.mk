@@ -50,6 +50,15 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.45
 endif
 
+# In build M the event counts reach the host counters from input ports
+# through a chain of some 30 gates, and hold repair pads the same path against
+# the clock tree latency at the counter registers. With no setup margin the
+# padding and the routed wires left -2.3 ps at WC, so hold repair and setup
+# repair keep 20 ps of setup slack here.
+ifeq ($(DESIGN_NAME),prt_host)
+export SETUP_SLACK_MARGIN = 20
+endif
+
 # The shadow of build M has 36,462 ports with the rate moments. At 40% its
 # perimeter holds 29,560 pin positions, and at 15% about 47,000.
 ifeq ($(DESIGN_NAME),prt_tap_shadow)
