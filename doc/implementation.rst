@@ -198,9 +198,10 @@ that change. Laid out again on the present RTL, with its normalized
 amplitude products and the rates of intra-pulse Doppler, it closes at
 +94.9 ps. No other path missed in layout. ``prt_geom`` was laid out again
 after the change of its CORDIC (below) and again with the range rate.
-The smallest setup slack at WC is that of ``prt_coarse`` (+12.5 ps, both
-builds) and the smallest hold slack at BC that of ``prt_clutter`` W
-(+7.4 ps).
+In the earlier layouts the smallest setup slack at WC was that of
+``prt_coarse`` (+12.5 ps, both builds) and the smallest hold slack at BC
+that of ``prt_clutter`` W (+7.4 ps). Section 9 gives the layouts of version
+1.2.
 
 The tree path of ``prt_top`` W (``u_taps.u_tree.l1_r`` to ``l2_r``,
 -6 ps) was a carry chain, not a long wire. The estimate shows a ripple-carry
@@ -309,7 +310,11 @@ The units that changed with intra-pulse Doppler were laid out again on the
 RTL with the feature (section 8), and their rows below replace those of
 release 1.0. These are ``prt_geom``, ``prt_amp``, ``prt_group``,
 ``prt_host`` and ``prt_status``, whose row is of the unit with its set
-header hold. The rows of the other units are of release 1.0.
+header hold. The units that changed with version 1.2 were laid out again
+(section 9), and the rows of ``prt_timing``, ``prt_agc``, ``prt_coarse``,
+``prt_status``, ``prt_ingress``, ``prt_amp`` and ``prt_geom`` below are of
+that RTL. The rows of ``prt_group`` and ``prt_host`` are of version 1.1, and
+those of ``prt_clutter`` and ``prt_noise`` of release 1.0.
 
 The following table gives the layout results for build W. Cells are
 standard cells after layout, tap cells included and fill cells left out,
@@ -319,16 +324,16 @@ and slack is in ps from the routed layout with extracted parasitics
 ===============  =======  =====  ========  =========  =========  =========  =========
 Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC hold
 ===============  =======  =====  ========  =========  =========  =========  =========
-``prt_timing``     2,961      0         0     +394.3      +29.0    +1045.5      +18.8
-``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
-``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_status``    23,324      0         0     +335.4      +39.3    +1041.5      +17.1
-``prt_ingress``   32,358      0         0     +150.3      +48.9     +937.9      +12.3
+``prt_timing``     3,972      0         0     +409.6      +35.8    +1060.8      +16.5
+``prt_agc``       45,476      0         0     +291.6      +80.7    +1040.4      +12.7
+``prt_coarse``    55,340      0         0     +104.5      +21.2     +974.5      +15.3
+``prt_status``    23,762      0         0     +311.8      +34.9    +1029.1      +18.7
+``prt_ingress``   33,372      0         0     +117.7      +64.6     +921.0      +18.4
 ``prt_clutter``   21,286      0         0     +267.3      +77.8     +998.4       +7.4
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``    173,009      0         0     +229.5      +81.1    +1019.1      +12.8
-``prt_amp``       91,055      0         0     +136.5      +69.1     +943.2      +15.1
-``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
+``prt_amp``       97,198      0         0     +210.9      +86.7     +976.2      +16.0
+``prt_geom``     100,919      0         0     +120.2      +67.9     +926.5      +15.6
 ``prt_host``     158,385      0         0      +95.6      +87.7     +504.8      +17.2
 ===============  =======  =====  ========  =========  =========  =========  =========
 
@@ -339,14 +344,14 @@ table only.
 ===============  =======  =====  ========  =========  =========  =========  =========
 Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC hold
 ===============  =======  =====  ========  =========  =========  =========  =========
-``prt_agc``       43,803      0         0     +106.8      +65.3     +934.4      +14.8
-``prt_coarse``    65,861      0         0      +12.5      +77.7     +962.0      +17.2
-``prt_ingress``   32,274      0         0     +107.3      +71.4     +920.1      +16.8
+``prt_agc``       45,476      0         0     +291.6      +80.7    +1040.4      +12.7
+``prt_coarse``    55,340      0         0     +104.5      +21.2     +974.5      +15.3
+``prt_ingress``   33,340      0         0      +88.9      +51.8     +900.5      +17.1
 ``prt_clutter``   87,282      0         0      +41.6      +84.6     +897.6       +9.9
 ``prt_noise``     21,069      0         0     +502.5      +67.5    +1381.9      +18.3
 ``prt_group``    564,495      0         0     +197.4      +52.6     +992.1      +11.7
-``prt_amp``      141,914      0         0      +94.9      +78.2     +935.1      +13.0
-``prt_geom``      98,734      0         0     +122.8      +86.9     +930.6      +13.7
+``prt_amp``      149,913      0         0     +128.3      +74.5     +949.9      +10.9
+``prt_geom``     100,919      0         0     +120.2      +67.9     +926.5      +15.6
 ``prt_host``     157,530      0         0      +33.4      +92.6     +436.1      +16.1
 ===============  =======  =====  ========  =========  =========  =========  =========
 
@@ -654,8 +659,124 @@ the path. The bank at one copy gains some 25,000 cells in each build, none
 of them registers, against a rotator that is some 700 (W) and 3,200 (M)
 cells smaller alone.
 
-9 Not run
-=========
+9 Version 1.2
+=============
+
+Version 1.2 adds continuous-wave mode and the middle reference of
+intra-pulse Doppler. The units whose RTL changed with it since release 1.1
+(d6300b5) were synthesized, laid out and checked for equivalence again by
+``tools/synth.sh``, ``tools/pnr.sh`` and ``tools/eqcheck.sh``, called as
+``make pnr`` calls them, with ``PNR_UNITS`` set to one design and one build
+at a time. Each layout ran with two threads at a lower priority, beside at
+most one other layout, and the tap bank at one copy of build M with four
+threads. The settings of ``syn/`` were not changed. The RTL is that of
+ec7a89e, and for ``prt_agc`` that of f16234a, in which the input sum is
+split (AGC and Status specification, section 4).
+
+``prt_coarse``, ``prt_geom`` and ``prt_agc`` synthesize to the same netlist
+in both builds, byte for byte, so each was laid out once and its row holds
+for both builds. ``prt_timing``, ``prt_status`` and ``prt_window`` have no
+``BUILD`` parameter.
+
+``prt_group`` was not laid out again. None of its files changed, and the
+common package gained only constants and a notice type that it does not
+read. Its netlists synthesized from d6300b5 and from ec7a89e by the same
+script are identical byte for byte in both builds (110,504 cells in W and
+398,752 in M), so its layout of section 5 stands.
+
+The following table gives the layout results. Cells are standard cells
+after synthesis and after layout, and slack is in ps from the routed layout
+with extracted parasitics, as in section 5.
+
+====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
+Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
+``prt_timing``        W/M    ec7a89e      2,706    3,972    0         0    +409.6    +35.8   +1060.8    +16.5
+``prt_status``        W/M    ec7a89e     14,241   23,762    0         0    +311.8    +34.9   +1029.1    +18.7
+``prt_coarse``        W/M    ec7a89e     11,148   55,340    0         0    +104.5    +21.2    +974.5    +15.3
+``prt_ingress``       W      ec7a89e     16,880   33,372    0         0    +117.7    +64.6    +921.0    +18.4
+``prt_ingress``       M      ec7a89e     16,799   33,340    0         0     +88.9    +51.8    +900.5    +17.1
+``prt_geom``          W/M    ec7a89e     51,764  100,919    0         0    +120.2    +67.9    +926.5    +15.6
+``prt_amp``           W      ec7a89e     62,478   97,198    0         0    +210.9    +86.7    +976.2    +16.0
+``prt_amp``           M      ec7a89e     93,120  149,913    0         0    +128.3    +74.5    +949.9    +10.9
+``prt_agc``           W/M    f16234a     28,579   45,476    0         0    +291.6    +80.7   +1040.4    +12.7
+``prt_host``          M      347847c     68,707  154,908    0         0      -2.3    +87.9    +438.0    +13.6
+@@HOSTROWS@@
+``prt_window``        W/M    ec7a89e     11,119   45,890    0         0    +314.8    +30.6   +1059.1    +16.4
+``prt_tap_shadow``    W      ec7a89e     30,151   65,632    0         0    +493.6    +50.7    +631.1    +16.4
+``prt_tap_shadow``    M      ec7a89e    106,255  232,332    0         0    +489.1    +70.2    +627.7     +9.5
+``prt_tap_prefetch``  W      ec7a89e     26,790   60,095    0         0    +814.8    +65.8   +1275.7    +18.2
+``prt_tap_prefetch``  M      ec7a89e     26,759   57,485    0         0    +858.7    +51.2   +1291.1    +16.1
+``prt_tap_mac``       W      ec7a89e     24,306   29,588    0         0    +369.4    +45.7   +1055.4    +16.6
+``prt_tap_mac``       M      ec7a89e     25,735   33,130    0         0    +386.6    +49.4   +1063.7    +17.1
+``prt_tap_rotator``   W      347847c     66,178   99,814    0         0    +357.3    +70.0   +1091.4    +10.8
+@@ROTROWS@@
+``prt_taps_c1``       M      ec7a89e    660,543  958,729    0         0    +258.7    +53.2    +977.6    +21.9
+@@TAPROWS@@
+====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
+
+The following table gives the wall-clock time and peak memory of each
+layout, from the logs of the layout step, and the result, time and peak
+memory of its equivalence check.
+
+====================  =====  =======  ============  =========  ==============  ============  =========
+Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     Check (min)   Peak (GB)
+====================  =====  =======  ============  =========  ==============  ============  =========
+``prt_timing``        W/M    ec7a89e           1.3        0.4  Equivalent               0.1        0.2
+``prt_status``        W/M    ec7a89e           2.7        0.5  Equivalent               0.3        0.5
+``prt_coarse``        W/M    ec7a89e           9.9        1.9  Equivalent               0.3        0.6
+``prt_ingress``       W      ec7a89e           1.8        0.5  Equivalent               0.2        0.5
+``prt_ingress``       M      ec7a89e           2.5        0.5  Equivalent               0.4        0.5
+``prt_geom``          W/M    ec7a89e           4.1        1.1  Equivalent               0.9        1.6
+``prt_amp``           W      ec7a89e           5.3        1.2  Equivalent              12.0        3.6
+``prt_amp``           M      ec7a89e           5.5        1.6  Equivalent              11.3        4.0
+``prt_agc``           W/M    f16234a           2.9        0.7  Equivalent               0.6        1.0
+``prt_host``          M      347847c          12.0        2.1  Equivalent               0.7        1.9
+@@HOSTTIMES@@
+``prt_window``        W/M    ec7a89e           2.9        0.8  Equivalent               0.2        0.4
+``prt_tap_shadow``    W      ec7a89e           3.4        0.9  Equivalent               0.2        0.6
+``prt_tap_shadow``    M      ec7a89e           8.2        2.9  Equivalent               0.7        1.8
+``prt_tap_prefetch``  W      ec7a89e           3.2        0.8  Equivalent               0.4        0.9
+``prt_tap_prefetch``  M      ec7a89e           3.0        0.8  Equivalent               0.3        0.9
+``prt_tap_mac``       W      ec7a89e           2.4        0.6  Equivalent               0.7        1.0
+``prt_tap_mac``       M      ec7a89e           2.8        0.6  Equivalent               0.9        1.0
+``prt_tap_rotator``   W      347847c           7.0        1.3  Equivalent               2.8        2.5
+@@ROTTIMES@@
+``prt_taps_c1``       M      ec7a89e          60.1       14.1  Not run        --            --
+@@TAPTIMES@@
+====================  =====  =======  ============  =========  ==============  ============  =========
+
+Every layout of the table has every net routed and no router DRC
+violation, and every one but the first of ``prt_host`` M has no negative
+setup or hold slack at WC or BC. Every routed netlist that was checked is
+equivalent to its RTL.
+
+The first layout of ``prt_host`` M missed setup at WC by 2.3 ps, from the
+input port ``i_count[17]`` to ``u_counters.value_r[545]``. The path leaves
+the port at its 900 ps input delay and passes a chain of some 30 OR and
+AND gates of the counters, with 19 hold buffers along the chain and 16 more
+in a row in front of the register. Hold repair had added those buffers because the
+clock reaches the counter registers about 500 ps after the clock pin, while
+the port's minimum delay is 100 ps, and with a setup margin of 0 it was free
+to spend the whole setup slack of the path. The routed wires then took the
+last 2.3 ps. The host now repairs setup and hold with 20 ps of setup margin
+(``SETUP_SLACK_MARGIN`` in ``syn/config.mk``), and ``syn/hold_repair.tcl``
+passes the same margin to its second repair.
+
+``prt_taps_c1`` M was laid out on ec7a89e, before the rotator's change of
+347847c, which reached the branch while the layout ran. The layout closed.
+Its repair after routing started from +10.6 ps of BC hold with 1,807
+endpoints under the 20 ps margin, added 5,631 hold buffers and resized
+61,314 cells, and the router then wired the changed nets again with no DRC
+violation. The layout step peaked at 14.1 GB, more than the 11.5 GB of
+version 1.1 (section 8). Its equivalence check, which took 13.4 GB on
+version 1.1, was stopped at its start, because the machine was needed for
+the synthesis of the tops. The bank at one copy has 660,543 cells after
+synthesis in M, against 582,181 in version 1.1, mostly from the second
+prefetch buffer and the pending coefficient registers.
+
+10 Not run
+==========
 
 The following were not run, and each stands as an open item:
 

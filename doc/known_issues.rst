@@ -60,10 +60,12 @@ No.   Item                                                            Reason or 
 14    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
       target, a flat antenna and look angles up to 69.5°              flat antenna, no Swerling, clutter or noise
 15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Seen in the CI runs of the Test plan, section 8, and the
-                                                                      layouts of the Implementation report, section 8. Coverage
-                                                                      builds take 4 to 8 GB. A layout keeps only its final
-                                                                      views, and the one-copy tap bank still needs about 9 GB
-                                                                      while it runs
+                                                                      layouts of the Implementation report, sections 8 and 9.
+                                                                      Coverage builds take 4 to 8 GB. A layout keeps only its
+                                                                      final views, and the one-copy tap bank still needs about 9
+                                                                      GB while it runs. The final views of the layouts of
+                                                                      version 1.2 take 8.6 GB, of which 3.6 GB are those of the
+                                                                      bank at one copy of M
 16    The netlist check ``coarse_d0`` has not run on an M top         The harness build of an M top netlist of 639ead6 needs
       netlist of version 1.1                                          some 23 GB, and the machine has 23 GB. ``coarse_d0`` and
                                                                       the X check pass on the W netlists of every RTL of version
@@ -116,11 +118,12 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
-      ps                                                              noise ports, which has not changed, and the unit before
-                                                                      the continuous-wave restart misses by 11 ps in the same
-                                                                      run (AGC and Status specification, section 10). No layout
-                                                                      of the changed unit has been made
+22    ``prt_agc`` missed the synthesis estimate of the clock by 16    The input sum is now split over two clocks (AGC and Status
+      ps (closed)                                                     specification, section 4). The unit meets the estimate by
+                                                                      25 ps, and its layout closes at +291.6 ps of WC setup and
+                                                                      +12.7 ps of BC hold, with one netlist for both builds that
+                                                                      is equivalent to its RTL (Implementation report, section
+                                                                      9)
 23    A change of update source at a scene swap between two CW        ``top_cw_source_swap_w`` and ``_m`` swap from the trigger
       scenes is exercised in one pattern only                         source, ending on a flywheel update, to the internal
                                                                       source and back, and pass bit-exactly with every strobe

@@ -419,12 +419,23 @@ synthesis script of ``make synth`` run on that unit alone. Its latest path
 runs from the gain in use through a fine-gain partial product. The same run
 on the unit before the split gave 28,637 cells, 5,733 registers and an
 estimate of −16 ps, with the latest path from the ``i_clutter`` and
-``i_noise`` ports into the sum register. No layout of the split unit has
-been made. The ``prt_status`` row is of the unit with its two-entry set
+``i_noise`` ports into the sum register. The ``prt_status`` row is of the unit with its two-entry set
 header hold, from the same script run on that unit alone. The same run on
 the unit with the one-entry hold gave 14,037 cells, 3,533 registers and
 +25 ps, where an earlier run had given 14,091 cells and an estimate of
-+73 ps. Synthesis trades spare time for area, so the slack is small. The
-layout and equivalence results of ``make pnr`` are given in the
-Implementation report, sections 5 and 6, for the units before the restart
-and the two-entry hold.
++73 ps. Synthesis trades spare time for area, so the slack is small.
+
+Both units were laid out on this RTL by the steps of ``make pnr``, and each
+routed netlist is equivalent to its RTL. ``prt_agc`` gives the same netlist
+in both builds. The following table gives the layout results, with slack in
+ps at the slow (WC) and fast (BC) corners.
+
+==============  =======  ===  ========  ========  =======  ========  =======
+Unit            Cells    DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+==============  =======  ===  ========  ========  =======  ========  =======
+``prt_agc``      45,476    0         0    +291.6    +80.7   +1040.4    +12.7
+``prt_status``   23,762    0         0    +311.8    +34.9   +1029.1    +18.7
+==============  =======  ===  ========  ========  =======  ========  =======
+
+The Implementation report, section 9, gives the run times and the
+equivalence checks.

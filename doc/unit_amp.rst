@@ -588,7 +588,7 @@ unit was synthesized again in both builds by the same script. The estimate
 still meets the clock, and the latest path is now the delay product of a
 lane (``u_delay_mul``) from the path range register. With the rates ahead
 of the lanes, the product α·h and the wider delay, the unit has about 3,300
-cells more in W and 3,600 more in M than in the table above. The layout of section 9 was not repeated on this RTL. The
+cells more in W and 3,600 more in M than in the table above. The
 following table gives the sizes.
 
 =====  ==========  ==========  ================
@@ -604,19 +604,23 @@ M      93,120      21,752      6 ps
 The unit was laid out in both builds with the rates of section 4.10, from
 the configuration and unit constraints of the Implementation report,
 section 2, by the synthesis, layout and equivalence steps of ``make
-pnr`` with ``PNR_UNITS`` set to ``prt_amp prt_geom``. Cells are standard
+pnr`` with ``PNR_UNITS`` set to ``prt_amp prt_geom``, and again on the RTL
+of version 1.2, with the delay at the middle of the played samples, by the
+same steps with ``PNR_UNITS`` set to ``prt_amp``. Cells are standard
 cells after synthesis and after layout (tap cells included, fill cells left
 out), and slack is in ps from the routed layout with extracted parasitics at
 the slow (WC) and fast (BC) corners.
 
 The following table gives the results.
 
-=====  =========  =======  ===  ========  ========  =======  ========  =======
-Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
-=====  =========  =======  ===  ========  ========  =======  ========  =======
-W         59,154   91,055    0         0    +136.5    +69.1    +943.2    +15.1
-M         89,525  141,914    0         0     +94.9    +78.2    +935.1    +13.0
-=====  =========  =======  ===  ========  ========  =======  ========  =======
+===========  =====  =========  =======  ===  ========  ========  =======  ========  =======
+RTL          Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+===========  =====  =========  =======  ===  ========  ========  =======  ========  =======
+Version 1.2  W         62,478   97,198    0         0    +210.9    +86.7    +976.2    +16.0
+Version 1.2  M         93,120  149,913    0         0    +128.3    +74.5    +949.9    +10.9
+Rates        W         59,154   91,055    0         0    +136.5    +69.1    +943.2    +15.1
+Rates        M         89,525  141,914    0         0     +94.9    +78.2    +935.1    +13.0
+===========  =====  =========  =======  ===  ========  ========  =======  ========  =======
 
 The routed netlist of each build was proved equivalent to the RTL by the
 equivalence check of ``make pnr``, from two clocks of reset.

@@ -485,22 +485,25 @@ registers) with +70 ps of slack, and its layout closed in both builds at
 +12.7 ps of BC hold, with no router DRC, every net routed and each routed
 netlist equivalent to its RTL (``make pnr``).
 
-The unit was then laid out in both builds from the same RTL, with the
+The unit with the range rate was laid out in both builds, with the
 configuration and unit constraints of the Implementation report, section
 2, by the synthesis, layout and equivalence steps of ``make pnr``
-with ``PNR_UNITS`` set to ``prt_amp prt_geom``. The two builds give the same
-netlist. Cells are standard cells after synthesis and after layout (tap
+with ``PNR_UNITS`` set to ``prt_amp prt_geom``. It was laid out again on the
+RTL of version 1.2, in which the advance takes the trigger offset of CW mode,
+by the same steps with ``PNR_UNITS`` set to ``prt_geom``. The two builds give
+the same netlist, byte for byte, so version 1.2 was laid out once. Cells are standard cells after synthesis and after layout (tap
 cells included, fill cells left out), and slack is in ps from the routed
 layout with extracted parasitics at the slow (WC) and fast (BC) corners.
 
 The following table gives the layout results.
 
-=====  =========  =======  ===  ========  ========  =======  ========  =======
-Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
-=====  =========  =======  ===  ========  ========  =======  ========  =======
-W         51,703   98,734    0         0    +122.8    +86.9    +930.6    +13.7
-M         51,703   98,734    0         0    +122.8    +86.9    +930.6    +13.7
-=====  =========  =======  ===  ========  ========  =======  ========  =======
+===========  =====  =========  =======  ===  ========  ========  =======  ========  =======
+RTL          Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+===========  =====  =========  =======  ===  ========  ========  =======  ========  =======
+Version 1.2  W/M       51,764  100,919    0         0    +120.2    +67.9    +926.5    +15.6
+Range rate   W         51,703   98,734    0         0    +122.8    +86.9    +930.6    +13.7
+Range rate   M         51,703   98,734    0         0    +122.8    +86.9    +930.6    +13.7
+===========  =====  =========  =======  ===  ========  ========  =======  ========  =======
 
 The routed netlist of each build was proved equivalent to the RTL by the
 equivalence check of ``make pnr``, from two clocks of reset.
