@@ -701,7 +701,6 @@ Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setu
 ``prt_amp``           M      ec7a89e     93,120  149,913    0         0    +128.3    +74.5    +949.9    +10.9
 ``prt_agc``           W/M    f16234a     28,579   45,476    0         0    +291.6    +80.7   +1040.4    +12.7
 ``prt_host``          M      347847c     68,707  154,908    0         0      -2.3    +87.9    +438.0    +13.6
-@@HOSTROWS@@
 ``prt_window``        W/M    ec7a89e     11,119   45,890    0         0    +314.8    +30.6   +1059.1    +16.4
 ``prt_tap_shadow``    W      ec7a89e     30,151   65,632    0         0    +493.6    +50.7    +631.1    +16.4
 ``prt_tap_shadow``    M      ec7a89e    106,255  232,332    0         0    +489.1    +70.2    +627.7     +9.5
@@ -710,9 +709,7 @@ Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setu
 ``prt_tap_mac``       W      ec7a89e     24,306   29,588    0         0    +369.4    +45.7   +1055.4    +16.6
 ``prt_tap_mac``       M      ec7a89e     25,735   33,130    0         0    +386.6    +49.4   +1063.7    +17.1
 ``prt_tap_rotator``   W      347847c     66,178   99,814    0         0    +357.3    +70.0   +1091.4    +10.8
-@@ROTROWS@@
 ``prt_taps_c1``       M      ec7a89e    660,543  958,729    0         0    +258.7    +53.2    +977.6    +21.9
-@@TAPROWS@@
 ====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
 
 The following table gives the wall-clock time and peak memory of each
@@ -732,7 +729,6 @@ Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     C
 ``prt_amp``           M      ec7a89e           5.5        1.6  Equivalent              11.3        4.0
 ``prt_agc``           W/M    f16234a           2.9        0.7  Equivalent               0.6        1.0
 ``prt_host``          M      347847c          12.0        2.1  Equivalent               0.7        1.9
-@@HOSTTIMES@@
 ``prt_window``        W/M    ec7a89e           2.9        0.8  Equivalent               0.2        0.4
 ``prt_tap_shadow``    W      ec7a89e           3.4        0.9  Equivalent               0.2        0.6
 ``prt_tap_shadow``    M      ec7a89e           8.2        2.9  Equivalent               0.7        1.8
@@ -741,9 +737,7 @@ Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     C
 ``prt_tap_mac``       W      ec7a89e           2.4        0.6  Equivalent               0.7        1.0
 ``prt_tap_mac``       M      ec7a89e           2.8        0.6  Equivalent               0.9        1.0
 ``prt_tap_rotator``   W      347847c           7.0        1.3  Equivalent               2.8        2.5
-@@ROTTIMES@@
 ``prt_taps_c1``       M      ec7a89e          60.1       14.1  Not run        --            --
-@@TAPTIMES@@
 ====================  =====  =======  ============  =========  ==============  ============  =========
 
 Every layout of the table has every net routed and no router DRC
