@@ -313,8 +313,9 @@ release 1.0. These are ``prt_geom``, ``prt_amp``, ``prt_group``,
 header hold. The units that changed with version 1.2 were laid out again
 (section 9), and the rows of ``prt_timing``, ``prt_agc``, ``prt_coarse``,
 ``prt_status``, ``prt_ingress``, ``prt_amp`` and ``prt_geom`` below are of
-that RTL. The rows of ``prt_group`` and ``prt_host`` are of version 1.1, and
-those of ``prt_clutter`` and ``prt_noise`` of release 1.0.
+that RTL, as is the row of ``prt_host`` with its setup margin. The rows of
+``prt_group`` are of version 1.1, and those of ``prt_clutter`` and
+``prt_noise`` of release 1.0.
 
 The following table gives the layout results for build W. Cells are
 standard cells after layout, tap cells included and fill cells left out,
@@ -334,7 +335,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_group``    173,009      0         0     +229.5      +81.1    +1019.1      +12.8
 ``prt_amp``       97,198      0         0     +210.9      +86.7     +976.2      +16.0
 ``prt_geom``     100,919      0         0     +120.2      +67.9     +926.5      +15.6
-``prt_host``     158,385      0         0      +95.6      +87.7     +504.8      +17.2
+``prt_host``     162,714      0         0     +147.5      +90.3     +492.4      +17.2
 ===============  =======  =====  ========  =========  =========  =========  =========
 
 The following table gives the layout results for build M. A unit with no
@@ -352,7 +353,7 @@ Unit             Cells    DRC    Unrouted  WC setup   WC hold    BC setup   BC h
 ``prt_group``    564,495      0         0     +197.4      +52.6     +992.1      +11.7
 ``prt_amp``      149,913      0         0     +128.3      +74.5     +949.9      +10.9
 ``prt_geom``     100,919      0         0     +120.2      +67.9     +926.5      +15.6
-``prt_host``     157,530      0         0      +33.4      +92.6     +436.1      +16.1
+``prt_host``     155,621      0         0      +39.3      +74.3     +447.4      +12.5
 ===============  =======  =====  ========  =========  =========  =========  =========
 
 The tap bank is laid out at one window copy (``prt_taps_c1``, one window
@@ -428,8 +429,10 @@ valids, ``o_axi_arvalid`` and ``o_axi_rready``, ``o_dac_valid``, the pulse
 and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
-The top netlists of version 1.1 are those of section 3. Each was run with
-the harness, model and macro models of the RTL that it was synthesized from.
+The top netlists of version 1.1 are those of section 3, and those of
+version 1.2 were synthesized from 347847c by the synthesis script of ``make
+synth`` (W met the estimate by 35 ps, M by 28 ps). Each was run with the
+harness, model and macro models of the RTL that it was synthesized from.
 The timing unit netlist was synthesized from e32134a (1,954 cells), and its
 smoke test passed all 132 checks with no assertion failure.
 
@@ -440,6 +443,8 @@ shared machine.
 ============================  =========  ==============  ===============  ===========
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
+W, 347847c                    2,189,598  197 s           Pass, 381 s      Pass, 66 s
+M, 347847c                    3,322,938  Stopped         Not run          Pass, 99 s
 W, e32134a                    1,943,813  384 s           Pass, 413 s      Pass, 45 s
 M, e32134a                    2,999,810  Not run         Not run          Pass, 23 s
 W, 639ead6                    1,941,763  386 s           Pass, 356 s      Pass, 82 s
@@ -466,6 +471,23 @@ that size needs a machine with more memory than this one. The X checks of
 the M netlists of 639ead6 and e32134a were run alone, by the command of the
 script, and each peaked at 5.9 GB. The run on e32134a had the machine to
 itself.
+
+On the netlists of version 1.2 the steps ran one build at a time with the
+changed script, which takes the checks to run from ``GATE_STEPS`` and
+prints the peak memory of each step. The harness build of W peaked at
+17.1 GB, about 7.8 kB per cell, all of it in the netlist front end of the
+simulator, while the compile of the harness sources stayed under 0.3 GB a
+process. ``coarse_d0`` then took 0.15 GB and the X check 5.1 GB. The X check
+of M ran alone (``GATE_STEPS=xcheck``) and peaked at 7.1 GB.
+
+The harness build of M was tried once, with the front end and the compile
+at the lowest optimization (``GATE_ARGS=-O0``, ``GATE_OPT_FAST=-O0``) and
+one compile job. On unit netlists of 51,000 and 93,000 cells these options
+and ``-fno-inline`` changed the peak of the front end by at most 5%. The
+build was stopped in its front end after about two minutes, at 22.7 GB, when
+the machine had no memory left. At the rate of W the M netlist of 3,322,938
+cells needs some 26 GB, so ``coarse_d0`` on an M top netlist needs a machine
+with more memory than this one.
 
 On the W netlist of e32134a the harness was first built in 384 s, but
 ``coarse_d0`` was paused with the other long jobs on the machine after some
@@ -701,6 +723,8 @@ Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setu
 ``prt_amp``           M      ec7a89e     93,120  149,913    0         0    +128.3    +74.5    +949.9    +10.9
 ``prt_agc``           W/M    f16234a     28,579   45,476    0         0    +291.6    +80.7   +1040.4    +12.7
 ``prt_host``          M      347847c     68,707  154,908    0         0      -2.3    +87.9    +438.0    +13.6
+``prt_host``          M      347847c     68,707  155,621    0         0     +39.3    +74.3    +447.4    +12.5
+``prt_host``          W      347847c     68,629  162,714    0         0    +147.5    +90.3    +492.4    +17.2
 ``prt_window``        W/M    ec7a89e     11,119   45,890    0         0    +314.8    +30.6   +1059.1    +16.4
 ``prt_tap_shadow``    W      ec7a89e     30,151   65,632    0         0    +493.6    +50.7    +631.1    +16.4
 ``prt_tap_shadow``    M      ec7a89e    106,255  232,332    0         0    +489.1    +70.2    +627.7     +9.5
@@ -709,6 +733,7 @@ Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setu
 ``prt_tap_mac``       W      ec7a89e     24,306   29,588    0         0    +369.4    +45.7   +1055.4    +16.6
 ``prt_tap_mac``       M      ec7a89e     25,735   33,130    0         0    +386.6    +49.4   +1063.7    +17.1
 ``prt_tap_rotator``   W      347847c     66,178   99,814    0         0    +357.3    +70.0   +1091.4    +10.8
+``prt_tap_rotator``   M      347847c    222,259  388,212    0         0    +145.0    +62.6    +969.8     +8.0
 ``prt_taps_c1``       M      ec7a89e    660,543  958,729    0         0    +258.7    +53.2    +977.6    +21.9
 ====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
 
@@ -729,6 +754,8 @@ Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     C
 ``prt_amp``           M      ec7a89e           5.5        1.6  Equivalent              11.3        4.0
 ``prt_agc``           W/M    f16234a           2.9        0.7  Equivalent               0.6        1.0
 ``prt_host``          M      347847c          12.0        2.1  Equivalent               0.7        1.9
+``prt_host``          M      347847c           8.7        2.1  Equivalent               0.8        1.8
+``prt_host``          W      347847c          12.8        1.9  Equivalent               0.7        1.8
 ``prt_window``        W/M    ec7a89e           2.9        0.8  Equivalent               0.2        0.4
 ``prt_tap_shadow``    W      ec7a89e           3.4        0.9  Equivalent               0.2        0.6
 ``prt_tap_shadow``    M      ec7a89e           8.2        2.9  Equivalent               0.7        1.8
@@ -737,13 +764,19 @@ Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     C
 ``prt_tap_mac``       W      ec7a89e           2.4        0.6  Equivalent               0.7        1.0
 ``prt_tap_mac``       M      ec7a89e           2.8        0.6  Equivalent               0.9        1.0
 ``prt_tap_rotator``   W      347847c           7.0        1.3  Equivalent               2.8        2.5
+``prt_tap_rotator``   M      347847c          17.7        4.2  Equivalent               4.1        4.9
 ``prt_taps_c1``       M      ec7a89e          60.1       14.1  Not run        --            --
 ====================  =====  =======  ============  =========  ==============  ============  =========
 
 Every layout of the table has every net routed and no router DRC
 violation, and every one but the first of ``prt_host`` M has no negative
 setup or hold slack at WC or BC. Every routed netlist that was checked is
-equivalent to its RTL.
+equivalent to its RTL. The smallest margins are +39.3 ps of WC setup
+(``prt_host`` M) and +8.0 ps of BC hold (``prt_tap_rotator`` M). The bank at
+one copy was not laid out on 347847c in either build. That RTL arrived
+while the synthesis of the tops held the memory that the bank needs, and
+after it the netlist checks of section 7 came first, while a layout of the
+bank takes about an hour.
 
 The first layout of ``prt_host`` M missed setup at WC by 2.3 ps, from the
 input port ``i_count[17]`` to ``u_counters.value_r[545]``. The path leaves
@@ -755,7 +788,10 @@ the port's minimum delay is 100 ps, and with a setup margin of 0 it was free
 to spend the whole setup slack of the path. The routed wires then took the
 last 2.3 ps. The host now repairs setup and hold with 20 ps of setup margin
 (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``), and ``syn/hold_repair.tcl``
-passes the same margin to its second repair.
+passes the same margin to its second repair. Every other unit keeps a
+margin of 0, which that repair used before, so their settings are
+unchanged. With the margin the second layout of ``prt_host`` M closed at
++39.3 ps of WC setup (its second row in the tables).
 
 ``prt_taps_c1`` M was laid out on ec7a89e, before the rotator's change of
 347847c, which reached the branch while the layout ran. The layout closed.
@@ -774,15 +810,18 @@ prefetch buffer and the pending coefficient registers.
 
 The following were not run, and each stands as an open item:
 
-- ``make pnr`` as one call (sections 5 and 8 list how the same scripts were
-  run);
+- ``make pnr`` as one call (sections 5, 8 and 9 list how the same scripts
+  were run);
 - layout of the full-size tap bank and of the whole top;
 - with intra-pulse Doppler, the synthesis of the full-size tap bank alone;
 - the equivalence check of ``prt_taps_c1`` W on the RTL before the hold of
-  a still set, whose layout on the final RTL is equivalent (section 8);
+  a still set, whose layout on the final RTL of version 1.1 is equivalent
+  (section 8);
+- on version 1.2, the layout of ``prt_taps_c1`` in both builds on 347847c,
+  and the equivalence check of its layout of M on ec7a89e (section 9);
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
 - ``make synth`` and ``make gate`` as one call each (sections 3 and 7 list
   how their scripts were run);
-- ``coarse_d0`` on any M top netlist of version 1.1 (section 7).
+- ``coarse_d0`` on any M top netlist of version 1.1 or 1.2 (section 7).

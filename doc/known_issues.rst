@@ -20,11 +20,14 @@ The following table lists the open items.
 ====  ==============================================================  ==========================================================
 No.   Item                                                            Reason or figure
 ====  ==============================================================  ==========================================================
-1     The full-size tap bank and the whole top have not been laid     About 1.15 million cells in the tap bank. It is laid out
-      out                                                             at one window copy and module by module (Implementation
-                                                                      report, section 5), which does not cover the assembled
-                                                                      word fanning out to four copies or the tap sums crossing a
-                                                                      full bank to the tree input register
+1     The full-size tap bank and the whole top have not been laid     The tap bank has over a million cells. It is laid out at
+      out                                                             one window copy and module by module (Implementation
+                                                                      report, sections 5 and 9), which does not cover the
+                                                                      assembled word fanning out to four copies or the tap sums
+                                                                      crossing a full bank to the tree input register. On
+                                                                      version 1.2 the bank at one copy was laid out only in M,
+                                                                      on ec7a89e before the change of the rotator's CW count,
+                                                                      and that layout was not checked for equivalence
 2     The adder tree, the tap shadow and the tap bank at one copy     Their clock tree latency (250, 480 and 400 ps in the
       time their ports against the clock at one of their registers    layouts of ``make pnr``, Tap Bank specification, section
                                                                       10) shows as hold violations at every input register
@@ -66,13 +69,16 @@ No.   Item                                                            Reason or 
                                                                       GB while it runs. The final views of the layouts of
                                                                       version 1.2 take 8.6 GB, of which 3.6 GB are those of the
                                                                       bank at one copy of M
-16    The netlist check ``coarse_d0`` has not run on an M top         The harness build of an M top netlist of 639ead6 needs
-      netlist of version 1.1                                          some 23 GB, and the machine has 23 GB. ``coarse_d0`` and
-                                                                      the X check pass on the W netlists of every RTL of version
-                                                                      1.1 that was synthesized, the final one (e32134a)
-                                                                      included, and the X check passes on the M netlists of the
-                                                                      first RTL, of 639ead6 and of the final RTL (Implementation
-                                                                      report, section 7)
+16    The netlist check ``coarse_d0`` has not run on an M top         The harness build holds the netlist in the front end of
+      netlist of version 1.1 or 1.2                                   the simulator at about 7.8 kB per cell. On the M netlist
+                                                                      of 347847c (3,322,938 cells) it was stopped at 22.7 GB
+                                                                      with the lowest optimization, and it needs some 26 GB,
+                                                                      while the machine has 23 GB. ``coarse_d0`` and the X check
+                                                                      pass on the W netlists of 347847c and of every RTL of
+                                                                      version 1.1 that was synthesized, and the X check passes
+                                                                      on the M netlists of 347847c, of the first RTL of version
+                                                                      1.1, of 639ead6 and of e32134a (Implementation report,
+                                                                      section 7)
 17    Long gates at high range rates miss the NRMSE target of         The tap keeps one integer delay for the pulse and
       intra-pulse Doppler against the echo model                      extrapolates a fraction that drifts past 0 or 1 (Numbers
                                                                       specification, section 5.4). Over 200 scenes per build
@@ -134,13 +140,18 @@ No.   Item                                                            Reason or 
                                                                       stated (Timing unit specification, sections 5.2 and 9.3),
                                                                       so the test misses only one trigger after the internal
                                                                       scene, which leaves the count below the limit either way
-24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
-      netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
-                                                                      top netlists were not run in this change. The changed
-                                                                      units and tap bank modules were synthesized alone, and
-                                                                      each met the estimate but ``prt_agc`` (item 22; AGC and
-                                                                      Status, Amplitude, Timing and Tap Bank specifications).
-                                                                      Item 16 was not tried again
+24    Version 1.2 has not been laid out as a whole, and the bank at   Both tops of 347847c meet the synthesis estimate (W by 35
+      one copy not on its final RTL                                   ps, M by 28 ps). The top checks of ``make gate`` pass on
+                                                                      the W netlist, and the X check on the M netlist (item 16).
+                                                                      The timing unit smoke test was not run again. Every unit
+                                                                      and tap bank module that changed was laid out, in both
+                                                                      builds or once where both builds give one netlist, with
+                                                                      every net routed, no router DRC violation, no negative
+                                                                      slack at WC and BC and a routed netlist equivalent to its
+                                                                      RTL, ``prt_host`` M on its second layout with a setup
+                                                                      margin of 20 ps. ``prt_group`` synthesizes to the netlist
+                                                                      of version 1.1. ``prt_taps_c1`` was not laid out on
+                                                                      347847c (item 1; Implementation report, sections 7 and 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
       spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
                                                                       PRI of 38,400 clocks and 425 m/s (Numbers specification,
