@@ -691,9 +691,14 @@ intra-pulse Doppler. The units whose RTL changed with it since release 1.1
 ``make pnr`` calls them, with ``PNR_UNITS`` set to one design and one build
 at a time. Each layout ran with two threads at a lower priority, beside at
 most one other layout, and the tap bank at one copy of build M with four
-threads. The settings of ``syn/`` were not changed. The RTL is that of
-ec7a89e, and for ``prt_agc`` that of f16234a, in which the input sum is
-split (AGC and Status specification, section 4).
+threads. The settings of ``syn/`` are those of version 1.1 but for the
+setup margin of ``prt_host`` described below. The RTL column gives the
+commit that each design was built from. ec7a89e is the first RTL of version
+1.2, f16234a adds the split input sum of ``prt_agc`` (AGC and Status
+specification, section 4), and 347847c the CW saturation count of the
+rotator. Between these commits the other units changed only in formatting
+and in assertions, and ``prt_coarse`` and ``prt_geom`` synthesized from
+347847c give the netlists of their rows byte for byte.
 
 ``prt_coarse``, ``prt_geom`` and ``prt_agc`` synthesize to the same netlist
 in both builds, byte for byte, so each was laid out once and its row holds
@@ -765,7 +770,7 @@ Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     C
 ``prt_tap_mac``       M      ec7a89e           2.8        0.6  Equivalent               0.9        1.0
 ``prt_tap_rotator``   W      347847c           7.0        1.3  Equivalent               2.8        2.5
 ``prt_tap_rotator``   M      347847c          17.7        4.2  Equivalent               4.1        4.9
-``prt_taps_c1``       M      ec7a89e          60.1       14.1  Not run        --            --
+``prt_taps_c1``       M      ec7a89e          60.1       14.1  Not run                   --         --
 ====================  =====  =======  ============  =========  ==============  ============  =========
 
 Every layout of the table has every net routed and no router DRC
@@ -782,10 +787,10 @@ The first layout of ``prt_host`` M missed setup at WC by 2.3 ps, from the
 input port ``i_count[17]`` to ``u_counters.value_r[545]``. The path leaves
 the port at its 900 ps input delay and passes a chain of some 30 OR and
 AND gates of the counters, with 19 hold buffers along the chain and 16 more
-in a row in front of the register. Hold repair had added those buffers because the
-clock reaches the counter registers about 500 ps after the clock pin, while
-the port's minimum delay is 100 ps, and with a setup margin of 0 it was free
-to spend the whole setup slack of the path. The routed wires then took the
+in a row in front of the register. Hold repair had added those buffers
+because the clock reaches the counter registers about 500 ps after the
+clock pin, while the port's minimum delay is 100 ps, and with a setup
+margin of 0 it was free to spend the whole setup slack of the path. The routed wires then took the
 last 2.3 ps. The host now repairs setup and hold with 20 ps of setup margin
 (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``), and ``syn/hold_repair.tcl``
 passes the same margin to its second repair. Every other unit keeps a
@@ -795,15 +800,14 @@ unchanged. With the margin the second layout of ``prt_host`` M closed at
 
 ``prt_taps_c1`` M was laid out on ec7a89e, before the rotator's change of
 347847c, which reached the branch while the layout ran. The layout closed.
-Its repair after routing started from +10.6 ps of BC hold with 1,807
+Its repair after routing started from +10.6 ps of hold with 1,807
 endpoints under the 20 ps margin, added 5,631 hold buffers and resized
 61,314 cells, and the router then wired the changed nets again with no DRC
 violation. The layout step peaked at 14.1 GB, more than the 11.5 GB of
 version 1.1 (section 8). Its equivalence check, which took 13.4 GB on
 version 1.1, was stopped at its start, because the machine was needed for
 the synthesis of the tops. The bank at one copy has 660,543 cells after
-synthesis in M, against 582,181 in version 1.1, mostly from the second
-prefetch buffer and the pending coefficient registers.
+synthesis in M, against 582,181 in version 1.1.
 
 10 Not run
 ==========
