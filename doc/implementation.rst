@@ -687,9 +687,9 @@ cells smaller alone.
 Version 1.2 adds continuous-wave mode and the middle reference of
 intra-pulse Doppler. The units whose RTL changed with it since release 1.1
 (d6300b5) were synthesized, laid out and checked for equivalence again by
-``tools/synth.sh``, ``tools/pnr.sh`` and ``tools/eqcheck.sh``, called as
-``make pnr`` calls them, with ``PNR_UNITS`` set to one design and one build
-at a time. Each layout ran with two threads at a lower priority, beside at
+the synthesis, layout and equivalence scripts of ``make pnr``, called as the
+target calls them, with ``PNR_UNITS`` set to one design and one build at a
+time. Each layout ran with two threads at a lower priority, beside at
 most one other layout, and the tap bank at one copy of build M with four
 threads. The settings of ``syn/`` are those of version 1.1 but for the
 setup margin of ``prt_host`` described below. The RTL column gives the
