@@ -20,11 +20,14 @@ The following table lists the open items.
 ====  ==============================================================  ==========================================================
 No.   Item                                                            Reason or figure
 ====  ==============================================================  ==========================================================
-1     The full-size tap bank and the whole top have not been laid     About 1.15 million cells in the tap bank. It is laid out
-      out                                                             at one window copy and module by module (Implementation
-                                                                      report, section 5), which does not cover the assembled
-                                                                      word fanning out to four copies or the tap sums crossing a
-                                                                      full bank to the tree input register
+1     The full-size tap bank and the whole top have not been laid     The tap bank has over a million cells. It is laid out at
+      out                                                             one window copy and module by module (Implementation
+                                                                      report, sections 5 and 9), which does not cover the
+                                                                      assembled word fanning out to four copies or the tap sums
+                                                                      crossing a full bank to the tree input register. On
+                                                                      version 1.2 the bank at one copy was laid out only in M,
+                                                                      on ec7a89e before the change of the rotator's CW count,
+                                                                      and that layout was not checked for equivalence
 2     The adder tree, the tap shadow and the tap bank at one copy     Their clock tree latency (250, 480 and 400 ps in the
       time their ports against the clock at one of their registers    layouts of ``make pnr``, Tap Bank specification, section
                                                                       10) shows as hold violations at every input register
@@ -61,17 +64,22 @@ No.   Item                                                            Reason or 
 14    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
       target, a flat antenna and look angles up to 69.5°              flat antenna, no Swerling, clutter or noise
 15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Seen in the CI runs of the Test plan, section 8, and the
-                                                                      layouts of the Implementation report, section 8. Coverage
-                                                                      builds take 4 to 8 GB. A layout keeps only its final
-                                                                      views, and the one-copy tap bank still needs about 9 GB
-                                                                      while it runs
-16    The netlist check ``coarse_d0`` has not run on an M top         The harness build of an M top netlist of 639ead6 needs
-      netlist of version 1.1                                          some 23 GB, and the machine has 23 GB. ``coarse_d0`` and
-                                                                      the X check pass on the W netlists of every RTL of version
-                                                                      1.1 that was synthesized, the final one (e32134a)
-                                                                      included, and the X check passes on the M netlists of the
-                                                                      first RTL, of 639ead6 and of the final RTL (Implementation
-                                                                      report, section 7)
+                                                                      layouts of the Implementation report, sections 8 and 9.
+                                                                      Coverage builds take 4 to 8 GB. A layout keeps only its
+                                                                      final views, and the one-copy tap bank still needs about 9
+                                                                      GB while it runs. The final views of the layouts of
+                                                                      version 1.2 take 8.6 GB, of which 3.6 GB are those of the
+                                                                      bank at one copy of M
+16    The netlist check ``coarse_d0`` has not run on an M top         The harness build holds the netlist in the front end of
+      netlist of version 1.1 or 1.2                                   the simulator at about 7.8 kB per cell. On the M netlist
+                                                                      of 347847c (3,322,938 cells) it was stopped at 22.7 GB
+                                                                      with the lowest optimization, and it needs some 26 GB,
+                                                                      while the machine has 23 GB. ``coarse_d0`` and the X check
+                                                                      pass on the W netlists of 347847c and of every RTL of
+                                                                      version 1.1 that was synthesized, and the X check passes
+                                                                      on the M netlists of 347847c, of the first RTL of version
+                                                                      1.1, of 639ead6 and of e32134a (Implementation report,
+                                                                      section 7)
 17    Long gates at high range rates miss the NRMSE target of         The tap keeps one integer delay for the pulse and
       intra-pulse Doppler against the echo model                      extrapolates a fraction that drifts past 0 or 1 (Numbers
                                                                       specification, section 5.4). Over 200 scenes per build
@@ -117,11 +125,12 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    ``prt_agc`` misses the synthesis estimate of the clock by 16    Its latest path is the input sum from the clutter and
-      ps                                                              noise ports, which has not changed, and the unit before
-                                                                      the continuous-wave restart misses by 11 ps in the same
-                                                                      run (AGC and Status specification, section 10). No layout
-                                                                      of the changed unit has been made
+22    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
+      ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
+      later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
+                                                                      ``arm_window`` of 65,109. The output is bit-exact, and the
+                                                                      next scene loads once the block is idle. The lines print
+                                                                      the delay and do not fail on it
 23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart`` and
                                                                       ``top_cw_source_swap_to_internal`` pass bit-exactly in
                                                                       both builds (Test plan, section 3.15), with a disable
@@ -131,13 +140,18 @@ No.   Item                                                            Reason or 
                                                                       to the trigger source and that scene's first window,
                                                                       and a disable after the set of a swap to the internal
                                                                       source is written, are not run
-24    Version 1.2 has not been synthesized, laid out or checked as    ``make synth`` of both tops, ``make pnr`` with
-      netlists as a whole                                             equivalence of the changed units and ``make gate`` on new
-                                                                      top netlists were not run in this change. The changed
-                                                                      units and tap bank modules were synthesized alone, and
-                                                                      each met the estimate but ``prt_agc`` (item 22; AGC and
-                                                                      Status, Amplitude, Timing and Tap Bank specifications).
-                                                                      Item 16 was not tried again
+24    Version 1.2 has not been laid out as a whole, and the bank at   Both tops of 347847c meet the synthesis estimate (W by 35
+      one copy not on its final RTL                                   ps, M by 28 ps). The top checks of ``make gate`` pass on
+                                                                      the W netlist, and the X check on the M netlist (item 16).
+                                                                      The timing unit smoke test was not run again. Every unit
+                                                                      and tap bank module that changed was laid out, in both
+                                                                      builds or once where both builds give one netlist, with
+                                                                      every net routed, no router DRC violation, no negative
+                                                                      slack at WC and BC and a routed netlist equivalent to its
+                                                                      RTL, ``prt_host`` M on its second layout with a setup
+                                                                      margin of 20 ps. ``prt_group`` synthesizes to the netlist
+                                                                      of version 1.1. ``prt_taps_c1`` was not laid out on
+                                                                      347847c (item 1; Implementation report, sections 7 and 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
       spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
                                                                       PRI of 38,400 clocks and 425 m/s (Numbers specification,
@@ -241,12 +255,6 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-39    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
-      ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
-      later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
-                                                                      ``arm_window`` of 65,109. The output is bit-exact, and the
-                                                                      next scene loads once the block is idle. The lines print
-                                                                      the delay and do not fail on it
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -1923,7 +1923,7 @@ The lines also time the drain. ``STATUS.IDLE`` rises 30 to 79 clocks after D
 ``arm_window`` is larger it rises ``arm_window`` + 41 clocks after the gate
 close, up to 61,946 clocks late at an ``arm_window`` of 65,109, although the
 Interface specification, section 5.5, leaves ``arm_window`` unused in CW
-(Known issues, item 39). The lines report the delay and do not fail on it. A
+(Known issues, item 22). The lines report the delay and do not fail on it. A
 large ``arm_window`` thus lengthens a line, which is why it is drawn uniform
 in its logarithm.
 
