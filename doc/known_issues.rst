@@ -201,21 +201,22 @@ No.   Item                                                            Reason or 
                                                                       taps. The bit-true tests cover the switches
 32    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
-33    Full-range continuous-wave scenes at the format's velocities    Over 200 scenes of W and 200 of M, with range rates up to
-      and carriers miss the NRMSE and phase targets                   about 8,300 m/s and carriers up to 38.4 GHz, every output
-                                                                      clock is bit-exact with the bit-true model. The worst
-                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and 15 (W) and
-                                                                      82 (M) scenes are within 0.25 %. The misses start at a
-                                                                      drift of 0.046 sample over the update, because the tap
-                                                                      extrapolates the fraction from one integer delay (item
-                                                                      25). The phase within the update is 0.364° (W) and 0.410°
-                                                                      (M) RMS, within 0.05° in every scene whose largest Doppler
-                                                                      frequency is at most 30 kHz and above it in most others,
-                                                                      because the 4-clock coefficient update and the offset of
-                                                                      item 27 grow with that frequency. The phase word and the
-                                                                      contribution angle meet the target (0.0201° and 0.0221°
-                                                                      RMS in W, 0.0206° and 0.0221° in M). ``make accuracy``,
-                                                                      ``top_full_cw_*``, every line listed as known (Test plan,
+33    Full-range continuous-wave scenes of W miss the NRMSE target    Over 200 scenes per build from the reference ranges, with
+      at PRIs above 10,000 clocks, and scenes at the format's         intra-pulse Doppler on and both update sources, every
+      velocities and carriers miss both targets                       output clock is bit-exact with the bit-true model. M meets
+                                                                      both targets (worst scene 0.165 %, phase within the update
+                                                                      0.0098° RMS). W meets the phase target (0.0092° RMS) and
+                                                                      misses the NRMSE target in 26 scenes, all at a PRI above
+                                                                      10,000 clocks, worst 1.74 % at a drift of 0.308 sample,
+                                                                      because the tap extrapolates the fraction from one integer
+                                                                      delay over the whole PRI (item 25). At the format's
+                                                                      velocities (range rates up to about 8,300 m/s) and
+                                                                      carriers up to 38.4 GHz the worst scene NRMSE is 64.8 %
+                                                                      (W) and 17.2 % (M), and the phase within the update 0.364°
+                                                                      (W) and 0.410° (M) RMS, from a drift of up to 5.3 samples
+                                                                      and Doppler frequencies of up to 1.55 MHz. ``make
+                                                                      accuracy``, ``top_full_cw_w_*`` and ``top_full_cw_format_*``
+                                                                      listed as known, ``top_full_cw_m_*`` passing (Test plan,
                                                                       section 3.16)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with

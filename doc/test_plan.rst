@@ -1734,14 +1734,21 @@ Line                                    Result    CPU time
 ``top_cw_source_swap_to_internal_w``    Pass      39 s
 ``top_cw_source_swap_to_internal_m``    Pass      52 s
 ======================================  ========  ========
+
 3.16 Continuous-wave scenes over the full ranges
 ------------------------------------------------
 
 The lines ``top_full_cw_w_0`` to ``top_full_cw_w_7`` and ``top_full_cw_m_0``
 to ``top_full_cw_m_7`` (case ``full_cw``) run 25 random continuous-wave
 scenes each, 200 per build, with ``doppler_enable`` at 1 and
-``rate_bin_shift`` at 0. They run under ``make accuracy`` and are left out of
-``make test`` and ``make coverage``.
+``rate_bin_shift`` at 0. Their carrier and velocities are drawn from the
+reference ranges that the accuracy targets apply to, as in sections 3.7 and
+3.8. The lines ``top_full_cw_format_w_0`` to ``_7`` and
+``top_full_cw_format_m_0`` to ``_7`` (case ``full_cw_format``) run the same
+kind of scenes with the carrier and the velocities over their whole fields,
+to show the accuracy of the format beyond those ranges. All 32 lines run
+under ``make accuracy`` and are left out of ``make test`` and ``make
+coverage``.
 
 Each scene is loaded and enabled, runs two updates and is disabled a third of
 a PRI into its second update. The next scene is loaded once the block is
@@ -1764,9 +1771,12 @@ Quantity                        Draw
 ==============================  ===============================================================
 Mode                            ``cw_mode`` 1, ``update_internal`` 0 in even scenes and 1 in
                                 odd ones, ``doppler_enable`` 1, ``rate_bin_shift`` 0
-Platform and target velocity    The whole 24-bit field on each axis (±2,930 m/s), so range
-                                rates reach about 8,300 m/s
-Carrier                         ``k_phase`` from 1 LSB over the whole 40-bit field, up to
+Platform and target velocity    Up to 250 m/s (platform) and 50 m/s (targets) on each axis,
+                                as in section 3.7. In the format lines the whole 24-bit
+                                field on each axis (±2,930 m/s), so range rates reach about
+                                8,300 m/s
+Carrier                         1 to 10 GHz, as in section 3.7. In the format lines
+                                ``k_phase`` from 1 LSB over the whole 40-bit field, up to
                                 38.4 GHz
 Amplitude factors               0 to 1 (0 to 65,535) for each target and scatterer
 M channel phase                 The whole 16-bit field per channel
@@ -1831,9 +1841,84 @@ clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,090. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
-The figures below are those of the sixteen lines on the RTL of commit
+The lines of the reference ranges were run on the final RTL of version 1.2
+(commit ``347847c``, test list of ``2c1c6ca``) by ``dv/run_tests.py --sim
+simulator --only top_full_cw_...``, eight lines at a time. No output clock of
+any of the 400 scenes differed from the bit-true model, and no saturation was
+seen. Every M line passes. Every W line misses the NRMSE target in one to
+seven scenes, each at a PRI above 10,000 clocks, and is listed as known
+(Known issues, item 33). The phase targets are met in both builds. The
+following table gives the totals.
+
+============================================  =================  =================  ======
+Quantity                                      W, lines 0 to 7    M, lines 0 to 7    Target
+============================================  =================  =================  ======
+Scenes, trigger source and internal           200, 104 and 96    200, 104 and 96    200
+Scenes not bit-exact with the bit-true model  0                  0                  0
+NRMSE, mean over scenes                       0.107 %            0.0118 %           --
+NRMSE, worst scene                            1.74 %             0.165 %            0.25 %
+Scenes above 0.25 %                           26                 0                  0
+Carrier phase word, RMS                       0.0055°            0.0059°            0.05°
+Contribution angle, RMS                       0.0098°            0.0100°            0.05°
+Phase within the update, RMS                  0.0092°            0.0098°            0.05°
+Phase within the update, worst scene          0.0216°            0.0243°            0.05°
+Largest drift (samples)                       0.308              0.085              --
+============================================  =================  =================  ======
+
+The following table gives the scenes by PRI band and by update source. A
+miss is a scene above either target.
+
+=========================  ======  ===========  ============  ==================  =============  ======
+PRI band or source, build  Scenes  NRMSE, mean  NRMSE, worst  Phase, worst scene  Largest drift  Misses
+=========================  ======  ===========  ============  ==================  =============  ======
+Up to 10,000, W            85      0.0197 %     0.157 %       0.0216°             0.081          0
+10,001 to 20,000, W        63      0.0881 %     0.629 %       0.0170°             0.138          9
+Above 20,000, W            52      0.271 %      1.74 %        0.0197°             0.308          17
+Trigger source, W          104     0.107 %      1.74 %        0.0210°             0.308          14
+Internal source, W         96      0.107 %      1.44 %        0.0216°             0.269          12
+Up to 10,000, M            87      0.0090 %     0.0488 %      0.0199°             0.020          0
+10,001 to 20,000, M        66      0.0121 %     0.165 %       0.0185°             0.035          0
+Above 20,000, M            47      0.0164 %     0.0728 %      0.0243°             0.085          0
+Trigger source, M          104     0.0122 %     0.165 %       0.0243°             0.085          0
+Internal source, M         96      0.0113 %     0.0573 %      0.0218°             0.051          0
+=========================  ======  ===========  ============  ==================  =============  ======
+
+The W misses come from the fraction extrapolated over a whole PRI (Known
+issues, item 25). A scene of W at a PRI of 32,865 clocks and a drift of
+0.308 sample gives the worst NRMSE of 1.74 %, and the smallest drift of a
+miss is 0.049 sample. The M lines, whose drift is four times smaller at the
+same PRI, stay within 0.165 %.
+
+The following table gives each line of the reference ranges with its
+result, worst and mean scene NRMSE, phase within the update and run time
+from the runner's ``usage.tsv``.
+
+===================  ======  ============  ===========  ==========  ========  =======  =========
+Line                 Result  NRMSE, worst  NRMSE, mean  Phase, RMS  Wall (s)  CPU (s)  Clocks
+===================  ======  ============  ===========  ==========  ========  =======  =========
+``top_full_cw_w_0``  Known   0.329 %       0.0500 %     0.0071°     758       425      1,051,545
+``top_full_cw_w_1``  Known   0.330 %       0.0408 %     0.0081°     722       416      1,026,314
+``top_full_cw_w_2``  Known   1.74 %        0.212 %      0.0099°     765       480      1,263,190
+``top_full_cw_w_3``  Known   1.44 %        0.119 %      0.0103°     606       418      1,063,746
+``top_full_cw_w_4``  Known   0.629 %       0.163 %      0.0110°     597       438      1,166,924
+``top_full_cw_w_5``  Known   0.697 %       0.0937 %     0.0074°     534       367      903,287
+``top_full_cw_w_6``  Known   1.12 %        0.141 %      0.0077°     586       425      1,069,313
+``top_full_cw_w_7``  Known   0.318 %       0.0330 %     0.0101°     537       406      1,063,640
+``top_full_cw_m_0``  Pass    0.0728 %      0.0127 %     0.0115°     1,440     535      926,986
+``top_full_cw_m_1``  Pass    0.0294 %      0.0085 %     0.0072°     1,711     637      1,084,624
+``top_full_cw_m_2``  Pass    0.0664 %      0.0138 %     0.0115°     1,622     598      1,017,532
+``top_full_cw_m_3``  Pass    0.0385 %      0.0102 %     0.0103°     1,715     645      1,074,409
+``top_full_cw_m_4``  Pass    0.0324 %      0.0103 %     0.0122°     1,506     550      924,811
+``top_full_cw_m_5``  Pass    0.165 %       0.0165 %     0.0085°     1,751     652      1,116,004
+``top_full_cw_m_6``  Pass    0.0383 %      0.0105 %     0.0079°     1,706     634      1,068,219
+``top_full_cw_m_7``  Pass    0.0488 %      0.0115 %     0.0083°     1,410     518      897,494
+===================  ======  ============  ===========  ==========  ========  =======  =========
+
+The figures below are those of the sixteen format lines on the RTL of commit
 ``6733736`` (version 1.2), run by ``dv/run_tests.py --sim simulator --only
-top_full_cw_...`` with at most three lines at a time on a shared machine. No
+top_full_cw_...`` with at most three lines at a time on a shared machine,
+when they were named ``top_full_cw_w_*`` and ``top_full_cw_m_*``. Their draw
+has not changed since. No
 output clock of any scene differed from the bit-true model, and no model,
 rotator or record saturation was seen. Every line misses the NRMSE target in
 some scenes and the phase target within the update, and every line is listed
@@ -1933,26 +2018,26 @@ clocks from its last line. The CPU time of ``top_full_cw_w_4`` was not
 recorded, and every other line took at most 686 s of CPU time, within the
 15 minutes allowed for a line.
 
-===================  ======  ============  ==========  ========  =======  =========
-Line                 Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s)  Clocks
-===================  ======  ============  ==========  ========  =======  =========
-``top_full_cw_w_0``  Known   64.8 %        0.399°      947       468      1,135,884
-``top_full_cw_w_1``  Known   26.2 %        0.263°      837       403      983,506
-``top_full_cw_w_2``  Known   49.0 %        0.322°      706       398      1,018,778
-``top_full_cw_w_3``  Known   55.5 %        0.455°      1,033     590      1,290,438
-``top_full_cw_w_4``  Known   28.1 %        0.402°      762       --       927,765
-``top_full_cw_w_5``  Known   28.2 %        0.354°      437       387      1,187,106
-``top_full_cw_w_6``  Known   60.5 %        0.347°      480       430      1,387,827
-``top_full_cw_w_7``  Known   23.9 %        0.302°      654       574      920,637
-``top_full_cw_m_0``  Known   5.10 %        0.474°      1,113     568      961,226
-``top_full_cw_m_1``  Known   16.7 %        0.342°      1,178     599      1,053,105
-``top_full_cw_m_2``  Known   17.2 %        0.331°      1,332     686      1,183,156
-``top_full_cw_m_3``  Known   4.14 %        0.504°      1,136     620      1,058,328
-``top_full_cw_m_4``  Known   5.99 %        0.440°      1,189     680      1,136,775
-``top_full_cw_m_5``  Known   3.48 %        0.348°      675       576      1,233,728
-``top_full_cw_m_6``  Known   12.1 %        0.433°      492       453      1,026,597
-``top_full_cw_m_7``  Known   5.10 %        0.395°      549       495      1,116,022
-===================  ======  ============  ==========  ========  =======  =========
+==========================  ======  ============  ==========  ========  =======  =========
+Line                        Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s)  Clocks
+==========================  ======  ============  ==========  ========  =======  =========
+``top_full_cw_format_w_0``  Known   64.8 %        0.399°      947       468      1,135,884
+``top_full_cw_format_w_1``  Known   26.2 %        0.263°      837       403      983,506
+``top_full_cw_format_w_2``  Known   49.0 %        0.322°      706       398      1,018,778
+``top_full_cw_format_w_3``  Known   55.5 %        0.455°      1,033     590      1,290,438
+``top_full_cw_format_w_4``  Known   28.1 %        0.402°      762       --       927,765
+``top_full_cw_format_w_5``  Known   28.2 %        0.354°      437       387      1,187,106
+``top_full_cw_format_w_6``  Known   60.5 %        0.347°      480       430      1,387,827
+``top_full_cw_format_w_7``  Known   23.9 %        0.302°      654       574      920,637
+``top_full_cw_format_m_0``  Known   5.10 %        0.474°      1,113     568      961,226
+``top_full_cw_format_m_1``  Known   16.7 %        0.342°      1,178     599      1,053,105
+``top_full_cw_format_m_2``  Known   17.2 %        0.331°      1,332     686      1,183,156
+``top_full_cw_format_m_3``  Known   4.14 %        0.504°      1,136     620      1,058,328
+``top_full_cw_format_m_4``  Known   5.99 %        0.440°      1,189     680      1,136,775
+``top_full_cw_format_m_5``  Known   3.48 %        0.348°      675       576      1,233,728
+``top_full_cw_format_m_6``  Known   12.1 %        0.433°      492       453      1,026,597
+``top_full_cw_format_m_7``  Known   5.10 %        0.395°      549       495      1,116,022
+==========================  ======  ============  ==========  ========  =======  =========
 
 4 Cover points
 ==============
