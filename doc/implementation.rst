@@ -145,6 +145,9 @@ synthesis process, sampled every 20 to 30 s.
 =========  =====  =========  ===========  ==========  ==========  ========  =========
 RTL        Build  Cells      Area (um2)   Registers   Slack (ps)  Run time  Peak (GB)
 =========  =====  =========  ===========  ==========  ==========  ========  =========
+347847c    W      2,189,598    589,266.9     456,620         +35  16 min         14.2
+347847c    M      3,322,938    761,895.5     647,411         +28  11 min         --
+6733736    W      2,187,592    589,076.1     456,361         +38  13 min         14.2
 e32134a    W      1,943,813    523,398.8     348,087         +82  12 min         12.9
 e32134a    M      2,999,810    688,870.8     531,352         +13  7 min          19.1
 639ead6    W      1,941,763    523,163.1     348,059         +56  15 min         11.6
@@ -154,6 +157,14 @@ Ten-stage  M      --         --           --          --          Stopped   --
 First      W      1,777,723    503,204.3     318,483          +1  8 min     --
 First      M      2,786,410    662,108.3     489,042         +13  21 min         11
 =========  =====  =========  ===========  ==========  ==========  ========  =========
+
+Version 1.2 was synthesized on the final RTL (347847c) and, for W, on
+6733736, before the split input sum of ``prt_agc`` and the CW saturation
+count of the rotator. The latest estimated paths of 347847c run inside
+``prt_amp`` (W) and ``prt_clutter`` (M), in units that changed little or
+not at all. The peak of W is the largest resident size of the process,
+sampled every 20 s in the run on 6733736. The run of M was not sampled,
+and the machine had some 20 GB in use while it ran.
 
 Every top that was synthesized meets the estimate. The synthesis of M on
 the ten-stage rotator was stopped three times when the shared machine ran
