@@ -222,24 +222,24 @@ No.   Item                                                            Reason or 
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
                                                                       simulation read the RTL as it is
-35    The coverage of the lines changed for version 1.2 has not been  The CI run gave 264 of 268 lines and 246 of 250 branches
-      measured again over the whole coverage set                      against 99.4 % and 99.3 % for the rest (``coverage.py
-                                                                      --new-since d6300b5``). Of the four points it missed, the
-                                                                      saturation of the flywheel's clock count is now taken by
-                                                                      ``top_cw_source_swap``, and the saturations of the trigger
-                                                                      offset and of the rotator's report age, which the scene
-                                                                      rules and an assertion keep out of reach, are excluded
-                                                                      with their reasons. A partial run of the new W line and
-                                                                      five unit benches left none of the four uncovered and hit
-                                                                      the new cover point ``status_two_held`` (Test plan,
-                                                                      section 7.4). The whole set was started and stopped in
-                                                                      its builds, which needed more memory than could be given
-                                                                      to them
-36    The CI of version 1.2 has not been measured on 2 cores          It passed in 22 minutes 41 seconds on 8 cores from a
-                                                                      fresh clone (Test plan, section 8). Version 1.1 took 48
-                                                                      minutes 42 seconds on 2 cores and 14 minutes 20 seconds
-                                                                      on 8, and the test step of version 1.2 adds some 1,900 CPU
-                                                                      seconds of CW and long-gate lines
+35    The coverage of the lines changed for version 1.2 rests on two  The changed lines are covered at 292 of 292 lines and 260
+      exclusions                                                      of 260 branches against 99.4 % for the rest, in the 8-core
+                                                                      CI run of the final RTL (``coverage.py --new-since
+                                                                      d6300b5``). The saturation of the trigger offset in the
+                                                                      flywheel, which the accept window never reaches, and a
+                                                                      simulation-only saturation of the rotator report age are
+                                                                      excluded with their reasons (Test plan, section 7.4)
+36    The CI of version 1.2 takes more than 100 minutes on 2 cores    A run on 2 cores of the final RTL was stopped after 69.5
+                                                                      minutes with coverage passed and the test step at 6,061 of
+                                                                      some 10,000 s of CPU time, so the rest of the test step
+                                                                      alone needs at least 32 more minutes, before the proofs
+                                                                      and mutants. Its first 32 minutes shared the machine
+                                                                      (Test plan, section 8.7). The test step grew from 3,103 s
+                                                                      in version 1.1, and the ``top_cw_*`` lines and
+                                                                      ``top_full_scenes_w_0`` take some 3,000 s of it. Moving the
+                                                                      longest lines to a make target of their own, or shortening
+                                                                      them, is needed to meet the target and keep clear of the
+                                                                      two-hour limit
 37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of the
       CW load, or that outlasts its PRI by more than 2,060 clocks,    Tap Bank specification, section 11.5, and drops those
       differs from the bit-true model                                 played past it (section 12.7). The model counts every
@@ -261,11 +261,14 @@ No.   Item                                                            Reason or 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) of version 1.2 took 22 minutes 41 seconds
-on 8 cores from a fresh clone with an empty HOME, every step passing. It
-was not measured on 2 cores. The full CI of the final RTL of version 1.1
-took 14 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
-minutes 42 seconds on 2 cores, with
-every step passing, against targets of 30 and 100 minutes (Test plan,
-section 8.6). Version 1.0 took 18 minutes 50 seconds on 8 cores and 49
-minutes 12 seconds on 2 cores.
+The full CI (``bash .ci/run``) of the final RTL of version 1.2 took 26
+minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, every
+step passing.
+A run on 2 cores of the same RTL was stopped after 69.5 minutes, short of
+its end, and at its pace the CI takes more than 100 minutes on 2 cores (item
+36, Test plan, section 8.7). An earlier commit of version 1.2 took 22 minutes
+41 seconds on 8 cores. The full CI of the final RTL of version 1.1 took 14
+minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
+minutes 42 seconds on 2 cores, with every step passing, against targets of
+30 and 100 minutes (Test plan, section 8.6). Version 1.0 took 18 minutes 50
+seconds on 8 cores and 49 minutes 12 seconds on 2 cores.

@@ -3218,5 +3218,36 @@ mutants     46 killed, 2 waived, 7 left to ``make mutants-prove``
 ==========  ==============================================================
 
 The CW and long-gate lines add some 1,900 s of CPU time to the test step,
-with ``top_cw_still`` and ``top_cw_doppler`` at 275 to 341 s each. The CI
-was not run on 2 cores (Known issues, item 36).
+with ``top_cw_still`` and ``top_cw_doppler`` at 275 to 341 s each.
+
+The CI of the final RTL was started on 2 cores from a fresh clone of
+``2c1c6ca`` (RTL of ``347847c``), under ``taskset -c 0,1`` (so ``JOBS`` at
+2), with an empty HOME and compiler cache. For its first 32 minutes the
+full-range CW lines, layouts and netlist checks ran on the other six cores,
+and after that nothing else ran. It was stopped after 69.5 minutes, because
+it could not end within the time left for the change. By then lint and elab
+had passed, and the coverage step had passed with 99.5 % of lines, 99.4 % of
+branches and 98 of 99 cover points hit, one excluded. The test step had run
+74 of its 290 lines, worth 6,061 of some 10,000 s of CPU time (9,509 s by
+the cost table, which lacks the 14 new CW lines of about 490 s), and the
+proofs had started. The rest of the test step alone needs some 3,900 s of
+CPU time, at least 32 more minutes on 2 cores, and the proofs and the mutant
+step come on top, so at the pace of this run the CI of version 1.2 takes
+more than 100 minutes on 2 cores and misses that target (Known issues, item
+36). The first 32 minutes shared the machine, so the run is not a
+measurement as CI sees it. The test step is the cause. It takes some 10,000 s of CPU time, against 3,103 s in the 2-core run
+of version 1.1 (section 8.6), and the ``top_cw_*`` lines and
+``top_full_scenes_w_0`` take some 3,000 s of it.
+
+The CI was then run once more from a fresh clone of ``f544c6b`` (RTL of
+``347847c``) with an empty HOME and compiler cache, nothing else running on
+the 8 cores, and ``JOBS`` at 8. It took 1,594 s (26 minutes 34 seconds),
+against the target of 30 minutes, and every step passed: lint and elab
+clean, 285 tests passed, 0 failed and 9 known failures (Known issues, items
+17, 26, 29 and 33), coverage 99.5 % of lines and 99.4 % of branches with 98
+of 99 cover points hit and one excluded, 26 of 26 proof and cover tasks and
+9 of 9 harnesses in the simulator, and 46 mutant rows killed with 2 waived
+and 7 left to ``make mutants-prove``. The lines changed since ``d6300b5``
+are covered at 292 of 292 lines and 260 of 260 branches, against 99.4 % and
+99.4 % for the rest (``coverage.py --report-only --new-since d6300b5`` on
+the data of this run).

@@ -153,13 +153,13 @@ The following table gives the verification and implementation figures.
 
 | Check | Measured | Make target |
 |---|---|---|
-| Tests, both builds, in the simulator | 271 passed, 0 failed, and 7 known failures (measures of intra-pulse Doppler against the echo model in long gates and at gate edges, and the NRMSE of the two W CW lines, Known issues), in the 8-core CI run of version 1.2, the lines under `make accuracy` left out. Version 1.1: 232 passed, 0 failed | `make test` |
+| Tests, both builds, in the simulator | 285 passed, 0 failed, and 9 known failures (measures of intra-pulse Doppler against the echo model in long gates, at gate edges and in W CW scenes, Known issues), in the 8-core CI run of the final RTL of version 1.2, the lines under `make accuracy` left out. Version 1.1: 232 passed, 0 failed | `make test` |
 | Full-range scene lines outside CI | With the gate drawn over its whole range: all 16 feature-off lines passed on version 1.2, worst scene NRMSE 0.057 % (W) and 0.031 % (M), contribution angle at most 0.0120 degrees RMS in a line (Test plan, section 3.7). On commit 6733736: 15 of the 16 Doppler lines and both wide lines passed, `top_full_doppler_w_5` is known (0.64 %), all eight 200-scene W lines and the port phase-error and moving-target tests passed, and `top_doppler_long_targets_w` and `_m` are known (8.9 % and 2.2 %), every figure as before (Test plan, section 3.12) | `make test` (`top_full_scenes_w_0`), `make accuracy` |
-| Line and branch coverage of the RTL | 99.4 % lines (3,867 of 3,891), 99.2 % branches (3,248 of 3,273), 97 of 98 cover points hit and one excluded with its reason, in the 8-core CI run of version 1.2. The lines changed since commit d6300b5, the start of version 1.2: 264 of 268 lines (98.5 %) and 246 of 250 branches (98.4 %), against 99.4 % and 99.3 % for the rest; the uncovered ones are the saturation of the trigger offset, which the scene rules never reach, and two else branches (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
+| Line and branch coverage of the RTL | 99.5 % lines (3,890 of 3,910), 99.4 % branches (3,260 of 3,279), 98 of 99 cover points hit and one excluded with its reason, in the 8-core CI run of the final RTL. The lines changed since commit d6300b5, the start of version 1.2: 292 of 292 lines and 260 of 260 branches, against 99.4 % and 99.4 % for the rest, with two exclusions given reasons (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
 | Formal proofs | 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
 | Mutants | 55 rows (12 drawn from the lines of CW mode and the middle reference): 46 killed and 2 waived by `make mutants` in the CI run of version 1.2, and the other 7 proved equivalent by `make mutants-prove` on the final RTL (27212da), row 66 through a harness of the window read (Test plan, section 9) | `make mutants`, `make mutants-prove` |
-| Full CI (`bash .ci/run`) | Version 1.2: 22 minutes 41 seconds on 8 cores from a fresh clone with an empty HOME, every step passing, against the target of 30 minutes. Not measured on 2 cores in version 1.2 (Known issues, item 36). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
+| Full CI (`bash .ci/run`) | Version 1.2, final RTL: 26 minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, nothing else running, every step passing, against the target of 30 minutes. On 2 cores a run was stopped after 69.5 minutes, and at its pace the CI takes more than 100 minutes there, missing that target (Known issues, item 36). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Version 1.2, final RTL (347847c): W 2.19 million cells, met by 35 ps; M 3.32 million cells, met by 28 ps. On 6733736, before the split AGC sum and the CW saturation count, W met by 38 ps. Alone, `prt_agc` with its split sum meets the estimate by 25 ps and the rotator with the CW count by 4 ps (W) and 1 ps (M). Version 1.1 (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
 | Layout and equivalence | Version 1.2: every unit and tap bank module that changed, in W and M (once where both builds give one netlist), with every net routed, no router DRC, no negative setup or hold slack at WC and BC and every routed netlist equivalent to its RTL: `prt_timing`, `prt_status`, `prt_coarse`, `prt_ingress`, `prt_geom`, `prt_amp`, `prt_agc`, `prt_host`, `prt_window`, `prt_tap_shadow`, `prt_tap_prefetch`, `prt_tap_mac` and `prt_tap_rotator`, the smallest margins +39.3 ps of WC setup (`prt_host` M, with a setup margin of 20 ps in the layout settings) and +8.0 ps of BC hold (rotator M). `prt_group` synthesizes to its netlist of version 1.1. The tap bank at one window copy was not laid out on the final RTL, and its trial layout in M on the RTL before the CW count closed without an equivalence check (Known issues, item 24; Implementation report, section 9). Version 1.1: every unit in W and M, the tap bank modules and the tap bank at one window copy. The full-size tap bank and the whole top were not laid out (Known issues, item 1) | `make pnr` |
 | Netlist tests from X | Version 1.2, final RTL (347847c): on the W top netlist `coarse_d0` is bit-true and the X check after reset passes; on the M top netlist the X check passes. `coarse_d0` was not run on the M netlist because its harness build needs some 26 GB, against 23 GB on this machine, and lower optimization saved at most 5 % (Known issues, item 16). The timing unit smoke test was not run again. Version 1.1 and 1.0: `coarse_d0` and the X check pass on every W netlist, and the X check on every M netlist | `make gate` |
