@@ -1443,6 +1443,10 @@ Test                             Stimulus                                       
                                                                                      once the window has drained, a broken
                                                                                      record, the pulsed scene accepted at once
                                                                                      and its pulses compared with the model
+``top_cw_lock_arm_window``       A trigger-sourced run with ``arm_window`` at 0 and  The first update after the loss within
+                                 then at 60,000, six updates, no trigger until lock  15,000 clocks, seen from ``STATUS.LOCK_LOST``
+                                 is lost, then triggers again 1,000 clocks after
+                                 the loss
 ``top_cw_agc``                   Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
                                  stepping every CPI                                  CPI-first marker; the gain changes at CPI
                                                                                      boundaries only, and at least three times
@@ -1551,6 +1555,13 @@ Line                           NRMSE                Phase error per contribution
 
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
+
+``top_cw_lock_arm_window`` fails in both builds on the RTL of version 1.2.
+With ``arm_window`` at 0 the first update comes 4,854 clocks after the loss
+of lock, and at 60,000 it comes 62,456 clocks after it in W and 62,455 in M,
+because the drain counts ``arm_window`` in its tag wait (Known issues, item
+39). The lines took 32 and 33 s of CPU time in the simulator and are listed
+as known.
 
 3.15 Change of update source at a CW swap
 -----------------------------------------

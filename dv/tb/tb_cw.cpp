@@ -2707,6 +2707,52 @@ void test_source_swap_to_internal(Env& env) {
   }
 }
 
+// =============================================================================
+// top_cw_lock_arm_window
+// =============================================================================
+
+// Loss of lock in a trigger-sourced CW run whose descriptor carries a long
+// arm_window, which CW does not use. Lock is lost in the third window without
+// a trigger, the triggers come back 1,000 clocks later, and the first update
+// after the loss must come well within the relock time of a run whose
+// arm_window is zero.
+void lock_arm_window_case(Env& env, uint32_t arm_window) {
+  const std::string what = "arm_window " + std::to_string(arm_window);
+  Scene c = mixed_scene(0xC9A, false);
+  Scene& s = c;
+  s.arm_window = arm_window;
+  bring_up(env);
+  env.expect_eq(what + ": CW scene", REASON_OK, load(env, c, 0));
+  int64_t first = enable(env) + kFirstTriggerDelay;
+  const int before = 6;
+  for (int k = 0; k < before; ++k) env.trigger.at_cycle(first + int64_t(k) * s.pri, 700.0, 6);
+
+  int64_t loss = first + int64_t(before + 2) * s.pri + std::min<int64_t>(s.late, kLateMax) + kStrobeAfterRef;
+  int64_t resume = loss + 1000;
+  const int after = 20;
+  for (int k = 0; k < after; ++k) env.trigger.at_cycle(resume + int64_t(k) * s.pri, 700.0, 6);
+
+  run_to(env, loss + 200);
+  env.expect_eq(what + ": STATUS.LOCK_LOST", PRT_STATUS_LOCK_LOST, env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST);
+
+  // STATUS.LOCK_LOST clears with the first pulse after the loss
+  int64_t limit = int64_t(after) * s.pri;
+  bool relocked = env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST) == 0; }, limit);
+  int64_t seen = int64_t(env.input.size());
+  std::printf("%s: first update %lld clocks after the loss of lock\n", what.c_str(), (long long)(seen - loss));
+  if (!relocked) {
+    env.error(what + ": no update after the loss of lock");
+  } else if (seen > loss + kRelockClocks) {
+    env.error(what + ": first update " + std::to_string(seen - loss) +
+              " clocks after the loss of lock, expected within " + std::to_string(kRelockClocks));
+  }
+}
+
+void test_lock_arm_window(Env& env) {
+  lock_arm_window_case(env, 0);
+  lock_arm_window_case(env, 60000);
+}
+
 Register r01("cw_still", test_still);
 Register r02("cw_taps_move", test_taps_move);
 Register r03("cw_notice", test_notice);
@@ -2726,6 +2772,7 @@ Register r16("cw_source_swap_lock", test_source_swap_lock);
 Register r17("cw_source_swap_disable", test_source_swap_disable);
 Register r18("cw_source_swap_restart", test_source_swap_restart);
 Register r19("cw_source_swap_to_internal", test_source_swap_to_internal);
+Register r20("cw_lock_arm_window", test_lock_arm_window);
 
 }  // namespace
 }  // namespace tb
