@@ -265,6 +265,13 @@ No.   Item                                                            Reason or 
                                                                       time of 15,000, and are listed as known. The status record
                                                                       of the CPI that the loss breaks waits for the same flush
                                                                       (found by reasoning)
+40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
+      the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
+      during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8
+      ends                                                            to 4 subtracts 16 times the offset, and ``DC_ENABLE``
+                                                                      cleared and set again leaves the estimate at zero. A drift
+                                                                      of the converter offset during the run is not followed.
+                                                                      Found by reasoning, no test covers it
 ====  ==============================================================  ==========================================================
 
 2 CI run time
