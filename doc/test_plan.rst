@@ -1447,6 +1447,10 @@ Test                             Stimulus                                       
                                  then at 60,000, six updates, no trigger until lock  15,000 clocks, seen from ``STATUS.LOCK_LOST``
                                  is lost, then triggers again 1,000 clocks after
                                  the loss
+``top_cw_internal_disable``      Internal source, a disable right after the enable,  No strobe and zero output in the first run,
+                                 then a new enable and a disable 58 clocks after     and every output clock of the second up to
+                                 the strobe of the fourth update, before its         idle, with that update played for a whole
+                                 reference                                           PRI
 ``top_cw_agc``                   Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
                                  stepping every CPI                                  CPI-first marker; the gain changes at CPI
                                                                                      boundaries only, and at least three times
@@ -1561,7 +1565,9 @@ With ``arm_window`` at 0 the first update comes 4,854 clocks after the loss
 of lock, and at 60,000 it comes 62,456 clocks after it in W and 62,455 in M,
 because the drain counts ``arm_window`` in its tag wait (Known issues, item
 39). The lines took 32 and 33 s of CPU time in the simulator and are listed
-as known.
+as known. ``top_cw_internal_disable`` passed in both builds on the same RTL,
+with the first run idle 152 clocks after its enable and the second idle
+6,120 clocks after its disable, in 4.0 and 4.6 s of CPU time.
 
 3.15 Change of update source at a CW swap
 -----------------------------------------

@@ -2753,6 +2753,59 @@ void test_lock_arm_window(Env& env) {
   lock_arm_window_case(env, 60000);
 }
 
+// =============================================================================
+// top_cw_internal_disable
+// =============================================================================
+
+// Internal source: a disable in the clocks after the enable, before the
+// priming set is ready, then a new enable and a disable between the strobe of
+// the fourth update and its reference. The second run plays that update for
+// a whole PRI.
+void test_internal_disable(Env& env) {
+  Scene c = mixed_scene(0xC9B, true);
+  Scene& s = c;
+  s.cpi_len = 4;
+  bring_up(env);
+  env.expect_eq("CW scene, internal source", REASON_OK, load(env, c, 0));
+
+  // Armed
+  int64_t armed = enable(env);
+  env.write(PRT_REG_CTRL, kManual);
+  if (!wait_idle(env, 6000)) env.error("armed: block not idle after the disable");
+  int64_t idle = int64_t(env.input.size());
+  std::printf("armed: idle %lld clocks after the enable\n", (long long)(idle - armed));
+  env.expect_eq("armed: strobes", 0, env.strobe_clocks.size());
+  env.expect_eq("armed: nonzero output clocks", 0, uint64_t(nonzero_clocks(env, 0, idle)));
+
+  // Between a strobe and its reference
+  int64_t enabled = enable(env);
+  int64_t strobe = enabled - 1;
+  for (int k = 0; k < 4; ++k) {
+    strobe = strobe_after(env, strobe + 1, enabled + kFirstTriggerDelay + 5 * int64_t(s.pri));
+    if (strobe < 0) break;
+  }
+  if (strobe < 0) {
+    env.error("fewer than four internal strobes");
+    return;
+  }
+  run_to(env, strobe + 50);
+  env.write(PRT_REG_CTRL, kManual);
+  int64_t stopped = int64_t(env.input.size());
+  if (!wait_idle(env, int64_t(s.pri) + s.coarse_delay + kDrainClocks + 3000)) {
+    env.error("block not idle after the drain");
+  }
+  idle = int64_t(env.input.size());
+  std::printf("strobe at %lld, disable at %lld, idle at %lld\n", (long long)strobe, (long long)stopped,
+              (long long)idle);
+
+  auto updates = internal_updates(env, s, enabled, idle);
+  env.expect_eq("updates of the second run", 4, updates.size());
+  if (updates.empty()) return;
+  SamplePathResult bit =
+      compare_bit_true(env, one_scene(updates, s), stopped, enabled, idle, "disable before the reference");
+  expect_markers(env, bit, idle, "disable before the reference");
+}
+
 Register r01("cw_still", test_still);
 Register r02("cw_taps_move", test_taps_move);
 Register r03("cw_notice", test_notice);
@@ -2773,6 +2826,7 @@ Register r17("cw_source_swap_disable", test_source_swap_disable);
 Register r18("cw_source_swap_restart", test_source_swap_restart);
 Register r19("cw_source_swap_to_internal", test_source_swap_to_internal);
 Register r20("cw_lock_arm_window", test_lock_arm_window);
+Register r21("cw_internal_disable", test_internal_disable);
 
 }  // namespace
 }  // namespace tb
