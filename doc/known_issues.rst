@@ -13,7 +13,8 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes.
+pulsed and continuous-wave scenes, and item 37 those of the saturation count at
+the end of a continuous-wave update.
 
 The following table lists the open items.
 
@@ -131,15 +132,21 @@ No.   Item                                                            Reason or 
                                                                       ``arm_window`` of 65,109. The output is bit-exact, and the
                                                                       next scene loads once the block is idle. The lines print
                                                                       the delay and do not fail on it
-23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart`` and
-                                                                      ``top_cw_source_swap_to_internal`` pass bit-exactly in
-                                                                      both builds (Test plan, section 3.15), with a disable
-                                                                      while the set of a swap to the internal source is
-                                                                      computed and a loss of lock after the set of a swap to
-                                                                      the trigger source is written. A disable between a swap
-                                                                      to the trigger source and that scene's first window,
-                                                                      and a disable after the set of a swap to the internal
-                                                                      source is written, are not run
+23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart``,
+                                                                      ``top_cw_source_swap_to_internal`` and
+                                                                      ``top_cw_swap_drain`` pass bit-exactly in both builds
+                                                                      (Test plan, section 3.15). Between a swap to the internal
+                                                                      source and its first update they disable while the
+                                                                      swapping set is computed and just after it is written.
+                                                                      Between a swap to the trigger source and its first window
+                                                                      they disable 200 clocks before the window opens, and lose
+                                                                      lock in the window. A disable that comes after the old
+                                                                      scene's last update has outlasted its own PRI, ahead of a
+                                                                      later first window of the trigger-sourced scene, is not
+                                                                      run, because the gate then closes at the clock in which
+                                                                      the drain begins, which the Interface specification does
+                                                                      not tie to the clock of the AXI4-Lite write. Found by
+                                                                      reasoning
 24    Version 1.2 has not been laid out as a whole, and the bank at   Both tops of 347847c meet the synthesis estimate (W by 35
       one copy not on its final RTL                                   ps, M by 28 ps). The top checks of ``make gate`` pass on
                                                                       the W netlist, and the X check on the M netlist (item 16).
@@ -240,16 +247,26 @@ No.   Item                                                            Reason or 
                                                                       longest lines to a make target of their own, or shortening
                                                                       them, is needed to meet the target and keep clear of the
                                                                       two-hour limit
-37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of the
-      CW load, or that outlasts its PRI by more than 2,060 clocks,    Tap Bank specification, section 11.5, and drops those
+37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of
+      CW load, or that outlasts its PRI by more than 2,060 clocks,    the Tap Bank specification, section 11.5, and drops those
       differs from the bit-true model                                 played past it (section 12.7). The model counts every
-                                                                      segment up to the next switch, or up to the gate close
-                                                                      for the last update of a run. A swap to a scene with a
-                                                                      longer PRI or a much larger ``gate_delay`` then reports
-                                                                      the old scene's last update before its switch, and a
-                                                                      disable or loss of lock ends a run whose last update
-                                                                      need not match the bound. Found by reasoning, no test
-                                                                      covers either case
+                                                                      segment up to the next switch, or up to the gate close for
+                                                                      the last update of a run. ``top_cw_sat_end_w`` and ``_m``
+                                                                      show it in the record of an update whose coefficient
+                                                                      clamps late (Test plan, section 3.14). The record holds
+                                                                      111 (W) and 296 (M) against 86 and 208 of the model when a
+                                                                      disable ends the run with the tap 100 groups deep, because
+                                                                      the model leaves out the segments that play the echo after
+                                                                      the gate close. It holds 92 and 240 against 97 and 260
+                                                                      when a loss of lock ends it with the tap at delay 1,
+                                                                      because the rotator leaves out the 18 groups that the gate
+                                                                      stays open past the PRI. Before a swap whose first update
+                                                                      comes 3,000 clocks after the old PRI, by a longer PRI or a
+                                                                      larger ``gate_delay``, it holds 86 and 248 against 565 and
+                                                                      1,840, and 88 and 232 against 590 and 1,828. Every count
+                                                                      seen is that of the segments inside one PRI of transmit
+                                                                      samples. ``COEF_SAT`` and every output clock match the
+                                                                      model. Both lines are listed as known
 38    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
       than their whole range                                          rate, D follows from the placement of the scene (at most
                                                                       3,403 clocks), extra path lengths are at most 27 m, every

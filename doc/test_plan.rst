@@ -175,6 +175,10 @@ a swap to the trigger source
 Disable and loss of lock between a source-changing     ``top_cw_source_swap_restart``
 swap and the new scene's first update, priming with
 the scene-first flag
+Disable after the set of a source-changing swap is     ``top_cw_swap_drain``
+written, before the new scene's first update or
+window, a new enable and a pulsed scene after the
+drain
 Disable and new enable during a trigger-sourced        ``top_cw_source_swap_to_internal``
 scene, then a swap to the internal source
 =====================================================  ======================================================
@@ -1465,6 +1469,11 @@ Test                             Stimulus                                       
                                  each update, one update per CPI, 12 updates. The
                                  ``_late`` lines add every second trigger 8 clocks
                                  late, with a delay below 16 samples
+``top_cw_sat_end``               A receding target whose coefficient clamps only     ``coef_saturations`` of every record and
+                                 late in the last update of a run, one update per    ``COEF_SAT`` against the bit-true model, and
+                                 CPI, in four parts: ended by a disable and by a     every output clock
+                                 loss of lock, and followed by a swap whose first
+                                 update comes 3,000 clocks after the old PRI
 ===============================  ==================================================  ==============================================
 
 The Doppler and offset tests drive an impulse on every channel at a fixed
@@ -1551,6 +1560,54 @@ Line                           NRMSE                Phase error per contribution
 
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
+
+``top_cw_sat_end`` (case ``cw_sat_end``) checks the rotated saturation
+count of a CW update that ends without a next load within the wait of the
+rotator. Its target recedes at 2,000 m/s in W, and in M at 2,900 m/s from a
+platform that moves the other way at 2,900 m/s, so the delay drifts by about
+0.2 (W) and 0.15 (M) sample over an update of 3,840 clocks. The target is
+placed so that the set of the second and last saturating update takes a
+fraction of 0.97 at the middle of the update, with a coefficient of 0.9997
+of full scale. W1 then clamps at the phases near an axis only after the
+fraction has passed 1, late in the update and in every segment played after
+it. The carrier is raised in steps of a sixteenth of a turn of two-way phase
+at the target's range, which leaves the delay, and the test takes the step
+that puts the most rotated saturations into the groups where the two counts
+part. No set clamps in the grouper, which the test checks, so ``COEF_SAT``
+counts one event per update with a rotated saturation. Each part starts
+from reset, and the following table gives them.
+
+========================  ====================================================  ================================
+Part                      Stimulus                                              Groups where the counts part
+========================  ====================================================  ================================
+Disable                   Tap 100 groups deep, disable a third of the way into  The 98 groups after the PRI,
+                          the second update                                     whose transmit samples lie
+                                                                                inside it
+Loss of lock              Tap at delay 1, ``missing_limit`` 1, no trigger for   The 18 groups from the end of
+                          a third update                                        the PRI to the gate close
+Swap to a longer PRI      Tap 100 groups deep, a still scene of PRI 6,840       From the end of the first PRI
+                          pending at the CPI boundary, a disable in its first   of transmit samples to the
+                          update                                                switch
+Swap to a larger          Tap at delay 1, a still scene with ``gate_delay``     As for the longer PRI
+``gate_delay``            3,032 against 32 and the same PRI
+========================  ====================================================  ================================
+
+The following table gives the run of both lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
+``bdf4e9c``. Each entry is the record's ``coef_saturations`` of the last
+saturating update, with the model's in parentheses. Every output clock was
+bit-exact and ``COEF_SAT`` equal to the model's in every part, and every
+record count seen equals the count of the segments whose middle lies inside
+one PRI of transmit samples (Tap Bank specification, section 11.5), which
+the test prints beside it. Both lines are listed as known (Known issues,
+item 37).
+
+======================  =========  ============  ===========  =================  ========
+Line                    Disable    Loss of lock  Longer PRI   Larger gate delay  CPU time
+======================  =========  ============  ===========  =================  ========
+``top_cw_sat_end_w``    111 (86)   92 (97)       86 (565)     88 (590)           18 s
+``top_cw_sat_end_m``    296 (208)  240 (260)     248 (1,840)  232 (1,828)        21 s
+======================  =========  ============  ===========  =================  ========
 
 3.15 Change of update source at a CW swap
 -----------------------------------------
@@ -1734,6 +1791,50 @@ Line                                    Result    CPU time
 ``top_cw_source_swap_to_internal_w``    Pass      39 s
 ``top_cw_source_swap_to_internal_m``    Pass      52 s
 ======================================  ========  ========
+
+``top_cw_swap_drain`` (case ``cw_swap_drain``, both builds) disables the
+block after the swapping set has been written and before the new scene
+plays. Scene O runs one CPI of two updates with scene N pending, so N's
+first set is computed at the strobe of O's second update. Each scene holds a
+target at 250 m/s and a still one, with intra-pulse Doppler on, and N's
+echoes lie 137.5 (W) or 37.5 (M) samples further than O's, so every tap
+moves at the swap. The input is random. The following table gives the two
+cases, run one after the other from reset.
+
+==============================  ==============================================================================
+Case                            Stimulus
+==============================  ==============================================================================
+Swap to the trigger source      O internal (PRI 4,224), N trigger-sourced (PRI 3,968, accept window −128 to
+                                +12). The disable comes about 200 clocks before N's first window opens, and a
+                                trigger at N's predicted reference falls in the drain
+Swap to the internal source     O trigger-sourced (PRI 3,968, its second trigger 20 clocks early), N internal
+                                (PRI 4,224). The disable is written 16 clocks after the swapping set, and a
+                                trigger at O's next predicted reference falls in the drain
+==============================  ==============================================================================
+
+In both cases the block drains to idle with N active, and is enabled again.
+The priming command starts N as a new scene from its own positions, N plays
+pulses 2 and 3 as CPI 1, and a disable in its second update drains the
+block again. A pulsed scene is then accepted at once and plays three pulses,
+numbered on from pulse 4 of CPI 2. The test checks that the swapping set was
+written before the disable (from the probes inside the block), the strobes
+of the four CW updates, every output clock of both runs against the bit-true
+model with each gate closed at its stop reference, the markers, the
+records of CPI 0 (O), CPI 1 (N) and CPI 2 (pulsed scene), each whole, not
+broken and in its own scene, no other record, the pulse, trigger, fault and
+``CPIS`` counters and an empty log. The trigger in each drain gives no
+update and is not counted.
+
+The following table gives the run of both lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
+``bdf4e9c``. Both passed.
+
+=========================  ========  ========
+Line                       Result    CPU time
+=========================  ========  ========
+``top_cw_swap_drain_w``    Pass      20 s
+``top_cw_swap_drain_m``    Pass      23 s
+=========================  ========  ========
 
 3.16 Continuous-wave scenes over the full ranges
 ------------------------------------------------
