@@ -131,7 +131,12 @@ No.   Item                                                            Reason or 
       later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
                                                                       ``arm_window`` of 65,109. The output is bit-exact, and the
                                                                       next scene loads once the block is idle. The lines print
-                                                                      the delay and do not fail on it
+                                                                      the delay and do not fail on it. ``top_cw_idle_arm_w``
+                                                                      and ``_m`` time the rise after a disable and a loss of
+                                                                      lock. It comes D + 2,118 clocks after the gate close at an
+                                                                      ``arm_window`` of 0 and 1, and 37 or 38 clocks past
+                                                                      ``arm_window`` at 32,768 and 65,535, so both lines are
+                                                                      listed as known (Test plan, section 3.14)
 23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart``,
                                                                       ``top_cw_source_swap_to_internal`` and
                                                                       ``top_cw_swap_drain`` pass bit-exactly in both builds
