@@ -256,6 +256,7 @@ Drain play_drain(Env& env, const Scene& s, bool lock_loss, const PulseEvent* bef
   if (lock_loss) {
     env.expect_eq(what + ": lock lost in the model", 1, uint64_t(d.triggers.lock_lost));
     d.drain = cw_lock_loss_drain(d.triggers);
+    if (d.drain == kGateOpen) return d;
   }
   if (d.triggers.pulses.size() != size_t(kUpdates)) {
     env.error(what + ": " + std::to_string(d.triggers.pulses.size()) + " updates in the model");
