@@ -701,9 +701,9 @@ intra-pulse Doppler. The units whose RTL changed with it since release 1.1
 the synthesis, layout and equivalence scripts of ``make pnr``, called as the
 target calls them, with ``PNR_UNITS`` set to one design and one build at a
 time. Each layout ran with two threads at a lower priority, beside at
-most one other layout, and the tap bank at one copy of build M with four
-threads. The settings of ``syn/`` are those of version 1.1 but for the
-setup margin of ``prt_host`` described below. The RTL column gives the
+most one other layout, and the tap bank at one copy with four threads. The
+settings of ``syn/`` are those of version 1.1 but for the setup margin of
+``prt_host`` described below. The RTL column gives the
 commit that each design was built from. ec7a89e is the first RTL of version
 1.2, f16234a adds the split input sum of ``prt_agc`` (AGC and Status
 specification, section 4), and 347847c the CW saturation count of the
@@ -751,6 +751,8 @@ Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setu
 ``prt_tap_rotator``   W      347847c     66,178   99,814    0         0    +357.3    +70.0   +1091.4    +10.8
 ``prt_tap_rotator``   M      347847c    222,259  388,212    0         0    +145.0    +62.6    +969.8     +8.0
 ``prt_taps_c1``       M      ec7a89e    660,543  958,729    0         0    +258.7    +53.2    +977.6    +21.9
+``prt_taps_c1``       W      347847c    469,974  725,869    0         0    +170.5    +50.3    +907.6    +20.1
+``prt_taps_c1``       M      347847c    655,530  965,629    0         0    +307.6    +56.7   +1015.1    +21.9
 ====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
 
 The following table gives the wall-clock time and peak memory of each
@@ -782,17 +784,16 @@ Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     C
 ``prt_tap_rotator``   W      347847c           7.0        1.3  Equivalent               2.8        2.5
 ``prt_tap_rotator``   M      347847c          17.7        4.2  Equivalent               4.1        4.9
 ``prt_taps_c1``       M      ec7a89e          60.1       14.1  Not run                   --         --
+``prt_taps_c1``       W      347847c          10.7       10.9  Equivalent               5.9       10.2
+``prt_taps_c1``       M      347847c          22.2       14.1  Equivalent               7.4       13.0
 ====================  =====  =======  ============  =========  ==============  ============  =========
 
 Every layout of the table has every net routed and no router DRC
 violation, and every one but the first of ``prt_host`` M has no negative
 setup or hold slack at WC or BC. Every routed netlist that was checked is
 equivalent to its RTL. The smallest margins are +39.3 ps of WC setup
-(``prt_host`` M) and +8.0 ps of BC hold (``prt_tap_rotator`` M). The bank at
-one copy was not laid out on 347847c in either build. That RTL arrived
-while the synthesis of the tops held the memory that the bank needs, and
-after it the netlist checks of section 7 came first, while a layout of the
-bank takes about an hour.
+(``prt_host`` M) and +8.0 ps of BC hold (``prt_tap_rotator`` M). Only the
+trial layout of the bank at one copy on ec7a89e was not checked.
 
 The first layout of ``prt_host`` M missed setup at WC by 2.3 ps, from the
 input port ``i_count[17]`` to ``u_counters.value_r[545]``. The path leaves
@@ -818,7 +819,44 @@ violation. The layout step peaked at 14.1 GB, more than the 11.5 GB of
 version 1.1 (section 8). Its equivalence check, which took 13.4 GB on
 version 1.1, was stopped at its start, because the machine was needed for
 the synthesis of the tops. The bank at one copy has 660,543 cells after
-synthesis in M, against 582,181 in version 1.1.
+synthesis in M, against 582,181 in version 1.1. The layout on 347847c
+replaces this one.
+
+The bank at one copy was laid out on 347847c in both builds after the
+netlist checks of section 7, M first, one build at a time with four threads
+and beside smaller jobs. The netlists were
+synthesized from a later commit whose tap bank and common RTL are those of
+347847c. Synthesis met the estimate by 8 ps in M (129,899 registers) and by
+24 ps in W (98,137 registers), in both builds on a path from ``m2_r`` to
+``mpi_r`` of a rotator lane. Both layouts closed at the first attempt with
+the settings of ``syn/`` unchanged.
+
+In M the hold repair after clock tree synthesis stopped at its buffer limit
+(149,541 buffers, -6.9 ps), the second repair added 56,500 buffers and the
+repair after global routing 7,962, each ending at +20.0 ps. On the routed
+wires the worst hold was +9.1 ps, with 2,082 endpoints under the 20 ps
+margin. The repair after routing added 3,835 hold buffers and resized
+57,195 cells in one round, and the router wired the changed nets again with
+no DRC violation. The layout closes at +21.9 ps of BC hold, at an entry of
+a prefetch buffer. Its worst setup path at WC (+307.6 ps) ends at a
+rotation product register of the rotator (``pb_r``).
+
+In W the repair after clock tree synthesis stopped at its buffer limit as
+well (110,288 buffers, -12.4 ps), the second repair added 58,078 buffers and
+the repair after global routing 5,588. On the routed wires the worst hold
+was +10.8 ps, with 1,093 endpoints under the margin. The first round of the
+repair after routing (1,602 hold buffers, 40,179 cells resized) fell to
++5.7 ps once the nets were routed again, so the repair undid it. Two
+smaller rounds then added 262 hold buffers and resized 1,132 cells, each
+wired again with no DRC violation. The layout closes at +20.1 ps of BC
+hold, at an input register of the tree (``u_tree.taps_r``). Its worst setup
+path at WC (+170.5 ps) ends in the notice queue (``u_notice_queue.mem_r``).
+
+Both layouts peaked in detailed routing, at 14.1 GB in M, as on ec7a89e,
+and at 10.9 GB in W, against 8.2 GB on version 1.1. The peaks of their
+equivalence checks are the largest resident size of the check's processes
+together, sampled every 10 s. The final views take 3.2 GB of disk in M and
+2.5 GB in W.
 
 10 Not run
 ==========
@@ -832,8 +870,8 @@ The following were not run, and each stands as an open item:
 - the equivalence check of ``prt_taps_c1`` W on the RTL before the hold of
   a still set, whose layout on the final RTL of version 1.1 is equivalent
   (section 8);
-- on version 1.2, the layout of ``prt_taps_c1`` in both builds on 347847c,
-  and the equivalence check of its layout of M on ec7a89e (section 9);
+- the equivalence check of the trial layout of ``prt_taps_c1`` M on
+  ec7a89e, which the layout on 347847c replaces (section 9);
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
