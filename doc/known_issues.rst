@@ -25,9 +25,9 @@ No.   Item                                                            Reason or 
                                                                       report, sections 5 and 9), which does not cover the
                                                                       assembled word fanning out to four copies or the tap sums
                                                                       crossing a full bank to the tree input register. On
-                                                                      version 1.2 the bank at one copy was laid out only in M,
-                                                                      on ec7a89e before the change of the rotator's CW count,
-                                                                      and that layout was not checked for equivalence
+                                                                      version 1.2 the bank at one copy was laid out on 347847c
+                                                                      in both builds, and both routed netlists are equivalent to
+                                                                      their RTL
 2     The adder tree, the tap shadow and the tap bank at one copy     Their clock tree latency (250, 480 and 400 ps in the
       time their ports against the clock at one of their registers    layouts of ``make pnr``, Tap Bank specification, section
                                                                       10) shows as hold violations at every input register
@@ -67,9 +67,9 @@ No.   Item                                                            Reason or 
                                                                       layouts of the Implementation report, sections 8 and 9.
                                                                       Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about 9
-                                                                      GB while it runs. The final views of the layouts of
-                                                                      version 1.2 take 8.6 GB, of which 3.6 GB are those of the
-                                                                      bank at one copy of M
+                                                                      GB while it runs. The final views of the other layouts of
+                                                                      version 1.2 take 5.0 GB, and those of the bank at one copy
+                                                                      on 347847c 3.2 GB in M and 2.5 GB in W
 16    The netlist check ``coarse_d0`` has not run on an M top         The harness build holds the netlist in the front end of
       netlist of version 1.1 or 1.2                                   the simulator at about 7.8 kB per cell. On the M netlist
                                                                       of 347847c (3,322,938 cells) it was stopped at 22.7 GB
@@ -140,8 +140,8 @@ No.   Item                                                            Reason or 
                                                                       to the trigger source and that scene's first window,
                                                                       and a disable after the set of a swap to the internal
                                                                       source is written, are not run
-24    Version 1.2 has not been laid out as a whole, and the bank at   Both tops of 347847c meet the synthesis estimate (W by 35
-      one copy not on its final RTL                                   ps, M by 28 ps). The top checks of ``make gate`` pass on
+24    Version 1.2 has not been laid out as a whole                    Both tops of 347847c meet the synthesis estimate (W by 35
+                                                                      ps, M by 28 ps). The top checks of ``make gate`` pass on
                                                                       the W netlist, and the X check on the M netlist (item 16).
                                                                       The timing unit smoke test was not run again. Every unit
                                                                       and tap bank module that changed was laid out, in both
@@ -150,8 +150,10 @@ No.   Item                                                            Reason or 
                                                                       slack at WC and BC and a routed netlist equivalent to its
                                                                       RTL, ``prt_host`` M on its second layout with a setup
                                                                       margin of 20 ps. ``prt_group`` synthesizes to the netlist
-                                                                      of version 1.1. ``prt_taps_c1`` was not laid out on
-                                                                      347847c (item 1; Implementation report, sections 7 and 9)
+                                                                      of version 1.1. ``prt_taps_c1`` on 347847c closes at
+                                                                      +170.5 ps (W) and +307.6 ps (M) of WC setup and +20.1 ps
+                                                                      and +21.9 ps of BC hold in ``make pnr`` (item 1;
+                                                                      Implementation report, section 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
       spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
                                                                       PRI of 38,400 clocks and 425 m/s (Numbers specification,
