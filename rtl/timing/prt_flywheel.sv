@@ -548,8 +548,11 @@ module prt_flywheel
     end
   end
 
+  // A CW bank arms no gate, so its wait counts one arming clock whatever
+  // arm_window holds
   assign gate_scene = i_scene[gate_info.bank];
-  assign arm_clocks = (gate_scene.arm_window == '0) ? GATE_W'(1) : gate_scene.arm_window;
+  assign arm_clocks = (gate_scene.cw_mode || (gate_scene.arm_window == '0)) ? GATE_W'(1) :
+                      gate_scene.arm_window;
 
   always_comb begin
     tag_wait_nxt = (tag_wait_r != '0) ? tag_wait_r - 1'b1 : '0;
@@ -908,6 +911,12 @@ module prt_flywheel
 
   a_stop_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_fire |-> state_r == ST_DRAIN);
+
+  a_stop_unarmed :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    stop_fire |-> gate_scene.cw_mode && (arm_clocks == GATE_W'(1))
+  );
 
   a_compute_offset_zero :
   assert property (
