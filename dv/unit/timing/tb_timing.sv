@@ -320,12 +320,16 @@ module tb_timing
     scene_t s;
     s = make_scene(CPI_LEN);
     s.gate_delay = GATE_W'(CW_GATE_DELAY);
+    s.arm_window = GATE_W'(CW_ARM_WINDOW);
     s.cw_mode = 1'b1;
     s.update_internal = internal;
     return s;
   endfunction
 
   localparam int CW_GATE_DELAY = 50;
+  // Unused in CW, and far longer than the drain, so a wait that counts it
+  // moves the flush
+  localparam int CW_ARM_WINDOW = 40000;
   localparam int TRIGGER_AGE = DECIDE_AFTER + 1;
   localparam int INTERNAL_AGE = -NOTICE_LEAD_CLOCKS;
   localparam int FLYWHEEL_AGE = LATE + TRIGGER_AGE;
