@@ -45,8 +45,12 @@ constexpr int kNoticeMin = kLateMax + 11;
 // clocks (WINDOW_CLOCKS + LAT_TAPS + LAT_AGC)
 constexpr int kRecordIdleClocks = kWindowClocks + kLatTaps + kLatAgc;
 
-// A CW drain ends about D + 2,090 clocks after the gate closes
-constexpr int kDrainClocks = 2090;
+// After a disable, STATUS.IDLE rises D + 2,118 clocks after the first
+// closed input clock when the last played group is not zero
+constexpr int kDrainClocks = 2118;
+
+// A status read that sees IDLE ends within this many clocks of its rise
+constexpr int kIdlePollClocks = 64;
 
 constexpr double kCarrierHz = 10e9;
 constexpr double kFastMps = 2500.0;
@@ -968,6 +972,8 @@ void drain_case(Env& env, bool lock_loss) {
   Scene& s = c;
   s.cpi_len = 4;
   s.coarse_delay = 900;
+  // Unused in CW, and far longer than the drain
+  s.arm_window = 50000;
   const int count = 10;
   std::mt19937 rng(env.seed);
   bring_up(env);
@@ -1005,6 +1011,19 @@ void drain_case(Env& env, bool lock_loss) {
   int64_t gate_end = cw_gate_close(final_update, s, drain);
   SamplePathResult bit = compare_bit_true(env, one_scene(triggers.pulses, s), drain, 0, idle, what + " in mid-stream");
   expect_markers(env, bit, idle, what);
+
+  // Idle clock of a disable when the last played group is fully valid and
+  // not zero
+  const AdcGroup& last_played = env.input[size_t(gate_end - 1)];
+  bool last_nonzero = false;
+  for (int l = 0; l < kLanes; ++l) last_nonzero = last_nonzero || !(last_played.lane[size_t(l)] == Cplx16{});
+  if (!lock_loss && last_played.valid == 0xF && last_nonzero) {
+    int64_t due = gate_end + int64_t(s.coarse_delay) + kDrainClocks;
+    std::printf("%s: STATUS.IDLE seen %lld clocks after its due clock\n", what.c_str(), (long long)(idle - due));
+    if (idle < due || idle > due + kIdlePollClocks) {
+      env.error(what + ": STATUS.IDLE seen at clock " + std::to_string(idle) + ", due at " + std::to_string(due));
+    }
+  }
 
   // Nothing but zeros once the window has drained
   int64_t quiet = gate_end + int64_t(s.coarse_delay) + kLatencyClocks + kWindowClocks + 64;

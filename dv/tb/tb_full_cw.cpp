@@ -74,8 +74,9 @@ constexpr double kTargetSpeed   = 50.0;
 // whole PRI up to the gate close of the drain.
 constexpr int kUpdates = 2;
 
-// A CW drain ends about D + 2,090 clocks after the gate closes
-constexpr int kDrainClocks = 2090;
+// After a disable, STATUS.IDLE rises D + 2,118 clocks after the first
+// closed input clock when the last played group is not zero
+constexpr int kDrainClocks = 2118;
 
 // Internal strobes come NOTICE_LEAD_CLOCKS + 1 clocks before their reference
 constexpr int kInternalRefAfterStrobe = kNoticeLeadClocks + 1;
@@ -477,7 +478,8 @@ struct SceneFigures {
   double nrmse = 0.0;
   PhaseSum phase;
   bool exact = true;
-  // Clocks from the gate close to STATUS.IDLE, beyond D + 2,090
+  // Clocks from the gate close to the end of the status read that sees
+  // STATUS.IDLE, beyond D + 2,118
   int64_t idle_late = 0;
 };
 
@@ -786,7 +788,7 @@ void run_full_cw(Env& env, bool format) {
     if (miss) first_miss = std::min(first_miss, f.drift);
     if (!miss) last_pass = std::max(last_pass, f.drift);
     std::printf("full-range CW scene %d: PRI %u clocks, %s source, D %u, %d kept, drift %.4f samples, NRMSE "
-                "%.4f%%, phase within the update %.4f deg RMS, idle %lld clocks after D + 2,090, %s%s\n",
+                "%.4f%%, phase within the update %.4f deg RMS, idle %lld clocks after D + 2,118, %s%s\n",
                 k, f.pri, f.internal ? "internal" : "trigger", f.coarse, f.kept, f.drift, 100.0 * f.nrmse,
                 f.phase.value(), (long long)f.idle_late, f.exact ? "bit-exact" : "NOT bit-exact",
                 miss ? ", misses a target" : "");
@@ -830,7 +832,7 @@ void run_full_cw(Env& env, bool format) {
   std::printf("full-range CW phase within the update: %lld contribution samples, %.5f deg RMS, %.5f deg worst "
               "(target at most 0.05 deg RMS)\n",
               (long long)within.count, within.value(), within.worst);
-  std::printf("full-range CW drain: STATUS.IDLE at most %lld clocks after D + 2,090 from the gate close\n",
+  std::printf("full-range CW drain: STATUS.IDLE at most %lld clocks after D + 2,118 from the gate close\n",
               (long long)idle_latest);
   std::printf("full-range CW clocks simulated: %lld\n", (long long)env.input.size());
   if (carrier.count == 0 || angle.count == 0 || within.count == 0) env.error("no contribution to measure the phase on");

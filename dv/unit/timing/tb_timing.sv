@@ -316,6 +316,11 @@ module tb_timing
     return s;
   endfunction
 
+  localparam int CW_GATE_DELAY = 50;
+  // Unused in CW, and far longer than the drain, so a wait that counts it
+  // moves the flush
+  localparam int CW_ARM_WINDOW = 40000;
+
   function automatic scene_t make_cw_scene(bit internal);
     scene_t s;
     s = make_scene(CPI_LEN);
@@ -326,10 +331,6 @@ module tb_timing
     return s;
   endfunction
 
-  localparam int CW_GATE_DELAY = 50;
-  // Unused in CW, and far longer than the drain, so a wait that counts it
-  // moves the flush
-  localparam int CW_ARM_WINDOW = 40000;
   localparam int TRIGGER_AGE = DECIDE_AFTER + 1;
   localparam int INTERNAL_AGE = -NOTICE_LEAD_CLOCKS;
   localparam int FLYWHEEL_AGE = LATE + TRIGGER_AGE;
