@@ -687,11 +687,21 @@ advanced by the PRIs alone make the emulated motion step by the velocity
 times gate_delay(new) − gate_delay(A) at the swap.
 
 A run ends when ``ENABLE`` is cleared or lock is lost. No further update is
-issued, and the gate closes at input clock n_stop + ``gate_delay``, where
-n_stop is the later of the last update's reference plus ``pri`` and the
-clock in which the drain begins. From the output clock n_stop +
-``gate_delay`` + Λ + D on the echoes stop and the noise goes on, and the
-block is drained and idle about D + 2,090 clocks after the gate closes. A scene of either mode can
-then be loaded. Loss of lock marks the CPI broken, as in pulsed mode. A
-reset ends a run at once, with no drain.
+issued, and the gate is closed from input clock c = n_stop + ``gate_delay``
+on, where n_stop is the later of the last update's reference plus ``pri``
+and the clock in which the drain begins. The group of clock c − 1 is the
+last one played. From output clock c + Λ + D on the echoes stop and the
+noise goes on. Loss of lock marks the CPI broken, as in pulsed mode. A reset
+ends a run at once, with no drain.
+
+The drain ends once the coarse delay has played out and the window memory
+holds only zeros. Let g be the last input clock before c whose group holds a
+nonzero sample after gap zeroing and DC subtraction. After a disable,
+``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on, where n_idle
+is the later of g + D + 2,119 and c + D + 38. This is c + D + 2,118 when the
+group of clock c − 1 holds a nonzero sample, and never later. ``arm_window``
+plays no part. A scene of either mode can be loaded from n_idle on. After a
+loss of lock the drain ends in the same clock, and the block, still enabled,
+primes its next run at once. ``STATUS.IDLE`` then rises only when
+``ENABLE`` is cleared.
 

@@ -125,12 +125,6 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
-      ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
-      later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
-                                                                      ``arm_window`` of 65,109. The output is bit-exact, and the
-                                                                      next scene loads once the block is idle. The lines print
-                                                                      the delay and do not fail on it
 23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart`` and
                                                                       ``top_cw_source_swap_to_internal`` pass bit-exactly in
                                                                       both builds (Test plan, section 3.15), with a disable
@@ -143,7 +137,7 @@ No.   Item                                                            Reason or 
 24    Version 1.2 has not been laid out as a whole, and the bank at   Both tops of 347847c meet the synthesis estimate (W by 35
       one copy not on its final RTL                                   ps, M by 28 ps). The top checks of ``make gate`` pass on
                                                                       the W netlist, and the X check on the M netlist (item 16).
-                                                                      The timing unit smoke test was not run again. Every unit
+                                                                      The timing unit smoke test passed on f7134f8. Every unit
                                                                       and tap bank module that changed was laid out, in both
                                                                       builds or once where both builds give one netlist, with
                                                                       every net routed, no router DRC violation, no negative

@@ -1439,10 +1439,13 @@ Test                             Stimulus                                       
                                  ``CTRL.CLUTTER_ENABLE`` set and a bad CRC, each in  clock with the swap at its CPI boundary
                                  mid-CPI
 ``top_cw_drain``                 A disable in mid-update and, after a reset, a loss  Every output clock up to idle with the gate
-                                 of lock, each followed by a pulsed scene            closed at the stop reference, zero output
-                                                                                     once the window has drained, a broken
-                                                                                     record, the pulsed scene accepted at once
-                                                                                     and its pulses compared with the model
+                                 of lock, each followed by a pulsed scene, with an   closed at the stop reference, zero output
+                                 ``arm_window`` of 50,000                            once the window has drained, ``STATUS.IDLE``
+                                                                                     after the disable at its clock of the
+                                                                                     Interface specification, section 5.5, a
+                                                                                     broken record, the pulsed scene accepted
+                                                                                     at once and its pulses compared with the
+                                                                                     model
 ``top_cw_agc``                   Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
                                  stepping every CPI                                  CPI-first marker; the gain changes at CPI
                                                                                      boundaries only, and at least three times
@@ -1837,7 +1840,7 @@ saturation of section 3.7 or of the rotator, or when there is nothing to
 measure. Each line prints, for every scene, the PRI, the update source, D,
 the largest count of kept contributions, the largest drift \|α\|·S·``pri``
 of a kept contribution, the NRMSE, the phase within the update and the
-clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,090. It then
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,118. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
@@ -2003,14 +2006,17 @@ The carrier phase word and the contribution angle meet the target in both
 builds. In W they are 0.0201° and 0.0221° RMS against 0.0067° and 0.0106°
 in section 3.7, whose carrier is at most 10 GHz against 38.4 GHz here.
 
-The lines also time the drain. ``STATUS.IDLE`` rises 30 to 79 clocks after D
-+ 2,090 from the gate close in most scenes, but in a scene whose
-``arm_window`` is larger it rises ``arm_window`` + 41 clocks after the gate
-close, up to 61,946 clocks late at an ``arm_window`` of 65,109, although the
-Interface specification, section 5.5, leaves ``arm_window`` unused in CW
-(Known issues, item 22). The lines report the delay and do not fail on it. A
-large ``arm_window`` thus lengthens a line, which is why it is drawn uniform
-in its logarithm.
+The lines also time the drain, which they report and do not fail on. On
+that RTL ``STATUS.IDLE`` was seen 30 to 79 clocks after D + 2,090 from the
+gate close in most scenes, which is 2 to 51 clocks after the clock of the
+Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
+the gate close where that was later, up to 61,946 clocks late at an
+``arm_window`` of 65,109. The timing unit has since stopped counting
+``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
+the lines, which now report the clocks beyond D + 2,118, were not run again
+on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
+clock after a disable, and the timing unit testbench the flush that ends a
+CW drain.
 
 The following table gives each line with its worst scene NRMSE, its phase
 within the update, its run time from the runner's ``usage.tsv`` and the

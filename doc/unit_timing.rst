@@ -290,18 +290,20 @@ yet issued is cancelled. A gate command already scheduled is still issued.
 The drain ends in the first clock in which all of these hold:
 
 - no gate command is scheduled;
-- at least ``gate_delay`` + max(``arm_window``, 1) + 8 clocks have passed
-  since the last gate command, so that its tag has reached the coarse delay;
+- at least ``gate_delay`` + a + 8 clocks have passed since the last gate
+  command, so that its tag has reached the coarse delay. The arming time a
+  is max(``arm_window``, 1) for a pulsed bank and 1 for a CW bank, which
+  arms no gate and whose ``arm_window`` is not read;
 - ``i_coarse_idle`` and ``i_window_clear`` are high and ``i_scene_busy`` is
   low;
 - no set is open. A set is open from the clock in which its compute command
   is issued until ``i_scene_busy`` has been sampled high in a clock after the
   one in which the command is valid on ``o_compute_cmd``.
 
-The ``gate_delay`` and ``arm_window`` of the wait are those of the bank of the
-last gated pulse, read when its gate command is issued. A drain that starts
-just after a scene swap therefore still waits for the tag of the old scene's
-last pulse, whatever the new scene's values. The old bank is not released
+The ``gate_delay``, ``arm_window`` and ``cw_mode`` of the wait are those of
+the bank of the last gated pulse, read when its gate command is issued. A
+drain that starts just after a scene swap therefore still waits for the tag
+of the old scene's last pulse, whatever the new scene's values. The old bank is not released
 before the unit is idle (Interface specification, section 4.6), so it cannot
 be reloaded while that tag is on its way.
 
@@ -453,8 +455,14 @@ pulse, issues no stop command.
 
 The drain then ends as in section 7.2, with the stop command taking the
 place of the last gate command. No drain ends before the stop command has
-been issued, and the wait of ``gate_delay`` + max(``arm_window``, 1) + 8
-clocks is counted from it, with the values of the last pulse's bank.
+been issued, and the wait of ``gate_delay`` + 9 clocks is counted from it,
+with ``gate_delay`` of the last pulse's bank. ``arm_window`` plays no part.
+As far as the wait is concerned, the drain can end from clock n_stop +
+``gate_delay`` + 36 on. ``i_coarse_idle`` and ``i_window_clear`` follow the
+closed gate through D and the window memory, so they set the end of the
+drain unless D is 0 and the window already holds only zeros. The clock at
+which ``STATUS.IDLE`` then rises is given in the Interface specification,
+section 5.5.
 
 10 Reset
 ========
@@ -477,7 +485,8 @@ gate nor a compute command, that ``o_flush`` never comes while a set is
 outstanding (``a_no_flush_outstanding``), and that ``o_scene_swap`` comes only with a
 CPI-first compute command. The spacing checks restart after every flush.
 
-For CW it asserts that a stop is decided only while draining, that
+For CW it asserts that a stop is decided only while draining and for a CW
+bank with an arming time of one clock, that
 ``o_gate_stop`` comes with no gate command, compute command or flush and is
 never high two clocks in a row, that every ``o_gate_cmd`` has exactly one
 ``o_notice`` after the gate command before it (its own clock included), and
