@@ -730,6 +730,7 @@ with extracted parasitics, as in section 5.
 Design                Build  RTL      Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
 ====================  =====  =======  =========  =======  ===  ========  ========  =======  ========  =======
 ``prt_timing``        W/M    ec7a89e      2,706    3,972    0         0    +409.6    +35.8   +1060.8    +16.5
+``prt_timing``        W/M    f7134f8      2,717    4,011    0         0    +484.0    +27.5   +1095.4    +19.0
 ``prt_status``        W/M    ec7a89e     14,241   23,762    0         0    +311.8    +34.9   +1029.1    +18.7
 ``prt_coarse``        W/M    ec7a89e     11,148   55,340    0         0    +104.5    +21.2    +974.5    +15.3
 ``prt_ingress``       W      ec7a89e     16,880   33,372    0         0    +117.7    +64.6    +921.0    +18.4
@@ -761,6 +762,7 @@ memory of its equivalence check.
 Design                Build  RTL      Layout (min)  Peak (GB)  Equivalence     Check (min)   Peak (GB)
 ====================  =====  =======  ============  =========  ==============  ============  =========
 ``prt_timing``        W/M    ec7a89e           1.3        0.4  Equivalent               0.1        0.2
+``prt_timing``        W/M    f7134f8           0.6        0.4  Equivalent               0.1        0.3
 ``prt_status``        W/M    ec7a89e           2.7        0.5  Equivalent               0.3        0.5
 ``prt_coarse``        W/M    ec7a89e           9.9        1.9  Equivalent               0.3        0.6
 ``prt_ingress``       W      ec7a89e           1.8        0.5  Equivalent               0.2        0.5
@@ -819,6 +821,20 @@ version 1.1 (section 8). Its equivalence check, which took 13.4 GB on
 version 1.1, was stopped at its start, because the machine was needed for
 the synthesis of the tops. The bank at one copy has 660,543 cells after
 synthesis in M, against 582,181 in version 1.1.
+
+The timing unit was built again on f7134f8, on which a CW bank no longer
+counts ``arm_window`` in the drain wait (Timing unit specification, section
+7.2). It was synthesized, laid out and checked for equivalence by ``make
+pnr`` with ``PNR_UNITS`` set to ``prt_timing`` and both builds, which lay
+out its one netlist once, with two threads at a lower priority. The whole
+run took 2 minutes 15 seconds. Synthesis meets the estimate by 26 ps, with
+2,717 cells of which 597 are registers. Its latest path runs from the
+``enable`` bit of the input port ``i_ctrl`` to ``u_flywheel.tag_wait_r``,
+with an unbuffered slack of −93.0 ps. The RTL before the change (bdf4e9c),
+synthesized by the same script, meets the estimate by 4 ps on the same path
+(−102.3 ps unbuffered, 2,706 cells). The timing unit smoke test with the
+bound checker of section 7 passed all 296 checks on the synthesized netlist
+of f7134f8 with no assertion failure.
 
 10 Not run
 ==========
