@@ -45,10 +45,10 @@ constexpr int64_t kPulsedArmClocks = 5000;
 constexpr int kStrobeAfterRef = 10;
 constexpr int kInternalRefAfterStrobe = kNoticeLeadClocks + 1;
 
-// A CW drain ends about D + 2,090 clocks after the gate closes, and the
-// status unit closes the last record after WINDOW_CLOCKS + LAT_TAPS +
-// LAT_AGC idle clocks
-constexpr int kDrainClocks = 2090;
+// After a disable, STATUS.IDLE rises at most D + 2,118 clocks after the
+// first closed input clock, and the status unit closes the last record
+// after WINDOW_CLOCKS + LAT_TAPS + LAT_AGC idle clocks
+constexpr int kDrainClocks = 2118;
 constexpr int kRecordIdleClocks = kWindowClocks + kLatTaps + kLatAgc;
 
 constexpr double kCarrierHz = 10e9;
