@@ -267,15 +267,6 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-39    After a loss of lock in a trigger-sourced CW run, the unit      The drain that a loss of lock starts counts the same tag
-      primes again only ``gate_delay`` + ``arm_window`` + 8 clocks    wait as item 22, and triggers are ignored until it ends,
-      after the stop command                                          so the echo stops for up to about 170 µs more.
-                                                                      ``top_cw_lock_arm_window_w`` and ``_m`` put the first
-                                                                      update 4,854 clocks after the loss at an ``arm_window`` of
-                                                                      0 and 62,456 (W) or 62,455 (M) at 60,000, against a relock
-                                                                      time of 15,000, and are listed as known. The status record
-                                                                      of the CPI that the loss breaks waits for the same flush
-                                                                      (found by reasoning)
 40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
       the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
       during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8

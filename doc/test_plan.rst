@@ -1572,12 +1572,14 @@ Line                           NRMSE                Phase error per contribution
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
 
-``top_cw_lock_arm_window`` fails in both builds on the RTL of version 1.2.
-With ``arm_window`` at 0 the first update comes 4,854 clocks after the loss
-of lock, and at 60,000 it comes 62,456 clocks after it in W and 62,455 in M,
-because the drain counts ``arm_window`` in its tag wait (Known issues, item
-39). The lines took 32 and 33 s of CPU time in the simulator and are listed
-as known. ``top_cw_internal_disable`` passed in both builds on the same RTL,
+``top_cw_lock_arm_window`` failed in both builds on the RTL of version 1.2.
+With ``arm_window`` at 0 the first update came 4,854 clocks after the loss
+of lock, and at 60,000 it came 62,456 clocks after it in W and 62,455 in M,
+because the drain counted ``arm_window`` in its tag wait. On f7134f8, where
+a CW bank no longer counts it, both lines pass. The first update comes 4,854
+clocks after the loss at an ``arm_window`` of 0, and 4,856 (W) and 4,859 (M)
+clocks after it at 60,000, in 21 and 25 s of CPU time.
+``top_cw_internal_disable`` passed in both builds on the same RTL,
 with the first run idle 152 clocks after its enable and the second idle
 6,120 clocks after its disable, in 4.0 and 4.6 s of CPU time.
 
