@@ -186,7 +186,8 @@ def build_model(build_dir, jobs):
     out = build_dir / "model" / "model_check"
     out.parent.mkdir(parents=True, exist_ok=True)
     command = ["g++", "-std=c++17", "-O2", "-Wall", "-I", str(ROOT / "dv" / "model"),
-               str(ROOT / "dv" / "model" / "model_check.cpp")] + MODEL_SOURCES + ["-o", str(out)]
+               str(ROOT / "dv" / "model" / "model_check.cpp"),
+               str(ROOT / "dv" / "model" / "cw_refresh.cpp")] + MODEL_SOURCES + ["-o", str(out)]
     ok = run_logged(command, build_dir / "model" / "build.log", ROOT)
     return out if ok else None
 
@@ -519,7 +520,10 @@ def run_test(test, binary, build_dir, coverage):
     command = [str(binary)]
     if isinstance(binary, FourStateBench):
         command = binary.run_command(test)
-    elif test.bench != "model":
+    elif test.bench == "model":
+        if test.case != "model_check":
+            command += [f"+test={test.case}", f"+build={test.build}", f"+seed={test.seed}"]
+    else:
         command += [f"+test={test.case}", f"+seed={test.seed}",
                     "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
         if coverage:

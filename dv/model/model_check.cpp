@@ -10,6 +10,7 @@
 #include <set>
 #include <string>
 
+#include "cw_refresh.h"
 #include "prt_clutter.h"
 #include "prt_cw.h"
 #include "prt_rotator.h"
@@ -1317,9 +1318,113 @@ void check_cw_accuracy(Build build, uint64_t seed, bool single) {
   }
 }
 
+// =============================================================================
+// Refresh of the set within a CW update
+// =============================================================================
+
+// The refresh is a model option for a design that the RTL does not have. It
+// must leave the design as built alone and switch seamlessly at every part.
+void check_cw_refresh(Build build) {
+  const std::string tag = build == Build::W ? "CW refresh W: " : "CW refresh M: ";
+  Scene scene = random_scene(21, build);
+  scene.cw_mode = true;
+  scene.doppler_enable = true;
+  scene.rate_bin_shift = 0;
+  scene.early = 384;
+  scene.late = 16;
+  scene.gate_delay = 30;
+  scene.pri = 12000;
+
+  const int offsets[4] = {0, -384, 16, -5};
+  std::vector<CwUpdatePlan> plan(4);
+  int64_t ref = 500;
+  for (int k = 0; k < 4; ++k) {
+    if (k > 0) ref += int64_t(scene.pri) + offsets[k];
+    plan[size_t(k)].event.ref = ref;
+    plan[size_t(k)].event.offset = offsets[k];
+    plan[size_t(k)].event.pulse = uint32_t(k);
+    plan[size_t(k)].event.cpi_first = k % 2 == 0;
+    plan[size_t(k)].scene = &scene;
+    plan[size_t(k)].scene_first = k == 0;
+  }
+  const int64_t drain = ref + 3000;
+  std::vector<AdcGroup> input = cw_input(size_t(ref + 2 * scene.pri));
+  SamplePathConfig config;
+  config.build = build;
+  config.cw_mode = true;
+  config.initial_gain = {17, 0x8000};
+
+  auto same_output = [](const SamplePathResult& a, const SamplePathResult& b) {
+    if (a.out.size() != b.out.size()) return false;
+    for (size_t m = 0; m < a.out.size(); ++m) {
+      const DacGroup& x = a.out[m];
+      const DacGroup& y = b.out[m];
+      if (x.lane != y.lane || x.pulse_marker != y.pulse_marker || x.cpi_marker != y.cpi_marker) return false;
+    }
+    return true;
+  };
+
+  // Parts no longer than the PRI leave every play and output as built
+  expect(cw_refresh_parts(12000, 0) == 1 && cw_refresh_parts(12000, 12000) == 1 &&
+             cw_refresh_parts(12000, 4096) == 3 && cw_refresh_parts(12001, 4000) == 4,
+         tag + "part counts");
+  expect(cw_part_start(12000, 3, 1) == 4000 && cw_part_start(12001, 4, 3) == 9000, tag + "part starts");
+  std::vector<PulsePlay> built = cw_plays(plan, build, Mode::BitTrue, drain);
+  std::vector<PulsePlay> whole = cw_plays(plan, build, Mode::BitTrue, drain, 12000);
+  SamplePathResult as_built = run_sample_path(input, built, config);
+  expect(whole.size() == built.size() && same_output(as_built, run_sample_path(input, whole, config)),
+         tag + "a part of a whole PRI changes nothing");
+
+  // Three parts an update, with the markers of the updates only
+  std::vector<CwPlaySet> sets;
+  std::vector<PulsePlay> parted = cw_plays(plan, build, Mode::BitTrue, drain, 4096, &sets);
+  expect(parted.size() == 12 && sets.size() == 12, tag + "three parts an update");
+  expect(parted[4].part == 1 && parted[4].gate_start == built[1].gate_start - offsets[1] + 4000 &&
+             parted[4].played == 4000 && parted[5].offset == 0 && sets[5].motion == sets[3].motion + 8000,
+         tag + "part start, length and motion");
+  SamplePathResult refreshed = run_sample_path(input, parted, config);
+  int markers = 0;
+  int moved = 0;
+  for (size_t m = 0; m < refreshed.out.size(); ++m) {
+    markers += refreshed.out[m].pulse_marker;
+    moved += refreshed.out[m].pulse_marker != as_built.out[m].pulse_marker ||
+             refreshed.out[m].cpi_marker != as_built.out[m].cpi_marker;
+  }
+  expect(markers == 4 && moved == 0, tag + "markers of the updates only");
+  expect(!same_output(as_built, refreshed), tag + "moving scene changed by the parts");
+
+  // Still bodies give the same set in every part, so the switches between
+  // parts must not show
+  Scene still = scene;
+  still.platform_vx = still.platform_vy = 0;
+  for (TargetRec& target : still.target) target.vx = target.vy = 0;
+  for (CwUpdatePlan& u : plan) u.scene = &still;
+  SamplePathResult still_built = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue, drain), config);
+  SamplePathResult still_parted = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue, drain, 4096), config);
+  expect(same_output(still_built, still_parted), tag + "still scene unchanged by the parts");
+}
+
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+  // A named case runs alone: +test=cw_refresh with +build and +seed
+  std::string test;
+  std::string build = "w";
+  uint32_t seed = 0;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+    if (arg.rfind("+build=", 0) == 0) build = arg.substr(7);
+    if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6), nullptr, 0));
+  }
+  if (test == "cw_refresh") return cw_refresh_study(build == "m" ? Build::M : Build::W, seed);
+  if (!test.empty() && test != "model_check") {
+    std::printf("FAIL unknown case %s\n", test.c_str());
+    return 1;
+  }
+
+  check_cw_refresh(Build::W);
+  check_cw_refresh(Build::M);
   check_cw_accuracy(Build::W, 11, false);
   check_cw_accuracy(Build::M, 12, false);
   check_cw_accuracy(Build::W, 13, true);

@@ -13,6 +13,8 @@
 #include "prt_model.h"
 #include "prt_rotator.h"
 #include "prt_sample.h"
+#include "prt_scene_bt.h"
+#include "prt_scene_double.h"
 #include "prt_trigger.h"
 
 namespace prt {
@@ -63,8 +65,32 @@ struct CwUpdatePlan {
 // ones that the bit-true set kept, evaluated after the same motion in double
 // with their local time 0 at cw_origin. drain is the clock in which the
 // drain begins, or kGateOpen while the run goes on.
+//
+// refresh_max turns on the refresh of the set within an update, a design
+// that the RTL does not have and that the model evaluates: in bit-true mode
+// an update of pri clocks is cut into cw_refresh_parts equal parts, each
+// part's set is computed after the motion up to its start with the middle
+// reference of the part, and the taps switch to it at the part's first
+// group as at an update switch. The parts after the first carry no marker.
+// The double-precision plays do not change.
+//
+// sets, when given, receives the bit-true set of every play with its clocks
+// of motion from the scene's first update and the Swerling roots in force.
+struct CwPlaySet {
+  BtSet set;
+  int64_t motion = 0;
+  SwerlingRoots roots{};
+};
 std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build build, Mode mode,
-                                int64_t drain = kGateOpen);
+                                int64_t drain = kGateOpen, int64_t refresh_max = 0,
+                                std::vector<CwPlaySet>* sets = nullptr);
+
+// Parts of an update of pri clocks with parts of at most part_max clocks,
+// ceil(pri / part_max), and 1 for part_max 0
+int cw_refresh_parts(uint32_t pri, int64_t part_max);
+
+// First clock of part j of an update, from the update's local time 0
+int64_t cw_part_start(uint32_t pri, int parts, int j);
 
 // Clocks of motion from the scene's first update to each update of the run:
 // the sum of PRI + e over the updates before it in the same scene

@@ -31,6 +31,7 @@ constexpr double kSpacingLow     = 1.0;
 constexpr double kSpacingHigh    = 4.0;
 constexpr double kFill           = 0.8;
 constexpr double kFillLeast      = 0.2;
+constexpr int    kFullEvery      = 6;
 constexpr int    kExtendedEvery  = 3;
 constexpr int    kMarginSamples  = 16;
 constexpr int    kAttempts       = 400;
@@ -298,6 +299,18 @@ CwDraw draw_cw_scene(std::mt19937_64& rng, Build build, uint32_t id, bool full, 
     return d;
   }
   return CwDraw();
+}
+
+std::vector<CwDraw> draw_cw_line(Build build, uint32_t seed, bool format) {
+  std::mt19937_64 rng(uint64_t(seed) * 0x9E3779B97F4A7C15ull + 29);
+  std::vector<CwDraw> draws;
+  draws.reserve(kCwScenesPerLine);
+  for (int k = 0; k < kCwScenesPerLine; ++k) {
+    bool full = k % kFullEvery == 1;
+    bool internal = k % 2 == 1;
+    draws.push_back(draw_cw_scene(rng, build, 0x7000 + uint32_t(k), full, internal, format));
+  }
+  return draws;
 }
 
 // =============================================================================

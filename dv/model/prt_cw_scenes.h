@@ -41,6 +41,17 @@ struct CwDraw {
 // gives the same scenes in every bench.
 CwDraw draw_cw_scene(std::mt19937_64& rng, Build build, uint32_t id, bool full, bool internal, bool format);
 
+// The scenes of one full-range CW line of the given seed, in order. Every
+// sixth scene from the second has 2,048 contributions, and odd scenes take
+// the internal update source.
+constexpr int kCwScenesPerLine = 25;
+
+// Converter input of the lines, white over +-24,000 on I and Q, and the
+// clocks from the enable to the first trigger beyond the update budget
+constexpr int kCwInputAmplitude = 24000;
+constexpr int kCwArmMargin = 1200;
+std::vector<CwDraw> draw_cw_line(Build build, uint32_t seed, bool format);
+
 // =============================================================================
 // Phase within an update
 // =============================================================================

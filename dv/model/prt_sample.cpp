@@ -269,11 +269,13 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       const int64_t next_load =
           k + 1 < pulses.size() ? result.marker_clocks[k + 1] - result.marker_clocks[k] : kNoNextLoad;
       if (cw[k]) {
-        result.rotator_saturations[pulses[k].pulse] =
+        const int count =
             moving[k] ? cw_rotator_saturations(pulses[k], cw_tap_group(result.marker_clocks[k]),
                                                next_load == kNoNextLoad ? kGateOpen : next_load, config.build,
                                                clocks + kLatencyClocks - result.marker_clocks[k])
                       : 0;
+        int& total = result.rotator_saturations[pulses[k].pulse];
+        total = pulses[k].part ? std::min(total + count, 65535) : count;
       } else {
         result.rotator_saturations[pulses[k].pulse] =
             moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
@@ -303,6 +305,10 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       active = next;
       have_active = true;
       rotated_start.fill(std::numeric_limits<int64_t>::min());
+      if (pulses[next].part) {
+        result.pulse_gains[next] = gain;
+        continue;
+      }
       if (result.marker_clocks[next] == m) {
         out.pulse_marker = true;
         out.cpi_marker = pulses[next].cpi_first;

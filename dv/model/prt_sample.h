@@ -39,6 +39,11 @@ struct PulsePlay {
   // contributions falls (NaN takes the first gated sample)
   int offset = 0;
   double origin = std::numeric_limits<double>::quiet_NaN();
+  // Refresh part of a CW update (model only): part 1 on switch the taps as an
+  // update does but carry no marker and change no gain, and played, when
+  // nonzero, is the part's own length for the rotator's moment time
+  int part = 0;
+  uint32_t played = 0;
 };
 
 struct SamplePathConfig {
@@ -79,6 +84,8 @@ struct SamplePathResult {
   std::map<uint32_t, PulseCounts> pulse_counts;
   std::map<uint32_t, int64_t> cpi_out_saturations;
   int64_t saturated_clocks = 0;
+  // Output clock of each play's switch, which carries the markers unless the
+  // play is a refresh part
   std::vector<int64_t> marker_clocks;
   // Gain applied at each pulse's marker, and the peak |s| of each CPI that
   // ended at a CPI-first marker, in pulse order

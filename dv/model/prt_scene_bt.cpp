@@ -291,6 +291,9 @@ void SceneBitTrue::advance(Motion& body, int64_t x0, int64_t y0, int32_t vx, int
   if (command.scene_first) {
     body.x = (uint64_t(x0) << 20) & kMask60;
     body.y = (uint64_t(y0) << 20) & kMask60;
+  } else if (command.step != kNoStep) {
+    body.x = (body.x + uint64_t(int64_t(vx) * command.step)) & kMask60;
+    body.y = (body.y + uint64_t(int64_t(vy) * command.step)) & kMask60;
   } else if (body.pulse != command.pulse) {
     const int64_t step = int64_t(scene.pri) + command.offset;
     body.x = (body.x + uint64_t(int64_t(vx) * step)) & kMask60;
@@ -365,7 +368,7 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
   }
 
   const __int128 window_start = __int128(spc) * (kLatencyClocks + int64_t(scene.coarse_delay)) << kDelayIntShift;
-  const int64_t middle = int64_t(spc) * int64_t(played_length(scene));
+  const int64_t middle = int64_t(spc) * int64_t(played_length(scene, command));
   std::vector<BtContribution> out;
   for (const ScatRecord& r : records) {
     AmpPair gain = amp_pair(antenna_sum(scene, r.look_angle), 24);
@@ -433,7 +436,7 @@ BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
   words.reserve(result.contributions.size());
   for (const BtContribution& b : result.contributions) words.push_back(b.word);
   result.set = group_words(words, build_, &result.counts, &result.kept, int(scene.rate_bin_shift));
-  result.rotator_saturations = rotator_saturations(result.set, played_length(scene), build_);
+  result.rotator_saturations = rotator_saturations(result.set, played_length(scene, command), build_);
   return result;
 }
 

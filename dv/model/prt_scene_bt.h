@@ -6,6 +6,7 @@
 
 #include <array>
 #include <cstdint>
+#include <limits>
 #include <vector>
 
 #include "prt_desc.h"
@@ -18,6 +19,8 @@ namespace prt {
 // Records between the stages
 // =============================================================================
 
+constexpr int64_t kNoStep = std::numeric_limits<int64_t>::min();
+
 struct PulseCommand {
   uint32_t pulse = 0;
   bool cpi_first = false;
@@ -25,6 +28,11 @@ struct PulseCommand {
   // Trigger offset of the CW pulse whose strobe requested the set: the step
   // is PRI + offset clocks of motion
   int offset = 0;
+  // Refresh of the set within a CW update (model only). A step other than
+  // kNoStep replaces PRI + offset, and a nonzero played length replaces the
+  // scene's for the middle reference. The defaults leave the set unchanged.
+  int64_t step = kNoStep;
+  uint32_t played = 0;
 };
 
 // Scatterer record as the geometry unit sends it (scat_rec_t)
@@ -71,6 +79,11 @@ struct BtSet {
 // Played length N in clocks, whose middle S*N/2 holds the delay of a moving
 // contribution and the zero of the rotator's moment time
 inline uint32_t played_length(const Scene& scene) { return scene.cw_mode ? scene.pri : scene.gate_width; }
+
+// The same for one compute command, which may name a refresh part's own
+inline uint32_t played_length(const Scene& scene, const PulseCommand& command) {
+  return command.played ? command.played : played_length(scene);
+}
 
 class SceneBitTrue {
  public:

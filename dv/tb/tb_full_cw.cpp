@@ -32,10 +32,9 @@ constexpr uint64_t kDescB = 0x0040000;
 constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
 const Gain kUnity{17, 0x8000};
 
-constexpr int    kInputAmplitude = 24000;
-constexpr int    kScenesPerLine  = 25;
-constexpr int    kFullEvery      = 6;
-constexpr int    kArmMargin      = 1200;
+constexpr int    kInputAmplitude = kCwInputAmplitude;
+constexpr int    kScenesPerLine  = kCwScenesPerLine;
+constexpr int    kArmMargin      = kCwArmMargin;
 constexpr int    kIdleLimit      = 80000;
 constexpr uint32_t kRotateLimit  = 79593;
 constexpr double kPhaseTarget    = 0.05;
@@ -107,7 +106,6 @@ bool wait_idle(Env& env) {
 }
 
 void run_full_cw(Env& env, bool format) {
-  std::mt19937_64 rng(uint64_t(env.seed) * 0x9E3779B97F4A7C15ull + 29);
   std::mt19937 edges(env.seed);
   std::uniform_real_distribution<double> sub_clock(0.0, kClockPs * 0.999);
   env.converter.config.amplitude = kInputAmplitude;
@@ -119,14 +117,11 @@ void run_full_cw(Env& env, bool format) {
 
   // Scenes, each a run of its own that drains to idle, the update sources
   // in turn
-  std::vector<CwDraw> draws;
+  const std::vector<CwDraw> draws = draw_cw_line(kBuild, env.seed, format);
   std::vector<SceneRun> runs;
-  draws.reserve(kScenesPerLine);
   for (int k = 0; k < kScenesPerLine; ++k) {
-    bool full = k % kFullEvery == 1;
     bool internal = k % 2 == 1;
-    draws.push_back(draw_cw_scene(rng, kBuild, 0x7000 + uint32_t(k), full, internal, format));
-    const CwDraw& d = draws.back();
+    const CwDraw& d = draws[size_t(k)];
     const Scene& s = d.scene;
     if (!d.valid) {
       env.error("scene " + std::to_string(k) + " found no draw within the scene rules");
