@@ -240,12 +240,13 @@ def run_test_list(build_dir, jobs, taken, left_out, record_costs):
     log = build_dir / "tests.log"
     # The 200-scene run repeats the random-scene test on more seeds and adds
     # no coverage, so it is left to the test target. The full-range scenes
-    # with intra-pulse Doppler and the full-range CW scenes are left to the
-    # accuracy target for the same reason.
+    # with intra-pulse Doppler, the full-range CW scenes and the model lines
+    # of the CW refresh are left to the accuracy target for the same reason.
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
                      "--skip", "top_rms_error_200_w*", "--skip", "top_full_doppler_[wm]_*",
                      "--skip", "top_full_cw_[wm]_*", "--skip", "top_full_cw_format_[wm]_*",
+                     "--skip", "model_cw_refresh_*",
                      "--skip", "top_full_scenes_[wm]_[1-7]",
                      "--skip", ",".join(taken + left_out)] + (["--record-costs"] if record_costs else []),
                     log, ROOT, env=env)
