@@ -231,9 +231,20 @@ C8    Low       CW swap from a scene with ``gate_delay`` 100 to    None in the d
                 by the PRIs. Each update's time starts at its      specification, section 5.5, gives the input clock
                 gate, so every target jumps by v times 1,000       that a CW scene's positions refer to, so the host
                 clocks of motion at the swap                       can load a continuous scene
+C9    Medium    W, CW, reference ranges, PRI of 32,865 clocks: a   None in the RTL. A refresh of the set in equal parts  ``top_full_cw_w_*``,
+                contribution's fraction drifts by 0.308 sample     of at most U_max clocks, each part computed after     ``model_cw_refresh_w``
+                over the update, and the tap extrapolates it past  its own motion and switched in like an update, was    (both known)
+                0 and 1 at both ends from one integer delay,       evaluated in the models and brings every W scene
+                1.74 % NRMSE. 26 of 200 full-range W scenes miss   within 0.25 % at U_max = 5,488 and 4,096 (3 misses
+                0.25 %                                             at 8,192 and 9,600). It is not built, because it
+                                                                   changes the scene path's rate, the set sequencing
+                                                                   and the drop counts per update (Numbers
+                                                                   specification, section 5.4)
 ====  ========  =================================================  ====================================================  ==========================
 
 C6 was found while the specification of the timing unit was written, by
 working the case of C5 through two switches.
 
-C7 and C8 were found by a review of the version 1.2 RTL.
+C7 and C8 were found by a review of the version 1.2 RTL. C9 was found by
+the full-range CW lines of version 1.2, and its remedy was evaluated in the
+bit-true and double-precision models only.

@@ -153,15 +153,32 @@ No.   Item                                                            Reason or 
                                                                       of version 1.1. ``prt_taps_c1`` was not laid out on
                                                                       347847c (item 1; Implementation report, sections 7 and 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
-      spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
-                                                                      PRI of 38,400 clocks and 425 m/s (Numbers specification,
-                                                                      section 5.4). The random W scene of seed 11 of the model
-                                                                      check, played in CW with white input, gives an NRMSE of
-                                                                      the bit-true against the double-precision model of 0.59 %
-                                                                      at a PRI of 38,400 clocks and 0.045 % at 3,840, with the
-                                                                      error at the ends of the updates, and 0.01 % with
-                                                                      intra-pulse Doppler off. Found by reasoning and the model,
-                                                                      not measured on the RTL
+      spans the whole PRI, and the refresh of the set that would      by up to 0.21 sample at both ends of every update in W at
+      shorten it is evaluated in the models only                      a PRI of 38,400 clocks and 425 m/s (Numbers specification,
+                                                                      section 5.4). The first remedy, the integer delay and
+                                                                      fraction taken at the middle of the update, is built. A
+                                                                      second one, a refresh of the set in equal parts of at most
+                                                                      U_max clocks within a long update, was evaluated in the
+                                                                      bit-true and double-precision models on the scenes of item
+                                                                      33 and not built. Against the contributions that each part
+                                                                      kept, parts of at most 5,488 or 4,096 clocks bring every W
+                                                                      scene within 0.25 % (worst 0.199 % and 0.129 %), and 9,600
+                                                                      and 8,192 clocks leave 3 of 200 above (worst 0.425 %). A
+                                                                      third sample per lane with quadratic interpolation was not
+                                                                      evaluated, because the refresh meets the target. It is not
+                                                                      in the RTL because it changes the scene path's rate and
+                                                                      the update's set sequencing in the timing, coarse delay
+                                                                      and tap bank units, which needs its own plan and closure.
+                                                                      The evaluation also shows what such a plan must settle.
+                                                                      U_max = 4,096 gives parts as short as 2,048 clocks, under
+                                                                      the update time target plus the notice. A set computed at
+                                                                      the update strobe is released the gate delay plus D later,
+                                                                      so about (gate delay + D) / U sets of parts are in flight
+                                                                      against a set queue of 8. The grouper keeps a contribution
+                                                                      in one part and drops it in another in 7 W and 6 to 9 M
+                                                                      scenes of 200, which reach 2.3 % (W) and 6.9 % (M) against
+                                                                      the contributions that each update kept. These are found
+                                                                      by reasoning and the models, not measured on the RTL
 26    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
       the first or last echo sample up to the excursion early or      holds for a smooth input, while the gated input steps at
       late                                                            the gate edges. There the echo model's integer delay
@@ -209,15 +226,23 @@ No.   Item                                                            Reason or 
                                                                       misses the NRMSE target in 26 scenes, all at a PRI above
                                                                       10,000 clocks, worst 1.74 % at a drift of 0.308 sample,
                                                                       because the tap extrapolates the fraction from one integer
-                                                                      delay over the whole PRI (item 25). At the format's
-                                                                      velocities (range rates up to about 8,300 m/s) and
-                                                                      carriers up to 38.4 GHz the worst scene NRMSE is 64.8 %
-                                                                      (W) and 17.2 % (M), and the phase within the update 0.364°
-                                                                      (W) and 0.410° (M) RMS, from a drift of up to 5.3 samples
-                                                                      and Doppler frequencies of up to 1.55 MHz. ``make
-                                                                      accuracy``, ``top_full_cw_w_*`` and ``top_full_cw_format_*``
-                                                                      listed as known, ``top_full_cw_m_*`` passing (Test plan,
-                                                                      section 3.16)
+                                                                      delay over the whole PRI (item 25). The W misses start at
+                                                                      a drift of 0.049 sample, and the share of scenes that miss
+                                                                      grows with the drift: in the models, 0 of 58 scenes up to
+                                                                      0.025 sample, 1 of 58 up to 0.05, 5 of 48 up to 0.1, 13 of
+                                                                      28 up to 0.2 and 7 of 8 above. With the refresh of item 25
+                                                                      no scene misses below a drift of 0.046 sample over a part
+                                                                      (``make accuracy``, ``model_cw_refresh_w``, listed as
+                                                                      known for its parts of 9,600 and 8,192 clocks, and
+                                                                      ``model_cw_refresh_m``, passing; Numbers specification,
+                                                                      section 5.4). At the format's velocities (range rates up
+                                                                      to about 8,300 m/s) and carriers up to 38.4 GHz the worst
+                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and the phase
+                                                                      within the update 0.364° (W) and 0.410° (M) RMS, from a
+                                                                      drift of up to 5.3 samples and Doppler frequencies of up
+                                                                      to 1.55 MHz. ``make accuracy``, ``top_full_cw_w_*`` and
+                                                                      ``top_full_cw_format_*`` listed as known,
+                                                                      ``top_full_cw_m_*`` passing (Test plan, section 3.16)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and

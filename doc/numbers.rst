@@ -180,6 +180,66 @@ therefore held with one integer bit more than P_k (77 bits at 2^-56
 sample), and it never wraps. The rotator's moment time m2 − S·N lies in
 −262,140 to 524,287 half samples and is held in 20 signed bits.
 
+In continuous-wave mode the played length is the whole PRI, so at the
+reference ranges a fraction in W drifts by up to 0.308 sample over an update
+(Known issues, item 33). A refresh of the set within the update was
+evaluated in the bit-true and double-precision models and is not part of the
+RTL. The update is cut into k = ⌈``pri`` / U_max⌉ equal parts. The set of each
+part is computed from the positions advanced to the part's start, keyed and
+referenced at the part's own middle, and the taps switch to it at the part's
+first group as they do at an update switch. Markers, numbering, logs and
+status stay per update. A part lasts between U_max/2 and U_max clocks, and
+the drift over a part of U clocks falls to \|α\|·S·U, at most 0.046 sample
+in W at 425 m/s and U_max = 4,096 clocks.
+
+The following table gives the figures of ``make accuracy`` (lines
+``model_cw_refresh_w`` and ``model_cw_refresh_m``), which play the 200 scenes
+per build of ``top_full_cw_*`` through the models alone. The NRMSE is taken
+against the double-precision model with the contributions that the set of
+each part kept, and the drift is the largest \|α\|·S·U of a kept contribution
+over a part. The phase is the phase within the update, RMS over every
+contribution sample.
+
+============  ===========  ============  =========  ======  ==========  ============  =========  ======  ==========
+U_max         W, NRMSE     W, NRMSE      W, scenes  W,      W, phase    M, NRMSE      M, scenes  M,      M, phase
+(clocks)      mean         worst         above      drift                worst         above      drift
+============  ===========  ============  =========  ======  ==========  ============  =========  ======  ==========
+No refresh    0.111 %      1.96 %        26         0.308   0.0092°     0.168 %       0          0.085   0.0098°
+9,600         0.0365 %     0.425 %       3          0.081   0.0095°     0.0499 %      0          0.021   0.0101°
+8,192         0.0323 %     0.425 %       3          0.067   0.0096°     0.0499 %      0          0.018   0.0101°
+5,488         0.0240 %     0.199 %       0          0.051   0.0095°     0.0499 %      0          0.012   0.0103°
+4,096         0.0179 %     0.129 %       0          0.034   0.0098°     0.0489 %      0          0.009   0.0104°
+============  ===========  ============  =========  ======  ==========  ============  =========  ======  ==========
+
+Without the refresh the models give 26 W scenes above 0.25 % and a largest
+drift of 0.308 sample, as the RTL lines do. The worst scene, at a PRI of
+32,865 clocks and a drift of 0.308 sample, gives 1.96 % against 1.74 % on
+the RTL, and the worst M scene 0.168 % against 0.165 %. The models play
+another realization of the white input and leave out the clocks of each
+descriptor load and drain, which the RTL lines count in the scene's RMS.
+
+No scene of any row misses below a part drift of 0.046 sample. Without the
+refresh, 1 of 58 W scenes with a drift of 0.025 to 0.05 sample misses, 5 of
+48 from 0.05 to 0.1, 13 of 28 from 0.1 to 0.2 and 7 of 8 above. The three
+misses at each of 9,600 and 8,192 clocks lie at part drifts of 0.046 to
+0.067 sample. The carrier phase word, measured on the set of every part,
+stays between 0.0055° and 0.0069° RMS in both builds.
+
+U_max = 4,096 keeps the part drift at 425 m/s at 0.046 sample, but its
+shortest parts of 2,048 clocks leave less than the update time target of
+2,600 clocks plus the notice lead of 144 clocks for each set, although more
+than the 1,154 clocks that ``top_update_time_cw_w`` and ``_m`` measure under
+``make test``. U_max = 5,488 keeps every part at 2,744 clocks or more and
+met the target over these scenes, while its part drift can reach 0.062
+sample at 425 m/s.
+
+The refresh also moves the grouper's drop decisions into the parts. In 7 W
+scenes and 6 to 9 M scenes of the 200, a contribution is kept in one part of
+an update and dropped in another. Against the contributions that each
+update kept, which the status record reports, these scenes reach 2.3 % (W)
+and 6.9 % (M), so a built refresh needs its drops and their counts defined
+per part.
+
 6 Unit specifications
 =====================
 
