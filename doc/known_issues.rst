@@ -13,7 +13,8 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes.
+pulsed and continuous-wave scenes, and item 37 those of the saturation count at
+the end of a continuous-wave update.
 
 The following table lists the open items.
 
@@ -125,25 +126,25 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
-      ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
-      later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
-                                                                      ``arm_window`` of 65,109. The output is bit-exact, and the
-                                                                      next scene loads once the block is idle. The lines print
-                                                                      the delay and do not fail on it
-23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart`` and
-                                                                      ``top_cw_source_swap_to_internal`` pass bit-exactly in
-                                                                      both builds (Test plan, section 3.15), with a disable
-                                                                      while the set of a swap to the internal source is
-                                                                      computed and a loss of lock after the set of a swap to
-                                                                      the trigger source is written. A disable between a swap
-                                                                      to the trigger source and that scene's first window,
-                                                                      and a disable after the set of a swap to the internal
-                                                                      source is written, are not run
+23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart``,
+                                                                      ``top_cw_source_swap_to_internal`` and
+                                                                      ``top_cw_swap_drain`` pass bit-exactly in both builds
+                                                                      (Test plan, section 3.15). Between a swap to the internal
+                                                                      source and its first update they disable while the
+                                                                      swapping set is computed and just after it is written.
+                                                                      Between a swap to the trigger source and its first window
+                                                                      they disable 200 clocks before the window opens, and lose
+                                                                      lock in the window. A disable that comes after the old
+                                                                      scene's last update has outlasted its own PRI, ahead of a
+                                                                      later first window of the trigger-sourced scene, is not
+                                                                      run, because the gate then closes at the clock in which
+                                                                      the drain begins, which the Interface specification does
+                                                                      not tie to the clock of the AXI4-Lite write. Found by
+                                                                      reasoning
 24    Version 1.2 has not been laid out as a whole                    Both tops of 347847c meet the synthesis estimate (W by 35
                                                                       ps, M by 28 ps). The top checks of ``make gate`` pass on
                                                                       the W netlist, and the X check on the M netlist (item 16).
-                                                                      The timing unit smoke test was not run again. Every unit
+                                                                      The timing unit smoke test passed on f7134f8. Every unit
                                                                       and tap bank module that changed was laid out, in both
                                                                       builds or once where both builds give one netlist, with
                                                                       every net routed, no router DRC violation, no negative
@@ -155,15 +156,32 @@ No.   Item                                                            Reason or 
                                                                       and +21.9 ps of BC hold in ``make pnr`` (item 1;
                                                                       Implementation report, section 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
-      spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
-                                                                      PRI of 38,400 clocks and 425 m/s (Numbers specification,
-                                                                      section 5.4). The random W scene of seed 11 of the model
-                                                                      check, played in CW with white input, gives an NRMSE of
-                                                                      the bit-true against the double-precision model of 0.59 %
-                                                                      at a PRI of 38,400 clocks and 0.045 % at 3,840, with the
-                                                                      error at the ends of the updates, and 0.01 % with
-                                                                      intra-pulse Doppler off. Found by reasoning and the model,
-                                                                      not measured on the RTL
+      spans the whole PRI, and the refresh of the set that would      by up to 0.21 sample at both ends of every update in W at
+      shorten it is evaluated in the models only                      a PRI of 38,400 clocks and 425 m/s (Numbers specification,
+                                                                      section 5.4). The first remedy, the integer delay and
+                                                                      fraction taken at the middle of the update, is built. A
+                                                                      second one, a refresh of the set in equal parts of at most
+                                                                      U_max clocks within a long update, was evaluated in the
+                                                                      bit-true and double-precision models on the scenes of item
+                                                                      33 and not built. Against the contributions that each part
+                                                                      kept, parts of at most 5,488 or 4,096 clocks bring every W
+                                                                      scene within 0.25 % (worst 0.199 % and 0.129 %), and 9,600
+                                                                      and 8,192 clocks leave 3 of 200 above (worst 0.425 %). A
+                                                                      third sample per lane with quadratic interpolation was not
+                                                                      evaluated, because the refresh meets the target. It is not
+                                                                      in the RTL because it changes the scene path's rate and
+                                                                      the update's set sequencing in the timing, coarse delay
+                                                                      and tap bank units, which needs its own plan and closure.
+                                                                      The evaluation also shows what such a plan must settle.
+                                                                      U_max = 4,096 gives parts as short as 2,048 clocks, under
+                                                                      the update time target plus the notice. A set computed at
+                                                                      the update strobe is released the gate delay plus D later,
+                                                                      so about (gate delay + D) / U sets of parts are in flight
+                                                                      against a set queue of 8. The grouper keeps a contribution
+                                                                      in one part and drops it in another in 7 W and 6 to 9 M
+                                                                      scenes of 200, which reach 2.3 % (W) and 6.9 % (M) against
+                                                                      the contributions that each update kept. These are found
+                                                                      by reasoning and the models, not measured on the RTL
 26    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
       the first or last echo sample up to the excursion early or      holds for a smooth input, while the gated input steps at
       late                                                            the gate edges. There the echo model's integer delay
@@ -211,15 +229,23 @@ No.   Item                                                            Reason or 
                                                                       misses the NRMSE target in 26 scenes, all at a PRI above
                                                                       10,000 clocks, worst 1.74 % at a drift of 0.308 sample,
                                                                       because the tap extrapolates the fraction from one integer
-                                                                      delay over the whole PRI (item 25). At the format's
-                                                                      velocities (range rates up to about 8,300 m/s) and
-                                                                      carriers up to 38.4 GHz the worst scene NRMSE is 64.8 %
-                                                                      (W) and 17.2 % (M), and the phase within the update 0.364°
-                                                                      (W) and 0.410° (M) RMS, from a drift of up to 5.3 samples
-                                                                      and Doppler frequencies of up to 1.55 MHz. ``make
-                                                                      accuracy``, ``top_full_cw_w_*`` and ``top_full_cw_format_*``
-                                                                      listed as known, ``top_full_cw_m_*`` passing (Test plan,
-                                                                      section 3.16)
+                                                                      delay over the whole PRI (item 25). The W misses start at
+                                                                      a drift of 0.049 sample, and the share of scenes that miss
+                                                                      grows with the drift: in the models, 0 of 58 scenes up to
+                                                                      0.025 sample, 1 of 58 up to 0.05, 5 of 48 up to 0.1, 13 of
+                                                                      28 up to 0.2 and 7 of 8 above. With the refresh of item 25
+                                                                      no scene misses below a drift of 0.046 sample over a part
+                                                                      (``make accuracy``, ``model_cw_refresh_w``, listed as
+                                                                      known for its parts of 9,600 and 8,192 clocks, and
+                                                                      ``model_cw_refresh_m``, passing; Numbers specification,
+                                                                      section 5.4). At the format's velocities (range rates up
+                                                                      to about 8,300 m/s) and carriers up to 38.4 GHz the worst
+                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and the phase
+                                                                      within the update 0.364° (W) and 0.410° (M) RMS, from a
+                                                                      drift of up to 5.3 samples and Doppler frequencies of up
+                                                                      to 1.55 MHz. ``make accuracy``, ``top_full_cw_w_*`` and
+                                                                      ``top_full_cw_format_*`` listed as known,
+                                                                      ``top_full_cw_m_*`` passing (Test plan, section 3.16)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
@@ -242,22 +268,39 @@ No.   Item                                                            Reason or 
                                                                       longest lines to a make target of their own, or shortening
                                                                       them, is needed to meet the target and keep clear of the
                                                                       two-hour limit
-37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of the
-      CW load, or that outlasts its PRI by more than 2,060 clocks,    Tap Bank specification, section 11.5, and drops those
+37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of
+      CW load, or that outlasts its PRI by more than 2,060 clocks,    the Tap Bank specification, section 11.5, and drops those
       differs from the bit-true model                                 played past it (section 12.7). The model counts every
-                                                                      segment up to the next switch, or up to the gate close
-                                                                      for the last update of a run. A swap to a scene with a
-                                                                      longer PRI or a much larger ``gate_delay`` then reports
-                                                                      the old scene's last update before its switch, and a
-                                                                      disable or loss of lock ends a run whose last update
-                                                                      need not match the bound. Found by reasoning, no test
-                                                                      covers either case
+                                                                      segment up to the next switch, or up to the gate close for
+                                                                      the last update of a run. ``top_cw_sat_end_w`` and ``_m``
+                                                                      show it in the record of an update whose coefficient
+                                                                      clamps late (Test plan, section 3.14). The record holds
+                                                                      111 (W) and 296 (M) against 86 and 208 of the model when a
+                                                                      disable ends the run with the tap 100 groups deep, because
+                                                                      the model leaves out the segments that play the echo after
+                                                                      the gate close. It holds 92 and 240 against 97 and 260
+                                                                      when a loss of lock ends it with the tap at delay 1,
+                                                                      because the rotator leaves out the 18 groups that the gate
+                                                                      stays open past the PRI. Before a swap whose first update
+                                                                      comes 3,000 clocks after the old PRI, by a longer PRI or a
+                                                                      larger ``gate_delay``, it holds 86 and 248 against 565 and
+                                                                      1,840, and 88 and 232 against 590 and 1,828. Every count
+                                                                      seen is that of the segments inside one PRI of transmit
+                                                                      samples. ``COEF_SAT`` and every output clock match the
+                                                                      model. Both lines are listed as known
 38    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
       than their whole range                                          rate, D follows from the placement of the scene (at most
                                                                       3,403 clocks), extra path lengths are at most 27 m, every
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
+40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
+      the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
+      during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8
+      ends                                                            to 4 subtracts 16 times the offset, and ``DC_ENABLE``
+                                                                      cleared and set again leaves the estimate at zero. A drift
+                                                                      of the converter offset during the run is not followed.
+                                                                      Found by reasoning, no test covers it
 ====  ==============================================================  ==========================================================
 
 2 CI run time

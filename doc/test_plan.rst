@@ -175,6 +175,10 @@ a swap to the trigger source
 Disable and loss of lock between a source-changing     ``top_cw_source_swap_restart``
 swap and the new scene's first update, priming with
 the scene-first flag
+Disable after the set of a source-changing swap is     ``top_cw_swap_drain``
+written, before the new scene's first update or
+window, a new enable and a pulsed scene after the
+drain
 Disable and new enable during a trigger-sourced        ``top_cw_source_swap_to_internal``
 scene, then a swap to the internal source
 =====================================================  ======================================================
@@ -1439,10 +1443,21 @@ Test                             Stimulus                                       
                                  ``CTRL.CLUTTER_ENABLE`` set and a bad CRC, each in  clock with the swap at its CPI boundary
                                  mid-CPI
 ``top_cw_drain``                 A disable in mid-update and, after a reset, a loss  Every output clock up to idle with the gate
-                                 of lock, each followed by a pulsed scene            closed at the stop reference, zero output
-                                                                                     once the window has drained, a broken
-                                                                                     record, the pulsed scene accepted at once
-                                                                                     and its pulses compared with the model
+                                 of lock, each followed by a pulsed scene, with an   closed at the stop reference, zero output
+                                 ``arm_window`` of 50,000                            once the window has drained, ``STATUS.IDLE``
+                                                                                     after the disable at its clock of the
+                                                                                     Interface specification, section 5.5, a
+                                                                                     broken record, the pulsed scene accepted
+                                                                                     at once and its pulses compared with the
+                                                                                     model
+``top_cw_lock_arm_window``       A trigger-sourced run with ``arm_window`` at 0 and  The first update after the loss within
+                                 then at 60,000, six updates, no trigger until lock  15,000 clocks, seen from ``STATUS.LOCK_LOST``
+                                 is lost, then triggers again 1,000 clocks after
+                                 the loss
+``top_cw_internal_disable``      Internal source, a disable right after the enable,  No strobe and zero output in the first run,
+                                 then a new enable and a disable 58 clocks after     and every output clock of the second up to
+                                 the strobe of the fourth update, before its         idle, with that update played for a whole
+                                 reference                                           PRI
 ``top_cw_agc``                   Automatic AGC, CPIs of four updates, input level    Every output clock, with the gain of each
                                  stepping every CPI                                  CPI-first marker; the gain changes at CPI
                                                                                      boundaries only, and at least three times
@@ -1465,6 +1480,11 @@ Test                             Stimulus                                       
                                  each update, one update per CPI, 12 updates. The
                                  ``_late`` lines add every second trigger 8 clocks
                                  late, with a delay below 16 samples
+``top_cw_sat_end``               A receding target whose coefficient clamps only     ``coef_saturations`` of every record and
+                                 late in the last update of a run, one update per    ``COEF_SAT`` against the bit-true model, and
+                                 CPI, in four parts: ended by a disable and by a     every output clock
+                                 loss of lock, and followed by a swap whose first
+                                 update comes 3,000 clocks after the old PRI
 ===============================  ==================================================  ==============================================
 
 The Doppler and offset tests drive an impulse on every channel at a fixed
@@ -1551,6 +1571,65 @@ Line                           NRMSE                Phase error per contribution
 
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
+
+``top_cw_lock_arm_window`` failed in both builds on the RTL of version 1.2.
+With ``arm_window`` at 0 the first update came 4,854 clocks after the loss
+of lock, and at 60,000 it came 62,456 clocks after it in W and 62,455 in M,
+because the drain counted ``arm_window`` in its tag wait. On f7134f8, where
+a CW bank no longer counts it, both lines pass. The first update comes 4,854
+clocks after the loss at an ``arm_window`` of 0, and 4,856 (W) and 4,859 (M)
+clocks after it at 60,000, in 21 and 25 s of CPU time.
+``top_cw_internal_disable`` passed in both builds on the same RTL,
+with the first run idle 152 clocks after its enable and the second idle
+6,120 clocks after its disable, in 4.0 and 4.6 s of CPU time.
+
+``top_cw_sat_end`` (case ``cw_sat_end``) checks the rotated saturation
+count of a CW update that ends without a next load within the wait of the
+rotator. Its target recedes at 2,000 m/s in W, and in M at 2,900 m/s from a
+platform that moves the other way at 2,900 m/s, so the delay drifts by about
+0.2 (W) and 0.15 (M) sample over an update of 3,840 clocks. The target is
+placed so that the set of the second and last saturating update takes a
+fraction of 0.97 at the middle of the update, with a coefficient of 0.9997
+of full scale. W1 then clamps at the phases near an axis only after the
+fraction has passed 1, late in the update and in every segment played after
+it. The carrier is raised in steps of a sixteenth of a turn of two-way phase
+at the target's range, which leaves the delay, and the test takes the step
+that puts the most rotated saturations into the groups where the two counts
+part. No set clamps in the grouper, which the test checks, so ``COEF_SAT``
+counts one event per update with a rotated saturation. Each part starts
+from reset, and the following table gives them.
+
+========================  ====================================================  ================================
+Part                      Stimulus                                              Groups where the counts part
+========================  ====================================================  ================================
+Disable                   Tap 100 groups deep, disable a third of the way into  The 98 groups after the PRI,
+                          the second update                                     whose transmit samples lie
+                                                                                inside it
+Loss of lock              Tap at delay 1, ``missing_limit`` 1, no trigger for   The 18 groups from the end of
+                          a third update                                        the PRI to the gate close
+Swap to a longer PRI      Tap 100 groups deep, a still scene of PRI 6,840       From the end of the first PRI
+                          pending at the CPI boundary, a disable in its first   of transmit samples to the
+                          update                                                switch
+Swap to a larger          Tap at delay 1, a still scene with ``gate_delay``     As for the longer PRI
+``gate_delay``            3,032 against 32 and the same PRI
+========================  ====================================================  ================================
+
+The following table gives the run of both lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
+``bdf4e9c``. Each entry is the record's ``coef_saturations`` of the last
+saturating update, with the model's in parentheses. Every output clock was
+bit-exact and ``COEF_SAT`` equal to the model's in every part, and every
+record count seen equals the count of the segments whose middle lies inside
+one PRI of transmit samples (Tap Bank specification, section 11.5), which
+the test prints beside it. Both lines are listed as known (Known issues,
+item 37).
+
+======================  =========  ============  ===========  =================  ========
+Line                    Disable    Loss of lock  Longer PRI   Larger gate delay  CPU time
+======================  =========  ============  ===========  =================  ========
+``top_cw_sat_end_w``    111 (86)   92 (97)       86 (565)     88 (590)           18 s
+``top_cw_sat_end_m``    296 (208)  240 (260)     248 (1,840)  232 (1,828)        21 s
+======================  =========  ============  ===========  =================  ========
 
 3.15 Change of update source at a CW swap
 -----------------------------------------
@@ -1735,6 +1814,50 @@ Line                                    Result    CPU time
 ``top_cw_source_swap_to_internal_m``    Pass      52 s
 ======================================  ========  ========
 
+``top_cw_swap_drain`` (case ``cw_swap_drain``, both builds) disables the
+block after the swapping set has been written and before the new scene
+plays. Scene O runs one CPI of two updates with scene N pending, so N's
+first set is computed at the strobe of O's second update. Each scene holds a
+target at 250 m/s and a still one, with intra-pulse Doppler on, and N's
+echoes lie 137.5 (W) or 37.5 (M) samples further than O's, so every tap
+moves at the swap. The input is random. The following table gives the two
+cases, run one after the other from reset.
+
+==============================  ==============================================================================
+Case                            Stimulus
+==============================  ==============================================================================
+Swap to the trigger source      O internal (PRI 4,224), N trigger-sourced (PRI 3,968, accept window −128 to
+                                +12). The disable comes about 200 clocks before N's first window opens, and a
+                                trigger at N's predicted reference falls in the drain
+Swap to the internal source     O trigger-sourced (PRI 3,968, its second trigger 20 clocks early), N internal
+                                (PRI 4,224). The disable is written 16 clocks after the swapping set, and a
+                                trigger at O's next predicted reference falls in the drain
+==============================  ==============================================================================
+
+In both cases the block drains to idle with N active, and is enabled again.
+The priming command starts N as a new scene from its own positions, N plays
+pulses 2 and 3 as CPI 1, and a disable in its second update drains the
+block again. A pulsed scene is then accepted at once and plays three pulses,
+numbered on from pulse 4 of CPI 2. The test checks that the swapping set was
+written before the disable (from the probes inside the block), the strobes
+of the four CW updates, every output clock of both runs against the bit-true
+model with each gate closed at its stop reference, the markers, the
+records of CPI 0 (O), CPI 1 (N) and CPI 2 (pulsed scene), each whole, not
+broken and in its own scene, no other record, the pulse, trigger, fault and
+``CPIS`` counters and an empty log. The trigger in each drain gives no
+update and is not counted.
+
+The following table gives the run of both lines in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
+``bdf4e9c``. Both passed.
+
+=========================  ========  ========
+Line                       Result    CPU time
+=========================  ========  ========
+``top_cw_swap_drain_w``    Pass      20 s
+``top_cw_swap_drain_m``    Pass      23 s
+=========================  ========  ========
+
 3.16 Continuous-wave scenes over the full ranges
 ------------------------------------------------
 
@@ -1837,7 +1960,7 @@ saturation of section 3.7 or of the rotator, or when there is nothing to
 measure. Each line prints, for every scene, the PRI, the update source, D,
 the largest count of kept contributions, the largest drift \|α\|·S·``pri``
 of a kept contribution, the NRMSE, the phase within the update and the
-clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,090. It then
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,118. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
@@ -2003,14 +2126,17 @@ The carrier phase word and the contribution angle meet the target in both
 builds. In W they are 0.0201° and 0.0221° RMS against 0.0067° and 0.0106°
 in section 3.7, whose carrier is at most 10 GHz against 38.4 GHz here.
 
-The lines also time the drain. ``STATUS.IDLE`` rises 30 to 79 clocks after D
-+ 2,090 from the gate close in most scenes, but in a scene whose
-``arm_window`` is larger it rises ``arm_window`` + 41 clocks after the gate
-close, up to 61,946 clocks late at an ``arm_window`` of 65,109, although the
-Interface specification, section 5.5, leaves ``arm_window`` unused in CW
-(Known issues, item 22). The lines report the delay and do not fail on it. A
-large ``arm_window`` thus lengthens a line, which is why it is drawn uniform
-in its logarithm.
+The lines also time the drain, which they report and do not fail on. On
+that RTL ``STATUS.IDLE`` was seen 30 to 79 clocks after D + 2,090 from the
+gate close in most scenes, which is 2 to 51 clocks after the clock of the
+Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
+the gate close where that was later, up to 61,946 clocks late at an
+``arm_window`` of 65,109. The timing unit has since stopped counting
+``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
+the lines, which now report the clocks beyond D + 2,118, were not run again
+on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
+clock after a disable, and the timing unit testbench the flush that ends a
+CW drain.
 
 The following table gives each line with its worst scene NRMSE, its phase
 within the update, its run time from the runner's ``usage.tsv`` and the
@@ -2038,6 +2164,61 @@ Line                        Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s) 
 ``top_full_cw_format_m_6``  Known   12.1 %        0.433°      492       453      1,026,597
 ``top_full_cw_format_m_7``  Known   5.10 %        0.395°      549       495      1,116,022
 ==========================  ======  ============  ==========  ========  =======  =========
+
+3.17 Refresh of the set within a CW update, in the models
+---------------------------------------------------------
+
+The lines ``model_cw_refresh_w`` and ``model_cw_refresh_m`` (case
+``cw_refresh`` of the model bench) evaluate a design that the RTL does not
+have, a refresh of the set in equal parts of a long CW update (Numbers
+specification, section 5.4). Each line draws the 200 scenes of
+``top_full_cw_w_0`` to ``_7`` (seeds 970 to 977) or ``top_full_cw_m_0`` to
+``_7`` (seeds 980 to 987) with the same draw code, and plays them through
+the bit-true and double-precision models alone. Both lines run under ``make
+accuracy`` and are left out of ``make test`` and ``make coverage``.
+
+Each scene is played as in section 3.16, with two updates, a disable a
+third of a PRI after the reference of the second and the drain. The trigger
+model takes the triggers where the top-level line places them, and the
+internal source gives updates one PRI apart. The first update comes 1,700
+clocks plus the update budget plus 1,200 clocks after the scene's start, the
+1,700 clocks standing in for the descriptor load. The input is white over
+±24,000 on I and Q. Each scene is played once through the double-precision
+model, whose plays do not change with the refresh, and five times through
+the bit-true model: without the refresh and with parts of at most 9,600,
+8,192, 5,488 and 4,096 clocks.
+
+The NRMSE of a scene is taken over all its clocks as in section 3.16, twice:
+against the double-precision model with the contributions that each
+update's set kept, as the top-level lines take it, and with the contributions
+that each part's set kept, which follows the grouper's drops in every part.
+Where no part changes its kept set the two references agree sample for
+sample, and the line checks that they do. The phase within the update and
+the carrier phase word are measured on the set of every part as section
+3.16 measures them on the set of every update.
+
+A line fails when a variant with the refresh has a scene above 0.25 %
+against the contributions that its parts kept or above 0.05° RMS of phase
+within the update, on any saturation, and when a scene has no valid draw, no
+echo or not two updates. The figures without the refresh are printed and not
+judged, because ``top_full_cw_*`` judge them. Each line prints the figures of
+every scene and then the totals by variant, by PRI band and by the drift over
+a part.
+
+Both lines ran on commit ``4c60f38`` by ``dv/run_tests.py --sim simulator
+--jobs 2 --only model_cw_refresh_w,model_cw_refresh_m``, in 235 s (W) and
+283 s (M). ``model_cw_refresh_w`` fails at 9,600 and 8,192 clocks and is
+listed as known (Known issues, item 33), and ``model_cw_refresh_m`` passes.
+Their figures are given in the Numbers specification, section 5.4. Without
+the refresh they reproduce the count of W scenes above 0.25 % and the
+largest drifts of section 3.16. ``top_full_cw_w_0`` was run again on the RTL
+of version 1.2 with the same commit's testbench, whose draw now comes from
+the model, and gave the line figures of section 3.16 (worst 0.329 %, mean
+0.0500 %, phase 0.0071° RMS). Against it the models give every scene's drift
+exactly and the same two scenes above 0.25 %. Their NRMSE lies within 9 % of
+the RTL's in every scene above 0.05 % (0.264 % against 0.268 % and 0.301 %
+against 0.329 % in the two misses), and differs by up to 77 % in scenes
+below 0.02 %.
 
 4 Cover points
 ==============
