@@ -26,9 +26,9 @@ No.   Item                                                            Reason or 
                                                                       report, sections 5 and 9), which does not cover the
                                                                       assembled word fanning out to four copies or the tap sums
                                                                       crossing a full bank to the tree input register. On
-                                                                      version 1.2 the bank at one copy was laid out only in M,
-                                                                      on ec7a89e before the change of the rotator's CW count,
-                                                                      and that layout was not checked for equivalence
+                                                                      version 1.2 the bank at one copy was laid out on 347847c
+                                                                      in both builds, and both routed netlists are equivalent to
+                                                                      their RTL
 2     The adder tree, the tap shadow and the tap bank at one copy     Their clock tree latency (250, 480 and 400 ps in the
       time their ports against the clock at one of their registers    layouts of ``make pnr``, Tap Bank specification, section
                                                                       10) shows as hold violations at every input register
@@ -68,9 +68,9 @@ No.   Item                                                            Reason or 
                                                                       layouts of the Implementation report, sections 8 and 9.
                                                                       Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about 9
-                                                                      GB while it runs. The final views of the layouts of
-                                                                      version 1.2 take 8.6 GB, of which 3.6 GB are those of the
-                                                                      bank at one copy of M
+                                                                      GB while it runs. The final views of the other layouts of
+                                                                      version 1.2 take 5.0 GB, and those of the bank at one copy
+                                                                      on 347847c 3.2 GB in M and 2.5 GB in W
 16    The netlist check ``coarse_d0`` has not run on an M top         The harness build holds the netlist in the front end of
       netlist of version 1.1 or 1.2                                   the simulator at about 7.8 kB per cell. On the M netlist
                                                                       of 347847c (3,322,938 cells) it was stopped at 22.7 GB
@@ -126,17 +126,6 @@ No.   Item                                                            Reason or 
                                                                       failing CI while every cover point is hit and each total
                                                                       stays above 90 %. ``python3 dv/coverage/coverage.py
                                                                       --with-left-out`` runs them and fails on any difference
-22    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
-      ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
-      later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
-                                                                      ``arm_window`` of 65,109. The output is bit-exact, and the
-                                                                      next scene loads once the block is idle. The lines print
-                                                                      the delay and do not fail on it. ``top_cw_idle_arm_w``
-                                                                      and ``_m`` time the rise after a disable and a loss of
-                                                                      lock. It comes D + 2,118 clocks after the gate close at an
-                                                                      ``arm_window`` of 0 and 1, and 37 or 38 clocks past
-                                                                      ``arm_window`` at 32,768 and 65,535, so both lines are
-                                                                      listed as known (Test plan, section 3.14)
 23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart``,
                                                                       ``top_cw_source_swap_to_internal`` and
                                                                       ``top_cw_swap_drain`` pass bit-exactly in both builds
@@ -152,28 +141,47 @@ No.   Item                                                            Reason or 
                                                                       the drain begins, which the Interface specification does
                                                                       not tie to the clock of the AXI4-Lite write. Found by
                                                                       reasoning
-24    Version 1.2 has not been laid out as a whole, and the bank at   Both tops of 347847c meet the synthesis estimate (W by 35
-      one copy not on its final RTL                                   ps, M by 28 ps). The top checks of ``make gate`` pass on
+24    Version 1.2 has not been laid out as a whole                    Both tops of 347847c meet the synthesis estimate (W by 35
+                                                                      ps, M by 28 ps). The top checks of ``make gate`` pass on
                                                                       the W netlist, and the X check on the M netlist (item 16).
-                                                                      The timing unit smoke test was not run again. Every unit
+                                                                      The timing unit smoke test passed on f7134f8. Every unit
                                                                       and tap bank module that changed was laid out, in both
                                                                       builds or once where both builds give one netlist, with
                                                                       every net routed, no router DRC violation, no negative
                                                                       slack at WC and BC and a routed netlist equivalent to its
                                                                       RTL, ``prt_host`` M on its second layout with a setup
                                                                       margin of 20 ps. ``prt_group`` synthesizes to the netlist
-                                                                      of version 1.1. ``prt_taps_c1`` was not laid out on
-                                                                      347847c (item 1; Implementation report, sections 7 and 9)
+                                                                      of version 1.1. ``prt_taps_c1`` on 347847c closes at
+                                                                      +170.5 ps (W) and +307.6 ps (M) of WC setup and +20.1 ps
+                                                                      and +21.9 ps of BC hold in ``make pnr`` (item 1;
+                                                                      Implementation report, section 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
-      spans the whole PRI                                             by up to 0.21 sample at both ends of every update in W at a
-                                                                      PRI of 38,400 clocks and 425 m/s (Numbers specification,
-                                                                      section 5.4). The random W scene of seed 11 of the model
-                                                                      check, played in CW with white input, gives an NRMSE of
-                                                                      the bit-true against the double-precision model of 0.59 %
-                                                                      at a PRI of 38,400 clocks and 0.045 % at 3,840, with the
-                                                                      error at the ends of the updates, and 0.01 % with
-                                                                      intra-pulse Doppler off. Found by reasoning and the model,
-                                                                      not measured on the RTL
+      spans the whole PRI, and the refresh of the set that would      by up to 0.21 sample at both ends of every update in W at
+      shorten it is evaluated in the models only                      a PRI of 38,400 clocks and 425 m/s (Numbers specification,
+                                                                      section 5.4). The first remedy, the integer delay and
+                                                                      fraction taken at the middle of the update, is built. A
+                                                                      second one, a refresh of the set in equal parts of at most
+                                                                      U_max clocks within a long update, was evaluated in the
+                                                                      bit-true and double-precision models on the scenes of item
+                                                                      33 and not built. Against the contributions that each part
+                                                                      kept, parts of at most 5,488 or 4,096 clocks bring every W
+                                                                      scene within 0.25 % (worst 0.199 % and 0.129 %), and 9,600
+                                                                      and 8,192 clocks leave 3 of 200 above (worst 0.425 %). A
+                                                                      third sample per lane with quadratic interpolation was not
+                                                                      evaluated, because the refresh meets the target. It is not
+                                                                      in the RTL because it changes the scene path's rate and
+                                                                      the update's set sequencing in the timing, coarse delay
+                                                                      and tap bank units, which needs its own plan and closure.
+                                                                      The evaluation also shows what such a plan must settle.
+                                                                      U_max = 4,096 gives parts as short as 2,048 clocks, under
+                                                                      the update time target plus the notice. A set computed at
+                                                                      the update strobe is released the gate delay plus D later,
+                                                                      so about (gate delay + D) / U sets of parts are in flight
+                                                                      against a set queue of 8. The grouper keeps a contribution
+                                                                      in one part and drops it in another in 7 W and 6 to 9 M
+                                                                      scenes of 200, which reach 2.3 % (W) and 6.9 % (M) against
+                                                                      the contributions that each update kept. These are found
+                                                                      by reasoning and the models, not measured on the RTL
 26    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
       the first or last echo sample up to the excursion early or      holds for a smooth input, while the gated input steps at
       late                                                            the gate edges. There the echo model's integer delay
@@ -221,15 +229,23 @@ No.   Item                                                            Reason or 
                                                                       misses the NRMSE target in 26 scenes, all at a PRI above
                                                                       10,000 clocks, worst 1.74 % at a drift of 0.308 sample,
                                                                       because the tap extrapolates the fraction from one integer
-                                                                      delay over the whole PRI (item 25). At the format's
-                                                                      velocities (range rates up to about 8,300 m/s) and
-                                                                      carriers up to 38.4 GHz the worst scene NRMSE is 64.8 %
-                                                                      (W) and 17.2 % (M), and the phase within the update 0.364°
-                                                                      (W) and 0.410° (M) RMS, from a drift of up to 5.3 samples
-                                                                      and Doppler frequencies of up to 1.55 MHz. ``make
-                                                                      accuracy``, ``top_full_cw_w_*`` and ``top_full_cw_format_*``
-                                                                      listed as known, ``top_full_cw_m_*`` passing (Test plan,
-                                                                      section 3.16)
+                                                                      delay over the whole PRI (item 25). The W misses start at
+                                                                      a drift of 0.049 sample, and the share of scenes that miss
+                                                                      grows with the drift: in the models, 0 of 58 scenes up to
+                                                                      0.025 sample, 1 of 58 up to 0.05, 5 of 48 up to 0.1, 13 of
+                                                                      28 up to 0.2 and 7 of 8 above. With the refresh of item 25
+                                                                      no scene misses below a drift of 0.046 sample over a part
+                                                                      (``make accuracy``, ``model_cw_refresh_w``, listed as
+                                                                      known for its parts of 9,600 and 8,192 clocks, and
+                                                                      ``model_cw_refresh_m``, passing; Numbers specification,
+                                                                      section 5.4). At the format's velocities (range rates up
+                                                                      to about 8,300 m/s) and carriers up to 38.4 GHz the worst
+                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and the phase
+                                                                      within the update 0.364° (W) and 0.410° (M) RMS, from a
+                                                                      drift of up to 5.3 samples and Doppler frequencies of up
+                                                                      to 1.55 MHz. ``make accuracy``, ``top_full_cw_w_*`` and
+                                                                      ``top_full_cw_format_*`` listed as known,
+                                                                      ``top_full_cw_m_*`` passing (Test plan, section 3.16)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
@@ -278,15 +294,6 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-39    After a loss of lock in a trigger-sourced CW run, the unit      The drain that a loss of lock starts counts the same tag
-      primes again only ``gate_delay`` + ``arm_window`` + 8 clocks    wait as item 22, and triggers are ignored until it ends,
-      after the stop command                                          so the echo stops for up to about 170 µs more.
-                                                                      ``top_cw_lock_arm_window_w`` and ``_m`` put the first
-                                                                      update 4,854 clocks after the loss at an ``arm_window`` of
-                                                                      0 and 62,456 (W) or 62,455 (M) at 60,000, against a relock
-                                                                      time of 15,000, and are listed as known. The status record
-                                                                      of the CPI that the loss breaks waits for the same flush
-                                                                      (found by reasoning)
 40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
       the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
       during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8

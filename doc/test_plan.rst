@@ -1443,10 +1443,13 @@ Test                             Stimulus                                       
                                  ``CTRL.CLUTTER_ENABLE`` set and a bad CRC, each in  clock with the swap at its CPI boundary
                                  mid-CPI
 ``top_cw_drain``                 A disable in mid-update and, after a reset, a loss  Every output clock up to idle with the gate
-                                 of lock, each followed by a pulsed scene            closed at the stop reference, zero output
-                                                                                     once the window has drained, a broken
-                                                                                     record, the pulsed scene accepted at once
-                                                                                     and its pulses compared with the model
+                                 of lock, each followed by a pulsed scene, with an   closed at the stop reference, zero output
+                                 ``arm_window`` of 50,000                            once the window has drained, ``STATUS.IDLE``
+                                                                                     after the disable at its clock of the
+                                                                                     Interface specification, section 5.5, a
+                                                                                     broken record, the pulsed scene accepted
+                                                                                     at once and its pulses compared with the
+                                                                                     model
 ``top_cw_idle_arm``              The same trigger-sourced scene at ``arm_window``    ``STATUS.IDLE`` in the same clock after the
                                  0, 1, 32,768 and 65,535, each disabled a third      gate close for every ``arm_window``, and at
                                  into its update, enabled again and drained by a     most D + 2,120 clocks after it; every output
@@ -1575,12 +1578,14 @@ Line                           NRMSE                Phase error per contribution
 ``top_cw_still`` and ``top_cw_doppler`` run 200 updates and take four to
 five minutes of CPU time each, above the minute that the other lines keep to.
 
-``top_cw_lock_arm_window`` fails in both builds on the RTL of version 1.2.
-With ``arm_window`` at 0 the first update comes 4,854 clocks after the loss
-of lock, and at 60,000 it comes 62,456 clocks after it in W and 62,455 in M,
-because the drain counts ``arm_window`` in its tag wait (Known issues, item
-39). The lines took 32 and 33 s of CPU time in the simulator and are listed
-as known. ``top_cw_internal_disable`` passed in both builds on the same RTL,
+``top_cw_lock_arm_window`` failed in both builds on the RTL of version 1.2.
+With ``arm_window`` at 0 the first update came 4,854 clocks after the loss
+of lock, and at 60,000 it came 62,456 clocks after it in W and 62,455 in M,
+because the drain counted ``arm_window`` in its tag wait. On f7134f8, where
+a CW bank no longer counts it, both lines pass. The first update comes 4,854
+clocks after the loss at an ``arm_window`` of 0, and 4,856 (W) and 4,859 (M)
+clocks after it at 60,000, in 21 and 25 s of CPU time.
+``top_cw_internal_disable`` passed in both builds on the same RTL,
 with the first run idle 152 clocks after its enable and the second idle
 6,120 clocks after its disable, in 4.0 and 4.6 s of CPU time.
 
@@ -1979,7 +1984,7 @@ saturation of section 3.7 or of the rotator, or when there is nothing to
 measure. Each line prints, for every scene, the PRI, the update source, D,
 the largest count of kept contributions, the largest drift \|α\|·S·``pri``
 of a kept contribution, the NRMSE, the phase within the update and the
-clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,090. It then
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,118. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
@@ -2145,14 +2150,17 @@ The carrier phase word and the contribution angle meet the target in both
 builds. In W they are 0.0201° and 0.0221° RMS against 0.0067° and 0.0106°
 in section 3.7, whose carrier is at most 10 GHz against 38.4 GHz here.
 
-The lines also time the drain. ``STATUS.IDLE`` rises 30 to 79 clocks after D
-+ 2,090 from the gate close in most scenes, but in a scene whose
-``arm_window`` is larger it rises ``arm_window`` + 41 clocks after the gate
-close, up to 61,946 clocks late at an ``arm_window`` of 65,109, although the
-Interface specification, section 5.5, leaves ``arm_window`` unused in CW
-(Known issues, item 22). The lines report the delay and do not fail on it. A
-large ``arm_window`` thus lengthens a line, which is why it is drawn uniform
-in its logarithm.
+The lines also time the drain, which they report and do not fail on. On
+that RTL ``STATUS.IDLE`` was seen 30 to 79 clocks after D + 2,090 from the
+gate close in most scenes, which is 2 to 51 clocks after the clock of the
+Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
+the gate close where that was later, up to 61,946 clocks late at an
+``arm_window`` of 65,109. The timing unit has since stopped counting
+``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
+the lines, which now report the clocks beyond D + 2,118, were not run again
+on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
+clock after a disable, and the timing unit testbench the flush that ends a
+CW drain.
 
 The following table gives each line with its worst scene NRMSE, its phase
 within the update, its run time from the runner's ``usage.tsv`` and the
@@ -2180,6 +2188,61 @@ Line                        Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s) 
 ``top_full_cw_format_m_6``  Known   12.1 %        0.433°      492       453      1,026,597
 ``top_full_cw_format_m_7``  Known   5.10 %        0.395°      549       495      1,116,022
 ==========================  ======  ============  ==========  ========  =======  =========
+
+3.17 Refresh of the set within a CW update, in the models
+---------------------------------------------------------
+
+The lines ``model_cw_refresh_w`` and ``model_cw_refresh_m`` (case
+``cw_refresh`` of the model bench) evaluate a design that the RTL does not
+have, a refresh of the set in equal parts of a long CW update (Numbers
+specification, section 5.4). Each line draws the 200 scenes of
+``top_full_cw_w_0`` to ``_7`` (seeds 970 to 977) or ``top_full_cw_m_0`` to
+``_7`` (seeds 980 to 987) with the same draw code, and plays them through
+the bit-true and double-precision models alone. Both lines run under ``make
+accuracy`` and are left out of ``make test`` and ``make coverage``.
+
+Each scene is played as in section 3.16, with two updates, a disable a
+third of a PRI after the reference of the second and the drain. The trigger
+model takes the triggers where the top-level line places them, and the
+internal source gives updates one PRI apart. The first update comes 1,700
+clocks plus the update budget plus 1,200 clocks after the scene's start, the
+1,700 clocks standing in for the descriptor load. The input is white over
+±24,000 on I and Q. Each scene is played once through the double-precision
+model, whose plays do not change with the refresh, and five times through
+the bit-true model: without the refresh and with parts of at most 9,600,
+8,192, 5,488 and 4,096 clocks.
+
+The NRMSE of a scene is taken over all its clocks as in section 3.16, twice:
+against the double-precision model with the contributions that each
+update's set kept, as the top-level lines take it, and with the contributions
+that each part's set kept, which follows the grouper's drops in every part.
+Where no part changes its kept set the two references agree sample for
+sample, and the line checks that they do. The phase within the update and
+the carrier phase word are measured on the set of every part as section
+3.16 measures them on the set of every update.
+
+A line fails when a variant with the refresh has a scene above 0.25 %
+against the contributions that its parts kept or above 0.05° RMS of phase
+within the update, on any saturation, and when a scene has no valid draw, no
+echo or not two updates. The figures without the refresh are printed and not
+judged, because ``top_full_cw_*`` judge them. Each line prints the figures of
+every scene and then the totals by variant, by PRI band and by the drift over
+a part.
+
+Both lines ran on commit ``4c60f38`` by ``dv/run_tests.py --sim simulator
+--jobs 2 --only model_cw_refresh_w,model_cw_refresh_m``, in 235 s (W) and
+283 s (M). ``model_cw_refresh_w`` fails at 9,600 and 8,192 clocks and is
+listed as known (Known issues, item 33), and ``model_cw_refresh_m`` passes.
+Their figures are given in the Numbers specification, section 5.4. Without
+the refresh they reproduce the count of W scenes above 0.25 % and the
+largest drifts of section 3.16. ``top_full_cw_w_0`` was run again on the RTL
+of version 1.2 with the same commit's testbench, whose draw now comes from
+the model, and gave the line figures of section 3.16 (worst 0.329 %, mean
+0.0500 %, phase 0.0071° RMS). Against it the models give every scene's drift
+exactly and the same two scenes above 0.25 %. Their NRMSE lies within 9 % of
+the RTL's in every scene above 0.05 % (0.264 % against 0.268 % and 0.301 %
+against 0.329 % in the two misses), and differs by up to 77 % in scenes
+below 0.02 %.
 
 4 Cover points
 ==============

@@ -81,7 +81,7 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit and top-level tests, directed and random, on fixed seeds |
-| `make accuracy` | The full-range scene lines but line 0 of W, lines 1 to 7 of the 200-scene W test, the moving-target and port phase-error tests, and the 400 full-range scenes with intra-pulse Doppler, outside the per-landing CI |
+| `make accuracy` | The full-range scene lines but line 0 of W, lines 1 to 7 of the 200-scene W test, the moving-target and port phase-error tests, the 400 full-range scenes with intra-pulse Doppler, the full-range CW lines and the model lines of a CW set refresh, outside the per-landing CI |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Mutant rows of the units whose own tests pass, but the rows that only a proof resolves |
 | `make mutants-prove` | Equivalence proofs of the mutant rows that no test can kill, outside the per-landing CI |
@@ -144,7 +144,7 @@ bit-exactly with the bit-true model and runs in both builds.
 |---|---|---|---|
 | Switch of a still set under a continuous chirp, 200 updates | no sample lost, repeated or changed | output equal to the input delayed and scaled at every switch, W and M | `make test` (`top_cw_still_w`, `_m`) |
 | NRMSE and carrier phase of moving targets up to 425 m/s with intra-pulse Doppler, impulse input, 200 and 25 updates | at most 0.25 % and 0.05 degrees RMS | M: 0.065 % and 0.059 %, phase 0.017 to 0.034 degrees RMS per contribution. W: 0.30 % and 0.38 %, phase 0.018 to 0.033 degrees RMS; NRMSE missed in W (Known issues, item 29) | `make test` (`top_cw_doppler_m`, `top_cw_offset_m`; `top_cw_doppler_w` and `top_cw_offset_w` are known) |
-| NRMSE and carrier phase over 200 full-range CW scenes per build, reference ranges, intra-pulse Doppler on, both update sources | at most 0.25 % and 0.05 degrees RMS | every output clock bit-exact in all 400 scenes. M: worst scene 0.165 %, mean 0.012 %, phase within the update 0.0098 degrees RMS, phase word 0.0059 degrees. W: worst scene 1.74 %, mean 0.107 %, 26 of 200 scenes above 0.25 %, all at a PRI above 10,000 clocks; phase within the update 0.0092 degrees RMS, phase word 0.0055 degrees. NRMSE missed in W, every W line known (Known issues, item 33). At the format's velocities and carriers, beyond the reference ranges, both builds miss both targets (64.8 % and 17.2 % worst, same item) | `make accuracy` (`top_full_cw_m_*`; `top_full_cw_w_*` and `top_full_cw_format_*` are known) |
+| NRMSE and carrier phase over 200 full-range CW scenes per build, reference ranges, intra-pulse Doppler on, both update sources | at most 0.25 % and 0.05 degrees RMS | every output clock bit-exact in all 400 scenes. M: worst scene 0.165 %, mean 0.012 %, phase within the update 0.0098 degrees RMS, phase word 0.0059 degrees. W: worst scene 1.74 %, mean 0.107 %, 26 of 200 scenes above 0.25 %, all at a PRI above 10,000 clocks; phase within the update 0.0092 degrees RMS, phase word 0.0055 degrees. NRMSE missed in W, every W line known (Known issues, item 33). At the format's velocities and carriers, beyond the reference ranges, both builds miss both targets (64.8 % and 17.2 % worst, same item). A refresh of the set in parts of at most 5,488 clocks, evaluated in the models and not built, brings every W scene within 0.25 % (worst 0.199 %, Numbers specification, section 5.4) | `make accuracy` (`top_full_cw_m_*`; `top_full_cw_w_*` and `top_full_cw_format_*` are known; the refresh in `model_cw_refresh_w`, `_m`) |
 | Range and Doppler of isolated targets under an FMCW transmit signal | within c/2B and one Doppler bin | every target within c/2B (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz | `make test` (`top_cw_fmcw_w`, `_m`) |
 | Update time of 2,048 contributions with CW on | within 2,600 clocks of the update strobe | 1,154 clocks worst, W and M | `make test` (`top_update_time_cw_w`, `_m`) |
 | Latency at zero programmed delay in CW | at most 80 clocks | 72 clocks in W and M | `make test` (`top_latency_cw_w`, `_m`) |
@@ -163,7 +163,7 @@ The following table gives the verification and implementation figures.
 | Full CI (`bash .ci/run`) | Version 1.2, final RTL: 26 minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, nothing else running, every step passing, against the target of 30 minutes. On 2 cores a run was stopped after 69.5 minutes, and at its pace the CI takes more than 100 minutes there, missing that target (Known issues, item 36). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Version 1.2, final RTL (347847c): W 2.19 million cells, met by 35 ps; M 3.32 million cells, met by 28 ps. On 6733736, before the split AGC sum and the CW saturation count, W met by 38 ps. Alone, `prt_agc` with its split sum meets the estimate by 25 ps and the rotator with the CW count by 4 ps (W) and 1 ps (M). Version 1.1 (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
 | Layout and equivalence | Version 1.2: every unit and tap bank module that changed, in W and M (once where both builds give one netlist), with every net routed, no router DRC, no negative setup or hold slack at WC and BC and every routed netlist equivalent to its RTL: `prt_timing`, `prt_status`, `prt_coarse`, `prt_ingress`, `prt_geom`, `prt_amp`, `prt_agc`, `prt_host`, `prt_window`, `prt_tap_shadow`, `prt_tap_prefetch`, `prt_tap_mac` and `prt_tap_rotator`, the smallest margins +39.3 ps of WC setup (`prt_host` M, with a setup margin of 20 ps in the layout settings) and +8.0 ps of BC hold (rotator M). `prt_group` synthesizes to its netlist of version 1.1. The tap bank at one window copy was not laid out on the final RTL, and its trial layout in M on the RTL before the CW count closed without an equivalence check (Known issues, item 24; Implementation report, section 9). Version 1.1: every unit in W and M, the tap bank modules and the tap bank at one window copy. The full-size tap bank and the whole top were not laid out (Known issues, item 1) | `make pnr` |
-| Netlist tests from X | Version 1.2, final RTL (347847c): on the W top netlist `coarse_d0` is bit-true and the X check after reset passes; on the M top netlist the X check passes. `coarse_d0` was not run on the M netlist because its harness build needs some 26 GB, against 23 GB on this machine, and lower optimization saved at most 5 % (Known issues, item 16). The timing unit smoke test was not run again. Version 1.1 and 1.0: `coarse_d0` and the X check pass on every W netlist, and the X check on every M netlist | `make gate` |
+| Netlist tests from X | Version 1.2, final RTL (347847c): on the W top netlist `coarse_d0` is bit-true and the X check after reset passes; on the M top netlist the X check passes. `coarse_d0` was not run on the M netlist because its harness build needs some 26 GB, against 23 GB on this machine, and lower optimization saved at most 5 % (Known issues, item 16). The timing unit smoke test passed on the netlist of f7134f8 (Implementation report, section 9). Version 1.1 and 1.0: `coarse_d0` and the X check pass on every W netlist, and the X check on every M netlist | `make gate` |
 
 Synthesis, layout, equivalence and the netlist tests are described in the
 Implementation report (`doc/`). Layout is done unit by unit, and the tap
