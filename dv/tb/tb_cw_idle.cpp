@@ -45,8 +45,12 @@ constexpr int kPulsedPulses = 2;
 constexpr int kGateDelayLarge = kPri - kEarly - kGuardClocks;
 constexpr int kCoarseLarge    = 1000;
 
-// STATUS.IDLE rises no later than D + kIdleBound clocks after the gate closes
-constexpr int kIdleBound = 2120;
+// STATUS.IDLE rises at the later of g + D + kIdleAfterLast and
+// c + D + kIdleAfterClose, with c the gate close and g the last input clock
+// before it whose group is not zero, so never later than c + D + kIdleBound
+constexpr int kIdleAfterLast  = 2119;
+constexpr int kIdleAfterClose = 38;
+constexpr int kIdleBound      = kIdleAfterLast - 1;
 
 // A late rise is still timed up to the largest arm_window past the bound
 constexpr int kIdleReportClocks = 65535 + 256;
@@ -196,10 +200,28 @@ struct Drain {
   bool seen = false;
   int64_t low = 0;
   int64_t high = 0;
+  int64_t expected = 0;
   int64_t idle_clock = 0;
 };
 
 std::string drain_name(bool lock_loss) { return lock_loss ? "loss of lock" : "disable"; }
+
+// Clock in which STATUS.IDLE must rise after a drain whose gate closed at
+// close, from the input played since open. The DC tracker is off, so a
+// group is zero after gap zeroing when none of its valid samples is.
+int64_t idle_expected(const Env& env, int64_t open, int64_t close, int coarse) {
+  int64_t last = -1;
+  for (int64_t n = std::min<int64_t>(close, int64_t(env.input.size())) - 1; n >= open && last < 0; --n) {
+    const AdcGroup& g = env.input[size_t(n)];
+    if (kBuild == Build::W && g.valid != 0xF) continue;
+    for (int l = 0; l < kLanes; ++l) {
+      if (((g.valid >> l) & 1u) && (g.lane[size_t(l)].re != 0 || g.lane[size_t(l)].im != 0)) last = n;
+    }
+  }
+  int64_t rise = close + coarse + kIdleAfterClose;
+  if (last >= 0) rise = std::max(rise, last + coarse + kIdleAfterLast);
+  return rise;
+}
 
 // Reads STATUS every other clock up to limit and returns whether IDLE was
 // seen high
@@ -278,6 +300,7 @@ Drain play_drain(Env& env, const Scene& s, bool lock_loss, const PulseEvent* bef
   // A late rise is timed all the same, for the report
   if (!d.seen) d.seen = poll_idle(env, bound + kIdleReportClocks, &low_clock, &high_clock);
   d.idle_clock = int64_t(env.input.size());
+  d.expected = idle_expected(env, last.ref + int64_t(s.gate_delay), d.close, int(s.coarse_delay)) - d.close;
   d.low = low_clock - d.close;
   d.high = high_clock - d.close;
   if (low_clock < 0) env.error(what + ": STATUS.IDLE high at the first read after the drain");
@@ -286,12 +309,11 @@ Drain play_drain(Env& env, const Scene& s, bool lock_loss, const PulseEvent* bef
               " clocks after the gate close");
     return d;
   }
-  std::printf("%s: STATUS.IDLE low at %lld, high at %lld clocks after the gate close at %lld, bound D + %d = %lld\n",
-              what.c_str(), (long long)d.low, (long long)d.high, (long long)d.close, kIdleBound,
-              (long long)(bound - d.close));
-  if (d.low >= bound - d.close) {
-    env.error(what + ": STATUS.IDLE low " + std::to_string(d.low) + " clocks after the gate close, past D + " +
-              std::to_string(kIdleBound));
+  std::printf("%s: STATUS.IDLE low at %lld, high at %lld clocks after the gate close at %lld, expected at %lld\n",
+              what.c_str(), (long long)d.low, (long long)d.high, (long long)d.close, (long long)d.expected);
+  if (d.low >= d.expected || d.high < d.expected) {
+    env.error(what + ": STATUS.IDLE rises after " + std::to_string(d.low) + " and by " + std::to_string(d.high) +
+              " clocks after the gate close, expected at " + std::to_string(d.expected));
   }
   return d;
 }
