@@ -1450,12 +1450,12 @@ Test                             Stimulus                                       
                                                                                      broken record, the pulsed scene accepted
                                                                                      at once and its pulses compared with the
                                                                                      model
-``top_cw_idle_arm``              The same trigger-sourced scene at ``arm_window``    ``STATUS.IDLE`` in the same clock after the
-                                 0, 1, 32,768 and 65,535, each disabled a third      gate close for every ``arm_window``, and at
-                                 into its update, enabled again and drained by a     most D + 2,120 clocks after it; every output
-                                 loss of lock at a missing limit of 1, with          clock up to idle; the pulsed scene against
-                                 ``gate_delay`` 0 and D = 27, then 3,760 and         the model
-                                 D = 1,000; then a pulsed scene
+``top_cw_idle_arm``              The same trigger-sourced scene at ``arm_window``    ``STATUS.IDLE`` at its clock of the Interface
+                                 0, 1, 32,768 and 65,535, each disabled a third      specification, section 5.5, the same after
+                                 into its update, enabled again and drained by a     the gate close for every ``arm_window`` and
+                                 loss of lock at a missing limit of 1, with          never later than D + 2,118 clocks after it;
+                                 ``gate_delay`` 0 and D = 27, then 3,760 and         every output clock up to idle; the pulsed
+                                 D = 1,000; then a pulsed scene                      scene against the model
 ``top_cw_lock_arm_window``       A trigger-sourced run with ``arm_window`` at 0 and  The first update after the loss within
                                  then at 60,000, six updates, no trigger until lock  15,000 clocks, seen from ``STATUS.LOCK_LOST``
                                  is lost, then triggers again 1,000 clocks after
@@ -1592,20 +1592,26 @@ with the first run idle 152 clocks after its enable and the second idle
 ``top_cw_idle_arm`` reads ``STATUS`` every other clock from the drain on,
 and the reads for one ``arm_window`` fall on the other clock parity from
 those for the next, so rises of one placement that are equal meet in
-exactly one clock. The gate close is taken as in the Interface
-specification, section 5.5. The two placements pair ``gate_delay`` 0 with
+exactly one clock. The gate close c and the clock of the rise follow the
+Interface specification, section 5.5. The converter input is random and
+never zero, so the rise is due at c + D + 2,118. After the loss of lock the
+host clears ``ENABLE`` as soon as it reads ``STATUS.LOCK_LOST``, long
+before the drain ends, so ``STATUS.IDLE`` rises when the drain ends, in the
+clock given for a disable. The two placements pair ``gate_delay`` 0 with
 the least notice (D = 27) and the largest gate delay at the shortest PRI
 (3,760) with D = 1,000, rather than crossing them, to keep the line short.
-On the RTL of commit ``66b806f`` the rise comes D + 2,118 clocks after the
-gate close at an ``arm_window`` of 0 and 1, after both drains and at both
-placements, and 37 or 38 clocks past ``arm_window`` at 32,768 and 65,535
-(Known issues, item 22). Both lines fail there and are listed as known. In
-every run the output was bit-exact with the bit-true model up to idle, and
-the pulsed scene after the last drain played as the model expects. The
-failing lines took 102 s (W) and 120 s (M) of CPU time in the simulator,
-most of it waiting for the late rises. With ``arm_window`` values of 0 and 1
-in place of the two large ones, which the fault leaves on time, they passed
-in 31 s and 36 s.
+
+On the RTL before the timing unit stopped counting ``arm_window`` for a CW
+bank (commit ``66b806f``), the rise came at c + D + 2,118 at an
+``arm_window`` of 0 and 1, after both drains and at both placements, and 37
+or 38 clocks past ``arm_window`` at 32,768 and 65,535. Both lines failed
+there, in 102 s (W) and 120 s (M) of CPU time, most of it spent waiting for
+the late rises. On commit ``68d065b``, which holds the fix, both lines pass
+in 32 s (W) and 37 s (M) of CPU time, with every rise at c + D + 2,118
+(2,145 and 3,118 clocks after the gate close). In every run of both RTLs
+the output was bit-exact with the bit-true model up to idle, and the pulsed
+scene after the last drain played as the model expects. ``top_cw_drain``
+passed in both builds on both RTLs.
 
 ``top_cw_sat_end`` (case ``cw_sat_end``) checks the rotated saturation
 count of a CW update that ends without a next load within the wait of the
