@@ -145,6 +145,8 @@ synthesis process, sampled every 20 to 30 s.
 =========  =====  =========  ===========  ==========  ==========  ========  =========
 RTL        Build  Cells      Area (um2)   Registers   Slack (ps)  Run time  Peak (GB)
 =========  =====  =========  ===========  ==========  ==========  ========  =========
+f7134f8    W      2,187,011    588,787.2     456,620          +8  4 min          --
+f7134f8    M      3,325,003    762,030.1     647,411         +30  5 min          --
 347847c    W      2,189,598    589,266.9     456,620         +35  16 min         14.2
 347847c    M      3,322,938    761,895.5     647,411         +28  11 min         --
 6733736    W      2,187,592    589,076.1     456,361         +38  13 min         14.2
@@ -158,11 +160,16 @@ First      W      1,777,723    503,204.3     318,483          +1  8 min     --
 First      M      2,786,410    662,108.3     489,042         +13  21 min         11
 =========  =====  =========  ===========  ==========  ==========  ========  =========
 
-Version 1.2 was synthesized on the final RTL (347847c) and, for W, on
-6733736, before the split input sum of ``prt_agc`` and the CW saturation
-count of the rotator. The latest estimated paths of 347847c run inside
-``prt_amp`` (W) and ``prt_clutter`` (M), in units that changed little or
-not at all. The peak of W is the largest resident size of the process,
+Version 1.2 was synthesized on the final RTL (f7134f8), on 347847c,
+which differs from it only in the drain wait of the timing unit, and, for W,
+on 6733736, before the split input sum of ``prt_agc`` and the CW saturation
+count of the rotator. The latest estimated paths of f7134f8 and 347847c run
+inside ``prt_amp`` (W, from the squared range to a lane's copy of it) and
+``prt_clutter`` (M, in the divider of the mixing gain), in units that did
+not change between the two. The margin of that W path moved from 35 to 8 ps
+between the two runs with no change to its unit. The runs on f7134f8 had
+the machine nearly to themselves with four threads, and their peaks were
+not sampled. The peak of W is the largest resident size of the process,
 sampled every 20 s in the run on 6733736. The run of M was not sampled,
 and the machine had some 20 GB in use while it ran.
 
@@ -441,8 +448,8 @@ and CPI markers, ``o_irq`` and ``o_record_valid`` are known, and that the
 outputs held low in reset are low.
 
 The top netlists of version 1.1 are those of section 3, and those of
-version 1.2 were synthesized from 347847c by the synthesis script of ``make
-synth`` (W met the estimate by 35 ps, M by 28 ps). Each was run with the
+version 1.2 were synthesized from f7134f8, the final RTL, and earlier from
+347847c by the synthesis script of ``make synth`` (section 3). Each was run with the
 harness, model and macro models of the RTL that it was synthesized from.
 The timing unit netlist was synthesized from e32134a (1,954 cells), and its
 smoke test passed all 132 checks with no assertion failure.
@@ -454,6 +461,8 @@ shared machine.
 ============================  =========  ==============  ===============  ===========
 Netlist                       Cells      Harness build   ``coarse_d0``    X check
 ============================  =========  ==============  ===============  ===========
+W, f7134f8                    2,187,011  79 s            Pass, 201 s      Pass, 13 s
+M, f7134f8                    3,325,003  Not run         Not run          Pass, 17 s
 W, 347847c                    2,189,598  197 s           Pass, 381 s      Pass, 66 s
 M, 347847c                    3,322,938  Stopped         Not run          Pass, 99 s
 W, e32134a                    1,943,813  384 s           Pass, 413 s      Pass, 45 s
@@ -490,6 +499,11 @@ prints the peak memory of each step. The harness build of W peaked at
 simulator, while the compile of the harness sources stayed under 0.3 GB a
 process. ``coarse_d0`` then took 0.15 GB and the X check 5.1 GB. The X check
 of M ran alone (``GATE_STEPS=xcheck``) and peaked at 7.1 GB.
+
+The netlists of f7134f8 were checked the same way, W first and then the X
+check of M, with the machine nearly to themselves. The harness build of W
+peaked at 17.2 GB, ``coarse_d0`` at 0.15 GB and the X check at 4.7 GB, and
+the X check of M at 7.0 GB. The harness build of M was not tried again.
 
 The harness build of M was tried once, with the front end and the compile
 at the lowest optimization (``GATE_ARGS=-O0``, ``GATE_OPT_FAST=-O0``) and

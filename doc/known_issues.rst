@@ -141,20 +141,21 @@ No.   Item                                                            Reason or 
                                                                       the drain begins, which the Interface specification does
                                                                       not tie to the clock of the AXI4-Lite write. Found by
                                                                       reasoning
-24    Version 1.2 has not been laid out as a whole                    Both tops of 347847c meet the synthesis estimate (W by 35
-                                                                      ps, M by 28 ps). The top checks of ``make gate`` pass on
-                                                                      the W netlist, and the X check on the M netlist (item 16).
-                                                                      The timing unit smoke test passed on f7134f8. Every unit
-                                                                      and tap bank module that changed was laid out, in both
-                                                                      builds or once where both builds give one netlist, with
-                                                                      every net routed, no router DRC violation, no negative
-                                                                      slack at WC and BC and a routed netlist equivalent to its
-                                                                      RTL, ``prt_host`` M on its second layout with a setup
-                                                                      margin of 20 ps. ``prt_group`` synthesizes to the netlist
-                                                                      of version 1.1. ``prt_taps_c1`` on 347847c closes at
-                                                                      +170.5 ps (W) and +307.6 ps (M) of WC setup and +20.1 ps
-                                                                      and +21.9 ps of BC hold in ``make pnr`` (item 1;
-                                                                      Implementation report, section 9)
+24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
+                                                                      estimate (W by 8 ps, M by 30 ps). On their netlists
+                                                                      ``coarse_d0`` and the X check of ``make gate`` pass in W,
+                                                                      and the X check in M (item 16). The timing unit smoke test
+                                                                      passed on f7134f8. Every unit and tap bank module that
+                                                                      changed was laid out, in both builds or once where both
+                                                                      builds give one netlist, with every net routed, no router
+                                                                      DRC violation, no negative slack at WC and BC and a routed
+                                                                      netlist equivalent to its RTL, ``prt_host`` M on its
+                                                                      second layout with a setup margin of 20 ps. ``prt_group``
+                                                                      synthesizes to the netlist of version 1.1. ``prt_taps_c1``
+                                                                      on 347847c, whose tap bank RTL is that of f7134f8, closes
+                                                                      at +170.5 ps (W) and +307.6 ps (M) of WC setup and +20.1
+                                                                      ps and +21.9 ps of BC hold in ``make pnr`` (item 1;
+                                                                      Implementation report, sections 3, 7 and 9)
 25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
       spans the whole PRI, and the refresh of the set that would      by up to 0.21 sample at both ends of every update in W at
       shorten it is evaluated in the models only                      a PRI of 38,400 clocks and 425 m/s (Numbers specification,
