@@ -166,7 +166,7 @@ struct Toggle {
   int to_enable;   // clocks from the disable response
 };
 
-void enable_toggle(Env& env) {
+void toggle_runs(Env& env, const std::vector<Toggle>& toggles) {
   const int pulses_per_run = 3;
   Scene s = moving_scene(0x7A, 2);
   env.converter.config.amplitude = 8000;
@@ -211,12 +211,6 @@ void enable_toggle(Env& env) {
   std::printf("priming set finished %lld clocks after its compute command\n", (long long)set_time);
   if (set_time <= 0) env.error("no finished set after the priming command");
 
-  const std::vector<Toggle> toggles = {
-      {Place::Enable, 0, 0},    {Place::Enable, 1, 1},    {Place::Enable, 4, 3},    {Place::SetDone, -6, 0},
-      {Place::SetDone, -2, 1},  {Place::SetDone, 0, 0},   {Place::SetDone, 3, 2},   {Place::SetDone, 8, 6},
-      {Place::SetDone, -4, 10}, {Place::SetDone, 0, 20},  {Place::SetDone, 2, 40},  {Place::SetDone, 40, 0},
-      {Place::SetDone, 60, 1},  {Place::SetDone, 100, 0}, {Place::SetDone, 100, 2}, {Place::Pulses, 0, 0},
-      {Place::Pulses, 0, 1},    {Place::Pulses, 0, 5},    {Place::Pulses, 0, 300},  {Place::Pulses, 0, -1}};
   for (size_t k = 0; k < toggles.size(); ++k) {
     const Toggle& t = toggles[k];
     Run run;
@@ -348,6 +342,28 @@ void enable_toggle(Env& env) {
     env.error("log holds " + std::to_string(log.size()) + " entries, expected none");
     print_log(log);
   }
+}
+
+void enable_toggle(Env& env) {
+  toggle_runs(env, {{Place::Enable, 0, 0},    {Place::Enable, 1, 1},    {Place::Enable, 4, 3},
+                    {Place::SetDone, -6, 0},  {Place::SetDone, -2, 1},  {Place::SetDone, 0, 0},
+                    {Place::SetDone, 3, 2},   {Place::SetDone, 8, 6},   {Place::SetDone, -4, 10},
+                    {Place::SetDone, 0, 20},  {Place::SetDone, 2, 40},  {Place::SetDone, 40, 0},
+                    {Place::SetDone, 60, 1},  {Place::SetDone, 100, 0}, {Place::SetDone, 100, 2},
+                    {Place::Pulses, 0, 0},    {Place::Pulses, 0, 1},    {Place::Pulses, 0, 5},
+                    {Place::Pulses, 0, 300},  {Place::Pulses, 0, -1}});
+}
+
+// Seven of the toggles above, every place, and the disable just before and
+// at the finished set
+void enable_toggle_short(Env& env) {
+  toggle_runs(env, {{Place::Enable, 0, 0},
+                    {Place::Enable, 4, 3},
+                    {Place::SetDone, -2, 1},
+                    {Place::SetDone, 0, 0},
+                    {Place::SetDone, 100, 0},
+                    {Place::Pulses, 0, 1},
+                    {Place::Pulses, 0, -1}});
 }
 
 // =============================================================================
@@ -1349,6 +1365,7 @@ void lock_loss_trigger_train(Env& env) {
 }
 
 Register r_enable_toggle("enable_toggle", enable_toggle);
+Register r_enable_toggle_short("enable_toggle_short", enable_toggle_short);
 Register r_doorbell_after_reset("doorbell_after_reset", doorbell_after_reset);
 Register r_axil_after_reset_mid_scene("axil_after_reset_mid_scene", axil_after_reset_mid_scene);
 Register r_doorbell_busy("doorbell_busy", doorbell_busy);

@@ -58,6 +58,10 @@ constexpr int    kExtendedEvery  = 3;
 constexpr int    kWideTargets    = 4;
 constexpr int    kWidePaths      = 2;
 constexpr int    kWideScenes     = 10;
+
+// Shorter lines of the per-landing CI
+constexpr int    kShortScenes     = 8;
+constexpr int    kShortWideScenes = 4;
 constexpr double kAngleFloor     = 1024.0;
 
 // Gates are drawn log-uniform from kGateLow clocks up to the WINDOW rule's
@@ -79,6 +83,7 @@ struct Variant {
   bool doppler = false;
   int bin_shift = 0;
   bool wide = false;
+  int scenes = 0;
 };
 
 struct Draw {
@@ -649,7 +654,7 @@ struct Totals {
 };
 
 void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
-  const int scenes = variant.wide ? kWideScenes : kScenesPerLine;
+  const int scenes = variant.scenes ? variant.scenes : variant.wide ? kWideScenes : kScenesPerLine;
   std::mt19937_64 rng(uint64_t(env.seed) * 0x9E3779B97F4A7C15ull + 17);
   env.converter.config.amplitude = kInputAmplitude;
   env.memory.config.ar_ready_rate = 1.0;
@@ -966,11 +971,25 @@ void test_full_doppler(Env& env) { full_scenes(env, false, doppler_variant(false
 void test_full_doppler_cpi(Env& env) { full_scenes(env, true, doppler_variant(false)); }
 void test_full_doppler_wide(Env& env) { full_scenes(env, false, doppler_variant(true)); }
 
+void test_full_scenes_short(Env& env) {
+  Variant v;
+  v.scenes = kShortScenes;
+  full_scenes(env, false, v);
+}
+
+void test_full_doppler_wide_short(Env& env) {
+  Variant v = doppler_variant(true);
+  v.scenes = kShortWideScenes;
+  full_scenes(env, false, v);
+}
+
 Register r_full("full_scenes", test_full_scenes);
 Register r_full_cpi("full_scenes_cpi", test_full_scenes_cpi);
 Register r_full_doppler("full_doppler", test_full_doppler);
 Register r_full_doppler_cpi("full_doppler_cpi", test_full_doppler_cpi);
 Register r_full_doppler_wide("full_doppler_wide", test_full_doppler_wide);
+Register r_full_short("full_scenes_short", test_full_scenes_short);
+Register r_full_doppler_wide_short("full_doppler_wide_short", test_full_doppler_wide_short);
 
 }  // namespace
 }  // namespace tb
