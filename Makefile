@@ -26,7 +26,7 @@ export OBJCACHE   := ccache
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint test accuracy elab mutants mutants-prove mutants-draw coverage formal formal-proofs \
+.PHONY: all ci lint test accuracy long elab mutants mutants-prove mutants-draw coverage formal formal-proofs \
   formal-sim synth pnr gate clean
 
 all: lint test elab
@@ -63,18 +63,29 @@ lint-%:
 # =============================================================================
 
 # The long random-scene lines would take most of the simulation time, so the
-# per-landing CI keeps one full-range line, which measures the NRMSE and
-# phase targets, and the others run under make accuracy
+# per-landing CI keeps one short full-range line, which measures the NRMSE
+# and phase targets, and the others run under make accuracy
 ACCURACY_TESTS := top_full_cw_[wm]_*,top_full_cw_format_[wm]_*,top_full_doppler_[wm]_*,top_full_scenes_m_*,top_full_scenes_w_[1-7],top_rms_error_200_w_[1-7],top_moving_targets_*,top_phase_error_*,top_doppler_long_targets_*
 ACCURACY_LINES := ^(top_full_cw_[wm]_[0-7]|top_full_cw_format_[wm]_[0-7]|top_full_doppler_[wm]_[0-9]|top_full_scenes_m_[0-7]|top_full_scenes_w_[1-7]|top_rms_error_200_w_[1-7]|top_moving_targets_(2_)?[wm]|top_phase_error_[wm]|top_doppler_long_targets_[wm])$$
 
+# The longest lines of the rest run under make long. Each but the 200-scene
+# line has a shorter line of the same case that stays in make test, and the
+# 200-scene test keeps its 12-scene line there.
+LONG_TESTS := top_full_scenes_w_0,top_rms_error_200_w_0,top_enable_toggle_[wm],top_full_doppler_wide_[wm]
+LONG_LINES := ^(top_full_scenes_w_0|top_rms_error_200_w_0|top_enable_toggle_[wm]|top_full_doppler_wide_[wm])$$
+
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
-	  --jobs $(JOBS) --skip "$(ACCURACY_TESTS)" $(RECORD)
+	  --jobs $(JOBS) --skip "$(ACCURACY_TESTS)" --skip "$(LONG_TESTS)" $(RECORD)
 
 accuracy:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
 	  --jobs $(JOBS) --only "$$(awk '$$1 ~ /$(ACCURACY_LINES)/ {print $$1}' \
+	  dv/tests/tests.txt | paste -sd, -)"
+
+long:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
+	  --jobs $(JOBS) --only "$$(awk '$$1 ~ /$(LONG_LINES)/ {print $$1}' \
 	  dv/tests/tests.txt | paste -sd, -)"
 
 coverage:

@@ -238,13 +238,13 @@ def run_test_list(build_dir, jobs, taken, left_out, record_costs):
     # hook writes the same file otherwise, so both may run.
     env = dict(os.environ, VERILATOR_CMD=" ".join(shlex.quote(c) for c in command))
     log = build_dir / "tests.log"
-    # The 200-scene run repeats the random-scene test on more seeds and adds
-    # no coverage, so it is left to the test target. The full-range scenes
-    # with intra-pulse Doppler and the full-range CW scenes are left to the
-    # accuracy target for the same reason.
+    # The 200-scene lines of the accuracy target repeat the random-scene test
+    # on more seeds and add no coverage, and so do the full-range scenes with
+    # intra-pulse Doppler and the full-range CW scenes. Line 0 of the 200-scene
+    # test runs under make long and is listed in left_out.txt.
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
-                     "--skip", "top_rms_error_200_w*", "--skip", "top_full_doppler_[wm]_*",
+                     "--skip", "top_rms_error_200_w_[1-7]", "--skip", "top_full_doppler_[wm]_*",
                      "--skip", "top_full_cw_[wm]_*", "--skip", "top_full_cw_format_[wm]_*",
                      "--skip", "top_full_scenes_[wm]_[1-7]",
                      "--skip", ",".join(taken + left_out)] + (["--record-costs"] if record_costs else []),
