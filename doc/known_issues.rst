@@ -97,13 +97,22 @@ No.   Item                                                            Reason or 
                                                                       middle (``top_doppler_long_targets_w``, ``_m``, on the
                                                                       same commit, Test plan, section 3.13). These three lines
                                                                       are listed as known
-18    The full-range scene lines but line 0 of W, lines 1 to 7 of     They keep the CI within its time on 2 cores (Test plan,
-      the 200-scene W test, the moving-target and port phase-error    section 8.6). With the draw over the whole gate range,
-      tests, the 400 full-range scenes with intra-pulse Doppler and   ``top_full_scenes_w_2`` and ``_m_0`` passed on the RTL of
-      ``top_doppler_long_targets`` run under ``make accuracy``,       the middle reference and the other 13 feature-off lines on
-      outside the per-landing CI                                      version 1.2 (Test plan, section 3.7). Every other line ran
-                                                                      on the RTL of version 1.2 (commit ``6733736``, Test
-                                                                      plan, section 3.12). All of them passed but
+18    The full-range scene lines, the 200-scene W test, the           They keep the CI within its time on 2 cores (Test plan,
+      moving-target and port phase-error tests, the 400 full-range    sections 8.6 and 8.8). Line 0 of the full-range W scenes
+      scenes with intra-pulse Doppler, ``top_doppler_long_targets``,  and of the 200-scene W test, ``top_enable_toggle`` and
+      ``top_enable_toggle`` and the wide-bin lines run outside the    ``top_full_doppler_wide`` run under ``make long``, and the
+      per-landing CI                                                  others under ``make accuracy``. CI keeps shorter lines of
+                                                                      the same cases (``top_full_scenes_short_w``,
+                                                                      ``top_rms_error_12``, ``top_enable_toggle_short`` and
+                                                                      ``top_full_doppler_wide_short``), which passed on the
+                                                                      final RTL of version 1.2 (``347847c``), where the lines of
+                                                                      ``make long`` passed again with the logs of the CI run.
+                                                                      With the draw over the whole gate range,
+                                                                      ``top_full_scenes_w_2`` and ``_m_0`` passed on the RTL of
+                                                                      the middle reference and the other 13 feature-off lines on
+                                                                      version 1.2 (Test plan, section 3.7). Every other line ran
+                                                                      on the RTL of version 1.2 (commit ``6733736``, Test plan,
+                                                                      section 3.12). All of them passed but
                                                                       ``top_full_doppler_w_5`` and ``top_doppler_long_targets``,
                                                                       which are listed as known (item 17)
 19    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
@@ -119,12 +128,13 @@ No.   Item                                                            Reason or 
                                                                       proved through a harness that passes on the window's
                                                                       buffer number only under its read strobe, after a check
                                                                       that the row reaches no other window output
-21    The coverage run of CI leaves out 177 top-level tests whose     They were picked on the data of two 8-core CI runs (Test
-      lines, branches and cover points the other tests hit            plan, section 8.5). A later change of the RTL whose lines
-                                                                      only a left-out test reaches lowers the figures without
-                                                                      failing CI while every cover point is hit and each total
-                                                                      stays above 90 %. ``python3 dv/coverage/coverage.py
-                                                                      --with-left-out`` runs them and fails on any difference
+21    The coverage run of CI leaves out 188 top-level tests whose     They were picked on the data of three 8-core CI runs (Test
+      lines, branches and cover points the other tests hit            plan, sections 8.5 and 8.8). A later change of the RTL
+                                                                      whose lines only a left-out test reaches lowers the
+                                                                      figures without failing CI while every cover point is hit
+                                                                      and each total stays above 90 %. ``python3
+                                                                      dv/coverage/coverage.py --with-left-out`` runs them and
+                                                                      fails on any difference
 22    After a continuous-wave drain, ``STATUS.IDLE`` rises            The Interface specification, section 5.5, gives about D +
       ``arm_window`` + 41 clocks after the gate closes when that is   2,090 clocks and leaves ``arm_window`` unused in CW. Seen
       later than about D + 2,120                                      in ``top_full_cw_*``, up to 61,946 clocks late at an
@@ -229,17 +239,20 @@ No.   Item                                                            Reason or 
                                                                       flywheel, which the accept window never reaches, and a
                                                                       simulation-only saturation of the rotator report age are
                                                                       excluded with their reasons (Test plan, section 7.4)
-36    The CI of version 1.2 takes more than 100 minutes on 2 cores    A run on 2 cores of the final RTL was stopped after 69.5
-                                                                      minutes with coverage passed and the test step at 6,061 of
+36    The CI of version 1.2 has not been measured within 100 minutes  A run on 2 cores of the final RTL was stopped after 69.5
+      on 2 cores                                                      minutes with coverage passed and the test step at 6,061 of
                                                                       some 10,000 s of CPU time, so the rest of the test step
                                                                       alone needs at least 32 more minutes, before the proofs
-                                                                      and mutants. Its first 32 minutes shared the machine
-                                                                      (Test plan, section 8.7). The test step grew from 3,103 s
-                                                                      in version 1.1, and the ``top_cw_*`` lines and
-                                                                      ``top_full_scenes_w_0`` take some 3,000 s of it. Moving the
-                                                                      longest lines to a make target of their own, or shortening
-                                                                      them, is needed to meet the target and keep clear of the
-                                                                      two-hour limit
+                                                                      and mutants. Its first 32 minutes shared the machine (Test
+                                                                      plan, section 8.7). The test step grew from 3,103 s in
+                                                                      version 1.1, and the ``top_cw_*`` lines and
+                                                                      ``top_full_scenes_w_0`` take some 3,000 s of it. The
+                                                                      longest lines now run under ``make long`` with shorter
+                                                                      lines in CI, and the longest CW lines are left out of the
+                                                                      coverage run. By the CPU time of the 8-core run of the
+                                                                      final RTL, that takes the CI from some 9,400 s to some
+                                                                      8,400 s, about 73 minutes on 2 cores (Test plan, section
+                                                                      8.8). The CI has not been run on 2 cores since
 37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of the
       CW load, or that outlasts its PRI by more than 2,060 clocks,    Tap Bank specification, section 11.5, and drops those
       differs from the bit-true model                                 played past it (section 12.7). The model counts every
@@ -263,11 +276,12 @@ No.   Item                                                            Reason or 
 
 The full CI (``bash .ci/run``) of the final RTL of version 1.2 took 26
 minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, every
-step passing.
-A run on 2 cores of the same RTL was stopped after 69.5 minutes, short of
-its end, and at its pace the CI takes more than 100 minutes on 2 cores (item
-36, Test plan, section 8.7). An earlier commit of version 1.2 took 22 minutes
-41 seconds on 8 cores. The full CI of the final RTL of version 1.1 took 14
+step passing. A run on 2 cores of the same RTL was stopped after 69.5
+minutes, short of its end, and at its pace the CI takes more than 100
+minutes on 2 cores (item 36, Test plan, section 8.7). With the longest lines
+since moved to ``make long``, the estimate on 2 cores is about 73 minutes,
+not yet measured. An earlier commit of version 1.2 took 22 minutes 41
+seconds on 8 cores. The full CI of the final RTL of version 1.1 took 14
 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
 minutes 42 seconds on 2 cores, with every step passing, against targets of
 30 and 100 minutes (Test plan, section 8.6). Version 1.0 took 18 minutes 50

@@ -82,6 +82,7 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit and top-level tests, directed and random, on fixed seeds |
 | `make accuracy` | The full-range scene lines but line 0 of W, lines 1 to 7 of the 200-scene W test, the moving-target and port phase-error tests, and the 400 full-range scenes with intra-pulse Doppler, outside the per-landing CI |
+| `make long` | The longest lines of the test list (line 0 of the full-range W scenes and of the 200-scene W test, the enable toggle and the wide-bin lines), outside the per-landing CI, where shorter lines of the same cases run |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Mutant rows of the units whose own tests pass, but the rows that only a proof resolves |
 | `make mutants-prove` | Equivalence proofs of the mutant rows that no test can kill, outside the per-landing CI |
@@ -101,8 +102,8 @@ intra-pulse Doppler off it equals that of version 1.0 to the digits given.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency at zero programmed delay | at most 80 clocks | 72 clocks in W and M, equal to the package constant | `make test` (`top_latency_w`, `top_latency_m`) |
-| NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make test` (`top_full_scenes_w_0`) and `make accuracy` (`top_full_scenes_w_1` to `_7`, `top_full_scenes_m_0` to `_7`) |
-| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M), same scenes | `make test` (`top_full_scenes_w_0`) and `make accuracy` (the other `top_full_scenes_*` lines) |
+| NRMSE against the double-precision model, scenes from the reference parameter ranges | at most 0.25 % over 200 random scenes | W: 0.0032 % mean, 0.023 % worst over 200 scenes; M: 0.0036 % mean, 0.026 % worst over 200 scenes | `make long` (`top_full_scenes_w_0`) and `make accuracy` (`top_full_scenes_w_1` to `_7`, `top_full_scenes_m_0` to `_7`) |
+| Carrier phase error per contribution, 1 to 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | Phase word of every kept contribution: 0.0067 degrees RMS (W), 0.0058 (M); angle of contributions of at least 1,024 LSB: 0.0106 (W), 0.0105 (M), same scenes | `make long` (`top_full_scenes_w_0`) and `make accuracy` (the other `top_full_scenes_*` lines) |
 | Carrier phase error at the ports, 10 GHz, up to 6.4 km | at most 0.05 degrees RMS | 0.0133 degrees RMS (W), 0.0135 (M), on e32134a and again on the RTL of version 1.2 at commit 6733736 | `make accuracy` (`top_phase_error_w`, `top_phase_error_m`) |
 | Update time of 2,048 contributions | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_w`, `top_update_time_m`) |
 | Range and Doppler of isolated targets | within c/2B and one Doppler bin | 3 of 3 targets (W), 12 of 12 target channels (M) | `make test` (`top_range_doppler_w`, `top_range_doppler_m`) |
@@ -122,7 +123,7 @@ check of the Test plan instead of a requirement.
 | NRMSE with the feature on, bin shift 0, full-range scenes with extended targets and gates up to the WINDOW rule's limit | at most 0.25 % over 200 random scenes | On the RTL of version 1.2 at commit 6733736, W: 0.0076 % mean, 0.64 % worst over 200 scenes, worst 0.011 % up to 1,024 clocks, 0.056 % up to 8,192 and 0.64 % above (one miss of 8 scenes, at a drift of 0.183 sample); M: 0.0050 % mean, 0.065 % worst, no miss. Against the echo model; missed above 8,192 clocks in W (Known issues, item 17) | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
 | Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | On 6733736, W 0.0086 degrees RMS, M 0.0096 (same scenes), at most 0.0154 in any band of gate width; played coefficient angle of at least 1,024 LSB 0.0157 (W), 0.0162 (M) | `make accuracy` (`top_full_doppler_*`) |
 | NRMSE and carrier phase over a gate of 32,000 clocks at 425 m/s under a chirp over 0.6 of the sample rate | at most 0.25 % and 0.05 degrees RMS | On 6733736, NRMSE 8.9 % (W) and 2.2 % (M) in the first pulse, 0.17 % and 0.055 % in the second; phase 0.031 (W) and 0.033 (M) degrees RMS; missed (Known issues, item 17) | `make test` (`top_doppler_long_w`, `_m`) and `make accuracy` (`top_doppler_long_targets_w`, `_m`) |
-| Added error of the widest recommended bin (shift 14 in W, 16 in M) | bound of the Numbers specification, section 5.3: 5.4·10^-4 RMS of the member amplitudes for a full bin | On 6733736, W 1.8·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.018 % | `make test` (`top_full_doppler_wide_w`, `_m`) |
+| Added error of the widest recommended bin (shift 14 in W, 16 in M) | bound of the Numbers specification, section 5.3: 5.4·10^-4 RMS of the member amplitudes for a full bin | On 6733736, W 1.8·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.018 % | `make long` (`top_full_doppler_wide_w`, `_m`) |
 | Phase at d = 0 and 425 m/s, first 16 clocks of the window | at most 0.05 degrees RMS | 0.0311 degrees RMS (W and M) | `make test` (`top_doppler_d0_w`, `_m`) |
 | Phase slope within the pulse against the step between pulses (radial target) | check of the Test plan, section 3.9: within 10^-4 turn over a PRI | within 4.1·10^-5 turn (W and M) | `make test` (`top_doppler_radial_w`, `_m`) |
 | Update time of 2,048 moving contributions, bin shift 0 and 16 | within 2,600 clocks of the pulse strobe | 1,168 clocks worst, W and M | `make test` (`top_update_time_doppler_w`, `_m`) |
@@ -154,12 +155,12 @@ The following table gives the verification and implementation figures.
 | Check | Measured | Make target |
 |---|---|---|
 | Tests, both builds, in the simulator | 285 passed, 0 failed, and 9 known failures (measures of intra-pulse Doppler against the echo model in long gates, at gate edges and in W CW scenes, Known issues), in the 8-core CI run of the final RTL of version 1.2, the lines under `make accuracy` left out. Version 1.1: 232 passed, 0 failed | `make test` |
-| Full-range scene lines outside CI | With the gate drawn over its whole range: all 16 feature-off lines passed on version 1.2, worst scene NRMSE 0.057 % (W) and 0.031 % (M), contribution angle at most 0.0120 degrees RMS in a line (Test plan, section 3.7). On commit 6733736: 15 of the 16 Doppler lines and both wide lines passed, `top_full_doppler_w_5` is known (0.64 %), all eight 200-scene W lines and the port phase-error and moving-target tests passed, and `top_doppler_long_targets_w` and `_m` are known (8.9 % and 2.2 %), every figure as before (Test plan, section 3.12) | `make test` (`top_full_scenes_w_0`), `make accuracy` |
+| Full-range scene lines outside CI | With the gate drawn over its whole range: all 16 feature-off lines passed on version 1.2, worst scene NRMSE 0.057 % (W) and 0.031 % (M), contribution angle at most 0.0120 degrees RMS in a line (Test plan, section 3.7). On commit 6733736: 15 of the 16 Doppler lines and both wide lines passed, `top_full_doppler_w_5` is known (0.64 %), all eight 200-scene W lines and the port phase-error and moving-target tests passed, and `top_doppler_long_targets_w` and `_m` are known (8.9 % and 2.2 %), every figure as before (Test plan, section 3.12) | `make long` (`top_full_scenes_w_0`), `make accuracy` |
 | Line and branch coverage of the RTL | 99.5 % lines (3,890 of 3,910), 99.4 % branches (3,260 of 3,279), 98 of 99 cover points hit and one excluded with its reason, in the 8-core CI run of the final RTL. The lines changed since commit d6300b5, the start of version 1.2: 292 of 292 lines and 260 of 260 branches, against 99.4 % and 99.4 % for the rest, with two exclusions given reasons (Known issues, item 35) | `make coverage` (`--new-since d6300b5`) |
 | M clutter cross-channel correlation | 0.7518, 0.7534 and 0.7522 for channel 0 against 1, 2 and 3, against the programmed 0.7500 | `make test` (`top_clutter_correlation_m`) |
 | Formal proofs | 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
 | Mutants | 55 rows (12 drawn from the lines of CW mode and the middle reference): 46 killed and 2 waived by `make mutants` in the CI run of version 1.2, and the other 7 proved equivalent by `make mutants-prove` on the final RTL (27212da), row 66 through a harness of the window read (Test plan, section 9) | `make mutants`, `make mutants-prove` |
-| Full CI (`bash .ci/run`) | Version 1.2, final RTL: 26 minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, nothing else running, every step passing, against the target of 30 minutes. On 2 cores a run was stopped after 69.5 minutes, and at its pace the CI takes more than 100 minutes there, missing that target (Known issues, item 36). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
+| Full CI (`bash .ci/run`) | Version 1.2, final RTL: 26 minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, nothing else running, every step passing, against the target of 30 minutes. On 2 cores a run was stopped after 69.5 minutes, and at its pace the CI takes more than 100 minutes there, missing that target (Known issues, item 36). Since then the longest lines run under `make long` and the longest CW lines are left out of the coverage run, which brings the CPU time of the CI from some 9,400 s to some 8,400 s, an estimate of about 73 minutes on 2 cores that has not been measured (Test plan, section 8.8). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
 | Synthesis at the slow corner, 2,604 ps | Version 1.2, final RTL (347847c): W 2.19 million cells, met by 35 ps; M 3.32 million cells, met by 28 ps. On 6733736, before the split AGC sum and the CW saturation count, W met by 38 ps. Alone, `prt_agc` with its split sum meets the estimate by 25 ps and the rotator with the CW count by 4 ps (W) and 1 ps (M). Version 1.1 (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
 | Layout and equivalence | Version 1.2: every unit and tap bank module that changed, in W and M (once where both builds give one netlist), with every net routed, no router DRC, no negative setup or hold slack at WC and BC and every routed netlist equivalent to its RTL: `prt_timing`, `prt_status`, `prt_coarse`, `prt_ingress`, `prt_geom`, `prt_amp`, `prt_agc`, `prt_host`, `prt_window`, `prt_tap_shadow`, `prt_tap_prefetch`, `prt_tap_mac` and `prt_tap_rotator`, the smallest margins +39.3 ps of WC setup (`prt_host` M, with a setup margin of 20 ps in the layout settings) and +8.0 ps of BC hold (rotator M). `prt_group` synthesizes to its netlist of version 1.1. The tap bank at one window copy was not laid out on the final RTL, and its trial layout in M on the RTL before the CW count closed without an equivalence check (Known issues, item 24; Implementation report, section 9). Version 1.1: every unit in W and M, the tap bank modules and the tap bank at one window copy. The full-size tap bank and the whole top were not laid out (Known issues, item 1) | `make pnr` |
 | Netlist tests from X | Version 1.2, final RTL (347847c): on the W top netlist `coarse_d0` is bit-true and the X check after reset passes; on the M top netlist the X check passes. `coarse_d0` was not run on the M netlist because its harness build needs some 26 GB, against 23 GB on this machine, and lower optimization saved at most 5 % (Known issues, item 16). The timing unit smoke test was not run again. Version 1.1 and 1.0: `coarse_d0` and the X check pass on every W netlist, and the X check on every M netlist | `make gate` |
