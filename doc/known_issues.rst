@@ -258,7 +258,8 @@ No.   Item                                                            Reason or 
                                                                       lines in CI, and the longest CW lines are left out of the
                                                                       coverage run. By the CPU time of the 8-core run of the
                                                                       final RTL, that takes the CI from some 9,400 s to some
-                                                                      8,400 s, about 73 minutes on 2 cores (Test plan, section
+                                                                      8,400 s, and the CW lines added since bring it to some
+                                                                      8,600 s, about 75 minutes on 2 cores (Test plan, section
                                                                       8.8). The CI has not been run on 2 cores since
 37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of
       CW load, or that outlasts its PRI by more than 2,060 clocks,    the Tap Bank specification, section 11.5, and drops those
@@ -312,7 +313,7 @@ minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, every
 step passing. A run on 2 cores of the same RTL was stopped after 69.5
 minutes, short of its end, and at its pace the CI takes more than 100
 minutes on 2 cores (item 36, Test plan, section 8.7). With the longest lines
-since moved to ``make long``, the estimate on 2 cores is about 73 minutes,
+since moved to ``make long``, the estimate on 2 cores is about 75 minutes,
 not yet measured. An earlier commit of version 1.2 took 22 minutes 41
 seconds on 8 cores. The full CI of the final RTL of version 1.1 took 14
 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48

@@ -155,9 +155,9 @@ Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; 
 First trigger after enable waits for the first set     ``top_early_after_enable``, timing testbench
 At most one compute command per pulse, also with the   Timing testbench, flywheel proof; assertion
 shadow flag left set                                   ``a_one_command_per_pulse``
-Enable, disable and enable again within 0 to 40        ``top_enable_toggle``
-clocks, also around the priming set's completion:
-one compute command per priming and per pulse, one
+Enable, disable and enable again within 0 to 40        ``top_enable_toggle_short`` (7 toggles), and
+clocks, also around the priming set's completion:      ``top_enable_toggle`` (20 toggles) under
+one compute command per priming and per pulse, one     ``make long``
 set per pulse, records and counters, an empty log
 Triggers every 8 clocks from just before the priming   ``top_rearm_trigger_train``,
 command after a drain or a loss of lock: the first     ``top_lock_loss_trigger_train``
@@ -308,7 +308,10 @@ sizes. Each scene is loaded and enabled, triggered at its PRI and disabled
 after its last trigger. The next scene is loaded once the block is idle, so a
 scene ends when its last window has left the output. Lines 0 and 1 (case
 ``full_scenes_cpi``) start with a whole CPI, and lines 2 to 7 (case
-``full_scenes``) have short scenes only.
+``full_scenes``) have short scenes only. Line 0 of W runs under ``make
+long`` and the others under ``make accuracy``. The per-landing CI runs
+``top_full_scenes_short_w`` (case ``full_scenes_short``), which draws 8
+short scenes in the same way (section 8.8).
 
 The following table gives the draw. Ranges are uniform unless stated.
 
@@ -437,7 +440,7 @@ CORDIC change.
 
 The eight lines ``top_rms_error_200_w_0`` to ``top_rms_error_200_w_7`` of
 section 3.6 ran in the same way on the same RTL. Line 0 runs under ``make
-test`` and lines 1 to 7 under ``make accuracy``. Each line runs 25 random
+long`` and lines 1 to 7 under ``make accuracy``. Each line runs 25 random
 scenes of two pulses, compares every output clock with the bit-true model
 and takes the RMS error over the RMS signal of each scene against the
 double-precision model, which here groups in double precision. All eight
@@ -470,7 +473,10 @@ commit ``e32134a`` (section 3.12).
 The sixteen lines ``top_full_doppler_w_0`` to ``_m_7`` run under ``make
 accuracy`` and are left out of ``make test`` and ``make coverage``, because
 they take about as long as the rest of the test list and CI must finish
-within its time on 2 cores. The two wide lines run in ``make test``.
+within its time on 2 cores. The two wide lines run under ``make long``, and
+``make test`` runs ``top_full_doppler_wide_short_w`` and ``_m`` (case
+``full_doppler_wide_short``), which draw 4 scenes each in the same way
+(section 8.8).
 
 The lines ``top_full_doppler_w_0`` to ``top_full_doppler_w_7`` and
 ``top_full_doppler_m_0`` to ``top_full_doppler_m_7`` rerun the draw and the
@@ -3021,6 +3027,182 @@ gain is the machine's. ``top_full_scenes_w_0`` took 189 s of CPU time in the
 2-core run, and 346 s on the same RTL in an earlier run of the accuracy
 lines on the loaded machine.
 
+8.7 Version 1.2
+---------------
+
+The full CI of version 1.2 (``bash .ci/run``) was run once from a fresh
+clone of commit ``0a89dd5`` in an empty folder, with an empty HOME and
+compiler cache, nothing else running on the 8 cores, and ``JOBS`` at 8. It
+took 1,361 s (22 minutes 41 seconds), against the target of 30 minutes,
+and every step passed. The following table gives the result of each step.
+
+==========  ==============================================================
+Step        Result
+==========  ==============================================================
+lint        Both builds clean, mutant table with no stale row
+elab        No latch, loop, undriven or multiply driven net in W and M
+test        271 passed, 0 failed, 7 known failures (Known issues, items
+            17, 26 and 29)
+coverage    57 test runs passed, 99.4 % lines, 99.2 % branches, 97 of 98
+            cover points hit and one excluded
+formal      26 of 26 proof and cover tasks, 9 of 9 harnesses in the
+            simulator
+mutants     46 killed, 2 waived, 7 left to ``make mutants-prove``
+==========  ==============================================================
+
+The CW and long-gate lines add some 1,900 s of CPU time to the test step,
+with ``top_cw_still`` and ``top_cw_doppler`` at 275 to 341 s each.
+
+The CI of the final RTL was started on 2 cores from a fresh clone of
+``2c1c6ca`` (RTL of ``347847c``), under ``taskset -c 0,1`` (so ``JOBS`` at
+2), with an empty HOME and compiler cache. For its first 32 minutes the
+full-range CW lines, layouts and netlist checks ran on the other six cores,
+and after that nothing else ran. It was stopped after 69.5 minutes, because
+it could not end within the time left for the change. By then lint and elab
+had passed, and the coverage step had passed with 99.5 % of lines, 99.4 % of
+branches and 98 of 99 cover points hit, one excluded. The test step had run
+74 of its 290 lines, worth 6,061 of some 10,000 s of CPU time (9,509 s by
+the cost table, which lacks the 14 new CW lines of about 490 s), and the
+proofs had started. The rest of the test step alone needs some 3,900 s of
+CPU time, at least 32 more minutes on 2 cores, and the proofs and the mutant
+step come on top, so at the pace of this run the CI of version 1.2 takes
+more than 100 minutes on 2 cores and misses that target (Known issues, item
+36). The first 32 minutes shared the machine, so the run is not a
+measurement as CI sees it. The test step is the cause. It takes some 10,000 s of CPU time, against 3,103 s in the 2-core run
+of version 1.1 (section 8.6), and the ``top_cw_*`` lines and
+``top_full_scenes_w_0`` take some 3,000 s of it.
+
+The CI was then run once more from a fresh clone of ``f544c6b`` (RTL of
+``347847c``) with an empty HOME and compiler cache, nothing else running on
+the 8 cores, and ``JOBS`` at 8. It took 1,594 s (26 minutes 34 seconds),
+against the target of 30 minutes, and every step passed: lint and elab
+clean, 285 tests passed, 0 failed and 9 known failures (Known issues, items
+17, 26, 29 and 33), coverage 99.5 % of lines and 99.4 % of branches with 98
+of 99 cover points hit and one excluded, 26 of 26 proof and cover tasks and
+9 of 9 harnesses in the simulator, and 46 mutant rows killed with 2 waived
+and 7 left to ``make mutants-prove``. The lines changed since ``d6300b5``
+are covered at 292 of 292 lines and 260 of 260 branches, against 99.4 % and
+99.4 % for the rest (``coverage.py --report-only --new-since d6300b5`` on
+the data of this run).
+
+8.8 Lines outside the per-landing CI
+------------------------------------
+
+The 8-core run of ``f544c6b`` in section 8.7 recorded some 9,400 s of CPU
+time in the ``usage.tsv`` files of its runners, which needs at least 79
+minutes on 2 cores before any loss in packing the jobs. Two changes take
+about 1,100 s off this, and every function checked by the per-landing CI
+keeps a line there.
+
+The first change moves the longest lines of ``make test`` to ``make long``,
+with a shorter line of the same case in ``make test`` for each. The
+200-scene W test gets none, because ``top_rms_error_12_w`` and ``_m``
+already run its case on 12 scenes in CI. The following table gives the
+lines and their CPU time, for the long lines from the 8-core run and for the
+short lines from a run with two jobs at a load average of 10 to 14, in which
+the long lines took 82 % of their time in the 8-core run.
+
+=============================  =======  =================================  =======  ==================================
+Line under ``make long``       CPU (s)  Line under ``make test``           CPU (s)  Shorter by
+=============================  =======  =================================  =======  ==================================
+``top_full_scenes_w_0``        192      ``top_full_scenes_short_w``        36       8 short scenes, against 25 that
+                                                                                    start with a whole CPI
+``top_rms_error_200_w_0``      77       ``top_rms_error_12_w``, ``_m``     37, 45   12 scenes, already in CI
+``top_enable_toggle_w``        71       ``top_enable_toggle_short_w``      25       7 of the 20 toggles, from every
+                                                                                    place
+``top_enable_toggle_m``        101      ``top_enable_toggle_short_m``      27       As in W
+``top_full_doppler_wide_w``    62       ``top_full_doppler_wide_short_w``  22       4 of the 10 scenes
+``top_full_doppler_wide_m``    68       ``top_full_doppler_wide_short_m``  22       As in W
+=============================  =======  =================================  =======  ==================================
+
+The short lines run on new seeds and passed on the RTL of ``347847c``, the
+final RTL of version 1.2, with every output clock bit-exact with the
+bit-true model. ``make long`` passed all six long lines on the same RTL, and
+each gave the log of the 8-core run. The following table gives the figures
+of the short full-range lines against the targets of section 3.6.
+
+=================================  ======  =======  ==========  =========  =================  ==================
+Line                               Scenes  Clocks   NRMSE mean  NRMSE      Phase word and     Phase within the
+                                                                worst      angle (RMS)        pulse (RMS)
+=================================  ======  =======  ==========  =========  =================  ==================
+``top_full_scenes_short_w``        8       176,629  0.0034 %    0.0059 %   0.0064°, 0.0104°   --
+``top_full_doppler_wide_short_w``  4       103,182  0.0013 %    0.0021 %   0.0057°, 0.0097°   0.0074°
+``top_full_doppler_wide_short_m``  4       84,033   0.0015 %    0.0017 %   0.0025°, 0.0057°   0.0051°
+=================================  ======  =======  ==========  =========  =================  ==================
+
+Two of the 8 scenes of ``top_full_scenes_short_w`` hold 2,048 contributions.
+The rate bin remainder of the wide lines is 2.8·10^-4 RMS (W) and 1.5·10^-4
+RMS (M) of the member amplitudes, against 5.4·10^-4 for a full bin, with no
+segment above the bound for its offsets and rounding.
+``top_enable_toggle_short_w`` and ``_m`` run 118,683 and 118,737 clocks.
+
+The second change concerns the CW lines. ``top_cw_still_*`` and
+``top_cw_doppler_*`` take 854 s of the test step but stay in ``make test``.
+Each runs 200 updates at the shortest PRI of 3,840 clocks, the fewest that
+give the hundreds of switches that these checks need, so no shorter line of
+either case exists. They leave the coverage run instead, with
+``top_cw_source_swap_m``, because on the data of the 8-core run the other
+tests hit every line, branch and cover point of these five, by the rule of
+section 8.5. That saves 656 s of the 1,710 s of the test list under
+Verilator. ``top_cw_source_swap_w`` stays, because without both source-swap
+lines ``timing/prt_flywheel.sv`` loses a point. The five lines, the short
+lines and ``top_rms_error_200_w_0`` join ``dv/coverage/left_out.txt``, which
+already held the other long lines, so ``coverage.py --with-left-out`` runs
+every one of them. No row of the mutant table names a moved line.
+
+The coverage step ran once on this tree, with three jobs and the options
+``--with-left-out`` and ``--new-since d6300b5``, and passed. The test list
+gave 260 passed, 0 failed and its known failures, every unit bench passed,
+188 of the 191 left-out tests ran (the other three write no data), and the
+figures without them were the same, so the final set gives them alone. The
+tree holds the flywheel change for the CW run ends, which moves two branches
+from the rest to the changed lines. The following table compares the figures
+with the 8-core run of section 8.7.
+
+==================================  =========================  ========================
+Figure                              8-core run of ``f544c6b``  This run
+==================================  =========================  ========================
+Lines                               3,890 of 3,910 (99.5 %)    3,890 of 3,910 (99.5 %)
+Branches                            3,260 of 3,279 (99.4 %)    3,260 of 3,279 (99.4 %)
+Cover points                        98 of 99, one excluded     98 of 99, one excluded
+Lines changed since ``d6300b5``     292 of 292                 292 of 292
+Branches changed since ``d6300b5``  260 of 260                 262 of 262
+==================================  =========================  ========================
+
+In this run the test list of the final set took 900 s of CPU time, the
+harness builds 607 s and the unit benches 1,312 s.
+
+The following table gives the CPU time of each step in the 8-core run and
+the estimate with both changes. The short lines are taken at their time
+above divided by 0.82. Lint, elab and the simulation of the proof
+properties are not recorded in ``usage.tsv``, and section 8.4 gives 65 s
+for lint and elab.
+
+==========================  ===========  ============  ============
+Step                        ``f544c6b``  Change (s)    Estimate (s)
+                            (s)
+==========================  ===========  ============  ============
+Test                        5,233        −572, +160    4,821
+Coverage, unit benches      1,212        0             1,212
+Coverage, harness builds    628          0             628
+Coverage, test list         1,710        −656          1,054
+Formal proofs               581          0             581
+Mutants                     75           0             75
+Total                       9,439        −1,068        8,371
+==========================  ===========  ============  ============
+
+On 2 cores the estimate needs 70 minutes for the recorded jobs and about a
+minute more for lint, elab and the coverage report. The eight CW lines
+merged since ``f544c6b`` (``top_cw_lock_arm_window``,
+``top_cw_internal_disable``, ``top_cw_sat_end`` and ``top_cw_swap_drain``)
+add some 156 s to the test step by the cost table and took 95 s in the
+coverage run above, which brings the total to some 8,620 s. The CI should
+then take about 75 minutes on 2 cores with the loss in packing, against the
+target of 100. It has not been measured. The cost table gives 1,555 s to the
+mutant rows, of which 1,398 s belong to the five rows that ``make mutants``
+leaves to ``make mutants-prove``, and the mutant step took 75 s in the
+8-core run.
+
 9 Mutants
 =========
 
@@ -3311,61 +3493,3 @@ sat strategy failed it as well.
 Row 57 was proved again after
 ``prt_gate.sv`` changed, with the same result, and row 56 was killed
 again.
-
-8.7 Version 1.2
----------------
-
-The full CI of version 1.2 (``bash .ci/run``) was run once from a fresh
-clone of commit ``0a89dd5`` in an empty folder, with an empty HOME and
-compiler cache, nothing else running on the 8 cores, and ``JOBS`` at 8. It
-took 1,361 s (22 minutes 41 seconds), against the target of 30 minutes,
-and every step passed. The following table gives the result of each step.
-
-==========  ==============================================================
-Step        Result
-==========  ==============================================================
-lint        Both builds clean, mutant table with no stale row
-elab        No latch, loop, undriven or multiply driven net in W and M
-test        271 passed, 0 failed, 7 known failures (Known issues, items
-            17, 26 and 29)
-coverage    57 test runs passed, 99.4 % lines, 99.2 % branches, 97 of 98
-            cover points hit and one excluded
-formal      26 of 26 proof and cover tasks, 9 of 9 harnesses in the
-            simulator
-mutants     46 killed, 2 waived, 7 left to ``make mutants-prove``
-==========  ==============================================================
-
-The CW and long-gate lines add some 1,900 s of CPU time to the test step,
-with ``top_cw_still`` and ``top_cw_doppler`` at 275 to 341 s each.
-
-The CI of the final RTL was started on 2 cores from a fresh clone of
-``2c1c6ca`` (RTL of ``347847c``), under ``taskset -c 0,1`` (so ``JOBS`` at
-2), with an empty HOME and compiler cache. For its first 32 minutes the
-full-range CW lines, layouts and netlist checks ran on the other six cores,
-and after that nothing else ran. It was stopped after 69.5 minutes, because
-it could not end within the time left for the change. By then lint and elab
-had passed, and the coverage step had passed with 99.5 % of lines, 99.4 % of
-branches and 98 of 99 cover points hit, one excluded. The test step had run
-74 of its 290 lines, worth 6,061 of some 10,000 s of CPU time (9,509 s by
-the cost table, which lacks the 14 new CW lines of about 490 s), and the
-proofs had started. The rest of the test step alone needs some 3,900 s of
-CPU time, at least 32 more minutes on 2 cores, and the proofs and the mutant
-step come on top, so at the pace of this run the CI of version 1.2 takes
-more than 100 minutes on 2 cores and misses that target (Known issues, item
-36). The first 32 minutes shared the machine, so the run is not a
-measurement as CI sees it. The test step is the cause. It takes some 10,000 s of CPU time, against 3,103 s in the 2-core run
-of version 1.1 (section 8.6), and the ``top_cw_*`` lines and
-``top_full_scenes_w_0`` take some 3,000 s of it.
-
-The CI was then run once more from a fresh clone of ``f544c6b`` (RTL of
-``347847c``) with an empty HOME and compiler cache, nothing else running on
-the 8 cores, and ``JOBS`` at 8. It took 1,594 s (26 minutes 34 seconds),
-against the target of 30 minutes, and every step passed: lint and elab
-clean, 285 tests passed, 0 failed and 9 known failures (Known issues, items
-17, 26, 29 and 33), coverage 99.5 % of lines and 99.4 % of branches with 98
-of 99 cover points hit and one excluded, 26 of 26 proof and cover tasks and
-9 of 9 harnesses in the simulator, and 46 mutant rows killed with 2 waived
-and 7 left to ``make mutants-prove``. The lines changed since ``d6300b5``
-are covered at 292 of 292 lines and 260 of 260 branches, against 99.4 % and
-99.4 % for the rest (``coverage.py --report-only --new-since d6300b5`` on
-the data of this run).
