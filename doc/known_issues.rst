@@ -261,28 +261,14 @@ No.   Item                                                            Reason or 
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and
                                                                       simulation read the RTL as it is
-35    The coverage of the lines changed for version 1.2 rests on two  The changed lines are covered at 292 of 292 lines and 260
-      exclusions                                                      of 260 branches against 99.4 % for the rest, in the 8-core
-                                                                      CI run of the final RTL (``coverage.py --new-since
-                                                                      d6300b5``). The saturation of the trigger offset in the
-                                                                      flywheel, which the accept window never reaches, and a
-                                                                      simulation-only saturation of the rotator report age are
-                                                                      excluded with their reasons (Test plan, section 7.4)
-36    The CI of version 1.2 has not been measured within 100 minutes  A run on 2 cores of the final RTL was stopped after 69.5
-      on 2 cores                                                      minutes with coverage passed and the test step at 6,061 of
-                                                                      some 10,000 s of CPU time, so the rest of the test step
-                                                                      alone needs at least 32 more minutes, before the proofs
-                                                                      and mutants. Its first 32 minutes shared the machine (Test
-                                                                      plan, section 8.7). The test step grew from 3,103 s in
-                                                                      version 1.1, and the ``top_cw_*`` lines and
-                                                                      ``top_full_scenes_w_0`` take some 3,000 s of it. The
-                                                                      longest lines now run under ``make long`` with shorter
-                                                                      lines in CI, and the longest CW lines are left out of the
-                                                                      coverage run. By the CPU time of the 8-core run of the
-                                                                      final RTL, that takes the CI from some 9,400 s to some
-                                                                      8,400 s, and the CW lines added since bring it to some
-                                                                      8,600 s, about 75 minutes on 2 cores (Test plan, section
-                                                                      8.8). The CI has not been run on 2 cores since
+35    The coverage of the lines changed for version 1.2 rests on two  The changed lines are covered at 292 of 292 lines and 262
+      exclusions                                                      of 262 branches against 99.4 % for the rest, in the CI
+                                                                      runs of the final RTL (``coverage.py --new-since
+                                                                      d6300b5``, Test plan, section 8.9). The saturation of the
+                                                                      trigger offset in the flywheel, which the accept window
+                                                                      never reaches, and a simulation-only saturation of the
+                                                                      rotator report age are excluded with their reasons (Test
+                                                                      plan, section 7.4)
 37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of
       CW load, or that outlasts its PRI by more than 2,060 clocks,    the Tap Bank specification, section 11.5, and drops those
       differs from the bit-true model                                 played past it (section 12.7). The model counts every
@@ -321,15 +307,14 @@ No.   Item                                                            Reason or 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) of the final RTL of version 1.2 took 26
-minutes 34 seconds on 8 cores from a fresh clone with an empty HOME, every
-step passing. A run on 2 cores of the same RTL was stopped after 69.5
-minutes, short of its end, and at its pace the CI takes more than 100
-minutes on 2 cores (item 36, Test plan, section 8.7). With the longest lines
-since moved to ``make long``, the estimate on 2 cores is about 75 minutes,
-not yet measured. An earlier commit of version 1.2 took 22 minutes 41
-seconds on 8 cores. The full CI of the final RTL of version 1.1 took 14
+The full CI (``bash .ci/run``) of the final RTL of version 1.2, with the
+lines of ``make long`` outside it, took 15 minutes 16 seconds on 8 cores and
+63 minutes 7 seconds on 2 cores, from a fresh clone with an empty HOME and
+nothing else running, every step passing, against targets of 30 and 100
+minutes (Test plan, section 8.9). Before the longest lines moved, a run of
+the RTL before the CW drain fix took 26 minutes 34 seconds on 8 cores, and
+a run on 2 cores was stopped after 69.5 minutes, short of its end (Test
+plan, section 8.7). The full CI of the final RTL of version 1.1 took 14
 minutes 20 seconds and 15 minutes 57 seconds in two runs on 8 cores and 48
-minutes 42 seconds on 2 cores, with every step passing, against targets of
-30 and 100 minutes (Test plan, section 8.6). Version 1.0 took 18 minutes 50
-seconds on 8 cores and 49 minutes 12 seconds on 2 cores.
+minutes 42 seconds on 2 cores (Test plan, section 8.6). Version 1.0 took 18
+minutes 50 seconds on 8 cores and 49 minutes 12 seconds on 2 cores.

@@ -3296,6 +3296,34 @@ mutant rows, of which 1,398 s belong to the five rows that ``make mutants``
 leaves to ``make mutants-prove``, and the mutant step took 75 s in the
 8-core run.
 
+8.9 Version 1.2, measured
+-------------------------
+
+The CI of commit ``8c37dd3``, which holds the final RTL (``f7134f8``), the
+lines of section 8.8 and the CW lines added since, was run twice from a
+fresh clone with an empty HOME and an empty build folder and compiler cache,
+with nothing else running on the machine. The run on 2 cores was held to
+cores 0 and 1, so ``.ci/run`` took JOBS=2. Every step passed in both runs,
+and the following table gives their times.
+
+=======  =========  =========================  ======================
+Cores    Time       ``make test``              Target
+=======  =========  =========================  ======================
+8        15 min 16  292 passed, 0 failed       30 min
+2        63 min 7   292 passed, 0 failed       100 min (limit 120)
+=======  =========  =========================  ======================
+
+Both runs gave the same results in every step. ``make test`` listed 9 lines
+as known (section 3 and the Known issues), the coverage step passed with
+99.5 % of lines (3,890 of 3,910), 99.4 % of branches (3,260 of 3,279) and
+98 of 99 cover points hit with one excluded, the formal step passed 26 of
+26 tasks and the properties of the 9 harnesses in the simulator, and
+``make mutants`` killed 46 rows, with 2 waived and 7 left to ``make
+mutants-prove``. On the data of the 2-core run, ``coverage.py --report-only
+--new-since d6300b5`` gives 292 of 292 lines and 262 of 262 branches of the
+RTL changed for version 1.2, against 99.4 % of the rest. The later commits
+change the testbench's helpers and the documents only.
+
 9 Mutants
 =========
 
