@@ -190,16 +190,7 @@ std::vector<PulseEvent> Study::events_of(const CwDraw& draw, int64_t first, int6
     for (int64_t rise : rises) {
       for (int64_t n = rise; n < rise + kTriggerClocks && n < *stop; ++n) levels[size_t(n)] = 1;
     }
-    TriggerConfig c;
-    c.pri = int(s.pri);
-    c.early = int(s.early);
-    c.late = int(s.late);
-    c.cpi_len = int(s.cpi_len);
-    c.glitch_len = 4;
-    c.missing_limit = 3;
-    c.arm_clock = first;
-    c.cw = true;
-    events = decide_triggers(levels, c).pulses;
+    events = decide_triggers(levels, scene_trigger_config(s, first)).pulses;
   } else {
     for (int u = 0; u < kCwSceneUpdates; ++u) {
       PulseEvent e;

@@ -4,6 +4,8 @@
 
 #include "prt_trigger.h"
 
+#include "prt_desc.h"
+
 namespace prt {
 
 namespace {
@@ -166,6 +168,20 @@ class Decider {
 };
 
 }  // namespace
+
+TriggerConfig scene_trigger_config(const Scene& scene, int64_t arm, int glitch_len, int missing_limit) {
+  TriggerConfig c;
+  c.pri = int(scene.pri);
+  c.early = int(scene.early);
+  c.late = int(scene.late);
+  c.cpi_len = int(scene.cpi_len);
+  c.glitch_len = glitch_len;
+  c.missing_limit = missing_limit;
+  c.arm_clock = arm;
+  c.cw = scene.cw_mode;
+  c.internal = scene.cw_mode && scene.update_internal;
+  return c;
+}
 
 TriggerResult decide_triggers(const std::vector<uint8_t>& sampled, const TriggerConfig& config) {
   TriggerResult result;

@@ -11,6 +11,8 @@
 
 namespace prt {
 
+struct Scene;
+
 struct TriggerConfig {
   int pri = 3840;
   int early = 0;
@@ -32,6 +34,10 @@ struct TriggerConfig {
   bool internal = false;
 };
 
+
+// Settings of a scene's own fields, armed from clock arm, with the glitch
+// filter and missing limit of TRIG_CFG
+TriggerConfig scene_trigger_config(const Scene& scene, int64_t arm, int glitch_len = 4, int missing_limit = 3);
 
 struct PulseEvent {
   int64_t ref = 0;
