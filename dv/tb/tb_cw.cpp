@@ -10,6 +10,7 @@
 
 #include "prt_cw.h"
 #include "prt_scene_bt.h"
+#include "tb_cw_common.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -22,58 +23,20 @@ using namespace prt;
 // =============================================================================
 
 constexpr uint64_t kDescBase = 0x0100000;
-constexpr uint64_t kDescStride = 0x0010000;
-constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
-constexpr uint32_t kAutomatic = PRT_AGC_AUTO << PRT_CTRL_AGC_MODE_SHIFT;
 constexpr int kFirstTriggerDelay = 9000;
-const Gain kUnity{17, 0x8000};
-
-// The reason code is four bits wide since MODE was added
-constexpr uint32_t kReasonMask = 0xF;
-
-// A trigger's strobe comes 10 clocks after its reference, and the internal
-// source's strobe NOTICE_LEAD_CLOCKS + 1 clocks before it
-constexpr int kStrobeAfterRef = 10;
-constexpr int kNoticeLead = 144;
-constexpr int kInternalRefAfterStrobe = kNoticeLead + 1;
 
 // A trigger-sourced CW scene needs gate_delay + D of at least the largest
 // age of a notice, late + 11 for a flywheel update
 constexpr int kNoticeMin = kLateMax + 11;
 
-// The status unit closes the record of a drained run after this many idle
-// clocks (WINDOW_CLOCKS + LAT_TAPS + LAT_AGC)
-constexpr int kRecordIdleClocks = kWindowClocks + kLatTaps + kLatAgc;
-
-// After a disable, STATUS.IDLE rises D + 2,118 clocks after the first
-// closed input clock when the last played group is not zero
-constexpr int kDrainClocks = 2118;
-
 // A status read that sees IDLE ends within this many clocks of its rise
 constexpr int kIdlePollClocks = 64;
 
-constexpr double kCarrierHz = 10e9;
 constexpr double kFastMps = 2500.0;
 
 // =============================================================================
 // Scenes
 // =============================================================================
-
-double samples_per_metre() { return 2.0 * samples_per_clock(kBuild) * kClockHz / kLightSpeed; }
-
-uint64_t k_delay_physical() {
-  return uint64_t(std::llround(samples_per_metre() / std::ldexp(1.0, 20) * std::ldexp(1.0, 56)));
-}
-
-uint64_t k_phase_of(double carrier) {
-  return uint64_t(std::llround(2.0 * carrier / kLightSpeed * std::ldexp(1.0, 32)));
-}
-
-// Range in metres of a programmed delay under the scene's K_delay
-double range_for(const Scene& s, double programmed) {
-  double total = programmed + double(samples_per_clock(kBuild)) * kLatencyClocks;
-  return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
-}
 
 // Programmed delay of a range in metres under the scene's K_delay
 double range_for_inverse(const Scene& s, double metres) {
@@ -81,102 +44,9 @@ double range_for_inverse(const Scene& s, double metres) {
   return total - double(samples_per_clock(kBuild)) * kLatencyClocks;
 }
 
-// Velocity in 2^-40 m per clock
-int32_t velocity_word(double mps) { return int32_t(std::llround(mps / kClockHz * std::ldexp(1.0, 40))); }
-
-Scene cw_scene(uint32_t id, bool internal = false) {
-  Scene s;
-  s.cw_mode = true;
-  s.update_internal = internal;
-  s.scene_id = id;
-  s.pri = 3840;
-  s.cpi_len = 16;
-  s.early = 16;
-  s.late = 8;
-  s.gate_delay = 32;
-  s.gate_width = 256;
-  s.coarse_delay = 0;
-  s.agc_init_shift = 17;
-  s.agc_init_fine = 0x8000;
-  s.amp_scale = 0;
-  s.k_delay = k_delay_physical();
-  s.k_phase = k_phase_of(kCarrierHz);
-  for (auto& g : s.antenna) g = 0xFFFF;
-  return s;
-}
-
-// One scatterer on the +y axis at programmed delay S * D + d + f, moving
-// along the axis (positive away), with its coefficient near level of full
-// scale. The amplitude unit keeps the product of target and scatterer RCS
-// on 16 bits, so the scatterer RCS is full scale, the target RCS sets the
-// level, and the scene's amplitude scale is raised for a far target, with
-// the targets before it scaled down to match.
-void add_target(Scene& s, double programmed, double level, double mps) {
-  const double lsb = std::ldexp(1.0, 20);
-  int64_t y = std::llround(range_for(s, programmed) * lsb);
-  double range = double(y) / lsb;
-  double need = level * range * range * 131072.0 / std::ldexp(1.0, 27);
-  const double full = 65534.0 / 65536.0;
-  if (s.amp_scale == 0 || need / s.amp_scale > full) {
-    uint32_t scale = uint32_t(std::min(65535.0, std::ceil(need / full)));
-    for (uint32_t t = 0; t < s.targets; ++t) {
-      double product = double(s.target[t].rcs_amp - 1) * s.amp_scale / scale;
-      s.target[t].rcs_amp = uint32_t(std::max(2.0, std::round(product) + 1.0));
-    }
-    s.amp_scale = std::max(1u, scale);
-  }
-  double product = std::min(full, need / s.amp_scale);
-  int t = int(s.targets);
-  s.targets = uint32_t(t + 1);
-  s.target[t].y = y;
-  s.target[t].vy = velocity_word(mps);
-  s.target[t].scatterers = 1;
-  s.target[t].rcs_amp = uint32_t(std::max(2.0, std::round(product * 65536.0) + 1.0));
-  s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
-  s.scat[t * kMaxScatterers].paths = 1;
-}
-
-uint64_t desc_address(int index) { return kDescBase + uint64_t(index) * kDescStride; }
-
 // Fetch a descriptor and return its reason code
 int load(Env& env, const Scene& c, int slot, bool corrupt_crc = false) {
-  env.memory.write(desc_address(slot), encode(c, corrupt_crc));
-  env.doorbell(desc_address(slot));
-  return int(env.wait_result() & kReasonMask);
-}
-
-void bring_up(Env& env, uint32_t trig_cfg = 0x304) {
-  env.reset(8);
-  env.memory.config.ar_ready_rate = 1.0;
-  env.memory.config.r_valid_rate = 1.0;
-  env.memory.config.latency_min = 2;
-  env.memory.config.latency_max = 6;
-  env.write(PRT_REG_TRIG_CFG, trig_cfg);
-  env.write(PRT_REG_CTRL, kManual);
-  env.write(PRT_REG_IRQ_ENABLE, PRT_IRQ_ALL);
-}
-
-int64_t enable(Env& env, uint32_t mode = kManual) {
-  env.write(PRT_REG_CTRL, mode | PRT_CTRL_ENABLE);
-  return int64_t(env.input.size());
-}
-
-void run_to(Env& env, int64_t clock) {
-  int64_t now = int64_t(env.input.size());
-  if (clock > now) env.run(clock - now);
-}
-
-TriggerConfig trigger_config(const Scene& s, int64_t arm, int glitch = 4, int missing = 3) {
-  TriggerConfig c;
-  c.pri = int(s.pri);
-  c.early = int(s.early);
-  c.late = int(s.late);
-  c.cpi_len = int(s.cpi_len);
-  c.glitch_len = glitch;
-  c.missing_limit = missing;
-  c.arm_clock = arm;
-  c.cw = s.cw_mode;
-  return c;
+  return env.load_scene(c, desc_address(kDescBase, slot), corrupt_crc);
 }
 
 // Triggers every pri clocks from first, with a random sub-clock rise and a
@@ -188,17 +58,6 @@ void periodic(Env& env, int64_t first, int count, int pri, int jitter, std::mt19
     int64_t cycle = first + int64_t(k) * pri + (k ? shift(rng) : 0);
     env.trigger.at_cycle(cycle, offset(rng), 6);
   }
-}
-
-uint32_t counter(Env& env, int index) { return env.read(PRT_REG_COUNTER(index)); }
-
-uint64_t record_field(const Record& r, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    if ((r.words[size_t(bit / 32)] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
-  }
-  return value;
 }
 
 // =============================================================================
@@ -231,36 +90,13 @@ void chirp_stimulus(Env& env, int64_t period, double span, double amplitude) {
 // Update plans
 // =============================================================================
 
-// Updates of a run, each with the scene of its bank; an update starts its
-// scene when the scene differs from that of the update before
-std::vector<CwUpdatePlan> cw_updates(const std::vector<PulseEvent>& events,
-                                     const std::vector<const Scene*>& scene_of) {
-  std::vector<CwUpdatePlan> updates;
-  for (size_t k = 0; k < events.size(); ++k) {
-    CwUpdatePlan u;
-    u.event = events[k];
-    u.scene = scene_of[k];
-    u.scene_first = k == 0 || scene_of[k] != scene_of[k - 1];
-    updates.push_back(u);
-  }
-  return updates;
-}
-
-std::vector<CwUpdatePlan> one_scene(const std::vector<PulseEvent>& events, const Scene& s) {
-  return cw_updates(events, std::vector<const Scene*>(events.size(), &s));
-}
-
 // Expected output of a run whose drain begins in clock drain (kGateOpen
 // while it goes on)
 SamplePathResult cw_expected(const Env& env, const std::vector<CwUpdatePlan>& updates, Mode mode, int64_t drain,
                              const PathSetting& setting = PathSetting()) {
-  SamplePathConfig config;
-  config.build = kBuild;
-  config.mode = mode;
-  config.initial_gain = kUnity;
+  SamplePathConfig config = cw_config(mode);
   config.agc_automatic = setting.agc_automatic;
   config.agc_target = setting.agc_target;
-  config.cw_mode = true;
   return run_sample_path(env.input, cw_plays(updates, kBuild, mode, drain), config);
 }
 
@@ -284,39 +120,6 @@ std::vector<PulseEvent> internal_updates(Env& env, const Scene& s, int64_t from,
     updates.push_back(e);
   }
   return updates;
-}
-
-// Where the output differs, update by update: the clocks that differ
-// between one marker and the next, the first of them counted from the
-// marker, and the lanes of that clock
-void describe_mismatches(const Env& env, const SamplePathResult& bit, int64_t from, int64_t to,
-                         const std::string& what) {
-  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(env.output.size()), int64_t(bit.out.size())));
-  std::vector<int64_t> bounds = bit.marker_clocks;
-  bounds.insert(bounds.begin(), from);
-  bounds.push_back(to);
-  int updates = 0;
-  int shown = 0;
-  for (size_t k = 0; k + 1 < bounds.size(); ++k) {
-    int64_t first = -1;
-    int count = 0;
-    for (int64_t m = std::max(from, bounds[k]); m < std::min(to, bounds[k + 1]); ++m) {
-      const DacGroup& want = bit.out[size_t(m)];
-      const DacGroup& seen = env.output[size_t(m)].dac;
-      bool same = want.pulse_marker == seen.pulse_marker && want.cpi_marker == seen.cpi_marker && want.ovr == seen.ovr;
-      for (int l = 0; l < kLanes; ++l) same = same && want.lane[size_t(l)] == seen.lane[size_t(l)];
-      if (same) continue;
-      if (first < 0) first = m;
-      ++count;
-    }
-    if (count == 0) continue;
-    ++updates;
-    if (shown++ >= 6) continue;
-    std::printf("%s: %s %lld, %d clocks differ, the first %lld clocks after it (output clock %lld)\n", what.c_str(),
-                k == 0 ? "before the first marker at" : "after the marker at", (long long)bounds[k], count,
-                (long long)(first - bounds[k]), (long long)first);
-  }
-  std::printf("%s: %d of %zu update intervals differ\n", what.c_str(), updates, bounds.size() - 1);
 }
 
 SamplePathResult compare_bit_true(Env& env, const std::vector<CwUpdatePlan>& updates, int64_t drain, int64_t from,
@@ -409,15 +212,6 @@ void expect_no_set_faults(Env& env) {
   env.expect_eq("SET_STALE counter", 0, counter(env, 11));
 }
 
-void expect_markers(Env& env, const SamplePathResult& r, int64_t to, const std::string& what) {
-  int seen = 0;
-  int want = 0;
-  to = std::min<int64_t>(to, int64_t(env.output.size()));
-  for (int64_t m = 0; m < to; ++m) seen += env.output[size_t(m)].dac.pulse_marker;
-  for (int64_t c : r.marker_clocks) want += c < to;
-  if (seen != want) env.error(what + ": " + std::to_string(seen) + " markers, expected " + std::to_string(want));
-}
-
 // =============================================================================
 // Scene swaps
 // =============================================================================
@@ -480,7 +274,7 @@ void swap_run(Env& env, SwapRun& run, int cpis_per_scene, int jitter) {
   if (internal) {
     events = internal_updates(env, s0, 0, int64_t(env.input.size()));
   } else {
-    events = decide_triggers(env.trigger_levels, trigger_config(s0, run.first)).pulses;
+    events = decide_triggers(env.trigger_levels, scene_trigger_config(s0, run.first)).pulses;
   }
   std::vector<const Scene*> scene_of;
   for (size_t k = 0; k < events.size(); ++k) {
@@ -496,20 +290,17 @@ void check_records(Env& env, const std::vector<CwUpdatePlan>& updates, const Sam
   int checked = 0;
   for (const auto& item : cw_record_clocks(plays, bit)) {
     if (item.second >= int64_t(env.output.size())) continue;
-    const Record* found = nullptr;
-    for (const Record& r : env.records) {
-      if (record_field(r, 210, 16) == item.first) found = &r;
-    }
+    const Record* found = find_record(env, item.first);
     std::string what = "record of CPI " + std::to_string(item.first);
     if (!found) {
       env.error("no " + what);
       continue;
     }
     env.expect_eq(what + " clock", uint64_t(item.second), uint64_t(found->cycle));
-    env.expect_eq(what + " scene_id", s.scene_id, record_field(*found, 178, 32));
-    env.expect_eq(what + " pulses", s.cpi_len, record_field(*found, 167, 11));
-    env.expect_eq(what + " broken", 0, record_field(*found, 166, 1));
-    env.expect_eq(what + " set_faults", 0, record_field(*found, 0, 8));
+    env.expect_eq(what + " scene_id", s.scene_id, record_field(*found, kRecordSceneLsb, 32));
+    env.expect_eq(what + " pulses", s.cpi_len, record_field(*found, kRecordPulsesLsb, 11));
+    env.expect_eq(what + " broken", 0, record_field(*found, kRecordBrokenLsb, 1));
+    env.expect_eq(what + " set_faults", 0, record_field(*found, kRecordSetFaultsLsb, 8));
     ++checked;
   }
   if (checked == 0) env.error("no record checked");
@@ -539,12 +330,12 @@ void test_still(Env& env) {
   periodic(env, first, count + 1, int(s.pri), 2, rng);
   run_to(env, first + int64_t(count) * s.pri - int64_t(s.pri) / 2);
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   env.expect_eq("updates", uint64_t(count), triggers.pulses.size());
   int64_t end = int64_t(env.input.size());
   auto updates = one_scene(triggers.pulses, s);
   SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "still target under a chirp");
-  expect_markers(env, bit, end, "still target");
+  expect_markers(env, bit, 0, end, "still target: markers");
 
   // Every update has the same set, so the output is one delayed copy
   std::vector<CoefSet> sets = run_sets(updates);
@@ -637,7 +428,7 @@ void test_taps_move(Env& env) {
   int64_t end = int64_t(env.input.size());
   check_full_sets(env, run.updates);
   SamplePathResult bit = compare_bit_true(env, run.updates, kGateOpen, 0, end, "every tap moving at every switch");
-  expect_markers(env, bit, end, "taps moving");
+  expect_markers(env, bit, 0, end, "taps moving: markers");
   expect_no_set_faults(env);
 }
 
@@ -679,7 +470,7 @@ void notice_case(Env& env, bool internal, int coarse, int gate_delay, const std:
   int64_t end = int64_t(env.input.size());
   check_full_sets(env, run.updates);
   SamplePathResult bit = compare_bit_true(env, run.updates, kGateOpen, 0, end, what);
-  expect_markers(env, bit, end, what);
+  expect_markers(env, bit, 0, end, what + ": markers");
   expect_no_set_faults(env);
 }
 
@@ -703,22 +494,6 @@ Scene mixed_scene(uint32_t id, bool internal) {
   return c;
 }
 
-std::vector<LogEntry> sorted(std::vector<LogEntry> entries) {
-  std::sort(entries.begin(), entries.end(), [](const LogEntry& a, const LogEntry& b) {
-    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
-  });
-  return entries;
-}
-
-void check_log(Env& env, std::vector<LogEntry> expected) {
-  std::vector<LogEntry> seen = sorted(env.drain_log());
-  expected = sorted(expected);
-  if (seen == expected) return;
-  env.error("log has " + std::to_string(seen.size()) + " entries, expected " + std::to_string(expected.size()));
-  for (const LogEntry& e : expected) std::printf("  expected %s\n", to_string(e).c_str());
-  for (const LogEntry& e : seen) std::printf("  seen     %s\n", to_string(e).c_str());
-}
-
 void check_trigger_counters(Env& env, const TriggerResult& r) {
   env.expect_eq("PULSES counter", r.pulses.size(), counter(env, 0));
   env.expect_eq("TRIGGERS counter", uint64_t(r.triggers), counter(env, 1));
@@ -731,7 +506,7 @@ void check_trigger_counters(Env& env, const TriggerResult& r) {
 
 bool any_broken_record(Env& env) {
   for (const Record& r : env.records) {
-    if (record_field(r, 166, 1)) return true;
+    if (record_field(r, kRecordBrokenLsb, 1)) return true;
   }
   return false;
 }
@@ -740,10 +515,6 @@ bool any_broken_record(Env& env) {
 // had, late + 10 clocks after its predicted reference
 int64_t lock_loss_clock(const Scene& s, const TriggerResult& triggers) {
   return triggers.pulses.back().ref + int64_t(s.pri) + std::min<int64_t>(s.late, kLateMax) + kStrobeAfterRef;
-}
-
-bool wait_idle(Env& env, int64_t limit) {
-  return env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, limit);
 }
 
 // A glitch, an early and a missing trigger in the second CPI, then the
@@ -771,7 +542,7 @@ void test_trigger(Env& env) {
   env.write(PRT_REG_CTRL, kManual);
   if (!wait_idle(env, 200)) env.error("block not idle at once after the disable that follows the loss of lock");
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   int glitch = 0, early = 0, missing = 0;
   for (const TriggerFault& f : triggers.faults) {
     if (f.entry.pulse >= 16) continue;
@@ -786,10 +557,9 @@ void test_trigger(Env& env) {
   auto updates = one_scene(triggers.pulses, s);
   SamplePathResult bit =
       compare_bit_true(env, updates, lock_loss_clock(s, triggers), 0, end, "trigger faults and loss of lock");
-  expect_markers(env, bit, end, "trigger faults");
-  std::vector<LogEntry> expected;
-  for (const TriggerFault& f : triggers.faults) expected.push_back(f.entry);
-  check_log(env, expected);
+  expect_markers(env, bit, 0, end, "trigger faults: markers");
+  std::vector<LogEntry> expected = fault_entries(triggers);
+  check_log(env, "trigger faults", expected);
   check_trigger_counters(env, triggers);
   if (!any_broken_record(env)) env.error("no record marked broken after the loss of lock");
 }
@@ -822,8 +592,8 @@ void test_internal(Env& env) {
   }
   SamplePathResult bit =
       compare_bit_true(env, one_scene(updates, s), kGateOpen, 0, end, "internal source, trigger toggling");
-  expect_markers(env, bit, end, "internal source");
-  check_log(env, {});
+  expect_markers(env, bit, 0, end, "internal source: markers");
+  check_log(env, "internal source", {});
   for (int i = 1; i <= 6; ++i) env.expect_eq("trigger counter " + std::to_string(i), 0, counter(env, i));
   // Updates go on while the counter is read
   size_t before = env.strobe_clocks.size();
@@ -895,12 +665,12 @@ void test_swap(Env& env) {
   run_to(env, first + int64_t(count) * pri - pri / 2);
   int64_t end = int64_t(env.input.size());
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(a, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(a, first));
   std::vector<const Scene*> scene_of;
   for (size_t k = 0; k < triggers.pulses.size(); ++k) scene_of.push_back(k >= size_t(2 * cpi) ? &b : &a);
   SamplePathResult bit =
       compare_bit_true(env, cw_updates(triggers.pulses, scene_of), kGateOpen, 0, end, "swaps and rejects");
-  expect_markers(env, bit, end, "swaps and rejects");
+  expect_markers(env, bit, 0, end, "swaps and rejects: markers");
   // Each entry carries the pulse of the last output marker at its result,
   // which the result clock fixes to within the poll of the result
   std::vector<LogEntry> seen = env.drain_log();
@@ -947,23 +717,10 @@ void pulsed_after_drain(Env& env, const std::string& what, uint32_t first_pulse,
   // End before the window of a seventh pulse closes
   run_to(env, first + 5 * int64_t(p.pri) + 3000);
 
-  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
-  std::copy(env.trigger_levels.begin() + from, env.trigger_levels.end(), levels.begin() + from);
-  TriggerConfig config = trigger_config(p, first);
+  TriggerConfig config = scene_trigger_config(p, first);
   config.first_pulse = first_pulse;
   config.first_cpi = first_cpi;
-  TriggerResult triggers = decide_triggers(levels, config);
-  std::vector<PlanPulse> plan;
-  for (size_t k = 0; k < triggers.pulses.size(); ++k) {
-    PlanPulse q;
-    q.event = triggers.pulses[k];
-    q.scene = &p;
-    q.scene_index = int64_t(k);
-    plan.push_back(q);
-  }
-  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
-  env.compare(bit, from + kLatencyClocks, int64_t(env.output.size()), what + ": pulsed scene after the drain");
-  env.expect_eq(what + ": pulsed pulses", 6, triggers.pulses.size());
+  check_pulsed(env, p, from, config, 6, what + ": pulsed scene after the drain");
 }
 
 void drain_case(Env& env, bool lock_loss) {
@@ -999,18 +756,16 @@ void drain_case(Env& env, bool lock_loss) {
   int64_t idle = int64_t(env.input.size());
   std::printf("%s: idle %lld clocks after the stop\n", what.c_str(), (long long)(idle - stopped));
 
-  std::vector<uint8_t> levels(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped);
-  TriggerResult triggers = decide_triggers(levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(levels_between(env, 0, stopped), scene_trigger_config(s, first));
   if (lock_loss) {
-    levels.assign(env.trigger_levels.begin(), env.trigger_levels.end());
-    triggers = decide_triggers(levels, trigger_config(s, first));
+    triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
     env.expect_eq(what + ": lock lost", 1, uint64_t(triggers.lock_lost));
   }
   const PulseEvent& final_update = triggers.pulses.back();
   int64_t drain = lock_loss ? lock_loss_clock(s, triggers) : stopped;
   int64_t gate_end = cw_gate_close(final_update, s, drain);
   SamplePathResult bit = compare_bit_true(env, one_scene(triggers.pulses, s), drain, 0, idle, what + " in mid-stream");
-  expect_markers(env, bit, idle, what);
+  expect_markers(env, bit, 0, idle, what + ": markers");
 
   // Idle clock of a disable when the last played group is fully valid and
   // not zero
@@ -1025,22 +780,15 @@ void drain_case(Env& env, bool lock_loss) {
     }
   }
 
-  // Nothing but zeros once the window has drained
-  int64_t quiet = gate_end + int64_t(s.coarse_delay) + kLatencyClocks + kWindowClocks + 64;
-  for (int64_t m = quiet; m < idle; ++m) {
-    bool zero = true;
-    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[size_t(m)].dac.lane[size_t(l)] == Cplx16{};
-    if (!zero) {
-      env.error(what + ": output not zero at clock " + std::to_string(m) + " after the drain");
-      break;
-    }
-  }
+  expect_quiet(env, gate_end, int(s.coarse_delay), idle, what);
+
   // The last record leaves through the idle count of the status unit
   env.run(kRecordIdleClocks + 100);
   for (const Record& r : env.records) {
     std::printf("%s: record of CPI %llu at clock %lld, %llu pulses, broken %llu\n", what.c_str(),
-                (unsigned long long)record_field(r, 210, 16), (long long)r.cycle,
-                (unsigned long long)record_field(r, 167, 11), (unsigned long long)record_field(r, 166, 1));
+                (unsigned long long)record_field(r, kRecordCpiLsb, 16), (long long)r.cycle,
+                (unsigned long long)record_field(r, kRecordPulsesLsb, 11),
+                (unsigned long long)record_field(r, kRecordBrokenLsb, 1));
   }
   if (!any_broken_record(env)) env.error(what + ": no record marked broken");
   pulsed_after_drain(env, what, final_update.pulse + 1, final_update.cpi + 1);
@@ -1084,7 +832,7 @@ void test_agc(Env& env) {
   run_to(env, first + int64_t(count) * pri - pri / 2);
   int64_t end = int64_t(env.input.size());
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   auto updates = one_scene(triggers.pulses, s);
   PathSetting agc;
   agc.agc_automatic = true;
@@ -1159,10 +907,10 @@ void test_reset(Env& env) {
   periodic(env, again, 9, int(s.pri), 0, rng);
   run_to(env, again + 8 * int64_t(s.pri) + int64_t(s.pri) / 2);
   int64_t end = int64_t(env.input.size());
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, again));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, again));
   SamplePathResult bit =
       compare_bit_true(env, one_scene(triggers.pulses, s), kGateOpen, 0, end, "CW run after a reset in mid-stream");
-  expect_markers(env, bit, end, "after reset");
+  expect_markers(env, bit, 0, end, "after reset: markers");
   env.expect_eq("updates after the reset", 9, triggers.pulses.size());
 }
 
@@ -1325,7 +1073,7 @@ void test_fmcw(Env& env) {
   periodic(env, first, frame + 2, int(s.pri), 0, rng);
   run_to(env, first + int64_t(frame + 1) * s.pri + 500);
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   if (triggers.pulses.size() < size_t(frame + 1)) {
     env.error("only " + std::to_string(triggers.pulses.size()) + " updates");
     return;
@@ -1550,7 +1298,7 @@ void test_doppler(Env& env) {
   run_to(env, first + int64_t(count) * s.pri - int64_t(s.pri) / 2);
   int64_t end = int64_t(env.input.size());
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   env.expect_eq("updates", uint64_t(count), triggers.pulses.size());
   auto updates = one_scene(triggers.pulses, s);
   SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "moving targets");
@@ -1583,7 +1331,7 @@ void test_offset(Env& env) {
   run_to(env, clock - int64_t(s.pri) / 2);
   int64_t end = int64_t(env.input.size());
 
-  TriggerResult triggers = decide_triggers(env.trigger_levels, trigger_config(s, first));
+  TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   env.expect_eq("updates", uint64_t(count), triggers.pulses.size());
   for (size_t k = 0; k < triggers.pulses.size() && k < offsets.size(); ++k) {
     if (triggers.pulses[k].offset != offsets[k]) env.error("stimulus: offset of update " + std::to_string(k));
@@ -1596,7 +1344,7 @@ void test_offset(Env& env) {
                    "offsets at the window edges against the double model");
   check_echo_phase(env, bit.out, s, dbl, bit, first_marker(bit), end,
                    "bit-true model of the offsets at the window edges against the double model", false);
-  check_log(env, {});
+  check_log(env, "offsets at the window edges", {});
   expect_no_set_faults(env);
 }
 
@@ -1616,15 +1364,6 @@ struct SourcePlan {
   const Scene* scene;
   int count;
 };
-
-// Strobe of an update as the timing unit places it: after a trigger's
-// reference, after the end of a flywheel window, or ahead of an internal
-// reference
-int64_t expected_strobe(const PulseEvent& e, const Scene& s) {
-  if (s.update_internal) return e.ref - kInternalRefAfterStrobe;
-  if (e.triggered) return e.ref + kStrobeAfterRef;
-  return e.ref + std::min<int64_t>(s.late, kLateMax) + kStrobeAfterRef;
-}
 
 // Longest run of all-zero output clocks in [from, to)
 int64_t longest_zero_run(const Env& env, int64_t from, int64_t to, int64_t* at) {
@@ -1731,15 +1470,9 @@ void test_source_swap(Env& env) {
   // Model decisions, each scene with its own source and windows
   std::vector<TriggerScene> trigger_scenes;
   for (const SourcePlan& p : plan) {
-    TriggerScene t;
-    t.config = trigger_config(*p.scene, enabled + kArmWaitClocks);
-    t.config.internal = p.scene->update_internal;
-    t.cpis = p.count / cpi;
-    trigger_scenes.push_back(t);
+    trigger_scenes.push_back(trigger_scene(*p.scene, enabled + kArmWaitClocks, p.count / cpi));
   }
-  TriggerResult decided = decide_trigger_scenes(std::vector<uint8_t>(env.trigger_levels.begin(),
-                                                                     env.trigger_levels.begin() + end),
-                                                trigger_scenes);
+  TriggerResult decided = decide_trigger_scenes(levels_between(env, 0, end), trigger_scenes);
   env.expect_eq("updates", uint64_t(total), decided.pulses.size());
   if (decided.pulses.size() < size_t(total)) return;
   decided.pulses.resize(size_t(total));
@@ -1766,26 +1499,13 @@ void test_source_swap(Env& env) {
   auto updates = cw_updates(decided.pulses, scene_of);
 
   // Strobes placed from the last reference of the scene before
-  if (env.need_probes()) {
-    int wrong = 0;
-    for (int k = 0; k < total; ++k) {
-      int64_t want = expected_strobe(decided.pulses[size_t(k)], *scene_of[size_t(k)]);
-      int64_t seen = k < int(env.strobe_clocks.size()) ? env.strobe_clocks[size_t(k)] : -1;
-      if (seen == want) continue;
-      if (wrong++ < 8) {
-        std::printf("ERROR update %d of scene %X: strobe at clock %lld, expected %lld\n", k,
-                    unsigned(scene_of[size_t(k)]->scene_id), (long long)seen, (long long)want);
-      }
-    }
-    if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
-  }
+  if (env.need_probes()) check_strobes(env, decided, scene_of, "source swaps");
 
   // Every output clock against the bit-true model
   SamplePathResult bit = compare_bit_true(env, updates, kGateOpen, 0, end, "source swaps");
-  expect_markers(env, bit, end, "source swaps");
-  std::vector<LogEntry> expected;
-  for (const TriggerFault& f : decided.faults) expected.push_back(f.entry);
-  check_log(env, expected);
+  expect_markers(env, bit, 0, end, "source swaps: markers");
+  std::vector<LogEntry> expected = fault_entries(decided);
+  check_log(env, "source swaps", expected);
   check_trigger_counters(env, decided);
   expect_no_set_faults(env);
 
@@ -1794,19 +1514,16 @@ void test_source_swap(Env& env) {
   for (const auto& item : cw_record_clocks(cw_plays(updates, kBuild, Mode::BitTrue), bit)) {
     if (item.second >= end) continue;
     const Scene& owner = *scene_of[std::min(size_t(item.first) * size_t(cpi), scene_of.size() - 1)];
-    const Record* found = nullptr;
-    for (const Record& r : env.records) {
-      if (record_field(r, 210, 16) == item.first) found = &r;
-    }
+    const Record* found = find_record(env, item.first);
     std::string what = "record of CPI " + std::to_string(item.first);
     if (!found) {
       env.error("no " + what);
       continue;
     }
     env.expect_eq(what + " clock", uint64_t(item.second), uint64_t(found->cycle));
-    env.expect_eq(what + " scene_id", owner.scene_id, record_field(*found, 178, 32));
-    env.expect_eq(what + " pulses", owner.cpi_len, record_field(*found, 167, 11));
-    env.expect_eq(what + " broken", 0, record_field(*found, 166, 1));
+    env.expect_eq(what + " scene_id", owner.scene_id, record_field(*found, kRecordSceneLsb, 32));
+    env.expect_eq(what + " pulses", owner.cpi_len, record_field(*found, kRecordPulsesLsb, 11));
+    env.expect_eq(what + " broken", 0, record_field(*found, kRecordBrokenLsb, 1));
     ++checked;
   }
   if (checked < 5) env.error("only " + std::to_string(checked) + " records checked");
@@ -1851,16 +1568,17 @@ void test_source_swap(Env& env) {
 // top_cw_source_swap_lock
 // =============================================================================
 
-// Least significant bits of status record fields
-constexpr int kRecordCpiLsb = 210;
-constexpr int kRecordSceneLsb = 178;
-constexpr int kRecordPulsesLsb = 167;
-constexpr int kRecordBrokenLsb = 166;
-constexpr int kRecordTriggerFaultsLsb = 8;
-
 // The trigger after a loss of lock comes this long after the decision, well
 // past the drain and the priming set
 constexpr int64_t kRelockClocks = 15000;
+
+// Strobe of every update of the run, and no other strobe
+void check_all_strobes(Env& env, const TriggerResult& all, const std::vector<const Scene*>& scene_of,
+                       const std::string& what) {
+  if (!env.need_probes()) return;
+  check_strobes(env, all, scene_of, what);
+  env.expect_eq(what + ": strobes", all.pulses.size(), env.strobe_clocks.size());
+}
 
 // Output clocks in [from, to) with a nonzero lane
 int64_t nonzero_clocks(const Env& env, int64_t from, int64_t to) {
@@ -1874,27 +1592,11 @@ int64_t nonzero_clocks(const Env& env, int64_t from, int64_t to) {
   return count;
 }
 
-const Record* find_record(Env& env, uint32_t cpi) {
-  const Record* found = nullptr;
-  for (const Record& r : env.records) {
-    if (record_field(r, kRecordCpiLsb, 16) == cpi) found = &r;
-  }
-  return found;
-}
-
-// Output of a run that drained and started again: the update before the
-// restart has its gate closed at gate_end, and the motion continues
-SamplePathResult restarted_expected(const Env& env, const std::vector<CwUpdatePlan>& updates, size_t last_before,
-                                    int64_t gate_end) {
-  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue);
-  PulsePlay& closed = plays[last_before];
-  closed.gate_width = int(std::clamp<int64_t>(gate_end - closed.gate_start, 0, INT32_MAX));
-  SamplePathConfig config;
-  config.build = kBuild;
-  config.mode = Mode::BitTrue;
-  config.initial_gain = kUnity;
-  config.cw_mode = true;
-  return run_sample_path(env.input, plays, config);
+// Output of runs that drained and started again, the motion going on: each
+// listed update has its gate closed at the clock paired with it
+SamplePathResult closed_expected(const Env& env, const std::vector<CwUpdatePlan>& updates,
+                                 const std::vector<std::pair<size_t, int64_t>>& closes) {
+  return run_sample_path(env.input, closed_plays(updates, closes), cw_config());
 }
 
 // A (trigger, missing_limit 3) ends on two flywheel updates, B (internal)
@@ -1985,11 +1687,8 @@ void test_source_swap_lock(Env& env) {
   // Model decisions, each scene with its own source and windows
   std::vector<TriggerScene> trigger_scenes;
   for (const SourcePlan& p : plan) {
-    TriggerScene t;
-    t.config = trigger_config(*p.scene, arm);
-    t.config.internal = p.scene->update_internal;
+    TriggerScene t = trigger_scene(*p.scene, arm, p.count / cpi);
     t.config.rearm_clocks = kRelockClocks - 2000;
-    t.cpis = p.count / cpi;
     trigger_scenes.push_back(t);
   }
   TriggerResult decided = decide_trigger_scenes(env.trigger_levels, trigger_scenes);
@@ -2010,8 +1709,7 @@ void test_source_swap_lock(Env& env) {
   }
 
   // Two MISSING in A, two in C, then LOCK_LOST naming the last update
-  std::vector<LogEntry> expected;
-  for (const TriggerFault& f : decided.faults) expected.push_back(f.entry);
+  std::vector<LogEntry> expected = fault_entries(decided);
   std::vector<LogEntry> planned;
   for (int k : {2 * cpi - 2, 2 * cpi - 1, 4 * cpi, 4 * cpi + 1}) planned.push_back({LOG_MISSING, uint32_t(k), 0});
   planned.push_back({LOG_LOCK_LOST, uint32_t(before_loss - 1), 3});
@@ -2044,39 +1742,23 @@ void test_source_swap_lock(Env& env) {
   // Every output clock up to the update that locks again, the drain included
   const int64_t drain = cw_lock_loss_drain(decided);
   SamplePathResult bit = compare_bit_true(env, updates, drain, 0, relock, "source swaps and loss of lock");
-  expect_markers(env, bit, relock, "source swaps and loss of lock");
+  expect_markers(env, bit, 0, relock, "source swaps and loss of lock: markers");
   int64_t gate_end = cw_gate_close(first_run.back(), c, drain);
-  int64_t quiet = gate_end + int64_t(c.coarse_delay) + kLatencyClocks + kWindowClocks + 64;
-  for (int64_t m = quiet; m < relock; ++m) {
-    bool zero = true;
-    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[size_t(m)].dac.lane[size_t(l)] == Cplx16{};
-    if (!zero) {
-      env.error("output not zero at clock " + std::to_string(m) + " after the drain");
-      break;
-    }
-  }
-  check_log(env, expected);
+  expect_quiet(env, gate_end, int(c.coarse_delay), relock, "source swaps and loss of lock");
+  check_log(env, "source swaps and loss of lock", expected);
   check_trigger_counters(env, decided);
   expect_no_set_faults(env);
 
   // Records of the closed CPIs, and of the CPI that lost lock
   const int missing_per_cpi[] = {0, 2, 0, 0, missed_in_c};
+  std::vector<RecordPlan> records;
   for (uint32_t n = 0; n < 5; ++n) {
-    std::string what = "record of CPI " + std::to_string(n);
-    const Record* found = find_record(env, n);
-    if (!found) {
-      env.error("no " + what);
-      continue;
-    }
-    const Scene& owner = *scene_of[size_t(n) * size_t(cpi)];
+    const Scene* owner = scene_of[size_t(n) * size_t(cpi)];
     const bool lost = n == 4;
-    env.expect_eq(what + " scene_id", owner.scene_id, record_field(*found, kRecordSceneLsb, 32));
-    env.expect_eq(what + " pulses", lost ? uint64_t(missed_in_c) : owner.cpi_len,
-                  record_field(*found, kRecordPulsesLsb, 11));
-    env.expect_eq(what + " broken", lost ? 1 : 0, record_field(*found, kRecordBrokenLsb, 1));
-    env.expect_eq(what + " trigger_faults", uint64_t(missing_per_cpi[n]),
-                  record_field(*found, kRecordTriggerFaultsLsb, 8));
+    records.push_back({n, owner, lost ? uint64_t(missed_in_c) : uint64_t(owner->cpi_len), lost ? 1u : 0u,
+                       uint64_t(missing_per_cpi[n])});
   }
+  check_record_plan(env, records, "source swaps and loss of lock");
   for (const auto& item : cw_record_clocks(cw_plays(updates, kBuild, Mode::BitTrue), bit)) {
     const Record* found = find_record(env, item.first);
     if (found && item.first < 4) {
@@ -2092,7 +1774,7 @@ void test_source_swap_lock(Env& env) {
   std::vector<const Scene*> scene_of_all = scene_of;
   scene_of_all.resize(size_t(total), &c);
   SamplePathResult again =
-      restarted_expected(env, cw_updates(decided.pulses, scene_of_all), size_t(before_loss - 1), gate_end);
+      closed_expected(env, cw_updates(decided.pulses, scene_of_all), {{size_t(before_loss - 1), gate_end}});
   if (env.compare(again, relock, end, "after the loss of lock, bit-true")) {
     describe_mismatches(env, again, relock, end, "after the loss of lock");
   }
@@ -2154,23 +1836,13 @@ void test_source_swap_disable(Env& env) {
   // Disable a third of the way into B's third update
   const int64_t third_b = last_a + int64_t(b_before) * b.pri;
   run_to(env, third_b + int64_t(b.pri) / 3);
-  env.write(PRT_REG_CTRL, kManual);
-  const int64_t stopped = int64_t(env.input.size());
+  const int64_t stopped = disable(env);
   if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
   env.run(kRecordIdleClocks + 100);
   const int64_t restarted = enable(env);
 
   // B again for one CPI, then C rung once its first update is out
-  auto strobe_after = [&](int64_t from, int64_t limit) -> int64_t {
-    for (;;) {
-      for (int64_t t : env.strobe_clocks) {
-        if (t >= from) return t;
-      }
-      if (int64_t(env.input.size()) > limit) return -1;
-      env.run(64);
-    }
-  };
-  const int64_t first_again = strobe_after(restarted, restarted + 20000);
+  const int64_t first_again = strobe_after(env, restarted, restarted + 20000, 64);
   if (first_again < 0) {
     env.error("no update after the new enable");
     return;
@@ -2192,14 +1864,9 @@ void test_source_swap_disable(Env& env) {
   const int64_t end = int64_t(env.input.size());
 
   // Model decisions of the run before the disable and of the one after it
-  TriggerScene scene_a;
-  scene_a.config = trigger_config(a, arm);
-  scene_a.cpis = 1;
-  TriggerScene scene_b;
-  scene_b.config = trigger_config(b, arm);
-  scene_b.config.internal = true;
-  TriggerResult before = decide_trigger_scenes(
-      std::vector<uint8_t>(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped), {scene_a, scene_b});
+  TriggerScene scene_a = trigger_scene(a, arm, 1);
+  TriggerScene scene_b = trigger_scene(b, arm);
+  TriggerResult before = decide_trigger_scenes(levels_between(env, 0, stopped), {scene_a, scene_b});
   env.expect_eq("updates before the disable", uint64_t(first_count), before.pulses.size());
   if (before.pulses.size() != size_t(first_count)) return;
   TriggerScene again_b = scene_b;
@@ -2207,10 +1874,8 @@ void test_source_swap_disable(Env& env) {
   again_b.config.first_pulse = before.pulses.back().pulse + 1;
   again_b.config.first_cpi = before.pulses.back().cpi + 1;
   again_b.cpis = 1;
-  TriggerScene scene_c;
-  scene_c.config = trigger_config(c, arm);
-  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
-  std::copy(env.trigger_levels.begin() + restarted, env.trigger_levels.end(), levels.begin() + restarted);
+  TriggerScene scene_c = trigger_scene(c, arm);
+  std::vector<uint8_t> levels = levels_between(env, restarted, int64_t(env.trigger_levels.size()));
   TriggerResult after = decide_trigger_scenes(levels, {again_b, scene_c});
   env.expect_eq("updates after the new enable", uint64_t(2 * cpi), after.pulses.size());
   if (after.pulses.size() != size_t(2 * cpi)) return;
@@ -2224,45 +1889,24 @@ void test_source_swap_disable(Env& env) {
     }
   }
 
-  TriggerResult all = before;
-  all.pulses.insert(all.pulses.end(), after.pulses.begin(), after.pulses.end());
-  all.faults.insert(all.faults.end(), after.faults.begin(), after.faults.end());
-  all.triggers += after.triggers;
-  all.glitches += after.glitches;
-  all.early += after.early;
-  all.missing += after.missing;
-  all.late += after.late;
-  all.lock_lost += after.lock_lost;
+  TriggerResult all = joined(before, after);
   env.expect_eq("trigger faults in the model", 0, all.faults.size());
   std::vector<const Scene*> scene_of(size_t(cpi), &a);
   scene_of.resize(size_t(first_count + cpi), &b);
   scene_of.resize(all.pulses.size(), &c);
 
   // Strobes of every update
-  if (env.need_probes()) {
-    int wrong = 0;
-    for (size_t k = 0; k < all.pulses.size(); ++k) {
-      int64_t want = expected_strobe(all.pulses[k], *scene_of[k]);
-      int64_t seen = k < env.strobe_clocks.size() ? env.strobe_clocks[k] : -1;
-      if (seen == want) continue;
-      if (wrong++ < 8) {
-        std::printf("ERROR update %zu of scene %X: strobe at clock %lld, expected %lld\n", k,
-                    unsigned(scene_of[k]->scene_id), (long long)seen, (long long)want);
-      }
-    }
-    if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
-    env.expect_eq("strobes", all.pulses.size(), env.strobe_clocks.size());
-  }
+  check_all_strobes(env, all, scene_of, "disable during B");
 
   // Every output clock: up to the new enable with the drain of the disable,
   // and from it on with the gate closed in between
   std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + first_count);
   auto updates_before = cw_updates(before.pulses, scene_before);
   SamplePathResult bit = compare_bit_true(env, updates_before, stopped, 0, restarted, "disable during B");
-  expect_markers(env, bit, restarted, "disable during B");
+  expect_markers(env, bit, 0, restarted, "disable during B: markers");
   const int64_t gate_end = cw_gate_close(before.pulses.back(), b, stopped);
   auto updates = cw_updates(all.pulses, scene_of);
-  SamplePathResult again = restarted_expected(env, updates, size_t(first_count - 1), gate_end);
+  SamplePathResult again = closed_expected(env, updates, {{size_t(first_count - 1), gate_end}});
   if (env.compare(again, restarted, end, "after the new enable, bit-true")) {
     describe_mismatches(env, again, restarted, end, "after the new enable");
   }
@@ -2270,122 +1914,21 @@ void test_source_swap_disable(Env& env) {
               "%lld of %lld output clocks nonzero after it\n",
               (long long)stopped, (long long)gate_end, (long long)restarted, (long long)first_again,
               (long long)nonzero_clocks(env, restarted, end), (long long)(end - restarted));
-  uint64_t markers = 0;
-  for (int64_t m = restarted; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
-  uint64_t want_markers = 0;
-  for (int64_t m : again.marker_clocks) want_markers += m >= restarted && m < end;
-  env.expect_eq("markers after the new enable", want_markers, markers);
-  check_log(env, {});
+  expect_markers(env, again, restarted, end, "markers after the new enable");
+  check_log(env, "disable during B", {});
   check_trigger_counters(env, all);
   expect_no_set_faults(env);
 
   // Records: A whole, B broken by the disable, B whole again
-  const uint64_t pulses[] = {uint64_t(cpi), uint64_t(b_before), uint64_t(cpi)};
-  const Scene* owners[] = {&a, &b, &b};
-  for (uint32_t n = 0; n < 3; ++n) {
-    std::string what = "record of CPI " + std::to_string(n);
-    const Record* found = find_record(env, n);
-    if (!found) {
-      env.error("no " + what);
-      continue;
-    }
-    env.expect_eq(what + " scene_id", owners[n]->scene_id, record_field(*found, kRecordSceneLsb, 32));
-    env.expect_eq(what + " pulses", pulses[n], record_field(*found, kRecordPulsesLsb, 11));
-    env.expect_eq(what + " broken", n == 1 ? 1 : 0, record_field(*found, kRecordBrokenLsb, 1));
-    env.expect_eq(what + " trigger_faults", 0, record_field(*found, kRecordTriggerFaultsLsb, 8));
-  }
+  check_record_plan(
+      env, {{0, &a, uint64_t(cpi), 0, 0}, {1, &b, uint64_t(b_before), 1, 0}, {2, &b, uint64_t(cpi), 0, 0}},
+      "disable during B");
   env.expect_eq("SCENE_ACTIVE at the end", c.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 }
 
 // =============================================================================
 // top_cw_source_swap_restart
 // =============================================================================
-
-// Missing limit of 1, so the first window without a trigger loses lock
-constexpr uint32_t kTrigOneMissing = 0x104;
-
-// Expected output of a run that drained and started again more than once:
-// each listed update has its gate closed at the clock paired with it
-SamplePathResult closed_expected(const Env& env, const std::vector<CwUpdatePlan>& updates,
-                                 const std::vector<std::pair<size_t, int64_t>>& closes) {
-  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue);
-  for (const auto& close : closes) {
-    PulsePlay& closed = plays[close.first];
-    closed.gate_width = int(std::clamp<int64_t>(close.second - closed.gate_start, 0, INT32_MAX));
-  }
-  SamplePathConfig config;
-  config.build = kBuild;
-  config.mode = Mode::BitTrue;
-  config.initial_gain = kUnity;
-  config.cw_mode = true;
-  return run_sample_path(env.input, plays, config);
-}
-
-// First strobe seen at or after clock from, running the block up to limit
-int64_t strobe_after(Env& env, int64_t from, int64_t limit) {
-  for (;;) {
-    for (int64_t t : env.strobe_clocks) {
-      if (t >= from) return t;
-    }
-    if (int64_t(env.input.size()) > limit) return -1;
-    env.run(64);
-  }
-}
-
-TriggerResult joined(const TriggerResult& before, const TriggerResult& after) {
-  TriggerResult all = before;
-  all.pulses.insert(all.pulses.end(), after.pulses.begin(), after.pulses.end());
-  all.faults.insert(all.faults.end(), after.faults.begin(), after.faults.end());
-  all.triggers += after.triggers;
-  all.glitches += after.glitches;
-  all.early += after.early;
-  all.missing += after.missing;
-  all.late += after.late;
-  all.lock_lost += after.lock_lost;
-  return all;
-}
-
-void check_strobes(Env& env, const TriggerResult& all, const std::vector<const Scene*>& scene_of) {
-  if (!env.need_probes()) return;
-  int wrong = 0;
-  for (size_t k = 0; k < all.pulses.size(); ++k) {
-    int64_t want = expected_strobe(all.pulses[k], *scene_of[k]);
-    int64_t seen = k < env.strobe_clocks.size() ? env.strobe_clocks[k] : -1;
-    if (seen == want) continue;
-    if (wrong++ < 8) {
-      std::printf("ERROR update %zu of scene %X: strobe at clock %lld, expected %lld\n", k,
-                  unsigned(scene_of[k]->scene_id), (long long)seen, (long long)want);
-    }
-  }
-  if (wrong) env.error(std::to_string(wrong) + " update strobes misplaced");
-  env.expect_eq("strobes", all.pulses.size(), env.strobe_clocks.size());
-}
-
-struct RecordPlan {
-  const Scene* owner;
-  uint64_t pulses;
-  uint64_t broken;
-  uint64_t trigger_faults;
-};
-
-void check_record_plan(Env& env, const std::vector<RecordPlan>& plan) {
-  for (uint32_t n = 0; n < plan.size(); ++n) {
-    std::string what = "record of CPI " + std::to_string(n);
-    const Record* found = find_record(env, n);
-    if (!found) {
-      env.error("no " + what);
-      continue;
-    }
-    std::printf("record of CPI %u at clock %lld, scene %llX, %llu pulses, broken %llu\n", n, (long long)found->cycle,
-                (unsigned long long)record_field(*found, kRecordSceneLsb, 32),
-                (unsigned long long)record_field(*found, kRecordPulsesLsb, 11),
-                (unsigned long long)record_field(*found, kRecordBrokenLsb, 1));
-    env.expect_eq(what + " scene_id", plan[n].owner->scene_id, record_field(*found, kRecordSceneLsb, 32));
-    env.expect_eq(what + " pulses", plan[n].pulses, record_field(*found, kRecordPulsesLsb, 11));
-    env.expect_eq(what + " broken", plan[n].broken, record_field(*found, kRecordBrokenLsb, 1));
-    env.expect_eq(what + " trigger_faults", plan[n].trigger_faults, record_field(*found, kRecordTriggerFaultsLsb, 8));
-  }
-}
 
 // A (trigger) for one CPI with a swap to B (internal) pending, disabled
 // while the swapping command's set is computed. The new enable primes B as a
@@ -2429,8 +1972,7 @@ void test_source_swap_restart(Env& env) {
   // Disable while the swapping command's set is computed, long before B's
   // first strobe
   run_to(env, last_a + kStrobeAfterRef + 40);
-  env.write(PRT_REG_CTRL, kManual);
-  const int64_t stopped = int64_t(env.input.size());
+  const int64_t stopped = disable(env);
   if (stopped >= last_a + int64_t(b.pri) - kInternalRefAfterStrobe) env.error("disable after B's first strobe");
   if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
   env.run(kRecordIdleClocks + 100);
@@ -2438,7 +1980,7 @@ void test_source_swap_restart(Env& env) {
 
   // B for one CPI, with the trigger input toggling, then C rung once B's
   // first update is out
-  const int64_t first_again = strobe_after(env, restarted, restarted + 20000);
+  const int64_t first_again = strobe_after(env, restarted, restarted + 20000, 64);
   if (first_again < 0) {
     env.error("no update after the new enable");
     return;
@@ -2467,13 +2009,12 @@ void test_source_swap_restart(Env& env) {
 
   // Model decisions of the run before the disable and of the one after it
   TriggerScene scene_a;
-  scene_a.config = trigger_config(a, arm, 4, 1);
+  scene_a.config = scene_trigger_config(a, arm, 4, 1);
   scene_a.cpis = 1;
   TriggerScene scene_b;
-  scene_b.config = trigger_config(b, arm, 4, 1);
+  scene_b.config = scene_trigger_config(b, arm, 4, 1);
   scene_b.config.internal = true;
-  TriggerResult before = decide_trigger_scenes(
-      std::vector<uint8_t>(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped), {scene_a, scene_b});
+  TriggerResult before = decide_trigger_scenes(levels_between(env, 0, stopped), {scene_a, scene_b});
   env.expect_eq("updates before the disable", uint64_t(cpi), before.pulses.size());
   if (before.pulses.size() != size_t(cpi)) return;
   TriggerScene again_b = scene_b;
@@ -2482,10 +2023,9 @@ void test_source_swap_restart(Env& env) {
   again_b.config.first_cpi = before.pulses.back().cpi + 1;
   again_b.cpis = 1;
   TriggerScene scene_c;
-  scene_c.config = trigger_config(c, arm, 4, 1);
+  scene_c.config = scene_trigger_config(c, arm, 4, 1);
   scene_c.config.rearm_clocks = kRelockClocks - 2000;
-  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
-  std::copy(env.trigger_levels.begin() + restarted, env.trigger_levels.end(), levels.begin() + restarted);
+  std::vector<uint8_t> levels = levels_between(env, restarted, int64_t(env.trigger_levels.size()));
   TriggerResult after = decide_trigger_scenes(levels, {again_b, scene_c});
   env.expect_eq("updates after the new enable", uint64_t(cpi + relocked), after.pulses.size());
   if (after.pulses.size() != size_t(cpi + relocked)) return;
@@ -2499,8 +2039,7 @@ void test_source_swap_restart(Env& env) {
     env.error("stimulus: the model does not lock again on the trigger at " + std::to_string(relock));
   }
   const std::vector<LogEntry> planned = {{LOG_LOCK_LOST, uint32_t(2 * cpi - 1), 1}};
-  std::vector<LogEntry> expected;
-  for (const TriggerFault& f : after.faults) expected.push_back(f.entry);
+  std::vector<LogEntry> expected = fault_entries(after);
   if (sorted(expected) != sorted(planned)) env.error("stimulus: the model expects other trigger faults");
   const int64_t drain = cw_lock_loss_drain(after);
 
@@ -2538,14 +2077,14 @@ void test_source_swap_restart(Env& env) {
     }
   }
   scene_of.resize(all.pulses.size(), &c);
-  check_strobes(env, all, scene_of);
+  check_all_strobes(env, all, scene_of, "restart");
 
   // Every output clock: up to the new enable with the drain of the disable,
   // and from it on with the gates closed by the disable and the loss of lock
   std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + cpi);
   SamplePathResult bit =
       compare_bit_true(env, cw_updates(before.pulses, scene_before), stopped, 0, restarted, "disable after the swap");
-  expect_markers(env, bit, restarted, "disable after the swap");
+  expect_markers(env, bit, 0, restarted, "disable after the swap: markers");
   const int64_t gate_disable = cw_gate_close(before.pulses.back(), a, stopped);
   const int64_t gate_lock = cw_gate_close(all.pulses[size_t(2 * cpi - 1)], b, drain);
   auto updates = cw_updates(all.pulses, scene_of);
@@ -2554,33 +2093,21 @@ void test_source_swap_restart(Env& env) {
   if (env.compare(again, restarted, end, "after the new enable, bit-true")) {
     describe_mismatches(env, again, restarted, end, "after the new enable");
   }
-  const int64_t quiet = gate_lock + int64_t(b.coarse_delay) + kLatencyClocks + kWindowClocks + 64;
-  for (int64_t m = quiet; m < relock; ++m) {
-    bool zero = true;
-    for (int l = 0; l < kLanes; ++l) zero = zero && env.output[size_t(m)].dac.lane[size_t(l)] == Cplx16{};
-    if (!zero) {
-      env.error("output not zero at clock " + std::to_string(m) + " after the loss of lock");
-      break;
-    }
-  }
+  expect_quiet(env, gate_lock, int(b.coarse_delay), relock, "restart");
   std::printf("restart: disabled at clock %lld, gate closed at %lld, enabled again at %lld, first strobe at %lld; "
               "lock lost at %lld, gate closed at %lld, locked again at %lld; %lld of %lld output clocks nonzero "
               "after the new enable\n",
               (long long)stopped, (long long)gate_disable, (long long)restarted, (long long)first_again,
               (long long)drain, (long long)gate_lock, (long long)relock, (long long)nonzero_clocks(env, restarted, end),
               (long long)(end - restarted));
-  uint64_t markers = 0;
-  for (int64_t m = restarted; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
-  uint64_t want_markers = 0;
-  for (int64_t m : again.marker_clocks) want_markers += m >= restarted && m < end;
-  env.expect_eq("markers after the new enable", want_markers, markers);
-  check_log(env, expected);
+  expect_markers(env, again, restarted, end, "markers after the new enable");
+  check_log(env, "restart", expected);
   check_trigger_counters(env, all);
   expect_no_set_faults(env);
 
   // Records: A whole and closed by the disable, B whole and broken by the
   // loss of lock, C still running
-  check_record_plan(env, {{&a, uint64_t(cpi), 0, 0}, {&b, uint64_t(cpi), 1, 0}});
+  check_record_plan(env, {{0, &a, uint64_t(cpi), 0, 0}, {1, &b, uint64_t(cpi), 1, 0}}, "restart");
   if (find_record(env, 2)) env.error("record of CPI 2 written while it runs");
 }
 
@@ -2618,8 +2145,7 @@ void test_source_swap_to_internal(Env& env) {
 
   // Disable a third of the way into the flywheel update
   run_to(env, ref + int64_t(a.pri) / 3);
-  env.write(PRT_REG_CTRL, kManual);
-  const int64_t stopped = int64_t(env.input.size());
+  const int64_t stopped = disable(env);
   if (!wait_idle(env, int64_t(a.pri) + a.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
   env.run(kRecordIdleClocks + 100);
   const int64_t restarted = enable(env);
@@ -2649,22 +2175,16 @@ void test_source_swap_to_internal(Env& env) {
   env.expect_eq("SCENE_ACTIVE at the end", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 
   // Model decisions of the run before the disable and of the one after it
-  TriggerScene scene_a;
-  scene_a.config = trigger_config(a, arm);
-  TriggerResult before = decide_trigger_scenes(
-      std::vector<uint8_t>(env.trigger_levels.begin(), env.trigger_levels.begin() + stopped), {scene_a});
+  TriggerScene scene_a = trigger_scene(a, arm);
+  TriggerResult before = decide_trigger_scenes(levels_between(env, 0, stopped), {scene_a});
   env.expect_eq("updates before the disable", uint64_t(a_before), before.pulses.size());
   if (before.pulses.size() != size_t(a_before)) return;
-  TriggerScene again_a;
-  again_a.config = trigger_config(a, arm_again);
+  TriggerScene again_a = trigger_scene(a, arm_again);
   again_a.config.first_pulse = before.pulses.back().pulse + 1;
   again_a.config.first_cpi = before.pulses.back().cpi + 1;
   again_a.cpis = 1;
-  TriggerScene scene_b;
-  scene_b.config = trigger_config(b, arm_again);
-  scene_b.config.internal = true;
-  std::vector<uint8_t> levels(env.trigger_levels.size(), 0);
-  std::copy(env.trigger_levels.begin() + restarted, env.trigger_levels.end(), levels.begin() + restarted);
+  TriggerScene scene_b = trigger_scene(b, arm_again);
+  std::vector<uint8_t> levels = levels_between(env, restarted, int64_t(env.trigger_levels.size()));
   TriggerResult after = decide_trigger_scenes(levels, {again_a, scene_b});
   env.expect_eq("updates after the new enable", uint64_t(cpi + b_count), after.pulses.size());
   if (after.pulses.size() != size_t(cpi + b_count)) return;
@@ -2684,14 +2204,14 @@ void test_source_swap_to_internal(Env& env) {
   TriggerResult all = joined(before, after);
   std::vector<const Scene*> scene_of(size_t(a_before + cpi), &a);
   scene_of.resize(all.pulses.size(), &b);
-  check_strobes(env, all, scene_of);
+  check_all_strobes(env, all, scene_of, "to internal");
 
   // Every output clock: up to the new enable with the drain of the disable,
   // and from it on with the gate closed in between
   std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + a_before);
   SamplePathResult bit =
       compare_bit_true(env, cw_updates(before.pulses, scene_before), stopped, 0, restarted, "disable during A");
-  expect_markers(env, bit, restarted, "disable during A");
+  expect_markers(env, bit, 0, restarted, "disable during A: markers");
   const int64_t gate_end = cw_gate_close(before.pulses.back(), a, stopped);
   auto updates = cw_updates(all.pulses, scene_of);
   SamplePathResult again = closed_expected(env, updates, {{size_t(a_before - 1), gate_end}});
@@ -2702,20 +2222,18 @@ void test_source_swap_to_internal(Env& env) {
               "%lld of %lld output clocks nonzero after the new enable\n",
               (long long)stopped, (long long)gate_end, (long long)restarted, (long long)(last_a + b.pri),
               (long long)nonzero_clocks(env, restarted, end), (long long)(end - restarted));
-  uint64_t markers = 0;
-  for (int64_t m = restarted; m < end; ++m) markers += env.output[size_t(m)].dac.pulse_marker;
-  uint64_t want_markers = 0;
-  for (int64_t m : again.marker_clocks) want_markers += m >= restarted && m < end;
-  env.expect_eq("markers after the new enable", want_markers, markers);
-  check_log(env, expected);
+  expect_markers(env, again, restarted, end, "markers after the new enable");
+  check_log(env, "to internal", expected);
   check_trigger_counters(env, all);
   expect_no_set_faults(env);
 
   // Records: A whole, A broken by the disable, A whole again, B whole
-  check_record_plan(env, {{&a, uint64_t(cpi), 0, 0},
-                          {&a, uint64_t(a_before - cpi), 1, 1},
-                          {&a, uint64_t(cpi), 0, 0},
-                          {&b, uint64_t(cpi), 0, 0}});
+  check_record_plan(env,
+                    {{0, &a, uint64_t(cpi), 0, 0},
+                     {1, &a, uint64_t(a_before - cpi), 1, 1},
+                     {2, &a, uint64_t(cpi), 0, 0},
+                     {3, &b, uint64_t(cpi), 0, 0}},
+                    "to internal");
   const auto clocks = cw_record_clocks(cw_plays(updates, kBuild, Mode::BitTrue), again);
   for (uint32_t n : {2u, 3u}) {
     const Record* found = find_record(env, n);
@@ -2800,7 +2318,7 @@ void test_internal_disable(Env& env) {
   int64_t enabled = enable(env);
   int64_t strobe = enabled - 1;
   for (int k = 0; k < 4; ++k) {
-    strobe = strobe_after(env, strobe + 1, enabled + kFirstTriggerDelay + 5 * int64_t(s.pri));
+    strobe = strobe_after(env, strobe + 1, enabled + kFirstTriggerDelay + 5 * int64_t(s.pri), 64);
     if (strobe < 0) break;
   }
   if (strobe < 0) {
@@ -2808,8 +2326,7 @@ void test_internal_disable(Env& env) {
     return;
   }
   run_to(env, strobe + 50);
-  env.write(PRT_REG_CTRL, kManual);
-  int64_t stopped = int64_t(env.input.size());
+  int64_t stopped = disable(env);
   if (!wait_idle(env, int64_t(s.pri) + s.coarse_delay + kDrainClocks + 3000)) {
     env.error("block not idle after the drain");
   }
@@ -2822,7 +2339,7 @@ void test_internal_disable(Env& env) {
   if (updates.empty()) return;
   SamplePathResult bit =
       compare_bit_true(env, one_scene(updates, s), stopped, enabled, idle, "disable before the reference");
-  expect_markers(env, bit, idle, "disable before the reference");
+  expect_markers(env, bit, 0, idle, "disable before the reference: markers");
 }
 
 Register r01("cw_still", test_still);

@@ -7,12 +7,12 @@
 #include <cstdio>
 #include <map>
 #include <string>
-#include <tuple>
 #include <vector>
 
 #include "prt_cw.h"
 #include "prt_rotator.h"
 #include "prt_scene_bt.h"
+#include "tb_cw_common.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -25,55 +25,14 @@ using namespace prt;
 // =============================================================================
 
 constexpr uint64_t kDescBase = 0x0300000;
-constexpr uint64_t kDescStride = 0x0010000;
-constexpr uint32_t kManual = PRT_AGC_MANUAL << PRT_CTRL_AGC_MODE_SHIFT;
-constexpr uint32_t kReasonMask = 0xF;
-const Gain kUnity{17, 0x8000};
-
-// Glitch filter of 4 with a missing limit of 3, or of 1
-constexpr uint32_t kTrigDefault = 0x304;
-constexpr uint32_t kTrigOneMissing = 0x104;
-constexpr int kMissingDefault = 3;
 
 // First trigger after an enable, well past the priming set; a pulsed scene
 // also waits for the window to clear
 constexpr int64_t kArmClocks = 4000;
 constexpr int64_t kPulsedArmClocks = 5000;
 
-// A trigger's strobe comes 10 clocks after its reference, and an internal
-// strobe NOTICE_LEAD_CLOCKS + 1 clocks before it
-constexpr int kStrobeAfterRef = 10;
-constexpr int kInternalRefAfterStrobe = kNoticeLeadClocks + 1;
-
-// After a disable, STATUS.IDLE rises at most D + 2,118 clocks after the
-// first closed input clock, and the status unit closes the last record
-// after WINDOW_CLOCKS + LAT_TAPS + LAT_AGC idle clocks
-constexpr int kDrainClocks = 2118;
-constexpr int kRecordIdleClocks = kWindowClocks + kLatTaps + kLatAgc;
-
-constexpr double kCarrierHz = 10e9;
 constexpr uint32_t kPri = 3840;
 constexpr uint32_t kGateDelay = 32;
-
-// Counters
-constexpr int kCounterPulses = 0;
-constexpr int kCounterTriggers = 1;
-constexpr int kCounterEarly = 3;
-constexpr int kCounterMissing = 4;
-constexpr int kCounterLockLost = 6;
-constexpr int kCounterSetLate = 10;
-constexpr int kCounterSetStale = 11;
-constexpr int kCounterCpis = 15;
-constexpr int kCounterCoefSat = 17;
-
-// Status record fields from bit 0
-constexpr int kSetFaultsLsb = 0;
-constexpr int kTriggerFaultsLsb = 8;
-constexpr int kCoefSatLsb = 80;
-constexpr int kBrokenLsb = 166;
-constexpr int kPulsesLsb = 167;
-constexpr int kSceneLsb = 178;
-constexpr int kCpiLsb = 210;
 
 // =============================================================================
 // Scenes
@@ -81,154 +40,17 @@ constexpr int kCpiLsb = 210;
 
 int spc() { return samples_per_clock(kBuild); }
 
-uint64_t k_delay_physical() {
-  const double samples_per_metre = 2.0 * spc() * kClockHz / kLightSpeed;
-  return uint64_t(std::llround(samples_per_metre / std::ldexp(1.0, 20) * std::ldexp(1.0, 56)));
-}
-
-uint64_t k_phase_of(double carrier) {
-  return uint64_t(std::llround(2.0 * carrier / kLightSpeed * std::ldexp(1.0, 32)));
-}
-
-// Velocity in 2^-40 m per clock
-int32_t velocity_word(double mps) { return int32_t(std::llround(mps / kClockHz * std::ldexp(1.0, 40))); }
-
-// Range in metres of a programmed delay under the scene's K_delay
-double range_for(const Scene& s, double programmed) {
-  double total = programmed + double(spc()) * kLatencyClocks;
-  return total * std::ldexp(1.0, 56) / double(s.k_delay) / std::ldexp(1.0, 20);
-}
-
 Scene cw_base(uint32_t id, bool internal) {
-  Scene s;
-  s.cw_mode = true;
-  s.update_internal = internal;
-  s.scene_id = id;
-  s.pri = kPri;
-  s.cpi_len = 1;
-  s.early = 16;
-  s.late = 8;
-  s.gate_delay = kGateDelay;
-  s.gate_width = 256;
-  s.coarse_delay = 0;
-  s.agc_init_shift = 17;
-  s.agc_init_fine = 0x8000;
-  s.amp_scale = 0;
-  s.k_delay = k_delay_physical();
-  s.k_phase = k_phase_of(kCarrierHz);
+  Scene s = cw_scene(id, internal, 1);
   s.doppler_enable = true;
-  s.rate_bin_shift = 0;
-  for (auto& g : s.antenna) g = 0xFFFF;
   return s;
-}
-
-// One scatterer on the +y axis at a programmed delay, moving along the axis
-// (positive away), with its coefficient near level of full scale. The
-// scatterer RCS is full scale, the target RCS sets the level, and a far
-// target raises the scene's amplitude scale, with the targets before it
-// scaled down to match.
-void add_target(Scene& s, double programmed, double level, double mps) {
-  const double lsb = std::ldexp(1.0, 20);
-  int64_t y = std::llround(range_for(s, programmed) * lsb);
-  double range = double(y) / lsb;
-  double need = level * range * range * 131072.0 / std::ldexp(1.0, 27);
-  const double full = 65534.0 / 65536.0;
-  if (s.amp_scale == 0 || need / s.amp_scale > full) {
-    uint32_t scale = uint32_t(std::min(65535.0, std::ceil(need / full)));
-    for (uint32_t t = 0; t < s.targets; ++t) {
-      double product = double(s.target[t].rcs_amp - 1) * s.amp_scale / scale;
-      s.target[t].rcs_amp = uint32_t(std::max(2.0, std::round(product) + 1.0));
-    }
-    s.amp_scale = std::max(1u, scale);
-  }
-  double product = std::min(full, need / s.amp_scale);
-  int t = int(s.targets);
-  s.targets = uint32_t(t + 1);
-  s.target[t].y = y;
-  s.target[t].vy = velocity_word(mps);
-  s.target[t].scatterers = 1;
-  s.target[t].rcs_amp = uint32_t(std::max(2.0, std::round(product * 65536.0) + 1.0));
-  s.scat[t * kMaxScatterers].rcs_amp = 0xFFFF;
-  s.scat[t * kMaxScatterers].paths = 1;
 }
 
 // =============================================================================
 // Harness steps
 // =============================================================================
 
-uint64_t desc_address(int slot) { return kDescBase + uint64_t(slot) * kDescStride; }
-
-int load(Env& env, const Scene& s, int slot) {
-  env.memory.write(desc_address(slot), encode(s));
-  env.doorbell(desc_address(slot));
-  return int(env.wait_result() & kReasonMask);
-}
-
-void bring_up(Env& env, uint32_t trig_cfg) {
-  env.reset(8);
-  env.memory.config.ar_ready_rate = 1.0;
-  env.memory.config.r_valid_rate = 1.0;
-  env.memory.config.latency_min = 2;
-  env.memory.config.latency_max = 6;
-  env.write(PRT_REG_TRIG_CFG, trig_cfg);
-  env.write(PRT_REG_CTRL, kManual);
-  env.write(PRT_REG_IRQ_ENABLE, PRT_IRQ_ALL);
-}
-
-int64_t enable(Env& env) {
-  env.write(PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE);
-  return int64_t(env.input.size());
-}
-
-// Clears the enable and returns the clock taken as the start of the drain
-int64_t disable(Env& env) {
-  env.write(PRT_REG_CTRL, kManual);
-  return int64_t(env.input.size());
-}
-
-void run_to(Env& env, int64_t clock) {
-  int64_t now = int64_t(env.input.size());
-  if (clock > now) env.run(clock - now);
-}
-
-bool wait_idle(Env& env, int64_t limit) {
-  return env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_IDLE) != 0; }, limit);
-}
-
-uint32_t counter(Env& env, int index) { return env.read(PRT_REG_COUNTER(index)); }
-
-TriggerConfig trigger_config(const Scene& s, int64_t arm, int missing = kMissingDefault) {
-  TriggerConfig c;
-  c.pri = int(s.pri);
-  c.early = int(s.early);
-  c.late = int(s.late);
-  c.cpi_len = int(s.cpi_len);
-  c.glitch_len = 4;
-  c.missing_limit = missing;
-  c.arm_clock = arm;
-  c.cw = s.cw_mode;
-  c.internal = s.cw_mode && s.update_internal;
-  return c;
-}
-
-// Trigger levels up to clock to, and zero before clock from
-std::vector<uint8_t> levels_between(const Env& env, int64_t from, int64_t to) {
-  to = std::min<int64_t>(to, int64_t(env.trigger_levels.size()));
-  std::vector<uint8_t> levels(size_t(std::max<int64_t>(to, 0)), 0);
-  for (int64_t n = std::max<int64_t>(from, 0); n < to; ++n) levels[size_t(n)] = env.trigger_levels[size_t(n)];
-  return levels;
-}
-
-// First pulse strobe seen at or after clock from, running up to limit
-int64_t strobe_after(Env& env, int64_t from, int64_t limit) {
-  for (;;) {
-    for (int64_t t : env.strobe_clocks) {
-      if (t >= from) return t;
-    }
-    if (int64_t(env.input.size()) > limit) return -1;
-    env.run(16);
-  }
-}
+int load(Env& env, const Scene& s, int slot) { return env.load_scene(s, desc_address(kDescBase, slot)); }
 
 // First finished set after clock from, running up to limit
 int64_t set_done_after(Env& env, int64_t from, int64_t limit) {
@@ -241,181 +63,23 @@ int64_t set_done_after(Env& env, int64_t from, int64_t limit) {
   }
 }
 
-// Strobe of a CW update: after a trigger's reference, after the end of a
-// flywheel window, or ahead of an internal reference
-int64_t expected_strobe(const PulseEvent& e, const Scene& s) {
-  if (s.update_internal) return e.ref - kInternalRefAfterStrobe;
-  if (e.triggered) return e.ref + kStrobeAfterRef;
-  return e.ref + std::min<int64_t>(s.late, kLateMax) + kStrobeAfterRef;
-}
-
-uint64_t record_field(const Record& r, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    if ((r.words[size_t(bit / 32)] >> (bit % 32)) & 1u) value |= uint64_t(1) << i;
-  }
-  return value;
-}
-
-const Record* find_record(const Env& env, uint32_t cpi) {
-  const Record* found = nullptr;
-  for (const Record& r : env.records) {
-    if (record_field(r, kCpiLsb, 16) == cpi) found = &r;
-  }
-  return found;
-}
-
-std::vector<LogEntry> sorted(std::vector<LogEntry> entries) {
-  std::sort(entries.begin(), entries.end(), [](const LogEntry& a, const LogEntry& b) {
-    return std::tie(a.code, a.pulse, a.info) < std::tie(b.code, b.pulse, b.info);
-  });
-  return entries;
-}
-
-void check_log(Env& env, const std::string& what, std::vector<LogEntry> expected) {
-  std::vector<LogEntry> seen = sorted(env.drain_log());
-  expected = sorted(expected);
-  if (seen == expected) return;
-  env.error(what + ": log has " + std::to_string(seen.size()) + " entries, expected " +
-            std::to_string(expected.size()));
-  for (const LogEntry& e : expected) std::printf("  expected %s\n", to_string(e).c_str());
-  for (const LogEntry& e : seen) std::printf("  seen     %s\n", to_string(e).c_str());
-}
-
-std::vector<LogEntry> fault_entries(const TriggerResult& r) {
-  std::vector<LogEntry> entries;
-  for (const TriggerFault& f : r.faults) entries.push_back(f.entry);
-  return entries;
-}
-
-TriggerResult joined(const TriggerResult& before, const TriggerResult& after) {
-  TriggerResult all = before;
-  all.pulses.insert(all.pulses.end(), after.pulses.begin(), after.pulses.end());
-  all.faults.insert(all.faults.end(), after.faults.begin(), after.faults.end());
-  all.triggers += after.triggers;
-  all.glitches += after.glitches;
-  all.early += after.early;
-  all.missing += after.missing;
-  all.late += after.late;
-  all.lock_lost += after.lock_lost;
-  return all;
-}
-
 // =============================================================================
 // Model runs
 // =============================================================================
 
-// Updates of a run, each with the scene of its bank; an update starts its
-// scene when the scene differs from that of the update before
-std::vector<CwUpdatePlan> cw_updates(const std::vector<PulseEvent>& events,
-                                     const std::vector<const Scene*>& scene_of) {
-  std::vector<CwUpdatePlan> updates;
-  for (size_t k = 0; k < events.size(); ++k) {
-    CwUpdatePlan u;
-    u.event = events[k];
-    u.scene = scene_of[k];
-    u.scene_first = k == 0 || scene_of[k] != scene_of[k - 1];
-    updates.push_back(u);
-  }
-  return updates;
-}
-
-SamplePathConfig cw_config() {
-  SamplePathConfig config;
-  config.build = kBuild;
-  config.mode = Mode::BitTrue;
-  config.initial_gain = kUnity;
-  config.cw_mode = true;
-  return config;
-}
-
-// Bit-true plays of runs separated by drains: each listed update has its
-// gate closed at the clock paired with it
-std::vector<PulsePlay> closed_plays(const std::vector<CwUpdatePlan>& updates,
-                                    const std::vector<std::pair<size_t, int64_t>>& closes) {
-  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue);
-  for (const auto& close : closes) {
-    PulsePlay& closed = plays[close.first];
-    closed.gate_width = int(std::clamp<int64_t>(close.second - closed.gate_start, 0, INT32_MAX));
-  }
-  return plays;
-}
-
-// Output clocks that differ, update by update
-void describe_mismatches(const Env& env, const SamplePathResult& bit, int64_t from, int64_t to,
-                         const std::string& what) {
-  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(env.output.size()), int64_t(bit.out.size())));
-  std::vector<int64_t> bounds = bit.marker_clocks;
-  bounds.insert(bounds.begin(), from);
-  bounds.push_back(to);
-  for (size_t k = 0; k + 1 < bounds.size(); ++k) {
-    int64_t first = -1;
-    int count = 0;
-    for (int64_t m = std::max(from, bounds[k]); m < std::min(to, bounds[k + 1]); ++m) {
-      const DacGroup& want = bit.out[size_t(m)];
-      const DacGroup& seen = env.output[size_t(m)].dac;
-      bool same = want.pulse_marker == seen.pulse_marker && want.cpi_marker == seen.cpi_marker && want.ovr == seen.ovr;
-      for (int l = 0; l < kLanes; ++l) same = same && want.lane[size_t(l)] == seen.lane[size_t(l)];
-      if (same) continue;
-      if (first < 0) first = m;
-      ++count;
-    }
-    if (count == 0) continue;
-    std::printf("%s: from clock %lld, %d clocks differ, the first at clock %lld\n", what.c_str(),
-                (long long)bounds[k], count, (long long)first);
-  }
-}
-
 void compare_output(Env& env, const SamplePathResult& bit, int64_t from, int64_t to, const std::string& what) {
   if (env.compare(bit, from, to, what + ", bit-true")) describe_mismatches(env, bit, from, to, what);
-  int seen = 0;
-  int want = 0;
-  to = std::min<int64_t>(to, int64_t(env.output.size()));
-  for (int64_t m = from; m < to; ++m) seen += env.output[size_t(m)].dac.pulse_marker;
-  for (int64_t c : bit.marker_clocks) want += c >= from && c < to;
-  env.expect_eq(what + ": markers", uint64_t(want), uint64_t(seen));
+  expect_markers(env, bit, from, to, what + ": markers");
 }
 
-void check_strobes(Env& env, const TriggerResult& all, const std::vector<const Scene*>& scene_of,
-                   const std::string& what) {
-  int wrong = 0;
-  for (size_t k = 0; k < all.pulses.size(); ++k) {
-    int64_t want = expected_strobe(all.pulses[k], *scene_of[k]);
-    int64_t seen = k < env.strobe_clocks.size() ? env.strobe_clocks[k] : -1;
-    if (seen == want) continue;
-    if (wrong++ < 8) {
-      std::printf("ERROR %s: update %zu of scene %X strobed at clock %lld, expected %lld\n", what.c_str(), k,
-                  unsigned(scene_of[k]->scene_id), (long long)seen, (long long)want);
-    }
-  }
-  if (wrong) env.error(what + ": " + std::to_string(wrong) + " update strobes misplaced");
-}
-
-struct RecordPlan {
-  uint32_t cpi;
-  const Scene* owner;
-  uint64_t pulses;
-  uint64_t broken;
-};
-
+// Planned records with no set fault, and no other record
 void check_records(Env& env, const std::vector<RecordPlan>& plan, const std::string& what) {
+  check_record_plan(env, plan, what);
   for (const RecordPlan& p : plan) {
-    std::string name = what + ": record of CPI " + std::to_string(p.cpi);
     const Record* found = find_record(env, p.cpi);
-    if (!found) {
-      env.error("no " + name);
-      continue;
-    }
-    std::printf("%s at clock %lld, scene %llX, %llu pulses, broken %llu\n", name.c_str(), (long long)found->cycle,
-                (unsigned long long)record_field(*found, kSceneLsb, 32),
-                (unsigned long long)record_field(*found, kPulsesLsb, 11),
-                (unsigned long long)record_field(*found, kBrokenLsb, 1));
-    env.expect_eq(name + " scene_id", p.owner->scene_id, record_field(*found, kSceneLsb, 32));
-    env.expect_eq(name + " pulses", p.pulses, record_field(*found, kPulsesLsb, 11));
-    env.expect_eq(name + " broken", p.broken, record_field(*found, kBrokenLsb, 1));
-    env.expect_eq(name + " trigger_faults", 0, record_field(*found, kTriggerFaultsLsb, 8));
-    env.expect_eq(name + " set_faults", 0, record_field(*found, kSetFaultsLsb, 8));
+    if (!found) continue;
+    env.expect_eq(what + ": record of CPI " + std::to_string(p.cpi) + " set_faults", 0,
+                  record_field(*found, kRecordSetFaultsLsb, 8));
   }
   env.expect_eq(what + ": records written", plan.size(), env.records.size());
 }
@@ -541,32 +205,16 @@ int gate_bound_saturations(const PulsePlay& play) {
 void check_saturations(Env& env, const std::string& what, const std::vector<CwUpdatePlan>& updates,
                        const std::vector<PulsePlay>& plays, const SamplePathResult& bit, int flushed) {
   SceneBitTrue model(kBuild);
-  std::map<uint32_t, std::vector<int>> set_counts;
-  std::map<uint32_t, std::vector<int>> rotated_counts;
-  std::vector<int> every_set;
-  std::vector<int> every_rotated;
-
-  // Sets and rotated counts of the updates, in the order of the scene path
+  const SaturationCounts counts = saturation_counts(model, updates, bit);
+  std::vector<int> every_set = counts.set;
   for (size_t k = 0; k < updates.size(); ++k) {
     const CwUpdatePlan& u = updates[k];
-    PulseCommand command;
-    command.pulse = u.event.pulse & 0xFFFF;
-    command.cpi_first = u.event.cpi_first;
-    command.scene_first = u.scene_first;
-    command.offset = (k > 0 && !u.scene_first) ? updates[k - 1].event.offset : 0;
-    BtSet set = model.compute(*u.scene, command);
-    auto found = bit.rotator_saturations.find(u.event.pulse);
-    const int rotated = found == bit.rotator_saturations.end() ? 0 : found->second;
-    set_counts[u.event.cpi].push_back(set.counts.coef_saturations);
-    rotated_counts[u.event.cpi].push_back(rotated);
-    every_set.push_back(set.counts.coef_saturations);
-    every_rotated.push_back(rotated);
     const int64_t played = k + 1 < bit.marker_clocks.size() ? bit.marker_clocks[k + 1] - bit.marker_clocks[k]
                                                             : int64_t(plays[k].gate_width);
     std::printf("%s: update %u of scene %X (CPI %u), %lld clocks played, %d set saturations, model %d rotated "
                 "saturations, %d within one PRI of the update's transmit samples\n",
                 what.c_str(), u.event.pulse, unsigned(u.scene->scene_id), u.event.cpi, (long long)played,
-                set.counts.coef_saturations, rotated, gate_bound_saturations(plays[k]));
+                counts.set[k], counts.rotated[k], gate_bound_saturations(plays[k]));
   }
 
   // Sets flushed after the last update
@@ -583,23 +231,23 @@ void check_saturations(Env& env, const std::string& what, const std::vector<CwUp
   }
 
   // Records, one per update
-  for (const auto& item : set_counts) {
+  for (const auto& item : counts.set_by_cpi) {
     const uint32_t cpi = item.first;
     const Record* found = find_record(env, cpi);
     if (!found) {
       env.error(what + ": no record of CPI " + std::to_string(cpi));
       continue;
     }
-    const uint32_t expected = record_coef_saturations(item.second, rotated_counts[cpi]);
-    const uint64_t seen = record_field(*found, kCoefSatLsb, 16);
+    const uint32_t expected = record_coef_saturations(item.second, counts.rotated_by_cpi.at(cpi));
+    const uint64_t seen = record_field(*found, kRecordCoefSatLsb, 16);
     std::printf("%s: CPI %u coef_saturations %llu, model %u\n", what.c_str(), cpi, (unsigned long long)seen,
                 expected);
     env.expect_eq(what + ": coef_saturations of CPI " + std::to_string(cpi), expected, seen);
   }
 
   // COEF_SAT counter over the whole part
-  const uint32_t events = coef_sat_events(every_set, every_rotated);
-  const uint32_t seen = counter(env, kCounterCoefSat);
+  const uint32_t events = coef_sat_events(every_set, counts.rotated);
+  const uint32_t seen = counter(env, PRT_CNT_COEF_SAT);
   std::printf("%s: COEF_SAT %u, model %u\n", what.c_str(), seen, events);
   env.expect_eq(what + ": COEF_SAT counter", events, seen);
 }
@@ -638,13 +286,14 @@ void saturation_at_stop(Env& env, bool lock_loss) {
   const int64_t end = int64_t(env.input.size());
 
   // Model of the run
+  const int missing = lock_loss ? 1 : kMissingDefault;
   TriggerResult triggers =
-      decide_triggers(levels_between(env, 0, stopped), trigger_config(s, first, lock_loss ? 1 : kMissingDefault));
+      decide_triggers(levels_between(env, 0, stopped), scene_trigger_config(s, first, kGlitchDefault, missing));
   env.expect_eq(what + ": updates", uint64_t(kSaturatingUpdates), triggers.pulses.size());
   env.expect_eq(what + ": lock lost in the model", lock_loss ? 1 : 0, uint64_t(triggers.lock_lost));
   if (triggers.pulses.empty()) return;
   const int64_t drain = lock_loss ? cw_lock_loss_drain(triggers) : stopped;
-  const auto updates = cw_updates(triggers.pulses, std::vector<const Scene*>(triggers.pulses.size(), &s));
+  const auto updates = one_scene(triggers.pulses, s);
   const std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue, drain);
   const SamplePathResult bit = run_sample_path(env.input, plays, cw_config());
   std::printf("%s: drain from clock %lld, gate closed at %lld, idle at %lld\n", what.c_str(), (long long)drain,
@@ -694,11 +343,8 @@ void saturation_at_swap(Env& env, bool longer_pri) {
   env.expect_eq(what + ": SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 
   // Model of the run, each scene with its own fields
-  TriggerScene scene_a;
-  scene_a.config = trigger_config(a, first);
-  scene_a.cpis = kSaturatingUpdates;
-  TriggerScene scene_b;
-  scene_b.config = trigger_config(b, first);
+  const TriggerScene scene_a = trigger_scene(a, first, kSaturatingUpdates);
+  const TriggerScene scene_b = trigger_scene(b, first);
   TriggerResult triggers = decide_trigger_scenes(levels_between(env, 0, stopped), {scene_a, scene_b});
   env.expect_eq(what + ": updates", uint64_t(kSaturatingUpdates + 1), triggers.pulses.size());
   if (triggers.pulses.size() != size_t(kSaturatingUpdates + 1)) return;
@@ -767,7 +413,7 @@ struct RunStart {
 RunStart start_run(Env& env, const Scene& s, int64_t enabled, int offset) {
   RunStart r;
   if (s.update_internal) {
-    r.arm = strobe_after(env, enabled, enabled + 20000);
+    r.arm = strobe_after(env, enabled, enabled + 20000, 16);
     r.refs[0] = r.arm + kInternalRefAfterStrobe;
     r.refs[1] = r.refs[0] + s.pri;
   } else {
@@ -778,13 +424,6 @@ RunStart start_run(Env& env, const Scene& s, int64_t enabled, int offset) {
     env.trigger.at_cycle(r.refs[1], 300.0, 6);
   }
   return r;
-}
-
-TriggerScene trigger_scene(const Scene& s, int64_t arm, int cpis) {
-  TriggerScene t;
-  t.config = trigger_config(s, arm);
-  t.cpis = cpis;
-  return t;
 }
 
 // A pulsed scene loaded once the block is idle, accepted at once, and three
@@ -799,22 +438,10 @@ TriggerResult pulsed_after_drain(Env& env, const std::string& what, uint32_t fir
   for (int k = 0; k < count; ++k) env.trigger.at_cycle(first + int64_t(k) * p.pri, 500.0, 6);
   run_to(env, first + int64_t(count - 1) * p.pri + 3000);
 
-  TriggerConfig config = trigger_config(p, first);
+  TriggerConfig config = scene_trigger_config(p, first);
   config.first_pulse = first_pulse;
   config.first_cpi = first_cpi;
-  TriggerResult triggers = decide_triggers(levels_between(env, from, int64_t(env.trigger_levels.size())), config);
-  std::vector<PlanPulse> plan;
-  for (size_t k = 0; k < triggers.pulses.size(); ++k) {
-    PlanPulse q;
-    q.event = triggers.pulses[k];
-    q.scene = &p;
-    q.scene_index = int64_t(k);
-    plan.push_back(q);
-  }
-  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
-  env.compare(bit, from + kLatencyClocks, int64_t(env.output.size()), what + ": pulsed scene after the drain");
-  env.expect_eq(what + ": pulsed pulses", uint64_t(count), triggers.pulses.size());
-  return triggers;
+  return check_pulsed(env, p, from, config, count, what + ": pulsed scene after the drain");
 }
 
 // Scene O for one CPI with N pending, a disable after N's swapping set is
@@ -923,15 +550,15 @@ void swap_drain_case(Env& env, bool to_internal) {
   // Pulsed scene, then records, counters and log of the whole run
   TriggerResult pulsed = pulsed_after_drain(env, what, 4, 2, p);
   all = joined(all, pulsed);
-  check_records(env, {{0, &o, 2, 0}, {1, &n, 2, 0}, {2, &p, 2, 0}}, what);
-  env.expect_eq(what + ": PULSES counter", all.pulses.size(), counter(env, kCounterPulses));
-  env.expect_eq(what + ": TRIGGERS counter", uint64_t(all.triggers), counter(env, kCounterTriggers));
-  env.expect_eq(what + ": EARLY counter", 0, counter(env, kCounterEarly));
-  env.expect_eq(what + ": MISSING counter", 0, counter(env, kCounterMissing));
-  env.expect_eq(what + ": LOCK_LOST counter", 0, counter(env, kCounterLockLost));
-  env.expect_eq(what + ": SET_LATE counter", 0, counter(env, kCounterSetLate));
-  env.expect_eq(what + ": SET_STALE counter", 0, counter(env, kCounterSetStale));
-  env.expect_eq(what + ": CPIS counter", 3, counter(env, kCounterCpis));
+  check_records(env, {{0, &o, 2, 0, 0}, {1, &n, 2, 0, 0}, {2, &p, 2, 0, 0}}, what);
+  env.expect_eq(what + ": PULSES counter", all.pulses.size(), counter(env, PRT_CNT_PULSES));
+  env.expect_eq(what + ": TRIGGERS counter", uint64_t(all.triggers), counter(env, PRT_CNT_TRIGGERS));
+  env.expect_eq(what + ": EARLY counter", 0, counter(env, PRT_CNT_EARLY));
+  env.expect_eq(what + ": MISSING counter", 0, counter(env, PRT_CNT_MISSING));
+  env.expect_eq(what + ": LOCK_LOST counter", 0, counter(env, PRT_CNT_LOCK_LOST));
+  env.expect_eq(what + ": SET_LATE counter", 0, counter(env, PRT_CNT_SET_LATE));
+  env.expect_eq(what + ": SET_STALE counter", 0, counter(env, PRT_CNT_SET_STALE));
+  env.expect_eq(what + ": CPIS counter", 3, counter(env, PRT_CNT_CPIS));
   check_log(env, what, fault_entries(all));
 }
 
