@@ -235,7 +235,7 @@ C9    Medium    W, CW, reference ranges, PRI of 32,865 clocks: a   None in the R
                 contribution's fraction drifts by 0.308 sample     of at most U_max clocks, each part computed after     ``model_cw_refresh_w``
                 over the update, and the tap extrapolates it past  its own motion and switched in like an update, was    (both known)
                 0 and 1 at both ends from one integer delay,       evaluated in the models and brings every W scene
-                1.74 % NRMSE. 26 of 200 full-range W scenes miss   within 0.25 % at U_max = 5,488 and 4,096 (3 misses
+                1.93 % NRMSE. 26 of 200 full-range W scenes miss   within 0.25 % at U_max = 5,488 and 4,096 (3 misses
                 0.25 %                                             at 8,192 and 9,600). It is not built, because it
                                                                    changes the scene path's rate, the set sequencing
                                                                    and the drop counts per update (Numbers

@@ -98,17 +98,18 @@ No.   Item                                                            Reason or 
                                                                       middle (``top_doppler_long_targets_w``, ``_m``, on the
                                                                       same commit, Test plan, section 3.13). These three lines
                                                                       are listed as known
-18    The full-range scene lines, the 200-scene W test, the           They keep the CI within its time on 2 cores (Test plan,
-      moving-target and port phase-error tests, the 400 full-range    sections 8.6 and 8.8). Line 0 of the full-range W scenes
-      scenes with intra-pulse Doppler, ``top_doppler_long_targets``,  and of the 200-scene W test, ``top_enable_toggle`` and
+18    The full-range scene lines, the 200-scene W test, the moving-   They keep the CI within its time on 2 cores (Test plan,
+      target and port phase-error tests, the 400 full-range scenes    sections 8.6 and 8.8). Line 0 of the full-range W scenes
+      with intra-pulse Doppler, ``top_doppler_long_targets``,         and of the 200-scene W test, ``top_enable_toggle`` and
       ``top_enable_toggle`` and the wide-bin lines run outside the    ``top_full_doppler_wide`` run under ``make long``, and the
       per-landing CI                                                  others under ``make accuracy``. CI keeps shorter lines of
                                                                       the same cases (``top_full_scenes_short_w``,
                                                                       ``top_rms_error_12``, ``top_enable_toggle_short`` and
-                                                                      ``top_full_doppler_wide_short``), which passed on the
-                                                                      final RTL of version 1.2 (``347847c``), where the lines of
-                                                                      ``make long`` passed again with the logs of the CI run.
-                                                                      With the draw over the whole gate range,
+                                                                      ``top_full_doppler_wide_short``), which pass in the CI
+                                                                      runs of the final RTL of version 1.2 (``f7134f8``, Test
+                                                                      plan, section 8.9). The lines of ``make long`` passed on
+                                                                      ``347847c`` with the logs of the CI run and again on
+                                                                      ``f7134f8``. With the draw over the whole gate range,
                                                                       ``top_full_scenes_w_2`` and ``_m_0`` passed on the RTL of
                                                                       the middle reference and the other 13 feature-off lines on
                                                                       version 1.2 (Test plan, section 3.7). Every other line ran
@@ -235,17 +236,18 @@ No.   Item                                                            Reason or 
 33    Full-range continuous-wave scenes of W miss the NRMSE target    Over 200 scenes per build from the reference ranges, with
       at PRIs above 10,000 clocks, and scenes at the format's         intra-pulse Doppler on and both update sources, every
       velocities and carriers miss both targets                       output clock is bit-exact with the bit-true model. M meets
-                                                                      both targets (worst scene 0.165 %, phase within the update
+                                                                      both targets (worst scene 0.166 %, phase within the update
                                                                       0.0098° RMS). W meets the phase target (0.0092° RMS) and
                                                                       misses the NRMSE target in 26 scenes, all at a PRI above
-                                                                      10,000 clocks, worst 1.74 % at a drift of 0.308 sample,
-                                                                      because the tap extrapolates the fraction from one integer
-                                                                      delay over the whole PRI (item 25). The W misses start at
-                                                                      a drift of 0.049 sample, and the share of scenes that miss
-                                                                      grows with the drift: in the models, 0 of 58 scenes up to
-                                                                      0.025 sample, 1 of 58 up to 0.05, 5 of 48 up to 0.1, 13 of
-                                                                      28 up to 0.2 and 7 of 8 above. With the refresh of item 25
-                                                                      no scene misses below a drift of 0.046 sample over a part
+                                                                      10,000 clocks, worst 1.93 % at a drift of 0.308 sample
+                                                                      (``make accuracy`` on the final RTL, f7134f8), because the
+                                                                      tap extrapolates the fraction from one integer delay over
+                                                                      the whole PRI (item 25). The W misses start at a drift of
+                                                                      0.049 sample, and the share of scenes that miss grows with
+                                                                      the drift: in the models, 0 of 58 scenes up to 0.025
+                                                                      sample, 1 of 58 up to 0.05, 5 of 48 up to 0.1, 13 of 28 up
+                                                                      to 0.2 and 7 of 8 above. With the refresh of item 25 no
+                                                                      scene misses below a drift of 0.046 sample over a part
                                                                       (``make accuracy``, ``model_cw_refresh_w``, listed as
                                                                       known for its parts of 9,600 and 8,192 clocks, and
                                                                       ``model_cw_refresh_m``, passing; Numbers specification,

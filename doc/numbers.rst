@@ -213,8 +213,8 @@ No refresh    0.111 %      1.96 %        26         0.308   0.0092°     0.168 %
 
 Without the refresh the models give 26 W scenes above 0.25 % and a largest
 drift of 0.308 sample, as the RTL lines do. The worst scene, at a PRI of
-32,865 clocks and a drift of 0.308 sample, gives 1.96 % against 1.74 % on
-the RTL, and the worst M scene 0.168 % against 0.165 %. The models play
+32,865 clocks and a drift of 0.308 sample, gives 1.96 % against 1.93 % on
+the RTL, and the worst M scene 0.168 % against 0.166 %. The models play
 another realization of the white input and leave out the clocks of each
 descriptor load and drain, which the RTL lines count in the scene's RMS.
 

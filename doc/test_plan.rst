@@ -2001,21 +2001,27 @@ prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
 The lines of the reference ranges were run on the final RTL of version 1.2
-(commit ``347847c``, test list of ``2c1c6ca``) by ``dv/run_tests.py --sim
-simulator --only top_full_cw_...``, eight lines at a time. No output clock of
-any of the 400 scenes differed from the bit-true model, and no saturation was
-seen. Every M line passes. Every W line misses the NRMSE target in one to
-seven scenes, each at a PRI above 10,000 clocks, and is listed as known
-(Known issues, item 33). The phase targets are met in both builds. The
-following table gives the totals.
+(commit ``f7134f8``, test list of ``0c31ffe``) by ``dv/run_tests.py --sim
+simulator --only top_full_cw_...``, four lines at a time. No output clock of
+any of the 400 scenes differed from the bit-true model, no saturation was
+seen, and ``STATUS.IDLE`` rose at most 9 clocks after D + 2,118 from the
+gate close in every scene. Every M line passes. Every W line misses the
+NRMSE target in one to seven scenes, each at a PRI above 10,000 clocks, and
+is listed as known (Known issues, item 33). The phase targets are met in
+both builds. The following table gives the totals.
+
+A first run on ``347847c``, before the CW drain fix, gave the same counts
+with a worst W scene of 1.74 % and a W mean of 0.107 %. The fix brings each
+scene's load earlier, so every scene after the first plays another stretch
+of the random input.
 
 ============================================  =================  =================  ======
 Quantity                                      W, lines 0 to 7    M, lines 0 to 7    Target
 ============================================  =================  =================  ======
 Scenes, trigger source and internal           200, 104 and 96    200, 104 and 96    200
 Scenes not bit-exact with the bit-true model  0                  0                  0
-NRMSE, mean over scenes                       0.107 %            0.0118 %           --
-NRMSE, worst scene                            1.74 %             0.165 %            0.25 %
+NRMSE, mean over scenes                       0.111 %            0.0122 %           --
+NRMSE, worst scene                            1.93 %             0.166 %            0.25 %
 Scenes above 0.25 %                           26                 0                  0
 Carrier phase word, RMS                       0.0055°            0.0059°            0.05°
 Contribution angle, RMS                       0.0098°            0.0100°            0.05°
@@ -2030,23 +2036,23 @@ miss is a scene above either target.
 =========================  ======  ===========  ============  ==================  =============  ======
 PRI band or source, build  Scenes  NRMSE, mean  NRMSE, worst  Phase, worst scene  Largest drift  Misses
 =========================  ======  ===========  ============  ==================  =============  ======
-Up to 10,000, W            85      0.0197 %     0.157 %       0.0216°             0.081          0
-10,001 to 20,000, W        63      0.0881 %     0.629 %       0.0170°             0.138          9
-Above 20,000, W            52      0.271 %      1.74 %        0.0197°             0.308          17
-Trigger source, W          104     0.107 %      1.74 %        0.0210°             0.308          14
-Internal source, W         96      0.107 %      1.44 %        0.0216°             0.269          12
-Up to 10,000, M            87      0.0090 %     0.0488 %      0.0199°             0.020          0
-10,001 to 20,000, M        66      0.0121 %     0.165 %       0.0185°             0.035          0
-Above 20,000, M            47      0.0164 %     0.0728 %      0.0243°             0.085          0
-Trigger source, M          104     0.0122 %     0.165 %       0.0243°             0.085          0
-Internal source, M         96      0.0113 %     0.0573 %      0.0218°             0.051          0
+Up to 10,000, W            85      0.0212 %     0.157 %       0.0216°             0.081          0
+10,001 to 20,000, W        63      0.0927 %     0.643 %       0.0170°             0.138          9
+Above 20,000, W            52      0.282 %      1.93 %        0.0197°             0.308          17
+Trigger source, W          104     0.110 %      1.93 %        0.0210°             0.308          13
+Internal source, W         96      0.113 %      1.44 %        0.0216°             0.269          13
+Up to 10,000, M            87      0.0095 %     0.0492 %      0.0199°             0.020          0
+10,001 to 20,000, M        66      0.0125 %     0.166 %       0.0185°             0.035          0
+Above 20,000, M            47      0.0167 %     0.0754 %      0.0243°             0.085          0
+Trigger source, M          104     0.0126 %     0.166 %       0.0243°             0.085          0
+Internal source, M         96      0.0118 %     0.0572 %      0.0218°             0.053          0
 =========================  ======  ===========  ============  ==================  =============  ======
 
 The W misses come from the fraction extrapolated over a whole PRI (Known
 issues, item 25). A scene of W at a PRI of 32,865 clocks and a drift of
-0.308 sample gives the worst NRMSE of 1.74 %, and the smallest drift of a
+0.308 sample gives the worst NRMSE of 1.93 %, and the smallest drift of a
 miss is 0.049 sample. The M lines, whose drift is four times smaller at the
-same PRI, stay within 0.165 %.
+same PRI, stay within 0.166 %.
 
 The following table gives each line of the reference ranges with its
 result, worst and mean scene NRMSE, phase within the update and run time
@@ -2055,22 +2061,22 @@ from the runner's ``usage.tsv``.
 ===================  ======  ============  ===========  ==========  ========  =======  =========
 Line                 Result  NRMSE, worst  NRMSE, mean  Phase, RMS  Wall (s)  CPU (s)  Clocks
 ===================  ======  ============  ===========  ==========  ========  =======  =========
-``top_full_cw_w_0``  Known   0.329 %       0.0500 %     0.0071°     758       425      1,051,545
-``top_full_cw_w_1``  Known   0.330 %       0.0408 %     0.0081°     722       416      1,026,314
-``top_full_cw_w_2``  Known   1.74 %        0.212 %      0.0099°     765       480      1,263,190
-``top_full_cw_w_3``  Known   1.44 %        0.119 %      0.0103°     606       418      1,063,746
-``top_full_cw_w_4``  Known   0.629 %       0.163 %      0.0110°     597       438      1,166,924
-``top_full_cw_w_5``  Known   0.697 %       0.0937 %     0.0074°     534       367      903,287
-``top_full_cw_w_6``  Known   1.12 %        0.141 %      0.0077°     586       425      1,069,313
-``top_full_cw_w_7``  Known   0.318 %       0.0330 %     0.0101°     537       406      1,063,640
-``top_full_cw_m_0``  Pass    0.0728 %      0.0127 %     0.0115°     1,440     535      926,986
-``top_full_cw_m_1``  Pass    0.0294 %      0.0085 %     0.0072°     1,711     637      1,084,624
-``top_full_cw_m_2``  Pass    0.0664 %      0.0138 %     0.0115°     1,622     598      1,017,532
-``top_full_cw_m_3``  Pass    0.0385 %      0.0102 %     0.0103°     1,715     645      1,074,409
-``top_full_cw_m_4``  Pass    0.0324 %      0.0103 %     0.0122°     1,506     550      924,811
-``top_full_cw_m_5``  Pass    0.165 %       0.0165 %     0.0085°     1,751     652      1,116,004
-``top_full_cw_m_6``  Pass    0.0383 %      0.0105 %     0.0079°     1,706     634      1,068,219
-``top_full_cw_m_7``  Pass    0.0488 %      0.0115 %     0.0083°     1,410     518      897,494
+``top_full_cw_w_0``  Known   0.329 %       0.0510 %     0.0071°     202       202      885,360
+``top_full_cw_w_1``  Known   0.379 %       0.0507 %     0.0081°     185       182      787,541
+``top_full_cw_w_2``  Known   1.93 %        0.218 %      0.0099°     268       268      1,134,713
+``top_full_cw_w_3``  Known   1.44 %        0.123 %      0.0103°     243       235      951,928
+``top_full_cw_w_4``  Known   0.643 %       0.164 %      0.0110°     281       272      1,101,827
+``top_full_cw_w_5``  Known   0.884 %       0.103 %      0.0074°     190       189      749,171
+``top_full_cw_w_6``  Known   1.16 %        0.147 %      0.0077°     245       245      1,008,714
+``top_full_cw_w_7``  Known   0.334 %       0.0350 %     0.0101°     182       182      766,615
+``top_full_cw_m_0``  Pass    0.0754 %      0.0137 %     0.0115°     252       245      746,675
+``top_full_cw_m_1``  Pass    0.0285 %      0.0092 %     0.0072°     299       292      879,833
+``top_full_cw_m_2``  Pass    0.0659 %      0.0141 %     0.0115°     310       310      962,310
+``top_full_cw_m_3``  Pass    0.0370 %      0.0103 %     0.0103°     332       332      1,016,678
+``top_full_cw_m_4``  Pass    0.0325 %      0.0106 %     0.0122°     282       278      856,842
+``top_full_cw_m_5``  Pass    0.166 %       0.0173 %     0.0085°     278       277      852,255
+``top_full_cw_m_6``  Pass    0.0406 %      0.0108 %     0.0079°     306       305      952,349
+``top_full_cw_m_7``  Pass    0.0492 %      0.0117 %     0.0083°     266       266      864,434
 ===================  ======  ============  ===========  ==========  ========  =======  =========
 
 The figures below are those of the sixteen format lines on the RTL of commit
@@ -3208,10 +3214,11 @@ Line under ``make long``       CPU (s)  Line under ``make test``           CPU (
 ``top_full_doppler_wide_m``    68       ``top_full_doppler_wide_short_m``  22       As in W
 =============================  =======  =================================  =======  ==================================
 
-The short lines run on new seeds and passed on the RTL of ``347847c``, the
-final RTL of version 1.2, with every output clock bit-exact with the
-bit-true model. ``make long`` passed all six long lines on the same RTL, and
-each gave the log of the 8-core run. The following table gives the figures
+The short lines run on new seeds and passed on the RTL of ``347847c``
+with every output clock bit-exact with the bit-true model. ``make long``
+passed all six long lines on the same RTL, and each gave the log of the
+8-core run. On the final RTL (``f7134f8``) the short lines pass in the CI
+runs of section 8.9, and ``make long`` passed all six long lines again. The following table gives the figures
 of the short full-range lines against the targets of section 3.6.
 
 =================================  ======  =======  ==========  =========  =================  ==================

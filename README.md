@@ -145,7 +145,7 @@ bit-exactly with the bit-true model and runs in both builds.
 |---|---|---|---|
 | Switch of a still set under a continuous chirp, 200 updates | no sample lost, repeated or changed | output equal to the input delayed and scaled at every switch, W and M | `make test` (`top_cw_still_w`, `_m`) |
 | NRMSE and carrier phase of moving targets up to 425 m/s with intra-pulse Doppler, impulse input, 200 and 25 updates | at most 0.25 % and 0.05 degrees RMS | M: 0.065 % and 0.059 %, phase 0.017 to 0.034 degrees RMS per contribution. W: 0.30 % and 0.38 %, phase 0.018 to 0.033 degrees RMS; NRMSE missed in W (Known issues, item 29) | `make test` (`top_cw_doppler_m`, `top_cw_offset_m`; `top_cw_doppler_w` and `top_cw_offset_w` are known) |
-| NRMSE and carrier phase over 200 full-range CW scenes per build, reference ranges, intra-pulse Doppler on, both update sources | at most 0.25 % and 0.05 degrees RMS | every output clock bit-exact in all 400 scenes. M: worst scene 0.165 %, mean 0.012 %, phase within the update 0.0098 degrees RMS, phase word 0.0059 degrees. W: worst scene 1.74 %, mean 0.107 %, 26 of 200 scenes above 0.25 %, all at a PRI above 10,000 clocks; phase within the update 0.0092 degrees RMS, phase word 0.0055 degrees. NRMSE missed in W, every W line known (Known issues, item 33). At the format's velocities and carriers, beyond the reference ranges, both builds miss both targets (64.8 % and 17.2 % worst, same item). A refresh of the set in parts of at most 5,488 clocks, evaluated in the models and not built, brings every W scene within 0.25 % (worst 0.199 %, Numbers specification, section 5.4) | `make accuracy` (`top_full_cw_m_*`; `top_full_cw_w_*` and `top_full_cw_format_*` are known; the refresh in `model_cw_refresh_w`, `_m`) |
+| NRMSE and carrier phase over 200 full-range CW scenes per build, reference ranges, intra-pulse Doppler on, both update sources | at most 0.25 % and 0.05 degrees RMS | every output clock bit-exact in all 400 scenes. M: worst scene 0.166 %, mean 0.012 %, phase within the update 0.0098 degrees RMS, phase word 0.0059 degrees. W: worst scene 1.93 %, mean 0.111 %, 26 of 200 scenes above 0.25 %, all at a PRI above 10,000 clocks; phase within the update 0.0092 degrees RMS, phase word 0.0055 degrees. NRMSE missed in W, every W line known (Known issues, item 33). At the format's velocities and carriers, beyond the reference ranges, both builds miss both targets (64.8 % and 17.2 % worst, same item). A refresh of the set in parts of at most 5,488 clocks, evaluated in the models and not built, brings every W scene within 0.25 % (worst 0.199 %, Numbers specification, section 5.4) | `make accuracy` (`top_full_cw_m_*`; `top_full_cw_w_*` and `top_full_cw_format_*` are known; the refresh in `model_cw_refresh_w`, `_m`) |
 | Range and Doppler of isolated targets under an FMCW transmit signal | within c/2B and one Doppler bin | every target within c/2B (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz | `make test` (`top_cw_fmcw_w`, `_m`) |
 | Update time of 2,048 contributions with CW on | within 2,600 clocks of the update strobe | 1,154 clocks worst, W and M | `make test` (`top_update_time_cw_w`, `_m`) |
 | Latency at zero programmed delay in CW | at most 80 clocks | 72 clocks in W and M | `make test` (`top_latency_cw_w`, `_m`) |
