@@ -604,6 +604,10 @@ which the rotator counts signed local time for continuous-wave mode, against
 the double-precision model of this section. The eighteen lines ran in one
 call of the runner (``dv/run_tests.py --sim simulator --jobs 2 --only
 top_full_doppler_...``). No output clock differed from the bit-true model.
+The sixteen lines of ``make accuracy`` ran again on the final RTL
+(``f7134f8``, three lines at a time) and gave the same figures in every
+band, with the same known line, and the two wide lines passed again under
+``make long``.
 Fifteen lines and both wide lines passed, and ``top_full_doppler_w_5``
 failed on the NRMSE of one scene and is listed as known. Every figure of the
 tables below equals, to the digits given, that of the same lines on the RTL

@@ -120,7 +120,7 @@ check of the Test plan instead of a requirement.
 
 | Target | Requirement or bound | Measured | Make target (test) |
 |---|---|---|---|
-| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets and gates up to the WINDOW rule's limit | at most 0.25 % over 200 random scenes | On the RTL of version 1.2 at commit 6733736, W: 0.0076 % mean, 0.64 % worst over 200 scenes, worst 0.011 % up to 1,024 clocks, 0.056 % up to 8,192 and 0.64 % above (one miss of 8 scenes, at a drift of 0.183 sample); M: 0.0050 % mean, 0.065 % worst, no miss. Against the echo model; missed above 8,192 clocks in W (Known issues, item 17) | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
+| NRMSE with the feature on, bin shift 0, full-range scenes with extended targets and gates up to the WINDOW rule's limit | at most 0.25 % over 200 random scenes | On the RTL of version 1.2 at commit 6733736, and with the same figures on the final RTL f7134f8, W: 0.0076 % mean, 0.64 % worst over 200 scenes, worst 0.011 % up to 1,024 clocks, 0.056 % up to 8,192 and 0.64 % above (one miss of 8 scenes, at a drift of 0.183 sample); M: 0.0050 % mean, 0.065 % worst, no miss. Against the echo model; missed above 8,192 clocks in W (Known issues, item 17) | `make accuracy` (`top_full_doppler_w_0` to `_7`, `top_full_doppler_m_0` to `_7`) |
 | Carrier phase error per contribution, per sample within the pulse | at most 0.05 degrees RMS | On 6733736, W 0.0086 degrees RMS, M 0.0096 (same scenes), at most 0.0154 in any band of gate width; played coefficient angle of at least 1,024 LSB 0.0157 (W), 0.0162 (M) | `make accuracy` (`top_full_doppler_*`) |
 | NRMSE and carrier phase over a gate of 32,000 clocks at 425 m/s under a chirp over 0.6 of the sample rate | at most 0.25 % and 0.05 degrees RMS | On 6733736, NRMSE 8.9 % (W) and 2.2 % (M) in the first pulse, 0.17 % and 0.055 % in the second; phase 0.031 (W) and 0.033 (M) degrees RMS; missed (Known issues, item 17) | `make test` (`top_doppler_long_w`, `_m`) and `make accuracy` (`top_doppler_long_targets_w`, `_m`) |
 | Added error of the widest recommended bin (shift 14 in W, 16 in M) | bound of the Numbers specification, section 5.3: 5.4·10^-4 RMS of the member amplitudes for a full bin | On 6733736, W 1.8·10^-4 RMS, M 2.5·10^-4 RMS, no segment above the bound for its offsets; NRMSE at most 0.018 % | `make long` (`top_full_doppler_wide_w`, `_m`) |
