@@ -109,6 +109,16 @@ package prt_pkg;
   localparam int BIN_SHIFT_MAX = 16;
   localparam int BETA_OFFSET_W = 16;
 
+  // Integer-delay steps: instants every STEP_SAMPLES of local time plus tap
+  // delay, crossing index of a key, NONE for a member that does not cross
+  localparam int STEP_SAMPLES = 16384;
+  localparam int STEP_SAMPLES_W = 14;
+  localparam int CROSS_W = 4;
+  localparam logic [CROSS_W-1:0] CROSS_NONE = 4'hF;
+  localparam int STEP_COUNT_W = 3;
+  localparam int FRAC_KEY_W = DELAY_FRAC_W + 2;
+  localparam int MEMBERS_W = 12;
+
   // Continuous-wave mode
   localparam int TRIG_OFFSET_W = 10;
   localparam int CW_LEAD_CLOCKS = 48;
@@ -203,9 +213,14 @@ package prt_pkg;
     logic signed [MOMENT_W-1:0] re;
   } moment_t;
 
+  // alpha is the delay rate of the slot's first member, members the count of
+  // contributions accumulated into the slot, saturating
   typedef struct packed {
     logic                       valid;
     logic [TAP_DELAY_W-1:0]     delay;
+    logic [CROSS_W-1:0]         crossing;
+    logic signed [ALPHA_W-1:0]  alpha;
+    logic [MEMBERS_W-1:0]       members;
     logic signed [BETA_W-1:0]   beta_ref;
     moment_t [MAX_CHANNELS-1:0] b1;
     moment_t [MAX_CHANNELS-1:0] b0;
@@ -245,7 +260,8 @@ package prt_pkg;
     logic                                   valid;
     logic                                   out_of_window;
     logic [DELAY_INT_W-1:0]                 delay_int;
-    logic [DELAY_FRAC_W-1:0]                delay_frac;
+    logic signed [FRAC_KEY_W-1:0]           delay_frac;
+    logic [CROSS_W-1:0]                     crossing;
     logic signed [ALPHA_W-1:0]              alpha;
     logic signed [BETA_W-1:0]               beta;
     logic [MAX_CHANNELS-1:0][CONTRIB_W-1:0] re;
@@ -519,10 +535,13 @@ package prt_pkg;
   } ingress_report_t;
 
   // Rotated coefficient saturations of one pulse, from the tap bank
+  // Rotated coefficient saturations of one pulse and the members of the
+  // slots turned off at the window edge, from the tap bank
   typedef struct packed {
-    logic               valid;
-    logic [CPI_W-1:0]   cpi;
-    logic [15:0]        saturations;
+    logic                 valid;
+    logic [CPI_W-1:0]     cpi;
+    logic [15:0]          saturations;
+    logic [MEMBERS_W-1:0] dropped;
   } rotator_report_t;
 
   typedef struct packed {
