@@ -141,104 +141,69 @@ grows with the square of the gate, so the largest recommended shift is
 for gates longer than 2,048 clocks, and 14 and 16 for shorter ones. With
 s = 0 the offset is zero and the remainder vanishes.
 
-5.4 Fraction drift
-------------------
+5.4 Integer-delay steps
+-----------------------
 
-A tap keeps one integer delay for the pulse, so the fraction of a moving
-member drifts over the played samples and may leave [0, 1]. The integer
-delay and fraction of a member are taken at the middle of the played
-samples, m_mid = S·N/2, with N the ``gate_width`` in pulsed mode and the
-``pri`` in continuous-wave mode (Amplitude unit specification, section
-4.2). The drift over the played length is δ = \|α\|·S·N, and the fraction
-then leaves [0, 1] by at most
+A moving member's delay drifts over the played samples, so its fraction
+leaves [0, 1] unless the tap follows it. Each tap keeps one coefficient set
+for the pulse or update, and steps its integer delay within that set at
+fixed instants. The integer delay d and fraction f of a member are those of
+local time 0, the first sample of the gate (Amplitude unit specification,
+section 4.2).
 
-  δ_out = \|α\|·S·N/2 = δ/2
+Instants lie on the axis u = m + d, local time plus tap delay, which counts
+output samples from the group at which the set becomes active. Instant i
+(i = 1, 2, ...) is at u = i·U_s with U_s = 16,384 samples
+(``STEP_SAMPLES``) in both builds, which is 4,096 clocks in W and 16,384
+clocks in M. Every tap that steps at an instant does so at the same output
+group (Tap Bank specification, section 13).
 
-which is 0.0115 sample over 8,192 samples at 425 m/s, and 0.21 sample over
-the longest gate that the WINDOW rule allows (0.41 from the gate start).
-The tap extrapolates linearly from x[n − d] and x[n − d − 1]. For a signal of
-normalized bandwidth b (bandwidth over sample rate) and a fraction past the
-edge by δ_out, the error is bounded by
+A member with delay rate α first crosses 0 or 1 at local time
+m_c = (1 − f)/α for α > 0 and m_c = f/\|α\| for α < 0, which its tap plays at
+u = m_c + d. Its crossing index is c = round(u/U_s). A member whose m_c is
+not inside the played length has no crossing index. A member with c = 0 is
+keyed one sample on from the start (d + 1 with fraction f − 1 for α > 0,
+d − 1 with fraction f + 1 for α < 0), so its weights lie in [−1, 2]. The
+grouper keys a slot on the delay, the rate bin and the crossing index with
+its direction, so the members of one slot cross within half a step interval
+of one instant.
 
-  \|e\| ≤ (δ_out·(1 + δ_out)/2) · (2πb)² · max \|x\|
+At the instant of its crossing index the slot's tap steps by one sample, up
+for α > 0 and down for α < 0, and its coefficients are re-expressed on the
+new sample pair. For a step up (W0, W1) becomes (2·W0 + W1, −W0), and for a
+step down (−W1, W0 + 2·W1). The sum W0 + W1 is unchanged, and so is the
+delay moment C. For a member that crosses exactly at the instant the step
+is exact. Any other member is extrapolated past the edge of its sample pair
+by at most
 
-which at δ_out = 0.0115 and b = 0.4 is 0.037·max \|x\|, and at 0.21 is
-0.80·max \|x\|.
+  δ_first = \|α\|·U_s/2
 
-With the fraction at the middle uniform over [0, 1), the mean square
-excursion past the edge over the pulse is δ³/96, against δ³/12 with the
-fraction taken at the gate start, because the drift is split between both
-ends of the pulse. The mean error power therefore falls by a factor of eight
-for every drift. Long gates at high rates and wide bandwidths can still fall
-outside the accuracy that the targets assume.
+which is 0.023 sample at 425 m/s (α about 3,100,000 LSB). After its first
+step a slot steps again at the instant nearest each further sample of drift
+at the delay rate of its first member. A member is then extrapolated by at
+most δ_later = \|α\|·U_s, because its later crossings are not centred on an
+instant. The error of an extrapolation by δ past the edge is bounded, for a
+signal of normalized bandwidth b, by
 
-The middle adds the term α·m_mid to the programmed delay. With \|α\| at
-most 2^29 LSB of 2^-40 sample and S·N at most 262,140 in W and 65,535 in M,
-\|α·m_mid\| stays below 64 samples in W and 16 in M for every rate of the
-full velocity format, every gate and every PRI. The sum P_k + α·m_mid is
-therefore held with one integer bit more than P_k (77 bits at 2^-56
-sample), and it never wraps. The rotator's moment time m2 − S·N lies in
-−262,140 to 524,287 half samples and is held in 20 signed bits.
+  \|e\| ≤ (δ·(1 + δ)/2) · (2πb)² · max \|x\|
 
-In continuous-wave mode the played length is the whole PRI, so at the
-reference ranges a fraction in W drifts by up to 0.308 sample over an update
-(Known issues, item 33). A refresh of the set within the update was
-evaluated in the bit-true and double-precision models and is not part of the
-RTL. The update is cut into k = ⌈``pri`` / U_max⌉ equal parts. The set of each
-part is computed from the positions advanced to the part's start, keyed and
-referenced at the part's own middle, and the taps switch to it at the part's
-first group as they do at an update switch. Markers, numbering, logs and
-status stay per update. A part lasts between U_max/2 and U_max clocks, and
-the drift over a part of U clocks falls to \|α\|·S·U, at most 0.046 sample
-in W at 425 m/s and U_max = 4,096 clocks.
+which at δ = 0.023 and b = 0.4 is 0.074·max \|x\| at the worst sample, and
+far less on average because the excursion grows from zero.
 
-The following table gives the figures of ``make accuracy`` (lines
-``model_cw_refresh_w`` and ``model_cw_refresh_m``), which play the 200 scenes
-per build of ``top_full_cw_*`` through the models alone. The NRMSE is taken
-against the double-precision model with the contributions that the set of
-each part kept, and the drift is the largest \|α\|·S·U of a kept contribution
-over a part. The phase is the phase within the update, RMS over every
-contribution sample.
+Over the whole velocity format \|α\| < 2^28.6 LSB of 2^-40 sample, so
+\|α\|·U_s < 6.1 samples. A slot may then step by up to 7 samples at one
+instant (``STEP_COUNT_W``), and the transform is applied once per sample in
+closed form. At the reference ranges \|α\|·U_s is below 0.047 sample and a
+slot steps at most once in a played length. A W update of 38,400 clocks
+with a tap at 8,190 samples reaches u = 161,790, so c is at most 10 in W and
+2 in M, held in 4 bits with one code for none (``CROSS_NONE``).
 
-============  ===========  ============  =========  ======  ==========  ============  =========  ======  ==========
-U_max         W, NRMSE     W, NRMSE      W, scenes  W,      W, phase    M, NRMSE      M, scenes  M,      M, phase
-(clocks)      mean         worst         above      drift                worst         above      drift
-============  ===========  ============  =========  ======  ==========  ============  =========  ======  ==========
-No refresh    0.111 %      1.96 %        26         0.308   0.0092°     0.168 %       0          0.085   0.0098°
-9,600         0.0365 %     0.425 %       3          0.081   0.0095°     0.0499 %      0          0.021   0.0101°
-8,192         0.0323 %     0.425 %       3          0.067   0.0096°     0.0499 %      0          0.018   0.0101°
-5,488         0.0240 %     0.199 %       0          0.051   0.0095°     0.0499 %      0          0.012   0.0103°
-4,096         0.0179 %     0.129 %       0          0.034   0.0098°     0.0489 %      0          0.009   0.0104°
-============  ===========  ============  =========  ======  ==========  ============  =========  ======  ==========
-
-Without the refresh the models give 26 W scenes above 0.25 % and a largest
-drift of 0.308 sample, as the RTL lines do. The worst scene, at a PRI of
-32,865 clocks and a drift of 0.308 sample, gives 1.96 % against 1.93 % on
-the RTL, and the worst M scene 0.168 % against 0.166 %. The models play
-another realization of the white input and leave out the clocks of each
-descriptor load and drain, which the RTL lines count in the scene's RMS.
-
-No scene of any row misses below a part drift of 0.046 sample. Without the
-refresh, 1 of 58 W scenes with a drift of 0.025 to 0.05 sample misses, 5 of
-48 from 0.05 to 0.1, 13 of 28 from 0.1 to 0.2 and 7 of 8 above. The three
-misses at each of 9,600 and 8,192 clocks lie at part drifts of 0.046 to
-0.067 sample. The carrier phase word, measured on the set of every part,
-stays between 0.0055° and 0.0069° RMS in both builds.
-
-U_max = 4,096 keeps the part drift at 425 m/s at 0.046 sample, but its
-shortest parts of 2,048 clocks leave less than the update time target of
-2,600 clocks plus the notice lead of 144 clocks for each set, although more
-than the 1,154 clocks that ``top_update_time_cw_w`` and ``_m`` measure under
-``make test``. U_max = 5,488 keeps every part at 2,744 clocks or more and
-met the target over these scenes, while its part drift can reach 0.062
-sample at 425 m/s.
-
-The refresh also moves the grouper's drop decisions into the parts. In 7 W
-scenes and 6 to 9 M scenes of the 200, a contribution is kept in one part of
-an update and dropped in another. Against the contributions that each
-update kept, which the status record reports, these scenes reach 2.3 % (W)
-and 6.9 % (M), so a built refresh needs its drops and their counts defined
-per part.
+The rotator re-bases a tap at each step: the transformed values at the
+step become the tap's new base, and its moment time counts from there. A
+base is then at most (1 + \|α\|·U_s/2)·Σ\|A\| at the step, while a
+transform of the values at local time 0 would grow with every sample of
+drift (2·W0 + W1 of one member at f = 0.57 and 0.9 of full scale is 1.29 of
+full scale).
 
 6 Unit specifications
 =====================
