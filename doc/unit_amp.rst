@@ -33,9 +33,15 @@ zero when the scene's ``doppler_enable`` is 0. The two products with
 read, and α and β then travel beside the lanes in a delay line. Each 72-bit
 product is split into two 40 x 16 products in the first clock, whose sum is
 rounded in the second, because a 40 x 32 product does not fit one clock at
-the slow corner. The product of α with the middle of the played samples
-(section 4.2) takes two more clocks in the same split form and reaches the
-lanes before their window decision, so the rates add no latency.
+the slow corner.
+
+Every contribution is given its delay at local time 0 and a crossing index
+(section 4.11), the step instant nearest to the first time its fraction
+reaches 0 or 1. The reciprocal of \|α\| is formed once per word, by a second
+normalized reciprocal beside the one of the path range, and each lane
+multiplies it by the distance of its own fraction to the next integer delay.
+The lanes compute the index and the key delay while the amplitude is
+rotated, so the index adds no latency.
 
 The unit is made of the following modules.
 
@@ -133,6 +139,21 @@ other path. In W only channel 0 of ``re`` and ``im`` is used and channels 1 to
 3 are zero. In M channel c carries the rotation with the phase of channel c.
 Both contributions of a clock carry ``alpha`` and ``beta`` of their record.
 
+The following table lists the fields of ``contrib_t`` that the unit writes.
+
+===================  ==================  =================================================
+Field                Width               Value
+===================  ==================  =================================================
+``valid``            1                   Contribution present
+``out_of_window``    1                   Window decision of section 4.2
+``delay_int``        18                  Key delay dk, or 0 out of window
+``delay_frac``       18, signed          Key fraction fk in 2^-16 sample, or 0 out of window
+``crossing``         4                   Crossing index c, or 15 (``CROSS_NONE``)
+``alpha``            30, signed          Delay rate α of section 4.10
+``beta``             28, signed          Phase rate β of section 4.10
+``re``, ``im``       4 x 18, signed      Rotated amplitude per channel, section 4.9
+===================  ==================  =================================================
+
 ``o_set_end`` is high for one clock, one clock after the output clock of the
 last path word of the set. For a set whose last record has no path (a record
 with ``valid`` low and ``last`` high, or ``paths`` = 0), it is high in the
@@ -140,7 +161,8 @@ clock where a path word of that record would have left plus one. The latency
 from the clock in which a path word's table read is presented to its output
 clock is 31 clocks, and from the clock in which a record is presented on
 ``i_scat`` to the first output clock of its contributions it is at least 33
-clocks. The path read data is registered before its first use. Records with eight paths keep both lanes busy, so 2,048
+clocks. The crossing index of section 4.11 leaves both latencies as they
+were in version 1.2. The path read data is registered before its first use. Records with eight paths keep both lanes busy, so 2,048
 contributions leave in 1,024 consecutive clocks.
 
 4 Arithmetic
@@ -170,37 +192,27 @@ formed in exact integer arithmetic.
 
   PD = ND − S·(Λ + D)·2^56 (signed, 76 bits)
 
-PD is the delay at the first sample of the gate. A moving contribution
-takes its delay at the middle of the samples that the pulse plays instead.
-Let N be the played length in clocks, which is the scene's ``gate_width``
-when ``cw_mode`` is 0 and its ``pri`` when ``cw_mode`` is 1. The middle of
-the played local times, in half samples, is
+PD is the delay at local time 0, the first sample of the gate. Its integer
+delay and fraction are
 
-  h = S·N   (19-bit unsigned, at most 262,140 in W and 65,535 in M)
+  d0 = PD >> 56, f = (PD >> 40) mod 2^16
 
-so m_mid = h/2 = S·N/2 samples exactly, with no rounding. In M an odd N puts
-the middle on a half sample. With α of section 4.10 (2^-40 sample per
-sample), the delay at the middle is
+so the fraction is truncated. Section 4.11 turns d0 and f into the key delay
+dk and the key fraction fk of the contribution, which equal d0 and f unless
+the contribution crosses an integer delay before the first step instant.
 
-  PM = PD + α·h·2^15   (signed, 77 bits, exact)
+A path is out of window when ``out_of_range`` is set, when PD < 0, when d0
+exceeds the tap maximum DMAX (8,190 in W, 2,046 in M), or when dk < 0 or dk >
+DMAX. An out-of-window contribution has ``out_of_window`` high,
+``delay_int`` and ``delay_frac`` zero and ``crossing`` at ``CROSS_NONE``
+(15). Otherwise ``delay_int`` = dk, ``delay_frac`` = fk and ``crossing`` =
+c of section 4.11. The delay word is formed only after this decision, so it
+never wraps.
 
-which is P_k + α·m_mid in units of 2^-56 sample. The term α·h·2^15 lies
-within ±2^62 (64 samples), so PM holds one bit more than PD and never wraps.
-Every contribution uses PM, and its delay differs from PD exactly when
-α ≠ 0. With ``doppler_enable`` at 0, with a zero range rate, or with a rate
-that rounds to α = 0, PM = PD and the delay is that of version 1.1. β and
-``range_rate`` themselves are not tested.
-
-A path is out of window when ``out_of_range`` is set, when PM < 0, or when
-PM >> 56 exceeds the tap maximum (8,190 in W, 2,046 in M). An out-of-window
-contribution has ``out_of_window`` high and ``delay_int`` and ``delay_frac``
-zero. Otherwise ``delay_int`` = PM >> 56 and ``delay_frac`` = (PM >> 40) mod
-2^16, so the fraction is truncated. The delay word is formed only after this
-decision, so it never wraps. A contribution whose PD lies in the window can
-thus be dropped when PM does not, and the reverse.
-
-N is taken from the scene of the set's bank at ``i_compute``, like
-``k_delay``.
+With ``doppler_enable`` at 0, with a zero range rate, or with a rate that
+rounds to α = 0, dk = d0, fk = f and ``crossing`` is ``CROSS_NONE``, so the
+delay is that of version 1.2 with the feature off, carried in the wider
+signed ``delay_frac``.
 
 4.3 Carrier phase
 -----------------
@@ -416,8 +428,63 @@ A contribution's echo of transmit sample m of the pulse (m counted from the
 first sample of the gate) then has the delay ND + α·m and the carrier phase
 φ + β·m, in the units of sections 4.2 and 4.3 scaled to one sample. With the
 phase convention of section 4.3 the contribution is A·e^(−j2π(φc + β·m)).
-The delay word of section 4.2 is that of m = m_mid, while the amplitude and
-its phase φc are those of m = 0.
+The delay of section 4.2, the amplitude and its phase φc are those of m = 0.
+
+4.11 Crossing index
+-------------------
+
+A contribution with α ≠ 0 first reaches the next integer delay in the
+direction of its motion at local time m_c = (1 − f/2^16)/\|α·2^-40\| for α > 0
+and (f/2^16)/\|α·2^-40\| for α < 0. Its tap plays that time at u = m_c + d0,
+and the crossing index is the step instant nearest to u, counted in
+``STEP_SAMPLES`` (U_s = 16,384 samples).
+
+The reciprocal of \|α\| follows section 4.8 with \|α\| (0 to 2^29) in place
+of Rp. Let Lα be the position of the leading one of \|α\| (0 to 29), and n =
+\|α\|·2^(34 − Lα), with i = n[33:26] and ρ = n[25:16].
+
+  yα = TR[i] − (((TR[i] − TR[i+1])·ρ + 2^9) >> 10)
+
+yα is formed once per path word and is shared by the two lanes. The distance
+to the next integer delay, in 2^-16 sample, is
+
+  dist = 2^16 − f when α > 0, and dist = f when α < 0 (0 to 65,536)
+
+and the first crossing time, in samples and saturated to 20 bits, is
+
+  mc = min(⌊dist·yα·2^(7 − Lα)⌋, 2^20 − 1)
+
+which approximates dist·2^24/\|α\|. Let N be the played length in clocks,
+which is the scene's ``gate_width`` when ``cw_mode`` is 0 and its ``pri``
+when ``cw_mode`` is 1, taken from the scene of the set's bank like
+``k_delay``, and P = S·N the played length in samples. With
+
+  c = min((mc + d0 + 2^13) >> 14, 14)
+
+the crossing, the key delay dk and the key fraction fk are given by the
+following table. The first row that applies is used.
+
+===================================  ============  =======  ============
+Condition                            ``crossing``  dk       fk
+===================================  ============  =======  ============
+α = 0                                15            d0       f
+mc ≥ P                               15            d0       f
+c ≥ 1                                c             d0       f
+c = 0 and α > 0                      0             d0 + 1   f − 2^16
+c = 0 and α < 0                      0             d0 − 1   f + 2^16
+===================================  ============  =======  ============
+
+A contribution with c = 0 crosses before the first instant, so it is keyed
+one sample on in the direction of its motion, and its fraction, which is
+−65,536 to −1 for α > 0 and 65,536 to 131,071 for α < 0, places it just
+outside that sample pair. fk is carried in ``delay_frac`` as an 18-bit
+two's complement word. The window decision of section 4.2 is taken on dk as
+well as on d0.
+
+The host accepts a PRI of at most 38,400 clocks and a gate shorter than the
+PRI, so mc + d0 stays below 161,792 samples in W and 40,448 in M, and c is at
+most 10 in W and 2 in M. The limit of 14 applies only to a played length
+that the host rejects, and it keeps c apart from ``CROSS_NONE``.
 
 5 Tables
 ========
@@ -456,9 +523,12 @@ interpolated W is within 2.8 LSB of 2^14·√(−ln u).
 6.1 Word lengths
 ----------------
 
-The delay is exact to its truncation (2^-16 sample). The phase into the
-CORDIC is truncated to 2^-24 turn, and 16 iterations leave a residual angle
-below 2^-15 rad.
+The delay is exact to its truncation (2^-16 sample). The reciprocal yα is
+within 2 LSB of 2^17/Mα, with Mα = \|α\|/2^Lα, so mc lies within 0.004 % of
+dist·2^24/\|α\| before its truncation, and c differs from the rounded index
+of the exact crossing time only when that time lies within 7 samples of a
+half instant. The phase into the CORDIC is truncated to 2^-24 turn, and 16
+iterations leave a residual angle below 2^-15 rad.
 
 The amplitude of a path passes at most 13 truncations to 24 significant bits,
 the six of steps 4 to 8 of section 4.4 and the seven of section 4.6, and each
@@ -583,7 +653,7 @@ W      59,154      11,783      19 ps
 M      89,525      20,622      15 ps
 =====  ==========  ==========  ================
 
-With the delay taken at the middle of the played samples (section 4.2), the
+With the delay taken at the middle of the played samples (version 1.2), the
 unit was synthesized again in both builds by the same script. The estimate
 still meets the clock, and the latest path is now the delay product of a
 lane (``u_delay_mul``) from the path range register. With the rates ahead
