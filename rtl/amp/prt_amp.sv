@@ -49,10 +49,10 @@ module prt_amp
   localparam int CHAN_OFFSET_STAGE = 6;
   localparam int RATE_STAGES = 2;
   localparam int SAMPLE_SHIFT = $clog2(SAMPLES);
-  localparam int MIDDLE_W = 19;
-  localparam int SHIFT_W = ALPHA_W + MIDDLE_W;
-  localparam int ALPHA_SPLIT = ALPHA_W / 2;
-  localparam int SHIFT_STAGE = 7;
+  localparam int PLAYED_W = GATE_W + 2;
+  localparam int ALPHA_EXP_W = $clog2(ALPHA_W);
+  localparam int RECIP_W = 18;
+  localparam int RECIP_STAGES = 4;
 
   // ===========================================================================
   // Set control and scene constants
@@ -77,7 +77,7 @@ module prt_amp
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [            31:0]       seed_r;
   logic      [    OFFSET_W-1:0]       offset_r;
-  logic      [    MIDDLE_W-1:0]       middle_r;
+  logic      [    PLAYED_W-1:0]       played_r;
   logic                               go;
   logic                               pop;
   logic                               set_last;
@@ -120,7 +120,7 @@ module prt_amp
     chan_phase_r <= scene.chan_phase;
     seed_r <= scene.swerling_seed;
     offset_r <= OFFSET_W'((OFFSET_W'(scene.coarse_delay) + OFFSET_W'(LATENCY_CLOCKS)) * OFFSET_W'(SAMPLES));
-    middle_r <= (scene.cw_mode ? MIDDLE_W'(scene.pri) : MIDDLE_W'(scene.gate_width)) << SAMPLE_SHIFT;
+    played_r <= (scene.cw_mode ? PLAYED_W'(scene.pri) : PLAYED_W'(scene.gate_width)) << SAMPLE_SHIFT;
   end
 
   // ===========================================================================
@@ -519,36 +519,56 @@ module prt_amp
   );
 
   // ===========================================================================
-  // Delay shift to the middle of the played samples
+  // Reciprocal of the delay rate
   // ===========================================================================
 
-  // alpha times h is formed as two 15 x 19 halves and summed in the next
-  // clock, as the rates are
-  localparam int HIGH_PART_W = ALPHA_W - ALPHA_SPLIT + MIDDLE_W + 1;
-  localparam int LOW_PART_W = ALPHA_SPLIT + MIDDLE_W;
-
-  logic signed [HIGH_PART_W-1:0] shift_high3_r;
-  logic        [ LOW_PART_W-1:0] shift_low3_r;
-  logic signed [    SHIFT_W-1:0] shift4_r;
-  logic signed [    SHIFT_W-1:0] shift_lane;
+  logic                   alpha_valid3_r;
+  logic [    ALPHA_W-1:0] alpha_magnitude3_r;
+  logic                   alpha_down3_r;
+  logic                   alpha_moving3_r;
+  // The lanes carry their own valid bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   alpha_recip_valid7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    RECIP_W-1:0] alpha_recip7;
+  logic [ALPHA_EXP_W-1:0] alpha_exp7;
+  logic                   alpha_down7;
+  logic                   alpha_moving7;
 
   always_ff @(posedge i_clk) begin
-    shift_high3_r <= $signed(alpha2[ALPHA_W-1:ALPHA_SPLIT]) * $signed({1'b0, middle_r});
-    shift_low3_r  <= alpha2[ALPHA_SPLIT-1:0] * middle_r;
+    if (!i_rst_n) begin
+      alpha_valid3_r <= 1'b0;
+    end else begin
+      alpha_valid3_r <= lanes2_r[0];
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    shift4_r <= (SHIFT_W'(shift_high3_r) <<< ALPHA_SPLIT) + SHIFT_W'($signed({1'b0, shift_low3_r}));
+    alpha_magnitude3_r <= alpha2[ALPHA_W-1] ? ALPHA_W'(-alpha2) : ALPHA_W'(alpha2);
+    alpha_down3_r <= alpha2[ALPHA_W-1];
+    alpha_moving3_r <= alpha2 != '0;
   end
 
-  prt_amp_delay #(
-      .WIDTH(SHIFT_W),
-      .DEPTH(SHIFT_STAGE - 4)
-  ) u_shift_lane (
+  prt_recip #(
+      .IN_W(ALPHA_W)
+  ) u_alpha_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data (shift4_r),
-      .o_data (shift_lane)
+      .i_valid(alpha_valid3_r),
+      .i_x    (alpha_magnitude3_r),
+      .o_valid(alpha_recip_valid7),
+      .o_y    (alpha_recip7),
+      .o_exp  (alpha_exp7)
+  );
+
+  prt_amp_delay #(
+      .WIDTH(2),
+      .DEPTH(RECIP_STAGES)
+  ) u_alpha_sign7 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({alpha_down3_r, alpha_moving3_r}),
+      .o_data ({alpha_down7, alpha_moving7})
   );
 
   // ===========================================================================
@@ -558,7 +578,8 @@ module prt_amp
   logic [LANES_PER_WORD-1:0] lane_valid;
   logic [LANES_PER_WORD-1:0] lane_out_of_window;
   logic [LANES_PER_WORD-1:0][DELAY_INT_W-1:0] lane_delay_int;
-  logic [LANES_PER_WORD-1:0][DELAY_FRAC_W-1:0] lane_delay_frac;
+  logic [LANES_PER_WORD-1:0][FRAC_KEY_W-1:0] lane_delay_frac;
+  logic [LANES_PER_WORD-1:0][CROSS_W-1:0] lane_crossing;
   logic [LANES_PER_WORD-1:0][CHANNELS-1:0][CONTRIB_W-1:0] lane_re;
   logic [LANES_PER_WORD-1:0][CHANNELS-1:0][CONTRIB_W-1:0] lane_im;
 
@@ -567,7 +588,7 @@ module prt_amp
         .CHANNELS(CHANNELS),
         .TAP_MAX (TAP_MAX),
         .OFFSET_W(OFFSET_W),
-        .SHIFT_W (SHIFT_W)
+        .PLAYED_W(PLAYED_W)
     ) u_lane (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -582,11 +603,16 @@ module prt_amp
         .i_path_scale   (path_scale4_r[l]),
         .i_angle_factor (angle_factor6_r),
         .i_chan_offset  (chan_offset6),
-        .i_shift        (shift_lane),
+        .i_played       (played_r),
+        .i_alpha_recip  (alpha_recip7),
+        .i_alpha_exp    (alpha_exp7),
+        .i_alpha_down   (alpha_down7),
+        .i_alpha_moving (alpha_moving7),
         .o_valid        (lane_valid[l]),
         .o_out_of_window(lane_out_of_window[l]),
         .o_delay_int    (lane_delay_int[l]),
         .o_delay_frac   (lane_delay_frac[l]),
+        .o_crossing     (lane_crossing[l]),
         .o_re           (lane_re[l]),
         .o_im           (lane_im[l])
     );
@@ -630,6 +656,7 @@ module prt_amp
       contrib_r[l].out_of_window <= lane_out_of_window[l];
       contrib_r[l].delay_int     <= lane_delay_int[l];
       contrib_r[l].delay_frac    <= lane_delay_frac[l];
+      contrib_r[l].crossing      <= lane_crossing[l];
       contrib_r[l].alpha         <= alpha_out;
       contrib_r[l].beta          <= beta_out;
       for (int c = 0; c < MAX_CHANNELS; c++) begin
@@ -677,6 +704,12 @@ module prt_amp
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     o_contrib[0].valid && !doppler_r |-> (o_contrib[0].alpha == '0) && (o_contrib[0].beta == '0)
+  );
+
+  a_still_never_crosses :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_contrib[0].valid && !doppler_r |-> o_contrib[0].crossing == CROSS_NONE
   );
 
   a_word_in_record :

@@ -8,34 +8,40 @@ module prt_amp_lane
     parameter int CHANNELS = 1,
     parameter int TAP_MAX  = 8190,
     parameter int OFFSET_W = 17,
-    parameter int SHIFT_W  = 49
+    parameter int PLAYED_W = 18
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
     // Path, stage 1
-    input  logic                                          i_valid,
-    input  logic        [     RANGE_W-1:0]                i_range,
-    input  logic        [            31:0]                i_extra,
-    input  logic                                          i_out_of_range,
+    input  logic                                             i_valid,
+    input  logic        [        RANGE_W-1:0]                i_range,
+    input  logic        [               31:0]                i_extra,
+    input  logic                                             i_out_of_range,
     // Set constants
-    input  logic        [    KDELAY_W-1:0]                i_k_delay,
-    input  logic        [    KPHASE_W-1:0]                i_k_phase,
-    input  logic        [    OFFSET_W-1:0]                i_offset,
+    input  logic        [       KDELAY_W-1:0]                i_k_delay,
+    input  logic        [       KPHASE_W-1:0]                i_k_phase,
+    input  logic        [       OFFSET_W-1:0]                i_offset,
     // Word and path factors, stages 3 and 5
-    input  amp_pair_t                                     i_target_factor,
-    input  amp_pair_t                                     i_path_scale,
-    input  amp_pair_t                                     i_angle_factor,
+    input  amp_pair_t                                        i_target_factor,
+    input  amp_pair_t                                        i_path_scale,
+    input  amp_pair_t                                        i_angle_factor,
     // Channel phases, stage 5
-    input  logic        [    CHANNELS-1:0][  PHASE_W-1:0] i_chan_offset,
-    // Delay to the middle of the played samples, stage 6
-    input  logic signed [     SHIFT_W-1:0]                i_shift,
+    input  logic        [       CHANNELS-1:0][  PHASE_W-1:0] i_chan_offset,
+    // Played samples, set constant
+    input  logic        [       PLAYED_W-1:0]                i_played,
+    // Reciprocal and sign of the delay rate, stage 6
+    input  logic        [               17:0]                i_alpha_recip,
+    input  logic        [$clog2(ALPHA_W)-1:0]                i_alpha_exp,
+    input  logic                                             i_alpha_down,
+    input  logic                                             i_alpha_moving,
     // Contribution, stage 29
-    output logic                                          o_valid,
-    output logic                                          o_out_of_window,
-    output logic        [ DELAY_INT_W-1:0]                o_delay_int,
-    output logic        [DELAY_FRAC_W-1:0]                o_delay_frac,
-    output logic        [    CHANNELS-1:0][CONTRIB_W-1:0] o_re,
-    output logic        [    CHANNELS-1:0][CONTRIB_W-1:0] o_im
+    output logic                                             o_valid,
+    output logic                                             o_out_of_window,
+    output logic        [    DELAY_INT_W-1:0]                o_delay_int,
+    output logic signed [     FRAC_KEY_W-1:0]                o_delay_frac,
+    output logic        [        CROSS_W-1:0]                o_crossing,
+    output logic        [       CHANNELS-1:0][CONTRIB_W-1:0] o_re,
+    output logic        [       CHANNELS-1:0][CONTRIB_W-1:0] o_im
 );
 
   localparam int PATH_RANGE_W = RANGE_W + 1;
@@ -44,11 +50,19 @@ module prt_amp_lane
   localparam int PHASE_PRODUCT_W = 52;
   localparam int PHASE_LOW = PHASE_PRODUCT_W - PHASE_W;
   localparam int WHOLE_W = DELAY_PRODUCT_W - DELAY_POINT + 1;
-  localparam int SHIFT_POINT = 41;
-  localparam int KEPT_LOW = DELAY_POINT - SHIFT_POINT;
-  localparam int PROGRAMMED_W = WHOLE_W + SHIFT_POINT;
-  localparam int MIDDLE_W = PROGRAMMED_W + 1;
-  localparam int MIDDLE_WHOLE_W = WHOLE_W + 1;
+  localparam int FRAC_LOW = DELAY_POINT - DELAY_FRAC_W;
+  localparam int ALPHA_EXP_W = $clog2(ALPHA_W);
+  localparam int RECIP_W = 18;
+  localparam int DIST_W = DELAY_FRAC_W + 1;
+  localparam int CROSS_PRODUCT_W = DIST_W + RECIP_W;
+  // The first crossing time is scaled by 2^7 before the shift by the rate's
+  // exponent and saturates to 20 bits
+  localparam int CROSS_SCALE = 7;
+  localparam int SCALED_W = CROSS_PRODUCT_W + CROSS_SCALE;
+  localparam int CROSS_TIME_W = 20;
+  localparam int INSTANT_SUM_W = CROSS_TIME_W + 1;
+  localparam int INDEX_W = INSTANT_SUM_W - STEP_SAMPLES_W;
+  localparam logic [CROSS_W-1:0] CROSS_MAX = CROSS_W'(14);
   localparam int EXP_W = $clog2(PATH_RANGE_W);
   localparam int AMP_W = 17;
   localparam logic [AMP_W-1:0] AMP_MAX = 17'd79593;
@@ -63,6 +77,8 @@ module prt_amp_lane
   localparam int SHIFT_MIN = -214;
   localparam int SHIFT_MAX = 62;
   localparam int CORDIC_LATENCY = 18;
+  localparam int KEY_STAGE = 11;
+  localparam int OUT_STAGE = KEY_STAGE + CORDIC_LATENCY;
 
   // ===========================================================================
   // Stage 2: path range
@@ -104,7 +120,7 @@ module prt_amp_lane
   // Stages 3 to 5: delay and phase products
   // ===========================================================================
 
-  // Only bits 15 and up of the delay product and bits 28 to 51 of the phase
+  // Only bits 40 and up of the delay product and bits 28 to 51 of the phase
   // product are read, and synthesis trims the rest
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DELAY_PRODUCT_W-1:0] delay_product5;
@@ -161,19 +177,19 @@ module prt_amp_lane
   // Stage 6: programmed delay, channel phases
   // ===========================================================================
 
-  logic                                       out_of_range7;
-  logic signed [    WHOLE_W-1:0]              whole6_r;
-  logic        [SHIFT_POINT-1:0]              fine6_r;
-  logic        [   CHANNELS-1:0][PHASE_W-1:0] phase6_r;
+  logic                                        out_of_range6;
+  logic signed [     WHOLE_W-1:0]              whole6_r;
+  logic        [DELAY_FRAC_W-1:0]              frac6_r;
+  logic        [    CHANNELS-1:0][PHASE_W-1:0] phase6_r;
 
   prt_amp_delay #(
       .WIDTH(1),
-      .DEPTH(5)
-  ) u_out_of_range7 (
+      .DEPTH(4)
+  ) u_out_of_range6 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_data (out_of_range2_r),
-      .o_data (out_of_range7)
+      .o_data (out_of_range6)
   );
 
   always_ff @(posedge i_clk) begin
@@ -182,7 +198,7 @@ module prt_amp_lane
     ) - $signed(
         WHOLE_W'(i_offset)
     );
-    fine6_r <= delay_product5[DELAY_POINT-1:KEPT_LOW];
+    frac6_r <= delay_product5[DELAY_POINT-1:FRAC_LOW];
     for (int c = 0; c < CHANNELS; c++) begin
       phase6_r[c] <= phase_product5[PHASE_PRODUCT_W-1:PHASE_LOW] + i_chan_offset[c];
     end
@@ -210,24 +226,8 @@ module prt_amp_lane
   );
 
   // ===========================================================================
-  // Stage 7: delay at the middle, rotation angle, range factor
+  // Stage 7: rotation angle, range factor
   // ===========================================================================
-
-  // The shift is a whole multiple of 2^-41 sample, so the bits of the delay
-  // product below 2^15 cannot carry into the result and are not kept
-  localparam int KEPT_W = MIDDLE_W - SHIFT_POINT + DELAY_FRAC_W;
-
-  // Bits below the fraction only carry into the kept bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [MIDDLE_W-1:0] middle_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [  KEPT_W-1:0] middle7_r;
-
-  assign middle_sum = MIDDLE_W'($signed({whole6_r, fine6_r})) + MIDDLE_W'(i_shift);
-
-  always_ff @(posedge i_clk) begin
-    middle7_r <= middle_sum[MIDDLE_W-1-:KEPT_W];
-  end
 
   logic      [CHANNELS-1:0][PHASE_W-1:0] angle7_r;
   // The square is at most 2^34 and its low bits are truncated
@@ -256,28 +256,6 @@ module prt_amp_lane
       range7_r.mantissa <= square[32-:AMP_MANT_W];
       range7_r.exponent <= AMP_EXP_W'(9 + RANGE_BIAS) - AMP_EXP_W'({exp6, 1'b0});
     end
-  end
-
-  // ===========================================================================
-  // Stage 8: window decision
-  // ===========================================================================
-
-  logic                             out_of_window8_r;
-  logic        [   DELAY_INT_W-1:0] delay_int8_r;
-  logic        [  DELAY_FRAC_W-1:0] delay_frac8_r;
-  logic signed [MIDDLE_WHOLE_W-1:0] middle_whole;
-  logic                             out_of_window;
-
-  assign middle_whole = middle7_r[KEPT_W-1:DELAY_FRAC_W];
-
-  // Decided before the delay word is formed, so the word never wraps
-  assign out_of_window = out_of_range7 || middle_whole < 0
-      || middle_whole > MIDDLE_WHOLE_W'(TAP_MAX);
-
-  always_ff @(posedge i_clk) begin
-    out_of_window8_r <= out_of_window;
-    delay_int8_r     <= out_of_window ? '0 : DELAY_INT_W'(middle_whole);
-    delay_frac8_r    <= out_of_window ? '0 : middle7_r[DELAY_FRAC_W-1:0];
   end
 
   // ===========================================================================
@@ -332,6 +310,146 @@ module prt_amp_lane
   end
 
   // ===========================================================================
+  // Stage 7: distance to the next integer delay, delay in window
+  // ===========================================================================
+
+  logic                    in_window7_r;
+  logic [ TAP_DELAY_W-1:0] base7_r;
+  logic [DELAY_FRAC_W-1:0] frac7_r;
+  logic [      DIST_W-1:0] dist7_r;
+  logic [     RECIP_W-1:0] recip7_r;
+  logic [ ALPHA_EXP_W-1:0] exp7_r;
+  logic                    down7_r;
+  logic                    moving7_r;
+
+  always_ff @(posedge i_clk) begin
+    in_window7_r <= !out_of_range6 && whole6_r >= 0 && whole6_r <= WHOLE_W'(TAP_MAX);
+    base7_r      <= TAP_DELAY_W'(whole6_r);
+    frac7_r      <= frac6_r;
+    dist7_r      <= i_alpha_down ? DIST_W'(frac6_r) : DIST_W'(1 << DELAY_FRAC_W) - DIST_W'(frac6_r);
+    recip7_r     <= i_alpha_recip;
+    exp7_r       <= i_alpha_exp;
+    down7_r      <= i_alpha_down;
+    moving7_r    <= i_alpha_moving;
+  end
+
+  // ===========================================================================
+  // Stage 8: distance over rate
+  // ===========================================================================
+
+  logic                       in_window8_r;
+  logic [    TAP_DELAY_W-1:0] base8_r;
+  logic [   DELAY_FRAC_W-1:0] frac8_r;
+  logic [CROSS_PRODUCT_W-1:0] cross_product8_r;
+  logic [    ALPHA_EXP_W-1:0] exp8_r;
+  logic                       down8_r;
+  logic                       moving8_r;
+
+  always_ff @(posedge i_clk) begin
+    in_window8_r     <= in_window7_r;
+    base8_r          <= base7_r;
+    frac8_r          <= frac7_r;
+    cross_product8_r <= dist7_r * recip7_r;
+    exp8_r           <= exp7_r;
+    down8_r          <= down7_r;
+    moving8_r        <= moving7_r;
+  end
+
+  // ===========================================================================
+  // Stage 9: first crossing time
+  // ===========================================================================
+
+  logic [    SCALED_W-1:0] scaled;
+  logic                    in_window9_r;
+  logic [ TAP_DELAY_W-1:0] base9_r;
+  logic [DELAY_FRAC_W-1:0] frac9_r;
+  logic [CROSS_TIME_W-1:0] cross_time9_r;
+  logic                    down9_r;
+  logic                    moving9_r;
+
+  assign scaled = {cross_product8_r, CROSS_SCALE'(0)} >> exp8_r;
+
+  always_ff @(posedge i_clk) begin
+    in_window9_r  <= in_window8_r;
+    base9_r       <= base8_r;
+    frac9_r       <= frac8_r;
+    cross_time9_r <= (scaled[SCALED_W-1:CROSS_TIME_W] != '0) ? '1 : scaled[CROSS_TIME_W-1:0];
+    down9_r       <= down8_r;
+    moving9_r     <= moving8_r;
+  end
+
+  // ===========================================================================
+  // Stage 10: crossing index
+  // ===========================================================================
+
+  // Round half up to the nearest instant of the local time plus delay axis.
+  // Only the bits from the instant up are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INSTANT_SUM_W-1:0] instant_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      INDEX_W-1:0] instant;
+  logic                     in_window10_r;
+  logic [  TAP_DELAY_W-1:0] base10_r;
+  logic [ DELAY_FRAC_W-1:0] frac10_r;
+  logic                     crosses10_r;
+  logic [      CROSS_W-1:0] index10_r;
+  logic                     down10_r;
+
+  assign instant_sum = INSTANT_SUM_W'(cross_time9_r) + INSTANT_SUM_W'(base9_r)
+      + INSTANT_SUM_W'(STEP_SAMPLES / 2);
+  assign instant = instant_sum[INSTANT_SUM_W-1:STEP_SAMPLES_W];
+
+  always_ff @(posedge i_clk) begin
+    in_window10_r <= in_window9_r;
+    base10_r      <= base9_r;
+    frac10_r      <= frac9_r;
+    crosses10_r   <= moving9_r && cross_time9_r < CROSS_TIME_W'(i_played);
+    index10_r     <= (instant > INDEX_W'(CROSS_MAX)) ? CROSS_MAX : CROSS_W'(instant);
+    down10_r      <= down9_r;
+  end
+
+  // ===========================================================================
+  // Stage 11: key delay and window decision
+  // ===========================================================================
+
+  // A member that crosses before the first instant is keyed one sample on,
+  // with its fraction moved by one, which only changes the two top bits
+  logic                          early;
+  logic                          out_of_window;
+  logic                          out_of_window11_r;
+  logic        [DELAY_INT_W-1:0] delay_int11_r;
+  logic signed [ FRAC_KEY_W-1:0] delay_frac11_r;
+  logic        [    CROSS_W-1:0] crossing11_r;
+  logic        [TAP_DELAY_W-1:0] key_delay;
+  logic signed [ FRAC_KEY_W-1:0] key_frac;
+
+  assign early = crosses10_r && index10_r == '0;
+
+  // Decided before the delay word is formed, so the word never wraps
+  assign out_of_window = !in_window10_r
+      || (early && !down10_r && base10_r == TAP_DELAY_W'(TAP_MAX))
+      || (early && down10_r && base10_r == '0);
+
+  always_comb begin
+    key_delay = base10_r;
+    key_frac  = {2'b00, frac10_r};
+    if (early && down10_r) begin
+      key_delay = base10_r - 1'b1;
+      key_frac  = {2'b01, frac10_r};
+    end else if (early) begin
+      key_delay = base10_r + 1'b1;
+      key_frac  = {2'b11, frac10_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_of_window11_r <= out_of_window;
+    delay_int11_r     <= out_of_window ? '0 : DELAY_INT_W'(key_delay);
+    delay_frac11_r    <= out_of_window ? '0 : key_frac;
+    crossing11_r      <= (out_of_window || !crosses10_r) ? CROSS_NONE : index10_r;
+  end
+
+  // ===========================================================================
   // Stages 12 to 29: rotation per channel
   // ===========================================================================
 
@@ -368,13 +486,13 @@ module prt_amp_lane
   end
 
   prt_amp_delay #(
-      .WIDTH(1 + DELAY_INT_W + DELAY_FRAC_W),
-      .DEPTH(CORDIC_LATENCY + 3)
+      .WIDTH(1 + DELAY_INT_W + FRAC_KEY_W + CROSS_W),
+      .DEPTH(OUT_STAGE - KEY_STAGE)
   ) u_delay29 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data ({out_of_window8_r, delay_int8_r, delay_frac8_r}),
-      .o_data ({o_out_of_window, o_delay_int, o_delay_frac})
+      .i_data ({out_of_window11_r, delay_int11_r, delay_frac11_r, crossing11_r}),
+      .o_data ({o_out_of_window, o_delay_int, o_delay_frac, o_crossing})
   );
 
   assign o_valid = rotation_valid[0];
@@ -393,6 +511,14 @@ module prt_amp_lane
   a_delay_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !o_out_of_window |-> o_delay_int <= DELAY_INT_W'(TAP_MAX));
+
+  a_crossing_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && o_crossing != CROSS_NONE |-> !o_out_of_window && o_crossing <= CROSS_MAX);
+
+  a_key_fraction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && o_crossing != '0 |-> o_delay_frac[FRAC_KEY_W-1-:2] == 2'b00);
 
   a_square_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
