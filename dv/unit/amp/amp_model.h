@@ -25,8 +25,10 @@ struct Scene {
   uint32_t seed = 0;
   uint32_t coarse_delay = 0;
   bool doppler_enable = false;
-  // Played length in clocks, whose middle holds a moving delay
+  // Played length in clocks: the gate width, or the PRI in CW mode
+  bool cw_mode = false;
   uint32_t gate_width = 0;
+  uint32_t pri = 0;
 };
 
 struct Record {
@@ -47,12 +49,18 @@ struct Record {
 struct Contrib {
   bool out_of_window = false;
   uint32_t delay_int = 0;
-  uint32_t delay_frac = 0;
+  int32_t delay_frac = 0;
+  uint32_t crossing = 15;
   int32_t re[4] = {0, 0, 0, 0};
   int32_t im[4] = {0, 0, 0, 0};
   int32_t alpha = 0;
   int32_t beta = 0;
   int32_t range_rate = 0;
+  // Delay d0 at local time 0 and first crossing time mc in samples (-1
+  // without a rate), kept for the bench's case counts
+  int64_t base_delay = 0;
+  int64_t cross_time = -1;
+  bool range_out = false;
   // Double-precision reference, output LSB
   double ref_re[4] = {0, 0, 0, 0};
   double ref_im[4] = {0, 0, 0, 0};
@@ -74,6 +82,10 @@ const int32_t ATAN[16] = {2097152, 1238021, 654136, 332050, 166669, 83416,
                           41718,   20860,   10430,  5215,   2608,   1304,
                           652,     326,     163,    81};
 const uint32_t AMP_MAX = 79593;
+const uint32_t CROSS_NONE = 15;
+const uint32_t CROSS_MAX = 14;
+const int STEP_SAMPLES_W = 14;
+const uint64_t CROSS_TIME_MAX = (1u << 20) - 1;
 
 inline double cordic_gain() {
   double k = 1.0;
@@ -221,6 +233,14 @@ struct Unit {
     im = sat(y);
   }
 
+  // Normalized reciprocal of x > 0 (or 0, taken as lead 0): y and the lead L
+  uint64_t reciprocal(uint64_t x, int& lead) const {
+    lead = x ? msb(x) : 0;
+    uint64_t n = x << (34 - lead);
+    uint32_t i = (n >> 26) & 255, rho = (n >> 16) & 1023;
+    return t.recip[i] - ((((uint64_t)t.recip[i] - t.recip[i + 1]) * rho + 512) >> 10);
+  }
+
   // (k * rate + 2^(shift-1)) >>> shift on the exact 72-bit product
   static int32_t rate(uint64_t k, int32_t range_rate, int shift) {
     __int128 product = (__int128)k * range_rate + ((__int128)1 << (shift - 1));
@@ -240,15 +260,43 @@ struct Unit {
       c.beta = rate(sc.k_phase, r.range_rate, 44 + sample_shift);
     }
 
-    // Delay at the middle of the played samples, h = S * N half samples
+    // Delay at local time 0
     u128 nd = (u128)rp * sc.k_delay;
     int64_t offset = (int64_t)b.samples * (b.latency + sc.coarse_delay);
-    int64_t middle = (int64_t)b.samples * sc.gate_width;
-    __int128 pm = (__int128)nd - ((__int128)offset << 56) + (__int128)c.alpha * middle * 32768;
-    int64_t whole = (int64_t)(pm >> 56);
-    c.out_of_window = r.out_of_range || pm < 0 || whole > b.tap_max;
-    c.delay_int = c.out_of_window ? 0 : (uint32_t)whole;
-    c.delay_frac = c.out_of_window ? 0 : (uint32_t)((pm >> 40) & 0xffff);
+    __int128 pd = (__int128)nd - ((__int128)offset << 56);
+    int64_t d0 = (int64_t)(pd >> 56);
+    int32_t frac = (int32_t)((pd >> 40) & 0xffff);
+    c.base_delay = d0;
+    c.range_out = r.out_of_range;
+
+    // Crossing index and key
+    int64_t key = d0;
+    int32_t key_frac = frac;
+    uint32_t crossing = CROSS_NONE;
+    c.cross_time = -1;
+    if (c.alpha != 0) {
+      int lead;
+      uint64_t magnitude = (uint64_t)std::llabs((int64_t)c.alpha);
+      uint64_t y = reciprocal(magnitude, lead);
+      uint64_t dist = c.alpha > 0 ? 65536 - frac : frac;
+      u128 product = (u128)dist * y;
+      u128 scaled = lead <= 7 ? product << (7 - lead) : product >> (lead - 7);
+      uint64_t mc = scaled > CROSS_TIME_MAX ? CROSS_TIME_MAX : (uint64_t)scaled;
+      uint64_t played = (uint64_t)b.samples * (sc.cw_mode ? sc.pri : sc.gate_width);
+      c.cross_time = (int64_t)mc;
+      if (mc < played) {
+        int64_t index = ((int64_t)mc + d0 + (1 << (STEP_SAMPLES_W - 1))) >> STEP_SAMPLES_W;
+        crossing = (uint32_t)std::min<int64_t>(std::max<int64_t>(index, 0), CROSS_MAX);
+        if (crossing == 0) {
+          key = c.alpha > 0 ? d0 + 1 : d0 - 1;
+          key_frac = c.alpha > 0 ? frac - 65536 : frac + 65536;
+        }
+      }
+    }
+    c.out_of_window = r.out_of_range || pd < 0 || d0 > b.tap_max || key < 0 || key > b.tap_max;
+    c.delay_int = c.out_of_window ? 0 : (uint32_t)key;
+    c.delay_frac = c.out_of_window ? 0 : key_frac;
+    c.crossing = c.out_of_window ? CROSS_NONE : crossing;
 
     // Phase
     u128 np = (u128)rp * sc.k_phase;

@@ -29,7 +29,7 @@ const double kLight = 299792458.0;
 // Bit packing of prt_pkg structs
 // =============================================================================
 
-const int CONTRIB_BITS = 238;
+const int CONTRIB_BITS = 244;
 const int SCAT_BITS = 132;
 
 template <size_t N>
@@ -121,6 +121,9 @@ struct Bench {
   long rate_count = 0;
   double alpha_error_max = 0;
   double beta_error_max = 0;
+  // Cases of the crossing index, over the contributions with a rate
+  long moving_none = 0, crossing_later = 0, keyed_up = 0, keyed_down = 0;
+  long key_outside = 0, time_saturated = 0, index_limit = 0;
 
   Bench(Vtb_amp* t, Build b) : top(t), build(b), unit(b) {}
 
@@ -147,13 +150,14 @@ struct Bench {
     if (top->o_credit) credit_returns++, credits++;
     for (int l = 0; l < 2; l++) {
       int base = l * CONTRIB_BITS;
-      if (get_bits(top->o_contrib, base + 237, 1)) {
+      if (get_bits(top->o_contrib, base + 243, 1)) {
         Seen s;
         s.cycle = cycle;
         s.lane = l;
-        s.c.out_of_window = get_bits(top->o_contrib, base + 236, 1);
-        s.c.delay_int = get_bits(top->o_contrib, base + 218, 18);
-        s.c.delay_frac = get_bits(top->o_contrib, base + 202, 16);
+        s.c.out_of_window = get_bits(top->o_contrib, base + 242, 1);
+        s.c.delay_int = get_bits(top->o_contrib, base + 224, 18);
+        s.c.delay_frac = sext18(get_bits(top->o_contrib, base + 206, 18));
+        s.c.crossing = get_bits(top->o_contrib, base + 202, 4);
         s.c.alpha = sext(get_bits(top->o_contrib, base + 172, 30), 30);
         s.c.beta = sext(get_bits(top->o_contrib, base + 144, 28), 28);
         for (int ch = 0; ch < 4; ch++) {
@@ -201,6 +205,8 @@ struct Bench {
     top->i_coarse_delay = s.coarse_delay;
     top->i_doppler_enable = s.doppler_enable;
     top->i_gate_width = s.gate_width;
+    top->i_cw_mode = s.cw_mode;
+    top->i_pri = s.pri;
     tick();
     top->i_scene_wr = 0;
   }
@@ -273,13 +279,26 @@ struct Bench {
     for (size_t i = 0; i < n; i++) {
       const Contrib& g = seen[i].c;
       const Contrib& e = expect[i];
-      bool ok = g.out_of_window == e.out_of_window && g.delay_int == e.delay_int && g.delay_frac == e.delay_frac;
+      bool ok = g.out_of_window == e.out_of_window && g.delay_int == e.delay_int &&
+                g.delay_frac == e.delay_frac && g.crossing == e.crossing;
       for (int ch = 0; ch < 4; ch++) ok = ok && g.re[ch] == e.re[ch] && g.im[ch] == e.im[ch];
       if (!ok && failed < 10)
-        printf("  #%zu got oow %d d %u.%u re %d im %d, expected oow %d d %u.%u re %d im %d\n", i, g.out_of_window,
-               g.delay_int, g.delay_frac, g.re[0], g.im[0], e.out_of_window, e.delay_int, e.delay_frac, e.re[0],
-               e.im[0]);
+        printf("  #%zu got oow %d d %u/%d c %u re %d im %d, expected oow %d d %u/%d c %u re %d im %d"
+               " (alpha %d, d0 %ld, mc %ld)\n",
+               i, g.out_of_window, g.delay_int, g.delay_frac, g.crossing, g.re[0], g.im[0], e.out_of_window,
+               e.delay_int, e.delay_frac, e.crossing, e.re[0], e.im[0], e.alpha, (long)e.base_delay,
+               (long)e.cross_time);
       check(ok, "contribution matches the bit-true model");
+      if (e.alpha != 0) {
+        bool base_inside = e.base_delay >= 0 && e.base_delay <= build.tap_max;
+        if (!e.out_of_window && e.crossing == CROSS_NONE) moving_none++;
+        if (!e.out_of_window && e.crossing != CROSS_NONE && e.crossing >= 1) crossing_later++;
+        if (!e.out_of_window && e.crossing == 0 && e.delay_frac < 0) keyed_up++;
+        if (!e.out_of_window && e.crossing == 0 && e.delay_frac >= 65536) keyed_down++;
+        if (e.out_of_window && base_inside && !e.range_out) key_outside++;
+        if (e.cross_time == (int64_t)CROSS_TIME_MAX) time_saturated++;
+        if (!e.out_of_window && e.crossing == CROSS_MAX) index_limit++;
+      }
       bool rates_ok = g.alpha == e.alpha && g.beta == e.beta;
       if (!rates_ok && failed < 10)
         printf("  #%zu got alpha %d beta %d, expected alpha %d beta %d\n", i, g.alpha, g.beta, e.alpha, e.beta);
@@ -375,6 +394,22 @@ static int32_t draw_rate() {
   return (int32_t)std::llround((2.0 * uni(rate_rng) - 1.0) * limit);
 }
 
+// A record whose path 0 has delay d0 + f/2^16 at local time 0 and delay rate
+// alpha, both to within the resolution of the range and rate words
+static Record aimed_record(const Record& base, const Scene& sc, const Build& b, int64_t d0, uint32_t f,
+                           double alpha) {
+  Record r = base;
+  r.paths = 1;
+  r.out_of_range = false;
+  __int128 offset = (__int128)b.samples * (b.latency + sc.coarse_delay);
+  __int128 target = ((offset + d0) << 56) + ((__int128)f << 40);
+  r.range = (uint64_t)((target + sc.k_delay - 1) / sc.k_delay);
+  double shift = std::ldexp(1.0, 42 + (b.samples == 4 ? 2 : 0));
+  double rate = std::round(alpha * shift / (double)sc.k_delay);
+  r.range_rate = (int32_t)std::max(-2147483648.0, std::min(2147483647.0, rate));
+  return r;
+}
+
 static std::vector<Record> make_records(std::mt19937_64& rng, double r0, int scatterers, bool full, double oor) {
   std::vector<Record> v;
   std::uniform_real_distribution<double> uni(0.0, 1.0);
@@ -422,6 +457,9 @@ int main(int argc, char** argv) {
   top->i_swerling_seed = 0;
   top->i_coarse_delay = 0;
   top->i_doppler_enable = 0;
+  top->i_gate_width = 0;
+  top->i_cw_mode = 0;
+  top->i_pri = 0;
   pack_record(top->i_scat, Record(), false);
   for (int i = 0; i < 4; i++) top->i_path_rd_data[i] = 0;
   top->i_antenna_rd_data = 0;
@@ -570,6 +608,63 @@ int main(int argc, char** argv) {
     plan.records[i].paths = 1 + (int)(i % 4);
   }
   bench.run_set(plan, rng);
+
+  // Crossing cases aimed at the window edges, the first instant, the limit
+  // of the index and the saturation of the crossing time: a pulsed scene, a
+  // CW scene whose PRI sets the played length, and a pulsed scene with the
+  // longest gate
+  for (int variant = 0; variant < 3; variant++) {
+    Scene aim = make_scene(rng, bench.build, r0a, gamma_max, 0xa11 + variant);
+    aim.doppler_enable = true;
+    aim.cw_mode = variant == 1;
+    aim.gate_width = variant == 2 ? 65535 : (variant == 1 ? 100 : 20000);
+    aim.pri = variant == 1 ? 38400 : 0;
+    aim.coarse_delay = 40;
+    bench.write_scene(variant & 1, aim);
+    const int64_t top_delay = bench.build.tap_max;
+    struct Aim {
+      int64_t d0;
+      uint32_t f;
+      double alpha;
+    };
+    const Aim aims[] = {
+        {top_delay, 65535, 2.0e7},      {top_delay - 1, 65535, 2.0e7}, {top_delay, 65000, 3.0e6},
+        {top_delay - 1, 65000, 3.0e6},  {top_delay, 100, 3.0e6},
+        {0, 300, -3.0e6},               {1, 300, -3.0e6},              {0, 65000, -3.0e6},
+        {5, 0, -2.0e6},                 {100, 0, 2.0e6},               {100, 0, 1.0},
+        {100, 32768, -1.0},             {2000, 40000, 4.0e7},          {2000, 40000, -4.0e7},
+        {3000, 20000, 3.12e6},           {1000, 32768, 2.27e6},         {50, 32768, -2.2e6},
+        {4000, 50000, -2.5e8},          {4000, 10000, 2.5e8},          {top_delay, 65535, 1.0e5},
+        {7000, 12345, 3.0e5},           {7000, 12345, -3.0e5},         {500, 30000, 6.28e7},
+        {500, 30000, -5.3e7},
+    };
+    plan = {variant & 1, true, true, false, false, make_records(rng, r0a, 24, false, 0.0)};
+    for (size_t i = 0; i < plan.records.size(); i++) {
+      const Aim& a = aims[i % (sizeof(aims) / sizeof(aims[0]))];
+      plan.records[i] = aimed_record(plan.records[i], aim, bench.build, a.d0, a.f, a.alpha);
+    }
+    plan.records.back().last = true;
+    bench.run_set(plan, rng);
+  }
+
+  // The largest delay rate magnitude, 2^29 in M, from the most negative rate
+  steep.k_delay = (1ull << 40) - 1;
+  bench.write_scene(1, steep);
+  plan = {1, true, true, false, false, make_records(rng, r0a, 8, false, 0.0)};
+  for (Record& r : plan.records) {
+    r.range_rate = INT32_MIN;
+    r.paths = 2;
+  }
+  bench.run_set(plan, rng);
+
+  printf("crossing cases: %ld moving without crossing, %ld crossing at an instant, %ld keyed up, %ld keyed down, "
+         "%ld out of window by the key, %ld saturated crossing times, %ld at the index limit\n",
+         bench.moving_none, bench.crossing_later, bench.keyed_up, bench.keyed_down, bench.key_outside,
+         bench.time_saturated, bench.index_limit);
+  bench.check(bench.moving_none > 0 && bench.crossing_later > 0 && bench.keyed_up > 0 && bench.keyed_down > 0 &&
+                  bench.key_outside > 0 && bench.time_saturated > 0,
+              "every crossing case reached");
+  if (!BUILD_M) bench.check(bench.index_limit > 0, "index limit reached");
 
   printf("rates against double precision over %ld contributions: alpha %.4f LSB, beta %.4f LSB worst\n",
          bench.rate_count, bench.alpha_error_max, bench.beta_error_max);

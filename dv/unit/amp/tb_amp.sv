@@ -24,6 +24,8 @@ module tb_amp
     input  logic      [    COARSE_W-1:0] i_coarse_delay,
     input  logic                         i_doppler_enable,
     input  logic      [      GATE_W-1:0] i_gate_width,
+    input  logic                         i_cw_mode,
+    input  logic      [       PRI_W-1:0] i_pri,
     input  scat_rec_t                    i_scat,
     output logic                         o_credit,
     output logic                         o_path_rd_en,
@@ -54,6 +56,8 @@ module tb_amp
       scene_r[i_scene_wr_bank].coarse_delay <= i_coarse_delay;
       scene_r[i_scene_wr_bank].doppler_enable <= i_doppler_enable;
       scene_r[i_scene_wr_bank].gate_width <= i_gate_width;
+      scene_r[i_scene_wr_bank].cw_mode <= i_cw_mode;
+      scene_r[i_scene_wr_bank].pri <= i_pri;
     end
   end
 
