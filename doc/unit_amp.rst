@@ -608,6 +608,19 @@ sets in which a Doppler bank and a plain bank take turns, and a set with
 compared bit for bit with the model, and in the 10 GHz scenes also with the
 physical rates 2v/c and 2v·fc/(c·fs) in double precision.
 
+The crossing index, key delay and key fraction are compared bit for bit in
+every set. Three sets of single-path records aim the delay at local time 0
+and the rate at the cases of section 4.11: members keyed at d0 ± 1, keys
+one sample beyond either window edge, a fraction of 0 moving down, rates of
+±1 LSB whose crossing time saturates, and crossings on either side of the
+first half instant. The first set is pulsed with a gate of 20,000 clocks,
+the second is a CW scene whose PRI of 38,400 clocks sets the played length
+while its gate is 100 clocks, and the third is pulsed with the largest gate,
+65,535 clocks, which reaches the index limit of 14 in W. A last set takes
+``k_delay`` at 2^40 − 1 and the most negative rate, which gives \|α\| = 2^29
+in M. The random gate widths include 0, 1 and 65,535 clocks. The bench
+counts each case and fails when one of them is not reached.
+
 The phase error is the angle between the rotated contribution and the double
 reference, taken over contributions of at least 1,024 LSB, because the
 rounding of smaller words to 18 bits dominates their angle. The following
@@ -618,7 +631,7 @@ two contributions per clock.
 ============================================  ==========  ==========  ========
 Quantity                                      W           M           Limit
 ============================================  ==========  ==========  ========
-Checks of the bench                           18,125      18,464      --
+Checks of the bench                           18,319      18,657      --
 Mismatches with the bit-true model            0           0           0
 Contributions in the NRMSE measurement        6,715       27,424      --
 NRMSE against double precision                0.00215%    0.00190%    0.25%
@@ -634,6 +647,21 @@ Clocks for 2,048 contributions                1,024       1,024       1,024
 The saturating set and the set cut by the reset are left out of the error
 measurement. In M the NRMSE and phase error are taken over all four
 channels.
+
+The following table gives the crossing cases that the same runs reached,
+over the contributions with α ≠ 0.
+
+============================================  ==========  ==========
+Case                                          W           M
+============================================  ==========  ==========
+In window, no crossing in the played length   2,152       2,215
+Crossing index 1 or more                      30          12
+Keyed at d0 + 1                               3           6
+Keyed at d0 − 1                               8           6
+Out of window by the key delay alone          6           12
+Crossing time saturated at 2^20 − 1           232         266
+Crossing index at the limit of 14             3           0
+============================================  ==========  ==========
 
 The unit was also synthesized alone in both builds for the slow corner at
 the 2.604 ns clock, by the synthesis script of ``make synth`` run for
