@@ -53,8 +53,7 @@ module prt_amp_lane
   localparam int FRAC_LOW = DELAY_POINT - DELAY_FRAC_W;
   localparam int ALPHA_EXP_W = $clog2(ALPHA_W);
   localparam int RECIP_W = 18;
-  localparam int DIST_W = DELAY_FRAC_W + 1;
-  localparam int CROSS_PRODUCT_W = DIST_W + RECIP_W;
+  localparam int CROSS_PRODUCT_W = DELAY_FRAC_W + RECIP_W;
   // The first crossing time is scaled by 2^7 before the shift by the rate's
   // exponent and saturates to 20 bits
   localparam int CROSS_SCALE = 7;
@@ -316,21 +315,23 @@ module prt_amp_lane
   logic                    in_window7_r;
   logic [ TAP_DELAY_W-1:0] base7_r;
   logic [DELAY_FRAC_W-1:0] frac7_r;
-  logic [      DIST_W-1:0] dist7_r;
+  logic [DELAY_FRAC_W-1:0] dist7_r;
+  logic                    whole_sample7_r;
   logic [     RECIP_W-1:0] recip7_r;
   logic [ ALPHA_EXP_W-1:0] exp7_r;
   logic                    down7_r;
   logic                    moving7_r;
 
   always_ff @(posedge i_clk) begin
-    in_window7_r <= !out_of_range6 && whole6_r >= 0 && whole6_r <= WHOLE_W'(TAP_MAX);
-    base7_r      <= TAP_DELAY_W'(whole6_r);
-    frac7_r      <= frac6_r;
-    dist7_r      <= i_alpha_down ? DIST_W'(frac6_r) : DIST_W'(1 << DELAY_FRAC_W) - DIST_W'(frac6_r);
-    recip7_r     <= i_alpha_recip;
-    exp7_r       <= i_alpha_exp;
-    down7_r      <= i_alpha_down;
-    moving7_r    <= i_alpha_moving;
+    in_window7_r    <= !out_of_range6 && whole6_r >= 0 && whole6_r <= WHOLE_W'(TAP_MAX);
+    base7_r         <= TAP_DELAY_W'(whole6_r);
+    frac7_r         <= frac6_r;
+    dist7_r         <= i_alpha_down ? frac6_r : -frac6_r;
+    whole_sample7_r <= !i_alpha_down && frac6_r == '0;
+    recip7_r        <= i_alpha_recip;
+    exp7_r          <= i_alpha_exp;
+    down7_r         <= i_alpha_down;
+    moving7_r       <= i_alpha_moving;
   end
 
   // ===========================================================================
@@ -345,11 +346,13 @@ module prt_amp_lane
   logic                       down8_r;
   logic                       moving8_r;
 
+  // A distance of a whole sample only arises moving up from a zero fraction,
+  // so it is taken as a shift and the product stays 16 x 18
   always_ff @(posedge i_clk) begin
     in_window8_r     <= in_window7_r;
     base8_r          <= base7_r;
     frac8_r          <= frac7_r;
-    cross_product8_r <= dist7_r * recip7_r;
+    cross_product8_r <= whole_sample7_r ? {recip7_r, DELAY_FRAC_W'(0)} : dist7_r * recip7_r;
     exp8_r           <= exp7_r;
     down8_r          <= down7_r;
     moving8_r        <= moving7_r;
