@@ -696,6 +696,25 @@ W      62,478      12,832      76 ps
 M      93,120      21,752      6 ps
 =====  ==========  ==========  ================
 
+With the delay at local time 0 and the crossing index of section 4.11, the
+unit was synthesized alone again in both builds by the same script. The
+estimate meets the clock, and the latest paths are those of earlier runs,
+the path factor product of a lane (``u_path_mul``) in W and the low half of
+the delay rate product (``u_alpha``) in M. No endpoint of the crossing index
+has negative slack in the timing before buffering. Against version 1.2 the
+unit has about 2,000 cells more in each build, which is the second
+reciprocal and the index stages less the product α·h. The following table
+gives the sizes.
+
+=====  ==========  ==========  ================
+Build  Cells       Registers   Slack estimate
+=====  ==========  ==========  ================
+W      64,472      13,084      11 ps
+M      95,065      22,076      30 ps
+=====  ==========  ==========  ================
+
+The unit has not been laid out with the crossing index.
+
 9 Layout
 ========
 
