@@ -252,7 +252,7 @@ i    Name                  Counts
 15   ``CPIS``              Status records written
 16   ``OUT_SAT``           Clocks with at least one saturated output lane
 17   ``COEF_SAT``          Sets with at least one saturated coefficient, and pulses with at least one saturated rotated coefficient
-18   ``DROPPED``           Sets with at least one dropped contribution
+18   ``DROPPED``           Sets with at least one dropped contribution, and pulses with at least one member turned off at the window edge
 ===  ====================  ==================================================
 
 3.7 Error log
@@ -316,7 +316,7 @@ Field                     Bits   Meaning
                                  differs from ``cpi_len``
 ``gain_shift``            6      AGC shift applied in the CPI
 ``gain_fine``             16     AGC fine gain applied in the CPI
-``dropped``               16     Contributions dropped, saturating
+``dropped``               16     Contributions dropped, and members turned off at the window edge, saturating
 ``dropped_power``         32     Sum of the dropped contributions' squared magnitude
 ``coef_saturations``      16     Coefficients saturated, in the sets and in the rotator
 ``out_saturations``       32     Output lanes saturated
@@ -328,7 +328,10 @@ Field                     Bits   Meaning
 
 ``dropped``, ``dropped_power`` and the set part of ``coef_saturations`` are
 summed over the coefficient sets of the pulses issued in the CPI, one set per
-pulse, including a set that finished too late to be played. A set that was
+pulse, including a set that finished too late to be played. ``dropped`` also
+adds, for every pulse of the CPI that the taps played, the members of the
+slots turned off at the window edge during the pulse (5.4). These add
+nothing to ``dropped_power``. A set that was
 computed but flushed by a drain is never counted, also when the priming after
 the drain computes the same pulse number again.
 
@@ -474,6 +477,7 @@ WINDOW (3)  Pulsed scene only: gate_delay + arm_window + gate_width + 2,048 + G 
 MODE (8)    With a scene A active: ``cw_mode``\ (new) differs from ``cw_mode``\ (A)
 STEP (4)    With a scene A active, pulsed: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
 STEP (4)    With a scene A active, continuous-wave: D(new) differs from D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + G
+STEP (4)    With a continuous-wave scene A active whose ``doppler_enable`` is 1: PRI_cw(new) + gate_delay(new) < PRI_cw(A) + gate_delay(A)
 ==========  =======================================================================
 
 The following table gives the continuous-wave rules of RANGE, which apply only
@@ -494,10 +498,16 @@ place of WINDOW, so that no more updates are in flight than in pulsed mode,
 and the second term of the continuous-wave STEP keeps the first update of the
 new scene after the last of the active one at the ingress. STEP lets a
 continuous-wave scene change ``gate_delay``, which moves the instant that its
-positions refer to (section 5.5).
+positions refer to (section 5.5). The last row keeps the first switch of the
+new scene at least PRI_cw(A) clocks after the last switch of A, because the
+taps decide the delay steps of A's last update from that distance (5.4). It
+applies only while A has intra-pulse Doppler on. A smaller ``gate_delay``
+must then be made up by a longer PRI_cw, and a change from the internal
+source to the trigger source with ``early`` above 0 shortens PRI_cw.
 
-PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks
-(``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
+PRI_min is ``pri − early`` of the scene in question, PRI_cw is ``pri −
+early`` for a scene with ``update_internal`` at 0 and ``pri`` for one with
+``update_internal`` at 1, and G is 64 clocks (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
 compares the last pulse of the active scene with the first pulse of the new
 one, which follows it by the new scene's PRI_min because the flywheel takes
 the new PRI from the first pulse of the new scene. Its second term keeps the
@@ -594,27 +604,52 @@ With ``doppler_enable`` at 0 every contribution is held still for the whole
 receive window, as in 5.3. With it at 1 each contribution moves within the
 pulse at the range rate that its positions and velocities give at the pulse.
 Let m be the transmit sample of the pulse, counted from the first sample of
-the gate (m = 0), and m_mid = S·``gate_width``/2 the middle of the played
-samples (S·``pri``/2 in continuous-wave mode), exact to half a sample. The
-integer delay d and the fraction f of a contribution are taken at m_mid,
-from the delay P_k + α·m_mid with P_k = N_d − S·Λ of 5.3. The fraction and
-phase then follow the transmit sample, so that W0 and W1 of 5.3 become
+the gate (m = 0). The integer delay d and the fraction f of 5.3 are taken at
+m = 0, and the fraction and phase then follow the transmit sample, so that
+W0 and W1 of 5.3 become
 
-  W0(m) = (1 − f − α·(m − m_mid)) · a · e^(−j2πβ·m),  W1(m) = (f + α·(m − m_mid)) · a · e^(−j2πβ·m)
+  W0(m) = (1 − f − α·m) · a · e^(−j2πβ·m),  W1(m) = (f + α·m) · a · e^(−j2πβ·m)
 
 where a, α and β are those of the pulse, a with the carrier phase of its
 first sample, α the delay rate in samples per sample and β the phase rate in
-turns per sample (Amplitude unit specification, section 4.10). The window
-check of 5.3 and the sharing of taps use P_k + α·m_mid. With α = 0 this is
-the delay of 5.3. Positions still advance by exactly one PRI of motion per
-pulse, so the phase slope within a pulse and the phase step between pulses
-come from the same motion. The integer delay d stays fixed for the pulse,
-and a fraction that drifts past 0 or 1 is extrapolated from the same two
-samples (Numbers specification, section 5.4).
+turns per sample (Amplitude unit specification, section 4.10). Positions
+still advance by exactly one PRI of motion per pulse, so the phase slope
+within a pulse and the phase step between pulses come from the same motion.
+
+A fraction that drifts past 0 or 1 is followed by steps of the tap delay.
+Step instants lie on the axis u = m + d at u = i·U_s, i = 1, 2, and so on,
+with U_s = 16,384 samples (``STEP_SAMPLES``). Instant i falls on the output
+group i·U_s/S − e after the group that carries ``o_pulse_marker``, with e
+the trigger offset of a continuous-wave update (5.5) and 0 in pulsed mode.
+A contribution whose fraction first reaches 1 (α > 0) or 0 (α < 0) at
+transmit sample m_c < S·N, with N the ``gate_width`` in pulsed mode and the
+``pri`` in continuous-wave mode, has the crossing index c, the instant
+nearest m_c + d. A contribution of index 0 starts keyed at d + 1 (α > 0) or
+d − 1 (α < 0) with its fraction moved by one, so that its weights lie just
+outside [0, 1]. A contribution that does not cross within S·N samples, or has
+α = 0, has no crossing index. The window check of 5.3 applies to the delay
+at m = 0 and to the key delay.
+
+At the instant of its crossing index a tap steps its delay by one sample, up
+for α > 0 and down for α < 0, and re-expresses its coefficients on the new
+sample pair, and afterwards it steps at the instant nearest each further
+sample of drift at the rate of its first contribution. Where that drift
+exceeds one sample between instants the tap steps by several samples at
+once. A tap whose step would take its delay outside 0 to 8,190 samples (W)
+or 0 to 2,046 (M) is turned off at that instant instead and plays zero to
+the end of the pulse. Its contributions are counted in the status record's
+``dropped`` and in the ``DROPPED`` counter (3.6, 3.8). No step is made at an
+instant that lies ``gate_width`` + 2,048 or more clocks after the marker
+group in pulsed mode, or ``pri`` − E − 64 or more clocks after it in
+continuous-wave mode, with E the ``early`` field for the trigger source and
+0 for the internal source, because the next set takes over there. The
+accuracy of the steps is given in the Numbers specification, section 5.4,
+and their clocks in the Tap Bank specification, section 12.
 
 The block evaluates this per delay group rather than per contribution.
-Contributions share a tap when their integer delays are equal and their
-phase rates fall into one rate bin of width 2^``rate_bin_shift`` LSB of β.
+Contributions share a tap when their integer delays, crossing indices and
+step directions are equal and their phase rates fall into one rate bin of
+width 2^``rate_bin_shift`` LSB of β.
 Within a group the delay rate is applied exactly and the phase offsets from
 the bin's lower edge to first order. Each tap's coefficients are updated
 every 4 clocks from values at the middle of that time, as given in the Tap

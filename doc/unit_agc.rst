@@ -242,7 +242,7 @@ Port                    Dir    Type                   Description
 ``i_set_done``          in     logic                  A set was queued
 ``i_set_header``        in     ``set_header_t``       Header of that set
 ``i_gate_cmd``          in     ``pulse_cmd_t``        Gate command of an issued pulse
-``i_rotator_report``    in     ``rotator_report_t``   Rotated saturations of a pulse
+``i_rotator_report``    in     ``rotator_report_t``   Rotated saturations and turned-off members of a pulse
 ``i_rotator_busy``      in     logic                  A rotating pulse is not yet reported
 ``i_out_marker``        in     ``marker_t``           Marker leaving the output
 ``i_out_saturations``   in     3 bits                 Lanes saturated at the output
@@ -274,6 +274,7 @@ Record field           Source                          Added
 ``overrange``          ``i_ingress_report.valid``      ``overrange``
 ``gaps``               ``i_ingress_report.valid``      ``gaps``
 ``dropped``            ``i_set_done``, see below       ``dropped``
+``dropped``            ``i_rotator_report.valid``      ``dropped``
 ``dropped_power``      ``i_set_done``, see below       ``dropped_power``
 ``coef_saturations``   ``i_set_done``, see below       ``coef_saturations``
 ``coef_saturations``   ``i_rotator_report.valid``      ``saturations``
@@ -288,7 +289,9 @@ Record field           Source                          Added
 
 Every count saturates at the largest value of its record field. The record's
 ``coef_saturations`` is the saturating sum of the grouper's and the rotator's
-groups. A report takes two clocks to reach the table and a set header three,
+groups, and its ``dropped`` likewise sums the grouper's dropped contributions
+and the members that the taps turned off at the window edge. The members
+turned off add no dropped power. A report takes two clocks to reach the table and a set header three,
 so a report that arrives later than that before its CPI's record is emitted
 is not counted in it.
 

@@ -16,8 +16,10 @@ interpolation weights are accumulated separately, as in "A Resource-Efficient
 Streaming FPGA Radar Channel Emulator for Real-Time HIL Testing of SAR/GMTI
 Systems", section 5.2. A slot holds the tap delay d and the weights W0 (for
 x[n−d]) and W1 (for x[n−d−1]) per channel. For intra-pulse Doppler a slot is
-keyed on the delay and a phase rate bin, and it also holds the reference rate
-β_ref of its bin and the delay and phase moments C, B0 and B1 per channel
+keyed on the delay, a phase rate bin and the instant at which its members
+first cross to the next sample. It also holds the reference rate β_ref of
+its bin, the crossing index and delay rate that steer the tap's delay steps,
+its member count, and the delay and phase moments C, B0 and B1 per channel
 (3.8).
 
 The unit takes two contributions per clock without backpressure. A five-stage
@@ -118,14 +120,29 @@ the number of slots in use, 0 at the start of the set.
 2. Otherwise, if a slot in use has the contribution's key, the
    contribution is accumulated into that slot.
 3. Otherwise, if n < 32, slot n is taken with ``delay`` = ``delay_int``,
-   ``beta_ref`` = β_ref and ``valid`` = 1, n is incremented, and the
-   contribution is accumulated into it.
+   ``beta_ref`` = β_ref, ``crossing`` = ``crossing``, ``alpha`` = α and
+   ``valid`` = 1, n is incremented, and the contribution is accumulated into
+   it.
 4. Otherwise the contribution is counted as dropped.
 
-The key of a contribution is the pair of ``delay_int`` and its reference
-rate β_ref (3.8), and a slot's key is its ``delay`` and ``beta_ref``. Keys
-are compared for equality only. With intra-pulse Doppler off every β_ref is
-zero, and the key is the delay alone, as in release 1.0.
+The key of a contribution has four fields, given in the following table. A
+slot's key holds the same fields of the contribution that took it, and two
+keys are equal only when every field is equal.
+
+===============  =====  ====================================================
+Field            Bits   Value
+===============  =====  ====================================================
+Delay            13     ``delay_int``
+Reference rate   28     β_ref of 3.8
+Crossing         4      ``crossing``, 0 to 10, or ``CROSS_NONE`` (15)
+Down             1      1 when ``crossing`` is not ``CROSS_NONE`` and α < 0
+===============  =====  ====================================================
+
+The down bit keeps members that step in opposite directions out of one slot,
+so the sign of a slot's ``alpha`` is the step direction of every member that
+has a crossing index. With intra-pulse Doppler off every β_ref is zero and
+every crossing is ``CROSS_NONE``, and the key is the delay alone, as in
+release 1.0.
 
 Slots are therefore filled in order from slot 0, and every key appears in
 at most one slot. A slot is never freed within a set. Because ``prt_amp``
@@ -136,31 +153,37 @@ slots have run out.
 
 Two contributions with equal keys in one clock share one slot, and a
 contribution whose key was given a new slot in the previous clock finds
-that slot (section 5). Equal delays with different reference rates take
-different slots.
+that slot (section 5). Equal delays with different reference rates, crossing
+indices or directions take different slots.
 
 3.4 Weights and accumulation
 ----------------------------
 
 Let a be one component (re or im) of one channel of a contribution, an 18-bit
-signed integer in units of 2^-17, and f = ``delay_frac``, an unsigned 16-bit
-integer in units of 2^-16. The weights are the integers
+signed integer in units of 2^-17, and f = ``delay_frac``, an 18-bit signed
+integer in units of 2^-16 from −65,536 to 131,071. The weights are the
+integers
 
   w1 = f,  w0 = 2^16 − f
 
-so w0 lies from 1 to 65,536 and w1 from 0 to 65,535. The exact products
-a·w0 and a·w1 (35-bit signed, units 2^-33) are rounded half up to 2^-21:
+so w1 is 18 bits signed and w0, from −65,535 to 131,072, is 19 bits signed.
+A member without a crossing index, or with one of 1 or more, has f from 0 to
+65,535 and the weights of release 1.0. A member keyed one sample away from
+its delay at local time 0 (crossing index 0, 3.8) has f from −65,536 to −1
+or from 65,536 to 131,071, so one weight is negative and the other above 1.
+The exact products a·w0 and a·w1 (36-bit signed, units 2^-33) are rounded
+half up to 2^-21:
 
   r0 = floor((a·w0 + 2^11) / 2^12),  r1 = floor((a·w1 + 2^11) / 2^12)
 
-Each rounded product lies from −2^21 to 2^21 − 16 and fits 23 bits signed.
-For each slot s, channel c, component and weight k the accumulator is
+Each rounded product lies from −2^22 to 2^22 and fits 24 bits signed. For
+each slot s, channel c, component and weight k the accumulator is
 
   A_k[s][c] = sum of r_k over the contributions accumulated into slot s
 
-in 34-bit signed arithmetic. 4,096 contributions of full scale reach at most
-2^33 in magnitude, so an accumulator never wraps. Only channel 0 exists in
-W. In M every channel of a contribution is accumulated into the same slot.
+in 36-bit signed arithmetic. 4,096 contributions reach at most 2^34 in
+magnitude, so an accumulator never wraps. Only channel 0 exists in W. In M
+every channel of a contribution is accumulated into the same slot.
 
 3.5 Rounding and saturation at the set end
 ------------------------------------------
@@ -211,9 +234,10 @@ discarded set, the clock in which ``o_busy`` falls). All other bits of
 
 The queue holds up to 8 sets. Each set is 32 words of ``slot_t`` in the RAM,
 at word 32·q + slot for queue position q, with its header in flops. A RAM
-word holds ``valid``, ``delay`` and ``beta_ref``, followed per channel of the
-build by W0, W1, C, B0 and B1, so it is 306 bits wide in W and 1,098 bits in
-M. The fields of channels 1 to 3 are not stored in W and read as zero.
+word holds ``valid``, ``delay``, ``beta_ref``, ``crossing``, ``alpha`` and
+``members`` (88 bits), followed per channel of the build by W0, W1, C, B0 and
+B1 (264 bits), so it is 352 bits wide in W and 1,144 bits in M. The fields of
+channels 1 to 3 are not stored in W and read as zero.
 
 The RAM wrapper tiles the 256 words in columns of ``fakeram7_256x256``
 macros, two in W (512 bits) and five in M (1,280 bits). Release 1.0 used one
@@ -250,8 +274,8 @@ checks that it never does.
 next clock). It is issued only while ``o_busy`` is low, and it wins over a
 pop in the same clock.
 
-3.8 Rate bins and moments
--------------------------
+3.8 Rate bins, moments and step fields
+--------------------------------------
 
 Each contribution carries its delay rate α (30-bit signed, 2^-40 sample per
 sample) and phase rate β (28-bit signed, 2^-34 turn per sample) from
@@ -273,7 +297,7 @@ weight products of 3.4:
   rB0 = (Δβ · r0 + 2^6) >>> 7,  rB1 = (Δβ · r1 + 2^6) >>> 7   (2^-48 of full scale turn per sample)
 
 Each accumulator (AC, AB0, AB1) is 44-bit signed and sums its term over the
-contributions of the slot. \|rC\| < 2^28.6 and \|rB\| ≤ 2^30, so 4,096
+contributions of the slot. \|rC\| < 2^28.6 and \|rB\| < 2^31, so 4,096
 terms never wrap it. At the set end the moments are saturated to 32 bits,
 without rounding:
 
@@ -284,15 +308,37 @@ in 3.5. The slot word (``slot_t``) carries ``beta_ref`` and, per channel,
 ``c``, ``b0`` and ``b1`` (``moment_t``: re and im). Slots that were not taken
 are zero in every field, and in W the fields of channels 1 to 3 are zero.
 
-For a contribution with α ≠ 0, ``delay_int`` and ``delay_frac`` are those of
-the middle of the played samples (Amplitude unit specification, section
-4.2). The window check of 3.2, the key of 3.3 and the weights of 3.4 use
-them as they arrive, so the grouper itself is unchanged, and the rotator
-applies C about that middle (Tap Bank specification, section 11.3).
+``delay_int`` and ``delay_frac`` of a contribution are its key delay and key
+fraction at local time 0, and ``crossing`` is the index of the step instant
+nearest its first crossing of the fraction to 0 or 1, or ``CROSS_NONE`` when
+it does not cross within the played samples (Amplitude unit specification,
+section 4.2). A contribution of crossing index 0 arrives already keyed one
+sample on, at d + 1 with a negative fraction for α > 0 and at d − 1 with a
+fraction of 1 or more for α < 0. The window check of 3.2, the key of 3.3 and
+the weights of 3.4 use these fields as they arrive. The tap bank steps each
+slot's delay at the instants that follow from its crossing index (Tap Bank
+specification, section 12).
 
-With intra-pulse Doppler off, α, β, Δβ and every moment are zero, and the
-set is bit-identical to release 1.0. With s = 0, Δβ is zero and the phase
-moments are zero.
+Three fields of the slot word serve the steps. They are given in the
+following table.
+
+=============  =====  ==========================================================
+Field          Bits   Value in a slot in use
+=============  =====  ==========================================================
+``crossing``   4      Crossing index of the key
+``alpha``      30     α of the contribution that took the slot, signed
+``members``    12     Contributions accumulated into the slot, saturating at
+                      4,095
+=============  =====  ==========================================================
+
+A slot that was not taken has ``crossing``, ``alpha`` and ``members`` zero,
+like every other field. Note that a slot in use without a crossing index
+holds ``CROSS_NONE``, and its ``alpha`` may still be nonzero.
+
+With intra-pulse Doppler off, α, β, Δβ and every moment are zero, every
+crossing is ``CROSS_NONE``, and every field of release 1.0 in the set is
+bit-identical to release 1.0. With s = 0, Δβ is zero and the phase moments
+are zero.
 
 4 Timing
 ========
@@ -332,22 +378,31 @@ clock t. Each stage ends in a register.
 =====  ========  ==============================================================
 Stage  Clock     Work
 =====  ========  ==============================================================
-1      t + 1     Input register with β_ref and Δβ, window check, key compare
-                 of both contributions with the 32 slot keys, compare of the
-                 two keys with each other and with the pair one stage ahead,
-                 products a·f, squares for the power
-2      t + 2     Slot resolve and allocation, key write, drop count, rounded
-                 weight products r0 and r1, power terms
+1      t + 1     Input register with β_ref, Δβ and the down bit, window
+                 check, key compare of both contributions with the 32 slot
+                 keys, compare of the two keys with each other and with the
+                 pair one stage ahead, products a·f, squares for the power
+2      t + 2     Slot resolve and allocation, key, ``alpha`` and ``crossing``
+                 write, drop count, rounded weight products r0 and r1, power
+                 terms
 3      t + 3     Moment products rC, rB0 and rB1 with their rounding,
-                 dropped power selection
+                 dropped power selection, member counts
 4      t + 4     Pair sums for a shared slot, per-slot adder selection, dropped
                  power accumulation
 5      t + 5     Accumulator update
 =====  ========  ==============================================================
 
 The input register forms β_ref and Δβ by masking the low s bits of β, with
-a mask held from ``i_compute``. A key is the 13-bit delay and the 28-bit
-β_ref, and every compare of two keys is an equality on both.
+a mask held from ``i_compute``, and the down bit from ``crossing`` and the
+sign of α. A key is 46 bits (the 13-bit delay, the 28-bit β_ref, the 4-bit
+crossing index and the down bit), and every compare of two keys is an
+equality on all four fields: the 32 slot compares of each lane, the compare
+of the two lanes of one clock, and the compare with the pair one stage
+ahead. The compare with the pair ahead uses the full 18-bit ``delay_int``.
+
+The member count of a slot is a 12-bit saturating counter that adds, one
+clock after the slot resolve, the number of lanes (0 to 2) accumulated into
+the slot. The counts are final when the set write reads them.
 
 The key compare in stage 1 does not see the slots taken by the pair that is
 in stage 2 in the same clock, because those keys are written at the end of
@@ -358,12 +413,14 @@ written in the same clock, so hits on one slot in consecutive clocks never
 lose an update. Two contributions of one clock into one slot are summed
 before the accumulator add.
 
-The weight products are rounded in stage 2, so that the phase moment
-products Δβ·r0 and Δβ·r1 (16 by 23 bits) can be formed in stage 3 beside
-the delay moment product α·a (30 by 18 bits). Each rounding constant is an
-addend of its product. These products are the longest paths of the unit, with
-one multiply and its rounding per stage. The W0 and W1 accumulators are 34
-bits wide. A 44-bit moment add does not fit the clock behind the slot
+The product a·f of stage 1 is 18 by 18 bits signed, and stage 2 forms
+a·w0 as a·2^16 − a·f, so each lane and component needs one multiplier for
+both weights. The weight products are rounded in stage 2, so that the phase
+moment products Δβ·r0 and Δβ·r1 (17 by 24 bits signed) can be formed in
+stage 3 beside the delay moment product α·a (30 by 18 bits). Each rounding
+constant is an addend of its product. These products are the longest paths
+of the unit, with one multiply and its rounding per stage. The W0 and W1
+accumulators are 36 bits wide, with a 36-bit add behind the slot select. A 44-bit moment add does not fit the clock behind the slot
 select, so each moment accumulator is split at bit 28. The carry out of the
 low part is registered and added into the high part in the next clock, and
 the set write adds a carry that is still pending when it reads the slot.
@@ -388,12 +445,16 @@ Property                    Meaning
 ``a_compute_idle``          ``i_compute`` only while ``o_busy`` is low
 ``a_contrib_in_set``        Contributions and ``i_set_end`` only inside a set
 ``a_bin_shift_range``       ``i_rate_bin_shift`` at most 16 with ``i_compute``
-``a_tags_unique``           No two slots in use have equal keys
+``a_tags_unique``           No two slots in use have equal keys (all four
+                            fields)
 ``a_hit_onehot``            A key hits at most one slot, by key compare or
                             forwarding
 ``a_slot_onehot``           A contribution is added into at most one slot
 ``a_every_contribution``    At the set end, contributions = accumulated +
                             dropped
+``a_members_total``         At the set end, the member counts of the slots
+                            sum to the contributions accumulated, while no
+                            count has saturated
 ``a_queue_no_overflow``     The write sequence never begins with 8 sets held
 ``a_read_yield``            No RAM write in a clock with ``i_setq_rd_en``
 ``a_read_valid``            Reads and pops only while ``o_setq_valid``
@@ -451,6 +512,14 @@ Case                      Stimulus
                           slot, so that C, B0 and B1 clamp
 ``random rates``          Sets at random shifts from small delay and bin pools,
                           with random α and β, and reads during the writes
+``crossings``             Equal delays and bins with different crossing indices
+                          and directions, in one clock and the next, in both
+                          lane orders, and equal crossings with opposite rates
+``keyed on``              Members at crossing index 0 keyed at d + 1 and d − 1
+                          with fractions from −65,536 to 131,071 at full scale,
+                          so that weights lie outside [0, 1]
+``random crossings``      Sets from small delay, bin and crossing pools with
+                          random signed fractions, and reads during the writes
 ========================  ======================================================
 
 The discard of a set on a full queue is not exercised, because it is covered
@@ -476,7 +545,10 @@ W        110,567  173,009    0         0    +229.5    +81.1   +1019.1    +12.8
 M        397,397  564,495    0         0    +197.4    +52.6    +992.1    +11.7
 =====  =========  =======  ===  ========  ========  =======  ========  =======
 
-The synthesis estimate meets the clock by 48 ps in W and by 90 ps in M.
+The table is that of the unit before the crossing key, the step fields and
+the signed weights of sections 3.3, 3.4 and 3.8 were added, and it has not
+been measured again since. The synthesis estimate meets the clock by 48 ps
+in W and by 90 ps in M.
 With the moment accumulators of section 3.8 the unit in M has three times
 the cells of release 1.0 after synthesis (130,809). The layout of M took
 91 minutes on four cores, with a peak of 6.4 GB of memory, and timing
