@@ -40,7 +40,7 @@ module prt_group
   localparam int CHANNELS = channels(BUILD);
   localparam int LANES_IN = 2;
   localparam int TAP_DELAY_MAX = tap_delay_max(BUILD);
-  localparam int ACC_W = 34;
+  localparam int ACC_W = 36;
   localparam int ACC_ROUND_SHIFT = 4;
   localparam int ACC_SHIFTED_W = ACC_W + 1 - ACC_ROUND_SHIFT;
   localparam int MOMENT_ACC_W = 44;
@@ -137,12 +137,14 @@ module prt_group
   logic [LANES_IN-1:0]                                   in_valid_r;
   logic [LANES_IN-1:0]                                   in_out_of_window_r;
   logic [LANES_IN-1:0][  DELAY_INT_W-1:0]                in_delay_r;
-  logic [LANES_IN-1:0][ DELAY_FRAC_W-1:0]                in_frac_r;
+  logic [LANES_IN-1:0][   FRAC_KEY_W-1:0]                in_frac_r;
   logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_re_r;
   logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] in_im_r;
   logic [LANES_IN-1:0][      ALPHA_W-1:0]                in_alpha_r;
   logic [LANES_IN-1:0][       BETA_W-1:0]                in_beta_ref_r;
   logic [LANES_IN-1:0][BETA_OFFSET_W-1:0]                in_beta_offset_r;
+  logic [LANES_IN-1:0][      CROSS_W-1:0]                in_crossing_r;
+  logic [LANES_IN-1:0]                                   in_down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,6 +167,9 @@ module prt_group
         in_alpha_r[lane] <= i_contrib[lane].alpha;
         in_beta_ref_r[lane] <= i_contrib[lane].beta & ~BETA_W'(bin_mask_r);
         in_beta_offset_r[lane] <= i_contrib[lane].beta[BETA_OFFSET_W-1:0] & bin_mask_r;
+        in_crossing_r[lane] <= i_contrib[lane].crossing;
+        in_down_r[lane] <= (i_contrib[lane].crossing != CROSS_NONE)
+                           && i_contrib[lane].alpha[ALPHA_W-1];
       end
     end
   end
@@ -179,6 +184,9 @@ module prt_group
   logic        [        TAPS-1:0]                  tag_valid;
   logic        [        TAPS-1:0][TAP_DELAY_W-1:0] tag;
   logic        [        TAPS-1:0][     BETA_W-1:0] tag_beta;
+  logic        [        TAPS-1:0][    CROSS_W-1:0] tag_crossing;
+  logic        [        TAPS-1:0][    ALPHA_W-1:0] tag_alpha;
+  logic        [        TAPS-1:0][  MEMBERS_W-1:0] members;
   logic signed [       ACC_W-1:0]                  acc           [TAPS][CHANNELS][      2][2];
   logic signed [MOMENT_ACC_W-1:0]                  moment_acc    [TAPS][CHANNELS][MOMENTS][2];
   logic                                            moment_carry  [TAPS][CHANNELS][MOMENTS][2];
@@ -196,12 +204,18 @@ module prt_group
       .i_out_of_window(in_out_of_window_r),
       .i_delay        (in_delay_r),
       .i_beta_ref     (in_beta_ref_r),
+      .i_crossing     (in_crossing_r),
+      .i_down         (in_down_r),
+      .i_alpha        (in_alpha_r),
       .o_enable       (match_enable),
       .o_slot         (match_slot),
       .o_drop         (match_drop),
       .o_tag_valid    (tag_valid),
       .o_tag          (tag),
-      .o_tag_beta     (tag_beta)
+      .o_tag_beta     (tag_beta),
+      .o_tag_crossing (tag_crossing),
+      .o_tag_alpha    (tag_alpha),
+      .o_members      (members)
   );
 
   prt_group_slots #(
@@ -276,6 +290,9 @@ module prt_group
   logic                           row_tag_valid_r;
   logic        [ TAP_DELAY_W-1:0] row_tag_r;
   logic        [      BETA_W-1:0] row_tag_beta_r;
+  logic        [     CROSS_W-1:0] row_crossing_r;
+  logic        [     ALPHA_W-1:0] row_alpha_r;
+  logic        [   MEMBERS_W-1:0] row_members_r;
   logic signed [       ACC_W-1:0] row_acc_r       [CHANNELS][      2][2];
   logic signed [MOMENT_ACC_W-1:0] row_moment_r    [CHANNELS][MOMENTS][2];
   logic                           row_carry_r     [CHANNELS][MOMENTS][2];
@@ -313,6 +330,9 @@ module prt_group
       row_tag_valid_r <= tag_valid[issue_r[TAP_INDEX_W-1:0]];
       row_tag_r <= tag[issue_r[TAP_INDEX_W-1:0]];
       row_tag_beta_r <= tag_beta[issue_r[TAP_INDEX_W-1:0]];
+      row_crossing_r <= tag_crossing[issue_r[TAP_INDEX_W-1:0]];
+      row_alpha_r <= tag_alpha[issue_r[TAP_INDEX_W-1:0]];
+      row_members_r <= members[issue_r[TAP_INDEX_W-1:0]];
       row_acc_r <= acc[issue_r[TAP_INDEX_W-1:0]];
       row_moment_r <= moment_acc[issue_r[TAP_INDEX_W-1:0]];
       row_carry_r <= moment_carry[issue_r[TAP_INDEX_W-1:0]];
@@ -332,6 +352,9 @@ module prt_group
     word.valid = row_tag_valid_r;
     word.delay = row_tag_valid_r ? row_tag_r : '0;
     word.beta_ref = row_tag_valid_r ? row_tag_beta_r : '0;
+    word.crossing = row_tag_valid_r ? row_crossing_r : '0;
+    word.alpha = row_tag_valid_r ? row_alpha_r : '0;
+    word.members = row_tag_valid_r ? row_members_r : '0;
 
     for (int ch = 0; ch < CHANNELS; ch++) begin
       for (int weight = 0; weight < 2; weight++) begin
@@ -497,6 +520,22 @@ module prt_group
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     drain_done |-> (received_total == accumulated_total + dropped_total)
+  );
+
+  // No member count can saturate while the total stays below its limit
+  int unsigned members_total;
+
+  always_comb begin
+    members_total = 0;
+    for (int slot = 0; slot < TAPS; slot++) begin
+      members_total = members_total + 32'(members[slot]);
+    end
+  end
+
+  a_members_total :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    drain_done && (accumulated_total < (1 << MEMBERS_W)) |-> (members_total == accumulated_total)
   );
 
   a_queue_no_overflow :

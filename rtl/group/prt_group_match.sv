@@ -18,16 +18,22 @@ module prt_group_match
     input logic [LANES_IN-1:0]                  i_out_of_window,
     input logic [LANES_IN-1:0][DELAY_INT_W-1:0] i_delay,
     input logic [LANES_IN-1:0][     BETA_W-1:0] i_beta_ref,
+    input logic [LANES_IN-1:0][    CROSS_W-1:0] i_crossing,
+    input logic [LANES_IN-1:0]                  i_down,
+    input logic [LANES_IN-1:0][    ALPHA_W-1:0] i_alpha,
 
     // Stage 2 result, valid two clocks after the input
     output logic [LANES_IN-1:0]                  o_enable,
     output logic [LANES_IN-1:0][TAP_INDEX_W-1:0] o_slot,
     output logic [LANES_IN-1:0]                  o_drop,
 
-    // Slot tags for the set write
+    // Slot tags and step fields for the set write
     output logic [TAPS-1:0]                  o_tag_valid,
     output logic [TAPS-1:0][TAP_DELAY_W-1:0] o_tag,
-    output logic [TAPS-1:0][     BETA_W-1:0] o_tag_beta
+    output logic [TAPS-1:0][     BETA_W-1:0] o_tag_beta,
+    output logic [TAPS-1:0][    CROSS_W-1:0] o_tag_crossing,
+    output logic [TAPS-1:0][    ALPHA_W-1:0] o_tag_alpha,
+    output logic [TAPS-1:0][  MEMBERS_W-1:0] o_members
 );
 
   localparam int USED_W = TAP_INDEX_W + 1;
@@ -47,12 +53,20 @@ module prt_group_match
   logic [  TAPS-1:0][TAP_DELAY_W-1:0] tag_nxt;
   logic [  TAPS-1:0][     BETA_W-1:0] tag_beta_r;
   logic [  TAPS-1:0][     BETA_W-1:0] tag_beta_nxt;
+  logic [  TAPS-1:0][    CROSS_W-1:0] tag_crossing_r;
+  logic [  TAPS-1:0][    CROSS_W-1:0] tag_crossing_nxt;
+  logic [  TAPS-1:0]                  tag_down_r;
+  logic [  TAPS-1:0]                  tag_down_nxt;
+  logic [  TAPS-1:0][    ALPHA_W-1:0] tag_alpha_r;
+  logic [  TAPS-1:0][    ALPHA_W-1:0] tag_alpha_nxt;
   logic [USED_W-1:0]                  used_r;
   logic [USED_W-1:0]                  used_nxt;
 
   assign o_tag_valid = tag_valid_r;
   assign o_tag = tag_r;
   assign o_tag_beta = tag_beta_r;
+  assign o_tag_crossing = tag_crossing_r;
+  assign o_tag_alpha = tag_alpha_r;
 
   // ===========================================================================
   // Stage 1: compare
@@ -70,7 +84,11 @@ module prt_group_match
   logic                                 s1_same_r;
   logic [LANES_IN-1:0][DELAY_INT_W-1:0] s1_delay_r;
   logic [LANES_IN-1:0][     BETA_W-1:0] s1_beta_ref_r;
+  logic [LANES_IN-1:0][    CROSS_W-1:0] s1_crossing_r;
+  logic [LANES_IN-1:0]                  s1_down_r;
+  logic [LANES_IN-1:0][    ALPHA_W-1:0] s1_alpha_r;
 
+  // Whole-key compares: delay, rate bin, crossing index and direction
   always_comb begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
       accept[lane] = i_valid[lane] && !i_out_of_window[lane]
@@ -78,17 +96,22 @@ module prt_group_match
 
       for (int slot = 0; slot < TAPS; slot++) begin
         hit[lane][slot] = tag_valid_r[slot] && (tag_r[slot] == i_delay[lane][TAP_DELAY_W-1:0])
-                          && (tag_beta_r[slot] == i_beta_ref[lane]);
+                          && (tag_beta_r[slot] == i_beta_ref[lane])
+                          && (tag_crossing_r[slot] == i_crossing[lane])
+                          && (tag_down_r[slot] == i_down[lane]);
       end
 
       // Pair one stage ahead, whose new tags are not written yet
       for (int ahead = 0; ahead < LANES_IN; ahead++) begin
         ahead_match[lane][ahead] = s1_accept_r[ahead] && (s1_delay_r[ahead] == i_delay[lane])
-                                   && (s1_beta_ref_r[ahead] == i_beta_ref[lane]);
+                                   && (s1_beta_ref_r[ahead] == i_beta_ref[lane])
+                                   && (s1_crossing_r[ahead] == i_crossing[lane])
+                                   && (s1_down_r[ahead] == i_down[lane]);
       end
     end
 
-    same = (i_delay[0] == i_delay[1]) && (i_beta_ref[0] == i_beta_ref[1]);
+    same = (i_delay[0] == i_delay[1]) && (i_beta_ref[0] == i_beta_ref[1])
+           && (i_crossing[0] == i_crossing[1]) && (i_down[0] == i_down[1]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -107,6 +130,9 @@ module prt_group_match
     s1_same_r <= same;
     s1_delay_r <= i_delay;
     s1_beta_ref_r <= i_beta_ref;
+    s1_crossing_r <= i_crossing;
+    s1_down_r <= i_down;
+    s1_alpha_r <= i_alpha;
   end
 
   // ===========================================================================
@@ -182,6 +208,9 @@ module prt_group_match
     tag_valid_nxt = tag_valid_r;
     tag_nxt = tag_r;
     tag_beta_nxt = tag_beta_r;
+    tag_crossing_nxt = tag_crossing_r;
+    tag_down_nxt = tag_down_r;
+    tag_alpha_nxt = tag_alpha_r;
     used_nxt = used_r + USED_W'(take[0]) + USED_W'(take[1]);
 
     for (int lane = 0; lane < LANES_IN; lane++) begin
@@ -189,6 +218,9 @@ module prt_group_match
         tag_valid_nxt[slot_sel[lane]] = 1'b1;
         tag_nxt[slot_sel[lane]] = s1_delay_r[lane][TAP_DELAY_W-1:0];
         tag_beta_nxt[slot_sel[lane]] = s1_beta_ref_r[lane];
+        tag_crossing_nxt[slot_sel[lane]] = s1_crossing_r[lane];
+        tag_down_nxt[slot_sel[lane]] = s1_down_r[lane];
+        tag_alpha_nxt[slot_sel[lane]] = s1_alpha_r[lane];
       end
     end
 
@@ -217,9 +249,42 @@ module prt_group_match
   always_ff @(posedge i_clk) begin
     tag_r <= tag_nxt;
     tag_beta_r <= tag_beta_nxt;
+    tag_crossing_r <= tag_crossing_nxt;
+    tag_down_r <= tag_down_nxt;
+    tag_alpha_r <= tag_alpha_nxt;
     taken_slot_r <= slot_sel;
     o_slot <= slot_sel;
   end
+
+  // ===========================================================================
+  // Stage 3: member counts
+  // ===========================================================================
+
+  // Counted from the registered decision, one clock after the resolve, to
+  // keep the increment off the allocation path
+  logic [TAPS-1:0][MEMBERS_W-1:0] members_r;
+  logic [TAPS-1:0][MEMBERS_W-1:0] members_nxt;
+
+  always_comb begin
+    for (int slot = 0; slot < TAPS; slot++) begin
+      logic [          1:0] increment;
+      logic [MEMBERS_W:0] total;
+      increment = 2'(o_enable[0] && (o_slot[0] == TAP_INDEX_W'(slot)))
+                  + 2'(o_enable[1] && (o_slot[1] == TAP_INDEX_W'(slot)));
+      total = (MEMBERS_W + 1)'(members_r[slot]) + (MEMBERS_W + 1)'(increment);
+      members_nxt[slot] = total[MEMBERS_W] ? '1 : total[MEMBERS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      members_r <= '0;
+    end else begin
+      members_r <= members_nxt;
+    end
+  end
+
+  assign o_members = members_r;
 
   // ===========================================================================
   // Assertions
@@ -248,6 +313,16 @@ module prt_group_match
     );
   end
 
+  // The down bit of a crossing slot is the sign of its first member's rate
+  for (genvar slot = 0; slot < TAPS; slot++) begin : g_down_checks
+    a_down_sign :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      tag_valid_r[slot] |-> (tag_down_r[slot]
+          == ((tag_crossing_r[slot] != CROSS_NONE) && tag_alpha_r[slot][ALPHA_W-1]))
+    );
+  end
+
   a_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(TAPS));
 
@@ -263,7 +338,9 @@ module prt_group_match
       assert property (
         @(posedge i_clk) disable iff (!i_rst_n)
         !(tag_valid_r[first] && tag_valid_r[second]
-          && (tag_r[first] == tag_r[second]) && (tag_beta_r[first] == tag_beta_r[second]))
+          && (tag_r[first] == tag_r[second]) && (tag_beta_r[first] == tag_beta_r[second])
+          && (tag_crossing_r[first] == tag_crossing_r[second])
+          && (tag_down_r[first] == tag_down_r[second]))
       );
     end
   end

@@ -8,7 +8,7 @@ module prt_group_slots
     parameter build_e BUILD = BUILD_W,
     parameter int LANES_IN = 2,
     parameter int CHANNELS = channels(BUILD),
-    parameter int ACC_W = 34,
+    parameter int ACC_W = 36,
     parameter int MOMENT_ACC_W = 44,
     parameter int MOMENT_LOW_W = 28
 ) (
@@ -17,7 +17,7 @@ module prt_group_slots
     input logic i_clear,
 
     // Stage 1 input, registered by the parent
-    input logic [LANES_IN-1:0][ DELAY_FRAC_W-1:0]                i_frac,
+    input logic [LANES_IN-1:0][   FRAC_KEY_W-1:0]                i_frac,
     input logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] i_re,
     input logic [LANES_IN-1:0][ MAX_CHANNELS-1:0][CONTRIB_W-1:0] i_im,
     input logic [LANES_IN-1:0][      ALPHA_W-1:0]                i_alpha,
@@ -41,10 +41,10 @@ module prt_group_slots
 
   localparam int WEIGHTS = 2;
   localparam int PARTS = 2;
-  localparam int FRAC_PROD_W = CONTRIB_W + DELAY_FRAC_W;
+  localparam int FRAC_PROD_W = CONTRIB_W + FRAC_KEY_W;
   localparam int PROD_W = FRAC_PROD_W + 1;
   localparam int ROUND_SHIFT = 12;
-  localparam int ROUND_W = PROD_W - ROUND_SHIFT;
+  localparam int ROUND_W = 24;
   localparam int PAIR_W = ROUND_W + 1;
   localparam int SQUARE_W = 2 * CONTRIB_W;
   localparam int POWER_SHIFT = 12;
@@ -73,6 +73,9 @@ module prt_group_slots
   // Stage 1: products a·f and squares
   // ===========================================================================
 
+  // The key fraction is signed and reaches beyond [0, 1) for members keyed
+  // one sample on, so both weights can leave [0, 1].
+
   logic signed [  FRAC_PROD_W-1:0] s1_frac_prod_r  [LANES_IN] [CHANNELS] [PARTS];
   logic signed [    CONTRIB_W-1:0] s1_amp_r        [LANES_IN] [CHANNELS] [PARTS];
   logic        [     SQUARE_W-1:0] s1_square_r     [LANES_IN] [   PARTS];
@@ -87,12 +90,12 @@ module prt_group_slots
         s1_frac_prod_r[lane][ch][0] <= FRAC_PROD_W'($signed(
             i_re[lane][ch]
         ) * $signed(
-            {1'b0, i_frac[lane]}
+            i_frac[lane]
         ));
         s1_frac_prod_r[lane][ch][1] <= FRAC_PROD_W'($signed(
             i_im[lane][ch]
         ) * $signed(
-            {1'b0, i_frac[lane]}
+            i_frac[lane]
         ));
       end
 

@@ -35,12 +35,12 @@ module prt_set_queue
   // Word layout
   // ===========================================================================
 
-  // Only the channels of the build are stored, so W keeps 306 bits a slot
-  // and M 1,098. Per channel the word holds W0, W1, C, B0 and B1.
+  // Only the channels of the build are stored, so W keeps 352 bits a slot
+  // and M 1,144. Per channel the word holds W0, W1, C, B0 and B1.
   localparam int COEF_PAIR_W = $bits(coef_t);
   localparam int MOMENT_PAIR_W = $bits(moment_t);
   localparam int CHANNEL_W = 2 * COEF_PAIR_W + 3 * MOMENT_PAIR_W;
-  localparam int KEY_W = 1 + TAP_DELAY_W + BETA_W;
+  localparam int KEY_W = 1 + TAP_DELAY_W + BETA_W + CROSS_W + ALPHA_W + MEMBERS_W;
   localparam int WORD_W = KEY_W + CHANNELS * CHANNEL_W;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
@@ -55,6 +55,9 @@ module prt_set_queue
     wr_word[0] = i_wr_data.valid;
     wr_word[1+:TAP_DELAY_W] = i_wr_data.delay;
     wr_word[1+TAP_DELAY_W+:BETA_W] = i_wr_data.beta_ref;
+    wr_word[1+TAP_DELAY_W+BETA_W+:CROSS_W] = i_wr_data.crossing;
+    wr_word[1+TAP_DELAY_W+BETA_W+CROSS_W+:ALPHA_W] = i_wr_data.alpha;
+    wr_word[1+TAP_DELAY_W+BETA_W+CROSS_W+ALPHA_W+:MEMBERS_W] = i_wr_data.members;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       wr_word[KEY_W+ch*CHANNEL_W+:CHANNEL_W] = {
         i_wr_data.b1[ch], i_wr_data.b0[ch], i_wr_data.c[ch], i_wr_data.w1[ch], i_wr_data.w0[ch]
@@ -67,6 +70,9 @@ module prt_set_queue
     o_rd_data.valid = rd_word[0];
     o_rd_data.delay = rd_word[1+:TAP_DELAY_W];
     o_rd_data.beta_ref = rd_word[1+TAP_DELAY_W+:BETA_W];
+    o_rd_data.crossing = rd_word[1+TAP_DELAY_W+BETA_W+:CROSS_W];
+    o_rd_data.alpha = rd_word[1+TAP_DELAY_W+BETA_W+CROSS_W+:ALPHA_W];
+    o_rd_data.members = rd_word[1+TAP_DELAY_W+BETA_W+CROSS_W+ALPHA_W+:MEMBERS_W];
     for (int ch = 0; ch < CHANNELS; ch++) begin
       {o_rd_data.b1[ch], o_rd_data.b0[ch], o_rd_data.c[ch], o_rd_data.w1[ch], o_rd_data.w0[ch]} =
           rd_word[KEY_W+ch*CHANNEL_W+:CHANNEL_W];
