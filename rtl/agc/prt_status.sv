@@ -117,6 +117,7 @@ module prt_status
     set_coef_r <= i_set_header.coef_saturations;
     rotator_r.cpi <= i_rotator_report.cpi;
     rotator_r.saturations <= i_rotator_report.saturations;
+    rotator_r.dropped <= i_rotator_report.dropped;
   end
 
   // ===========================================================================
@@ -350,12 +351,13 @@ module prt_status
   end
 
   // ===========================================================================
-  // Rotated saturation table
+  // Rotated saturation and turned-off member table
   // ===========================================================================
 
   logic [ENTRIES-1:0] rot_used_r;
-  logic [  TAG_W-1:0] rot_tag_r  [ENTRIES];
-  logic [       15:0] rot_coef_t [ENTRIES];
+  logic [  TAG_W-1:0] rot_tag_r    [ENTRIES];
+  logic [       15:0] rot_coef_t   [ENTRIES];
+  logic [       15:0] rot_dropped_t[ENTRIES];
   logic [INDEX_W-1:0] rot_index;
   logic [  TAG_W-1:0] rot_tag;
   logic               rot_same;
@@ -376,6 +378,9 @@ module prt_status
     if (rotator_r.valid) begin
       rot_tag_r[rot_index]  <= rot_tag;
       rot_coef_t[rot_index] <= add16(rot_same ? rot_coef_t[rot_index] : '0, rotator_r.saturations);
+      rot_dropped_t[rot_index] <= add16(
+          rot_same ? rot_dropped_t[rot_index] : '0, 16'(rotator_r.dropped)
+      );
     end
   end
 
@@ -498,6 +503,8 @@ module prt_status
   logic                      close_rot;
   logic        [       15:0] close_set_coef;
   logic        [       15:0] close_rot_coef;
+  logic        [       15:0] close_set_dropped;
+  logic        [       15:0] close_rot_dropped;
   status_rec_t               record_nxt;
   status_rec_t               record_r;
   logic                      record_valid_r;
@@ -510,6 +517,8 @@ module prt_status
   assign close_rot = rot_used_r[close_index] && (rot_tag_r[close_index] == close_tag);
   assign close_set_coef = close_set ? set_coef_t[close_index] : '0;
   assign close_rot_coef = close_rot ? rot_coef_t[close_index] : '0;
+  assign close_set_dropped = close_set ? set_dropped_t[close_index] : '0;
+  assign close_rot_dropped = close_rot ? rot_dropped_t[close_index] : '0;
 
   always_comb begin
     record_nxt = '0;
@@ -530,9 +539,9 @@ module prt_status
       record_nxt.gaps = gate_gaps_r[close_index];
     end
     if (close_set) begin
-      record_nxt.dropped = set_dropped_t[close_index];
       record_nxt.dropped_power = set_power_t[close_index];
     end
+    record_nxt.dropped = add16(close_set_dropped, close_rot_dropped);
     record_nxt.coef_saturations = add16(close_set_coef, close_rot_coef);
   end
 
