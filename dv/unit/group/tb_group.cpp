@@ -35,6 +35,12 @@ static const int MOMENT_W = 32;
 static const int ALPHA_W = 30;
 static const int BETA_W = 28;
 static const int BIN_SHIFT_MAX = 16;
+static const int FRAC_KEY_W = 18;
+static const int CROSS_W = 4;
+static const uint32_t CROSS_NONE = 15;
+static const uint32_t CROSS_MAX = BUILD_M ? 3 : 10;
+static const int MEMBERS_W = 12;
+static const uint32_t MEMBERS_MAX = 4095;
 static const int COUNT_MAX = 4095;
 static const uint64_t POWER_MAX = 0xFFFFFFFFull;
 static const int CNT_COEF_SAT = 17;
@@ -51,16 +57,17 @@ static const int64_t WATCHDOG_CLOCKS = 200000;
 // Port layout of the packed structs
 // =============================================================================
 
-// contrib_t, from bit 0: im[0..3], re[0..3], beta, alpha, delay_frac,
-// delay_int, out_of_window, valid
-static const int CONTRIB_BITS = 238;
+// contrib_t, from bit 0: im[0..3], re[0..3], beta, alpha, crossing,
+// delay_frac, delay_int, out_of_window, valid
+static const int CONTRIB_BITS = 244;
 static const int CONTRIB_RE = 72;
 static const int CONTRIB_BETA = 144;
 static const int CONTRIB_ALPHA = 172;
-static const int CONTRIB_FRAC = 202;
-static const int CONTRIB_INT = 218;
-static const int CONTRIB_OOW = 236;
-static const int CONTRIB_VALID = 237;
+static const int CONTRIB_CROSS = 202;
+static const int CONTRIB_FRAC = 206;
+static const int CONTRIB_INT = 224;
+static const int CONTRIB_OOW = 242;
+static const int CONTRIB_VALID = 243;
 
 // set_header_t, from bit 0
 static const int HDR_SAT = 0;
@@ -71,14 +78,17 @@ static const int HDR_INFO = 68;
 static const int INFO_BITS = 45;
 
 // slot_t, from bit 0: w0[0..3], w1[0..3], c[0..3], b0[0..3], b1[0..3],
-// beta_ref, delay, valid
+// beta_ref, members, alpha, crossing, delay, valid
 static const int SLOT_W1 = 144;
 static const int SLOT_C = 288;
 static const int SLOT_B0 = 544;
 static const int SLOT_B1 = 800;
 static const int SLOT_BETA = 1056;
-static const int SLOT_DELAY = 1084;
-static const int SLOT_VALID = 1097;
+static const int SLOT_MEMBERS = 1084;
+static const int SLOT_ALPHA = 1096;
+static const int SLOT_CROSS = 1126;
+static const int SLOT_DELAY = 1130;
+static const int SLOT_VALID = 1143;
 
 template <typename W>
 static void put_bits(W& wide, int lsb, int width, uint64_t value) {
@@ -117,7 +127,8 @@ struct Contrib {
   bool valid = false;
   bool out_of_window = false;
   uint32_t delay_int = 0;
-  uint32_t delay_frac = 0;
+  int32_t delay_frac = 0;  // signed key fraction, 2^-16 sample
+  uint32_t crossing = CROSS_NONE;
   int32_t alpha = 0;
   int32_t beta = 0;
   std::array<int32_t, 4> re{};
@@ -145,10 +156,14 @@ struct SlotValue {
   bool valid = false;
   uint32_t delay = 0;
   int32_t beta_ref = 0;
+  uint32_t crossing = 0;
+  int32_t alpha = 0;
+  uint32_t members = 0;
   std::array<int32_t, 4> w0_re{}, w0_im{}, w1_re{}, w1_im{};
   Moments moment{};
   bool operator==(const SlotValue& o) const {
-    return valid == o.valid && delay == o.delay && beta_ref == o.beta_ref && w0_re == o.w0_re &&
+    return valid == o.valid && delay == o.delay && beta_ref == o.beta_ref &&
+           crossing == o.crossing && alpha == o.alpha && members == o.members && w0_re == o.w0_re &&
            w0_im == o.w0_im && w1_re == o.w1_re && w1_im == o.w1_im && moment == o.moment;
   }
 };
@@ -177,6 +192,14 @@ enum Cover {
   COV_NEGATIVE_BIN_HIT,
   COV_SHARED_BIN_OFFSETS,
   COV_MOMENT_SATURATION,
+  COV_SAME_CLOCK_OTHER_CROSS,
+  COV_PREV_CLOCK_OTHER_CROSS,
+  COV_SAME_CLOCK_OTHER_DIRECTION,
+  COV_PREV_CLOCK_OTHER_DIRECTION,
+  COV_CROSS_HIT,
+  COV_KEYED_UP,
+  COV_KEYED_DOWN,
+  COV_MEMBERS_SATURATE,
   COV_COUNT
 };
 
@@ -189,7 +212,13 @@ static const char* cover_name(int c) {
                                 "drop window",             "same clock, same delay, other bin",
                                 "next clock, same delay, other bin",
                                 "held delay, other bin",   "hit on a negative bin",
-                                "one bin, two offsets",    "moment saturation"};
+                                "one bin, two offsets",    "moment saturation",
+                                "same clock, same delay and bin, other crossing",
+                                "next clock, same delay and bin, other crossing",
+                                "same clock, same crossing, other direction",
+                                "next clock, same crossing, other direction",
+                                "hit on a crossing slot",  "member keyed at d + 1",
+                                "member keyed at d - 1",   "member count saturates"};
   return names[c];
 }
 
@@ -239,6 +268,10 @@ static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPai
   std::array<std::array<std::array<std::array<int64_t, 2>, 3>, 4>, SLOTS> amom{};
   std::array<uint32_t, SLOTS> tag{};
   std::array<int32_t, SLOTS> tag_beta{};
+  std::array<uint32_t, SLOTS> tag_cross{};
+  std::array<bool, SLOTS> tag_down{};
+  std::array<int32_t, SLOTS> tag_alpha{};
+  std::array<uint32_t, SLOTS> members{};
   std::array<int64_t, SLOTS> born{};
   std::array<int, SLOTS> born_lane{};
   std::array<int64_t, SLOTS> last_hit{};
@@ -258,16 +291,28 @@ static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPai
       bool is_new = false;
       int32_t key_beta = beta_ref_of(c.beta, shift);
       int64_t offset = beta_offset_of(c.beta, shift);
+      bool down = c.crossing != CROSS_NONE && c.alpha < 0;
       if (in_window) {
         bool delay_held = false;
         for (int s = 0; s < used; ++s) {
-          if (tag[s] == c.delay_int && tag_beta[s] == key_beta) slot = s;
-          if (tag[s] == c.delay_int && tag_beta[s] != key_beta) {
+          bool same_delay = tag[s] == c.delay_int;
+          bool same_bin = same_delay && tag_beta[s] == key_beta;
+          bool same_cross = same_bin && tag_cross[s] == c.crossing;
+          bool born_same = born[s] == int64_t(t) && born_lane[s] == 0 && lane == 1;
+          bool born_prev = born[s] == int64_t(t) - 1;
+          if (same_cross && tag_down[s] == down) slot = s;
+          if (same_delay && !same_bin) {
             delay_held = true;
-            if (born[s] == int64_t(t) && born_lane[s] == 0 && lane == 1) {
-              ++g_cover[COV_SAME_CLOCK_OTHER_BIN];
-            }
-            if (born[s] == int64_t(t) - 1) ++g_cover[COV_PREV_CLOCK_OTHER_BIN];
+            if (born_same) ++g_cover[COV_SAME_CLOCK_OTHER_BIN];
+            if (born_prev) ++g_cover[COV_PREV_CLOCK_OTHER_BIN];
+          }
+          if (same_bin && !same_cross) {
+            if (born_same) ++g_cover[COV_SAME_CLOCK_OTHER_CROSS];
+            if (born_prev) ++g_cover[COV_PREV_CLOCK_OTHER_CROSS];
+          }
+          if (same_cross && tag_down[s] != down) {
+            if (born_same) ++g_cover[COV_SAME_CLOCK_OTHER_DIRECTION];
+            if (born_prev) ++g_cover[COV_PREV_CLOCK_OTHER_DIRECTION];
           }
         }
         if (slot < 0 && used < SLOTS) {
@@ -275,6 +320,9 @@ static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPai
           slot = used++;
           tag[slot] = c.delay_int;
           tag_beta[slot] = key_beta;
+          tag_cross[slot] = c.crossing;
+          tag_down[slot] = down;
+          tag_alpha[slot] = c.alpha;
           born[slot] = int64_t(t);
           born_lane[slot] = lane;
           first_offset[slot] = offset;
@@ -291,6 +339,7 @@ static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPai
           if (last_hit[slot] == int64_t(t) - 1) ++g_cover[COV_BACK_TO_BACK_ACC];
           if (key_beta < 0) ++g_cover[COV_NEGATIVE_BIN_HIT];
           if (offset != first_offset[slot]) ++g_cover[COV_SHARED_BIN_OFFSETS];
+          if (c.crossing != CROSS_NONE) ++g_cover[COV_CROSS_HIT];
         }
       }
       if (lane == 0) {
@@ -305,8 +354,12 @@ static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPai
         continue;
       }
       last_hit[slot] = int64_t(t);
-      int64_t w1 = c.delay_frac & 0xFFFF;
+      if (members[slot] == MEMBERS_MAX) ++g_cover[COV_MEMBERS_SATURATE];
+      members[slot] = std::min(members[slot] + 1, MEMBERS_MAX);
+      int64_t w1 = sign_extend(uint64_t(uint32_t(c.delay_frac)), FRAC_KEY_W);
       int64_t w0 = 65536 - w1;
+      if (w1 < 0) ++g_cover[COV_KEYED_UP];
+      if (w1 > 65535) ++g_cover[COV_KEYED_DOWN];
       for (int ch = 0; ch < CHANNELS; ++ch) {
         const int64_t amp[2] = {c.re[ch], c.im[ch]};
         for (int part = 0; part < 2; ++part) {
@@ -328,6 +381,9 @@ static SetValue model_set(uint64_t info, int shift, const std::vector<ContribPai
     v.valid = true;
     v.delay = tag[s];
     v.beta_ref = tag_beta[s];
+    v.crossing = tag_cross[s];
+    v.alpha = tag_alpha[s];
+    v.members = members[s];
     for (int ch = 0; ch < CHANNELS; ++ch) {
       v.w0_re[ch] = finish_coef(a0re[s][ch], saturations);
       v.w0_im[ch] = finish_coef(a0im[s][ch], saturations);
@@ -498,7 +554,8 @@ struct Bench {
     }
     put_bits(d->i_contrib, base + CONTRIB_BETA, BETA_W, uint64_t(uint32_t(c.beta)));
     put_bits(d->i_contrib, base + CONTRIB_ALPHA, ALPHA_W, uint64_t(uint32_t(c.alpha)));
-    put_bits(d->i_contrib, base + CONTRIB_FRAC, 16, c.delay_frac);
+    put_bits(d->i_contrib, base + CONTRIB_CROSS, CROSS_W, c.crossing);
+    put_bits(d->i_contrib, base + CONTRIB_FRAC, FRAC_KEY_W, uint64_t(uint32_t(c.delay_frac)));
     put_bits(d->i_contrib, base + CONTRIB_INT, 18, c.delay_int);
     put_bits(d->i_contrib, base + CONTRIB_OOW, 1, c.out_of_window);
     put_bits(d->i_contrib, base + CONTRIB_VALID, 1, c.valid);
@@ -534,6 +591,9 @@ struct Bench {
       }
     }
     v.beta_ref = int32_t(sign_extend(get_bits(w, SLOT_BETA, BETA_W), BETA_W));
+    v.members = uint32_t(get_bits(w, SLOT_MEMBERS, MEMBERS_W));
+    v.alpha = int32_t(sign_extend(get_bits(w, SLOT_ALPHA, ALPHA_W), ALPHA_W));
+    v.crossing = uint32_t(get_bits(w, SLOT_CROSS, CROSS_W));
     v.delay = uint32_t(get_bits(w, SLOT_DELAY, 13));
     v.valid = get_bits(w, SLOT_VALID, 1) != 0;
     return v;
@@ -548,11 +608,11 @@ struct Bench {
   }
 
   static std::string show(const SlotValue& s) {
-    char text[320];
+    char text[400];
     std::snprintf(text, sizeof text,
-                  "{valid %d delay %u beta_ref %d w0 (%d,%d) w1 (%d,%d) c (%d,%d) b0 (%d,%d) "
-                  "b1 (%d,%d)%s}",
-                  s.valid, s.delay, s.beta_ref, s.w0_re[0], s.w0_im[0], s.w1_re[0], s.w1_im[0],
+                  "{valid %d delay %u beta_ref %d crossing %u alpha %d members %u w0 (%d,%d) "
+                  "w1 (%d,%d) c (%d,%d) b0 (%d,%d) b1 (%d,%d)%s}",
+                  s.valid, s.delay, s.beta_ref, s.crossing, s.alpha, s.members, s.w0_re[0], s.w0_im[0], s.w1_re[0], s.w1_im[0],
                   s.moment[0][0][0], s.moment[0][0][1], s.moment[0][1][0], s.moment[0][1][1],
                   s.moment[0][2][0], s.moment[0][2][1], CHANNELS > 1 ? " ..." : "");
     return text;
@@ -649,7 +709,8 @@ static Contrib junk(std::mt19937_64& rng) {
   c.valid = false;
   c.out_of_window = rng() & 1;
   c.delay_int = uint32_t(rng() & 0x3FFFF);
-  c.delay_frac = uint32_t(rng() & 0xFFFF);
+  c.delay_frac = int32_t(sign_extend(rng(), FRAC_KEY_W));
+  c.crossing = uint32_t(rng() & 0xF);
   c.alpha = int32_t(sign_extend(rng(), ALPHA_W));
   c.beta = int32_t(sign_extend(rng(), BETA_W));
   for (int ch = 0; ch < 4; ++ch) {
@@ -664,6 +725,8 @@ static Contrib make(std::mt19937_64& rng, uint32_t delay, int32_t amplitude_bits
   c.valid = true;
   c.out_of_window = false;
   c.delay_int = delay;
+  c.delay_frac = int32_t(rng() & 0xFFFF);
+  c.crossing = CROSS_NONE;
   c.alpha = 0;
   c.beta = 0;
   for (int ch = 0; ch < 4; ++ch) {
@@ -1289,6 +1352,176 @@ static void case_random_rates(Bench& b, int sets, int alphabet, const std::strin
   report(name, run_scenario(b, sc));
 }
 
+// A moving member with a crossing index and a key fraction in [0, 1)
+static Contrib make_crossing(std::mt19937_64& rng, uint32_t delay, uint32_t crossing, bool down,
+                             int32_t amplitude_bits = 18) {
+  Contrib c = make(rng, delay, amplitude_bits);
+  int32_t rate = 1 + int32_t(rng() % ((1u << 28) - 1));
+  c.alpha = down ? -rate : rate;
+  c.beta = int32_t(sign_extend(rng(), 12));
+  c.crossing = crossing;
+  return c;
+}
+
+// A member of crossing index 0, keyed one sample on: at d + 1 with a
+// negative fraction when it moves up, at d - 1 with a fraction of 1 or more
+// when it moves down
+static Contrib make_keyed_on(std::mt19937_64& rng, uint32_t key_delay, bool down, int32_t frac,
+                             int32_t amplitude_bits = 18) {
+  Contrib c = make_crossing(rng, key_delay, 0, down, amplitude_bits);
+  c.delay_frac = frac;
+  return c;
+}
+
+// Slots of one delay and bin with different crossing indices and directions,
+// in one clock and the next, in both lane orders
+static void case_crossings(Bench& b) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  plan.bin_shift = BIN_SHIFT_MAX;
+  const uint32_t last = CROSS_MAX;
+  auto cross = [&](uint32_t delay, uint32_t crossing, bool down) {
+    Contrib c = make_crossing(b.rng, delay, crossing, down);
+    c.beta = 0x1234;
+    return c;
+  };
+  auto still = [&](uint32_t delay, int32_t alpha) {
+    Contrib c = make_rated(b.rng, delay, 0x1234, alpha);
+    return c;
+  };
+  // Same clock: other crossing, then the same crossing back in the next clock
+  plan.clocks.push_back({cross(20, 1, false), cross(20, 2, false)});
+  plan.clocks.push_back({cross(20, 2, false), cross(20, 1, false)});
+  // Same clock: other direction, and in the next clock both lane orders
+  plan.clocks.push_back({cross(21, 3, false), cross(21, 3, true)});
+  plan.clocks.push_back({cross(21, 3, true), cross(21, 3, false)});
+  // Next clock: other crossing of a slot just taken, in each lane
+  plan.clocks.push_back({cross(22, 0, false), junk(b.rng)});
+  plan.clocks.push_back({junk(b.rng), cross(22, 1, false)});
+  plan.clocks.push_back({cross(22, last, false), cross(22, 0, false)});
+  plan.clocks.push_back({cross(22, last, true), cross(22, 1, false)});
+  // No crossing index: opposite rates share one slot, and a crossing member
+  // of the same delay and bin takes another
+  plan.clocks.push_back({still(23, 1000), still(23, -1000)});
+  plan.clocks.push_back({cross(23, 2, true), still(23, -5)});
+  plan.clocks.push_back({still(23, 7), cross(23, 2, false)});
+  plan.clocks.push_back({cross(23, 2, true), cross(23, 2, false)});
+  // Equal crossing and delay in another bin
+  Contrib other_bin = cross(22, 1, false);
+  other_bin.beta = -0x40000;
+  plan.clocks.push_back({other_bin, cross(22, 1, false)});
+  sc.sets.push_back(plan);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
+  int errors = run_scenario(b, sc);
+  int used = 0;
+  for (const SlotValue& v : expect.slot) used += v.valid;
+  report("crossings_same_and_next", errors, "slots " + std::to_string(used));
+}
+
+// Members keyed at d + 1 and d - 1 from the start, with weights outside
+// [0, 1], alone and sharing slots with members of the same key
+static void case_keyed_on(Bench& b) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  const int32_t full_pos = (1 << 17) - 1;
+  const int32_t full_neg = -(1 << 17);
+  std::vector<Contrib> list;
+  const int32_t up_fracs[] = {-65536, -65535, -32768, -1};
+  const int32_t down_fracs[] = {65536, 65537, 98304, 131071};
+  for (int i = 0; i < 4; ++i) {
+    list.push_back(make_keyed_on(b.rng, 31, false, up_fracs[i], 17));
+    list.push_back(make_keyed_on(b.rng, 29, true, down_fracs[i], 17));
+  }
+  // Full scale at the largest weights, one of each alone and three summed
+  for (int k = 0; k < 3; ++k) {
+    for (int sign = 0; sign < 2; ++sign) {
+      Contrib up = make_keyed_on(b.rng, 41 + k, false, -65536, 18);
+      Contrib down = make_keyed_on(b.rng, 45 + k, true, 131071, 18);
+      for (int ch = 0; ch < 4; ++ch) {
+        up.re[ch] = sign ? full_neg : full_pos;
+        up.im[ch] = sign ? full_pos : full_neg;
+        down.re[ch] = sign ? full_pos : full_neg;
+        down.im[ch] = sign ? full_neg : full_pos;
+      }
+      for (int copies = 0; copies <= k; ++copies) {
+        list.push_back(up);
+        list.push_back(down);
+      }
+    }
+  }
+  // Key delays at the window edges
+  list.push_back(make_keyed_on(b.rng, 0, true, 70000));
+  list.push_back(make_keyed_on(b.rng, DELAY_MAX, false, -70000));
+  list.push_back(make_keyed_on(b.rng, DELAY_MAX + 1, false, -1000));
+  plan.clocks = pairs_from(list, b.rng, 20);
+  SetValue expect = model_set(plan.info, plan.bin_shift, plan.clocks);
+  sc.sets.push_back(plan);
+  int errors = run_scenario(b, sc);
+  report("keyed_on_weights_outside", errors,
+         "saturations " + std::to_string(expect.header.coef_saturations));
+}
+
+// One key past 4,095 members, so its count saturates
+static void case_members_saturate(Bench& b) {
+  Scenario sc;
+  SetPlan plan;
+  plan.info = random_info(b.rng);
+  std::vector<Contrib> list;
+  for (int i = 0; i < 4200; ++i) {
+    Contrib c = (i % 64 == 0) ? make(b.rng, 90, 6) : make_crossing(b.rng, 91, 4, true, 6);
+    c.beta = 0;
+    list.push_back(c);
+  }
+  plan.clocks = pairs_from(list, b.rng);
+  sc.sets.push_back(plan);
+  report("members_saturate", run_scenario(b, sc));
+}
+
+// Random sets from small delay, bin and crossing pools
+static void case_random_crossings(Bench& b, int sets, int alphabet, const std::string& name) {
+  Scenario sc;
+  sc.reader = Reader::Random;
+  sc.read_percent = 25;
+  sc.pop_percent = 5;
+  for (int s = 0; s < sets; ++s) {
+    SetPlan plan;
+    plan.info = random_info(b.rng);
+    plan.gap_before = int(b.rng() % 4);
+    const int shifts[] = {0, 4, 12, 16};
+    plan.bin_shift = shifts[b.rng() % 4];
+    std::vector<uint32_t> delays;
+    for (int i = 0; i < alphabet; ++i) delays.push_back(uint32_t(b.rng() % (DELAY_MAX + 1)));
+    int count = 40 + int(b.rng() % 300);
+    std::vector<Contrib> list;
+    for (int i = 0; i < count; ++i) {
+      uint32_t d = delays[b.rng() % delays.size()];
+      uint32_t crossing = uint32_t(b.rng() % 4);
+      if (crossing == 3) crossing = CROSS_NONE;
+      bool down = b.rng() & 1;
+      Contrib c = make_crossing(b.rng, d, crossing, down, 14 + int(b.rng() % 5));
+      c.beta = int32_t(sign_extend(b.rng(), 2)) << plan.bin_shift;
+      if (crossing == 0) {
+        c.delay_frac = down ? 65536 + int32_t(b.rng() % 65536) : -1 - int32_t(b.rng() % 65536);
+      }
+      // Bias toward repeats of the last keys for forwarding
+      if (!list.empty() && b.rng() % 3 == 0) {
+        const Contrib& prev = list[list.size() - 1 - (b.rng() % std::min<size_t>(list.size(), 3))];
+        c.delay_int = prev.delay_int;
+        c.beta = prev.beta;
+        if (b.rng() & 1) c.crossing = prev.crossing;
+        if (b.rng() & 1) c.alpha = prev.alpha;
+        if (c.crossing == 0) c.delay_frac = prev.delay_frac;
+      }
+      list.push_back(c);
+    }
+    plan.clocks = pairs_from(list, b.rng, 15);
+    sc.sets.push_back(plan);
+  }
+  report(name, run_scenario(b, sc));
+}
+
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
@@ -1325,6 +1558,11 @@ int main(int argc, char** argv) {
   case_moment_limits(b);
   case_random_rates(b, 80, 3, "random_rates_dense");
   case_random_rates(b, 60, 20, "random_rates_overflow");
+  case_crossings(b);
+  case_keyed_on(b);
+  case_members_saturate(b);
+  case_random_crossings(b, 60, 3, "random_crossings_dense");
+  case_random_crossings(b, 40, 12, "random_crossings_overflow");
 
   int missing = 0;
   for (int c = 0; c < COV_COUNT; ++c) {

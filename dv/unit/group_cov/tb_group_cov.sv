@@ -4,7 +4,7 @@
 
 // Expected values follow the Grouper specification, sections 3.3 (slot
 // order), 3.4 and 3.5 (weights and rounding), 3.7 (flush wins over a pop)
-// and 3.8 (rate bins and moments).
+// and 3.8 (rate bins, moments and step fields).
 
 module tb_group_cov
   import prt_pkg::*;
@@ -128,7 +128,8 @@ module tb_group_cov
     contrib_t value = '0;
     value.valid = 1'b1;
     value.delay_int = DELAY_INT_W'(delay);
-    value.delay_frac = DELAY_FRAC_W'(fraction);
+    value.delay_frac = FRAC_KEY_W'(fraction);
+    value.crossing = CROSS_NONE;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       value.re[channel] = CONTRIB_W'(re + channel);
       value.im[channel] = CONTRIB_W'(im - channel);
@@ -330,6 +331,77 @@ module tb_group_cov
     end
     read_slot(2, slot);
     check(slot == '0, "slot 2 untaken and zero");
+
+    // Without a crossing index the step fields hold CROSS_NONE, the first
+    // member's rate and the count
+    read_slot(0, slot);
+    check(slot.crossing == CROSS_NONE && slot.alpha == ALPHA_W'(1 << 27)
+            && slot.members == MEMBERS_W'(2), $sformatf(
+          "slot 0: no crossing, first alpha, two members, seen %0d %0d %0d", slot.crossing,
+          slot.alpha, slot.members));
+    read_slot(1, slot);
+    check(slot.crossing == CROSS_NONE && slot.alpha == ALPHA_W'(77)
+            && slot.members == MEMBERS_W'(1), "slot 1: no crossing, one member");
+    @(negedge clk);
+    setq_pop = 1'b1;
+    @(negedge clk);
+    setq_pop = 1'b0;
+    check(setq_count == 4'd0, "rated set popped");
+
+    // Crossing slots on one delay: a member keyed at d + 1 (crossing 0, up),
+    // one of crossing 2 moving down, and one of crossing 2 moving up, which
+    // takes a third slot; then a hit on the first slot a clock later
+    compute = command(8);
+    @(negedge clk);
+    compute = '0;
+    contrib[0] = rated(500, -16384, 4000, -8000, 0, 1 << 24);
+    contrib[0].crossing = '0;
+    contrib[1] = rated(500, 16384, 1000, 1000, 0, -(1 << 20));
+    contrib[1].crossing = CROSS_W'(2);
+    @(negedge clk);
+    contrib[0] = rated(500, 16384, 1000, 1000, 0, 1 << 20);
+    contrib[0].crossing = CROSS_W'(2);
+    contrib[1] = rated(500, -65536, -2000, 100, 0, 1 << 26);
+    contrib[1].crossing = '0;
+    @(negedge clk);
+    contrib = '0;
+    set_end = 1'b1;
+    @(negedge clk);
+    set_end = 1'b0;
+    wait_done(done);
+    check(done, "crossing set written");
+    check(set_header.contributions == 12'd4 && set_header.dropped == 12'd0,
+          "crossing set counts four contributions and no drop");
+
+    read_slot(0, slot);
+    check(slot.valid && slot.delay == TAP_DELAY_W'(500) && slot.crossing == '0
+            && slot.alpha == ALPHA_W'(1 << 24) && slot.members == MEMBERS_W'(2),
+          $sformatf("slot 0: crossing 0, first alpha, two members, seen %0d %0d %0d",
+                    slot.crossing, slot.alpha, slot.members));
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      // Weights 1.25 and -0.25, then 2 and -1
+      automatic longint w0_re = coefficient(
+          weight_product(4000 + channel, 81920) + weight_product(-2000 + channel, 131072));
+      automatic longint w1_re = coefficient(
+          weight_product(4000 + channel, -16384) + weight_product(-2000 + channel, -65536));
+      automatic longint w1_im = coefficient(
+          weight_product(-8000 - channel, -16384) + weight_product(100 - channel, -65536));
+      check(longint'(slot.w0[channel].re) == w0_re && longint'(slot.w1[channel].re) == w1_re
+              && longint'(slot.w1[channel].im) == w1_im, $sformatf(
+            "slot 0 channel %0d: expected W0 re %0d W1 (%0d, %0d), seen %0d (%0d, %0d)",
+            channel, w0_re, w1_re, w1_im, slot.w0[channel].re, slot.w1[channel].re,
+            slot.w1[channel].im));
+    end
+    read_slot(1, slot);
+    check(slot.valid && slot.delay == TAP_DELAY_W'(500) && slot.crossing == CROSS_W'(2)
+            && slot.alpha == -ALPHA_W'(1 << 20) && slot.members == MEMBERS_W'(1),
+          "slot 1: crossing 2 down, one member");
+    read_slot(2, slot);
+    check(slot.valid && slot.delay == TAP_DELAY_W'(500) && slot.crossing == CROSS_W'(2)
+            && slot.alpha == ALPHA_W'(1 << 20) && slot.members == MEMBERS_W'(1),
+          "slot 2: crossing 2 up, one member");
+    read_slot(3, slot);
+    check(slot == '0, "slot 3 untaken and zero");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

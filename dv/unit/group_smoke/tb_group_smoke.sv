@@ -116,6 +116,10 @@ module tb_group_smoke;
     int     used = 0;
     int     tags[TAPS];
     longint tag_betas[TAPS];
+    int     tag_crossings[TAPS];
+    bit     tag_downs[TAPS];
+    int     tag_alphas[TAPS];
+    int     members[TAPS];
     longint acc[TAPS][MAX_CHANNELS][2][2];
     longint moments[TAPS][MAX_CHANNELS][3][2];
     int     contributions = 0;
@@ -134,18 +138,26 @@ module tb_group_smoke;
         longint bin_width = longint'(1) << shift;
         longint beta_ref = (beta >>> shift) * bin_width;
         longint offset = beta - beta_ref;
+        bit down = (x.crossing != CROSS_NONE) && x.alpha[ALPHA_W-1];
 
         if (!x.valid) continue;
         contributions++;
 
         if (!x.out_of_window && (int'(x.delay_int) <= DMAX)) begin
           for (int s = 0; s < used; s++) begin
-            if (tags[s] == int'(x.delay_int) && tag_betas[s] == beta_ref) slot = s;
+            if (tags[s] == int'(x.delay_int) && tag_betas[s] == beta_ref
+                && tag_crossings[s] == int'(x.crossing) && tag_downs[s] == down) begin
+              slot = s;
+            end
           end
           if (slot < 0 && used < TAPS) begin
             slot = used;
             tags[used] = int'(x.delay_int);
             tag_betas[used] = beta_ref;
+            tag_crossings[used] = int'(x.crossing);
+            tag_downs[used] = down;
+            tag_alphas[used] = int'($signed(x.alpha));
+            members[used] = 0;
             used++;
           end
         end
@@ -157,7 +169,8 @@ module tb_group_smoke;
           power += (re0 * re0 + im0 * im0) >>> 12;
           if (power > POWER_MAX) power = POWER_MAX;
         end else begin
-          longint f = longint'(x.delay_frac);
+          longint f = longint'($signed(x.delay_frac));
+          if (members[slot] < 4095) members[slot]++;
           for (int c = 0; c < CHANNELS; c++) begin
             longint a[2];
             a[0] = longint'($signed(x.re[c]));
@@ -182,6 +195,9 @@ module tb_group_smoke;
         result.slots[s].valid = 1'b1;
         result.slots[s].delay = TAP_DELAY_W'(tags[s]);
         result.slots[s].beta_ref = BETA_W'(tag_betas[s]);
+        result.slots[s].crossing = CROSS_W'(tag_crossings[s]);
+        result.slots[s].alpha = ALPHA_W'(tag_alphas[s]);
+        result.slots[s].members = MEMBERS_W'(members[s]);
         for (int c = 0; c < CHANNELS; c++) begin
           result.slots[s].w0[c].re = clamp_coef(round_shift(acc[s][c][0][0], 4), saturations);
           result.slots[s].w0[c].im = clamp_coef(round_shift(acc[s][c][0][1], 4), saturations);
@@ -226,7 +242,8 @@ module tb_group_smoke;
     contrib_t x = '0;
     x.valid = 1'b1;
     x.delay_int = DELAY_INT_W'(delay);
-    x.delay_frac = DELAY_FRAC_W'(frac);
+    x.delay_frac = FRAC_KEY_W'(frac);
+    x.crossing = CROSS_NONE;
     for (int c = 0; c < MAX_CHANNELS; c++) begin
       x.re[c] = CONTRIB_W'(amplitude + 17 * c);
       x.im[c] = CONTRIB_W'(-amplitude / 2 - 5 * c);
@@ -241,6 +258,13 @@ module tb_group_smoke;
     return x;
   endfunction
 
+  function automatic contrib_t make_crossing(int delay, int frac, int amplitude, int beta, int alpha,
+                                            int crossing);
+    contrib_t x = make_rated(delay, frac, amplitude, beta, alpha);
+    x.crossing = CROSS_W'(crossing);
+    return x;
+  endfunction
+
   function automatic contrib_t random_contrib(int delay_pool[$], bit full_scale,
                                              int beta_pool[$] = {}, int shift = 0);
     contrib_t x = '0;
@@ -251,11 +275,22 @@ module tb_group_smoke;
       1: x.delay_int = DELAY_INT_W'($urandom);
       default: x.delay_int = DELAY_INT_W'(delay_pool[$urandom_range(0, delay_pool.size() - 1)]);
     endcase
-    x.delay_frac = DELAY_FRAC_W'($urandom);
+    x.delay_frac = FRAC_KEY_W'($urandom_range(0, 65535));
+    x.crossing = CROSS_NONE;
     if (beta_pool.size() > 0) begin
       x.beta = BETA_W'(beta_pool[$urandom_range(0, beta_pool.size() - 1)]
                        + $urandom_range(0, (1 << shift) - 1));
       x.alpha = ALPHA_W'($urandom);
+      case ($urandom_range(0, 3))
+        0: x.crossing = CROSS_NONE;
+        1: begin
+          // Keyed one sample on, with a weight outside [0, 1]
+          x.crossing = '0;
+          x.delay_frac = x.alpha[ALPHA_W-1] ? FRAC_KEY_W'(65536 + $urandom_range(0, 65535))
+                                            : FRAC_KEY_W'(-1 - $urandom_range(0, 65535));
+        end
+        default: x.crossing = CROSS_W'($urandom_range(1, 2));
+      endcase
     end
     for (int c = 0; c < MAX_CHANNELS; c++) begin
       if (full_scale) begin
@@ -511,6 +546,47 @@ module tb_group_smoke;
       run_set(beats, $sformatf("distinct33 keys s%0d", shift), 1'b0, shift);
       drain_all($sformatf("distinct33 keys s%0d", shift));
     end
+
+    // One delay and bin with other crossing indices and directions, in one
+    // clock and the next, both lane orders
+    beats.delete();
+    beat[0] = make_crossing(70, 100, 3000, 64, 1 << 20, 1);
+    beat[1] = make_crossing(70, 200, -4000, 64, 1 << 21, 2);
+    beats.push_back(beat);
+    beat[0] = make_crossing(70, 300, 5000, 64, 1 << 22, 2);
+    beat[1] = make_crossing(70, 400, 6000, 64, -(1 << 20), 2);
+    beats.push_back(beat);
+    beat[0] = make_crossing(70, 500, 7000, 64, -(1 << 23), 2);
+    beat[1] = make_crossing(70, 600, 8000, 64, 1 << 24, 1);
+    beats.push_back(beat);
+    beat[0] = make_rated(70, 700, -9000, 64, -(1 << 25));
+    beat[1] = make_rated(70, 800, 1000, 64, 1 << 25);
+    beats.push_back(beat);
+    beat[0] = make_crossing(70, 900, 2000, 64, 1 << 26, 0);
+    beat[1] = make_crossing(70, 1000, 3000, 64, 1 << 26, 3);
+    beats.push_back(beat);
+    beat[0] = make_crossing(70, 1100, 4000, 64, 1 << 27, 3);
+    beat[1] = make_crossing(70, 1200, 5000, 64, 1 << 27, 0);
+    beats.push_back(beat);
+    run_set(beats, "crossings", 1'b0, 4);
+    drain_all("crossings");
+
+    // Keyed one sample on, weights outside [0, 1], with full scale clamped
+    beats.delete();
+    beat[0] = make_crossing(31, -65536, 131071 - 51, 0, 1 << 20, 0);
+    beat[1] = make_crossing(29, 131071, 100000, 0, -(1 << 20), 0);
+    beats.push_back(beat);
+    beat[0] = make_crossing(31, -1, -77777, 0, 1 << 21, 0);
+    beat[1] = make_crossing(29, 65536, -131072, 0, -(1 << 21), 0);
+    beats.push_back(beat);
+    beat[0] = make_crossing(33, -65536, -131072, 0, 1 << 22, 0);
+    beat[1] = make_crossing(33, -65536, -131072 + 51, 0, 1 << 22, 0);
+    beats.push_back(beat);
+    beat[0] = make_crossing(DMAX, -40000, 4000, 0, 5, 0);
+    beat[1] = make_crossing(0, 90000, 4000, 0, -5, 0);
+    beats.push_back(beat);
+    run_set(beats, "keyed on");
+    drain_all("keyed on");
 
     // Moments saturate
     beats.delete();
