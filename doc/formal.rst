@@ -87,7 +87,10 @@ Helper property             Job         States that
 
 The match properties of the grouper bind the match registers into the
 property module by hierarchical names in the bind statement, which both
-Yosys and the simulator accept.
+Yosys and the simulator accept. A slot key is the delay and one further
+field that joins the rate bin, the crossing index and the direction, and
+every key property compares both. The harness drives every crossing index,
+and the cover task draws crossings from three values (none, 0 and 1).
 
 The slot proof is split in two tasks. ``prove_pairs`` picks two free slot
 indices, held for the whole run, and proves that they never hold the same

@@ -478,7 +478,8 @@ Testbench                  Test list entries         Checks
                            ``unit_group_smoke_m``    back, the strobes and the
                                                      ``o_set_done`` clock of section 4
 ``dv/unit/group_cov``      ``unit_group_cases_w``,   Slot contents worked by hand,
-                           ``unit_group_cases_m``    empty set, flush over a pop
+                           ``unit_group_cases_m``    crossing slots, empty set,
+                                                     flush over a pop
 =========================  ========================  =================================
 
 The following table lists the cases of the first two testbenches. Rates are
@@ -520,6 +521,8 @@ Case                      Stimulus
                           so that weights lie outside [0, 1]
 ``random crossings``      Sets from small delay, bin and crossing pools with
                           random signed fractions, and reads during the writes
+``member count``          4,200 contributions on two keys, so that one member
+                          count saturates (port model testbench only)
 ========================  ======================================================
 
 The discard of a set on a full queue is not exercised, because it is covered

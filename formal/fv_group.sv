@@ -36,8 +36,8 @@ module fv_group
 
   localparam int ST_COLLECT = 1;
 
-  // The cover task draws rates from 8 values, so keys in different bins on
-  // the same delay are frequent
+  // The cover task draws rates from 8 values and crossings from three, so
+  // keys that differ beside the delay are frequent
   localparam int NARROW_BETA_W = 3;
   localparam int NARROW_SHIFT_W = 2;
 
@@ -71,7 +71,12 @@ module fv_group
       contrib[lane].valid = i_stim[1+lane] && collecting;
       contrib[lane].out_of_window = i_stim[3+lane] && i_stim[5+lane];
       contrib[lane].delay_int = i_stim[64+lane*DELAY_INT_W+:DELAY_INT_W];
-      contrib[lane].delay_frac = i_stim[112+lane*DELAY_FRAC_W+:DELAY_FRAC_W];
+      contrib[lane].delay_frac = i_stim[112+lane*FRAC_KEY_W+:FRAC_KEY_W];
+`ifdef NARROW_RATES
+      contrib[lane].crossing = i_stim[380+lane] ? CROSS_NONE : CROSS_W'(i_stim[382+lane]);
+`else
+      contrib[lane].crossing = i_stim[380+lane*CROSS_W+:CROSS_W];
+`endif
 `ifdef NARROW_RATES
       contrib[lane].beta = BETA_W'($signed(i_stim[256+lane*BETA_W+:NARROW_BETA_W]));
 `else

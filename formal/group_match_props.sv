@@ -6,7 +6,8 @@ module prt_group_match_props
   import prt_pkg::*;
 #(
     parameter int LANES_IN = 2,
-    parameter int TAP_DELAY_MAX = 8190
+    parameter int TAP_DELAY_MAX = 8190,
+    parameter int KEY_EXT_W = BETA_W + CROSS_W + 1
 ) (
     input logic                                  i_clk,
     input logic                                  i_rst_n,
@@ -20,15 +21,36 @@ module prt_group_match_props
     input logic [ LANES_IN-1:0][TAP_INDEX_W-1:0] taken_slot_r,
     input logic [ LANES_IN-1:0][DELAY_INT_W-1:0] s1_delay_r,
     input logic [ LANES_IN-1:0][     BETA_W-1:0] s1_beta_ref_r,
+    input logic [ LANES_IN-1:0][    CROSS_W-1:0] s1_crossing_r,
+    input logic [ LANES_IN-1:0]                  s1_down_r,
     input logic [     TAPS-1:0]                  tag_valid_r,
     input logic [     TAPS-1:0][TAP_DELAY_W-1:0] tag_r,
     input logic [     TAPS-1:0][     BETA_W-1:0] tag_beta_r,
+    input logic [     TAPS-1:0][    CROSS_W-1:0] tag_crossing_r,
+    input logic [     TAPS-1:0]                  tag_down_r,
     input logic [TAP_INDEX_W:0]                  used_r,
     input logic [ LANES_IN-1:0]                  o_enable,
     input logic [ LANES_IN-1:0][TAP_INDEX_W-1:0] o_slot
 );
 
   localparam int USED_W = TAP_INDEX_W + 1;
+
+  // ===========================================================================
+  // Keys beside the delay
+  // ===========================================================================
+
+  // Rate bin, crossing index and direction, compared as one field
+  logic [LANES_IN-1:0][KEY_EXT_W-1:0] s1_key;
+  logic [    TAPS-1:0][KEY_EXT_W-1:0] tag_key;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      s1_key[lane] = {s1_beta_ref_r[lane], s1_crossing_r[lane], s1_down_r[lane]};
+    end
+    for (int slot = 0; slot < TAPS; slot++) begin
+      tag_key[slot] = {tag_beta_r[slot], tag_crossing_r[slot], tag_down_r[slot]};
+    end
+  end
 
   // ===========================================================================
   // Hit vectors
@@ -51,13 +73,13 @@ module prt_group_match_props
     hits_onehot = &lane_onehot;
   end
 
-  // A forwarded hit while a slot holds the same delay in another bin
+  // A forwarded hit while a slot holds the same delay under another key
   always_comb begin
     forward_other_bin = 1'b0;
     for (int slot = 0; slot < TAPS; slot++) begin
       if (s1_accept_r[0] && s1_ahead_match_r[0][0] && taken_r[0] && tag_valid_r[slot]
           && (tag_r[slot] == s1_delay_r[0][TAP_DELAY_W-1:0])
-          && (tag_beta_r[slot] != s1_beta_ref_r[0])) begin
+          && (tag_key[slot] != s1_key[0])) begin
         forward_other_bin = 1'b1;
       end
     end
@@ -71,7 +93,7 @@ module prt_group_match_props
   // whose result is in o_enable and o_slot
   logic [LANES_IN-1:0]                  s2_accept_r;
   logic [LANES_IN-1:0][DELAY_INT_W-1:0] s2_delay_r;
-  logic [LANES_IN-1:0][     BETA_W-1:0] s2_beta_ref_r;
+  logic [LANES_IN-1:0][KEY_EXT_W-1:0] s2_key_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,7 +105,7 @@ module prt_group_match_props
 
   always_ff @(posedge i_clk) begin
     s2_delay_r    <= s1_delay_r;
-    s2_beta_ref_r <= s1_beta_ref_r;
+    s2_key_r <= s1_key;
   end
 
   // ===========================================================================
@@ -129,7 +151,7 @@ module prt_group_match_props
 
   assign same_key = !(s1_accept_r[0] && s1_accept_r[1])
                     || (s1_same_r == ((s1_delay_r[0] == s1_delay_r[1])
-                                      && (s1_beta_ref_r[0] == s1_beta_ref_r[1])));
+                                      && (s1_key[0] == s1_key[1])));
 
   // Slots taken last clock are the newest ones and hold their pair's keys
   always_comb begin
@@ -140,7 +162,7 @@ module prt_group_match_props
         taken_mask[taken_slot_r[ahead]] = 1'b1;
         if (!s2_accept_r[ahead] || !tag_valid_r[taken_slot_r[ahead]]
             || (tag_r[taken_slot_r[ahead]] != s2_delay_r[ahead][TAP_DELAY_W-1:0])
-            || (tag_beta_r[taken_slot_r[ahead]] != s2_beta_ref_r[ahead])) begin
+            || (tag_key[taken_slot_r[ahead]] != s2_key_r[ahead])) begin
           taken_keys = 1'b0;
         end
       end
@@ -166,14 +188,14 @@ module prt_group_match_props
         for (int slot = 0; slot < TAPS; slot++) begin
           if (s1_hit_r[lane][slot] != (tag_valid_r[slot] && !taken_mask[slot]
                                        && (tag_r[slot] == s1_delay_r[lane][TAP_DELAY_W-1:0])
-                                       && (tag_beta_r[slot] == s1_beta_ref_r[lane]))) begin
+                                       && (tag_key[slot] == s1_key[lane]))) begin
             stage1_hits = 1'b0;
           end
         end
         for (int ahead = 0; ahead < LANES_IN; ahead++) begin
           if ((s1_ahead_match_r[lane][ahead] && taken_r[ahead])
               != (taken_r[ahead] && (s2_delay_r[ahead] == s1_delay_r[lane])
-                  && (s2_beta_ref_r[ahead] == s1_beta_ref_r[lane]))) begin
+                  && (s2_key_r[ahead] == s1_key[lane]))) begin
             stage1_ahead = 1'b0;
           end
         end
@@ -189,7 +211,7 @@ module prt_group_match_props
       result_right[lane] = !o_enable[lane]
                            || (s2_accept_r[lane] && tag_valid_r[o_slot[lane]]
                                && (tag_r[o_slot[lane]] == s2_delay_r[lane][TAP_DELAY_W-1:0])
-                               && (tag_beta_r[o_slot[lane]] == s2_beta_ref_r[lane]));
+                               && (tag_key[o_slot[lane]] == s2_key_r[lane]));
     end
     result_slots = &result_right;
   end
@@ -214,7 +236,7 @@ module prt_group_match_props
   // contribution follows a clear.
   logic [       TAPS-1:0]                  seen_valid_r;
   logic [       TAPS-1:0][TAP_DELAY_W-1:0] seen_delay_r;
-  logic [       TAPS-1:0][     BETA_W-1:0] seen_beta_r;
+  logic [       TAPS-1:0][  KEY_EXT_W-1:0] seen_key_r;
   logic                                    cleared_r;
   logic                                    seen_rows;
   logic                                    seen_hits;
@@ -224,7 +246,7 @@ module prt_group_match_props
     cleared_r    <= !i_rst_n || i_clear;
     seen_valid_r <= tag_valid_r;
     seen_delay_r <= tag_r;
-    seen_beta_r  <= tag_beta_r;
+    seen_key_r  <= tag_key;
   end
 
   always_comb begin
@@ -232,7 +254,7 @@ module prt_group_match_props
     for (int slot = 0; slot < TAPS; slot++) begin
       if (!cleared_r && ((seen_valid_r[slot] != (tag_valid_r[slot] && !taken_mask[slot]))
                          || (seen_valid_r[slot] && ((seen_delay_r[slot] != tag_r[slot])
-                                                    || (seen_beta_r[slot] != tag_beta_r[slot]))))) begin
+                                                    || (seen_key_r[slot] != tag_key[slot]))))) begin
         seen_rows = 1'b0;
       end
     end
@@ -242,7 +264,7 @@ module prt_group_match_props
         if (s1_accept_r[lane]
             && (s1_hit_r[lane][slot] != (seen_valid_r[slot]
                                          && (seen_delay_r[slot] == s1_delay_r[lane][TAP_DELAY_W-1:0])
-                                         && (seen_beta_r[slot] == s1_beta_ref_r[lane])))) begin
+                                         && (seen_key_r[slot] == s1_key[lane])))) begin
           seen_hits = 1'b0;
         end
       end
@@ -252,7 +274,7 @@ module prt_group_match_props
   always_comb begin
     pair_unique = (pair_r[0] == pair_r[1]) || !tag_valid_r[pair_r[0]] || !tag_valid_r[pair_r[1]]
                   || (tag_r[pair_r[0]] != tag_r[pair_r[1]])
-                  || (tag_beta_r[pair_r[0]] != tag_beta_r[pair_r[1]]);
+                  || (tag_key[pair_r[0]] != tag_key[pair_r[1]]);
     pair_onehot = 1'b1;
     for (int member = 0; member < 2; member++) begin
       for (int lane = 0; lane < LANES_IN; lane++) begin

@@ -5,7 +5,8 @@
 module prt_group_props
   import prt_pkg::*;
 #(
-    parameter int LANES_IN = 2
+    parameter int LANES_IN = 2,
+    parameter int KEY_EXT_W = BETA_W + CROSS_W + 1
 ) (
     input logic                                 i_clk,
     input logic                                 i_rst_n,
@@ -20,19 +21,21 @@ module prt_group_props
     input logic [LANES_IN-1:0]                  in_valid_r,
     input logic [LANES_IN-1:0][DELAY_INT_W-1:0] in_delay_r,
     input logic [LANES_IN-1:0][     BETA_W-1:0] in_beta_ref_r,
+    input logic [LANES_IN-1:0][    CROSS_W-1:0] in_crossing_r,
+    input logic [LANES_IN-1:0]                  in_down_r,
     input logic [LANES_IN-1:0]                  match_enable,
     input logic [LANES_IN-1:0][TAP_INDEX_W-1:0] match_slot,
     input logic [LANES_IN-1:0]                  match_drop,
     input logic [    TAPS-1:0]                  tag_valid,
     input logic [    TAPS-1:0][TAP_DELAY_W-1:0] tag,
-    input logic [    TAPS-1:0][     BETA_W-1:0] tag_beta,
+    input logic [    TAPS-1:0][  KEY_EXT_W-1:0] tag_key,
     input logic [        11:0]                  contributions_r,
     input logic [        11:0]                  dropped_r,
     input logic [LANES_IN-1:0]                  match_valid,
     input logic [LANES_IN-1:0][DELAY_INT_W-1:0] match_delay,
-    input logic [LANES_IN-1:0][     BETA_W-1:0] match_beta_ref,
+    input logic [LANES_IN-1:0][  KEY_EXT_W-1:0] match_key,
     input logic [LANES_IN-1:0][DELAY_INT_W-1:0] match_s2_delay,
-    input logic [LANES_IN-1:0][     BETA_W-1:0] match_s2_beta_ref
+    input logic [LANES_IN-1:0][  KEY_EXT_W-1:0] match_s2_key
 );
 
   localparam logic [1:0] ST_COLLECT = 2'd1;
@@ -54,8 +57,8 @@ module prt_group_props
   logic [LANES_IN-1:0]                  valid2_r;
   logic [LANES_IN-1:0][TAP_DELAY_W-1:0] delay1_r;
   logic [LANES_IN-1:0][TAP_DELAY_W-1:0] delay2_r;
-  logic [LANES_IN-1:0][     BETA_W-1:0] beta1_r;
-  logic [LANES_IN-1:0][     BETA_W-1:0] beta2_r;
+  logic [LANES_IN-1:0][  KEY_EXT_W-1:0] key1_r;
+  logic [LANES_IN-1:0][  KEY_EXT_W-1:0] key2_r;
   logic [        11:0]                  received_r;
   logic [        11:0]                  accumulated_r;
   logic [        11:0]                  dropped_total_r;
@@ -81,10 +84,10 @@ module prt_group_props
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES_IN; lane++) begin
       delay1_r[lane] <= in_delay_r[lane][TAP_DELAY_W-1:0];
+      key1_r[lane]   <= {in_beta_ref_r[lane], in_crossing_r[lane], in_down_r[lane]};
     end
     delay2_r <= delay1_r;
-    beta1_r  <= in_beta_ref_r;
-    beta2_r  <= beta1_r;
+    key2_r   <= key1_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -133,11 +136,11 @@ module prt_group_props
     aligned = (valid1_r == match_valid);
     for (int lane = 0; lane < LANES_IN; lane++) begin
       if (valid1_r[lane] && ((delay1_r[lane] != match_delay[lane][TAP_DELAY_W-1:0])
-                             || (beta1_r[lane] != match_beta_ref[lane]))) begin
+                             || (key1_r[lane] != match_key[lane]))) begin
         aligned = 1'b0;
       end
       if (valid2_r[lane] && ((delay2_r[lane] != match_s2_delay[lane][TAP_DELAY_W-1:0])
-                             || (beta2_r[lane] != match_s2_beta_ref[lane]))) begin
+                             || (key2_r[lane] != match_s2_key[lane]))) begin
         aligned = 1'b0;
       end
     end
@@ -152,13 +155,13 @@ module prt_group_props
                           && !(match_enable[lane] && match_drop[lane]);
       right_slot[lane] = !match_enable[lane]
                          || (tag_valid[match_slot[lane]] && (tag[match_slot[lane]] == delay2_r[lane])
-                             && (tag_beta[match_slot[lane]] == beta2_r[lane]));
+                             && (tag_key[match_slot[lane]] == key2_r[lane]));
     end
     tags_unique = 1'b1;
     for (int first = 0; first < TAPS; first++) begin
       for (int second = first + 1; second < TAPS; second++) begin
         if (tag_valid[first] && tag_valid[second] && (tag[first] == tag[second])
-            && (tag_beta[first] == tag_beta[second])) begin
+            && (tag_key[first] == tag_key[second])) begin
           tags_unique = 1'b0;
         end
       end
