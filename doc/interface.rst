@@ -636,8 +636,8 @@ sample pair, and afterwards it steps at the instant nearest each further
 sample of drift at the rate of its first contribution. Where that drift
 exceeds one sample between instants the tap steps by several samples at
 once. A tap whose step would take its delay outside 0 to 8,190 samples (W)
-or 0 to 2,046 (M) is turned off at that instant instead and plays zero to
-the end of the pulse. Its contributions are counted in the status record's
+or 0 to 2,046 (M) is turned off at that instant instead and plays zero
+until the next set takes over. Its contributions are counted in the status record's
 ``dropped`` and in the ``DROPPED`` counter (3.6, 3.8). No step is made at an
 instant that lies ``gate_width`` + 2,048 or more clocks after the marker
 group in pulsed mode, or ``pri`` − E − 64 or more clocks after it in
