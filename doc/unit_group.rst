@@ -549,9 +549,13 @@ M        397,397  564,495    0         0    +197.4    +52.6    +992.1    +11.7
 =====  =========  =======  ===  ========  ========  =======  ========  =======
 
 The table is that of the unit before the crossing key, the step fields and
-the signed weights of sections 3.3, 3.4 and 3.8 were added, and it has not
-been measured again since. The synthesis estimate meets the clock by 48 ps
-in W and by 90 ps in M.
+the signed weights of sections 3.3, 3.4 and 3.8 were added, when the
+synthesis estimate met the clock by 48 ps in W and by 90 ps in M. With them
+the unit has 117,140 cells in W and 411,262 in M after synthesis, and the
+estimate meets the clock by 6 ps in W and by 50 ps in M. The longest paths
+are the upper bits of the 36-bit weight accumulators behind the slot select,
+the delay moment product α·a and the product a·f. The unit has not been
+laid out again.
 With the moment accumulators of section 3.8 the unit in M has three times
 the cells of release 1.0 after synthesis (130,809). The layout of M took
 91 minutes on four cores, with a peak of 6.4 GB of memory, and timing
