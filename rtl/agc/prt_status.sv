@@ -376,7 +376,7 @@ module prt_status
 
   always_ff @(posedge i_clk) begin
     if (rotator_r.valid) begin
-      rot_tag_r[rot_index]  <= rot_tag;
+      rot_tag_r[rot_index] <= rot_tag;
       rot_coef_t[rot_index] <= add16(rot_same ? rot_coef_t[rot_index] : '0, rotator_r.saturations);
       rot_dropped_t[rot_index] <= add16(
           rot_same ? rot_dropped_t[rot_index] : '0, 16'(rotator_r.dropped)

@@ -267,7 +267,7 @@ module prt_group_match
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      logic [          1:0] increment;
+      logic [        1:0] increment;
       logic [MEMBERS_W:0] total;
       increment = 2'(o_enable[0] && (o_slot[0] == TAP_INDEX_W'(slot)))
                   + 2'(o_enable[1] && (o_slot[1] == TAP_INDEX_W'(slot)));
