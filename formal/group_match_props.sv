@@ -93,7 +93,7 @@ module prt_group_match_props
   // whose result is in o_enable and o_slot
   logic [LANES_IN-1:0]                  s2_accept_r;
   logic [LANES_IN-1:0][DELAY_INT_W-1:0] s2_delay_r;
-  logic [LANES_IN-1:0][KEY_EXT_W-1:0] s2_key_r;
+  logic [LANES_IN-1:0][  KEY_EXT_W-1:0] s2_key_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,8 +104,8 @@ module prt_group_match_props
   end
 
   always_ff @(posedge i_clk) begin
-    s2_delay_r    <= s1_delay_r;
-    s2_key_r <= s1_key;
+    s2_delay_r <= s1_delay_r;
+    s2_key_r   <= s1_key;
   end
 
   // ===========================================================================
@@ -246,7 +246,7 @@ module prt_group_match_props
     cleared_r    <= !i_rst_n || i_clear;
     seen_valid_r <= tag_valid_r;
     seen_delay_r <= tag_r;
-    seen_key_r  <= tag_key;
+    seen_key_r   <= tag_key;
   end
 
   always_comb begin

@@ -5,7 +5,7 @@
 module prt_group_props
   import prt_pkg::*;
 #(
-    parameter int LANES_IN = 2,
+    parameter int LANES_IN  = 2,
     parameter int KEY_EXT_W = BETA_W + CROSS_W + 1
 ) (
     input logic                                 i_clk,
