@@ -152,17 +152,9 @@ module prt_desc_check
   logic [          SUM_W-1:0] cw_gate_left_r;
   logic                       cw_gate_ok_r;
   logic [          SUM_W-1:0] cw_step_need_r;
-  logic [          SUM_W-1:0] steps_left_r;
-  logic [          SUM_W-1:0] steps_need_r;
-  logic [          SUM_W-1:0] early_new;
-  logic [          SUM_W-1:0] early_active;
   logic [CONTRIB_TOTAL_W-1:0] half_contrib;
 
   assign half_contrib = (contrib_total_r + 1'b1) >> 1;
-
-  // Early window of each scene's update source, none for the internal one
-  assign early_new = i_scene_new.update_internal ? '0 : SUM_W'(i_scene_new.early);
-  assign early_active = i_scene_active.update_internal ? '0 : SUM_W'(i_scene_active.early);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -208,10 +200,6 @@ module prt_desc_check
           + SUM_W'(i_scene_new.coarse_delay);
       gate_second_r <= SUM_W'(i_scene_active.gate_width) + SUM_W'(i_scene_new.early);
       gate_left_r <= SUM_W'(i_scene_new.pri) + SUM_W'(i_scene_new.gate_delay);
-      // The taps skip the delay steps of a CW update from its PRI less its
-      // early window on, so the next switch must not come sooner
-      steps_left_r <= SUM_W'(i_scene_new.pri) + SUM_W'(i_scene_new.gate_delay) + early_active;
-      steps_need_r <= SUM_W'(i_scene_active.pri) + SUM_W'(i_scene_active.gate_delay) + early_new;
     end
   end
 
@@ -243,8 +231,7 @@ module prt_desc_check
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
       if (i_scene_new.cw_mode) begin
-        step_ok_r <= delay_same_r && (gate_left_r >= cw_step_need_r)
-            && (!i_scene_active.doppler_enable || (steps_left_r >= steps_need_r));
+        step_ok_r <= delay_same_r && (gate_left_r >= cw_step_need_r);
       end else begin
         step_ok_r <= (step_left_r >= step_need_r) && (gate_left_r >= gate_need_r);
       end
