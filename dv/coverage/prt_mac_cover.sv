@@ -35,5 +35,5 @@ bind prt_tap_mac prt_mac_cover mac_cover (
     .i_rst_n    (i_rst_n),
     .i_write    (i_write),
     .i_hold     (i_hold),
-    .i_cw_switch(i_cw_switch)
+    .i_cw_switch(i_pending_switch && i_switch)
 );

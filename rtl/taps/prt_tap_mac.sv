@@ -20,9 +20,12 @@ module prt_tap_mac
     input coef_t [CHANNELS-1:0] i_w0,
     input coef_t [CHANNELS-1:0] i_w1,
 
-    // Continuous-wave switch from the pending coefficients
-    input logic i_cw_switch,
+    // Pending coefficients: CW hold, step writes, and the switch of a CW
+    // update or a step that makes them active
     input logic i_hold,
+    input logic i_write_pending,
+    input logic i_pending_switch,
+    input logic i_turn_off,
 
     // Samples at n-d and n-d-1
     input lanes_t i_x0,
@@ -59,16 +62,19 @@ module prt_tap_mac
     (* keep *) wide_coef_t active_neg_im0_r;
     (* keep *) wide_coef_t active_neg_im1_r;
 
+    // A tap turned off at the window edge plays zero up to the next set
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         active_valid_r <= 1'b0;
       end else if (i_switch) begin
         active_valid_r <= i_use && i_valid;
+      end else if (i_turn_off) begin
+        active_valid_r <= 1'b0;
       end
     end
 
-    // Ahead of a CW switch the new set's writes wait in the pending
-    // register, and the old set's last value plays up to the switch
+    // Ahead of a CW switch or a step the new writes wait in the pending
+    // register, and the last active value plays up to the switch
     coef_t pending_w0_r;
     coef_t pending_w1_r;
     coef_t next_w0;
@@ -76,17 +82,17 @@ module prt_tap_mac
     logic  load_active;
 
     always_ff @(posedge i_clk) begin
-      if (i_write && i_hold) begin
+      if (i_write && (i_hold || i_write_pending)) begin
         pending_w0_r <= i_w0[CHANNEL];
         pending_w1_r <= i_w1[CHANNEL];
       end
     end
 
     always_comb begin
-      load_active = i_write && !i_hold;
+      load_active = i_write && !i_hold && !i_write_pending;
       next_w0 = i_w0[CHANNEL];
       next_w1 = i_w1[CHANNEL];
-      if (i_cw_switch) begin
+      if (i_pending_switch) begin
         load_active = 1'b1;
         if (!i_write) begin
           next_w0 = pending_w0_r;
@@ -289,15 +295,16 @@ module prt_tap_mac
     else $fatal(1, "term sums do not fill the tap sum");
   end
 
-  // A valid tap never switches in CW without a value of the new set
+  // A valid tap never switches in CW without a value of the new set, and a
+  // step always follows a pending write, whether the tap plays or not
   logic pending_loaded_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_loaded_r <= 1'b0;
-    end else if (i_cw_switch) begin
+    end else if (i_pending_switch) begin
       pending_loaded_r <= 1'b0;
-    end else if (i_write && i_hold) begin
+    end else if (i_write && (i_hold || i_write_pending)) begin
       pending_loaded_r <= 1'b1;
     end
   end
@@ -305,11 +312,23 @@ module prt_tap_mac
   a_pending_loaded :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_cw_switch && i_use && i_valid |-> pending_loaded_r || i_write
+    i_pending_switch && i_switch && i_use && i_valid |-> pending_loaded_r || i_write
   );
 
-  a_cw_switch_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cw_switch |-> i_switch);
+  a_pending_loaded_step :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_pending_switch && !i_switch |-> pending_loaded_r || (i_write && i_write_pending)
+  );
+
+  a_pending_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_write_pending && i_hold));
+
+  a_turn_off_apart :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !(i_turn_off && (i_switch || i_pending_switch))
+  );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_coef_known
     a_coef_known :

@@ -37,6 +37,9 @@ module prt_tap_shadow
     output coef_t   [TAPS-1:0][   CHANNELS-1:0] o_slot_w0,
     output coef_t   [TAPS-1:0][   CHANNELS-1:0] o_slot_w1,
     output logic    [TAPS-1:0][     BETA_W-1:0] o_slot_beta,
+    output logic    [TAPS-1:0][    CROSS_W-1:0] o_slot_crossing,
+    output logic    [TAPS-1:0][    ALPHA_W-1:0] o_slot_alpha,
+    output logic    [TAPS-1:0][  MEMBERS_W-1:0] o_slot_members,
     output moment_t [TAPS-1:0][   CHANNELS-1:0] o_slot_c,
     output moment_t [TAPS-1:0][   CHANNELS-1:0] o_slot_b0,
     output moment_t [TAPS-1:0][   CHANNELS-1:0] o_slot_b1,
@@ -298,6 +301,9 @@ module prt_tap_shadow
   coef_t   [       TAPS-1:0][   CHANNELS-1:0] w0_r;
   coef_t   [       TAPS-1:0][   CHANNELS-1:0] w1_r;
   logic    [       TAPS-1:0][     BETA_W-1:0] beta_r;
+  logic    [       TAPS-1:0][    CROSS_W-1:0] crossing_r;
+  logic    [       TAPS-1:0][    ALPHA_W-1:0] alpha_r;
+  logic    [       TAPS-1:0][  MEMBERS_W-1:0] members_r;
   moment_t [       TAPS-1:0][   CHANNELS-1:0] c_r;
   moment_t [       TAPS-1:0][   CHANNELS-1:0] b0_r;
   moment_t [       TAPS-1:0][   CHANNELS-1:0] b1_r;
@@ -323,7 +329,10 @@ module prt_tap_shadow
   always_ff @(posedge i_clk) begin
     if (capture_q) begin
       delay_r[capture_slot_q] <= i_setq_rd_data.delay;
-      beta_r[capture_slot_q]  <= i_setq_rd_data.beta_ref;
+      beta_r[capture_slot_q] <= i_setq_rd_data.beta_ref;
+      crossing_r[capture_slot_q] <= i_setq_rd_data.crossing;
+      alpha_r[capture_slot_q] <= i_setq_rd_data.alpha;
+      members_r[capture_slot_q] <= i_setq_rd_data.members;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         w0_r[capture_slot_q][ch] <= i_setq_rd_data.w0[ch];
         w1_r[capture_slot_q][ch] <= i_setq_rd_data.w1[ch];
@@ -339,6 +348,9 @@ module prt_tap_shadow
   assign o_slot_w0 = w0_r;
   assign o_slot_w1 = w1_r;
   assign o_slot_beta = beta_r;
+  assign o_slot_crossing = crossing_r;
+  assign o_slot_alpha = alpha_r;
+  assign o_slot_members = members_r;
   assign o_slot_c = c_r;
   assign o_slot_b0 = b0_r;
   assign o_slot_b1 = b1_r;

@@ -22,7 +22,9 @@ module prt_taps
     input logic [1:0][  GATE_W-1:0] i_gate_delay,
     input logic [1:0][COARSE_W-1:0] i_coarse_delay,
     input logic [1:0][   PRI_W-1:0] i_pri,
+    input logic [1:0][ EARLY_W-1:0] i_early,
     input logic [1:0]               i_cw_mode,
+    input logic [1:0]               i_update_internal,
 
     // Notice of an update
     input notice_t i_notice,
@@ -326,6 +328,9 @@ module prt_taps
   coef_t      [TAPS-1:0][   CHANNELS-1:0] slot_w0;
   coef_t      [TAPS-1:0][   CHANNELS-1:0] slot_w1;
   logic       [TAPS-1:0][     BETA_W-1:0] slot_beta;
+  logic       [TAPS-1:0][    CROSS_W-1:0] slot_crossing;
+  logic       [TAPS-1:0][    ALPHA_W-1:0] slot_alpha;
+  logic       [TAPS-1:0][  MEMBERS_W-1:0] slot_members;
   moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_c;
   moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_b0;
   moment_t    [TAPS-1:0][   CHANNELS-1:0] slot_b1;
@@ -336,34 +341,37 @@ module prt_taps
       .BUILD   (BUILD),
       .CHANNELS(CHANNELS)
   ) u_shadow (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_marker      (i_marker),
-      .i_switch      (marker_q[RELEASE_STAGE].valid),
-      .i_flush       (i_flush),
-      .i_lead        (lead_r),
-      .i_lead_pulse  (lead_pulse_r),
-      .i_cw_marker   (cw_marker),
-      .o_lead_found  (lead_found),
-      .i_setq_valid  (i_setq_valid),
-      .i_setq_header (i_setq_header),
-      .o_setq_rd_en  (o_setq_rd_en),
-      .o_setq_rd_slot(o_setq_rd_slot),
-      .i_setq_rd_data(i_setq_rd_data),
-      .o_setq_pop    (o_setq_pop),
-      .o_slot_valid  (slot_valid),
-      .o_slot_delay  (slot_delay),
-      .o_slot_w0     (slot_w0),
-      .o_slot_w1     (slot_w1),
-      .o_slot_beta   (slot_beta),
-      .o_slot_c      (slot_c),
-      .o_slot_b0     (slot_b0),
-      .o_slot_b1     (slot_b1),
-      .o_restart     (restart),
-      .o_match       (match),
-      .o_shadow_valid(o_shadow_valid),
-      .o_log         (o_log),
-      .o_count       (shadow_count)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_marker       (i_marker),
+      .i_switch       (marker_q[RELEASE_STAGE].valid),
+      .i_flush        (i_flush),
+      .i_lead         (lead_r),
+      .i_lead_pulse   (lead_pulse_r),
+      .i_cw_marker    (cw_marker),
+      .o_lead_found   (lead_found),
+      .i_setq_valid   (i_setq_valid),
+      .i_setq_header  (i_setq_header),
+      .o_setq_rd_en   (o_setq_rd_en),
+      .o_setq_rd_slot (o_setq_rd_slot),
+      .i_setq_rd_data (i_setq_rd_data),
+      .o_setq_pop     (o_setq_pop),
+      .o_slot_valid   (slot_valid),
+      .o_slot_delay   (slot_delay),
+      .o_slot_w0      (slot_w0),
+      .o_slot_w1      (slot_w1),
+      .o_slot_beta    (slot_beta),
+      .o_slot_crossing(slot_crossing),
+      .o_slot_alpha   (slot_alpha),
+      .o_slot_members (slot_members),
+      .o_slot_c       (slot_c),
+      .o_slot_b0      (slot_b0),
+      .o_slot_b1      (slot_b1),
+      .o_restart      (restart),
+      .o_match        (match),
+      .o_shadow_valid (o_shadow_valid),
+      .o_log          (o_log),
+      .o_count        (shadow_count)
   );
 
   assign restart_pulsed = restart && !cw_q[RESTART_STAGE];
@@ -375,6 +383,13 @@ module prt_taps
   assign played_length = cw_q[RESTART_STAGE] ? GATE_W'(i_pri[marker_q[RESTART_STAGE].info.bank])
       : i_gate_width[marker_q[RESTART_STAGE].info.bank];
 
+  // Early window of the skip rule, which a CW update of the internal source
+  // does not have
+  logic [EARLY_W-1:0] skip_early;
+
+  assign skip_early = (cw_q[RESTART_STAGE] && !i_update_internal[marker_q[RESTART_STAGE].info.bank])
+      ? i_early[marker_q[RESTART_STAGE].info.bank] : '0;
+
   // Slots as the rotators read them, with the range check of the shadow
   slot_t [TAPS-1:0] slot;
 
@@ -384,6 +399,9 @@ module prt_taps
       slot[tap].valid = slot_valid[tap];
       slot[tap].delay = slot_delay[tap];
       slot[tap].beta_ref = slot_beta[tap];
+      slot[tap].crossing = slot_crossing[tap];
+      slot[tap].alpha = slot_alpha[tap];
+      slot[tap].members = slot_members[tap];
       for (int ch = 0; ch < CHANNELS; ch++) begin
         slot[tap].w0[ch] = slot_w0[tap][ch];
         slot[tap].w1[ch] = slot_w1[tap][ch];
@@ -446,19 +464,101 @@ module prt_taps
   // slots are loaded but never read
   localparam int BUILT_TAPS = COPIES * COPY_TAPS;
 
-  logic            [BUILT_TAPS-1:0]                   write;
-  coef_t           [BUILT_TAPS-1:0][    CHANNELS-1:0] rotated_w0;
-  coef_t           [BUILT_TAPS-1:0][    CHANNELS-1:0] rotated_w1;
-  rotator_report_t [    COPIES-1:0]                   copy_report;
-  logic            [    COPIES-1:0]                   copy_busy;
-  logic            [BUILT_TAPS-1:0][       LAG_W-1:0] lag;
-  logic            [BUILT_TAPS-1:0]                   broadcast;
-  logic            [BUILT_TAPS-1:0]                   main_buffer;
-  logic            [BUILT_TAPS-1:0]                   spare_request;
-  logic            [BUILT_TAPS-1:0][WORD_INDEX_W-1:0] spare_word;
-  lanes_t          [BUILT_TAPS-1:0]                   x0;
-  lanes_t          [BUILT_TAPS-1:0]                   x1;
-  tap_lanes_t      [BUILT_TAPS-1:0]                   tap_sum;
+  logic            [  BUILT_TAPS-1:0]                   write;
+  logic            [  BUILT_TAPS-1:0]                   write_pending;
+  logic            [      COPIES-1:0]                   copy_step_valid;
+  logic            [  BUILT_TAPS-1:0]                   step;
+  logic            [  BUILT_TAPS-1:0]                   step_off;
+  logic            [  BUILT_TAPS-1:0][ TAP_DELAY_W-1:0] step_delay;
+  coef_t           [  BUILT_TAPS-1:0][    CHANNELS-1:0] rotated_w0;
+  coef_t           [  BUILT_TAPS-1:0][    CHANNELS-1:0] rotated_w1;
+  rotator_report_t [      COPIES-1:0]                   copy_report;
+  logic            [      COPIES-1:0]                   copy_busy;
+  logic            [  BUILT_TAPS-1:0][       LAG_W-1:0] lag;
+  logic            [  BUILT_TAPS-1:0]                   broadcast;
+  logic            [  BUILT_TAPS-1:0]                   main_buffer;
+  logic            [  BUILT_TAPS-1:0]                   spare_request;
+  logic            [  BUILT_TAPS-1:0][WORD_INDEX_W-1:0] spare_word;
+  lanes_t          [  BUILT_TAPS-1:0]                   x0;
+  lanes_t          [  BUILT_TAPS-1:0]                   x1;
+  tap_lanes_t      [  BUILT_TAPS-1:0]                   tap_sum;
+
+  // ===========================================================================
+  // Step control
+  // ===========================================================================
+
+  // The rotators decide an instant STEP_DECISION_CLOCKS before its group.
+  // From the lead start the count runs like a CW lead, and every strobe of
+  // a tap is registered from the count and the tap's own flags.
+  logic                                                 step_decision;
+  logic                                                 step_active_r;
+  logic            [LEAD_COUNT_W-1:0]                   step_count_r;
+  logic            [  BUILT_TAPS-1:0]                   step_taps_r;
+  logic            [  BUILT_TAPS-1:0]                   off_taps_r;
+  logic            [  BUILT_TAPS-1:0][ TAP_DELAY_W-1:0] step_delay_r;
+  logic            [  BUILT_TAPS-1:0]                   tap_lead_r;
+  logic            [  BUILT_TAPS-1:0]                   tap_main_switch_r;
+  logic            [  BUILT_TAPS-1:0]                   tap_swap_r;
+  logic            [  BUILT_TAPS-1:0]                   tap_turn_off_r;
+  logic            [  BUILT_TAPS-1:0]                   pending_switch_r;
+  logic                                                 cw_coef_switch;
+
+  assign step_decision = (copy_step_valid != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_active_r <= 1'b0;
+      step_count_r <= '0;
+      step_taps_r <= '0;
+      off_taps_r <= '0;
+    end else begin
+      if (step_decision) begin
+        step_active_r <= 1'b1;
+        step_count_r  <= '0;
+        step_taps_r   <= step;
+        off_taps_r    <= step_off;
+      end else if (step_active_r) begin
+        step_count_r <= step_count_r + 1'b1;
+        if (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH)) begin
+          step_active_r <= 1'b0;
+          step_taps_r   <= '0;
+          off_taps_r    <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_decision) begin
+      step_delay_r <= step_delay;
+    end
+  end
+
+  // The CW coefficient switch is registered per tap with the step's, so the
+  // MAC selects its pending value from a flop of its own
+  assign cw_coef_switch = marker_q[SWITCH_STAGE-1].valid && cw_q[SWITCH_STAGE-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_lead_r <= '0;
+      tap_main_switch_r <= '0;
+      tap_swap_r <= '0;
+      tap_turn_off_r <= '0;
+      pending_switch_r <= '0;
+    end else begin
+      for (int tap = 0; tap < BUILT_TAPS; tap++) begin
+        tap_lead_r[tap] <= step_decision && step[tap];
+        tap_main_switch_r[tap] <= step_active_r && step_taps_r[tap]
+            && (step_count_r == LEAD_COUNT_W'(LEAD_MAIN_SWITCH - 1));
+        tap_swap_r[tap] <= step_active_r && step_taps_r[tap]
+            && (step_count_r == LEAD_COUNT_W'(LEAD_SWAP - 1));
+        tap_turn_off_r[tap] <= step_active_r && off_taps_r[tap]
+            && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH - 1));
+        pending_switch_r[tap] <= cw_coef_switch || (step_active_r && step_taps_r[tap]
+            && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH - 1)));
+      end
+    end
+  end
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     word_t                    bcast_word;
@@ -511,25 +611,39 @@ module prt_taps
         .BUILD   (BUILD),
         .CHANNELS(CHANNELS)
     ) u_rotator (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_load       (restart),
-        .i_cw         (cw_q[RESTART_STAGE]),
-        .i_offset     (lead_offset_r),
-        .i_found      (match),
-        .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
-        .i_gate_width (played_length),
-        .i_slot       (slot[copy*COPY_TAPS+:COPY_TAPS]),
-        .o_write      (write[copy*COPY_TAPS+:COPY_TAPS]),
-        .o_w0         (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
-        .o_w1         (rotated_w1[copy*COPY_TAPS+:COPY_TAPS]),
-        .o_saturations(copy_saturations),
-        .o_report     (copy_report[copy]),
-        .o_busy       (copy_busy[copy])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_load         (restart),
+        .i_cw           (cw_q[RESTART_STAGE]),
+        .i_offset       (lead_offset_r),
+        .i_found        (match),
+        .i_cpi          (marker_q[RESTART_STAGE].info.cpi),
+        .i_gate_width   (played_length),
+        .i_early        (skip_early),
+        .i_slot         (slot[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_write        (write[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_write_pending(write_pending[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_w0           (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_w1           (rotated_w1[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_saturations  (copy_saturations),
+        .o_report       (copy_report[copy]),
+        .o_busy         (copy_busy[copy]),
+        .o_step_valid   (copy_step_valid[copy]),
+        .o_step         (step[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_step_off     (step_off[copy*COPY_TAPS+:COPY_TAPS]),
+        .o_step_delay   (step_delay[copy*COPY_TAPS+:COPY_TAPS])
     );
 
     for (genvar copy_tap = 0; copy_tap < COPY_TAPS; copy_tap++) begin : g_tap
       localparam int TAP = copy * COPY_TAPS + copy_tap;
+
+      // A step lead takes the rotator's new delay, which is always in range
+      logic                   tap_delay_valid;
+      logic [TAP_DELAY_W-1:0] tap_delay;
+
+      assign tap_delay_valid = tap_lead_r[TAP]
+          || ((lead_r ? lead_found : match) && slot_valid[TAP]);
+      assign tap_delay = tap_lead_r[TAP] ? step_delay_r[TAP] : slot_delay[TAP];
 
       prt_tap_prefetch #(
           .BUILD   (BUILD),
@@ -538,13 +652,13 @@ module prt_taps
           .i_clk          (i_clk),
           .i_rst_n        (i_rst_n),
           .i_restart      (restart_pulsed),
-          .i_delay_valid  ((lead_r ? lead_found : match) && slot_valid[TAP]),
-          .i_delay        (slot_delay[TAP]),
+          .i_delay_valid  (tap_delay_valid),
+          .i_delay        (tap_delay),
           .i_first_word   (first_word_r),
-          .i_lead         (lead_r),
+          .i_lead         (lead_r || tap_lead_r[TAP]),
           .i_switch_group (switch_group_r),
-          .i_main_switch  (main_switch),
-          .i_swap         (swap),
+          .i_main_switch  (main_switch || tap_main_switch_r[TAP]),
+          .i_swap         (swap || tap_swap_r[TAP]),
           .i_unmasked     (unmasked),
           .i_bcast_word   (bcast_word),
           .i_bcast_index  (bcast_index),
@@ -574,19 +688,21 @@ module prt_taps
           .BUILD   (BUILD),
           .CHANNELS(CHANNELS)
       ) u_mac (
-          .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
-          .i_switch   (marker_q[SWITCH_STAGE].valid),
-          .i_use      (marker_q[SWITCH_STAGE].set_present),
-          .i_valid    (slot_valid[TAP]),
-          .i_write    (write[TAP]),
-          .i_w0       (rotated_w0[TAP]),
-          .i_w1       (rotated_w1[TAP]),
-          .i_cw_switch(marker_q[SWITCH_STAGE].valid && cw_q[SWITCH_STAGE]),
-          .i_hold     (cw_hold_r),
-          .i_x0       (x0[TAP]),
-          .i_x1       (x1[TAP]),
-          .o_sum      (tap_sum[TAP])
+          .i_clk           (i_clk),
+          .i_rst_n         (i_rst_n),
+          .i_switch        (marker_q[SWITCH_STAGE].valid),
+          .i_use           (marker_q[SWITCH_STAGE].set_present),
+          .i_valid         (slot_valid[TAP]),
+          .i_write         (write[TAP]),
+          .i_w0            (rotated_w0[TAP]),
+          .i_w1            (rotated_w1[TAP]),
+          .i_hold          (cw_hold_r),
+          .i_write_pending (write_pending[TAP]),
+          .i_pending_switch(pending_switch_r[TAP]),
+          .i_turn_off      (tap_turn_off_r[TAP]),
+          .i_x0            (x0[TAP]),
+          .i_x1            (x1[TAP]),
+          .o_sum           (tap_sum[TAP])
       );
     end
   end
@@ -634,17 +750,24 @@ module prt_taps
   // ===========================================================================
 
   // The copies report in the same clock, and their saturating counts add
-  // up to the saturating count of the whole bank
+  // up to the saturating counts of the whole bank
   logic            [REPORT_SAT_W:0] report_sum;
+  logic            [   MEMBERS_W:0] dropped_sum;
   rotator_report_t                  report_r;
   logic                             coef_sat_r;
+  logic                             dropped_r;
 
   always_comb begin
-    report_sum = '0;
+    report_sum  = '0;
+    dropped_sum = '0;
     for (int copy = 0; copy < COPIES; copy++) begin
       report_sum = report_sum + (REPORT_SAT_W + 1)'(copy_report[copy].saturations);
       if (report_sum[REPORT_SAT_W]) begin
         report_sum = {1'b0, {REPORT_SAT_W{1'b1}}};
+      end
+      dropped_sum = dropped_sum + (MEMBERS_W + 1)'(copy_report[copy].dropped);
+      if (dropped_sum[MEMBERS_W]) begin
+        dropped_sum = (MEMBERS_W + 1)'(DROPPED_MAX);
       end
     end
   end
@@ -653,12 +776,15 @@ module prt_taps
     if (!i_rst_n) begin
       report_r   <= '0;
       coef_sat_r <= 1'b0;
+      dropped_r  <= 1'b0;
     end else begin
       report_r.valid <= copy_report[0].valid;
       coef_sat_r <= copy_report[0].valid && (report_sum != '0);
+      dropped_r <= copy_report[0].valid && (dropped_sum != '0);
       if (copy_report[0].valid) begin
         report_r.cpi <= copy_report[0].cpi;
         report_r.saturations <= report_sum[REPORT_SAT_W-1:0];
+        report_r.dropped <= dropped_sum[MEMBERS_W-1:0];
       end
     end
   end
@@ -678,11 +804,12 @@ module prt_taps
 
   assign o_rotator_busy = rotator_busy_r;
 
-  // The shadow never gives CNT_COEF_SAT, so every bit still comes from a
-  // register
+  // The shadow never gives CNT_COEF_SAT or CNT_DROPPED, so every bit still
+  // comes from a register
   always_comb begin
     o_count = shadow_count;
     o_count[CNT_COEF_SAT] = coef_sat_r;
+    o_count[CNT_DROPPED] = dropped_r;
   end
 
   // ===========================================================================
@@ -795,7 +922,10 @@ module prt_taps
   );
 
   a_shadow_no_coef_sat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !shadow_count[CNT_COEF_SAT]);
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !shadow_count[CNT_COEF_SAT] && !shadow_count[CNT_DROPPED]
+  );
 
   a_switch_stage :
   assert property (
@@ -825,6 +955,61 @@ module prt_taps
     lead_active_r && (lead_count_r == LEAD_COUNT_W'(LEAD_TO_MARKER))
         |-> i_marker.valid && (i_marker.info.pulse == lead_pulse_r)
   );
+
+  // Steps: one instant at a time, apart from CW leads and markers, with
+  // pending writes only in the last four clocks of a stepping tap
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_step_check
+    a_copies_step_together :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      copy_step_valid[copy] == copy_step_valid[0]
+    );
+  end
+
+  a_step_lead_apart :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !((step_decision || step_active_r) && (lead_due || lead_active_r))
+  );
+
+  a_step_no_marker :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    step_decision || step_active_r |-> !i_marker.valid && (marker_valid == '0)
+  );
+
+  // The step group is the group the decision names, read first with the
+  // new delay at the exchange
+  logic [GROUP_INDEX_W-1:0] step_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step_decision) begin
+      step_group_r <= group_r + GROUP_INDEX_W'(STEP_DECISION_CLOCKS);
+    end
+  end
+
+  a_step_swap_group :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    step_active_r && (step_count_r == LEAD_COUNT_W'(LEAD_SWAP))
+        |-> read_group_r == step_group_r - 1'b1
+  );
+
+  a_step_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_decision |-> !step_active_r);
+
+  a_step_or_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_decision |-> (step & step_off) == '0);
+
+  for (genvar tap = 0; tap < BUILT_TAPS; tap++) begin : g_pending_check
+    a_pending_write_in_step :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      write[tap] && write_pending[tap] |-> step_active_r && step_taps_r[tap]
+          && (step_count_r >= LEAD_COUNT_W'(STEP_PENDING_FIRST))
+          && (step_count_r <= LEAD_COUNT_W'(STEP_COEF_SWITCH))
+    );
+  end
 
   a_cw_marker_noticed :
   assert property (

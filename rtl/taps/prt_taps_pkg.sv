@@ -75,6 +75,20 @@ package prt_taps_pkg;
   localparam int NOTICE_DEPTH = 8;
   localparam int LEAD_TIME_W = 18;
 
+  // ===========================================================================
+  // Integer-delay steps
+  // ===========================================================================
+
+  // The rotators decide an instant one clock before its lead starts, and a
+  // step ends with the coefficient switch two clocks after the exchange. The
+  // step update of a tap is written in the last four clocks, its segment's
+  // first group lying up to three groups before the step group.
+  localparam int STEP_DECISION_CLOCKS = LEAD_TO_MARKER + 1;
+  localparam int STEP_COEF_SWITCH = LEAD_SWAP + 2;
+  localparam int STEP_PENDING_FIRST = STEP_COEF_SWITCH - 3;
+  localparam int DROPPED_MAX = 2 ** MEMBERS_W - 1;
+  localparam int EARLY_W = $clog2(EARLY_MAX_CLOCKS + 1);
+
   // Frame phase and number of the spare schedule, counted at the access
   localparam int SPARE_FRAMES = 8;
   localparam int SPARE_PHASE_W = FRAME_PHASE_W + $clog2(SPARE_FRAMES);
