@@ -62,8 +62,10 @@ static const int MARKER_VALID = 46;
 static const int HDR_INFO = 68;
 static const int SLOT_W1 = 144;
 static const int SLOT_MOMENTS = 288;
-static const int SLOT_DELAY = 1084;
-static const int SLOT_VALID = 1097;
+static const int SLOT_CROSSING = 1126;
+static const int SLOT_DELAY = 1130;
+static const int SLOT_VALID = 1143;
+static const uint32_t CROSS_NONE = 0xF;
 static const int TREE_LANE_BITS = 2 * TREE_W;
 static const int LOG_PULSE = 32;
 static const int LOG_CODE = 48;
@@ -264,10 +266,12 @@ struct Bench {
       put_bits(w, SLOT_W1 + 36 * ch, 18, uint32_t(s.w1[ch].re) & 0x3FFFF);
       put_bits(w, SLOT_W1 + 36 * ch + 18, 18, uint32_t(s.w1[ch].im) & 0x3FFFF);
     }
-    // Rates and moments are zero: the rotation must then return W0 and W1
-    for (int bit = SLOT_MOMENTS; bit < SLOT_DELAY; bit += 32) {
-      put_bits(w, bit, std::min(32, SLOT_DELAY - bit), 0);
+    // Rates and moments are zero: the rotation must then return W0 and W1,
+    // and no slot crosses an instant
+    for (int bit = SLOT_MOMENTS; bit < SLOT_CROSSING; bit += 32) {
+      put_bits(w, bit, std::min(32, SLOT_CROSSING - bit), 0);
     }
+    put_bits(w, SLOT_CROSSING, 4, s.valid ? CROSS_NONE : 0);
     put_bits(w, SLOT_DELAY, 13, uint32_t(s.delay));
     put_bits(w, SLOT_VALID, 1, s.valid);
   }
@@ -292,6 +296,8 @@ struct Bench {
     dut->i_gate_delay = uint32_t(rng());
     dut->i_coarse_delay = uint32_t(rng()) & 0x3FFFFFFFu;
     dut->i_pri = uint32_t(rng());
+    dut->i_early = uint32_t(rng()) & 0x3FFFFu;
+    dut->i_update_internal = uint8_t(rng() & 3);
     for (int i = 0; i < clocks; ++i) {
       for (int w = 0; w < 4; ++w) dut->i_data[w] = uint32_t(rng());
       tick();

@@ -32,6 +32,13 @@ static const int LOG_SET_LATE = 9;
 static const int LOG_SET_STALE = 10;
 static const int CNT_SET_LATE = 10;
 static const int CNT_SET_STALE = 11;
+static const int CNT_DROPPED = 18;
+static const int WINDOW_CLOCKS = 2048;
+static const int STEP_GROUPS = BUILD_M ? 16384 : 4096;
+static const int DELAY_MAX = BUILD_M ? 2046 : 8190;
+static const int COEF_MAX = (1 << 17) - 1;
+static const int REPORT_VALID = 44;
+static const int REPORT_DROPPED_W = 12;
 
 // =============================================================================
 // Bit packing helpers
@@ -74,9 +81,14 @@ struct Coef {
   int im = 0;
 };
 
+// A slot with a crossing index steps at its instants (Tap Bank specification,
+// section 13), and one without never does
 struct Slot {
   bool valid = false;
   int delay = 0;
+  int crossing = -1;
+  int alpha = 0;
+  int members = 0;
   Coef w0[4];
   Coef w1[4];
 };
@@ -123,6 +135,8 @@ struct LogEntry {
 
 struct Scenario {
   int cw_banks = 0;
+  int gate_width = 0;
+  std::vector<int> dropped;
   std::vector<Group> data;
   std::vector<Marker> markers;
   std::vector<QueueEntry> queue;
@@ -191,6 +205,45 @@ static Sample w_sample(const Scenario& scenario, int first_group, int64_t index)
   return sample_at(scenario, first_group, static_cast<int>(index / 4), static_cast<int>(index % 4));
 }
 
+static int clamp_coef(int value) {
+  return std::max(-COEF_MAX - 1, std::min(COEF_MAX, value));
+}
+
+// Delay and coefficients of a pulsed slot at a group, for slots whose only
+// step is the first one at instant 1 (crossing 1 and a rate far below one
+// sample per instant). False once the slot is turned off.
+static bool step_slot(const Scenario& scenario, const Marker* marker, Slot& slot, int group) {
+  if (marker->cw || slot.crossing != 1) {
+    return true;
+  }
+  const int instant = STEP_GROUPS;
+  if (instant >= scenario.gate_width + WINDOW_CLOCKS || group < marker->group + instant) {
+    return true;
+  }
+  const bool up = slot.alpha >= 0;
+  const int delay = slot.delay + (up ? 1 : -1);
+  if (delay < 0 || delay > DELAY_MAX) {
+    return false;
+  }
+  slot.delay = delay;
+  for (int ch = 0; ch < 4; ch++) {
+    Coef w0 = slot.w0[ch];
+    Coef w1 = slot.w1[ch];
+    if (up) {
+      slot.w0[ch].re = clamp_coef(2 * w0.re + w1.re);
+      slot.w0[ch].im = clamp_coef(2 * w0.im + w1.im);
+      slot.w1[ch].re = -w0.re;
+      slot.w1[ch].im = -w0.im;
+    } else {
+      slot.w0[ch].re = -w1.re;
+      slot.w0[ch].im = -w1.im;
+      slot.w1[ch].re = clamp_coef(w0.re + 2 * w1.re);
+      slot.w1[ch].im = clamp_coef(w0.im + 2 * w1.im);
+    }
+  }
+  return true;
+}
+
 static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES], int64_t im[LANES]) {
   for (int lane = 0; lane < LANES; lane++) {
     re[lane] = 0;
@@ -211,8 +264,12 @@ static void expected_tree(const Scenario& scenario, int group, int64_t re[LANES]
   // A CW set reads the input before its marker as well
   const int first_group = current->cw ? 0 : current->group;
   for (int tap = 0; tap < TAPS; tap++) {
-    const Slot& slot = current->set.slot[tap];
-    if (!slot_usable(slot)) {
+    const Slot& declared = current->set.slot[tap];
+    if (!slot_usable(declared)) {
+      continue;
+    }
+    Slot slot = declared;
+    if (!step_slot(scenario, current, slot, group)) {
       continue;
     }
     for (int lane = 0; lane < LANES; lane++) {
@@ -523,6 +580,48 @@ static Scenario cw_scenario(int updates = 24, int pulsed = 0) {
   return scenario;
 }
 
+// Two pulses whose every tap steps at instant 1, up in the first and down in
+// the second, each with one tap turned off at the window edge and one that
+// never steps. Coefficients stay small, so no transform saturates.
+static Scenario steps_scenario() {
+  Scenario scenario;
+  scenario.gate_width = STEP_GROUPS + 200;
+  const int spacing = scenario.gate_width + WINDOW_CLOCKS + 100;
+  const int first = 100;
+  scenario.data.resize(first + 2 * spacing + 200);
+  fill_random(scenario, 0, static_cast<int>(scenario.data.size()));
+  for (int pulse = 0; pulse < 2; pulse++) {
+    Marker marker;
+    marker.group = first + pulse * spacing;
+    marker.pulse = static_cast<uint16_t>(40 + pulse);
+    marker.present = true;
+    std::vector<int> delays;
+    for (int tap = 0; tap < TAPS; tap++) {
+      delays.push_back(random_range(1, DELAY_MAX - 1));
+    }
+    const int edge_tap = random_range(0, TAPS - 1);
+    const int still_tap = (edge_tap + random_range(1, TAPS - 1)) % TAPS;
+    delays[edge_tap] = pulse == 0 ? DELAY_MAX : 0;
+    marker.set = random_set(marker.pulse, delays);
+    for (int tap = 0; tap < TAPS; tap++) {
+      Slot& slot = marker.set.slot[tap];
+      slot.crossing = tap == still_tap ? -1 : 1;
+      slot.alpha = pulse == 0 ? random_range(0, 1000) : -random_range(1, 1000);
+      slot.members = random_range(1, 300);
+      for (int ch = 0; ch < 4; ch++) {
+        for (Coef* coef : {&slot.w0[ch], &slot.w1[ch]}) {
+          coef->re /= 4;
+          coef->im /= 4;
+        }
+      }
+    }
+    scenario.dropped.push_back(marker.set.slot[edge_tap].members);
+    scenario.queue.push_back({pulse == 0 ? 10 : marker.group - spacing + 40, marker.set});
+    scenario.markers.push_back(marker);
+  }
+  return scenario;
+}
+
 // A flush empties a loaded shadow and forgets the expected pulse
 static Scenario flush_scenario() {
   Scenario scenario;
@@ -569,10 +668,20 @@ static void check(bool ok, const char* what, int clock) {
   }
 }
 
+// Slot layout: moments and beta_ref below the members, delay rate,
+// crossing index, delay and valid bit
+static const int SLOT_MEMBERS = 1084;
+static const int SLOT_ALPHA = 1096;
+static const int SLOT_CROSSING = 1126;
+static const int SLOT_DELAY = 1130;
+static const int SLOT_VALID = 1143;
+static const int SLOT_WORDS = (SLOT_VALID + 32) / 32;
+static const uint32_t CROSS_NONE = 0xF;
+
 static void pack_slot(Vprt_taps* dut, const Slot& slot) {
   auto& wide = dut->i_setq_rd_data;
   // Rates and moments stay zero: the rotation must then return W0 and W1
-  for (int word = 0; word < 35; word++) {
+  for (int word = 0; word < SLOT_WORDS; word++) {
     wide[word] = 0;
   }
   for (int ch = 0; ch < 4; ch++) {
@@ -581,8 +690,12 @@ static void pack_slot(Vprt_taps* dut, const Slot& slot) {
     put_bits(wide, 144 + 36 * ch, 18, static_cast<uint32_t>(slot.w1[ch].re));
     put_bits(wide, 144 + 36 * ch + 18, 18, static_cast<uint32_t>(slot.w1[ch].im));
   }
-  put_bits(wide, 1084, 13, static_cast<uint32_t>(slot.delay));
-  put_bits(wide, 1097, 1, slot.valid ? 1 : 0);
+  put_bits(wide, SLOT_MEMBERS, 12, static_cast<uint32_t>(slot.members));
+  put_bits(wide, SLOT_ALPHA, 30, static_cast<uint32_t>(slot.alpha) & 0x3FFFFFFFu);
+  uint32_t crossing = slot.crossing >= 0 ? static_cast<uint32_t>(slot.crossing) : CROSS_NONE;
+  put_bits(wide, SLOT_CROSSING, 4, slot.valid ? crossing : 0);
+  put_bits(wide, SLOT_DELAY, 13, static_cast<uint32_t>(slot.delay));
+  put_bits(wide, SLOT_VALID, 1, slot.valid ? 1 : 0);
 }
 
 static VerilatedContext* context = nullptr;
@@ -612,6 +725,9 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_gate_delay = 0;
   dut->i_coarse_delay = 0;
   dut->i_pri = static_cast<uint32_t>(rng());
+  dut->i_gate_width = static_cast<uint32_t>(scenario.gate_width) * 0x10001u;
+  dut->i_early = static_cast<uint32_t>(rng()) & 0x3FFFFu;
+  dut->i_update_internal = static_cast<uint8_t>(rng() & 3);
   for (int clock = 0; clock < 20; clock++) {
     for (int word = 0; word < 4; word++) {
       dut->i_data[word] = static_cast<uint32_t>(rng());
@@ -626,6 +742,8 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   std::vector<LogEntry> logged;
   int late_strobes = 0;
   int stale_strobes = 0;
+  int dropped_strobes = 0;
+  std::vector<int> reported_dropped;
   std::vector<QueueEntry> pushes = scenario.queue;
 
   for (int clock = 0; clock < clocks; clock++) {
@@ -672,6 +790,16 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
     }
     late_strobes += (dut->o_count >> CNT_SET_LATE) & 1;
     stale_strobes += (dut->o_count >> CNT_SET_STALE) & 1;
+    dropped_strobes += (dut->o_count >> CNT_DROPPED) & 1;
+    uint64_t report = dut->o_rotator_report;
+    if ((report >> REPORT_VALID) & 1) {
+      int dropped = static_cast<int>(report & ((1u << REPORT_DROPPED_W) - 1));
+      reported_dropped.push_back(dropped);
+      check(((dut->o_count >> CNT_DROPPED) & 1) == (dropped != 0 ? 1u : 0u), "turned-off strobe with its report",
+            clock);
+    } else {
+      check(((dut->o_count >> CNT_DROPPED) & 1) == 0, "turned-off strobe without a report", clock);
+    }
 
     bool read_enable = dut->o_setq_rd_en;
     int read_slot = dut->o_setq_rd_slot;
@@ -762,6 +890,22 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   }
   check(late_strobes == late && stale_strobes == stale, "counter strobes", clocks);
   check(queue.empty(), "every set consumed", clocks);
+
+  // Turned-off members of each stepping pulse, in the order of the reports
+  if (!scenario.dropped.empty()) {
+    bool dropped_ok = reported_dropped.size() >= scenario.dropped.size();
+    int nonzero = 0;
+    for (size_t pulse = 0; dropped_ok && pulse < scenario.dropped.size(); pulse++) {
+      dropped_ok = reported_dropped[pulse] == scenario.dropped[pulse];
+      nonzero += scenario.dropped[pulse] != 0;
+      if (!dropped_ok) {
+        std::printf("pulse %zu: turned-off members %d expected %d\n", pulse, reported_dropped[pulse],
+                    scenario.dropped[pulse]);
+      }
+    }
+    check(dropped_ok, "turned-off members in the reports", clocks);
+    check(dropped_strobes == nonzero, "turned-off strobes", clocks);
+  }
 }
 
 int main(int argc, char** argv) {
@@ -794,6 +938,8 @@ int main(int argc, char** argv) {
     Scenario first = cw_scenario();
     run(dut, first, first.markers[4].group - 20);
     run(dut, cw_scenario(), 0);
+  } else if (test == "steps") {
+    run(dut, steps_scenario(), 0);
   } else if (test == "flush") {
     run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
