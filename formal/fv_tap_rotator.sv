@@ -22,11 +22,18 @@ module prt_tap_rotator
     input logic                  i_found,
     input logic  [    CPI_W-1:0] i_cpi,
     input logic  [   GATE_W-1:0] i_gate_width,
+    input logic  [  EARLY_W-1:0] i_early,
     input slot_t [COPY_TAPS-1:0] i_slot,
 
     output logic  [COPY_TAPS-1:0]               o_write,
+    output logic  [COPY_TAPS-1:0]               o_write_pending,
     output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w0,
     output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w1,
+
+    output logic                                  o_step_valid,
+    output logic [COPY_TAPS-1:0]                  o_step,
+    output logic [COPY_TAPS-1:0]                  o_step_off,
+    output logic [COPY_TAPS-1:0][TAP_DELAY_W-1:0] o_step_delay,
 
     output logic            [ROT_SAT_W-1:0] o_saturations,
     output rotator_report_t                 o_report,
@@ -35,7 +42,8 @@ module prt_tap_rotator
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_clk, i_rst_n, i_load, i_cw, i_offset, i_found, i_cpi, i_gate_width, i_slot};
+  assign unused_inputs = ^{i_clk, i_rst_n, i_load, i_cw, i_offset, i_found, i_cpi, i_gate_width, i_early,
+                           i_slot};
 
 endmodule
 `endif

@@ -41,6 +41,7 @@ formal/fv_tap_rotator.sv
 rtl/taps/prt_tap_sine_rom.sv
 rtl/taps/prt_tap_rotator_channel.sv
 rtl/taps/prt_tap_rotator_lane.sv
+rtl/taps/prt_tap_rotator_steps.sv
 rtl/taps/prt_tap_rotator.sv
 rtl/taps/prt_tap_mac.sv
 rtl/taps/prt_tap_tree.sv

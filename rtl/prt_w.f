@@ -39,6 +39,7 @@ taps/prt_tap_shadow.sv
 taps/prt_tap_sine_rom.sv
 taps/prt_tap_rotator_channel.sv
 taps/prt_tap_rotator_lane.sv
+taps/prt_tap_rotator_steps.sv
 taps/prt_tap_rotator.sv
 taps/prt_tap_mac.sv
 taps/prt_tap_tree.sv

@@ -19,12 +19,20 @@ module prt_tap_rotator
     input logic                            i_found,
     input logic        [        CPI_W-1:0] i_cpi,
     input logic        [       GATE_W-1:0] i_gate_width,
+    input logic        [      EARLY_W-1:0] i_early,
     input slot_t       [    COPY_TAPS-1:0] i_slot,
 
-    // Active coefficient writes
+    // Coefficient writes, to the pending register for a step update
     output logic  [COPY_TAPS-1:0]               o_write,
+    output logic  [COPY_TAPS-1:0]               o_write_pending,
     output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w0,
     output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w1,
+
+    // Step decisions of an instant
+    output logic                                  o_step_valid,
+    output logic [COPY_TAPS-1:0]                  o_step,
+    output logic [COPY_TAPS-1:0]                  o_step_off,
+    output logic [COPY_TAPS-1:0][TAP_DELAY_W-1:0] o_step_delay,
 
     // Saturations
     output logic            [ROT_SAT_W-1:0] o_saturations,
@@ -39,14 +47,14 @@ module prt_tap_rotator
   // An invalid slot is held as zero, which rotates to zero coefficients and
   // never saturates. Its delay is masked too, because the shadow's delay
   // register has no reset.
-  logic    [COPY_TAPS-1:0][TAP_DELAY_W-1:0] base_delay_r;
-  logic    [COPY_TAPS-1:0][     BETA_W-1:0] base_beta_r;
-  coef_t   [COPY_TAPS-1:0][   CHANNELS-1:0] base_w0_r;
-  coef_t   [COPY_TAPS-1:0][   CHANNELS-1:0] base_w1_r;
-  moment_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_c_r;
-  moment_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_b0_r;
-  moment_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_b1_r;
-  logic    [COPY_TAPS-1:0]                  take;
+  logic       [COPY_TAPS-1:0][TAP_DELAY_W-1:0] base_delay_r;
+  logic       [COPY_TAPS-1:0][     BETA_W-1:0] base_beta_r;
+  base_coef_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_w0_r;
+  base_coef_t [COPY_TAPS-1:0][   CHANNELS-1:0] base_w1_r;
+  moment_t    [COPY_TAPS-1:0][   CHANNELS-1:0] base_c_r;
+  moment_t    [COPY_TAPS-1:0][   CHANNELS-1:0] base_b0_r;
+  moment_t    [COPY_TAPS-1:0][   CHANNELS-1:0] base_b1_r;
+  logic       [COPY_TAPS-1:0]                  take;
 
   always_comb begin
     for (int tap = 0; tap < COPY_TAPS; tap++) begin
@@ -54,27 +62,19 @@ module prt_tap_rotator
     end
   end
 
-  // Middle of the played samples, in half samples
-  localparam int MIDDLE_SHIFT = (BUILD == BUILD_W) ? 2 : 0;
+  logic [GATE_W-1:0] gate_width_r;
 
-  logic [ GATE_W-1:0] gate_width_r;
-  logic [LOCAL_W-1:0] load_middle;
-  logic [LOCAL_W-1:0] middle_r;
-
-  assign load_middle = LOCAL_W'(i_gate_width) << MIDDLE_SHIFT;
-
-  // Time origins of the set
+  // Time origin of the set
   // A CW set starts its local time at 2S.o + 4S - 1, so it can be negative,
-  // and a pulsed set keeps o = 0. Both origins are summed here at the load,
+  // and a pulsed set keeps o = 0. The origin is summed here at the load,
   // which leaves the lanes one adder fewer in the issue clock.
   localparam int SAMPLE_SHIFT = (BUILD == BUILD_W) ? 3 : 1;
   localparam int SEGMENT_MIDDLE = (BUILD == BUILD_W) ? 15 : 3;
-  localparam int ORIGIN_W = LOCAL_W + 2;
+  localparam int W_SCALE_SHIFT = 4;
 
   logic signed [TRIG_OFFSET_W-1:0] load_offset;
   logic signed [     ORIGIN_W-1:0] load_origin;
   logic signed [     ORIGIN_W-1:0] origin_r;
-  logic signed [     ORIGIN_W-1:0] moment_origin_r;
   logic                            cw_set_r;
 
   assign load_offset = i_cw ? i_offset : '0;
@@ -114,41 +114,17 @@ module prt_tap_rotator
     end
   end
 
-  assign take_now   = i_load ? take : take_r;
+  assign take_now = i_load ? take : take_r;
+
+  // W0 and W1 of the slot in the operand unit
+  function automatic base_coef_t load_coef_value(input coef_t value);
+    base_coef_t result;
+    result.re = OPERAND_W'(value.re) <<< W_SCALE_SHIFT;
+    result.im = OPERAND_W'(value.im) <<< W_SCALE_SHIFT;
+    return result;
+  endfunction
   assign load_phase = (i_load && !i_cw) || cw_load_q[PHASE_STAGE];
   assign load_coef  = (i_load && !i_cw) || cw_load_q[COEF_STAGE];
-
-  always_ff @(posedge i_clk) begin
-    if (i_load) begin
-      gate_width_r    <= i_gate_width;
-      middle_r        <= load_middle;
-      origin_r        <= load_origin;
-      moment_origin_r <= load_origin - $signed({2'b00, load_middle});
-      for (int tap = 0; tap < COPY_TAPS; tap++) begin
-        base_delay_r[tap] <= take[tap] ? i_slot[tap].delay : '0;
-        base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
-        for (int ch = 0; ch < CHANNELS; ch++) begin
-          base_c_r[tap][ch] <= take[tap] ? i_slot[tap].c[ch] : '0;
-        end
-      end
-    end
-    if (load_phase) begin
-      for (int tap = 0; tap < COPY_TAPS; tap++) begin
-        for (int ch = 0; ch < CHANNELS; ch++) begin
-          base_b0_r[tap][ch] <= take_now[tap] ? i_slot[tap].b0[ch] : '0;
-          base_b1_r[tap][ch] <= take_now[tap] ? i_slot[tap].b1[ch] : '0;
-        end
-      end
-    end
-    if (load_coef) begin
-      for (int tap = 0; tap < COPY_TAPS; tap++) begin
-        for (int ch = 0; ch < CHANNELS; ch++) begin
-          base_w0_r[tap][ch] <= take_now[tap] ? i_slot[tap].w0[ch] : '0;
-          base_w1_r[tap][ch] <= take_now[tap] ? i_slot[tap].w1[ch] : '0;
-        end
-      end
-    end
-  end
 
   // ===========================================================================
   // Segment counter and round robin
@@ -190,6 +166,138 @@ module prt_tap_rotator
       && (!still || (segment_r <= SEGMENT_W'(0)));
 
   // ===========================================================================
+  // Step instants
+  // ===========================================================================
+
+  logic [ROT_LANES-1:0]                   step_issue;
+  logic [ROT_LANES-1:0][  COPY_TAP_W-1:0] issue_copy_tap;
+  logic [ROT_LANES-1:0][STEP_COUNT_W-1:0] issue_count;
+  logic [ROT_LANES-1:0]                   issue_down;
+  logic [ROT_LANES-1:0][ TAP_DELAY_W-1:0] issue_delay;
+  logic [COPY_TAPS-1:0]                   counts;
+  logic [COPY_TAPS-1:0]                   crossing;
+  logic [MEMBERS_W-1:0]                   dropped;
+  logic [MEMBERS_W-1:0]                   cut_dropped;
+
+  always_comb begin
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      issue_copy_tap[lane] = COPY_TAP_W'(lane * LANE_TAPS) + COPY_TAP_W'(issue_tap);
+    end
+  end
+
+  prt_tap_rotator_steps #(
+      .BUILD(BUILD)
+  ) u_steps (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (i_load),
+      .i_cw         (i_cw),
+      .i_offset     (load_offset),
+      .i_gate_width (i_gate_width),
+      .i_early      (i_early),
+      .i_take       (take),
+      .i_slot       (i_slot),
+      .i_delay      (base_delay_r),
+      .i_issue      (issue),
+      .i_issue_tap  (issue_copy_tap),
+      .o_step_valid (o_step_valid),
+      .o_step       (o_step),
+      .o_step_off   (o_step_off),
+      .o_step_delay (o_step_delay),
+      .o_step_issue (step_issue),
+      .o_issue_count(issue_count),
+      .o_issue_down (issue_down),
+      .o_issue_delay(issue_delay),
+      .o_counts     (counts),
+      .o_crossing   (crossing),
+      .o_dropped    (dropped),
+      .o_cut_dropped(cut_dropped)
+  );
+
+  // ===========================================================================
+  // Step updates
+  // ===========================================================================
+
+  // In the step window every lane issues each of its taps once, and the
+  // issue of a stepping tap is its step update. The new delay takes effect
+  // at the end of the issue clock, the origin one clock later, the moment
+  // offset two, B0 and B1 three and W0 and W1 six clocks later, each before
+  // the tap's next update reads it. A load drops the re-base in flight.
+  localparam int REBASE_LAST = 6;
+  localparam int REBASE_ORIGIN = 1;
+  localparam int REBASE_OFFSET = 2;
+  localparam int REBASE_MOMENTS = 3;
+  localparam int REBASE_COEFS = 6;
+
+  logic [ROT_LANES-1:0][   REBASE_LAST:1]                 rebase_q;
+  logic [ROT_LANES-1:0][   REBASE_LAST:1][COPY_TAP_W-1:0] rebase_tap_q;
+  logic [ROT_LANES-1:0][STEP_COUNT_W-1:0]                 rebase_count_q;
+  logic [ROT_LANES-1:0]                                   rebase_down_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebase_q <= '0;
+    end else if (i_load) begin
+      rebase_q <= '0;
+    end else begin
+      for (int lane = 0; lane < ROT_LANES; lane++) begin
+        rebase_q[lane] <= {rebase_q[lane][REBASE_LAST-1:1], step_issue[lane]};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      rebase_tap_q[lane]   <= {rebase_tap_q[lane][REBASE_LAST-1:1], issue_copy_tap[lane]};
+      rebase_count_q[lane] <= issue_count[lane];
+      rebase_down_q[lane]  <= issue_down[lane];
+    end
+  end
+
+  // Time origin of each tap and the words that the lanes take from it: the
+  // moment offset 2d + r and the top moment time 2^19 - 1 - r
+  localparam logic signed [ORIGIN_W-1:0] LOCAL_TOP = ORIGIN_W'((1 << LOCAL_W) - 1);
+
+  logic signed [COPY_TAPS-1:0][ORIGIN_W-1:0] tap_origin_r;
+  logic signed [COPY_TAPS-1:0][ORIGIN_W-1:0] moment_offset_r;
+  logic signed [COPY_TAPS-1:0][ORIGIN_W-1:0] moment_top_r;
+  logic signed [ROT_LANES-1:0][ORIGIN_W-1:0] lane_local_time;
+  logic signed [ROT_LANES-1:0][ORIGIN_W-1:0] step_origin;
+
+  always_comb begin
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      if (rebase_down_q[lane]) begin
+        step_origin[lane] = lane_local_time[lane] + ORIGIN_W'({rebase_count_q[lane], 1'b0});
+      end else begin
+        step_origin[lane] = lane_local_time[lane] - ORIGIN_W'({rebase_count_q[lane], 1'b0});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        tap_origin_r[tap]    <= '0;
+        moment_offset_r[tap] <= take[tap] ? ORIGIN_W'({i_slot[tap].delay, 1'b0}) : '0;
+        moment_top_r[tap]    <= LOCAL_TOP;
+      end
+    end else begin
+      for (int lane = 0; lane < ROT_LANES; lane++) begin
+        if (rebase_q[lane][REBASE_ORIGIN]) begin
+          tap_origin_r[rebase_tap_q[lane][REBASE_ORIGIN]] <= step_origin[lane];
+        end
+        if (rebase_q[lane][REBASE_OFFSET]) begin
+          moment_offset_r[rebase_tap_q[lane][REBASE_OFFSET]] <=
+              ORIGIN_W'({base_delay_r[rebase_tap_q[lane][REBASE_OFFSET]], 1'b0})
+              + tap_origin_r[rebase_tap_q[lane][REBASE_OFFSET]];
+          moment_top_r[rebase_tap_q[lane][REBASE_OFFSET]] <=
+              LOCAL_TOP - tap_origin_r[rebase_tap_q[lane][REBASE_OFFSET]];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Counted segments
   // ===========================================================================
 
@@ -201,10 +309,11 @@ module prt_tap_rotator
   localparam int DELAY_SHIFT = (BUILD == BUILD_W) ? 2 : 0;
   localparam int BOUND_W = SEGMENT_W + 1;
 
-  logic signed [   BOUND_W-1:0] count_bound_r[COPY_TAPS];
+  logic signed [   BOUND_W-1:0] count_bound_r  [COPY_TAPS];
   logic signed [ SEGMENT_W-1:0] segment_q;
   logic        [LANE_TAP_W-1:0] issue_tap_q;
   logic                         cw_issue_q;
+  logic        [ ROT_LANES-1:0] issue_counts_q;
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < COPY_TAPS; tap++) begin
@@ -214,22 +323,30 @@ module prt_tap_rotator
     segment_q   <= segment;
     issue_tap_q <= issue_tap;
     cw_issue_q  <= cw_set_r;
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      issue_counts_q[lane] <= counts[issue_copy_tap[lane]];
+    end
   end
 
   // ===========================================================================
   // Lanes
   // ===========================================================================
 
-  logic  [ROT_LANES-1:0]                      lane_write;
-  logic  [ROT_LANES-1:0][LANE_TAP_W-1:0]      lane_tap;
-  coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w0;
-  coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
-  logic  [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
-  logic  [ROT_LANES-1:0]                      lane_counted;
-  logic  [ROT_LANES-1:0]                      lane_tail;
-  logic  [ROT_LANES-1:0]                      in_bound;
-  logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      counted_q;
-  logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      tail_q;
+  logic       [ROT_LANES-1:0]                      lane_write;
+  logic       [ROT_LANES-1:0]                      lane_pending;
+  moment_t    [ROT_LANES-1:0][  CHANNELS-1:0]      lane_base_b0;
+  moment_t    [ROT_LANES-1:0][  CHANNELS-1:0]      lane_base_b1;
+  base_coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_base_w0;
+  base_coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_base_w1;
+  logic       [ROT_LANES-1:0][LANE_TAP_W-1:0]      lane_tap;
+  coef_t      [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w0;
+  coef_t      [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
+  logic       [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
+  logic       [ROT_LANES-1:0]                      lane_counted;
+  logic       [ROT_LANES-1:0]                      lane_tail;
+  logic       [ROT_LANES-1:0]                      in_bound;
+  logic       [ROT_LANES-1:0][   ROT_DEPTH:2]      counted_q;
+  logic       [ROT_LANES-1:0][   ROT_DEPTH:2]      tail_q;
 
   for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane
     localparam int FIRST = lane * LANE_TAPS;
@@ -243,9 +360,9 @@ module prt_tap_rotator
         .i_kill         (i_load && !i_cw),
         .i_signed       (cw_set_r),
         .i_origin       (origin_r),
-        .i_moment_origin(moment_origin_r),
-        .i_middle       (middle_r),
         .i_delay        (base_delay_r[FIRST+:LANE_TAPS]),
+        .i_moment_offset(moment_offset_r[FIRST+:LANE_TAPS]),
+        .i_moment_top   (moment_top_r[FIRST+:LANE_TAPS]),
         .i_beta         (base_beta_r[FIRST+:LANE_TAPS]),
         .i_w0           (base_w0_r[FIRST+:LANE_TAPS]),
         .i_w1           (base_w1_r[FIRST+:LANE_TAPS]),
@@ -255,12 +372,78 @@ module prt_tap_rotator
         .i_issue        (issue),
         .i_tap          (issue_tap),
         .i_segment      (segment),
+        .i_step         (step_issue[lane]),
+        .i_step_count   (issue_count[lane]),
+        .i_step_down    (issue_down[lane]),
+        .o_local_time   (lane_local_time[lane]),
+        .o_base_b0      (lane_base_b0[lane]),
+        .o_base_b1      (lane_base_b1[lane]),
+        .o_base_w0      (lane_base_w0[lane]),
+        .o_base_w1      (lane_base_w1[lane]),
         .o_write        (lane_write[lane]),
+        .o_pending      (lane_pending[lane]),
         .o_tap          (lane_tap[lane]),
         .o_w0           (lane_w0[lane]),
         .o_w1           (lane_w1[lane]),
         .o_saturations  (lane_saturations[lane])
     );
+  end
+
+  // ===========================================================================
+  // Base registers
+  // ===========================================================================
+
+  // The load writes the set's values, a CW load its moments and coefficients
+  // a few clocks later, and a step update re-bases its tap. A load takes
+  // precedence, and it drops the re-base in flight.
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      gate_width_r <= i_gate_width;
+      origin_r     <= load_origin;
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        base_delay_r[tap] <= take[tap] ? i_slot[tap].delay : '0;
+        base_beta_r[tap]  <= take[tap] ? i_slot[tap].beta_ref : '0;
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          base_c_r[tap][ch] <= take[tap] ? i_slot[tap].c[ch] : '0;
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < ROT_LANES; lane++) begin
+        if (step_issue[lane]) begin
+          base_delay_r[issue_copy_tap[lane]] <= issue_delay[lane];
+        end
+      end
+    end
+    if (load_phase) begin
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          base_b0_r[tap][ch] <= take_now[tap] ? i_slot[tap].b0[ch] : '0;
+          base_b1_r[tap][ch] <= take_now[tap] ? i_slot[tap].b1[ch] : '0;
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < ROT_LANES; lane++) begin
+        if (rebase_q[lane][REBASE_MOMENTS]) begin
+          base_b0_r[rebase_tap_q[lane][REBASE_MOMENTS]] <= lane_base_b0[lane];
+          base_b1_r[rebase_tap_q[lane][REBASE_MOMENTS]] <= lane_base_b1[lane];
+        end
+      end
+    end
+    if (load_coef) begin
+      for (int tap = 0; tap < COPY_TAPS; tap++) begin
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          base_w0_r[tap][ch] <= take_now[tap] ? load_coef_value(i_slot[tap].w0[ch]) : '0;
+          base_w1_r[tap][ch] <= take_now[tap] ? load_coef_value(i_slot[tap].w1[ch]) : '0;
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < ROT_LANES; lane++) begin
+        if (rebase_q[lane][REBASE_COEFS]) begin
+          base_w0_r[rebase_tap_q[lane][REBASE_COEFS]] <= lane_base_w0[lane];
+          base_w1_r[rebase_tap_q[lane][REBASE_COEFS]] <= lane_base_w1[lane];
+        end
+      end
+    end
   end
 
   // The counted and tail flags of each lane leave with the result
@@ -272,8 +455,8 @@ module prt_tap_rotator
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
-      counted_q[lane][2] <= in_bound[lane];
-      tail_q[lane][2]    <= cw_issue_q && !in_bound[lane];
+      counted_q[lane][2] <= issue_counts_q[lane] && in_bound[lane];
+      tail_q[lane][2]    <= issue_counts_q[lane] && cw_issue_q && !in_bound[lane];
       for (int stage = 3; stage <= ROT_DEPTH; stage++) begin
         counted_q[lane][stage] <= counted_q[lane][stage-1];
         tail_q[lane][stage]    <= tail_q[lane][stage-1];
@@ -292,6 +475,7 @@ module prt_tap_rotator
     for (int tap = 0; tap < COPY_TAPS; tap++) begin
       o_write[tap] = lane_write[tap/LANE_TAPS]
           && (lane_tap[tap/LANE_TAPS] == LANE_TAP_W'(tap % LANE_TAPS));
+      o_write_pending[tap] = o_write[tap] && lane_pending[tap/LANE_TAPS];
       o_w0[tap] = lane_w0[tap/LANE_TAPS];
       o_w1[tap] = lane_w1[tap/LANE_TAPS];
     end
@@ -446,6 +630,7 @@ module prt_tap_rotator
     if (report_now) begin
       report_r.cpi <= cut_r ? cut_cpi_r : cpi_r;
       report_r.saturations <= cw_cut_r ? add_totals(total_nxt, tail_nxt) : total_nxt;
+      report_r.dropped <= cut_r ? cut_dropped : dropped;
     end
   end
 
@@ -465,7 +650,8 @@ module prt_tap_rotator
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < COPY_TAPS; tap++) begin
       rotates_r[tap] <= (base_beta_r[tap] != '0) || (base_c_r[tap] != '0)
-          || (base_b0_r[tap] != '0) || (base_b1_r[tap] != '0);
+          || (base_b0_r[tap] != '0) || (base_b1_r[tap] != '0)
+          || crossing[tap];
     end
   end
 
@@ -664,6 +850,69 @@ module prt_tap_rotator
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     i_load |-> (unreported_r - 2'(o_report.valid)) <= 2'd1
+  );
+
+  // Steps: counts within their format, one outcome per tap and instant, a
+  // turned-off tap left alone, and one pending write per step in the four
+  // clocks before its coefficient switch
+  localparam int PENDING_FIRST = 47;
+  localparam int PENDING_LAST = PENDING_FIRST + LANE_TAPS - 1;
+  localparam int SINCE_STEP_MAX = 63;
+
+  logic [COPY_TAPS-1:0] off_seen_r;
+  logic [COPY_TAPS-1:0] expect_pending_r;
+  logic [          5:0] since_step_r;
+  logic                 step_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      off_seen_r       <= '0;
+      expect_pending_r <= '0;
+      since_step_r     <= 6'(SINCE_STEP_MAX);
+      step_open_r      <= 1'b0;
+    end else begin
+      if (i_load) begin
+        off_seen_r <= '0;
+      end else if (o_step_valid) begin
+        off_seen_r <= off_seen_r | o_step_off;
+      end
+      if (o_step_valid) begin
+        expect_pending_r <= o_step;
+        since_step_r     <= 6'd1;
+        step_open_r      <= (o_step | o_step_off) != '0;
+      end else begin
+        expect_pending_r <= expect_pending_r & ~o_write_pending;
+        if (since_step_r != 6'(SINCE_STEP_MAX)) begin
+          since_step_r <= since_step_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_step_or_off :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_step_valid |-> ((o_step & o_step_off) == '0) && (((o_step | o_step_off) & off_seen_r) == '0)
+  );
+
+  a_pending_step :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_write_pending != '0 |-> ((o_write_pending & ~expect_pending_r) == '0)
+        && (int'(since_step_r) >= PENDING_FIRST) && (int'(since_step_r) <= PENDING_LAST)
+  );
+
+  a_pending_done :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    int'(since_step_r) == PENDING_LAST + 1 |-> expect_pending_r == '0
+  );
+
+  a_step_no_load :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> !((o_step_valid && ((o_step | o_step_off) != '0))
+        || (step_open_r && (int'(since_step_r) <= PENDING_LAST)))
   );
 
   a_report_in_time :

@@ -20,15 +20,31 @@ module prt_tap_rotator_channel
     input moment_t                     i_b0,
     input moment_t                     i_b1,
 
+    // A step update, its count in stage 2 and its direction in stage 3 for
+    // the moment transform, and its count in stage 5 and direction in stage
+    // 6 for the operand transform
+    input logic                    i_moment_step,
+    input logic [STEP_COUNT_W-1:0] i_moment_count,
+    input logic                    i_moment_down,
+    input logic [STEP_COUNT_W-1:0] i_operand_count,
+    input logic                    i_operand_down,
+
     // Stage 4: base coefficients
-    input coef_t i_w0,
-    input coef_t i_w1,
+    input base_coef_t i_w0,
+    input base_coef_t i_w1,
 
     // Stage 6: sine and cosine
     input logic signed [SINE_W-1:0] i_cos,
     input logic signed [SINE_W-1:0] i_sin,
 
-    // Stage 10: result and its clamps
+    // New base values of a step update, B0 and B1 in stage 3, W0 and W1 in
+    // stage 6
+    output moment_t    o_base_b0,
+    output moment_t    o_base_b1,
+    output base_coef_t o_base_w0,
+    output base_coef_t o_base_w1,
+
+    // Stage 10: result and its clamps, with the moment clamps of a step
     output coef_t       o_w0,
     output coef_t       o_w1,
     output logic  [3:0] o_saturations
@@ -39,7 +55,6 @@ module prt_tap_rotator_channel
   localparam int MC_SHIFT = 20;
   localparam int PB_SHIFT = 31;
   localparam int ROT_SHIFT = 24;
-  localparam int W_SCALE_SHIFT = 4;
 
   typedef logic signed [OPERAND_W-1:0] operand_t;
 
@@ -212,6 +227,81 @@ module prt_tap_rotator_channel
   end
 
   // ===========================================================================
+  // Stages 2 and 3: moment transform of a step update
+  // ===========================================================================
+
+  // B0' = clamp32(B0 + s k (B0 + B1)) and B1' = clamp32(B1 - s k (B0 + B1)).
+  // The product by k is summed at stage 2 and the clamp follows at stage 3,
+  // in time for the tap's next update, which reads its moments in stage 1.
+  // The registers load only for a step update.
+  localparam int STEP_MOMENT_W = MOMENT_W + STEP_COUNT_W + 1;
+  localparam logic signed [STEP_MOMENT_W-1:0] MOMENT_TOP = (1 <<< (MOMENT_W - 1)) - 1;
+  localparam logic signed [STEP_MOMENT_W-1:0] MOMENT_BOTTOM = -(1 <<< (MOMENT_W - 1));
+
+  function automatic logic signed [MOMENT_W-1:0] clamp32(
+      input logic signed [STEP_MOMENT_W-1:0] value);
+    if (value > MOMENT_TOP) begin
+      return MOMENT_TOP[MOMENT_W-1:0];
+    end else if (value < MOMENT_BOTTOM) begin
+      return MOMENT_BOTTOM[MOMENT_W-1:0];
+    end
+    return value[MOMENT_W-1:0];
+  endfunction
+
+  function automatic logic clamped32(input logic signed [STEP_MOMENT_W-1:0] value);
+    return (value > MOMENT_TOP) || (value < MOMENT_BOTTOM);
+  endfunction
+
+  // k (b0 + b1) as a sum of the shifted terms of the bits of k
+  function automatic logic signed [STEP_MOMENT_W-1:0] moment_step(
+      input logic signed [MOMENT_W-1:0] first, input logic signed [MOMENT_W-1:0] second,
+      input logic [STEP_COUNT_W-1:0] count);
+    logic signed [STEP_MOMENT_W-1:0] sum;
+    sum = '0;
+    for (int bit_index = 0; bit_index < STEP_COUNT_W; bit_index++) begin
+      if (count[bit_index]) begin
+        sum = sum + (STEP_MOMENT_W'(first) <<< bit_index) + (STEP_MOMENT_W'(second) <<< bit_index);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic                            moment_step_r;
+  logic signed [     MOMENT_W-1:0] step_moment_r [4];
+  logic signed [STEP_MOMENT_W-1:0] step_sum_r    [2];
+  logic signed [STEP_MOMENT_W-1:0] moment_new    [4];
+  logic        [              3:0] moment_sat;
+  logic        [              3:0] moment_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    moment_step_r <= i_moment_step;
+    if (i_moment_step) begin
+      for (int part = 0; part < 4; part++) begin
+        step_moment_r[part] <= phase_moment[part];
+      end
+      step_sum_r[0] <= moment_step(i_b0.re, i_b1.re, i_moment_count);
+      step_sum_r[1] <= moment_step(i_b0.im, i_b1.im, i_moment_count);
+    end
+  end
+
+  // Parts 0 and 1 are B0.re and B0.im, parts 2 and 3 B1.re and B1.im
+  always_comb begin
+    for (int part = 0; part < 4; part++) begin
+      if ((part < 2) != i_moment_down) begin
+        moment_new[part] = STEP_MOMENT_W'(step_moment_r[part]) + step_sum_r[part%2];
+      end else begin
+        moment_new[part] = STEP_MOMENT_W'(step_moment_r[part]) - step_sum_r[part%2];
+      end
+      moment_sat[part] = clamped32(moment_new[part]);
+    end
+  end
+
+  assign o_base_b0.re = clamp32(moment_new[0]);
+  assign o_base_b0.im = clamp32(moment_new[1]);
+  assign o_base_b1.re = clamp32(moment_new[2]);
+  assign o_base_b1.im = clamp32(moment_new[3]);
+
+  // ===========================================================================
   // Stage 4: operands
   // ===========================================================================
 
@@ -223,18 +313,14 @@ module prt_tap_rotator_channel
   logic          [              3:0] operand_sat_r;
 
   always_comb begin
-    operand_sum[0] = (MOMENT_TERM_W'(i_w0.re) <<< W_SCALE_SHIFT) - mc_q[0]
-        + MOMENT_TERM_W'(pb_r[1]);
-    operand_sum[1] = (MOMENT_TERM_W'(i_w0.im) <<< W_SCALE_SHIFT) - mc_q[1]
-        - MOMENT_TERM_W'(pb_r[0]);
-    operand_sum[2] = (MOMENT_TERM_W'(i_w1.re) <<< W_SCALE_SHIFT) + mc_q[0]
-        + MOMENT_TERM_W'(pb_r[3]);
-    operand_sum[3] = (MOMENT_TERM_W'(i_w1.im) <<< W_SCALE_SHIFT) + mc_q[1]
-        - MOMENT_TERM_W'(pb_r[2]);
-    operand[0].re = clamp24(operand_sum[0]);
-    operand[0].im = clamp24(operand_sum[1]);
-    operand[1].re = clamp24(operand_sum[2]);
-    operand[1].im = clamp24(operand_sum[3]);
+    operand_sum[0] = MOMENT_TERM_W'(i_w0.re) - mc_q[0] + MOMENT_TERM_W'(pb_r[1]);
+    operand_sum[1] = MOMENT_TERM_W'(i_w0.im) - mc_q[1] - MOMENT_TERM_W'(pb_r[0]);
+    operand_sum[2] = MOMENT_TERM_W'(i_w1.re) + mc_q[0] + MOMENT_TERM_W'(pb_r[3]);
+    operand_sum[3] = MOMENT_TERM_W'(i_w1.im) + mc_q[1] - MOMENT_TERM_W'(pb_r[2]);
+    operand[0].re  = clamp24(operand_sum[0]);
+    operand[0].im  = clamp24(operand_sum[1]);
+    operand[1].re  = clamp24(operand_sum[2]);
+    operand[1].im  = clamp24(operand_sum[3]);
     for (int part = 0; part < 4; part++) begin
       operand_sat[part] = clamped24(operand_sum[part]);
     end
@@ -243,19 +329,92 @@ module prt_tap_rotator_channel
   always_ff @(posedge i_clk) begin
     operand_r <= operand;
     operand_sat_r <= operand_sat;
+    moment_sat_r <= moment_step_r ? moment_sat : '0;
   end
 
   // ===========================================================================
-  // Stage 5: wait for the sine and cosine
+  // Stage 5: step product while the sine and cosine are formed
   // ===========================================================================
 
-  cplx_operand_t       operand_q     [2];
-  logic          [3:0] operand_sat_q;
+  // T = k (P0 + P1) per component, as a sum of the shifted terms of the bits
+  // of k, so the stage holds one adder tree and no carry chain before it
+  localparam int STEP_OPERAND_W = OPERAND_W + STEP_COUNT_W + 2;
+
+  function automatic logic signed [STEP_OPERAND_W-1:0] operand_step(
+      input operand_t first, input operand_t second, input logic [STEP_COUNT_W-1:0] count);
+    logic signed [STEP_OPERAND_W-1:0] sum;
+    sum = '0;
+    for (int bit_index = 0; bit_index < STEP_COUNT_W; bit_index++) begin
+      if (count[bit_index]) begin
+        sum = sum + (STEP_OPERAND_W'(first) <<< bit_index) + (STEP_OPERAND_W'(second) <<< bit_index);
+      end
+    end
+    return sum;
+  endfunction
+
+  cplx_operand_t                      operand_q     [  2];
+  logic          [               3:0] operand_sat_q;
+  logic          [               3:0] moment_sat_q  [5:6];
+  logic signed   [STEP_OPERAND_W-1:0] step_re_r;
+  logic signed   [STEP_OPERAND_W-1:0] step_im_r;
 
   always_ff @(posedge i_clk) begin
     operand_q <= operand_r;
     operand_sat_q <= operand_sat_r;
+    moment_sat_q[5] <= moment_sat_r;
+    moment_sat_q[6] <= moment_sat_q[5];
+    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, i_operand_count);
+    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, i_operand_count);
   end
+
+  // ===========================================================================
+  // Stage 6: step transform
+  // ===========================================================================
+
+  // P0' = clamp24(P0 + s T) and P1' = clamp24(P1 - s T). Every update that
+  // is not a step has T = 0 and passes its operands unchanged.
+  localparam logic signed [STEP_OPERAND_W:0] STEP_TOP = (1 <<< (OPERAND_W - 1)) - 1;
+  localparam logic signed [STEP_OPERAND_W:0] STEP_BOTTOM = -(1 <<< (OPERAND_W - 1));
+
+  function automatic operand_t clamp_step(input logic signed [STEP_OPERAND_W:0] value);
+    if (value > STEP_TOP) begin
+      return STEP_TOP[OPERAND_W-1:0];
+    end else if (value < STEP_BOTTOM) begin
+      return STEP_BOTTOM[OPERAND_W-1:0];
+    end
+    return value[OPERAND_W-1:0];
+  endfunction
+
+  function automatic logic clamped_step(input logic signed [STEP_OPERAND_W:0] value);
+    return (value > STEP_TOP) || (value < STEP_BOTTOM);
+  endfunction
+
+  logic signed   [STEP_OPERAND_W:0] stepped_sum[4];
+  cplx_operand_t                    stepped    [2];
+  logic          [             3:0] step_sat;
+
+  // Parts 0 and 1 are P0.re and P0.im, parts 2 and 3 P1.re and P1.im
+  always_comb begin
+    for (int term = 0; term < 2; term++) begin
+      if ((term == 0) != i_operand_down) begin
+        stepped_sum[2*term]   = (STEP_OPERAND_W + 1)'(operand_q[term].re) + (STEP_OPERAND_W + 1)'(step_re_r);
+        stepped_sum[2*term+1] = (STEP_OPERAND_W + 1)'(operand_q[term].im) + (STEP_OPERAND_W + 1)'(step_im_r);
+      end else begin
+        stepped_sum[2*term]   = (STEP_OPERAND_W + 1)'(operand_q[term].re) - (STEP_OPERAND_W + 1)'(step_re_r);
+        stepped_sum[2*term+1] = (STEP_OPERAND_W + 1)'(operand_q[term].im) - (STEP_OPERAND_W + 1)'(step_im_r);
+      end
+      stepped[term].re = clamp_step(stepped_sum[2*term]);
+      stepped[term].im = clamp_step(stepped_sum[2*term+1]);
+    end
+    for (int part = 0; part < 4; part++) begin
+      step_sat[part] = clamped_step(stepped_sum[part]);
+    end
+  end
+
+  assign o_base_w0.re = stepped[0].re;
+  assign o_base_w0.im = stepped[0].im;
+  assign o_base_w1.re = stepped[1].re;
+  assign o_base_w1.im = stepped[1].im;
 
   // ===========================================================================
   // Stage 6: operand and sine copies
@@ -272,10 +431,10 @@ module prt_tap_rotator_channel
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin
-      rot_first[term][0]  = operand_q[term].re;
-      rot_second[term][0] = operand_q[term].im;
-      rot_first[term][1]  = operand_q[term].im;
-      rot_second[term][1] = operand_q[term].re;
+      rot_first[term][0]  = stepped[term].re;
+      rot_second[term][0] = stepped[term].im;
+      rot_first[term][1]  = stepped[term].im;
+      rot_second[term][1] = stepped[term].re;
     end
   end
 
@@ -294,8 +453,11 @@ module prt_tap_rotator_channel
     end
   end
 
+  logic [3:0] copy_moment_sat_r;
+
   always_ff @(posedge i_clk) begin
-    copy_sat_r <= operand_sat_q;
+    copy_sat_r <= operand_sat_q | step_sat;
+    copy_moment_sat_r <= moment_sat_q[6];
   end
 
   // ===========================================================================
@@ -324,8 +486,9 @@ module prt_tap_rotator_channel
   endfunction
 
   // Indexes: term, part, cosine or sine product, operand half, sine half
-  logic signed [PIECE_W-1:0] piece_r   [2][2][2][2][2];
+  logic signed [PIECE_W-1:0] piece_r          [2][2][2][2][2];
   logic        [        3:0] rot_sat_r;
+  logic        [        3:0] rot_moment_sat_r;
 
   always_ff @(posedge i_clk) begin
     for (int term = 0; term < 2; term++) begin
@@ -347,6 +510,7 @@ module prt_tap_rotator_channel
       end
     end
     rot_sat_r <= copy_sat_r;
+    rot_moment_sat_r <= copy_moment_sat_r;
   end
 
   // ===========================================================================
@@ -355,11 +519,12 @@ module prt_tap_rotator_channel
 
   localparam int ROT_FULL_W = OPERAND_W + SINE_W + 2;
 
-  logic signed [ROT_FULL_W-1:0] rot_full      [2][2];
+  logic signed [ROT_FULL_W-1:0] rot_full             [2][2];
   logic signed [ROT_FULL_W-1:0] cos_piece;
   logic signed [ROT_FULL_W-1:0] sin_piece;
-  logic signed [ ROTATED_W-1:0] rotated_r     [2][2];
+  logic signed [ ROTATED_W-1:0] rotated_r            [2][2];
   logic        [           3:0] rotated_sat_r;
+  logic        [           3:0] rotated_moment_sat_r;
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin
@@ -389,6 +554,7 @@ module prt_tap_rotator_channel
       end
     end
     rotated_sat_r <= rot_sat_r;
+    rotated_moment_sat_r <= rot_moment_sat_r;
   end
 
   // ===========================================================================
@@ -418,7 +584,8 @@ module prt_tap_rotator_channel
     w0_r <= result[0];
     w1_r <= result[1];
     saturations_r <= 4'(component_sat[0]) + 4'(component_sat[1]) + 4'(component_sat[2])
-        + 4'(component_sat[3]);
+        + 4'(component_sat[3]) + 4'(rotated_moment_sat_r[0]) + 4'(rotated_moment_sat_r[1])
+        + 4'(rotated_moment_sat_r[2]) + 4'(rotated_moment_sat_r[3]);
   end
 
   assign o_w0 = w0_r;

@@ -13,29 +13,42 @@ module prt_tap_rotator_lane
     input logic i_rst_n,
     input logic i_kill,
 
-    // Time origins of the set, and the middle of the played samples in
-    // half samples
-    input logic                      i_signed,
-    input logic signed [LOCAL_W+1:0] i_origin,
-    input logic signed [LOCAL_W+1:0] i_moment_origin,
-    input logic        [LOCAL_W-1:0] i_middle,
+    // Time origin of the set in half samples
+    input logic                       i_signed,
+    input logic signed [ORIGIN_W-1:0] i_origin,
 
-    // Base values of the lane's taps, zero for an invalid slot
-    input logic    [LANE_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
-    input logic    [LANE_TAPS-1:0][     BETA_W-1:0] i_beta,
-    input coef_t   [LANE_TAPS-1:0][   CHANNELS-1:0] i_w0,
-    input coef_t   [LANE_TAPS-1:0][   CHANNELS-1:0] i_w1,
-    input moment_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_c,
-    input moment_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_b0,
-    input moment_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_b1,
+    // Base values of the lane's taps, zero for an invalid slot, with each
+    // tap's moment offset 2d + r and top moment time 2^19 - 1 - r
+    input logic       [LANE_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
+    input logic       [LANE_TAPS-1:0][   ORIGIN_W-1:0] i_moment_offset,
+    input logic       [LANE_TAPS-1:0][   ORIGIN_W-1:0] i_moment_top,
+    input logic       [LANE_TAPS-1:0][     BETA_W-1:0] i_beta,
+    input base_coef_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_w0,
+    input base_coef_t [LANE_TAPS-1:0][   CHANNELS-1:0] i_w1,
+    input moment_t    [LANE_TAPS-1:0][   CHANNELS-1:0] i_c,
+    input moment_t    [LANE_TAPS-1:0][   CHANNELS-1:0] i_b0,
+    input moment_t    [LANE_TAPS-1:0][   CHANNELS-1:0] i_b1,
 
-    // Issue of one tap update
-    input logic                         i_issue,
-    input logic        [LANE_TAP_W-1:0] i_tap,
-    input logic signed [ SEGMENT_W-1:0] i_segment,
+    // Issue of one tap update, with the count and direction of a step
+    input logic                           i_issue,
+    input logic        [  LANE_TAP_W-1:0] i_tap,
+    input logic signed [   SEGMENT_W-1:0] i_segment,
+    input logic                           i_step,
+    input logic        [STEP_COUNT_W-1:0] i_step_count,
+    input logic                           i_step_down,
+
+    // Local time of the update issued one clock before, and the new base
+    // values of a step update, B0 and B1 three clocks and W0 and W1 six
+    // clocks after its issue
+    output logic signed [ORIGIN_W-1:0] o_local_time,
+    output moment_t     [CHANNELS-1:0] o_base_b0,
+    output moment_t     [CHANNELS-1:0] o_base_b1,
+    output base_coef_t  [CHANNELS-1:0] o_base_w0,
+    output base_coef_t  [CHANNELS-1:0] o_base_w1,
 
     // Result, ROT_DEPTH clocks after the issue
     output logic                        o_write,
+    output logic                        o_pending,
     output logic  [LANE_TAP_W-1:0]      o_tap,
     output coef_t [  CHANNELS-1:0]      o_w0,
     output coef_t [  CHANNELS-1:0]      o_w1,
@@ -67,21 +80,31 @@ module prt_tap_rotator_lane
   // Control pipeline
   // ===========================================================================
 
-  logic [ROT_DEPTH:1]                 valid_q;
-  logic [ROT_DEPTH:1][LANE_TAP_W-1:0] tap_q;
+  logic [ROT_DEPTH:1]                   valid_q;
+  logic [ROT_DEPTH:1]                   step_q;
+  logic [ROT_DEPTH:1][  LANE_TAP_W-1:0] tap_q;
+  logic [        5:1][STEP_COUNT_W-1:0] count_q;
+  logic [        6:1]                   down_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_q <= '0;
+      step_q  <= '0;
     end else if (i_kill) begin
       valid_q <= '0;
+      step_q  <= '0;
     end else begin
       valid_q <= {valid_q[ROT_DEPTH-1:1], i_issue};
+      step_q  <= {step_q[ROT_DEPTH-1:1], i_issue && i_step};
     end
   end
 
+  // Every update that is not a step carries a count of zero, which leaves
+  // its operands and moments unchanged
   always_ff @(posedge i_clk) begin
-    tap_q <= {tap_q[ROT_DEPTH-1:1], i_tap};
+    tap_q   <= {tap_q[ROT_DEPTH-1:1], i_tap};
+    count_q <= {count_q[4:1], (i_issue && i_step) ? i_step_count : '0};
+    down_q  <= {down_q[5:1], i_step_down};
   end
 
   // ===========================================================================
@@ -96,26 +119,28 @@ module prt_tap_rotator_lane
   logic signed [SIGNED_LOCAL_W-1:0] m2;
   logic signed [SIGNED_LOCAL_W-1:0] m2_r;
   logic signed [ MOMENT_TIME_W-1:0] moment_time;
+  logic signed [ MOMENT_TIME_W-1:0] moment_time_r;
 
   assign local_time = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(i_origin) - $signed(
       TIME_W'(i_delay[i_tap]) << 1
   );
 
-  // The moment time is summed beside the local time and selected by its
-  // clamp, so no subtraction follows the clamp
-  assign moment_sum = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(i_moment_origin) - $signed(
-      TIME_W'(i_delay[i_tap]) << 1
-  );
+  // The moment time t2 = m2 - r is summed beside the local time with the
+  // tap's moment offset 2d + r and selected by the clamp of m2, so no
+  // subtraction follows the clamp
+  assign moment_sum = (TIME_W'(i_segment) <<< SAMPLE_SHIFT) + TIME_W'(i_origin) - TIME_W'($signed(
+      i_moment_offset[i_tap]
+  ));
 
   // Base values are selected a clock ahead of their products. The input
   // registers load only with an update, so the lane holds still between
   // updates.
-  logic    [  BETA_W-1:0] beta_r;
-  moment_t [CHANNELS-1:0] c_r;
-  moment_t [CHANNELS-1:0] b0_r;
-  moment_t [CHANNELS-1:0] b1_r;
-  coef_t   [CHANNELS-1:0] w0_r;
-  coef_t   [CHANNELS-1:0] w1_r;
+  logic       [  BETA_W-1:0] beta_r;
+  moment_t    [CHANNELS-1:0] c_r;
+  moment_t    [CHANNELS-1:0] b0_r;
+  moment_t    [CHANNELS-1:0] b1_r;
+  base_coef_t [CHANNELS-1:0] w0_r;
+  base_coef_t [CHANNELS-1:0] w1_r;
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
@@ -145,13 +170,14 @@ module prt_tap_rotator_lane
     end
   end
 
+  // A pulsed m2 clamps to 0 only before the tap's first step, where r = 0
   always_comb begin
     if (i_signed) begin
       moment_time = MOMENT_TIME_W'(moment_sum);
     end else if (local_time[TIME_W-1]) begin
-      moment_time = -$signed({1'b0, i_middle});
+      moment_time = '0;
     end else if (local_time > TIME_W'(LOCAL_MAX)) begin
-      moment_time = $signed(MOMENT_TIME_W'(LOCAL_MAX)) - $signed({1'b0, i_middle});
+      moment_time = $signed(i_moment_top[i_tap]);
     end else begin
       moment_time = MOMENT_TIME_W'(moment_sum);
     end
@@ -160,8 +186,11 @@ module prt_tap_rotator_lane
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
       m2_r <= m2;
+      moment_time_r <= moment_time;
     end
   end
+
+  assign o_local_time = m2_r;
 
   // Each channel reads copies of its own of the moment time and the time
   // factor. They are kept, because synthesis would otherwise join the equal
@@ -200,7 +229,7 @@ module prt_tap_rotator_lane
   assign beta_half[1] = PHASE_PART_W'($signed(beta_r[BETA_W-1:BETA_SPLIT]));
   assign m2_half[0] = PHASE_PART_W'($signed({1'b0, m2_r[PHASE_SPLIT-1:0]}));
   assign m2_half[1] = PHASE_PART_W'($signed(m2_r[SIGNED_LOCAL_W-1:PHASE_SPLIT]));
-  assign mpi_full = MPI_FULL_W'(m2_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
+  assign mpi_full = MPI_FULL_W'(moment_time_r) * MPI_FULL_W'(PI_FACTOR) + MPI_FULL_W'(1 << 11);
 
   always_ff @(posedge i_clk) begin
     for (int beta = 0; beta < 2; beta++) begin
@@ -359,24 +388,34 @@ module prt_tap_rotator_lane
         .MOMENT_TIME_W(MOMENT_TIME_W),
         .TIME_FACTOR_W(TIME_FACTOR_W)
     ) u_channel (
-        .i_clk        (i_clk),
-        .i_time       (channel_time[ch]),
-        .i_c          (c_r[ch]),
-        .i_mpi        (channel_mpi[ch]),
-        .i_b0         (b0_r[ch]),
-        .i_b1         (b1_r[ch]),
-        .i_w0         (w0_r[ch]),
-        .i_w1         (w1_r[ch]),
-        .i_cos        (cos_r),
-        .i_sin        (sin_r),
-        .o_w0         (o_w0[ch]),
-        .o_w1         (o_w1[ch]),
-        .o_saturations(o_saturations[ch])
+        .i_clk          (i_clk),
+        .i_time         (channel_time[ch]),
+        .i_c            (c_r[ch]),
+        .i_mpi          (channel_mpi[ch]),
+        .i_b0           (b0_r[ch]),
+        .i_b1           (b1_r[ch]),
+        .i_moment_step  (step_q[2]),
+        .i_moment_count (count_q[2]),
+        .i_moment_down  (down_q[3]),
+        .i_operand_count(count_q[5]),
+        .i_operand_down (down_q[6]),
+        .i_w0           (w0_r[ch]),
+        .i_w1           (w1_r[ch]),
+        .i_cos          (cos_r),
+        .i_sin          (sin_r),
+        .o_base_b0      (o_base_b0[ch]),
+        .o_base_b1      (o_base_b1[ch]),
+        .o_base_w0      (o_base_w0[ch]),
+        .o_base_w1      (o_base_w1[ch]),
+        .o_w0           (o_w0[ch]),
+        .o_w1           (o_w1[ch]),
+        .o_saturations  (o_saturations[ch])
     );
   end
 
-  assign o_write = valid_q[ROT_DEPTH];
-  assign o_tap   = tap_q[ROT_DEPTH];
+  assign o_write   = valid_q[ROT_DEPTH];
+  assign o_pending = step_q[ROT_DEPTH];
+  assign o_tap     = tap_q[ROT_DEPTH];
 
   // ===========================================================================
   // Assertions
@@ -402,6 +441,14 @@ module prt_tap_rotator_lane
     @(posedge i_clk) disable iff (!i_rst_n)
     i_issue && i_signed |-> (local_time <= SIGNED_TOP) && (local_time >= SIGNED_BOTTOM)
         && (moment_sum <= SIGNED_TOP) && (moment_sum >= SIGNED_BOTTOM)
+  );
+
+  // Before its first step a tap has r = 0, so its moment offset is 2d
+  a_clamp_origin :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_issue && !i_signed && local_time[TIME_W-1]
+        |-> i_moment_offset[i_tap] == ORIGIN_W'({i_delay[i_tap], 1'b0})
   );
 
   // At a zero phase the table gives the cosine 2^20 and the sine 0 exactly

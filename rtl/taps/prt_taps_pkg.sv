@@ -121,11 +121,26 @@ package prt_taps_pkg;
   localparam int ROT_SAT_W = 7;
   localparam int REPORT_SAT_W = 16;
 
+  // Integer-delay steps of the rotator: the scene's early window, the
+  // per-tap time origin and the accumulator of the delay drift
+  localparam int EARLY_W = $clog2(EARLY_MAX_CLOCKS + 1);
+  localparam int ORIGIN_W = LOCAL_W + 2;
+  localparam int DRIFT_W = 26;
+  localparam int DRIFT_SUM_W = ALPHA_W;
+  localparam int INSTANT_W = 5;
+  localparam int INSTANT_GROUP_W = 18;
+
   // ===========================================================================
   // Types
   // ===========================================================================
 
   typedef group_t [WORD_GROUPS-1:0] word_t;
+
+  // Base coefficient of a rotator tap, in the operand unit 2^-21
+  typedef struct packed {
+    logic signed [OPERAND_W-1:0] im;
+    logic signed [OPERAND_W-1:0] re;
+  } base_coef_t;
 
   typedef cplx16_t [LANES-1:0] lanes_t;
 
