@@ -1,11 +1,12 @@
 // =============================================================================
-// tb_rotator.cpp : prt_tap_rotator against the bit-true rotator
+// tb_rotator.cpp : prt_tap_rotator against its bit-true model
 // =============================================================================
 
 #include <verilated.h>
 
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -15,15 +16,10 @@
 #include <vector>
 
 #include "Vprt_tap_rotator.h"
-#include "prt_cw.h"
-#include "prt_model.h"
-#include "prt_rotator.h"
 
 #ifndef ROTATOR_BUILD_M
 #define ROTATOR_BUILD_M 0
 #endif
-
-using namespace prt;
 
 namespace {
 
@@ -31,34 +27,86 @@ namespace {
 // Constants of the Tap Bank specification
 // =============================================================================
 
-constexpr Build kBuild = ROTATOR_BUILD_M ? Build::M : Build::W;
-constexpr int kChannels = ROTATOR_BUILD_M ? 4 : 1;
+constexpr bool kBuildM = ROTATOR_BUILD_M != 0;
+constexpr int kChannels = kBuildM ? 4 : 1;
+constexpr int kMaxChannels = 4;
+constexpr int kSamples = kBuildM ? 1 : 4;
 constexpr int kCopyTaps = 8;
+constexpr int kSegmentClocks = 4;
 constexpr int kRotLead = 14;
 constexpr int kRotDepth = 10;
 constexpr int kReportAfter = kRotLead + 2049;
+constexpr int64_t kGroupMax = 65535;
+constexpr int64_t kLocalMax = (int64_t(1) << 19) - 1;
 constexpr uint32_t kLongGate = 30000;
-constexpr int kDelayMax = ROTATOR_BUILD_M ? 2046 : 8190;
+constexpr int kDelayMax = kBuildM ? 2046 : 8190;
 constexpr int kOffsetMin = -512;
 constexpr int kOffsetMax = 511;
 constexpr uint32_t kOffsetMask = (1u << 10) - 1;
+constexpr int kEarlyMax = 384;
+
+// Steps: instants every 16,384 samples of local time plus delay
+constexpr int64_t kInstantGroups = 16384 / kSamples;
+constexpr int kEvaluateLead = 38;
+constexpr int kDecisionLead = 36;
+constexpr int kWindowClocks = 2048;
+constexpr int kGuardClocks = 64;
+constexpr int kCrossNone = 15;
+constexpr int64_t kDriftOne = int64_t(1) << 26;
+constexpr int64_t kDriftHalf = int64_t(1) << 25;
+constexpr int kMembersMax = 4095;
 
 // slot_t field positions, from bit 0
 constexpr int kCoefBits = 36;
 constexpr int kMomentBits = 64;
+constexpr int kBetaW = 28;
 constexpr int kW0At = 0;
 constexpr int kW1At = kW0At + kMaxChannels * kCoefBits;
 constexpr int kCAt = kW1At + kMaxChannels * kCoefBits;
 constexpr int kB0At = kCAt + kMaxChannels * kMomentBits;
 constexpr int kB1At = kB0At + kMaxChannels * kMomentBits;
 constexpr int kBetaAt = kB1At + kMaxChannels * kMomentBits;
-constexpr int kDelayAt = kBetaAt + kBetaW;
+constexpr int kMembersAt = kBetaAt + kBetaW;
+constexpr int kAlphaAt = kMembersAt + 12;
+constexpr int kCrossingAt = kAlphaAt + 30;
+constexpr int kDelayAt = kCrossingAt + 4;
 constexpr int kValidAt = kDelayAt + 13;
 constexpr int kSlotBits = kValidAt + 1;
 
+// rotator_report_t field positions
+constexpr int kReportDroppedAt = 0;
+constexpr int kReportSaturationsAt = 12;
+constexpr int kReportCpiAt = 28;
+constexpr int kReportValidAt = 44;
+
 // =============================================================================
-// Bit packing
+// Integer helpers
 // =============================================================================
+
+int64_t sign_extend(uint64_t value, int bits) {
+  const uint64_t sign = uint64_t(1) << (bits - 1);
+  value &= (sign << 1) - 1;
+  return int64_t(value ^ sign) - int64_t(sign);
+}
+
+// Arithmetic shift right (floor)
+int64_t shift_floor(int64_t value, int bits) {
+  return value >= 0 ? value >> bits : -((-value + (int64_t(1) << bits) - 1) >> bits);
+}
+
+int64_t clamp_bits(int64_t value, int bits, bool& changed) {
+  const int64_t top = (int64_t(1) << (bits - 1)) - 1;
+  const int64_t bottom = -(int64_t(1) << (bits - 1));
+  if (value > top) {
+    changed = true;
+    return top;
+  }
+  if (value < bottom) {
+    changed = true;
+    return bottom;
+  }
+  return value;
+}
 
 template <class Wide>
 void set_bits(Wide& w, int lsb, int width, uint64_t value) {
@@ -83,25 +131,181 @@ uint64_t get_bits(const Wide& w, int lsb, int width) {
   return v;
 }
 
-template <class Wide>
-void pack_slot(Wide& w, int tap, const Slot& s) {
-  const int base = tap * kSlotBits;
-  for (int ch = 0; ch < kMaxChannels; ++ch) {
+// =============================================================================
+// Bit-true rotator (Tap Bank specification, sections 11.3 to 11.10)
+// =============================================================================
+
+struct Cx {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+struct TbSlot {
+  bool valid = false;
+  int delay = 0;
+  int crossing = kCrossNone;
+  int64_t alpha = 0;
+  int members = 0;
+  int64_t beta_ref = 0;
+  std::array<Cx, kMaxChannels> w0{};
+  std::array<Cx, kMaxChannels> w1{};
+  std::array<Cx, kMaxChannels> c{};
+  std::array<Cx, kMaxChannels> b0{};
+  std::array<Cx, kMaxChannels> b1{};
+};
+
+// Values of one tap that the rotator keeps (section 11.2)
+struct TapState {
+  std::array<Cx, kMaxChannels> w0b{};
+  std::array<Cx, kMaxChannels> w1b{};
+  std::array<Cx, kMaxChannels> b0{};
+  std::array<Cx, kMaxChannels> b1{};
+  int delay = 0;
+  int64_t origin = 0;
+  int64_t drift = kDriftHalf;
+  bool can_step = false;
+  // Step decided and not yet made: its window opens at issue clock
+  // window_start, and a turned-off tap counts nothing from count_end on
+  bool pending = false;
+  int64_t window_start = 0;
+  int count = 0;
+  bool down = false;
+  int new_delay = 0;
+  int64_t count_end = INT64_MAX;
+};
+
+int32_t sine_table(int k, bool cosine) {
+  const double angle = 2.0 * M_PI * double(k) / 1024.0;
+  const double value = std::ldexp(cosine ? std::cos(angle) : std::sin(angle), 20);
+  return int32_t(value >= 0 ? std::floor(value + 0.5) : -std::floor(-value + 0.5));
+}
+
+struct Phase {
+  int64_t cos = 0;
+  int64_t sin = 0;
+};
+
+Phase phase_of(int64_t beta_ref, int64_t m2) {
+  const int64_t theta = shift_floor(beta_ref * m2 + (int64_t(1) << 10), 11) & ((int64_t(1) << 24) - 1);
+  const int64_t offset = theta + (int64_t(1) << 13);
+  const int k = int((offset >> 14) & 1023);
+  const int64_t delta = (offset & ((int64_t(1) << 14) - 1)) - (int64_t(1) << 13);
+  const int64_t e = shift_floor(delta * 411775 + (int64_t(1) << 7), 8);
+  const int64_t ct = sine_table(k, true);
+  const int64_t st = sine_table(k, false);
+  Phase p;
+  p.cos = ct - shift_floor(st * e + (int64_t(1) << 31), 32);
+  p.sin = st + shift_floor(ct * e + (int64_t(1) << 31), 32);
+  return p;
+}
+
+// Result of one update of a tap
+struct Update {
+  std::array<Cx, kMaxChannels> w0{};
+  std::array<Cx, kMaxChannels> w1{};
+  int saturations = 0;
+  // New base values of a step update
+  std::array<Cx, kMaxChannels> w0b{};
+  std::array<Cx, kMaxChannels> w1b{};
+  std::array<Cx, kMaxChannels> b0{};
+  std::array<Cx, kMaxChannels> b1{};
+};
+
+// Local time m2 of segment a for a tap of delay d, clamped for a pulsed set
+int64_t local_time(int64_t start, int delay, bool cw, int offset) {
+  const int64_t raw = 2 * kSamples * (start + (cw ? offset : 0)) + 4 * kSamples - 1 - 2 * int64_t(delay);
+  if (cw) return raw;
+  return std::min<int64_t>(std::max<int64_t>(raw, 0), kLocalMax);
+}
+
+bool segment_counted(int64_t start, int delay, uint32_t gate_width) {
+  return 2 * kSamples * start + 4 * kSamples - 1 - 2 * int64_t(delay) < 2 * kSamples * int64_t(gate_width);
+}
+
+Update rotate(const TbSlot& slot, const TapState& st, int64_t m2, int count, bool down) {
+  Update u;
+  if (!slot.valid) return u;
+  const int64_t t2 = m2 - st.origin;
+  const Phase ph = phase_of(slot.beta_ref, m2);
+  const int64_t mpi = shift_floor(t2 * 205887 + (int64_t(1) << 11), 12);
+  const int64_t sigma_k = down ? -count : count;
+  for (int ch = 0; ch < kChannels; ++ch) {
     const size_t c = size_t(ch);
-    set_bits(w, base + kW0At + ch * kCoefBits, 18, uint64_t(int64_t(s.w0[c].re)));
-    set_bits(w, base + kW0At + ch * kCoefBits + 18, 18, uint64_t(int64_t(s.w0[c].im)));
-    set_bits(w, base + kW1At + ch * kCoefBits, 18, uint64_t(int64_t(s.w1[c].re)));
-    set_bits(w, base + kW1At + ch * kCoefBits + 18, 18, uint64_t(int64_t(s.w1[c].im)));
-    const Moment* moments[3] = {&s.c[c], &s.b0[c], &s.b1[c]};
-    const int at[3] = {kCAt, kB0At, kB1At};
-    for (int k = 0; k < 3; ++k) {
-      set_bits(w, base + at[k] + ch * kMomentBits, 32, uint64_t(moments[k]->re));
-      set_bits(w, base + at[k] + ch * kMomentBits + 32, 32, uint64_t(moments[k]->im));
+    const int64_t mc_re = shift_floor(t2 * slot.c[c].re + (int64_t(1) << 19), 20);
+    const int64_t mc_im = shift_floor(t2 * slot.c[c].im + (int64_t(1) << 19), 20);
+    const Cx& b0 = st.b0[c];
+    const Cx& b1 = st.b1[c];
+    const int64_t pb0_re = shift_floor(mpi * b0.re + (int64_t(1) << 30), 31);
+    const int64_t pb0_im = shift_floor(mpi * b0.im + (int64_t(1) << 30), 31);
+    const int64_t pb1_re = shift_floor(mpi * b1.re + (int64_t(1) << 30), 31);
+    const int64_t pb1_im = shift_floor(mpi * b1.im + (int64_t(1) << 30), 31);
+    // Components: P0.re, P0.im, P1.re, P1.im
+    bool sat[4] = {false, false, false, false};
+    int64_t p[4];
+    p[0] = clamp_bits(st.w0b[c].re - mc_re + pb0_im, 24, sat[0]);
+    p[1] = clamp_bits(st.w0b[c].im - mc_im - pb0_re, 24, sat[1]);
+    p[2] = clamp_bits(st.w1b[c].re + mc_re + pb1_im, 24, sat[2]);
+    p[3] = clamp_bits(st.w1b[c].im + mc_im - pb1_re, 24, sat[3]);
+    const int64_t t_re = sigma_k * (p[0] + p[2]);
+    const int64_t t_im = sigma_k * (p[1] + p[3]);
+    int64_t q[4];
+    q[0] = clamp_bits(p[0] + t_re, 24, sat[0]);
+    q[1] = clamp_bits(p[1] + t_im, 24, sat[1]);
+    q[2] = clamp_bits(p[2] - t_re, 24, sat[2]);
+    q[3] = clamp_bits(p[3] - t_im, 24, sat[3]);
+    u.w0b[c] = {q[0], q[1]};
+    u.w1b[c] = {q[2], q[3]};
+    int64_t w[4];
+    for (int term = 0; term < 2; ++term) {
+      const int64_t re = q[2 * term];
+      const int64_t im = q[2 * term + 1];
+      w[2 * term] = clamp_bits(shift_floor(re * ph.cos + im * ph.sin + (int64_t(1) << 23), 24), 18, sat[2 * term]);
+      w[2 * term + 1] =
+          clamp_bits(shift_floor(im * ph.cos - re * ph.sin + (int64_t(1) << 23), 24), 18, sat[2 * term + 1]);
+    }
+    u.w0[c] = {w[0], w[1]};
+    u.w1[c] = {w[2], w[3]};
+    for (bool s : sat) u.saturations += s ? 1 : 0;
+
+    // Moment transform of a step update
+    bool msat[4] = {false, false, false, false};
+    u.b0[c].re = clamp_bits(b0.re + sigma_k * (b0.re + b1.re), 32, msat[0]);
+    u.b0[c].im = clamp_bits(b0.im + sigma_k * (b0.im + b1.im), 32, msat[1]);
+    u.b1[c].re = clamp_bits(b1.re - sigma_k * (b0.re + b1.re), 32, msat[2]);
+    u.b1[c].im = clamp_bits(b1.im - sigma_k * (b0.im + b1.im), 32, msat[3]);
+    if (count != 0) {
+      for (bool s : msat) u.saturations += s ? 1 : 0;
     }
   }
-  set_bits(w, base + kBetaAt, kBetaW, uint64_t(int64_t(s.beta_ref)));
-  set_bits(w, base + kDelayAt, 13, uint64_t(s.delay));
-  set_bits(w, base + kValidAt, 1, s.valid ? 1 : 0);
+  return u;
+}
+
+TapState load_state(const TbSlot& slot) {
+  TapState st;
+  if (!slot.valid) return st;
+  for (int ch = 0; ch < kMaxChannels; ++ch) {
+    const size_t c = size_t(ch);
+    st.w0b[c] = {16 * slot.w0[c].re, 16 * slot.w0[c].im};
+    st.w1b[c] = {16 * slot.w1[c].re, 16 * slot.w1[c].im};
+    st.b0[c] = slot.b0[c];
+    st.b1[c] = slot.b1[c];
+  }
+  st.delay = slot.delay;
+  st.can_step = slot.crossing != kCrossNone;
+  return st;
+}
+
+// Step count of a tap at instant i (section 11.9), advancing its accumulator
+int step_count(TapState& st, const TbSlot& slot, int instant) {
+  if (!st.can_step) return 0;
+  if (instant < slot.crossing) return 0;
+  if (instant == slot.crossing) {
+    st.drift = kDriftHalf;
+    return 1;
+  }
+  const int64_t sum = st.drift + std::llabs(slot.alpha);
+  st.drift = sum % kDriftOne;
+  return int(sum / kDriftOne);
 }
 
 // =============================================================================
@@ -112,15 +316,25 @@ struct Load {
   int64_t clock = 0;
   uint32_t cpi = 0;
   uint32_t gate_width = 2048;
-  std::array<Slot, kCopyTaps> slot{};
-  int64_t next = -1;  // clock of the next load, -1 while none
+  int early = 0;  // E of a CW set, read with the load
+  std::array<TbSlot, kCopyTaps> slot{};
+  int64_t next = -1;     // clock of the next load, -1 while none
   bool next_cw = false;  // the next load is a CW load
-  bool cw = false;     // a CW load lets the previous set's last updates finish
-  int offset = 0;      // trigger offset of a CW update, read with the load
+  bool cw = false;       // a CW load lets the previous set's last updates finish
+  int offset = 0;        // trigger offset of a CW update, read with the load
   uint32_t expected_report = 0;
   uint32_t expected_tail = 0;  // CW segments past the bound, counted when a CW load cuts the pulse
+  uint32_t expected_dropped = 0;
   bool reported = false;
   uint32_t seen_report = 0;
+  uint32_t seen_dropped = 0;
+
+  // Model state of the taps and the instants
+  std::array<TapState, kCopyTaps> tap{};
+  int instant = 1;
+  bool instants_done = false;
+  int64_t steps = 0;
+  int64_t turned_off = 0;
 };
 
 struct Bench {
@@ -133,13 +347,17 @@ struct Bench {
   int64_t saturating_writes = 0;
   int64_t tail_writes = 0;
   int64_t reports_checked = 0;
+  int64_t decisions_checked = 0;
+  int64_t steps_checked = 0;
+  int64_t turn_offs_checked = 0;
+  int64_t step_saturations = 0;
+  int64_t multi_steps = 0;
 
   // Loads since the last reset, and the expected o_saturations of each clock
   std::deque<Load> loads;
   std::deque<std::pair<int64_t, uint32_t>> saturation_by_clock;
   std::deque<std::pair<int64_t, uint32_t>> tail_by_clock;
   int64_t reset_edge = -1;
-  int64_t saturation_sum_window = 0;
 
   explicit Bench(uint64_t seed) : rng(seed) {
     dut = new Vprt_tap_rotator;
@@ -161,16 +379,16 @@ struct Bench {
     ++case_errors;
   }
 
-  // A set whose valid slots have no rate or moment in the unit's channels is
-  // written once per tap
+  // A set whose valid slots have no rate, moment or crossing index in the
+  // unit's channels is written once per tap
   static bool still(const Load& l) {
-    for (const Slot& s : l.slot) {
+    for (const TbSlot& s : l.slot) {
       if (!s.valid) continue;
-      if (s.beta_ref != 0) return false;
+      if (s.beta_ref != 0 || s.crossing != kCrossNone) return false;
       for (int ch = 0; ch < kChannels; ++ch) {
         const size_t c = size_t(ch);
-        const Moment* m[3] = {&s.c[c], &s.b0[c], &s.b1[c]};
-        for (const Moment* x : m) {
+        const Cx* m[3] = {&s.c[c], &s.b0[c], &s.b1[c]};
+        for (const Cx* x : m) {
           if (x->re != 0 || x->im != 0) return false;
         }
       }
@@ -178,11 +396,104 @@ struct Bench {
     return true;
   }
 
+  static int64_t instant_group(const Load& l, int instant) {
+    return int64_t(instant) * kInstantGroups - (l.cw ? l.offset : 0);
+  }
+
+  static bool skipped(const Load& l, int64_t group) {
+    const int64_t limit = l.cw ? int64_t(l.gate_width) - l.early - kGuardClocks
+                               : int64_t(l.gate_width) + kWindowClocks;
+    return group >= limit;
+  }
+
+  // ===========================================================================
+  // Decisions of the latest load (section 11.9)
+  // ===========================================================================
+
+  void check_decision() {
+    Load* l = nullptr;
+    for (auto it = loads.rbegin(); it != loads.rend(); ++it) {
+      if (it->clock < clock) {
+        l = &*it;
+        break;
+      }
+    }
+    bool expect = false;
+    uint32_t expect_step = 0;
+    uint32_t expect_off = 0;
+    std::array<int, kCopyTaps> expect_delay{};
+    if (l && !l->instants_done) {
+      const int64_t group = instant_group(*l, l->instant);
+      if (skipped(*l, group)) {
+        l->instants_done = true;
+      } else if (l->clock + group - kDecisionLead == clock) {
+        expect = true;
+        for (int t = 0; t < kCopyTaps; ++t) {
+          TapState& st = l->tap[size_t(t)];
+          const TbSlot& s = l->slot[size_t(t)];
+          const int k = step_count(st, s, l->instant);
+          if (k > 7) error("step count " + std::to_string(k) + " out of its format");
+          if (k == 0) continue;
+          const bool down = s.alpha < 0;
+          const int d = st.delay + (down ? -k : k);
+          if (d < 0 || d > kDelayMax) {
+            expect_off |= 1u << t;
+            st.can_step = false;
+            st.count_end = l->clock + group + 5;
+            l->expected_dropped = std::min<uint32_t>(l->expected_dropped + uint32_t(s.members), kMembersMax);
+            ++l->turned_off;
+          } else {
+            expect_step |= 1u << t;
+            expect_delay[size_t(t)] = d;
+            st.pending = true;
+            st.window_start = l->clock + group + 1;
+            st.count = k;
+            st.down = down;
+            st.new_delay = d;
+            ++l->steps;
+            if (k > 1) ++multi_steps;
+          }
+        }
+        ++l->instant;
+      }
+    }
+    const bool seen = dut->o_step_valid;
+    if (seen != expect) {
+      error(std::string("o_step_valid ") + (seen ? "1" : "0") + ", expected " + (expect ? "1" : "0"));
+      return;
+    }
+    if (!expect) return;
+    ++decisions_checked;
+    const uint32_t seen_step = dut->o_step;
+    const uint32_t seen_off = dut->o_step_off;
+    if (seen_step != expect_step || seen_off != expect_off) {
+      char text[160];
+      std::snprintf(text, sizeof text, "instant %d: o_step %02x o_step_off %02x, expected %02x %02x",
+                    l->instant - 1, seen_step, seen_off, expect_step, expect_off);
+      error(text);
+    }
+    steps_checked += __builtin_popcount(expect_step);
+    turn_offs_checked += __builtin_popcount(expect_off);
+    for (int t = 0; t < kCopyTaps; ++t) {
+      if (!((expect_step >> t) & 1)) continue;
+      const int seen_delay = int(get_bits(dut->o_step_delay, t * 13, 13));
+      if (seen_delay != expect_delay[size_t(t)]) {
+        error("tap " + std::to_string(t) + " o_step_delay " + std::to_string(seen_delay) + ", expected " +
+              std::to_string(expect_delay[size_t(t)]));
+      }
+    }
+  }
+
+  // ===========================================================================
+  // Writes
+  // ===========================================================================
+
   // Expected writes of the clock, from the latest load before it. The
   // results of the previous set issued up to a CW load are still written in
   // the ROT_DEPTH clocks after it (Tap Bank specification, section 12.7).
   void check_outputs() {
-    const Load* governing = nullptr;
+    check_decision();
+    Load* governing = nullptr;
     for (auto it = loads.rbegin(); it != loads.rend(); ++it) {
       if (it->clock < clock && !(it->cw && clock <= it->clock + kRotDepth)) {
         governing = &*it;
@@ -199,9 +510,15 @@ struct Bench {
         int64_t nominal = clock - governing->clock - kRotLead;
         expect_write = nominal >= -phase && ((nominal + phase) & 3) == 0;
         if (still(*governing)) expect_write = expect_write && nominal == -phase;
-        start = nominal < 0 ? nominal : segment_start(std::min<int64_t>(nominal, kGroupMax), phase);
+        if (nominal < 0) {
+          start = nominal;
+        } else {
+          const int64_t g = std::min<int64_t>(nominal, kGroupMax);
+          start = g - ((g + phase) & (kSegmentClocks - 1));
+        }
       }
-      bool seen_write = (dut->o_write >> tap) & 1;
+      const bool seen_write = (dut->o_write >> tap) & 1;
+      const bool seen_pending = (dut->o_write_pending >> tap) & 1;
       if (seen_write != expect_write) {
         char text[160];
         std::snprintf(text, sizeof text, "tap %d write strobe %d, expected %d (load at %lld)", tap, int(seen_write),
@@ -209,47 +526,71 @@ struct Bench {
         error(text);
         continue;
       }
-      if (!expect_write) continue;
+      if (!expect_write) {
+        if (seen_pending) error("tap " + std::to_string(tap) + " pending strobe without a write");
+        continue;
+      }
 
-      // Signed local time with the offset for a CW set, clamped for a pulsed one
-      const Slot& slot = governing->slot[size_t(tap)];
-      const int64_t m2 = governing->cw ? cw_segment_time(start, slot.delay, governing->offset, kBuild)
-                                       : int64_t(segment_time(start, slot.delay, kBuild));
-      RotatedSlot r = rotate_slot(slot, m2, governing->gate_width, kBuild);
+      // The update written now was issued ROT_DEPTH clocks before. In its
+      // tap's step window it is the step update.
+      TapState& st = governing->tap[size_t(tap)];
+      const TbSlot& slot = governing->slot[size_t(tap)];
+      const int64_t issue = clock - kRotDepth;
+      const bool step = st.pending && issue >= st.window_start && issue < st.window_start + kSegmentClocks;
+      if (st.pending && issue >= st.window_start + kSegmentClocks) {
+        error("tap " + std::to_string(tap) + " missed its step window");
+        st.pending = false;
+      }
+      if (seen_pending != step) {
+        error("tap " + std::to_string(tap) + " pending strobe " + std::to_string(int(seen_pending)) + ", expected " +
+              std::to_string(int(step)));
+      }
+      const int64_t m2 = local_time(start, st.delay, governing->cw, governing->offset);
+      const Update r = rotate(slot, st, m2, step ? st.count : 0, step && st.down);
       ++writes_checked;
-      // A CW set's segments past the bound still play up to the next switch
-      const bool in_bound = segment_counted(start, slot.delay, governing->gate_width, kBuild);
-      if (slot.valid && in_bound) {
+      const bool counts = issue < st.count_end;
+      const bool in_bound = segment_counted(start, st.delay, governing->gate_width);
+      if (slot.valid && counts && in_bound) {
         counted += uint32_t(r.saturations);
         if (r.saturations) ++saturating_writes;
-      } else if (slot.valid && governing->cw) {
+        if (step) step_saturations += r.saturations;
+      } else if (slot.valid && counts && governing->cw) {
         tail += uint32_t(r.saturations);
         if (r.saturations) ++tail_writes;
       }
       for (int ch = 0; ch < kChannels; ++ch) {
         const int at = (tap * kChannels + ch) * kCoefBits;
-        int32_t w0_re = int32_t(sign_extend(get_bits(dut->o_w0, at, 18), 18));
-        int32_t w0_im = int32_t(sign_extend(get_bits(dut->o_w0, at + 18, 18), 18));
-        int32_t w1_re = int32_t(sign_extend(get_bits(dut->o_w1, at, 18), 18));
-        int32_t w1_im = int32_t(sign_extend(get_bits(dut->o_w1, at + 18, 18), 18));
-        const Coef& e0 = r.w0[size_t(ch)];
-        const Coef& e1 = r.w1[size_t(ch)];
+        int64_t w0_re = sign_extend(get_bits(dut->o_w0, at, 18), 18);
+        int64_t w0_im = sign_extend(get_bits(dut->o_w0, at + 18, 18), 18);
+        int64_t w1_re = sign_extend(get_bits(dut->o_w1, at, 18), 18);
+        int64_t w1_im = sign_extend(get_bits(dut->o_w1, at + 18, 18), 18);
+        const Cx& e0 = r.w0[size_t(ch)];
+        const Cx& e1 = r.w1[size_t(ch)];
         if (w0_re != e0.re || w0_im != e0.im || w1_re != e1.re || w1_im != e1.im) {
-          char text[320];
+          char text[360];
           std::snprintf(text, sizeof text,
-                        "tap %d channel %d segment %lld (m2 %lld, delay %d, beta_ref %d): W0 (%d, %d) W1 (%d, %d), "
-                        "expected W0 (%d, %d) W1 (%d, %d)",
-                        tap, ch, (long long)start, (long long)m2, slot.delay,
-                        slot.beta_ref, w0_re, w0_im, w1_re, w1_im, e0.re, e0.im, e1.re, e1.im);
+                        "tap %d channel %d segment %lld (m2 %lld, r %lld, delay %d, step %d): W0 (%lld, %lld) "
+                        "W1 (%lld, %lld), expected W0 (%lld, %lld) W1 (%lld, %lld)",
+                        tap, ch, (long long)start, (long long)m2, (long long)st.origin, st.delay,
+                        step ? (st.down ? -st.count : st.count) : 0, (long long)w0_re, (long long)w0_im,
+                        (long long)w1_re, (long long)w1_im, (long long)e0.re, (long long)e0.im, (long long)e1.re,
+                        (long long)e1.im);
           error(text);
-          if (case_errors == 1) {
-            std::printf("  base W0 (%d, %d) W1 (%d, %d) C (%lld, %lld) B0 (%lld, %lld) B1 (%lld, %lld)\n",
-                        slot.w0[size_t(ch)].re, slot.w0[size_t(ch)].im, slot.w1[size_t(ch)].re,
-                        slot.w1[size_t(ch)].im, (long long)slot.c[size_t(ch)].re, (long long)slot.c[size_t(ch)].im,
-                        (long long)slot.b0[size_t(ch)].re, (long long)slot.b0[size_t(ch)].im,
-                        (long long)slot.b1[size_t(ch)].re, (long long)slot.b1[size_t(ch)].im);
-          }
         }
+      }
+
+      // Re-base of a step update (section 11.10)
+      if (step) {
+        for (int ch = 0; ch < kChannels; ++ch) {
+          const size_t c = size_t(ch);
+          st.w0b[c] = r.w0b[c];
+          st.w1b[c] = r.w1b[c];
+          st.b0[c] = r.b0[c];
+          st.b1[c] = r.b1[c];
+        }
+        st.origin = m2 - 2 * (st.down ? -st.count : st.count);
+        st.delay = st.new_delay;
+        st.pending = false;
       }
     }
 
@@ -285,8 +626,8 @@ struct Bench {
   }
 
   void check_report() {
-    uint64_t report = dut->o_report;
-    bool valid = (report >> 32) & 1;
+    const uint64_t report = dut->o_report;
+    const bool valid = (report >> kReportValidAt) & 1;
     Load* due = nullptr;
     for (Load& l : loads) {
       if (l.reported) continue;
@@ -303,21 +644,25 @@ struct Bench {
     if (!due) return;
     due->reported = true;
     ++reports_checked;
-    uint32_t cpi = uint32_t((report >> 16) & 0xFFFF);
-    uint32_t count = uint32_t(report & 0xFFFF);
+    const uint32_t cpi = uint32_t((report >> kReportCpiAt) & 0xFFFF);
+    const uint32_t count = uint32_t((report >> kReportSaturationsAt) & 0xFFFF);
+    const uint32_t dropped = uint32_t((report >> kReportDroppedAt) & 0xFFF);
     const bool cut_by_cw = due->next_cw && clock == due->next + 2 + kRotDepth;
-    uint32_t expected = std::min<uint32_t>(due->expected_report + (cut_by_cw ? due->expected_tail : 0), 65535);
+    const uint32_t expected =
+        std::min<uint32_t>(due->expected_report + (cut_by_cw ? due->expected_tail : 0), 65535);
     due->seen_report = count;
-    if (cpi != due->cpi || count != expected) {
-      char text[160];
-      std::snprintf(text, sizeof text, "report CPI %u count %u, expected CPI %u count %u (load at %lld)", cpi, count,
-                    due->cpi, expected, (long long)due->clock);
+    due->seen_dropped = dropped;
+    if (cpi != due->cpi || count != expected || dropped != due->expected_dropped) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "report CPI %u count %u dropped %u, expected CPI %u count %u dropped %u (load at %lld)", cpi,
+                    count, dropped, due->cpi, expected, due->expected_dropped, (long long)due->clock);
       error(text);
     }
   }
 
   // One clock: drive, read the outputs of the clock, then the rising edge
-  void tick(bool load = false, const Load* pending = nullptr, bool reset = false) {
+  void tick(bool load = false, const Load* pending = nullptr, bool reset = false, bool found = true) {
     dut->i_rst_n = reset ? 0 : 1;
     dut->i_load = load ? 1 : 0;
     dut->i_cw = (load && pending->cw) ? 1 : 0;
@@ -331,17 +676,21 @@ struct Bench {
       dut->i_found = rng() & 1;
       dut->i_cpi = uint32_t(rng());
       dut->i_gate_width = uint32_t(rng());
+      dut->i_early = uint32_t(rng()) & 511;
       for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, held->slot[size_t(t)]);
     } else if (load) {
-      dut->i_found = 1;
+      dut->i_found = found ? 1 : 0;
       dut->i_cpi = pending->cpi;
       dut->i_gate_width = pending->gate_width;
+      // E is read only for a CW set
+      dut->i_early = pending->cw ? uint32_t(pending->early) : uint32_t(rng()) & 511;
       for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, pending->slot[size_t(t)]);
     } else {
       // Loose inputs outside the load clock, which the unit must not read
       dut->i_found = rng() & 1;
       dut->i_cpi = uint32_t(rng());
       dut->i_gate_width = uint32_t(rng());
+      dut->i_early = uint32_t(rng()) & 511;
       if ((rng() & 63) == 0) {
         for (int i = 0; i < int(sizeof(dut->i_slot) / sizeof(dut->i_slot[0])); ++i) dut->i_slot[i] = uint32_t(rng());
       }
@@ -360,13 +709,41 @@ struct Bench {
         loads.back().next_cw = pending->cw;
       }
       Load l = *pending;
+      if (!found) {
+        for (TbSlot& s : l.slot) s.valid = false;
+      }
       l.clock = clock;
+      for (int t = 0; t < kCopyTaps; ++t) l.tap[size_t(t)] = load_state(l.slot[size_t(t)]);
       loads.push_back(l);
       while (loads.size() > 4 && loads.front().reported) loads.pop_front();
     }
     dut->i_clk = 1;
     dut->eval();
     ++clock;
+  }
+
+  template <class Wide>
+  static void pack_slot(Wide& w, int tap, const TbSlot& s) {
+    const int base = tap * kSlotBits;
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      const size_t c = size_t(ch);
+      set_bits(w, base + kW0At + ch * kCoefBits, 18, uint64_t(s.w0[c].re));
+      set_bits(w, base + kW0At + ch * kCoefBits + 18, 18, uint64_t(s.w0[c].im));
+      set_bits(w, base + kW1At + ch * kCoefBits, 18, uint64_t(s.w1[c].re));
+      set_bits(w, base + kW1At + ch * kCoefBits + 18, 18, uint64_t(s.w1[c].im));
+      const Cx* moments[3] = {&s.c[c], &s.b0[c], &s.b1[c]};
+      const int at[3] = {kCAt, kB0At, kB1At};
+      for (int k = 0; k < 3; ++k) {
+        set_bits(w, base + at[k] + ch * kMomentBits, 32, uint64_t(moments[k]->re));
+        set_bits(w, base + at[k] + ch * kMomentBits + 32, 32, uint64_t(moments[k]->im));
+      }
+    }
+    set_bits(w, base + kBetaAt, kBetaW, uint64_t(s.beta_ref));
+    set_bits(w, base + kMembersAt, 12, uint64_t(s.members));
+    set_bits(w, base + kAlphaAt, 30, uint64_t(s.alpha));
+    set_bits(w, base + kCrossingAt, 4, uint64_t(s.crossing));
+    set_bits(w, base + kDelayAt, 13, uint64_t(s.delay));
+    set_bits(w, base + kValidAt, 1, s.valid ? 1 : 0);
   }
 
   void run(int clocks) {
@@ -465,7 +842,7 @@ struct Bench {
     l.cpi = uint32_t(rng() & 0xFFFF);
     l.gate_width = gate_width();
     for (int t = 0; t < kCopyTaps; ++t) {
-      Slot& s = l.slot[size_t(t)];
+      TbSlot& s = l.slot[size_t(t)];
       s.valid = found && pick(0, 7) != 0;
       s.delay = delay();
       int coef_style = kind == 2 ? int(pick(0, 2)) : int(pick(0, 1)) * 2;
@@ -486,36 +863,67 @@ struct Bench {
   }
 
   // A load with i_found low: the unit takes the valid bits ANDed with it
-  void tick_load_found(Load& l, bool found) {
-    Load expected = l;
-    if (!found) {
-      for (Slot& s : expected.slot) s.valid = false;
-    }
-    dut->i_rst_n = 1;
-    dut->i_load = 1;
-    dut->i_found = found ? 1 : 0;
-    dut->i_cpi = l.cpi;
-    dut->i_gate_width = l.gate_width;
-    dut->i_offset = uint32_t(rng()) & kOffsetMask;
-    for (int t = 0; t < kCopyTaps; ++t) pack_slot(dut->i_slot, t, l.slot[size_t(t)]);
-    dut->i_clk = 0;
-    dut->eval();
-    check_outputs();
-    if (!loads.empty()) {
-      loads.back().next = clock;
-      loads.back().next_cw = expected.cw;
-    }
-    expected.clock = clock;
-    loads.push_back(expected);
-    while (loads.size() > 4 && loads.front().reported) loads.pop_front();
-    dut->i_clk = 1;
-    dut->eval();
-    ++clock;
-  }
+  void tick_load_found(const Load& l, bool found) { tick(true, &l, false, found); }
 
   void load(const Load& l) {
     if (trace) std::printf("load at clock %lld\n", (long long)clock);
     tick(true, &l);
+  }
+
+  // ===========================================================================
+  // Step stimulus
+  // ===========================================================================
+
+  // Delay rates from the slowest to the largest that keeps k at 7
+  int64_t step_rate(int style) {
+    int64_t magnitude;
+    switch (style) {
+      case 0: magnitude = pick(1, 1 << 20); break;
+      case 1: magnitude = pick(int64_t(1) << 24, kDriftOne); break;
+      case 2: magnitude = pick(kDriftOne, 7 * kDriftOne); break;
+      default: magnitude = 7 * kDriftOne; break;
+    }
+    return (rng() & 1) ? -magnitude : magnitude;
+  }
+
+  // Slots that cross at instants 0 to 3 or not at all, with every rate
+  // style, delays often near both ends of the window so that some taps are
+  // turned off, and coefficients and moments from small to full scale, so
+  // that the step transform and the moment transform clamp
+  Load step_load(uint32_t gate) {
+    Load l = random_load(int(pick(1, 2)));
+    l.gate_width = gate;
+    for (TbSlot& s : l.slot) {
+      s.valid = pick(0, 7) != 0;
+      s.crossing = pick(0, 4) == 0 ? kCrossNone : int(pick(0, 3));
+      s.alpha = step_rate(int(pick(0, 3)));
+      s.members = pick(0, 3) == 0 ? kMembersMax : int(pick(1, 300));
+      switch (pick(0, 3)) {
+        case 0: s.delay = s.alpha < 0 ? int(pick(0, 12)) : kDelayMax - int(pick(0, 12)); break;
+        case 1: s.delay = int(pick(0, kDelayMax)); break;
+        default: break;
+      }
+      if (pick(0, 2) == 0) {
+        for (int ch = 0; ch < kMaxChannels; ++ch) {
+          const size_t c = size_t(ch);
+          s.b0[c] = {pick(-2147483648LL, 2147483647), pick(-2147483648LL, 2147483647)};
+          s.b1[c] = {pick(-2147483648LL, 2147483647), pick(-2147483648LL, 2147483647)};
+        }
+      }
+    }
+    return l;
+  }
+
+  // Clocks from a load to the end of its last step, the earliest clock for
+  // the next load
+  static int64_t steps_end(const Load& l) {
+    int64_t end = 1;
+    for (int i = 1;; ++i) {
+      const int64_t group = instant_group(l, i);
+      if (skipped(l, group)) break;
+      end = group + 15;
+    }
+    return end;
   }
 
   bool trace = false;
@@ -555,7 +963,7 @@ void case_directed(Bench& b) {
   Load l;
   l.cpi = 0x1234;
   for (int t = 0; t < kCopyTaps; ++t) {
-    Slot& s = l.slot[size_t(t)];
+    TbSlot& s = l.slot[size_t(t)];
     s.valid = true;
     s.delay = t;
     s.beta_ref = rates[t];
@@ -570,7 +978,7 @@ void case_directed(Bench& b) {
 
   before = b.errors;
   for (int t = 0; t < kCopyTaps; ++t) {
-    Slot& s = l.slot[size_t(t)];
+    TbSlot& s = l.slot[size_t(t)];
     s.beta_ref = 0;
     for (int ch = 0; ch < kMaxChannels; ++ch) {
       s.c[size_t(ch)] = {t & 1 ? -25421068 : 25421068, t & 2 ? 1 << 24 : 0};
@@ -613,7 +1021,7 @@ void case_saturation(Bench& b) {
   int64_t writes = b.saturating_writes;
   for (int k = 0; k < 4; ++k) {
     Load l = b.random_load(2);
-    for (Slot& s : l.slot) {
+    for (TbSlot& s : l.slot) {
       s.valid = true;
       for (int ch = 0; ch < kMaxChannels; ++ch) {
         s.c[size_t(ch)].re = (k & 1) ? 2147483647 : -2147483648LL;
@@ -633,7 +1041,7 @@ void case_report_limit(Bench& b) {
   int before = b.errors;
   Load l = b.random_load(2);
   l.gate_width = kLongGate;
-  for (Slot& s : l.slot) {
+  for (TbSlot& s : l.slot) {
     s.valid = true;
     for (int ch = 0; ch < kMaxChannels; ++ch) {
       s.w0[size_t(ch)] = {131071, -131072};
@@ -660,7 +1068,7 @@ void case_late_saturation(Bench& b) {
     Load l;
     l.cpi = 0x0D5A;
     l.gate_width = gate;
-    Slot& s = l.slot[0];
+    TbSlot& s = l.slot[0];
     s.valid = true;
     s.delay = kDelayMax;
     for (int ch = 0; ch < kMaxChannels; ++ch) {
@@ -668,18 +1076,12 @@ void case_late_saturation(Bench& b) {
       s.w1[size_t(ch)] = {131000, 0};
       s.c[size_t(ch)].re = 3100000;
     }
-    CoefSet set;
-    set.present = true;
-    set.slot[0] = s;
-    const uint32_t expected = uint32_t(rotator_saturations(set, gate, kBuild));
-    if ((gate == 1) != (expected == 0)) b.error("late saturation case: model count " + std::to_string(expected));
-
     b.load(l);
     Load& loaded = b.loads.back();
     b.run(kReportAfter + int(gate) + 8);
-    if (!loaded.reported || loaded.seen_report != expected) {
+    if (!loaded.reported || (gate == 1) != (loaded.seen_report == 0)) {
       b.error("late saturation, gate " + std::to_string(gate) + ": report count " +
-              std::to_string(loaded.seen_report) + ", expected " + std::to_string(expected));
+              std::to_string(loaded.seen_report));
     }
   }
   finish_case(b, "late_saturation", before);
@@ -732,7 +1134,7 @@ void case_long_pulse(Bench& b) {
 void case_long_pulse_near(Bench& b) {
   int before = b.errors;
   Load l = b.random_load(1);
-  for (Slot& s : l.slot) s.delay = int(b.pick(0, 3));
+  for (TbSlot& s : l.slot) s.delay = int(b.pick(0, 3));
   b.load(l);
   b.run(66000);
   b.load(b.random_load(0));
@@ -768,7 +1170,7 @@ void case_cw_offsets(Bench& b) {
   for (int k = 0; k < 6; ++k) {
     Load l = b.cw_load(k % 2 ? 2 : 1, ends[k]);
     if (k < 2) {
-      for (Slot& s : l.slot) s.delay = kDelayMax - int(b.pick(0, 8));
+      for (TbSlot& s : l.slot) s.delay = kDelayMax - int(b.pick(0, 8));
     }
     b.load(l);
     b.run(int(b.pick(200, 2600)));
@@ -789,7 +1191,7 @@ void case_cw_long(Bench& b) {
   int before = b.errors;
   Load l = b.cw_load(1, kOffsetMax);
   l.gate_width = 65535;
-  for (Slot& s : l.slot) s.delay = int(b.pick(0, 3));
+  for (TbSlot& s : l.slot) s.delay = int(b.pick(0, 3));
   b.load(l);
   b.run(66000);
   Load last = b.cw_load(2, kOffsetMin);
@@ -809,7 +1211,7 @@ void case_cw_tail(Bench& b) {
   for (int k = 0; k < 16; ++k) {
     Load l = b.cw_load(k % 4 == 3 ? 1 : 2, b.offset());
     l.gate_width = uint32_t(b.pick(1, 300));
-    for (Slot& s : l.slot) s.delay = int(b.pick(0, 4 * kSegmentClocks));
+    for (TbSlot& s : l.slot) s.delay = int(b.pick(0, 4 * kSegmentClocks));
     b.load(l);
     const int played = int(l.gate_width) + kRotLead;
     b.run(std::max(32, played + int(b.pick(0, 2000))));
@@ -831,6 +1233,75 @@ void case_reset(Bench& b) {
   finish_case(b, "reset_mid_pulse", before);
 }
 
+// Every tap steps: up at instant 1, down at instant 2, several samples at
+// once from instant 1 at the largest rates, and out of the window at both
+// ends, where the members are counted as dropped up to 4,095
+void case_steps_directed(Bench& b) {
+  int before = b.errors;
+  const int64_t offs_before = b.turn_offs_checked;
+  Load l;
+  l.cpi = 0x57E9;
+  l.gate_width = 30000;
+  const int crossings[kCopyTaps] = {1, 1, 2, 2, 0, 0, 1, 1};
+  const int64_t rates[kCopyTaps] = {1000, 5 * kDriftOne / 2, -1000, -3 * kDriftOne, 7 * kDriftOne,
+                                    -7 * kDriftOne, 2000, -2000};
+  const int delays[kCopyTaps] = {100, 4000, 100, 4000, 1000, kDelayMax - 3, kDelayMax, 0};
+  for (int t = 0; t < kCopyTaps; ++t) {
+    TbSlot& s = l.slot[size_t(t)];
+    s.valid = true;
+    s.delay = delays[t];
+    s.crossing = crossings[t];
+    s.alpha = rates[t];
+    s.members = t >= 6 ? kMembersMax : 10 * (t + 1);
+    s.beta_ref = t * 20011 - 70000;
+    for (int ch = 0; ch < kMaxChannels; ++ch) {
+      const size_t c = size_t(ch);
+      s.w0[c] = {70000 - 9000 * t, 1000 * t};
+      s.w1[c] = {60000, -50000 + 7000 * ch};
+      s.c[c] = {(t & 1) ? -25421068 : 25421068, 1 << 20};
+      s.b0[c] = {t == 5 ? 2147483647 : 8768047, -770599};
+      s.b1[c] = {t == 5 ? 2147483647 : -56354821, 1 << 28};
+    }
+  }
+  b.load(l);
+  b.run(kReportAfter + int(l.gate_width) + 8);
+  if (b.turn_offs_checked == offs_before) b.error("no tap was turned off");
+  finish_case(b, "steps_directed", before);
+}
+
+// Random step sets on pulsed loads with long gates, each played to its
+// report
+void case_steps_pulsed(Bench& b, int pulses) {
+  int before = b.errors;
+  for (int k = 0; k < pulses; ++k) {
+    const uint32_t gate = k == 0 ? kLongGate : uint32_t(b.pick(4000, kLongGate));
+    Load l = b.step_load(gate);
+    b.load(l);
+    b.run(kReportAfter + int(gate) + int(b.pick(0, 60)));
+  }
+  finish_case(b, "steps_pulsed", before);
+}
+
+// Random step sets on CW loads of every offset and early window, each next
+// load coming at a random clock after the end of the last step, so that some
+// pulses are cut short and some reported whole
+void case_steps_cw(Bench& b, int updates) {
+  int before = b.errors;
+  b.load(b.random_load(1));
+  b.run(300);
+  for (int k = 0; k < updates; ++k) {
+    Load l = b.step_load(uint32_t(b.pick(20000, 65535)));
+    l.cw = true;
+    l.offset = b.offset();
+    l.early = int(b.pick(0, 3)) == 0 ? 0 : int(b.pick(0, kEarlyMax));
+    b.load(l);
+    const int64_t end = Bench::steps_end(l);
+    b.run(int(b.pick(std::max<int64_t>(end, 40), int64_t(l.gate_width) + 2100)));
+  }
+  b.run(2600);
+  finish_case(b, "steps_cw", before);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -840,7 +1311,7 @@ int main(int argc, char** argv) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
   }
-  std::printf("prt_tap_rotator unit testbench, build %s, seed %llu\n", ROTATOR_BUILD_M ? "M" : "W",
+  std::printf("prt_tap_rotator unit testbench, build %s, seed %llu\n", kBuildM ? "M" : "W",
               (unsigned long long)seed);
   Bench b(seed);
   for (int i = 1; i < argc; ++i) {
@@ -864,10 +1335,17 @@ int main(int argc, char** argv) {
   case_cw_offsets(b);
   case_cw_long(b);
   case_cw_tail(b);
+  case_steps_directed(b);
+  case_steps_pulsed(b, kBuildM ? 3 : 6);
+  case_steps_cw(b, kBuildM ? 4 : 8);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld with tail saturations, %lld reports\n",
               (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.tail_writes,
               (long long)b.reports_checked);
+  std::printf("%lld decisions, %lld steps (%lld of more than one sample), %lld taps turned off, "
+              "%lld saturations of step updates\n",
+              (long long)b.decisions_checked, (long long)b.steps_checked, (long long)b.multi_steps,
+              (long long)b.turn_offs_checked, (long long)b.step_saturations);
   int passed = 0;
   int failed = 0;
   for (const Result& r : results) (r.pass ? passed : failed)++;
