@@ -20,9 +20,8 @@ module prt_tap_rotator_channel
     input moment_t                     i_b0,
     input moment_t                     i_b1,
 
-    // A step update, its count in stage 2 and its direction in stage 3 for
-    // the moment transform, and its count in stage 5 and direction in stage
-    // 6 for the operand transform
+    // A step update in stage 2, and its count and direction in stage 3 for
+    // the moment transform and in stage 5 for the operand transform
     input logic                    i_moment_step,
     input logic [STEP_COUNT_W-1:0] i_moment_count,
     input logic                    i_moment_down,
@@ -227,14 +226,17 @@ module prt_tap_rotator_channel
   end
 
   // ===========================================================================
-  // Stages 2 and 3: moment transform of a step update
+  // Stages 2 to 4: moment transform of a step update
   // ===========================================================================
 
   // B0' = clamp32(B0 + s k (B0 + B1)) and B1' = clamp32(B1 - s k (B0 + B1)).
-  // The product by k is summed at stage 2 and the clamp follows at stage 3,
-  // in time for the tap's next update, which reads its moments in stage 1.
-  // The registers load only for a step update.
-  localparam int STEP_MOMENT_W = MOMENT_W + STEP_COUNT_W + 1;
+  // The sum is taken at stage 2, its product by s k at stage 3 and the clamp
+  // at stage 4, in time for the tap's next update, which reads its moments
+  // in its stage 1. The registers load only for a step update, and the
+  // moments pass two of them, because the lane can issue step updates in
+  // consecutive clocks.
+  localparam int MOMENT_SUM_W = MOMENT_W + 1;
+  localparam int STEP_MOMENT_W = MOMENT_W + STEP_COUNT_W + 2;
   localparam logic signed [STEP_MOMENT_W-1:0] MOMENT_TOP = (1 <<< (MOMENT_W - 1)) - 1;
   localparam logic signed [STEP_MOMENT_W-1:0] MOMENT_BOTTOM = -(1 <<< (MOMENT_W - 1));
 
@@ -252,45 +254,56 @@ module prt_tap_rotator_channel
     return (value > MOMENT_TOP) || (value < MOMENT_BOTTOM);
   endfunction
 
-  // k (b0 + b1) as a sum of the shifted terms of the bits of k
+  // s k x as one sum of the shifted terms masked by the bits of k, so that
+  // synthesis builds a carry-save tree. A step down takes -x as ~x + 1, and
+  // the sign joins the sum.
   function automatic logic signed [STEP_MOMENT_W-1:0] moment_step(
-      input logic signed [MOMENT_W-1:0] first, input logic signed [MOMENT_W-1:0] second,
-      input logic [STEP_COUNT_W-1:0] count);
+      input logic signed [MOMENT_SUM_W-1:0] value, input logic [STEP_COUNT_W-1:0] count,
+      input logic down);
+    logic signed [STEP_MOMENT_W-1:0] term;
     logic signed [STEP_MOMENT_W-1:0] sum;
-    sum = '0;
+    term = STEP_MOMENT_W'(value) ^ {STEP_MOMENT_W{down}};
+    sum  = STEP_MOMENT_W'(count) & {STEP_MOMENT_W{down}};
     for (int bit_index = 0; bit_index < STEP_COUNT_W; bit_index++) begin
-      if (count[bit_index]) begin
-        sum = sum + (STEP_MOMENT_W'(first) <<< bit_index) + (STEP_MOMENT_W'(second) <<< bit_index);
-      end
+      sum = sum + ((term <<< bit_index) & {STEP_MOMENT_W{count[bit_index]}});
     end
     return sum;
   endfunction
 
-  logic                            moment_step_r;
-  logic signed [     MOMENT_W-1:0] step_moment_r [4];
-  logic signed [STEP_MOMENT_W-1:0] step_sum_r    [2];
-  logic signed [STEP_MOMENT_W-1:0] moment_new    [4];
+  logic                            moment_step_q   [3:4];
+  logic signed [     MOMENT_W-1:0] step_moment_r   [  4];
+  logic signed [     MOMENT_W-1:0] step_moment_q   [  4];
+  logic signed [ MOMENT_SUM_W-1:0] moment_sum_r    [  2];
+  logic signed [STEP_MOMENT_W-1:0] moment_product_r[  2];
+  logic signed [STEP_MOMENT_W-1:0] moment_new      [  4];
   logic        [              3:0] moment_sat;
   logic        [              3:0] moment_sat_r;
 
   always_ff @(posedge i_clk) begin
-    moment_step_r <= i_moment_step;
+    moment_step_q[3] <= i_moment_step;
+    moment_step_q[4] <= moment_step_q[3];
     if (i_moment_step) begin
       for (int part = 0; part < 4; part++) begin
         step_moment_r[part] <= phase_moment[part];
       end
-      step_sum_r[0] <= moment_step(i_b0.re, i_b1.re, i_moment_count);
-      step_sum_r[1] <= moment_step(i_b0.im, i_b1.im, i_moment_count);
+      moment_sum_r[0] <= MOMENT_SUM_W'(i_b0.re) + MOMENT_SUM_W'(i_b1.re);
+      moment_sum_r[1] <= MOMENT_SUM_W'(i_b0.im) + MOMENT_SUM_W'(i_b1.im);
+    end
+    if (moment_step_q[3]) begin
+      step_moment_q <= step_moment_r;
+      for (int part = 0; part < 2; part++) begin
+        moment_product_r[part] <= moment_step(moment_sum_r[part], i_moment_count, i_moment_down);
+      end
     end
   end
 
   // Parts 0 and 1 are B0.re and B0.im, parts 2 and 3 B1.re and B1.im
   always_comb begin
     for (int part = 0; part < 4; part++) begin
-      if ((part < 2) != i_moment_down) begin
-        moment_new[part] = STEP_MOMENT_W'(step_moment_r[part]) + step_sum_r[part%2];
+      if (part < 2) begin
+        moment_new[part] = STEP_MOMENT_W'(step_moment_q[part]) + moment_product_r[part%2];
       end else begin
-        moment_new[part] = STEP_MOMENT_W'(step_moment_r[part]) - step_sum_r[part%2];
+        moment_new[part] = STEP_MOMENT_W'(step_moment_q[part]) - moment_product_r[part%2];
       end
       moment_sat[part] = clamped32(moment_new[part]);
     end
@@ -300,6 +313,10 @@ module prt_tap_rotator_channel
   assign o_base_b0.im = clamp32(moment_new[1]);
   assign o_base_b1.re = clamp32(moment_new[2]);
   assign o_base_b1.im = clamp32(moment_new[3]);
+
+  always_ff @(posedge i_clk) begin
+    moment_sat_r <= moment_step_q[4] ? moment_sat : '0;
+  end
 
   // ===========================================================================
   // Stage 4: operands
@@ -329,50 +346,53 @@ module prt_tap_rotator_channel
   always_ff @(posedge i_clk) begin
     operand_r <= operand;
     operand_sat_r <= operand_sat;
-    moment_sat_r <= moment_step_r ? moment_sat : '0;
   end
 
   // ===========================================================================
   // Stage 5: step product while the sine and cosine are formed
   // ===========================================================================
 
-  // T = k (P0 + P1) per component, as a sum of the shifted terms of the bits
-  // of k, so the stage holds one adder tree and no carry chain before it
+  // T = s k (P0 + P1) per component, as a sum of the shifted terms of the
+  // bits of k, so the stage holds one adder tree and no carry chain before
+  // it. A step down takes -P as ~P + 1, so the sign joins the sum.
   localparam int STEP_OPERAND_W = OPERAND_W + STEP_COUNT_W + 2;
 
   function automatic logic signed [STEP_OPERAND_W-1:0] operand_step(
-      input operand_t first, input operand_t second, input logic [STEP_COUNT_W-1:0] count);
+      input operand_t first, input operand_t second, input logic [STEP_COUNT_W-1:0] count,
+      input logic down);
+    logic signed [STEP_OPERAND_W-1:0] first_term;
+    logic signed [STEP_OPERAND_W-1:0] second_term;
     logic signed [STEP_OPERAND_W-1:0] sum;
-    sum = '0;
+    first_term = STEP_OPERAND_W'(first) ^ {STEP_OPERAND_W{down}};
+    second_term = STEP_OPERAND_W'(second) ^ {STEP_OPERAND_W{down}};
+    sum = (STEP_OPERAND_W'(count) <<< 1) & {STEP_OPERAND_W{down}};
     for (int bit_index = 0; bit_index < STEP_COUNT_W; bit_index++) begin
-      if (count[bit_index]) begin
-        sum = sum + (STEP_OPERAND_W'(first) <<< bit_index) + (STEP_OPERAND_W'(second) <<< bit_index);
-      end
+      sum = sum + ((first_term <<< bit_index) & {STEP_OPERAND_W{count[bit_index]}})
+          + ((second_term <<< bit_index) & {STEP_OPERAND_W{count[bit_index]}});
     end
     return sum;
   endfunction
 
-  cplx_operand_t                      operand_q     [  2];
+  cplx_operand_t                      operand_q     [2];
   logic          [               3:0] operand_sat_q;
-  logic          [               3:0] moment_sat_q  [5:6];
+  logic          [               3:0] moment_sat_q;
   logic signed   [STEP_OPERAND_W-1:0] step_re_r;
   logic signed   [STEP_OPERAND_W-1:0] step_im_r;
 
   always_ff @(posedge i_clk) begin
     operand_q <= operand_r;
     operand_sat_q <= operand_sat_r;
-    moment_sat_q[5] <= moment_sat_r;
-    moment_sat_q[6] <= moment_sat_q[5];
-    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, i_operand_count);
-    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, i_operand_count);
+    moment_sat_q <= moment_sat_r;
+    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, i_operand_count, i_operand_down);
+    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, i_operand_count, i_operand_down);
   end
 
   // ===========================================================================
   // Stage 6: step transform
   // ===========================================================================
 
-  // P0' = clamp24(P0 + s T) and P1' = clamp24(P1 - s T). Every update that
-  // is not a step has T = 0 and passes its operands unchanged.
+  // P0' = clamp24(P0 + T) and P1' = clamp24(P1 - T). Every update that is
+  // not a step has T = 0 and passes its operands unchanged.
   localparam logic signed [STEP_OPERAND_W:0] STEP_TOP = (1 <<< (OPERAND_W - 1)) - 1;
   localparam logic signed [STEP_OPERAND_W:0] STEP_BOTTOM = -(1 <<< (OPERAND_W - 1));
 
@@ -396,7 +416,7 @@ module prt_tap_rotator_channel
   // Parts 0 and 1 are P0.re and P0.im, parts 2 and 3 P1.re and P1.im
   always_comb begin
     for (int term = 0; term < 2; term++) begin
-      if ((term == 0) != i_operand_down) begin
+      if (term == 0) begin
         stepped_sum[2*term]   = (STEP_OPERAND_W + 1)'(operand_q[term].re) + (STEP_OPERAND_W + 1)'(step_re_r);
         stepped_sum[2*term+1] = (STEP_OPERAND_W + 1)'(operand_q[term].im) + (STEP_OPERAND_W + 1)'(step_im_r);
       end else begin
@@ -457,7 +477,7 @@ module prt_tap_rotator_channel
 
   always_ff @(posedge i_clk) begin
     copy_sat_r <= operand_sat_q | step_sat;
-    copy_moment_sat_r <= moment_sat_q[6];
+    copy_moment_sat_r <= moment_sat_q;
   end
 
   // ===========================================================================

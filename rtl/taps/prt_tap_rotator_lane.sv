@@ -38,7 +38,7 @@ module prt_tap_rotator_lane
     input logic                           i_step_down,
 
     // Local time of the update issued one clock before, and the new base
-    // values of a step update, B0 and B1 three clocks and W0 and W1 six
+    // values of a step update, B0 and B1 four clocks and W0 and W1 six
     // clocks after its issue
     output logic signed [ORIGIN_W-1:0] o_local_time,
     output moment_t     [CHANNELS-1:0] o_base_b0,
@@ -84,7 +84,7 @@ module prt_tap_rotator_lane
   logic [ROT_DEPTH:1]                   step_q;
   logic [ROT_DEPTH:1][  LANE_TAP_W-1:0] tap_q;
   logic [        5:1][STEP_COUNT_W-1:0] count_q;
-  logic [        6:1]                   down_q;
+  logic [        5:1]                   down_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,7 +104,7 @@ module prt_tap_rotator_lane
   always_ff @(posedge i_clk) begin
     tap_q   <= {tap_q[ROT_DEPTH-1:1], i_tap};
     count_q <= {count_q[4:1], (i_issue && i_step) ? i_step_count : '0};
-    down_q  <= {down_q[5:1], i_step_down};
+    down_q  <= {down_q[4:1], i_step_down};
   end
 
   // ===========================================================================
@@ -395,10 +395,10 @@ module prt_tap_rotator_lane
         .i_b0           (b0_r[ch]),
         .i_b1           (b1_r[ch]),
         .i_moment_step  (step_q[2]),
-        .i_moment_count (count_q[2]),
+        .i_moment_count (count_q[3]),
         .i_moment_down  (down_q[3]),
         .i_operand_count(count_q[5]),
-        .i_operand_down (down_q[6]),
+        .i_operand_down (down_q[5]),
         .i_w0           (w0_r[ch]),
         .i_w1           (w1_r[ch]),
         .i_cos          (cos_r),

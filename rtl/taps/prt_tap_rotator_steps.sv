@@ -121,17 +121,26 @@ module prt_tap_rotator_steps
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      instant_r <= '0;
+      wait_r    <= '0;
+    end else if (i_load) begin
+      instant_r <= INSTANT_W'(1);
+      wait_r    <= INSTANT_GROUP_W'(load_group - LIMIT_W'(EVALUATE_LEAD + 1));
+    end else if (evaluate) begin
+      instant_r <= instant_r + 1'b1;
+      wait_r    <= INSTANT_GROUP_W'(INSTANT_GROUPS - 1);
+    end else if (wait_r != '0) begin
+      wait_r <= wait_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_load) begin
-      instant_r       <= INSTANT_W'(1);
-      wait_r          <= INSTANT_GROUP_W'(load_group - LIMIT_W'(EVALUATE_LEAD + 1));
       instant_group_r <= load_group;
       instant_limit_r <= load_limit;
     end else if (evaluate) begin
-      instant_r       <= instant_r + 1'b1;
-      wait_r          <= INSTANT_GROUP_W'(INSTANT_GROUPS - 1);
       instant_group_r <= instant_group_r + LIMIT_W'(INSTANT_GROUPS);
-    end else if (wait_r != '0) begin
-      wait_r <= wait_r - 1'b1;
     end
   end
 
