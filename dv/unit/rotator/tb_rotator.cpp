@@ -1302,6 +1302,32 @@ void case_steps_cw(Bench& b, int updates) {
   finish_case(b, "steps_cw", before);
 }
 
+// A set with no rate or moment, after a moving set, in which one slot of
+// zero amplitude crosses at instant 1: the copy is not still, and the step
+// writes its tap's pending register
+void case_steps_still_copy(Bench& b) {
+  int before = b.errors;
+  const int64_t pending_before = b.steps_checked;
+  b.load(b.random_load(1));
+  b.run(600);
+  Load l = b.random_load(0);
+  l.gate_width = kBuildM ? 20000 : 6000;
+  TbSlot& s = l.slot[3];
+  s.valid = true;
+  s.delay = 100;
+  s.crossing = 1;
+  s.alpha = 3;
+  s.members = 1;
+  for (int ch = 0; ch < kMaxChannels; ++ch) {
+    s.w0[size_t(ch)] = {0, 0};
+    s.w1[size_t(ch)] = {0, 0};
+  }
+  b.load(l);
+  b.run(kReportAfter + int(l.gate_width) + 8);
+  if (b.steps_checked == pending_before) b.error("the crossing slot did not step");
+  finish_case(b, "steps_still_copy", before);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1336,8 +1362,9 @@ int main(int argc, char** argv) {
   case_cw_long(b);
   case_cw_tail(b);
   case_steps_directed(b);
-  case_steps_pulsed(b, kBuildM ? 3 : 6);
-  case_steps_cw(b, kBuildM ? 4 : 8);
+  case_steps_still_copy(b);
+  case_steps_pulsed(b, 6);
+  case_steps_cw(b, 8);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld with tail saturations, %lld reports\n",
               (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.tail_writes,
