@@ -87,7 +87,6 @@ package prt_taps_pkg;
   localparam int STEP_COEF_SWITCH = LEAD_SWAP + 2;
   localparam int STEP_PENDING_FIRST = STEP_COEF_SWITCH - 3;
   localparam int DROPPED_MAX = 2 ** MEMBERS_W - 1;
-  localparam int EARLY_W = $clog2(EARLY_MAX_CLOCKS + 1);
 
   // Frame phase and number of the spare schedule, counted at the access
   localparam int SPARE_FRAMES = 8;
