@@ -21,9 +21,9 @@ fill_tap0: abc bmc3
 cover: smtbmc yices
 
 [script]
-switch: read_slang -D SYNTHESIS -D FORMAL -D FV_SWITCH_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_bind.sv fv_switch.sv
-fill_tap0: read_slang -D SYNTHESIS -D FORMAL -D FV_FILL_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_bind.sv fv_switch.sv
-cover: read_slang -D SYNTHESIS -D FORMAL --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_bind.sv fv_switch.sv
+switch: read_slang -D SYNTHESIS -D FORMAL -D FV_SWITCH_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
+fill_tap0: read_slang -D SYNTHESIS -D FORMAL -D FV_FILL_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
+cover: read_slang -D SYNTHESIS -D FORMAL --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
 setundef -undriven -anyseq
 prep -top fv_switch
 
@@ -48,5 +48,6 @@ rtl/taps/prt_tap_tree.sv
 rtl/taps/prt_taps.sv
 formal/fill_props.sv
 formal/switch_props.sv
+formal/switch_step_props.sv
 formal/switch_bind.sv
 formal/fv_switch.sv

@@ -9,11 +9,13 @@ bind prt_taps prt_switch_props u_switch_props (
 );
 `endif
 
+// The step properties also carry the rotator's promises, which the fill
+// proof needs as well
+bind prt_taps prt_switch_step_props #(.BUILT_TAPS(BUILT_TAPS)) u_switch_step_props (.*);
+
 `ifndef FV_SWITCH_ONLY
 bind prt_tap_prefetch prt_fill_props #(
     .BUILD   (BUILD),
     .COPY_TAP(COPY_TAP)
-) u_fill_props (
-    .*
-);
+) u_fill_props (.*);
 `endif
