@@ -34,6 +34,7 @@ static const int CNT_SET_LATE = 10;
 static const int CNT_SET_STALE = 11;
 static const int CNT_DROPPED = 18;
 static const int WINDOW_CLOCKS = 2048;
+static const int GUARD_CLOCKS = 64;
 static const int STEP_GROUPS = BUILD_M ? 16384 : 4096;
 static const int DELAY_MAX = BUILD_M ? 2046 : 8190;
 static const int COEF_MAX = (1 << 17) - 1;
@@ -120,6 +121,7 @@ struct Marker {
   int age = 0;
   int gate_delay = 0;
   int coarse_delay = 0;
+  int offset = 0;
 };
 
 struct QueueEntry {
@@ -136,6 +138,8 @@ struct LogEntry {
 struct Scenario {
   int cw_banks = 0;
   int gate_width = 0;
+  int pri = 0;
+  bool internal = false;
   std::vector<int> dropped;
   std::vector<Group> data;
   std::vector<Marker> markers;
@@ -209,15 +213,17 @@ static int clamp_coef(int value) {
   return std::max(-COEF_MAX - 1, std::min(COEF_MAX, value));
 }
 
-// Delay and coefficients of a pulsed slot at a group, for slots whose only
-// step is the first one at instant 1 (crossing 1 and a rate far below one
-// sample per instant). False once the slot is turned off.
+// Delay and coefficients of a slot at a group, for slots whose only step is
+// the first one at instant 1 (crossing 1 and a rate far below one sample per
+// instant). False once the slot is turned off. A CW set of the internal
+// source skips an instant from pri - GUARD_CLOCKS on.
 static bool step_slot(const Scenario& scenario, const Marker* marker, Slot& slot, int group) {
-  if (marker->cw || slot.crossing != 1) {
+  if (slot.crossing != 1) {
     return true;
   }
-  const int instant = STEP_GROUPS;
-  if (instant >= scenario.gate_width + WINDOW_CLOCKS || group < marker->group + instant) {
+  const int instant = STEP_GROUPS - marker->offset;
+  const int skip_from = marker->cw ? scenario.pri - GUARD_CLOCKS : scenario.gate_width + WINDOW_CLOCKS;
+  if (instant >= skip_from || group < marker->group + instant) {
     return true;
   }
   const bool up = slot.alpha >= 0;
@@ -622,6 +628,59 @@ static Scenario steps_scenario() {
   return scenario;
 }
 
+// CW updates of the internal source exactly pri apart, whose every tap
+// steps at instant 1, up and down in turn. The offsets put the instant at
+// the start of the update, just inside the skip distance before the next
+// switch, just outside it, and at the largest offset.
+static Scenario cw_steps_scenario() {
+  Scenario scenario;
+  scenario.cw_banks = 3;
+  scenario.internal = true;
+  scenario.pri = STEP_GROUPS + 400;
+  const int inside = STEP_GROUPS - (scenario.pri - GUARD_CLOCKS - 1);
+  const int offsets[] = {0, inside, inside - 1, 511};
+  const int updates = 4;
+  const int first = 400;
+  scenario.data.resize(first + (updates + 1) * scenario.pri + WINDOW_CLOCKS + 200);
+  fill_random(scenario, 0, static_cast<int>(scenario.data.size()));
+  for (int update = 0; update < updates; update++) {
+    Marker marker;
+    marker.cw = true;
+    marker.bank = update % 2;
+    marker.group = first + update * scenario.pri;
+    marker.pulse = static_cast<uint16_t>(200 + update);
+    marker.present = true;
+    marker.offset = offsets[update];
+    marker.age = AGE_INTERNAL;
+    marker.notice_clock = marker.group - NOTICE_TO_MARKER + marker.age;
+    const bool up = update % 2 == 0;
+    std::vector<int> delays;
+    for (int tap = 0; tap < TAPS; tap++) {
+      delays.push_back(random_range(1, DELAY_MAX - 1));
+    }
+    const int edge_tap = random_range(0, TAPS - 1);
+    delays[edge_tap] = up ? DELAY_MAX : 0;
+    marker.set = random_set(marker.pulse, delays);
+    for (int tap = 0; tap < TAPS; tap++) {
+      Slot& slot = marker.set.slot[tap];
+      slot.crossing = 1;
+      slot.alpha = up ? random_range(0, 1000) : -random_range(1, 1000);
+      slot.members = random_range(1, 300);
+      for (int ch = 0; ch < 4; ch++) {
+        for (Coef* coef : {&slot.w0[ch], &slot.w1[ch]}) {
+          coef->re /= 4;
+          coef->im /= 4;
+        }
+      }
+    }
+    const bool skipped = STEP_GROUPS - marker.offset >= scenario.pri - GUARD_CLOCKS;
+    scenario.dropped.push_back(skipped ? 0 : marker.set.slot[edge_tap].members);
+    scenario.queue.push_back({update == 0 ? 10 : marker.group - scenario.pri + 40, marker.set});
+    scenario.markers.push_back(marker);
+  }
+  return scenario;
+}
+
 // A flush empties a loaded shadow and forgets the expected pulse
 static Scenario flush_scenario() {
   Scenario scenario;
@@ -728,6 +787,12 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_gate_width = static_cast<uint32_t>(scenario.gate_width) * 0x10001u;
   dut->i_early = static_cast<uint32_t>(rng()) & 0x3FFFFu;
   dut->i_update_internal = static_cast<uint8_t>(rng() & 3);
+  if (scenario.pri > 0) {
+    dut->i_pri = static_cast<uint32_t>(scenario.pri) * 0x10001u;
+  }
+  if (scenario.internal) {
+    dut->i_update_internal = 3;
+  }
   for (int clock = 0; clock < 20; clock++) {
     for (int word = 0; word < 4; word++) {
       dut->i_data[word] = static_cast<uint32_t>(rng());
@@ -830,7 +895,9 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
         // The other bank's fields hold values that must not be taken
         uint64_t age = static_cast<uint64_t>(marker.age) & 0x3ff;
         uint64_t bank = static_cast<uint64_t>(marker.bank);
-        dut->i_notice = (1ull << 55) | (age << 45) | (static_cast<uint64_t>(marker.pulse) << 3) | (bank << 2);
+        uint64_t offset = static_cast<uint64_t>(marker.offset) & 0x3ff;
+        dut->i_notice = (1ull << 55) | (age << 45) | (offset << 35) | (static_cast<uint64_t>(marker.pulse) << 3) |
+                        (bank << 2);
         uint32_t other_gate = static_cast<uint32_t>(random_range(0, 65535));
         uint32_t other_coarse = static_cast<uint32_t>(random_range(0, 32767));
         uint32_t gate = static_cast<uint32_t>(marker.gate_delay);
@@ -940,6 +1007,8 @@ int main(int argc, char** argv) {
     run(dut, cw_scenario(), 0);
   } else if (test == "steps") {
     run(dut, steps_scenario(), 0);
+  } else if (test == "cw_steps") {
+    run(dut, cw_steps_scenario(), 0);
   } else if (test == "flush") {
     run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
