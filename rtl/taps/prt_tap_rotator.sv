@@ -114,7 +114,9 @@ module prt_tap_rotator
     end
   end
 
-  assign take_now = i_load ? take : take_r;
+  assign take_now   = i_load ? take : take_r;
+  assign load_phase = (i_load && !i_cw) || cw_load_q[PHASE_STAGE];
+  assign load_coef  = (i_load && !i_cw) || cw_load_q[COEF_STAGE];
 
   // W0 and W1 of the slot in the operand unit
   function automatic base_coef_t load_coef_value(input coef_t value);
@@ -123,8 +125,6 @@ module prt_tap_rotator
     result.im = OPERAND_W'(value.im) <<< W_SCALE_SHIFT;
     return result;
   endfunction
-  assign load_phase = (i_load && !i_cw) || cw_load_q[PHASE_STAGE];
-  assign load_coef  = (i_load && !i_cw) || cw_load_q[COEF_STAGE];
 
   // ===========================================================================
   // Segment counter and round robin

@@ -20,8 +20,8 @@ module prt_tap_rotator_channel
     input moment_t                     i_b0,
     input moment_t                     i_b1,
 
-    // A step update in stage 2, and its count and direction in stage 3 for
-    // the moment transform and in stage 5 for the operand transform
+    // A step update in stage 2, and its count and direction in stage 2 for
+    // the moment transform and in stage 4 for the operand transform
     input logic                    i_moment_step,
     input logic [STEP_COUNT_W-1:0] i_moment_count,
     input logic                    i_moment_down,
@@ -279,8 +279,18 @@ module prt_tap_rotator_channel
   logic        [              3:0] moment_sat;
   logic        [              3:0] moment_sat_r;
 
+  // The count and direction are registered in each channel, which keeps the
+  // nets that they drive short. The copies are kept, because synthesis would
+  // otherwise join the equal registers of the channels.
+  (* keep *)logic        [ STEP_COUNT_W-1:0] moment_count_r;
+  (* keep *)logic                            moment_down_r;
+
   always_ff @(posedge i_clk) begin
     moment_step_q[3] <= i_moment_step;
+    if (i_moment_step) begin
+      moment_count_r <= i_moment_count;
+      moment_down_r  <= i_moment_down;
+    end
     moment_step_q[4] <= moment_step_q[3];
     if (i_moment_step) begin
       for (int part = 0; part < 4; part++) begin
@@ -292,7 +302,7 @@ module prt_tap_rotator_channel
     if (moment_step_q[3]) begin
       step_moment_q <= step_moment_r;
       for (int part = 0; part < 2; part++) begin
-        moment_product_r[part] <= moment_step(moment_sum_r[part], i_moment_count, i_moment_down);
+        moment_product_r[part] <= moment_step(moment_sum_r[part], moment_count_r, moment_down_r);
       end
     end
   end
@@ -343,9 +353,14 @@ module prt_tap_rotator_channel
     end
   end
 
+  (* keep *)logic [STEP_COUNT_W-1:0] operand_count_r;
+  (* keep *)logic                    operand_down_r;
+
   always_ff @(posedge i_clk) begin
     operand_r <= operand;
     operand_sat_r <= operand_sat;
+    operand_count_r <= i_operand_count;
+    operand_down_r <= i_operand_down;
   end
 
   // ===========================================================================
@@ -383,8 +398,8 @@ module prt_tap_rotator_channel
     operand_q <= operand_r;
     operand_sat_q <= operand_sat_r;
     moment_sat_q <= moment_sat_r;
-    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, i_operand_count, i_operand_down);
-    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, i_operand_count, i_operand_down);
+    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, operand_count_r, operand_down_r);
+    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, operand_count_r, operand_down_r);
   end
 
   // ===========================================================================

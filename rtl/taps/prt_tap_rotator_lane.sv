@@ -83,8 +83,8 @@ module prt_tap_rotator_lane
   logic [ROT_DEPTH:1]                   valid_q;
   logic [ROT_DEPTH:1]                   step_q;
   logic [ROT_DEPTH:1][  LANE_TAP_W-1:0] tap_q;
-  logic [        5:1][STEP_COUNT_W-1:0] count_q;
-  logic [        5:1]                   down_q;
+  logic [        4:1][STEP_COUNT_W-1:0] count_q;
+  logic [        4:1]                   down_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,8 +103,8 @@ module prt_tap_rotator_lane
   // its operands and moments unchanged
   always_ff @(posedge i_clk) begin
     tap_q   <= {tap_q[ROT_DEPTH-1:1], i_tap};
-    count_q <= {count_q[4:1], (i_issue && i_step) ? i_step_count : '0};
-    down_q  <= {down_q[4:1], i_step_down};
+    count_q <= {count_q[3:1], (i_issue && i_step) ? i_step_count : '0};
+    down_q  <= {down_q[3:1], i_step_down};
   end
 
   // ===========================================================================
@@ -395,10 +395,10 @@ module prt_tap_rotator_lane
         .i_b0           (b0_r[ch]),
         .i_b1           (b1_r[ch]),
         .i_moment_step  (step_q[2]),
-        .i_moment_count (count_q[3]),
-        .i_moment_down  (down_q[3]),
-        .i_operand_count(count_q[5]),
-        .i_operand_down (down_q[5]),
+        .i_moment_count (count_q[2]),
+        .i_moment_down  (down_q[2]),
+        .i_operand_count(count_q[4]),
+        .i_operand_down (down_q[4]),
         .i_w0           (w0_r[ch]),
         .i_w1           (w1_r[ch]),
         .i_cos          (cos_r),
