@@ -352,6 +352,7 @@ struct Bench {
   int64_t turn_offs_checked = 0;
   int64_t step_saturations = 0;
   int64_t multi_steps = 0;
+  int64_t late_steps = 0;  // steps past group 65,535
 
   // Loads since the last reset, and the expected o_saturations of each clock
   std::deque<Load> loads;
@@ -452,6 +453,7 @@ struct Bench {
             st.new_delay = d;
             ++l->steps;
             if (k > 1) ++multi_steps;
+            if (group > kGroupMax) ++late_steps;
           }
         }
         ++l->instant;
@@ -1328,6 +1330,28 @@ void case_steps_still_copy(Bench& b) {
   finish_case(b, "steps_still_copy", before);
 }
 
+// A pulsed set with the longest gate, whose last instant lies past group
+// 65,535, where every tap keeps the last segment of its phase
+void case_steps_group_saturates(Bench& b) {
+  int before = b.errors;
+  Load l = b.step_load(65535);
+  // The crossing instant leaves the accumulator at 2^25, and the rate adds
+  // the other half sample exactly at the last instant, group 65,536
+  const int last = int((kGroupMax + 1) / kInstantGroups);
+  const int crossing = kBuildM ? last - 1 : last / 2;
+  for (TbSlot& s : l.slot) {
+    s.valid = true;
+    s.crossing = crossing;
+    s.alpha = (s.alpha < 0 ? -1 : 1) * (kDriftHalf / (last - crossing));
+    s.delay = int(b.pick(100, kDelayMax - 100));
+  }
+  const int64_t late_before = b.late_steps;
+  b.load(l);
+  b.run(kReportAfter + int(l.gate_width) + 8);
+  if (b.late_steps == late_before) b.error("no step past group 65,535");
+  finish_case(b, "steps_group_saturates", before);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1365,6 +1389,7 @@ int main(int argc, char** argv) {
   case_steps_still_copy(b);
   case_steps_pulsed(b, 6);
   case_steps_cw(b, 8);
+  case_steps_group_saturates(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld with tail saturations, %lld reports\n",
               (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.tail_writes,
