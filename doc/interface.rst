@@ -175,7 +175,8 @@ Bits   Field               Meaning
 
 ``AGC_MODE``, ``NOISE_ENABLE`` and ``CLUTTER_ENABLE`` are shadowed and take
 effect when the next CPI-first marker reaches the output side. The other
-fields take effect in the clock after the write.
+fields take effect in the clock after the write, except that ``DC_ENABLE``
+and ``DC_CFG`` wait for the end of a continuous-wave run (5.6).
 
 Clutter is never played while the active scene is a continuous-wave scene.
 ``CLUTTER_ENABLE`` keeps the value written and reads back as written, but it
@@ -686,13 +687,38 @@ changes ``gate_delay`` moves that clock by the difference, so positions
 advanced by the PRIs alone make the emulated motion step by the velocity
 times gate_delay(new) − gate_delay(A) at the swap.
 
-A run ends when ``ENABLE`` is cleared or lock is lost. No further update is
-issued, and the gate is closed from input clock c = n_stop + ``gate_delay``
-on, where n_stop is the later of the last update's reference plus ``pri``
-and the clock in which the drain begins. The group of clock c − 1 is the
-last one played. From output clock c + Λ + D on the echoes stop and the
-noise goes on. Loss of lock marks the CPI broken, as in pulsed mode. A reset
-ends a run at once, with no drain.
+A run ends when ``ENABLE`` is cleared or lock is lost, and the block then
+drains. Let n_d be the clock in which the drain begins. After a disable,
+n_d is the first clock in which ``bvalid`` of the write that clears
+``ENABLE`` is high, the clock from which the write has taken effect (3.1).
+For a write whose later AW or W handshake is in clock n this is n + 2, when
+no earlier write response is still waiting. After a loss of lock, n_d is the
+clock in which the missing trigger that loses lock is decided, its predicted
+reference plus ``late`` + 10.
+
+An update is issued only when it is decided before n_d. An accepted trigger
+is decided 10 clocks after its reference, a flywheel update ``late`` + 10
+clocks after its predicted reference, and an update of the internal source
+145 clocks (``NOTICE_LEAD_CLOCKS`` + 1) before its reference. Let R be the
+reference of the last update issued, and ``pri`` and ``gate_delay`` those of
+that update's own scene. The gate is closed from input clock
+
+  c = max(R + ``pri``, n_d) + ``gate_delay``
+
+on, and the group of clock c − 1 is the last one played. A disable with n_d
+at or before R + ``pri`` thus closes the gate one PRI after the last
+update's gate opened, and a later one ``gate_delay`` clocks after n_d. The
+later case includes a disable after a swap to a pending scene whose first
+update has not come yet, once the old scene's last update has outlasted its
+own PRI, as when a trigger-sourced scene waits for its first window. R,
+``pri`` and ``gate_delay`` are then still those of the old scene's last
+update, the set computed for the new scene's first update is flushed
+unplayed, and a trigger in that window is ignored.
+
+Input from clock c on is replaced by zero, so from output clock c + Λ + D on
+only contributions with d > 0 still play, for d samples, the echo of the
+input before c. The noise goes on. Loss of lock marks the CPI broken, as in
+pulsed mode. A reset ends a run at once, with no drain.
 
 The drain ends once the coarse delay has played out and the window memory
 holds only zeros. Let g be the last input clock before c whose group holds a
@@ -705,3 +731,30 @@ loss of lock the drain ends in the same clock, and the block, still enabled,
 primes its next run at once. ``STATUS.IDLE`` then rises only when
 ``ENABLE`` is cleared.
 
+5.6 DC estimate
+---------------
+
+The DC tracker of ``CTRL.DC_ENABLE`` and ``DC_CFG`` learns the input offset
+only from groups outside a gate and subtracts its estimate from every group
+(Ingress unit specification, section 5). The values of the two registers in
+a clock are those written by the last write that has taken effect by then,
+that is, from the first clock of its ``bvalid`` on (3.1). In a pulsed scene,
+and outside the gate of a continuous-wave run, the group of input clock m
+updates the estimate with the values of clock m + 28, and the estimate
+subtracted from it is formed with the values of clock m + 26. A write
+during a pulsed scene works this way, as in release 1.1.
+
+Within a continuous-wave run the estimate is held, and a write neither
+scales nor clears it. Let g0 be the input clock at which the run's gate
+opens and c the one from which it is closed (5.5). The groups of input
+clocks g0 and g0 + 1 are corrected as in a pulsed scene. Every group from
+input clock g0 + 2 to c + 2 has the same estimate subtracted: the one formed
+from the groups before g0 with the values of clock g0 + 28, or zero when
+``DC_ENABLE`` is 0 in that clock. The tracker is neither updated nor
+cleared in clocks g0 + 28 to c + 27. Values that are new in a clock from
+g0 + 29 to c + 27 therefore take effect when the run ends, in clock c + 28.
+In that clock the group of input clock c, the first after the gate, updates
+the estimate with them, or clears it when ``DC_ENABLE`` is 0, and from input
+clock c + 3 on every group is corrected as in a pulsed scene. A
+``DC_ENABLE`` set during a run that had it at 0 in clock g0 + 27 thus starts
+tracking from zero with the group of input clock c.

@@ -146,10 +146,30 @@ sample is
 
 with the difference formed in 17 bits. A sample that is not good gives y = 0.
 
-In CW the gate is open for the whole run, so the estimate is held from the
-first gated group to the last and is still subtracted. Before the first
-update of a run and after its gate closes the tracker runs as in pulsed
-mode.
+5.3 Continuous-wave run
+-----------------------
+
+In CW the gate is open for the whole run, so A takes no update from the
+first gated group to the last, and the settings are held with it. Let the
+gate of a run hold groups g0 to c − 1 (section 6.4). In clocks g0 + 28 to
+c + 27, while a group of that gate is at stage 28, A is neither updated nor
+loaded with zero, whatever ``dc_enable`` holds. The estimate register keeps
+its value from clock g0 + 29 to clock c + 29, so groups g0 + 2 to c + 2
+have the estimate formed in clock g0 + 28 subtracted, from A after the
+updates by groups up to g0 − 1 and with ``dc_shift`` and ``dc_enable`` of
+that clock. Groups g0 and g0 + 1, and every group from c + 3 on, follow
+section 5.2.
+
+A value of ``dc_enable`` or ``dc_shift`` that first reaches the unit in a
+clock from g0 + 29 to c + 27 is therefore first used in clock c + 28, by the
+update with group c, which loads A with zero instead when ``dc_enable`` is
+low. A pulsed gate holds nothing, so pulsed scenes and the clocks before
+and after a run are unchanged.
+
+The hold is built from two flags of ``prt_gate``. The first, high in the
+clock in which a group of a CW gate is at stage 28, blocks the load of
+zero. The second is the first delayed by one clock and holds the estimate
+register, so that the held estimate includes the update by group g0 − 1.
 
 6 Gate
 ======
@@ -215,7 +235,11 @@ that update's bank, and the gate is closed from group n + d on. The report
 of the last update is valid with group n + d on ``o_data``, with ``o_gate``
 low. A stop command with no CW gate open is ignored. The timing unit never
 issues one while a CW update is still waiting out its delay, and an
-assertion checks this.
+assertion checks this. The timing unit sets n to the later of the last
+update's reference plus its ``pri`` and the clock in which the drain begins,
+which after a disable is the first clock in which ``CTRL.ENABLE`` reads 0
+(Timing unit specification, section 9.5). The ingress takes n as it comes
+and adds no clock of its own to the drain.
 
 The following table summarizes the gate of a CW run with updates 0 to K
 and a stop of reference n.

@@ -440,13 +440,23 @@ is the strobe, and the pulse's reference is that clock plus
 The gate of a CW run stays open from the first pulse on, so the unit closes
 it with a stop command when the run ends. Let c be the clock in which a drain
 is decided in the running state (the clock in which ``enable`` is seen low,
-or in which loss of lock is decided). When the last pulse issued is a CW
-pulse with reference R and ``pri`` P of its own bank, the stop reference is
+or in which loss of lock is decided). ``i_ctrl.enable`` comes from the
+register without a further stage, so after a disable c is the first clock
+in which the ``bvalid`` of the write that clears it is high (Interface
+specification, section 3.1). A pulse is issued only when its strobe (section
+5.3) comes before c, because every strobe needs ``enable`` high in its own
+clock. When the last pulse issued is a CW pulse with reference R and ``pri``
+P of its own bank, the stop reference is
 
   n_stop = max(c, R + P)
 
 which is the predicted reference of the first pulse that is not issued, or
-the clock of the drain when that has passed. ``o_gate_stop`` is high for one
+the clock of the drain when that has passed. P is taken at the strobe of
+the last pulse, so it stays that of the last pulse's bank after a swap has
+made the other bank active. A disable after the last pulse of a scene has
+outlasted its PRI, while the unit waits for the first window of a
+trigger-sourced scene swapped in at that pulse, therefore gives n_stop = c,
+and the new scene's set is flushed by the drain. ``o_gate_stop`` is high for one
 clock in clock n_stop + ``ALIGN_CLOCKS`` (n_stop + 27), after any gate
 command still scheduled. In that clock the ingress alignment delay outputs
 the group of clock n_stop, and the gate closes as given in the Ingress unit
