@@ -13,8 +13,8 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes, and item 37 those of the saturation count at
-the end of a continuous-wave update.
+pulsed and continuous-wave scenes, and item 37 those of the saturation count of
+the last update of a continuous-wave run ended by a disable.
 
 The following table lists the open items.
 
@@ -271,26 +271,21 @@ No.   Item                                                            Reason or 
                                                                       never reaches, and a simulation-only saturation of the
                                                                       rotator report age are excluded with their reasons (Test
                                                                       plan, section 7.4)
-37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of
-      CW load, or that outlasts its PRI by more than 2,060 clocks,    the Tap Bank specification, section 11.5, and drops those
-      differs from the bit-true model                                 played past it (section 12.7). The model counts every
-                                                                      segment up to the next switch, or up to the gate close for
-                                                                      the last update of a run. ``top_cw_sat_end_w`` and ``_m``
-                                                                      show it in the record of an update whose coefficient
-                                                                      clamps late (Test plan, section 3.14). The record holds
-                                                                      111 (W) and 296 (M) against 86 and 208 of the model when a
-                                                                      disable ends the run with the tap 100 groups deep, because
-                                                                      the model leaves out the segments that play the echo after
-                                                                      the gate close. It holds 92 and 240 against 97 and 260
-                                                                      when a loss of lock ends it with the tap at delay 1,
-                                                                      because the rotator leaves out the 18 groups that the gate
-                                                                      stays open past the PRI. Before a swap whose first update
-                                                                      comes 3,000 clocks after the old PRI, by a longer PRI or a
-                                                                      larger ``gate_delay``, it holds 86 and 248 against 565 and
-                                                                      1,840, and 88 and 232 against 590 and 1,828. Every count
-                                                                      seen is that of the segments inside one PRI of transmit
-                                                                      samples. ``COEF_SAT`` and every output clock match the
-                                                                      model. Both lines are listed as known
+37    The saturation count of a CW update that a disable ends         The rotator counts a segment of the run's last update when
+      differs from the bit-true model                                 the transmit sample at its middle lies before the gate
+                                                                      close, as a pulsed set does at its gate end (Tap Bank
+                                                                      specification, sections 11.5 and 12.7). The model counts
+                                                                      only the segments that begin before the close group, and
+                                                                      leaves out those that play the echo of the last gated
+                                                                      samples through a tap of nonzero delay. The Interface
+                                                                      specification, section 5.4, counts every rotated
+                                                                      coefficient that saturates and does not name the segments
+                                                                      of a run's last update. With the tap 100 samples (W) or
+                                                                      400 samples (M) deep the record holds 111 and 296 against
+                                                                      86 and 208 of the model. The loss of lock and both swaps
+                                                                      of ``top_cw_sat_end_w`` and ``_m`` match the model, as do
+                                                                      ``COEF_SAT`` and every output clock (Test plan, section
+                                                                      3.14). Both lines are listed as known
 38    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
       than their whole range                                          rate, D follows from the placement of the scene (at most
                                                                       3,403 clocks), extra path lengths are at most 27 m, every

@@ -1671,6 +1671,25 @@ Line                    Disable    Loss of lock  Longer PRI   Larger gate delay 
 ``top_cw_sat_end_m``    296 (208)  240 (260)     248 (1,840)  232 (1,828)        21 s
 ======================  =========  ============  ===========  =================  ========
 
+Once a CW set counted every segment up to its next load or, for the last
+update of a run, up to the bound of its gate close (Tap Bank specification,
+section 12.7), both lines were run again in the same way. The loss of lock
+and both swaps then match the model in both builds. The disable still
+differs by the segments that play the echo of the last samples before the
+gate close through the tap 100 samples (W) or 400 samples (M) deep. The
+rotator counts them, because the transmit sample at their middle was gated,
+as in a pulsed scene, and the model leaves them out because they begin
+after the gate close. Every output clock was bit-exact and ``COEF_SAT``
+equal to the model's in every part. Both lines stay known (Known issues,
+item 37). The following table gives the counts in the same form.
+
+======================  =========  ============  =============  =================
+Line                    Disable    Loss of lock  Longer PRI     Larger gate delay
+======================  =========  ============  =============  =================
+``top_cw_sat_end_w``    111 (86)   97 (97)       565 (565)      590 (590)
+``top_cw_sat_end_m``    296 (208)  260 (260)     1,840 (1,840)  1,828 (1,828)
+======================  =========  ============  =============  =================
+
 3.15 Change of update source at a CW swap
 -----------------------------------------
 

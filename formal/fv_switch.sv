@@ -199,6 +199,7 @@ module fv_switch
       .i_pri           ({2{PRI_W'(PRI_MIN_CLOCKS)}}),
       .i_cw_mode       (2'b11),
       .i_notice        (notice),
+      .i_gate_stop     (1'b0),
       .i_setq_valid    (setq_valid_r),
       .i_setq_header   (setq_header),
       .o_setq_rd_en    (setq_rd_en),

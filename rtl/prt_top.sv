@@ -342,6 +342,7 @@ module prt_top
       .i_pri           ({scene[1].pri, scene[0].pri}),
       .i_cw_mode       ({scene[1].cw_mode, scene[0].cw_mode}),
       .i_notice        (update_notice),
+      .i_gate_stop     (gate_stop),
       .i_setq_valid    (setq_valid),
       .i_setq_header   (setq_header),
       .o_setq_rd_en    (setq_rd_en),

@@ -21,6 +21,9 @@ module prt_tap_rotator
     input logic        [       GATE_W-1:0] i_gate_width,
     input slot_t       [    COPY_TAPS-1:0] i_slot,
 
+    // The group of a CW run's gate close reaches the tap bank
+    input logic i_close,
+
     // Active coefficient writes
     output logic  [COPY_TAPS-1:0]               o_write,
     output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w0,
@@ -120,7 +123,6 @@ module prt_tap_rotator
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      gate_width_r    <= i_gate_width;
       middle_r        <= load_middle;
       origin_r        <= load_origin;
       moment_origin_r <= load_origin - $signed({2'b00, load_middle});
@@ -195,16 +197,46 @@ module prt_tap_rotator
 
   // A segment counts while 2S.a + 4S - 1 - 2d < 2S.G, which for integers is
   // a < G - 1 + floor(d / S). The bound is kept per tap, and the compare is
-  // made one clock after the issue from registered values. A CW update also
-  // plays the segments past the bound when its next switch comes late, so
-  // these are counted apart as its tail.
+  // made one clock after the issue from registered values. The gate of a CW
+  // set stays open up to the next switch, so every segment counts until the
+  // gate close of its run, and G is then the close group counted from the
+  // set's marker.
   localparam int DELAY_SHIFT = (BUILD == BUILD_W) ? 2 : 0;
   localparam int BOUND_W = SEGMENT_W + 1;
+  localparam int CLOSE_SEGMENT_LEAD = ISSUE_LEAD + 1;
 
   logic signed [   BOUND_W-1:0] count_bound_r[COPY_TAPS];
   logic signed [ SEGMENT_W-1:0] segment_q;
   logic        [LANE_TAP_W-1:0] issue_tap_q;
-  logic                         cw_issue_q;
+  logic                         unbounded_r;
+  logic                         unbounded_q;
+  logic                         close_take;
+  logic signed [   BOUND_W-1:0] close_group;
+  logic        [    GATE_W-1:0] close_gate;
+
+  // The issue of the close clock is for segment G - ISSUE_LEAD - 1
+  assign close_take = i_close && unbounded_r;
+  assign close_group = BOUND_W'(segment_r) + BOUND_W'(CLOSE_SEGMENT_LEAD);
+  assign close_gate  = (close_group > BOUND_W'(SEGMENT_LAST)) ? GATE_W'(SEGMENT_LAST)
+      : GATE_W'(close_group);
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      gate_width_r <= i_gate_width;
+    end else if (close_take) begin
+      gate_width_r <= close_gate;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unbounded_r <= 1'b0;
+    end else if (i_load) begin
+      unbounded_r <= i_cw;
+    end else if (i_close) begin
+      unbounded_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < COPY_TAPS; tap++) begin
@@ -213,7 +245,7 @@ module prt_tap_rotator
     end
     segment_q   <= segment;
     issue_tap_q <= issue_tap;
-    cw_issue_q  <= cw_set_r;
+    unbounded_q <= unbounded_r;
   end
 
   // ===========================================================================
@@ -226,10 +258,8 @@ module prt_tap_rotator
   coef_t [ROT_LANES-1:0][  CHANNELS-1:0]      lane_w1;
   logic  [ROT_LANES-1:0][  CHANNELS-1:0][3:0] lane_saturations;
   logic  [ROT_LANES-1:0]                      lane_counted;
-  logic  [ROT_LANES-1:0]                      lane_tail;
   logic  [ROT_LANES-1:0]                      in_bound;
   logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      counted_q;
-  logic  [ROT_LANES-1:0][   ROT_DEPTH:2]      tail_q;
 
   for (genvar lane = 0; lane < ROT_LANES; lane++) begin : g_lane
     localparam int FIRST = lane * LANE_TAPS;
@@ -263,20 +293,19 @@ module prt_tap_rotator
     );
   end
 
-  // The counted and tail flags of each lane leave with the result
+  // The counted flag of each lane leaves with the result
   always_comb begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
-      in_bound[lane] = BOUND_W'(segment_q) < count_bound_r[lane*LANE_TAPS+int'(issue_tap_q)];
+      in_bound[lane] = unbounded_q
+          || (BOUND_W'(segment_q) < count_bound_r[lane*LANE_TAPS+int'(issue_tap_q)]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
       counted_q[lane][2] <= in_bound[lane];
-      tail_q[lane][2]    <= cw_issue_q && !in_bound[lane];
       for (int stage = 3; stage <= ROT_DEPTH; stage++) begin
         counted_q[lane][stage] <= counted_q[lane][stage-1];
-        tail_q[lane][stage]    <= tail_q[lane][stage-1];
       end
     end
   end
@@ -284,7 +313,6 @@ module prt_tap_rotator
   always_comb begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
       lane_counted[lane] = lane_write[lane] && counted_q[lane][ROT_DEPTH];
-      lane_tail[lane]    = lane_write[lane] && tail_q[lane][ROT_DEPTH];
     end
   end
 
@@ -302,20 +330,14 @@ module prt_tap_rotator
   // ===========================================================================
 
   logic [ROT_SAT_W-1:0] clock_saturations;
-  logic [ROT_SAT_W-1:0] clock_tail_saturations;
   logic [ROT_SAT_W-1:0] saturations_r;
-  logic [ROT_SAT_W-1:0] tail_saturations_r;
 
   always_comb begin
     clock_saturations = '0;
-    clock_tail_saturations = '0;
     for (int lane = 0; lane < ROT_LANES; lane++) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (lane_counted[lane]) begin
           clock_saturations = clock_saturations + ROT_SAT_W'(lane_saturations[lane][ch]);
-        end
-        if (lane_tail[lane]) begin
-          clock_tail_saturations = clock_tail_saturations + ROT_SAT_W'(lane_saturations[lane][ch]);
         end
       end
     end
@@ -323,11 +345,9 @@ module prt_tap_rotator
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      saturations_r      <= '0;
-      tail_saturations_r <= '0;
+      saturations_r <= '0;
     end else begin
-      saturations_r      <= clock_saturations;
-      tail_saturations_r <= clock_tail_saturations;
+      saturations_r <= clock_saturations;
     end
   end
 
@@ -344,31 +364,23 @@ module prt_tap_rotator
     return sum[REPORT_SAT_W] ? '1 : sum[REPORT_SAT_W-1:0];
   endfunction
 
-  function automatic logic [REPORT_SAT_W-1:0] add_totals(input logic [REPORT_SAT_W-1:0] first,
-                                                         input logic [REPORT_SAT_W-1:0] second);
-    logic [REPORT_SAT_W:0] sum;
-    sum = {1'b0, first} + {1'b0, second};
-    return sum[REPORT_SAT_W] ? '1 : sum[REPORT_SAT_W-1:0];
-  endfunction
-
   // A pulse is open from its load until its report. The report comes after
   // the last counted segment, or two clocks after the next load when that
   // load cuts the pulse short. A long gate takes the wait past the segment
-  // counter's wrap, so the wait has a counter of its own.
+  // counter's wrap, so the wait has a counter of its own. A CW pulse waits
+  // for its next load or for the gate close, and after the close it waits
+  // as a pulsed one whose gate ends there.
   localparam int REPORT_WAIT = ROT_LEAD + WINDOW_SEGMENTS - 2;
   localparam int REPORT_WAIT_W = GATE_W + 1;
+  localparam int CLOSE_WAIT = REPORT_WAIT + 2;
 
   // A CW load lets the old set's updates in flight finish, so a pulse that
-  // it cuts short is reported ROT_DEPTH clocks later with their results and
-  // its tail, and the new pulse counts from then on. A CW pulse that reaches
-  // its report without a next load drops its tail.
+  // it cuts short is reported ROT_DEPTH clocks later with their results, and
+  // the new pulse counts from then on
   logic                                cut_start;
   logic            [      ROT_DEPTH:1] cw_cut_q;
   logic            [    ROT_DEPTH+1:1] cw_restart_q;
-  logic                                cw_cut_r;
   logic                                restart_total;
-  logic            [ REPORT_SAT_W-1:0] tail_r;
-  logic            [ REPORT_SAT_W-1:0] tail_nxt;
 
   logic                                load_q;
   logic            [REPORT_WAIT_W-1:0] report_wait_r;
@@ -382,11 +394,10 @@ module prt_tap_rotator
   logic            [ REPORT_SAT_W-1:0] total_nxt;
   rotator_report_t                     report_r;
 
-  assign report_due = open_r && !load_q && (report_wait_r == '0);
+  assign report_due = open_r && !load_q && !unbounded_r && (report_wait_r == '0);
   assign report_now = report_due || cut_r;
   assign total_nxt  = add_saturating(total_r, saturations_r);
   assign cut_start  = i_load && open_r && !report_due;
-  assign tail_nxt   = add_saturating(tail_r, tail_saturations_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -409,14 +420,14 @@ module prt_tap_rotator
       report_wait_r <= '0;
       open_r <= 1'b0;
       cut_r <= 1'b0;
-      cw_cut_r <= 1'b0;
       total_r <= '0;
-      tail_r <= '0;
       report_r.valid <= 1'b0;
     end else begin
       load_q <= i_load;
       if (load_q) begin
         report_wait_r <= REPORT_WAIT_W'(gate_width_r) + REPORT_WAIT_W'(REPORT_WAIT);
+      end else if (close_take) begin
+        report_wait_r <= REPORT_WAIT_W'(CLOSE_WAIT);
       end else if (report_wait_r != '0) begin
         report_wait_r <= report_wait_r - 1'b1;
       end
@@ -426,13 +437,10 @@ module prt_tap_rotator
       end else if (report_due) begin
         open_r <= 1'b0;
       end
-      cw_cut_r <= cw_cut_q[ROT_DEPTH];
       if (restart_total) begin
         total_r <= '0;
-        tail_r  <= '0;
       end else begin
         total_r <= total_nxt;
-        tail_r  <= tail_nxt;
       end
       report_r.valid <= report_now;
     end
@@ -445,7 +453,7 @@ module prt_tap_rotator
     end
     if (report_now) begin
       report_r.cpi <= cut_r ? cut_cpi_r : cpi_r;
-      report_r.saturations <= cw_cut_r ? add_totals(total_nxt, tail_nxt) : total_nxt;
+      report_r.saturations <= total_nxt;
     end
   end
 
@@ -563,14 +571,14 @@ module prt_tap_rotator
 
   // Loads not yet reported, and the clocks since the last load or report.
   // The age restarts at every load, because the limit takes the gate of the
-  // latest load.
+  // latest load, and it stands still while a CW pulse waits for its close.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unreported_r <= '0;
       report_age_r <= '0;
     end else begin
       unreported_r <= unreported_r + 2'(i_load) - 2'(o_report.valid);
-      if (i_load || o_report.valid || (unreported_r == '0)) begin
+      if (i_load || o_report.valid || (unreported_r == '0) || unbounded_r) begin
         report_age_r <= '0;
       end else if (report_age_r != '1) begin
         report_age_r <= report_age_r + 1'b1;

@@ -24,8 +24,9 @@ module prt_taps
     input logic [1:0][   PRI_W-1:0] i_pri,
     input logic [1:0]               i_cw_mode,
 
-    // Notice of an update
+    // Notice of an update, and the stop of a CW run's gate
     input notice_t i_notice,
+    input logic    i_gate_stop,
 
     // Set queue
     input  logic                          i_setq_valid,
@@ -192,6 +193,43 @@ module prt_taps
   );
 
   assign lead_due = queue_valid && (queue_head.lead_time == time_r);
+
+  // ===========================================================================
+  // Gate close of a CW run
+  // ===========================================================================
+
+  // The stop command comes ALIGN_CLOCKS after its reference clock, and the
+  // group of the gate close enters gate_delay + D + LAT_INGRESS + LAT_COARSE
+  // clocks after that reference, with the fields of the last update's bank.
+  // Only the rotators read the close, to end the counted segments of a CW set.
+  localparam int CLOSE_AFTER_STOP = LAT_INGRESS + LAT_COARSE - ALIGN_CLOCKS - 1;
+
+  logic [LEAD_TIME_W-1:0] close_lead_r;
+  logic [LEAD_TIME_W-1:0] close_time_r;
+  logic                   close_pending_r;
+  logic                   close_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_lead_r <= '0;
+      close_time_r <= '0;
+      close_pending_r <= 1'b0;
+      close_r <= 1'b0;
+    end else begin
+      if (notice_cw) begin
+        close_lead_r <= LEAD_TIME_W'(CLOSE_AFTER_STOP)
+            + LEAD_TIME_W'(i_gate_delay[i_notice.info.bank])
+            + LEAD_TIME_W'(i_coarse_delay[i_notice.info.bank]);
+      end
+      if (i_gate_stop) begin
+        close_time_r <= time_r + close_lead_r;
+        close_pending_r <= 1'b1;
+      end else if (close_pending_r && (close_time_r == time_r)) begin
+        close_pending_r <= 1'b0;
+      end
+      close_r <= close_pending_r && (close_time_r == time_r);
+    end
+  end
 
   // ===========================================================================
   // Lead control
@@ -520,6 +558,7 @@ module prt_taps
         .i_cpi        (marker_q[RESTART_STAGE].info.cpi),
         .i_gate_width (played_length),
         .i_slot       (slot[copy*COPY_TAPS+:COPY_TAPS]),
+        .i_close      (close_r),
         .o_write      (write[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w0         (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w1         (rotated_w1[copy*COPY_TAPS+:COPY_TAPS]),

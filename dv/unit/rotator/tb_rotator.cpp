@@ -117,8 +117,8 @@ struct Load {
   bool next_cw = false;  // the next load is a CW load
   bool cw = false;     // a CW load lets the previous set's last updates finish
   int offset = 0;      // trigger offset of a CW update, read with the load
+  int64_t close = -1;  // clock of the gate close of a CW set, -1 while none
   uint32_t expected_report = 0;
-  uint32_t expected_tail = 0;  // CW segments past the bound, counted when a CW load cuts the pulse
   bool reported = false;
   uint32_t seen_report = 0;
 };
@@ -131,13 +131,12 @@ struct Bench {
   int case_errors = 0;
   int64_t writes_checked = 0;
   int64_t saturating_writes = 0;
-  int64_t tail_writes = 0;
+  int64_t late_writes = 0;
   int64_t reports_checked = 0;
 
   // Loads since the last reset, and the expected o_saturations of each clock
   std::deque<Load> loads;
   std::deque<std::pair<int64_t, uint32_t>> saturation_by_clock;
-  std::deque<std::pair<int64_t, uint32_t>> tail_by_clock;
   int64_t reset_edge = -1;
   int64_t saturation_sum_window = 0;
 
@@ -147,6 +146,7 @@ struct Bench {
     dut->i_rst_n = 0;
     dut->i_load = 0;
     dut->i_cw = 0;
+    dut->i_close = 0;
     dut->eval();
   }
 
@@ -190,7 +190,6 @@ struct Bench {
       }
     }
     uint32_t counted = 0;
-    uint32_t tail = 0;
     for (int tap = 0; tap < kCopyTaps; ++tap) {
       const int phase = tap % kSegmentClocks;
       bool expect_write = false;
@@ -217,14 +216,19 @@ struct Bench {
                                        : int64_t(segment_time(start, slot.delay, kBuild));
       RotatedSlot r = rotate_slot(slot, m2, governing->gate_width, kBuild);
       ++writes_checked;
-      // A CW set's segments past the bound still play up to the next switch
-      const bool in_bound = segment_counted(start, slot.delay, governing->gate_width, kBuild);
+      // A CW set counts every segment issued up to its gate close, and
+      // after it the segments whose middle lies before the close group
+      const bool in_played = segment_counted(start, slot.delay, governing->gate_width, kBuild);
+      bool in_bound = in_played;
+      if (governing->cw) {
+        const int64_t issued = clock - kRotDepth;
+        in_bound = governing->close < 0 || issued <= governing->close ||
+                   segment_counted(start, slot.delay, close_gate(*governing), kBuild);
+      }
       if (slot.valid && in_bound) {
         counted += uint32_t(r.saturations);
         if (r.saturations) ++saturating_writes;
-      } else if (slot.valid && governing->cw) {
-        tail += uint32_t(r.saturations);
-        if (r.saturations) ++tail_writes;
+        if (r.saturations && !in_played) ++late_writes;
       }
       for (int ch = 0; ch < kChannels; ++ch) {
         const int at = (tap * kChannels + ch) * kCoefBits;
@@ -262,14 +266,8 @@ struct Bench {
       error("o_saturations " + std::to_string(int(dut->o_saturations)) + ", expected " +
             std::to_string(expect_saturations));
     }
-    uint32_t expect_tail = 0;
-    if (!tail_by_clock.empty() && tail_by_clock.back().first == clock - 1 && reset_edge != clock - 1) {
-      expect_tail = tail_by_clock.back().second;
-    }
     saturation_by_clock.emplace_back(clock, counted);
     if (saturation_by_clock.size() > 4) saturation_by_clock.pop_front();
-    tail_by_clock.emplace_back(clock, tail);
-    if (tail_by_clock.size() > 4) tail_by_clock.pop_front();
 
     // Each load's report sums o_saturations from the second clock after it,
     // the first that counts its own writes, up to the clock before the report.
@@ -277,10 +275,7 @@ struct Bench {
     check_report();
     for (Load& l : loads) {
       const int64_t first = l.clock + 2 + (l.cw ? kRotDepth : 0);
-      if (first <= clock && !l.reported) {
-        l.expected_report += expect_saturations;
-        l.expected_tail += expect_tail;
-      }
+      if (first <= clock && !l.reported) l.expected_report += expect_saturations;
     }
   }
 
@@ -291,9 +286,14 @@ struct Bench {
     for (Load& l : loads) {
       if (l.reported) continue;
       // A CW load reports the pulse it cuts short once the old set's last
-      // results are written
+      // results are written. A CW set without a next load waits for its
+      // close, and then for the counted segments of a gate that ends there.
       int64_t at = l.clock + kReportAfter + int64_t(l.gate_width);
-      if (l.next >= 0) at = std::min(at, l.next + 2 + (l.next_cw ? kRotDepth : 0));
+      if (l.cw) at = l.close < 0 ? -1 : l.close + 1 + kReportAfter;
+      if (l.next >= 0) {
+        const int64_t cut = l.next + 2 + (l.next_cw ? kRotDepth : 0);
+        at = at < 0 ? cut : std::min(at, cut);
+      }
       if (at == clock) due = &l;
     }
     if (valid != (due != nullptr)) {
@@ -305,8 +305,7 @@ struct Bench {
     ++reports_checked;
     uint32_t cpi = uint32_t((report >> 16) & 0xFFFF);
     uint32_t count = uint32_t(report & 0xFFFF);
-    const bool cut_by_cw = due->next_cw && clock == due->next + 2 + kRotDepth;
-    uint32_t expected = std::min<uint32_t>(due->expected_report + (cut_by_cw ? due->expected_tail : 0), 65535);
+    uint32_t expected = std::min<uint32_t>(due->expected_report, 65535);
     due->seen_report = count;
     if (cpi != due->cpi || count != expected) {
       char text[160];
@@ -316,10 +315,17 @@ struct Bench {
     }
   }
 
+  // Close group of a CW set, counted from its marker (the clock before the
+  // load) and held at the last group
+  static uint32_t close_gate(const Load& l) {
+    return uint32_t(std::min<int64_t>(l.close - l.clock + 1, kGroupMax));
+  }
+
   // One clock: drive, read the outputs of the clock, then the rising edge
-  void tick(bool load = false, const Load* pending = nullptr, bool reset = false) {
+  void tick(bool load = false, const Load* pending = nullptr, bool reset = false, bool close = false) {
     dut->i_rst_n = reset ? 0 : 1;
     dut->i_load = load ? 1 : 0;
+    dut->i_close = close ? 1 : 0;
     dut->i_cw = (load && pending->cw) ? 1 : 0;
     dut->i_offset = (load ? uint32_t(pending->offset) : uint32_t(rng())) & kOffsetMask;
     // A CW set is read from the shadow up to three clocks after its load
@@ -352,8 +358,9 @@ struct Bench {
     if (reset) {
       loads.clear();
       saturation_by_clock.clear();
-      tail_by_clock.clear();
       reset_edge = clock;
+    } else if (close) {
+      if (!loads.empty() && loads.back().cw && loads.back().close < 0) loads.back().close = clock;
     } else if (load) {
       if (!loads.empty()) {
         loads.back().next = clock;
@@ -375,6 +382,12 @@ struct Bench {
 
   void reset(int clocks) {
     for (int i = 0; i < clocks; ++i) tick(false, nullptr, true);
+  }
+
+  // The group of a CW run's gate close reaches the tap bank
+  void close() {
+    if (trace) std::printf("close at clock %lld\n", (long long)clock);
+    tick(false, nullptr, false, true);
   }
 
   // ===========================================================================
@@ -493,6 +506,7 @@ struct Bench {
     }
     dut->i_rst_n = 1;
     dut->i_load = 1;
+    dut->i_close = 0;
     dut->i_found = found ? 1 : 0;
     dut->i_cpi = l.cpi;
     dut->i_gate_width = l.gate_width;
@@ -743,11 +757,14 @@ void case_long_pulse_near(Bench& b) {
 // Reset mid-pulse stops the writes and drops the report, and a load in the
 // first clock after reset is taken
 // CW loads at random spacing: the old set's last results are written after
-// each load, and the new set's base values are read in steps
+// each load, and the new set's base values are read in steps. The run ends
+// with a gate close, and a close with no CW set open changes nothing.
 void case_cw(Bench& b) {
   int before = b.errors;
   b.load(b.random_load(1));
   b.run(int(b.pick(300, 600)));
+  b.close();
+  b.run(int(b.pick(20, 60)));
   for (int k = 0; k < 12; ++k) {
     Load l = b.random_load(k % 3 == 2 ? 0 : 1);
     l.cw = true;
@@ -755,7 +772,10 @@ void case_cw(Bench& b) {
     b.load(l);
     b.run(int(b.pick(40, 700)));
   }
-  b.run(2600);
+  b.close();
+  b.run(2100);
+  b.close();
+  b.run(100);
   finish_case(b, "cw_loads", before);
 }
 
@@ -779,7 +799,8 @@ void case_cw_offsets(Bench& b) {
     b.load(b.cw_load(int(b.pick(1, 2)), b.offset()));
     b.run(int(b.pick(40, 1200)));
   }
-  b.run(2600);
+  b.close();
+  b.run(2100);
   finish_case(b, "cw_offsets", before);
 }
 
@@ -794,28 +815,34 @@ void case_cw_long(Bench& b) {
   b.run(66000);
   Load last = b.cw_load(2, kOffsetMin);
   b.load(last);
-  b.run(2600);
+  b.run(66000);
+  b.close();
+  b.run(2100);
   finish_case(b, "cw_group_saturates", before);
 }
 
 // CW updates that outlast the counted segments of their played length, as a
-// late trigger or a larger gate delay makes them. Short lengths and small
-// delays put the bound early, and wild sets clamp often. The tail counts
-// when the next CW load cuts the pulse and is dropped when the report comes
-// first, as for the last set here.
+// late trigger, a larger gate delay or a late stop makes them. Short lengths
+// and small delays put that bound early, and wild sets clamp often. Every
+// segment up to the next CW load counts, and the last sets of the runs
+// here count up to the segments whose middle lies before their gate close,
+// which comes up to 2,000 clocks after the played length.
 void case_cw_tail(Bench& b) {
   int before = b.errors;
-  const int64_t tails = b.tail_writes;
-  for (int k = 0; k < 16; ++k) {
-    Load l = b.cw_load(k % 4 == 3 ? 1 : 2, b.offset());
-    l.gate_width = uint32_t(b.pick(1, 300));
-    for (Slot& s : l.slot) s.delay = int(b.pick(0, 4 * kSegmentClocks));
-    b.load(l);
-    const int played = int(l.gate_width) + kRotLead;
-    b.run(std::max(32, played + int(b.pick(0, 2000))));
+  const int64_t lates = b.late_writes;
+  for (int run = 0; run < 3; ++run) {
+    for (int k = 0; k < 6; ++k) {
+      Load l = b.cw_load(k % 4 == 3 ? 1 : 2, b.offset());
+      l.gate_width = uint32_t(b.pick(1, 300));
+      for (Slot& s : l.slot) s.delay = int(b.pick(0, 4 * kSegmentClocks));
+      b.load(l);
+      const int played = int(l.gate_width) + kRotLead;
+      b.run(std::max(32, played + int(b.pick(0, 2000))));
+    }
+    b.close();
+    b.run(2100 + int(b.pick(0, 40)));
   }
-  b.run(2600);
-  if (b.tail_writes == tails) b.error("no saturating write past the bound");
+  if (b.late_writes == lates) b.error("no counted saturating write past the played length");
   finish_case(b, "cw_tail", before);
 }
 
@@ -865,8 +892,9 @@ int main(int argc, char** argv) {
   case_cw_long(b);
   case_cw_tail(b);
 
-  std::printf("%lld writes checked, %lld with counted saturations, %lld with tail saturations, %lld reports\n",
-              (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.tail_writes,
+  std::printf("%lld writes checked, %lld with counted saturations, %lld of them past the played length, %lld "
+              "reports\n",
+              (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.late_writes,
               (long long)b.reports_checked);
   int passed = 0;
   int failed = 0;

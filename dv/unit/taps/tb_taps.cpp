@@ -288,6 +288,7 @@ struct Bench {
     dut->i_flush = 0;
     dut->i_setq_valid = 0;
     dut->i_notice = 0;
+    dut->i_gate_stop = 0;
     dut->i_cw_mode = 0;
     dut->i_gate_delay = uint32_t(rng());
     dut->i_coarse_delay = uint32_t(rng()) & 0x3FFFFFFFu;

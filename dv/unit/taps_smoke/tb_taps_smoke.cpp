@@ -608,6 +608,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_marker = 0;
   dut->i_setq_valid = 0;
   dut->i_notice = 0;
+  dut->i_gate_stop = 0;
   dut->i_cw_mode = 0;
   dut->i_gate_delay = 0;
   dut->i_coarse_delay = 0;

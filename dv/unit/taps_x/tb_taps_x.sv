@@ -59,6 +59,7 @@ module tb_taps_x;
       .i_pri           ('0),
       .i_cw_mode       (2'b00),
       .i_notice        ('0),
+      .i_gate_stop     (1'b0),
       .i_setq_valid    (setq_valid),
       .i_setq_header   (setq_header),
       .o_setq_rd_en    (setq_rd_en),
