@@ -148,10 +148,10 @@ No.   Item                                                            Reason or 
                                                                       lock in the window. A disable that comes after the old
                                                                       scene's last update has outlasted its own PRI, ahead of a
                                                                       later first window of the trigger-sourced scene, is not
-                                                                      run, because the gate then closes at the clock in which
-                                                                      the drain begins, which the Interface specification does
-                                                                      not tie to the clock of the AXI4-Lite write. Found by
-                                                                      reasoning
+                                                                      run. The gate then closes ``gate_delay`` of the old scene
+                                                                      after the first clock of the write's ``bvalid``
+                                                                      (Interface specification, section 5.5), which was found
+                                                                      by reading the RTL
 24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
                                                                       estimate (W by 8 ps, M by 30 ps). On their netlists
                                                                       ``coarse_d0`` and the X check of ``make gate`` pass in W,
@@ -292,13 +292,17 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
-      the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
-      during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8
-      ends                                                            to 4 subtracts 16 times the offset, and ``DC_ENABLE``
-                                                                      cleared and set again leaves the estimate at zero. A drift
-                                                                      of the converter offset during the run is not followed.
-                                                                      Found by reasoning, no test covers it
+40    No top-level test writes ``DC_CFG`` or ``CTRL.DC_ENABLE``       The tracker holds its settings with the estimate from the
+      during a CW run                                                 run's gate opening and takes a write made during the run
+                                                                      in the clock in which the group of the gate close reaches
+                                                                      it (Interface specification, section 5.6, Ingress unit
+                                                                      specification, section 5.3). ``unit_ingress_w`` and
+                                                                      ``_m`` check it against a model of that rule, with writes
+                                                                      of the shift and of the enable in both CW runs of the
+                                                                      bench and in pulsed mode. On the RTL before the hold
+                                                                      ``unit_ingress_w`` fails in 753 output groups. A drift
+                                                                      of the converter offset during a run is still not
+                                                                      followed
 ====  ==============================================================  ==========================================================
 
 2 CI run time

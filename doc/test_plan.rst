@@ -200,6 +200,8 @@ Envelope gate, minimum and maximum width, missing      ``top_envelope_late_burst
 envelope gives an empty tag                            ``ingress_envelope_mode``, ``ingress_envelope_miss``,
                                                        ``coarse_empty_tag``
 DC tracking outside the gate                           Ingress testbench; ``ingress_dc_tracking``
+Shift and enable written in pulsed mode and during     Ingress testbench (``unit_ingress_w``, ``_m``)
+two CW runs, held to the gate close
 Coarse delay D = 0, 1, 16,383 and 16,384               ``coarse_d*``, ``top_coarse_d*``;
                                                        ``coarse_release_d0``, ``coarse_release_dmax``
 Seven sets and tags in flight at the shortest PRI      ``top_shortest_pri``, ``coarse_random_*``;

@@ -11,6 +11,8 @@ module prt_dc_track
     input  logic   [      3:0] i_shift,
     input  group_t             i_sample,
     input  logic   [LANES-1:0] i_update,
+    input  logic               i_run,
+    input  logic               i_run_held,
     output group_t             o_dc
 );
 
@@ -55,11 +57,15 @@ module prt_dc_track
     end
   end
 
-  // A <- A - (A >>> s) + x, and dc = (A + 2^(s-1)) >>> s
+  // A <- A - (A >>> s) + x, and dc = (A + 2^(s-1)) >>> s. A CW run takes
+  // no update, and its estimate is held with the settings of its first
+  // clock, so a register write during the run waits for the gate close. The
+  // estimate register holds one clock later than A, so that it still takes
+  // the update of the last group before the gate.
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
       acc_nxt[part] = acc_r[part];
-      if (!i_enable) begin
+      if (!i_enable && !i_run) begin
         acc_nxt[part] = '0;
       end else if (update[part]) begin
         acc_nxt[part] = acc_r[part] - (acc_r[part] >>> i_shift) + ACC_W'(sample[part]);
@@ -82,7 +88,9 @@ module prt_dc_track
     end else begin
       for (int part = 0; part < PARTS; part++) begin
         acc_r[part] <= acc_nxt[part];
-        dc_r[part]  <= i_enable ? sat16(rounded[part]) : '0;
+        if (!i_run_held) begin
+          dc_r[part] <= i_enable ? sat16(rounded[part]) : '0;
+        end
       end
     end
   end

@@ -24,6 +24,7 @@ module prt_gate
     input  logic                    i_above,
     input  logic                    i_below,
     output logic                    o_hold,
+    output logic                    o_cw_hold,
 
     // Stage 30
     output group_t          o_data,
@@ -280,6 +281,10 @@ module prt_gate
   end
 
   assign o_hold = gated || (current == ST_ARMED);
+
+  // A group of a CW run's gate is at this stage
+  assign o_cw_hold = gated && ((current == ST_CW_START) || (current == ST_CW_OPEN)
+      || (current == ST_CW_NEXT) || (current == ST_CW_STOP));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -164,15 +164,27 @@ module prt_ingress
   // ===========================================================================
 
   logic hold;
+  logic cw_hold;
+  logic cw_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_hold_r <= 1'b0;
+    end else begin
+      cw_hold_r <= cw_hold;
+    end
+  end
 
   prt_dc_track u_dc (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_enable(i_ctrl.dc_enable),
-      .i_shift (i_ctrl.dc_shift),
-      .i_sample(raw_r),
-      .i_update(good_r & {LANES{!hold}}),
-      .o_dc    (dc)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (i_ctrl.dc_enable),
+      .i_shift   (i_ctrl.dc_shift),
+      .i_sample  (raw_r),
+      .i_update  (good_r & {LANES{!hold}}),
+      .i_run     (cw_hold),
+      .i_run_held(cw_hold_r),
+      .o_dc      (dc)
   );
 
   // ===========================================================================
@@ -208,6 +220,7 @@ module prt_ingress
       .i_above        (above),
       .i_below        (below),
       .o_hold         (hold),
+      .o_cw_hold      (cw_hold),
       .o_data         (o_data),
       .o_gate         (o_gate),
       .o_tag          (o_tag),

@@ -18,6 +18,7 @@ module tb_ingress
   localparam int ENV_LOW = 1000;
   localparam int ENV_MIN = 3;
   localparam int PULSES = 11;
+  localparam int CW_RUNS = 2;
 
   typedef struct {
     int reference;
@@ -89,6 +90,12 @@ module tb_ingress
   bit     in_ovr  [  LAST] [LANES];
   pulse_t pulses  [PULSES];
   int     rng;
+
+  // DC settings of each clock, and the gate of each CW run
+  bit     dc_enable_at[LAST + LATENCY];
+  int     dc_shift_at [LAST + LATENCY];
+  int     run_open    [CW_RUNS];
+  int     run_close   [CW_RUNS];
 
   function automatic int next_random();
     rng = rng ^ (rng << 13);
@@ -166,6 +173,25 @@ module tb_ingress
     in_ovr[2300][0] = 1;
     in_valid[2499][3] = 0;
 
+    // DC settings written in pulsed mode, and during both CW runs, where they
+    // wait for the gate close. The write in clock g0 + 27 of the first run
+    // still reaches its held estimate, and the second run holds a zero one.
+    for (int n = 0; n < LAST + LATENCY; n++) begin
+      dc_enable_at[n] = 1'b1;
+      dc_shift_at[n] = DC_SHIFT;
+    end
+    for (int n = 560; n < 1250; n++) dc_shift_at[n] = 5;
+    for (int n = 1200; n < 1230; n++) dc_enable_at[n] = 1'b0;
+    for (int n = 1347; n < LAST + LATENCY; n++) dc_shift_at[n] = 3;
+    for (int n = 1400; n < LAST + LATENCY; n++) dc_shift_at[n] = 2;
+    for (int n = 1600; n < 1800; n++) dc_enable_at[n] = 1'b0;
+    for (int n = 2290; n < 2400; n++) dc_enable_at[n] = 1'b0;
+    for (int n = 2450; n < LAST + LATENCY; n++) dc_shift_at[n] = 6;
+    run_open[0]  = 1320;
+    run_close[0] = 2130;
+    run_open[1]  = 2300;
+    run_close[1] = 2500;
+
     // Each part of a CW gate runs to the next update's start or to the stop
     for (int p = 0; p < PULSES; p++) begin
       if (pulses[p].cw) begin
@@ -199,8 +225,40 @@ module tb_ingress
     return int'(value);
   endfunction
 
-  function automatic longint dc_of(longint acc);
-    return sat16((acc + (longint'(1) << (DC_SHIFT - 1))) >>> DC_SHIFT);
+  function automatic longint dc_of(longint acc, int shift);
+    if (shift == 0) return sat16(acc);
+    return sat16((acc + (longint'(1) << (shift - 1))) >>> shift);
+  endfunction
+
+  // CW run whose gate holds group m, or whose held estimate group m takes
+  function automatic int cw_gate_run(int m);
+    for (int r = 0; r < CW_RUNS; r++) begin
+      if (m >= run_open[r] && m < run_close[r]) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic int cw_held_run(int m);
+    for (int r = 0; r < CW_RUNS; r++) begin
+      if (m >= run_open[r] + 2 && m <= run_close[r] + 2) return r;
+    end
+    return -1;
+  endfunction
+
+  // Estimate subtracted from group m, with the register values of each clock
+  function automatic longint estimate(int m, const ref longint hist[LAST][LANES], int lane);
+    int run;
+    int at;
+    longint acc;
+    run = cw_held_run(m);
+    if (run >= 0) begin
+      at  = run_open[run] + 28;
+      acc = hist[run_open[run]-1][lane];
+    end else begin
+      at  = m + 26;
+      acc = (m >= 3) ? hist[m-3][lane] : 0;
+    end
+    return dc_enable_at[at] ? dc_of(acc, dc_shift_at[at]) : 0;
   endfunction
 
   function automatic bit good_of(int m, int lane);
@@ -261,8 +319,8 @@ module tb_ingress
       for (int lane = 0; lane < LANES; lane++) begin
         longint dc_re;
         longint dc_im;
-        dc_re = (m >= 3) ? dc_of(hist_re[m-3][lane]) : 0;
-        dc_im = (m >= 3) ? dc_of(hist_im[m-3][lane]) : 0;
+        dc_re = estimate(m, hist_re, lane);
+        dc_im = estimate(m, hist_im, lane);
         cor_re[lane] = good_of(m, lane) ? sat16(in_re[m][lane] - dc_re) : 0;
         cor_im[lane] = good_of(m, lane) ? sat16(in_im[m][lane] - dc_im) : 0;
       end
@@ -320,11 +378,16 @@ module tb_ingress
         end
       end
 
-      // Tracker update outside the gate and the arming window
+      // Tracker update outside the gate and the arming window, with the
+      // settings of clock m + 28; a CW gate neither updates nor clears it
       for (int lane = 0; lane < LANES; lane++) begin
-        if (good_of(m, lane) && phase[m] == 0) begin
-          acc_re[lane] = acc_re[lane] - (acc_re[lane] >>> DC_SHIFT) + in_re[m][lane];
-          acc_im[lane] = acc_im[lane] - (acc_im[lane] >>> DC_SHIFT) + in_im[m][lane];
+        if (cw_gate_run(m) >= 0) begin
+        end else if (!dc_enable_at[m+28]) begin
+          acc_re[lane] = 0;
+          acc_im[lane] = 0;
+        end else if (good_of(m, lane) && phase[m] == 0) begin
+          acc_re[lane] = acc_re[lane] - (acc_re[lane] >>> dc_shift_at[m+28]) + in_re[m][lane];
+          acc_im[lane] = acc_im[lane] - (acc_im[lane] >>> dc_shift_at[m+28]) + in_im[m][lane];
         end
         hist_re[m][lane] = acc_re[lane];
         hist_im[m][lane] = acc_im[lane];
@@ -402,6 +465,10 @@ module tb_ingress
       adc_ovr   = '0;
     end
 
+    if (m < LAST + LATENCY) begin
+      ctrl.dc_enable = dc_enable_at[m];
+      ctrl.dc_shift  = 4'(dc_shift_at[m]);
+    end
     gate_cmd  = '0;
     gate_stop = 1'b0;
     for (int p = 0; p < PULSES; p++) begin
