@@ -224,12 +224,13 @@ module prt_tap_rotator
   // In the step window every lane issues each of its taps once, and the
   // issue of a stepping tap is its step update. The new delay takes effect
   // at the end of the issue clock, the origin one clock later, the moment
-  // offset two, B0 and B1 four and W0 and W1 six clocks later, each before
-  // the tap's next update reads it. A load drops the re-base in flight.
+  // offset two, B0 and B1 five and W0 and W1 six clocks later. The next
+  // update of the tap reads the new moments from its lane and the rest from
+  // the base registers. A load drops the re-base in flight.
   localparam int REBASE_LAST = 6;
   localparam int REBASE_ORIGIN = 1;
   localparam int REBASE_OFFSET = 2;
-  localparam int REBASE_MOMENTS = 4;
+  localparam int REBASE_MOMENTS = 5;
   localparam int REBASE_COEFS = 6;
 
   logic [ROT_LANES-1:0][   REBASE_LAST:1]                 rebase_q;

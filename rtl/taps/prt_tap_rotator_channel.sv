@@ -36,8 +36,8 @@ module prt_tap_rotator_channel
     input logic signed [SINE_W-1:0] i_cos,
     input logic signed [SINE_W-1:0] i_sin,
 
-    // New base values of a step update, B0 and B1 in stage 3, W0 and W1 in
-    // stage 6
+    // New base values of a step update, B0 and B1 registered after stage 4,
+    // W0 and W1 in stage 6
     output moment_t    o_base_b0,
     output moment_t    o_base_b1,
     output base_coef_t o_base_w0,
@@ -231,8 +231,9 @@ module prt_tap_rotator_channel
 
   // B0' = clamp32(B0 + s k (B0 + B1)) and B1' = clamp32(B1 - s k (B0 + B1)).
   // The sum is taken at stage 2, its product by s k at stage 3 and the clamp
-  // at stage 4, in time for the tap's next update, which reads its moments
-  // in its stage 1. The registers load only for a step update, and the
+  // at stage 4. The tap's next update reads its moments in its stage 1, one
+  // clock after this result is registered, and the lane passes the result
+  // to it directly. The registers load only for a step update, and the
   // moments pass two of them, because the lane can issue step updates in
   // consecutive clocks.
   localparam int MOMENT_SUM_W = MOMENT_W + 1;
@@ -319,14 +320,23 @@ module prt_tap_rotator_channel
     end
   end
 
-  assign o_base_b0.re = clamp32(moment_new[0]);
-  assign o_base_b0.im = clamp32(moment_new[1]);
-  assign o_base_b1.re = clamp32(moment_new[2]);
-  assign o_base_b1.im = clamp32(moment_new[3]);
+  // The new moments are registered here, so the base registers and the
+  // lane's bypass take them from a register
+  moment_t base_b0_r;
+  moment_t base_b1_r;
 
   always_ff @(posedge i_clk) begin
     moment_sat_r <= moment_step_q[4] ? moment_sat : '0;
+    if (moment_step_q[4]) begin
+      base_b0_r.re <= clamp32(moment_new[0]);
+      base_b0_r.im <= clamp32(moment_new[1]);
+      base_b1_r.re <= clamp32(moment_new[2]);
+      base_b1_r.im <= clamp32(moment_new[3]);
+    end
   end
+
+  assign o_base_b0 = base_b0_r;
+  assign o_base_b1 = base_b1_r;
 
   // ===========================================================================
   // Stage 4: operands

@@ -38,7 +38,7 @@ module prt_tap_rotator_lane
     input logic                           i_step_down,
 
     // Local time of the update issued one clock before, and the new base
-    // values of a step update, B0 and B1 four clocks and W0 and W1 six
+    // values of a step update, B0 and B1 five clocks and W0 and W1 six
     // clocks after its issue
     output logic signed [ORIGIN_W-1:0] o_local_time,
     output moment_t     [CHANNELS-1:0] o_base_b0,
@@ -68,6 +68,8 @@ module prt_tap_rotator_lane
   // round(pi 2^16) and round(2 pi 2^16)
   localparam int PI_FACTOR = 205_887;
   localparam int TWO_PI_FACTOR = 411_775;
+
+  localparam int MOMENT_BYPASS_STAGE = LANE_TAPS + 1;
 
   localparam int PHASE_SPLIT = 10;
   localparam int BETA_SPLIT = 14;
@@ -142,12 +144,22 @@ module prt_tap_rotator_lane
   base_coef_t [CHANNELS-1:0] w0_r;
   base_coef_t [CHANNELS-1:0] w1_r;
 
+  // The moments of a step update are written to the base registers one
+  // clock after the next update of the tap reads them, so that update takes
+  // them from the channels
+  logic                      rebase_moments;
+
+  assign rebase_moments = step_q[MOMENT_BYPASS_STAGE] && (tap_q[MOMENT_BYPASS_STAGE] == tap_q[1]);
+
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
       beta_r <= i_beta[i_tap];
       c_r    <= i_c[i_tap];
     end
-    if (valid_q[1]) begin
+    if (valid_q[1] && rebase_moments) begin
+      b0_r <= o_base_b0;
+      b1_r <= o_base_b1;
+    end else if (valid_q[1]) begin
       b0_r <= i_b0[tap_q[1]];
       b1_r <= i_b1[tap_q[1]];
     end
