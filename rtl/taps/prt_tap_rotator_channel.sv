@@ -20,8 +20,8 @@ module prt_tap_rotator_channel
     input moment_t                     i_b0,
     input moment_t                     i_b1,
 
-    // A step update in stage 2, and its count and direction in stage 3 for
-    // the moment transform and in stage 5 for the operand transform
+    // A step update in stage 2, and its count and direction in stage 2 for
+    // the moment transform and in stage 4 for the operand transform
     input logic                    i_moment_step,
     input logic [STEP_COUNT_W-1:0] i_moment_count,
     input logic                    i_moment_down,
@@ -36,8 +36,8 @@ module prt_tap_rotator_channel
     input logic signed [SINE_W-1:0] i_cos,
     input logic signed [SINE_W-1:0] i_sin,
 
-    // New base values of a step update, B0 and B1 in stage 3, W0 and W1 in
-    // stage 6
+    // New base values of a step update, B0 and B1 registered after stage 4,
+    // W0 and W1 in stage 6
     output moment_t    o_base_b0,
     output moment_t    o_base_b1,
     output base_coef_t o_base_w0,
@@ -231,8 +231,9 @@ module prt_tap_rotator_channel
 
   // B0' = clamp32(B0 + s k (B0 + B1)) and B1' = clamp32(B1 - s k (B0 + B1)).
   // The sum is taken at stage 2, its product by s k at stage 3 and the clamp
-  // at stage 4, in time for the tap's next update, which reads its moments
-  // in its stage 1. The registers load only for a step update, and the
+  // at stage 4. The tap's next update reads its moments in its stage 1, one
+  // clock after this result is registered, and the lane passes the result
+  // to it directly. The registers load only for a step update, and the
   // moments pass two of them, because the lane can issue step updates in
   // consecutive clocks.
   localparam int MOMENT_SUM_W = MOMENT_W + 1;
@@ -279,8 +280,18 @@ module prt_tap_rotator_channel
   logic        [              3:0] moment_sat;
   logic        [              3:0] moment_sat_r;
 
+  // The count and direction are registered in each channel, which keeps the
+  // nets that they drive short. The copies are kept, because synthesis would
+  // otherwise join the equal registers of the channels.
+  (* keep *)logic        [ STEP_COUNT_W-1:0] moment_count_r;
+  (* keep *)logic                            moment_down_r;
+
   always_ff @(posedge i_clk) begin
     moment_step_q[3] <= i_moment_step;
+    if (i_moment_step) begin
+      moment_count_r <= i_moment_count;
+      moment_down_r  <= i_moment_down;
+    end
     moment_step_q[4] <= moment_step_q[3];
     if (i_moment_step) begin
       for (int part = 0; part < 4; part++) begin
@@ -292,7 +303,7 @@ module prt_tap_rotator_channel
     if (moment_step_q[3]) begin
       step_moment_q <= step_moment_r;
       for (int part = 0; part < 2; part++) begin
-        moment_product_r[part] <= moment_step(moment_sum_r[part], i_moment_count, i_moment_down);
+        moment_product_r[part] <= moment_step(moment_sum_r[part], moment_count_r, moment_down_r);
       end
     end
   end
@@ -309,14 +320,23 @@ module prt_tap_rotator_channel
     end
   end
 
-  assign o_base_b0.re = clamp32(moment_new[0]);
-  assign o_base_b0.im = clamp32(moment_new[1]);
-  assign o_base_b1.re = clamp32(moment_new[2]);
-  assign o_base_b1.im = clamp32(moment_new[3]);
+  // The new moments are registered here, so the base registers and the
+  // lane's bypass take them from a register
+  moment_t base_b0_r;
+  moment_t base_b1_r;
 
   always_ff @(posedge i_clk) begin
     moment_sat_r <= moment_step_q[4] ? moment_sat : '0;
+    if (moment_step_q[4]) begin
+      base_b0_r.re <= clamp32(moment_new[0]);
+      base_b0_r.im <= clamp32(moment_new[1]);
+      base_b1_r.re <= clamp32(moment_new[2]);
+      base_b1_r.im <= clamp32(moment_new[3]);
+    end
   end
+
+  assign o_base_b0 = base_b0_r;
+  assign o_base_b1 = base_b1_r;
 
   // ===========================================================================
   // Stage 4: operands
@@ -343,9 +363,14 @@ module prt_tap_rotator_channel
     end
   end
 
+  (* keep *)logic [STEP_COUNT_W-1:0] operand_count_r;
+  (* keep *)logic                    operand_down_r;
+
   always_ff @(posedge i_clk) begin
     operand_r <= operand;
     operand_sat_r <= operand_sat;
+    operand_count_r <= i_operand_count;
+    operand_down_r <= i_operand_down;
   end
 
   // ===========================================================================
@@ -383,8 +408,8 @@ module prt_tap_rotator_channel
     operand_q <= operand_r;
     operand_sat_q <= operand_sat_r;
     moment_sat_q <= moment_sat_r;
-    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, i_operand_count, i_operand_down);
-    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, i_operand_count, i_operand_down);
+    step_re_r <= operand_step(operand_r[0].re, operand_r[1].re, operand_count_r, operand_down_r);
+    step_im_r <= operand_step(operand_r[0].im, operand_r[1].im, operand_count_r, operand_down_r);
   end
 
   // ===========================================================================
