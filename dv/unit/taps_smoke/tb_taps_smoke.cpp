@@ -35,6 +35,7 @@ static const int CNT_SET_STALE = 11;
 static const int CNT_DROPPED = 18;
 static const int WINDOW_CLOCKS = 2048;
 static const int GUARD_CLOCKS = 64;
+static const int CLOSE_AFTER_STOP = 9;
 static const int STEP_GROUPS = BUILD_M ? 16384 : 4096;
 static const int DELAY_MAX = BUILD_M ? 2046 : 8190;
 static const int COEF_MAX = (1 << 17) - 1;
@@ -140,6 +141,7 @@ struct Scenario {
   int gate_width = 0;
   int pri = 0;
   bool internal = false;
+  int gate_stop = -1;
   std::vector<int> dropped;
   std::vector<Group> data;
   std::vector<Marker> markers;
@@ -678,6 +680,10 @@ static Scenario cw_steps_scenario() {
     scenario.queue.push_back({update == 0 ? 10 : marker.group - scenario.pri + 40, marker.set});
     scenario.markers.push_back(marker);
   }
+
+  // The run ends with a gate stop whose close group is the one that the next
+  // update would have switched at, so the last update is reported
+  scenario.gate_stop = first + updates * scenario.pri - CLOSE_AFTER_STOP;
   return scenario;
 }
 
@@ -907,6 +913,7 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
         dut->i_coarse_delay = marker.bank ? (coarse << 15) | other_coarse : (other_coarse << 15) | coarse;
       }
     }
+    dut->i_gate_stop = clock == scenario.gate_stop;
     bool flush = false;
     for (int flush_clock : scenario.flushes) {
       flush = flush || flush_clock == clock;
