@@ -13,8 +13,8 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes, and item 37 those of the saturation count at
-the end of a continuous-wave update.
+pulsed and continuous-wave scenes, and item 37 those of the saturation count of
+the last update of a continuous-wave run ended by a disable.
 
 The following table lists the open items.
 
@@ -148,10 +148,10 @@ No.   Item                                                            Reason or 
                                                                       lock in the window. A disable that comes after the old
                                                                       scene's last update has outlasted its own PRI, ahead of a
                                                                       later first window of the trigger-sourced scene, is not
-                                                                      run, because the gate then closes at the clock in which
-                                                                      the drain begins, which the Interface specification does
-                                                                      not tie to the clock of the AXI4-Lite write. Found by
-                                                                      reasoning
+                                                                      run. The gate then closes ``gate_delay`` of the old scene
+                                                                      after the first clock of the write's ``bvalid``
+                                                                      (Interface specification, section 5.5), which was found
+                                                                      by reading the RTL
 24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
                                                                       estimate (W by 8 ps, M by 30 ps). On their netlists
                                                                       ``coarse_d0`` and the X check of ``make gate`` pass in W,
@@ -271,39 +271,38 @@ No.   Item                                                            Reason or 
                                                                       never reaches, and a simulation-only saturation of the
                                                                       rotator report age are excluded with their reasons (Test
                                                                       plan, section 7.4)
-37    The saturation count of a CW update that ends without a next    The rotator counts its segments up to the gate bound of
-      CW load, or that outlasts its PRI by more than 2,060 clocks,    the Tap Bank specification, section 11.5, and drops those
-      differs from the bit-true model                                 played past it (section 12.7). The model counts every
-                                                                      segment up to the next switch, or up to the gate close for
-                                                                      the last update of a run. ``top_cw_sat_end_w`` and ``_m``
-                                                                      show it in the record of an update whose coefficient
-                                                                      clamps late (Test plan, section 3.14). The record holds
-                                                                      111 (W) and 296 (M) against 86 and 208 of the model when a
-                                                                      disable ends the run with the tap 100 groups deep, because
-                                                                      the model leaves out the segments that play the echo after
-                                                                      the gate close. It holds 92 and 240 against 97 and 260
-                                                                      when a loss of lock ends it with the tap at delay 1,
-                                                                      because the rotator leaves out the 18 groups that the gate
-                                                                      stays open past the PRI. Before a swap whose first update
-                                                                      comes 3,000 clocks after the old PRI, by a longer PRI or a
-                                                                      larger ``gate_delay``, it holds 86 and 248 against 565 and
-                                                                      1,840, and 88 and 232 against 590 and 1,828. Every count
-                                                                      seen is that of the segments inside one PRI of transmit
-                                                                      samples. ``COEF_SAT`` and every output clock match the
-                                                                      model. Both lines are listed as known
+37    The saturation count of a CW update that a disable ends         The rotator counts a segment of the run's last update when
+      differs from the bit-true model                                 the transmit sample at its middle lies before the gate
+                                                                      close, as a pulsed set does at its gate end (Tap Bank
+                                                                      specification, sections 11.5 and 12.7). The model counts
+                                                                      only the segments that begin before the close group, and
+                                                                      leaves out those that play the echo of the last gated
+                                                                      samples through a tap of nonzero delay. The Interface
+                                                                      specification, section 5.4, counts every rotated
+                                                                      coefficient that saturates and does not name the segments
+                                                                      of a run's last update. With the tap 100 samples (W) or
+                                                                      400 samples (M) deep the record holds 111 and 296 against
+                                                                      86 and 208 of the model. The loss of lock and both swaps
+                                                                      of ``top_cw_sat_end_w`` and ``_m`` match the model, as do
+                                                                      ``COEF_SAT`` and every output clock (Test plan, section
+                                                                      3.14). Both lines are listed as known
 38    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
       than their whole range                                          rate, D follows from the placement of the scene (at most
                                                                       3,403 clocks), extra path lengths are at most 27 m, every
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
-      the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
-      during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8
-      ends                                                            to 4 subtracts 16 times the offset, and ``DC_ENABLE``
-                                                                      cleared and set again leaves the estimate at zero. A drift
-                                                                      of the converter offset during the run is not followed.
-                                                                      Found by reasoning, no test covers it
+40    No top-level test writes ``DC_CFG`` or ``CTRL.DC_ENABLE``       The tracker holds its settings with the estimate from the
+      during a CW run                                                 run's gate opening and takes a write made during the run
+                                                                      in the clock in which the group of the gate close reaches
+                                                                      it (Interface specification, section 5.6, Ingress unit
+                                                                      specification, section 5.3). ``unit_ingress_w`` and
+                                                                      ``_m`` check it against a model of that rule, with writes
+                                                                      of the shift and of the enable in both CW runs of the
+                                                                      bench and in pulsed mode. On the RTL before the hold
+                                                                      ``unit_ingress_w`` fails in 753 output groups. A drift
+                                                                      of the converter offset during a run is still not
+                                                                      followed
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -75,6 +75,19 @@ package prt_taps_pkg;
   localparam int NOTICE_DEPTH = 8;
   localparam int LEAD_TIME_W = 18;
 
+  // ===========================================================================
+  // Integer-delay steps
+  // ===========================================================================
+
+  // The rotators decide an instant one clock before its lead starts, and a
+  // step ends with the coefficient switch two clocks after the exchange. The
+  // step update of a tap is written in the last four clocks, its segment's
+  // first group lying up to three groups before the step group.
+  localparam int STEP_DECISION_CLOCKS = LEAD_TO_MARKER + 1;
+  localparam int STEP_COEF_SWITCH = LEAD_SWAP + 2;
+  localparam int STEP_PENDING_FIRST = STEP_COEF_SWITCH - 3;
+  localparam int DROPPED_MAX = 2 ** MEMBERS_W - 1;
+
   // Frame phase and number of the spare schedule, counted at the access
   localparam int SPARE_FRAMES = 8;
   localparam int SPARE_PHASE_W = FRAME_PHASE_W + $clog2(SPARE_FRAMES);
@@ -121,11 +134,26 @@ package prt_taps_pkg;
   localparam int ROT_SAT_W = 7;
   localparam int REPORT_SAT_W = 16;
 
+  // Integer-delay steps of the rotator: the scene's early window, the
+  // per-tap time origin and the accumulator of the delay drift
+  localparam int EARLY_W = $clog2(EARLY_MAX_CLOCKS + 1);
+  localparam int ORIGIN_W = LOCAL_W + 2;
+  localparam int DRIFT_W = 26;
+  localparam int DRIFT_SUM_W = ALPHA_W;
+  localparam int INSTANT_W = 5;
+  localparam int INSTANT_GROUP_W = 18;
+
   // ===========================================================================
   // Types
   // ===========================================================================
 
   typedef group_t [WORD_GROUPS-1:0] word_t;
+
+  // Base coefficient of a rotator tap, in the operand unit 2^-21
+  typedef struct packed {
+    logic signed [OPERAND_W-1:0] im;
+    logic signed [OPERAND_W-1:0] re;
+  } base_coef_t;
 
   typedef cplx16_t [LANES-1:0] lanes_t;
 
