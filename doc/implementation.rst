@@ -888,6 +888,21 @@ synthesized by the same script, meets the estimate by 4 ps on the same path
 bound checker of section 7 passed all 296 checks on the synthesized netlist
 of f7134f8 with no assertion failure.
 
+The ingress unit with the DC hold of a CW run (Ingress unit specification,
+section 5.3) was synthesized alone by the synthesis script of ``make synth``
+with two threads, and the ingress of the RTL before the hold (f896f60)
+beside it. It meets the estimate by 1 ps in both builds (17,138 cells in W
+and 17,012 in M), against 20 ps and 12 ps before the hold (16,880 and 16,799
+cells). The latest path is the same in all four runs, from ``dc_shift`` of
+the input port ``i_ctrl`` to the accumulator of ``u_dc``, with an unbuffered
+slack that moves from −164.5 to −196.4 ps in W and from −196.1 to
+−188.7 ps in M. In the RTL the hold adds no logic between ``dc_shift`` and
+the accumulator, only a term to the condition that clears it. The layout of ec7a89e closed the unit at +117.7 ps
+(W) and +88.9 ps (M) of WC setup. The rotator with the CW count up to the
+gate close was synthesized in the same way, with the figures in the Tap
+Bank specification, section 11.9. Neither unit was laid out again, and the
+top was not synthesized on this RTL.
+
 10 Not run
 ==========
 
@@ -907,4 +922,7 @@ The following were not run, and each stands as an open item:
   check with scene traffic;
 - ``make synth`` and ``make gate`` as one call each (sections 3 and 7 list
   how their scripts were run);
-- ``coarse_d0`` on any M top netlist of version 1.1 or 1.2 (section 7).
+- ``coarse_d0`` on any M top netlist of version 1.1 or 1.2 (section 7);
+- layout and synthesis of the top, and layout of ``prt_ingress``,
+  ``prt_tap_rotator`` and ``prt_taps_c1``, on the RTL with the DC hold of a
+  CW run and the CW count up to the gate close (section 9).
