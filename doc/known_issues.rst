@@ -148,10 +148,13 @@ No.   Item                                                            Reason or 
                                                                       lock in the window. A disable that comes after the old
                                                                       scene's last update has outlasted its own PRI, ahead of a
                                                                       later first window of the trigger-sourced scene, is not
-                                                                      run. The gate then closes ``gate_delay`` of the old scene
-                                                                      after the first clock of the write's ``bvalid``
-                                                                      (Interface specification, section 5.5), which was found
-                                                                      by reading the RTL
+                                                                      run by a line of the test list. The gate then closes
+                                                                      ``gate_delay`` of the old scene after the first clock of
+                                                                      the write's ``bvalid`` (Interface specification, section
+                                                                      5.5). A check run once in W outside the test list, with
+                                                                      two handshake timings of the write, matched the bit-true
+                                                                      model with that close and differed from it with the close
+                                                                      1 to 3 clocks earlier or later
 24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
                                                                       estimate (W by 8 ps, M by 30 ps). On their netlists
                                                                       ``coarse_d0`` and the X check of ``make gate`` pass in W,
