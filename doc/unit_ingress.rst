@@ -166,10 +166,10 @@ update with group c, which loads A with zero instead when ``dc_enable`` is
 low. A pulsed gate holds nothing, so pulsed scenes and the clocks before
 and after a run are unchanged.
 
-The hold is built from two flags of ``prt_gate``. The first, high in the
-clock in which a group of a CW gate is at stage 28, blocks the load of
-zero. The second is the first delayed by one clock and holds the estimate
-register, so that the held estimate includes the update by group g0 − 1.
+The hold is built from one flag of ``prt_gate``, high in the clock in which
+a group of a CW gate is at stage 28, which blocks the load of zero. Its copy
+one clock later holds the estimate register, so that the held estimate
+includes the update by group g0 − 1.
 
 6 Gate
 ======
