@@ -186,8 +186,7 @@ def build_model(build_dir, jobs):
     out = build_dir / "model" / "model_check"
     out.parent.mkdir(parents=True, exist_ok=True)
     command = ["g++", "-std=c++17", "-O2", "-Wall", "-I", str(ROOT / "dv" / "model"),
-               str(ROOT / "dv" / "model" / "model_check.cpp"),
-               str(ROOT / "dv" / "model" / "cw_refresh.cpp")] + MODEL_SOURCES + ["-o", str(out)]
+               str(ROOT / "dv" / "model" / "model_check.cpp")] + MODEL_SOURCES + ["-o", str(out)]
     ok = run_logged(command, build_dir / "model" / "build.log", ROOT)
     return out if ok else None
 

@@ -240,14 +240,12 @@ def run_test_list(build_dir, jobs, taken, left_out, record_costs):
     log = build_dir / "tests.log"
     # The 200-scene lines of the accuracy target repeat the random-scene test
     # on more seeds and add no coverage, and so do the full-range scenes with
-    # intra-pulse Doppler, the full-range CW scenes and the model lines of the
-    # CW refresh. Line 0 of the 200-scene test runs under make long and is
-    # listed in left_out.txt.
+    # intra-pulse Doppler and the full-range CW scenes. Line 0 of the
+    # 200-scene test runs under make long and is listed in left_out.txt.
     status = logged([sys.executable, ROOT / "dv" / "run_tests.py", "--build-dir", build_dir,
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
                      "--skip", "top_rms_error_200_w_[1-7]", "--skip", "top_full_doppler_[wm]_*",
                      "--skip", "top_full_cw_[wm]_*", "--skip", "top_full_cw_format_[wm]_*",
-                     "--skip", "model_cw_refresh_*",
                      "--skip", "top_full_scenes_[wm]_[1-7]",
                      "--skip", ",".join(taken + left_out)] + (["--record-costs"] if record_costs else []),
                     log, ROOT, env=env)

@@ -10,7 +10,6 @@
 #include <set>
 #include <string>
 
-#include "cw_refresh.h"
 #include "prt_clutter.h"
 #include "prt_cw.h"
 #include "prt_rotator.h"
@@ -503,13 +502,13 @@ void check_rotator() {
   r = rotate_slot(s, 2, 0, Build::W);
   expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: delay moment");
 
-  // The moment time runs from the middle h = S * G: with G = 1 in W, h = 4
-  // and m2 = 2 give t2 = -2, one sample before the middle, so 2 LSB move back
-  expect(moment_time(2, 1, Build::W) == -2 && moment_time(0, 30000, Build::W) == -120000 &&
-             moment_time(kLocalTimeMax, 65535, Build::M) == 458752,
-         "rotator: moment time from the middle");
-  r = rotate_slot(s, 2, 1, Build::W);
-  expect(same(r.w0[0], 102, 0) && same(r.w1[0], 48, 0), "rotator: delay moment before the middle");
+  // The moment time runs from the tap's origin r: 0 from the load, and a
+  // pulsed m2 clamped to 0 gives t2 = 0 whatever r is
+  expect(moment_time(2, 0, true) == 2 && moment_time(100, 96, true) == 4 && moment_time(0, -6, true) == 0 &&
+             moment_time(0, -6, false) == 6 && moment_time(-40, 8, false) == -48,
+         "rotator: moment time from the origin");
+  r = rotate_slot(s, 2, 30000, Build::W);
+  expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: no middle reference");
 
   // Phase moment: m = 2,048 and B0 = 2^28 give -j * 2*pi*m*B0 = -j * 1,608.5 LSB
   s = still_slot({0, 0}, {0, 0});
@@ -547,14 +546,15 @@ void check_rotator() {
          "rotator: local time and its clamp at 0");
 
   // Pulse count: C = -2^31 at d = 0 in W and a gate of 2,048 clocks give
-  // m2 = 32j + 15 for j = 0 to 511 and t2 = m2 - 8,192. W0.re clamps for
-  // t2 >= 1,024 or t2 <= -1,025 and W1.re for t2 <= -1,024 or t2 >= 1,025,
-  // 448 segments each, and clamp24 adds nothing to either.
+  // m2 = t2 = 32j + 15 for j = 0 to 511 and mC = -2,048*t2, so W0.re =
+  // 128*t2 clamps for t2 >= 1,024 and W1.re = -128*t2 for t2 >= 1,025,
+  // j = 32 to 511 for both, 480 segments each
   CoefSet set;
   set.present = true;
   set.slot[0] = still_slot({0, 0}, {0, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].c[0].re = -(int64_t(1) << 31);
-  expect(rotator_saturations(set, 2048, Build::W) == 896, "rotator: saturations of one pulse");
+  expect(rotator_saturations(set, 2048, Build::W) == 960, "rotator: saturations of one pulse");
   set.slot[0].c[0].re = 0;
   set.slot[0].w0[0] = {131071, -131072};
   expect(!set.slot[0].moving() && rotator_saturations(set, 2048, Build::W) == 0,
@@ -569,31 +569,35 @@ void check_rotator() {
          "rotator: counted segments end with the gate");
 
   // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re for
-  // t2 >= 387. A gate of 2,048 clocks reaches t2 = 8,177 and counts 244
-  // segments, one of 30,000 clocks reaches t2 = 119,985 and counts 3,738.
+  // t2 >= 387. Segment 4j has m2 = t2 = 32j - 16,365 from j = 512 on, so
+  // W1.re clamps from j = 524. A gate of 2,048 clocks counts up to j =
+  // 1,023 (500 segments), one of 30,000 clocks up to j = 8,011 (7,488).
   set.slot[0] = still_slot({72, 0}, {131000, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 244 &&
-             rotator_saturations(set, 30000, Build::W) == 3738,
+  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 500 &&
+             rotator_saturations(set, 30000, Build::W) == 7488,
          "rotator: late saturations of the largest delay in a long gate");
 
   // Report cut short by the next load, D clocks after the pulse's own: the
   // results written up to that load are segments a <= D - 14. The slot of
-  // the pulse count above sits on tap 0 (a = 4j) and tap 3 (a = 4j - 3), and
-  // clamps from the first segment of each, 1,794 components in all.
+  // the pulse count above sits on tap 0 (a = 4j, clamping for j = 32 to 511)
+  // and tap 3 (a = 4j - 3, m2 = 32j - 9, clamping for j = 33 to 512), 1,920
+  // components in all.
   set.slot[0] = still_slot({0, 0}, {0, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].c[0].re = -(int64_t(1) << 31);
   set.slot[3] = set.slot[0];
   const int full = rotator_saturations(set, 2048, Build::W);
-  expect(full == 1794, "rotator cut: whole pulse on taps 0 and 3");
-  expect(rotator_saturations(set, 2048, Build::W, 32) == 22 && rotator_saturations(set, 2048, Build::W, 141) == 130 &&
-             rotator_saturations(set, 2048, Build::W, 142) == 132 &&
-             rotator_saturations(set, 2048, Build::W, 146) == 136 &&
-             rotator_saturations(set, 2048, Build::W, 1014) == 898,
+  expect(full == 1920, "rotator cut: whole pulse on taps 0 and 3");
+  expect(rotator_saturations(set, 2048, Build::W, 32) == 0 && rotator_saturations(set, 2048, Build::W, 141) == 0 &&
+             rotator_saturations(set, 2048, Build::W, 142) == 2 &&
+             rotator_saturations(set, 2048, Build::W, 146) == 6 &&
+             rotator_saturations(set, 2048, Build::W, 1014) == 874,
          "rotator cut: segments written up to the next load");
-  expect(rotator_saturations(set, 2048, Build::W, 2057) == 1790 &&
-             rotator_saturations(set, 2048, Build::W, 2058) == 1792 &&
+  expect(rotator_saturations(set, 2048, Build::W, 2057) == 1916 &&
+             rotator_saturations(set, 2048, Build::W, 2058) == 1918 &&
              rotator_saturations(set, 2048, Build::W, 2061) == full,
          "rotator cut: the last counted segments of each phase");
 
@@ -604,21 +608,21 @@ void check_rotator() {
              rotator_saturations(set, 2048, Build::W, 40000) == full,
          "rotator cut: a next load after the full report");
 
-  // In M, m2 = 8j + 3 and t2 = m2 - 2,048 on tap 0 clamp both components up
-  // to t2 = -1,025 and again from 1,024, so the first 128 segments count
-  // before a load at 526. The largest delay in W clamps W1.re only after
-  // the middle of a long gate.
+  // In M, m2 = t2 = 8j + 3 on tap 0 clamps both components from j = 128 to
+  // 511, so a load at 526 (segments up to j = 128) cuts the count to 2. The
+  // largest delay in W clamps W1.re from j = 524 on.
   set.slot[3] = Slot{};
-  expect(rotator_saturations(set, 2048, Build::M) == 512 && rotator_saturations(set, 2048, Build::M, 525) == 256 &&
-             rotator_saturations(set, 2048, Build::M, 526) == 256 &&
-             rotator_saturations(set, 2048, Build::M, 1038) == 256,
+  expect(rotator_saturations(set, 2048, Build::M) == 768 && rotator_saturations(set, 2048, Build::M, 525) == 0 &&
+             rotator_saturations(set, 2048, Build::M, 526) == 2 &&
+             rotator_saturations(set, 2048, Build::M, 1038) == 258,
          "rotator cut: build M");
   set.slot[0] = still_slot({72, 0}, {131000, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 30000, Build::W, 4110) == 0 &&
-             rotator_saturations(set, 30000, Build::W, 32057) == 3737 &&
-             rotator_saturations(set, 30000, Build::W, 32058) == 3738,
+  expect(rotator_saturations(set, 30000, Build::W, 4110) == 501 &&
+             rotator_saturations(set, 30000, Build::W, 32057) == 7487 &&
+             rotator_saturations(set, 30000, Build::W, 32058) == 7488,
          "rotator cut: late saturations of the largest delay");
 
   expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&
@@ -1169,7 +1173,7 @@ void check_cw_switch(Build build) {
   expect(cw_segment_time(-2, 100, -300, build) == 2 * s * (-302) + 4 * s - 1 - 200, tag + "signed local time");
 
   // A still slot returns W0 and W1 at negative local times, and a moving one
-  // uses the moment time from S*pri/2
+  // takes its moment time from local time 0
   Scene scene;
   scene.cw_mode = true;
   scene.pri = 3840;
@@ -1192,7 +1196,7 @@ void check_cw_switch(Build build) {
   RotatedSlot direct = rotate_slot(slot, m2, 3840, build);
   expect(m2 < 0 && moved.w0[0].re == direct.w0[0].re && moved.w1[0].im == direct.w1[0].im,
          tag + "moving slot rotated at its signed time");
-  expect(moment_time(m2, 3840, build) == m2 - int64_t(s) * 3840, tag + "moment time from S*pri");
+  expect(moment_time(m2, 0, false) == m2, tag + "moment time from local time 0");
 }
 
 // A moving scene in CW under trigger offsets: the bit-true run against the
@@ -1228,8 +1232,7 @@ void check_cw_accuracy(Build build, uint64_t seed, bool single) {
       scene.target[0].x = x0 + int64_t(std::lround(dx / range * double(step << 13)));
       scene.target[0].y = y0 + int64_t(std::lround(dy / range * double(step << 13)));
       const DoublePath p = scene_paths_double(scene, build, 0, roots)[0];
-      const double middle = p.path.delay + p.path.alpha * 0.5 * samples_per_clock(build) * 3840.0;
-      const double fraction = middle - std::floor(middle);
+      const double fraction = p.path.delay - std::floor(p.path.delay);
       if (fraction > 0.25 && fraction < 0.35) break;
     }
   }
@@ -1318,113 +1321,19 @@ void check_cw_accuracy(Build build, uint64_t seed, bool single) {
   }
 }
 
-// =============================================================================
-// Refresh of the set within a CW update
-// =============================================================================
-
-// The refresh is a model option for a design that the RTL does not have. It
-// must leave the design as built alone and switch seamlessly at every part.
-void check_cw_refresh(Build build) {
-  const std::string tag = build == Build::W ? "CW refresh W: " : "CW refresh M: ";
-  Scene scene = random_scene(21, build);
-  scene.cw_mode = true;
-  scene.doppler_enable = true;
-  scene.rate_bin_shift = 0;
-  scene.early = 384;
-  scene.late = 16;
-  scene.gate_delay = 30;
-  scene.pri = 12000;
-
-  const int offsets[4] = {0, -384, 16, -5};
-  std::vector<CwUpdatePlan> plan(4);
-  int64_t ref = 500;
-  for (int k = 0; k < 4; ++k) {
-    if (k > 0) ref += int64_t(scene.pri) + offsets[k];
-    plan[size_t(k)].event.ref = ref;
-    plan[size_t(k)].event.offset = offsets[k];
-    plan[size_t(k)].event.pulse = uint32_t(k);
-    plan[size_t(k)].event.cpi_first = k % 2 == 0;
-    plan[size_t(k)].scene = &scene;
-    plan[size_t(k)].scene_first = k == 0;
-  }
-  const int64_t drain = ref + 3000;
-  std::vector<AdcGroup> input = cw_input(size_t(ref + 2 * scene.pri));
-  SamplePathConfig config;
-  config.build = build;
-  config.cw_mode = true;
-  config.initial_gain = {17, 0x8000};
-
-  auto same_output = [](const SamplePathResult& a, const SamplePathResult& b) {
-    if (a.out.size() != b.out.size()) return false;
-    for (size_t m = 0; m < a.out.size(); ++m) {
-      const DacGroup& x = a.out[m];
-      const DacGroup& y = b.out[m];
-      if (x.lane != y.lane || x.pulse_marker != y.pulse_marker || x.cpi_marker != y.cpi_marker) return false;
-    }
-    return true;
-  };
-
-  // Parts no longer than the PRI leave every play and output as built
-  expect(cw_refresh_parts(12000, 0) == 1 && cw_refresh_parts(12000, 12000) == 1 &&
-             cw_refresh_parts(12000, 4096) == 3 && cw_refresh_parts(12001, 4000) == 4,
-         tag + "part counts");
-  expect(cw_part_start(12000, 3, 1) == 4000 && cw_part_start(12001, 4, 3) == 9000, tag + "part starts");
-  std::vector<PulsePlay> built = cw_plays(plan, build, Mode::BitTrue, drain);
-  std::vector<PulsePlay> whole = cw_plays(plan, build, Mode::BitTrue, drain, 12000);
-  SamplePathResult as_built = run_sample_path(input, built, config);
-  expect(whole.size() == built.size() && same_output(as_built, run_sample_path(input, whole, config)),
-         tag + "a part of a whole PRI changes nothing");
-
-  // Three parts an update, with the markers of the updates only
-  std::vector<CwPlaySet> sets;
-  std::vector<PulsePlay> parted = cw_plays(plan, build, Mode::BitTrue, drain, 4096, &sets);
-  expect(parted.size() == 12 && sets.size() == 12, tag + "three parts an update");
-  expect(parted[4].part == 1 && parted[4].gate_start == built[1].gate_start - offsets[1] + 4000 &&
-             parted[4].played == 4000 && parted[5].offset == 0 && sets[5].motion == sets[3].motion + 8000,
-         tag + "part start, length and motion");
-  SamplePathResult refreshed = run_sample_path(input, parted, config);
-  int markers = 0;
-  int moved = 0;
-  for (size_t m = 0; m < refreshed.out.size(); ++m) {
-    markers += refreshed.out[m].pulse_marker;
-    moved += refreshed.out[m].pulse_marker != as_built.out[m].pulse_marker ||
-             refreshed.out[m].cpi_marker != as_built.out[m].cpi_marker;
-  }
-  expect(markers == 4 && moved == 0, tag + "markers of the updates only");
-  expect(!same_output(as_built, refreshed), tag + "moving scene changed by the parts");
-
-  // Still bodies give the same set in every part, so the switches between
-  // parts must not show
-  Scene still = scene;
-  still.platform_vx = still.platform_vy = 0;
-  for (TargetRec& target : still.target) target.vx = target.vy = 0;
-  for (CwUpdatePlan& u : plan) u.scene = &still;
-  SamplePathResult still_built = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue, drain), config);
-  SamplePathResult still_parted = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue, drain, 4096), config);
-  expect(same_output(still_built, still_parted), tag + "still scene unchanged by the parts");
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  // A named case runs alone: +test=cw_refresh with +build and +seed
   std::string test;
-  std::string build = "w";
-  uint32_t seed = 0;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
-    if (arg.rfind("+build=", 0) == 0) build = arg.substr(7);
-    if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6), nullptr, 0));
   }
-  if (test == "cw_refresh") return cw_refresh_study(build == "m" ? Build::M : Build::W, seed);
   if (!test.empty() && test != "model_check") {
     std::printf("FAIL unknown case %s\n", test.c_str());
     return 1;
   }
 
-  check_cw_refresh(Build::W);
-  check_cw_refresh(Build::M);
   check_cw_accuracy(Build::W, 11, false);
   check_cw_accuracy(Build::M, 12, false);
   check_cw_accuracy(Build::W, 13, true);

@@ -51,25 +51,16 @@ std::vector<int64_t> cw_motion_clocks(const std::vector<CwUpdatePlan>& updates) 
   return motion;
 }
 
-int cw_refresh_parts(uint32_t pri, int64_t part_max) {
-  if (part_max <= 0) return 1;
-  return int(std::max<int64_t>(1, (int64_t(pri) + part_max - 1) / part_max));
-}
-
-int64_t cw_part_start(uint32_t pri, int parts, int j) { return int64_t(pri) * j / parts; }
-
 std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build build, Mode mode, int64_t drain,
-                                int64_t refresh_max, std::vector<CwPlaySet>* sets) {
+                                std::vector<CwPlaySet>* sets) {
   std::vector<PulsePlay> plays;
   SceneBitTrue scene_path(build);
   const std::vector<int64_t> motion = cw_motion_clocks(updates);
   const int64_t close =
       updates.empty() ? kGateOpen : cw_gate_close(updates.back().event, *updates.back().scene, drain);
-  int64_t last_motion = 0;
   for (size_t k = 0; k < updates.size(); ++k) {
     const CwUpdatePlan& u = updates[k];
     const Scene& scene = *u.scene;
-    const int parts = mode == Mode::BitTrue ? cw_refresh_parts(scene.pri, refresh_max) : 1;
     PulsePlay play;
     play.pulse = u.event.pulse;
     play.cpi = u.event.cpi;
@@ -90,11 +81,6 @@ std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build 
     command.cpi_first = u.event.cpi_first;
     command.scene_first = u.scene_first;
     command.offset = (k > 0 && !u.scene_first) ? updates[k - 1].event.offset : 0;
-    if (parts > 1) {
-      if (k > 0 && !u.scene_first) command.step = motion[k] - last_motion;
-      command.played = uint32_t(cw_part_start(scene.pri, parts, 1));
-      play.played = command.played;
-    }
     BtSet set = scene_path.compute(scene, command);
     if (mode == Mode::BitTrue) {
       play.set = set.set;
@@ -103,36 +89,7 @@ std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build 
       kept_contributions_at(scene, build, motion[k], set, swerling_roots(scene, scene_path), &play.contributions);
     }
     plays.push_back(play);
-    last_motion = motion[k];
     if (sets) sets->push_back({set, motion[k], swerling_roots(scene, scene_path)});
-
-    // Refresh parts, each switched in at its own start on the update's
-    // local time, up to the next update's switch or the gate close
-    const int64_t next_start = k + 1 < updates.size() ? cw_update_start(updates[k + 1].event, *updates[k + 1].scene)
-                                                      : close;
-    for (int j = 1; j < parts; ++j) {
-      const int64_t from = cw_part_start(scene.pri, parts, j);
-      const int64_t to = j + 1 < parts ? cw_part_start(scene.pri, parts, j + 1) : int64_t(scene.pri);
-      PulseCommand step;
-      step.pulse = command.pulse;
-      step.step = motion[k] + from - last_motion;
-      step.played = uint32_t(to - from);
-      BtSet part_set = scene_path.compute(scene, step);
-      last_motion = motion[k] + from;
-
-      PulsePlay part = play;
-      part.part = j;
-      part.cpi_first = false;
-      part.scene_first = false;
-      part.gate_start = play.gate_start - u.event.offset + from;
-      part.offset = 0;
-      part.origin = play.origin + double(samples_per_clock(build)) * double(from);
-      part.played = step.played;
-      part.set = part_set.set;
-      if (part.gate_start <= plays.back().gate_start || part.gate_start >= std::min(next_start, close)) continue;
-      plays.push_back(part);
-      if (sets) sets->push_back({part_set, last_motion, swerling_roots(scene, scene_path)});
-    }
   }
   if (!plays.empty()) cw_link_gates(plays, close);
   return plays;
@@ -171,34 +128,65 @@ int64_t cw_segment_used(int64_t group, int phase, int64_t switch_group, int64_t 
   return straddles ? start - kSegmentClocks : start;
 }
 
+StepTiming cw_step_timing(const PulsePlay& play) {
+  StepTiming timing;
+  if (play.scene) {
+    timing = step_timing(*play.scene, play.offset);
+  } else {
+    timing.played = uint32_t(play.gate_width);
+    timing.offset = play.offset;
+  }
+  timing.cw = true;
+  return timing;
+}
+
 RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build) {
   if (!play.set.present) return RotatedSlot{};
-  const Slot& slot = play.set.slot[size_t(tap)];
-  uint32_t played = play.scene ? played_length(*play.scene) : uint32_t(play.gate_width);
-  if (play.played) played = play.played;
-  return rotate_slot(slot, cw_segment_time(start, slot.delay, play.offset, build), played, build);
+  const StepTiming timing = cw_step_timing(play);
+  const StepPlan plan = step_plan(play.set, build, timing);
+  TapPlayer player(play.set.slot[size_t(tap)], tap, plan.taps[size_t(tap)], timing, build);
+  RotatedSlot result;
+  int delay = 0;
+  player.written(start, &result, &delay);
+  return result;
 }
 
 RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t switch_group,
                                 int64_t next_switch, Build build) {
-  return cw_rotate(play, tap, cw_segment_used(group, tap % kSegmentClocks, switch_group, next_switch), build);
+  if (!play.set.present) return RotatedSlot{};
+  const StepTiming timing = cw_step_timing(play);
+  const StepPlan plan = step_plan(play.set, build, timing);
+  TapPlayer player(play.set.slot[size_t(tap)], tap, plan.taps[size_t(tap)], timing, build);
+  return player.play(cw_segment_used(group, tap % kSegmentClocks, switch_group, next_switch), group).coefficients;
 }
 
 int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
                            int64_t end) {
   if (!play.set.present) return 0;
   end = std::min(end, next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch);
+  const StepTiming timing = cw_step_timing(play);
+  const StepPlan plan = step_plan(play.set, build, timing);
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = play.set.slot[size_t(tap)];
-    if (!slot.valid || !slot.moving()) continue;
+    const std::vector<TapStep>& steps = plan.taps[size_t(tap)];
+    if (!slot.valid || (!slot.moving() && steps.empty())) continue;
+    TapPlayer player(slot, tap, steps, timing, build);
     const int phase = tap % kSegmentClocks;
     for (int64_t start = cw_segment_used(0, phase, switch_group, kGateOpen); start < end; start += kSegmentClocks) {
       if (next_switch != kGateOpen && start + kSegmentClocks > next_switch) break;
-      count += cw_rotate(play, tap, start, build).saturations;
+      RotatedSlot result;
+      int delay = 0;
+      if (!player.written(start, &result, &delay)) break;
+      count += result.saturations;
     }
   }
   return int(std::min<int64_t>(count, 65535));
+}
+
+int cw_turned_off(const PulsePlay& play, Build build) {
+  if (!play.set.present) return 0;
+  return step_plan(play.set, build, cw_step_timing(play)).turned_off;
 }
 
 // =============================================================================

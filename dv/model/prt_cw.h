@@ -66,14 +66,6 @@ struct CwUpdatePlan {
 // with their local time 0 at cw_origin. drain is the clock in which the
 // drain begins, or kGateOpen while the run goes on.
 //
-// refresh_max turns on the refresh of the set within an update, a design
-// that the RTL does not have and that the model evaluates: in bit-true mode
-// an update of pri clocks is cut into cw_refresh_parts equal parts, each
-// part's set is computed after the motion up to its start with the middle
-// reference of the part, and the taps switch to it at the part's first
-// group as at an update switch. The parts after the first carry no marker.
-// The double-precision plays do not change.
-//
 // sets, when given, receives the bit-true set of every play with its clocks
 // of motion from the scene's first update and the Swerling roots in force.
 struct CwPlaySet {
@@ -82,15 +74,7 @@ struct CwPlaySet {
   SwerlingRoots roots{};
 };
 std::vector<PulsePlay> cw_plays(const std::vector<CwUpdatePlan>& updates, Build build, Mode mode,
-                                int64_t drain = kGateOpen, int64_t refresh_max = 0,
-                                std::vector<CwPlaySet>* sets = nullptr);
-
-// Parts of an update of pri clocks with parts of at most part_max clocks,
-// ceil(pri / part_max), and 1 for part_max 0
-int cw_refresh_parts(uint32_t pri, int64_t part_max);
-
-// First clock of part j of an update, from the update's local time 0
-int64_t cw_part_start(uint32_t pri, int parts, int j);
+                                int64_t drain = kGateOpen, std::vector<CwPlaySet>* sets = nullptr);
 
 // Clocks of motion from the scene's first update to each update of the run:
 // the sum of PRI + e over the updates before it in the same scene
@@ -124,10 +108,17 @@ int64_t cw_segment_time(int64_t start, int delay, int offset, Build build);
 // segment's first group counted from switch_group.
 int64_t cw_segment_used(int64_t group, int phase, int64_t switch_group, int64_t next_switch);
 
-// Rotated coefficients of tap t of an update for the segment that begins at
-// group a (counted from its switch group), at its signed local time and with
-// the moment time from m_mid = S*pri/2
+// Step timing of an update: CW, with the update's offset, its scene's pri
+// as the played length and the scene's early for the trigger source
+StepTiming cw_step_timing(const PulsePlay& play);
+
+// Rotated coefficients written for tap t of an update for the segment that
+// begins at group a (counted from its switch group), at its signed local
+// time and with the tap's steps (a step segment gives its step update)
 RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build);
+
+// Members of the slots of an update turned off at the window edge
+int cw_turned_off(const PulsePlay& play, Build build);
 
 // Coefficients of tap t for group g of an update whose switch is tap bank
 // group switch_group

@@ -58,6 +58,10 @@ constexpr int kCwLeadClocks = 48;
 constexpr int kNoticeLeadClocks = 144;
 constexpr int kCwNoticeMinClocks = kLateMax + 11;
 constexpr int kAgcLeadClocks = 14;
+constexpr int kStepSamples = 16384;
+constexpr int kCrossNone = 15;
+constexpr int kStepCountMax = 7;
+constexpr int kMembersMax = 4095;
 constexpr double kClockHz = 384e6;
 constexpr double kLightSpeed = 299792458.0;
 
@@ -174,9 +178,19 @@ struct Slot {
   std::array<Moment, kMaxChannels> c{};
   std::array<Moment, kMaxChannels> b0{};
   std::array<Moment, kMaxChannels> b1{};
+  // Integer-delay steps: crossing index of the key (kCrossNone for a slot
+  // that never steps), delay rate of the slot's first member (2^-40 sample
+  // per sample) and the number of contributions accumulated, saturating.
+  // A slot not taken is all zero.
+  int crossing = 0;
+  int32_t alpha = 0;
+  int members = 0;
 
   // True when the rotator changes the slot's coefficients within a pulse
   bool moving() const;
+
+  // True when the slot steps its delay at the instants of its crossing
+  bool stepping() const { return valid && crossing != kCrossNone; }
 };
 
 struct CoefSet {

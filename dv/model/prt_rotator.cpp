@@ -94,50 +94,308 @@ uint32_t segment_time(int64_t start, int delay, Build build) {
   return uint32_t(std::min<int64_t>(std::max<int64_t>(m2, 0), kLocalTimeMax));
 }
 
-int32_t moment_time(int64_t m2, uint32_t gate_width, Build build) {
-  return int32_t(int64_t(m2) - int64_t(samples_per_clock(build)) * int64_t(gate_width));
+int64_t moment_time(int64_t m2, int64_t origin, bool pulsed) { return pulsed && m2 == 0 ? 0 : m2 - origin; }
+
+TapBase tap_base(const Slot& slot) {
+  TapBase base;
+  if (!slot.valid) return base;
+  base.valid = true;
+  base.delay = slot.delay;
+  base.beta_ref = slot.beta_ref;
+  for (int ch = 0; ch < kMaxChannels; ++ch) {
+    const size_t c = size_t(ch);
+    base.w0[c] = {16 * int64_t(slot.w0[c].re), 16 * int64_t(slot.w0[c].im)};
+    base.w1[c] = {16 * int64_t(slot.w1[c].re), 16 * int64_t(slot.w1[c].im)};
+    base.c[c] = slot.c[c];
+    base.b0[c] = slot.b0[c];
+    base.b1[c] = slot.b1[c];
+  }
+  return base;
 }
 
-RotatedSlot rotate_slot(const Slot& slot, int64_t m2, uint32_t gate_width, Build build) {
+namespace {
+
+int64_t round_shift(int64_t value, int shift) { return (value + (int64_t(1) << (shift - 1))) >> shift; }
+
+// Operands P0 and P1 of one channel, with a clamp24 flag per component in
+// the order P0.re, P0.im, P1.re, P1.im
+void operands(const TapBase& base, size_t c, int64_t t2, int64_t m_pi, Operand* p0, Operand* p1,
+              std::array<bool, 4>* hit) {
+  const int64_t mc_re = round_shift(t2 * base.c[c].re, 20);
+  const int64_t mc_im = round_shift(t2 * base.c[c].im, 20);
+  const int64_t pb0_re = round_shift(m_pi * base.b0[c].re, 31);
+  const int64_t pb0_im = round_shift(m_pi * base.b0[c].im, 31);
+  const int64_t pb1_re = round_shift(m_pi * base.b1[c].re, 31);
+  const int64_t pb1_im = round_shift(m_pi * base.b1[c].im, 31);
+  p0->re = clamp(base.w0[c].re - mc_re + pb0_im, kOperandW, &(*hit)[0]);
+  p0->im = clamp(base.w0[c].im - mc_im - pb0_re, kOperandW, &(*hit)[1]);
+  p1->re = clamp(base.w1[c].re + mc_re + pb1_im, kOperandW, &(*hit)[2]);
+  p1->im = clamp(base.w1[c].im + mc_im - pb1_re, kOperandW, &(*hit)[3]);
+}
+
+// P * e^(-j*2*pi*theta), rounded and clamped to 18 bits; a component counts
+// once when any of its flags or its clamp18 is set
+Coef turn(const Operand& p, const RotatorPhase& phase, bool re_hit, bool im_hit, int* saturations) {
+  Coef out;
+  out.re = int32_t(clamp(round_shift(p.re * phase.cos + p.im * phase.sin, 24), kCoefW, &re_hit));
+  out.im = int32_t(clamp(round_shift(p.im * phase.cos - p.re * phase.sin, 24), kCoefW, &im_hit));
+  *saturations += int(re_hit) + int(im_hit);
+  return out;
+}
+
+}  // namespace
+
+RotatedSlot rotate_base(const TapBase& base, int64_t m2, bool pulsed, Build build) {
   RotatedSlot r;
-  if (!slot.valid) return r;
-  const RotatorPhase p = rotator_phase(slot.beta_ref, m2);
-  const int64_t m_pi = rotator_time_factor(m2);
-  const int64_t t2 = moment_time(m2, gate_width, build);
-  auto round_shift = [](int64_t value, int shift) { return (value + (int64_t(1) << (shift - 1))) >> shift; };
-  // A component counts once when its clamp24, its clamp18 or both change it
-  auto turn = [&](int64_t re, int64_t im, bool re_hit, bool im_hit, Coef* out) {
-    out->re = int32_t(clamp(round_shift(re * p.cos + im * p.sin, 24), kCoefW, &re_hit));
-    out->im = int32_t(clamp(round_shift(im * p.cos - re * p.sin, 24), kCoefW, &im_hit));
-    r.saturations += int(re_hit) + int(im_hit);
-  };
+  if (!base.valid) return r;
+  const RotatorPhase phase = rotator_phase(base.beta_ref, m2);
+  const int64_t t2 = moment_time(m2, base.origin, pulsed);
+  const int64_t m_pi = rotator_time_factor(t2);
   for (int ch = 0; ch < channels(build); ++ch) {
     const size_t c = size_t(ch);
-    const int64_t mc_re = round_shift(t2 * slot.c[c].re, 20);
-    const int64_t mc_im = round_shift(t2 * slot.c[c].im, 20);
-    const int64_t pb0_re = round_shift(m_pi * slot.b0[c].re, 31);
-    const int64_t pb0_im = round_shift(m_pi * slot.b0[c].im, 31);
-    const int64_t pb1_re = round_shift(m_pi * slot.b1[c].re, 31);
-    const int64_t pb1_im = round_shift(m_pi * slot.b1[c].im, 31);
-
-    // Operands in 2^-21 of full scale
-    bool hit[4] = {false, false, false, false};
-    int64_t p0_re = clamp(16 * int64_t(slot.w0[c].re) - mc_re + pb0_im, kOperandW, &hit[0]);
-    int64_t p0_im = clamp(16 * int64_t(slot.w0[c].im) - mc_im - pb0_re, kOperandW, &hit[1]);
-    int64_t p1_re = clamp(16 * int64_t(slot.w1[c].re) + mc_re + pb1_im, kOperandW, &hit[2]);
-    int64_t p1_im = clamp(16 * int64_t(slot.w1[c].im) + mc_im - pb1_re, kOperandW, &hit[3]);
-
-    turn(p0_re, p0_im, hit[0], hit[1], &r.w0[c]);
-    turn(p1_re, p1_im, hit[2], hit[3], &r.w1[c]);
+    Operand p0, p1;
+    std::array<bool, 4> hit{};
+    operands(base, c, t2, m_pi, &p0, &p1, &hit);
+    r.w0[c] = turn(p0, phase, hit[0], hit[1], &r.saturations);
+    r.w1[c] = turn(p1, phase, hit[2], hit[3], &r.saturations);
   }
   return r;
 }
 
+StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction, bool pulsed, Build build) {
+  StepUpdate u;
+  u.next = base;
+  if (!base.valid) return u;
+  const int64_t factor = int64_t(direction) * count;
+  const RotatorPhase phase = rotator_phase(base.beta_ref, m2);
+  const int64_t t2 = moment_time(m2, base.origin, pulsed);
+  const int64_t m_pi = rotator_time_factor(t2);
+  for (int ch = 0; ch < channels(build); ++ch) {
+    const size_t c = size_t(ch);
+    Operand p0, p1;
+    std::array<bool, 4> hit{};
+    operands(base, c, t2, m_pi, &p0, &p1, &hit);
+
+    // Operands on the new sample pair
+    const int64_t sum_re = p0.re + p1.re;
+    const int64_t sum_im = p0.im + p1.im;
+    Operand q0, q1;
+    q0.re = clamp(p0.re + factor * sum_re, kOperandW, &hit[0]);
+    q0.im = clamp(p0.im + factor * sum_im, kOperandW, &hit[1]);
+    q1.re = clamp(p1.re - factor * sum_re, kOperandW, &hit[2]);
+    q1.im = clamp(p1.im - factor * sum_im, kOperandW, &hit[3]);
+    u.coefficients.w0[c] = turn(q0, phase, hit[0], hit[1], &u.coefficients.saturations);
+    u.coefficients.w1[c] = turn(q1, phase, hit[2], hit[3], &u.coefficients.saturations);
+
+    // Re-base, with the phase moments transformed alike
+    u.next.w0[c] = q0;
+    u.next.w1[c] = q1;
+    const Moment& b0 = base.b0[c];
+    const Moment& b1 = base.b1[c];
+    bool moment_hit[4] = {false, false, false, false};
+    u.next.b0[c].re = sat_signed(b0.re + factor * (b0.re + b1.re), kMomentW, &moment_hit[0]);
+    u.next.b0[c].im = sat_signed(b0.im + factor * (b0.im + b1.im), kMomentW, &moment_hit[1]);
+    u.next.b1[c].re = sat_signed(b1.re - factor * (b0.re + b1.re), kMomentW, &moment_hit[2]);
+    u.next.b1[c].im = sat_signed(b1.im - factor * (b0.im + b1.im), kMomentW, &moment_hit[3]);
+    for (bool h : moment_hit) u.coefficients.saturations += int(h);
+  }
+  u.next.delay = base.delay + int(factor);
+  u.next.origin = m2 - 2 * factor;
+  return u;
+}
+
+// =============================================================================
+// Step instants
+// =============================================================================
+
+StepTiming step_timing(const Scene& scene, int offset) {
+  StepTiming t;
+  t.cw = scene.cw_mode;
+  t.offset = scene.cw_mode ? offset : 0;
+  t.played = scene.cw_mode ? scene.pri : scene.gate_width;
+  t.early = scene.cw_mode && !scene.update_internal ? scene.early : 0;
+  return t;
+}
+
+int64_t step_interval(Build build) { return kStepSamples / samples_per_clock(build); }
+
+int64_t step_group(int instant, int offset, Build build) { return int64_t(instant) * step_interval(build) - offset; }
+
+bool step_skipped(int64_t group, const StepTiming& timing) {
+  if (timing.cw) return group >= int64_t(timing.played) - int64_t(timing.early) - kGuardClocks;
+  return group >= int64_t(timing.played) + kWindowClocks;
+}
+
+StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing) {
+  StepPlan plan;
+  for (int i = 1; !step_skipped(step_group(i, timing.offset, build), timing); ++i) {
+    plan.instants.push_back(step_group(i, timing.offset, build));
+  }
+  if (!set.present) return plan;
+
+  // Drift accumulator A in 2^-26 sample
+  constexpr int64_t kHalf = int64_t(1) << 25;
+  constexpr int64_t kOne = int64_t(1) << 26;
+  const int delay_max = tap_delay_max(build);
+  int64_t members = 0;
+  for (int tap = 0; tap < kTaps; ++tap) {
+    const Slot& slot = set.slot[size_t(tap)];
+    if (!slot.stepping()) continue;
+    const int direction = slot.alpha >= 0 ? 1 : -1;
+    const int64_t rate = std::llabs(int64_t(slot.alpha));
+    int64_t accumulator = slot.crossing == 0 ? kHalf : 0;
+    int delay = slot.delay;
+    for (size_t n = 0; n < plan.instants.size(); ++n) {
+      const int i = int(n) + 1;
+      int count = 0;
+      if (i == slot.crossing) {
+        count = 1;
+        accumulator = kHalf;
+      } else if (i > slot.crossing) {
+        accumulator += rate;
+        count = int(accumulator >> 26);
+        accumulator %= kOne;
+      }
+      if (count == 0) continue;
+      plan.largest_count = std::max(plan.largest_count, count);
+      TapStep step;
+      step.instant = i;
+      step.group = plan.instants[n];
+      step.count = count;
+      step.direction = direction;
+      const int next = delay + direction * count;
+      step.off = next < 0 || next > delay_max;
+      step.delay = step.off ? delay : next;
+      plan.taps[size_t(tap)].push_back(step);
+      if (step.off) {
+        members += slot.members;
+        break;
+      }
+      delay = next;
+    }
+  }
+  plan.turned_off = int(std::min<int64_t>(members, kMembersMax));
+  return plan;
+}
+
+// =============================================================================
+// Taps of one played set
+// =============================================================================
+
+TapPlayer::TapPlayer(const Slot& slot, int tap, const std::vector<TapStep>& steps, const StepTiming& timing,
+                     Build build)
+    : build_(build), timing_(timing), initial_(tap_base(slot)) {
+  const int phase = tap % kSegmentClocks;
+  TapBase base = initial_;
+  for (const TapStep& step : steps) {
+    Event e;
+    e.group = step.group;
+    e.segment = step.group - (((step.group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
+    e.off = step.off;
+    e.before = base;
+    if (!step.off) {
+      e.update = step_update(base, local_time(e.segment, base.delay), step.count, step.direction, pulsed(), build);
+      base = e.update.next;
+    } else {
+      e.update.next = base;
+    }
+    events_.push_back(e);
+    if (step.off) break;
+  }
+}
+
+int64_t TapPlayer::local_time(int64_t segment, int delay) const {
+  const int64_t s = samples_per_clock(build_);
+  if (timing_.cw) return 2 * s * (segment + timing_.offset) + 4 * s - 1 - 2 * int64_t(delay);
+  return segment_time(segment, delay, build_);
+}
+
+const RotatedSlot& TapPlayer::rotated(int64_t segment, int event) {
+  for (int k = 0; k < 2; ++k) {
+    if (cached_segment_[size_t(k)] == segment && cached_event_[size_t(k)] == event) return cached_[size_t(k)];
+  }
+  const int k = next_cache_;
+  next_cache_ ^= 1;
+  const TapBase& base = base_after(event);
+  cached_segment_[size_t(k)] = segment;
+  cached_event_[size_t(k)] = event;
+  cached_[size_t(k)] = rotate_base(base, local_time(segment, base.delay), pulsed(), build_);
+  return cached_[size_t(k)];
+}
+
+TapPlayer::Play TapPlayer::play(int64_t segment, int64_t group) {
+  Play p;
+  if (!initial_.valid) return p;
+  int event = -1;
+  for (size_t j = 0; j < events_.size(); ++j) {
+    const Event& e = events_[j];
+    if (e.segment < segment) {
+      if (e.off) return p;
+      event = int(j);
+      continue;
+    }
+    if (e.segment == segment) {
+      // The step segment's update goes to the pending register, so the
+      // groups before the instant keep the previous segment's value. A
+      // turned-off tap has its usual update there and plays zero from the
+      // instant on.
+      if (group >= e.group) {
+        if (e.off) return p;
+        p.valid = true;
+        p.delay = e.update.next.delay;
+        p.coefficients = e.update.coefficients;
+        return p;
+      }
+      p.valid = true;
+      p.delay = e.before.delay;
+      p.coefficients = rotated(e.off ? segment : segment - kSegmentClocks, event);
+      return p;
+    }
+    break;
+  }
+  p.valid = true;
+  p.delay = base_after(event).delay;
+  p.coefficients = rotated(segment, event);
+  return p;
+}
+
+bool TapPlayer::written(int64_t segment, RotatedSlot* result, int* delay) {
+  *result = RotatedSlot{};
+  *delay = initial_.delay;
+  if (!initial_.valid) return true;
+  int event = -1;
+  for (size_t j = 0; j < events_.size(); ++j) {
+    const Event& e = events_[j];
+    if (e.segment < segment) {
+      if (e.off) return false;
+      event = int(j);
+      continue;
+    }
+    if (e.segment == segment && !e.off) {
+      *result = e.update.coefficients;
+      *delay = e.before.delay;
+      return true;
+    }
+    break;
+  }
+  *result = rotated(segment, event);
+  *delay = base_after(event).delay;
+  return true;
+}
+
+RotatedSlot rotate_slot(const Slot& slot, int64_t m2, uint32_t gate_width, Build build) {
+  (void)gate_width;
+  return rotate_base(tap_base(slot), m2, true, build);
+}
+
 RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, uint32_t gate_width, Build build) {
   if (!set.present) return RotatedSlot{};
-  const Slot& slot = set.slot[size_t(tap)];
-  int64_t start = segment_start(group, tap % kSegmentClocks);
-  return rotate_slot(slot, segment_time(start, slot.delay, build), gate_width, build);
+  StepTiming timing;
+  timing.played = gate_width;
+  const StepPlan plan = step_plan(set, build, timing);
+  TapPlayer player(set.slot[size_t(tap)], tap, plan.taps[size_t(tap)], timing, build);
+  const int64_t g = std::min<int64_t>(std::max<int64_t>(group, 0), kGroupMax);
+  return player.play(segment_start(g, tap % kSegmentClocks), g).coefficients;
 }
 
 // =============================================================================
@@ -149,8 +407,13 @@ bool segment_counted(int64_t start, int delay, uint32_t gate_width, Build build)
   return 2 * s * start + 4 * s - 1 - 2 * int64_t(delay) < 2 * s * int64_t(gate_width);
 }
 
-int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, int64_t next_load) {
+int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, int64_t next_load,
+                        const StepTiming* timing) {
   if (!set.present) return 0;
+  StepTiming pulsed;
+  pulsed.played = gate_width;
+  const StepTiming& steps = timing ? *timing : pulsed;
+  const StepPlan plan = step_plan(set, build, steps);
 
   // Segment a is written kRotatorLead + a clocks after the load, and the
   // write in the clock of the next load still counts
@@ -159,12 +422,23 @@ int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, in
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = set.slot[size_t(tap)];
-    if (!slot.valid || !slot.moving()) continue;
+    const std::vector<TapStep>& tap_steps = plan.taps[size_t(tap)];
+    if (!slot.valid || (!slot.moving() && tap_steps.empty())) continue;
+    TapPlayer player(slot, tap, tap_steps, steps, build);
     const int phase = tap % kSegmentClocks;
     const int64_t last = std::min(segment_start(kGroupMax, phase), written);
-    for (int64_t start = segment_start(0, phase);
-         start <= last && segment_counted(start, slot.delay, gate_width, build); start += kSegmentClocks) {
-      count += rotate_slot(slot, segment_time(start, slot.delay, build), gate_width, build).saturations;
+
+    // A step up lowers the local time, so a segment past the gate can be
+    // followed by a counted one until the tap's last step
+    for (int64_t start = segment_start(0, phase); start <= last; start += kSegmentClocks) {
+      RotatedSlot result;
+      int delay = 0;
+      if (!player.written(start, &result, &delay)) break;
+      if (segment_counted(start, delay, gate_width, build)) {
+        count += result.saturations;
+      } else if (start >= player.last_step_segment()) {
+        break;
+      }
     }
   }
   return int(std::min<int64_t>(count, 65535));

@@ -9,6 +9,7 @@
 #include <limits>
 #include <vector>
 
+#include "prt_desc.h"
 #include "prt_model.h"
 
 namespace prt {
@@ -45,22 +46,162 @@ int64_t rotator_time_factor(int64_t m2);
 int64_t segment_start(int64_t group, int phase);
 uint32_t segment_time(int64_t start, int delay, Build build);
 
-// Moment time t2 = m2 - h in half samples, with h = S * gate_width the middle
-// of the played samples, where the tap's delay and fraction were taken
-int32_t moment_time(int64_t m2, uint32_t gate_width, Build build);
+// Moment time t2 = m2 - r in half samples from the tap's time origin r,
+// which is 0 from the load to the tap's first step. A pulsed m2 clamped to 0
+// gives t2 = 0.
+int64_t moment_time(int64_t m2, int64_t origin, bool pulsed);
 
-// Rotated coefficients of one slot at local time m2 of a pulse whose scene
-// has gate_width (pri in CW, where m2 is signed and not clamped), with the number of real components that a clamp24 or a
-// clamp18 changed. An invalid slot gives zero coefficients and no saturation.
+// Rotated coefficients of a tap, with the number of real components that a
+// clamp24 or a clamp18 changed (and, for a step update, the transform's
+// clamp24 or a moment's clamp32). An invalid slot gives zero coefficients
+// and no saturation.
 struct RotatedSlot {
   std::array<Coef, kMaxChannels> w0{};
   std::array<Coef, kMaxChannels> w1{};
   int saturations = 0;
 };
+
+// Rotated coefficients of one slot at local time m2 from its load, before
+// any step (time origin 0). gate_width is no longer used, because the delay
+// is taken at local time 0.
 RotatedSlot rotate_slot(const Slot& slot, int64_t m2, uint32_t gate_width, Build build);
 
-// Coefficients of tap t for group g of the pulse (g from the marker's group,
-// saturating at 65,535)
+// =============================================================================
+// Integer-delay steps
+// =============================================================================
+
+// Timing of a set's step instants: CW or pulsed, the set's offset o (CW
+// info.offset of the update's notice, 0 pulsed), the played length N in
+// clocks (gate_width pulsed, pri in CW) and the scene's early E for a CW
+// scene of the trigger source (0 otherwise)
+struct StepTiming {
+  bool cw = false;
+  int offset = 0;
+  uint32_t played = 0;
+  uint32_t early = 0;
+};
+
+// Timing of a pulsed set of the scene, or of a CW update with offset o
+StepTiming step_timing(const Scene& scene, int offset = 0);
+
+// Groups U_G between instants (U_s / S), and group a_i = i*U_G - o of
+// instant i counted from the set's switch group
+int64_t step_interval(Build build);
+int64_t step_group(int instant, int offset, Build build);
+
+// True when an instant at group a is skipped: pulsed at or past N plus the
+// receive window, CW at or past N - E - GUARD_CLOCKS
+bool step_skipped(int64_t group, const StepTiming& timing);
+
+// Step or turn-off of one tap at instant i (group a_i) with count k and
+// direction sigma: delay is the new delay d', or the old one for a turn-off
+struct TapStep {
+  int instant = 0;
+  int64_t group = 0;
+  int count = 0;
+  int direction = 1;
+  int delay = 0;
+  bool off = false;
+};
+
+// Steps of a set: the groups of the instants that are not skipped, every
+// tap's steps and its turn-off in order, and the members of the turned-off
+// slots, saturating at 4,095
+struct StepPlan {
+  std::vector<int64_t> instants;
+  std::array<std::vector<TapStep>, kTaps> taps{};
+  int turned_off = 0;
+  int largest_count = 0;
+};
+StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing);
+
+// Rotator state of one tap: base operands W0b, W1b (24-bit, 2^-21), the
+// moments, beta_ref, the current delay and the time origin r (half samples)
+struct Operand {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+struct TapBase {
+  bool valid = false;
+  int delay = 0;
+  int64_t origin = 0;
+  int32_t beta_ref = 0;
+  std::array<Operand, kMaxChannels> w0{};
+  std::array<Operand, kMaxChannels> w1{};
+  std::array<Moment, kMaxChannels> c{};
+  std::array<Moment, kMaxChannels> b0{};
+  std::array<Moment, kMaxChannels> b1{};
+};
+
+// Base of a slot at its load: W0b = 16*W0, W1b = 16*W1, origin 0
+TapBase tap_base(const Slot& slot);
+
+// Rotated coefficients of a base at local time m2 (pulsed clamps apply to
+// m2 before the call)
+RotatedSlot rotate_base(const TapBase& base, int64_t m2, bool pulsed, Build build);
+
+// Step update at local time m2 of the step segment with the old delay: the
+// coefficients written to the pending register and the re-based state
+struct StepUpdate {
+  RotatedSlot coefficients;
+  TapBase next;
+};
+StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction, bool pulsed, Build build);
+
+// Taps of one played set: what each tap plays at every group, with its steps
+class TapPlayer {
+ public:
+  TapPlayer() = default;
+  TapPlayer(const Slot& slot, int tap, const std::vector<TapStep>& steps, const StepTiming& timing, Build build);
+
+  struct Play {
+    bool valid = false;
+    int delay = 0;
+    RotatedSlot coefficients;
+  };
+
+  // Group g of the set, in the segment that begins at group a (the segment
+  // whose result the tap plays, as its schedule gives it)
+  Play play(int64_t segment, int64_t group);
+
+  // Result written for segment a, a step update's included, and whether it
+  // is written at all (a turned-off tap's later segments are not). delay is
+  // the delay of the segment's local time.
+  bool written(int64_t segment, RotatedSlot* result, int* delay);
+
+  // Local time m2 of segment a for delay d
+  int64_t local_time(int64_t segment, int delay) const;
+
+  // Segment of the tap's last step or turn-off
+  int64_t last_step_segment() const {
+    return events_.empty() ? std::numeric_limits<int64_t>::min() : events_.back().segment;
+  }
+
+ private:
+  struct Event {
+    int64_t segment = 0;
+    int64_t group = 0;
+    bool off = false;
+    TapBase before;
+    StepUpdate update;
+  };
+  // Normal update of segment a from the base after event j (-1 for the load)
+  const RotatedSlot& rotated(int64_t segment, int event);
+  const TapBase& base_after(int event) const { return event < 0 ? initial_ : events_[size_t(event)].update.next; }
+  bool pulsed() const { return !timing_.cw; }
+
+  Build build_ = Build::W;
+  StepTiming timing_;
+  TapBase initial_;
+  std::vector<Event> events_;
+  std::array<int64_t, 2> cached_segment_{{std::numeric_limits<int64_t>::min(), std::numeric_limits<int64_t>::min()}};
+  std::array<int, 2> cached_event_{{-2, -2}};
+  std::array<RotatedSlot, 2> cached_{};
+  int next_cache_ = 0;
+};
+
+// Coefficients of tap t for group g of a pulsed set (g from the marker's
+// group, saturating at 65,535 for the segment), with the set's steps
 RotatedSlot tap_coefficients(const CoefSet& set, int tap, int64_t group, uint32_t gate_width, Build build);
 
 // =============================================================================
@@ -76,7 +217,9 @@ bool segment_counted(int64_t start, int delay, uint32_t gate_width, Build build)
 // the pulse's own, saturating at 65,535. A pulse whose next load is not
 // known counts over its whole gate.
 constexpr int64_t kNoNextLoad = std::numeric_limits<int64_t>::max();
-int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, int64_t next_load = kNoNextLoad);
+// The set steps as a pulsed set of gate_width clocks, or at the given timing.
+int rotator_saturations(const CoefSet& set, uint32_t gate_width, Build build, int64_t next_load = kNoNextLoad,
+                        const StepTiming* timing = nullptr);
 
 // Status record coef_saturations of a CPI, from the header counts of its sets
 // and the rotator counts of its pulses, saturating at 65,535

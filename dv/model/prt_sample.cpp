@@ -68,8 +68,9 @@ std::complex<int64_t> tap_tree(const CoefSet& set, int channel, const std::vecto
 
 namespace {
 
-// Tap tree value of one sample with the rotated coefficients of every tap
-std::complex<int64_t> rotated_tree(const CoefSet& set, const std::array<RotatedSlot, kTaps>& rotated, int channel,
+// Tap tree value of one sample with what every tap plays: its valid bit,
+// its delay after the steps so far and its rotated coefficients
+std::complex<int64_t> rotated_tree(const std::array<TapPlayer::Play, kTaps>& taps, int channel,
                                    const std::vector<std::complex<int64_t>>& coarse, int64_t sample) {
   int64_t re = 0;
   int64_t im = 0;
@@ -77,13 +78,12 @@ std::complex<int64_t> rotated_tree(const CoefSet& set, const std::array<RotatedS
     if (index < 0 || index >= int64_t(coarse.size())) return {0, 0};
     return coarse[size_t(index)];
   };
-  for (int tap = 0; tap < kTaps; ++tap) {
-    const Slot& slot = set.slot[size_t(tap)];
-    if (!slot.valid) continue;
-    std::complex<int64_t> x0 = at(sample - slot.delay);
-    std::complex<int64_t> x1 = at(sample - slot.delay - 1);
-    const Coef& w0 = rotated[size_t(tap)].w0[size_t(channel)];
-    const Coef& w1 = rotated[size_t(tap)].w1[size_t(channel)];
+  for (const TapPlayer::Play& tap : taps) {
+    if (!tap.valid) continue;
+    std::complex<int64_t> x0 = at(sample - tap.delay);
+    std::complex<int64_t> x1 = at(sample - tap.delay - 1);
+    const Coef& w0 = tap.coefficients.w0[size_t(channel)];
+    const Coef& w1 = tap.coefficients.w1[size_t(channel)];
     re += w0.re * x0.real() - w0.im * x0.imag() + w1.re * x1.real() - w1.im * x1.imag();
     im += w0.re * x0.imag() + w0.im * x0.real() + w1.re * x1.imag() + w1.im * x1.real();
   }
@@ -253,13 +253,24 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   bool have_active = false;
   Gain gain = config.initial_gain;
 
-  // Rotator state of the active pulse: each tap's segment start and its
-  // coefficients for that segment
+  // Step plans of the pulses. A set rotates when it has moments or steps.
   std::vector<uint8_t> moving(pulses.size(), 0);
   std::vector<uint8_t> cw(pulses.size(), 0);
+  std::vector<StepTiming> timing(pulses.size());
+  std::vector<StepPlan> plans(pulses.size());
   for (size_t k = 0; k < pulses.size(); ++k) {
-    moving[k] = set_moving(pulses[k].set);
     cw[k] = config.cw_mode || (pulses[k].scene && pulses[k].scene->cw_mode);
+    if (cw[k]) {
+      timing[k] = cw_step_timing(pulses[k]);
+    } else {
+      timing[k].played = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
+    }
+    moving[k] = set_moving(pulses[k].set);
+    if (config.mode == Mode::BitTrue && pulses[k].set.present) {
+      plans[k] = step_plan(pulses[k].set, config.build, timing[k]);
+      for (const auto& steps : plans[k].taps) moving[k] = moving[k] || !steps.empty();
+      result.turned_off[pulses[k].pulse] = plans[k].turned_off;
+    }
     if (config.mode == Mode::BitTrue && pulses[k].set.present) {
       // The count runs over the scene's gate_width, also for an envelope
       // gate. Loads keep the spacing of their markers, so the next marker
@@ -274,16 +285,16 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
                                                next_load == kNoNextLoad ? kGateOpen : next_load, config.build,
                                                clocks + kLatencyClocks - result.marker_clocks[k])
                       : 0;
-        int& total = result.rotator_saturations[pulses[k].pulse];
-        total = pulses[k].part ? std::min(total + count, 65535) : count;
+        result.rotator_saturations[pulses[k].pulse] = count;
       } else {
         result.rotator_saturations[pulses[k].pulse] =
             moving[k] ? rotator_saturations(pulses[k].set, gate, config.build, next_load) : 0;
       }
     }
   }
-  std::array<RotatedSlot, kTaps> rotated{};
-  std::array<int64_t, kTaps> rotated_start{};
+  // What every tap of the active pulse plays in the current group
+  std::array<TapPlayer, kTaps> players{};
+  std::array<TapPlayer::Play, kTaps> playing{};
   result.pulse_gains.assign(pulses.size(), gain);
 
   // Peak of |s| per output clock, and the output clock of the last CPI-first
@@ -304,10 +315,11 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       if (result.marker_clocks[next] > m) break;
       active = next;
       have_active = true;
-      rotated_start.fill(std::numeric_limits<int64_t>::min());
-      if (pulses[next].part) {
-        result.pulse_gains[next] = gain;
-        continue;
+      if (config.mode == Mode::BitTrue && moving[next]) {
+        for (int tap = 0; tap < kTaps; ++tap) {
+          players[size_t(tap)] = TapPlayer(pulses[next].set.slot[size_t(tap)], tap, plans[next].taps[size_t(tap)],
+                                           timing[next], config.build);
+        }
       }
       if (result.marker_clocks[next] == m) {
         out.pulse_marker = true;
@@ -341,22 +353,13 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     const int64_t group = m - result.marker_clocks[active];
     const int64_t next_switch =
         active + 1 < pulses.size() ? result.marker_clocks[active + 1] - result.marker_clocks[active] : kGateOpen;
-    if (rotating && cw[active]) {
+    if (rotating) {
       for (int tap = 0; tap < kTaps; ++tap) {
-        int64_t start =
-            cw_segment_used(group, tap % kSegmentClocks, cw_tap_group(result.marker_clocks[active]), next_switch);
-        if (start == rotated_start[size_t(tap)]) continue;
-        rotated_start[size_t(tap)] = start;
-        rotated[size_t(tap)] = cw_rotate(p, tap, start, config.build);
-      }
-    } else if (rotating) {
-      const uint32_t gate = p.scene ? p.scene->gate_width : uint32_t(p.gate_width);
-      for (int tap = 0; tap < kTaps; ++tap) {
-        int64_t start = segment_start(group, tap % kSegmentClocks);
-        if (start == rotated_start[size_t(tap)]) continue;
-        rotated_start[size_t(tap)] = start;
-        const Slot& slot = p.set.slot[size_t(tap)];
-        rotated[size_t(tap)] = rotate_slot(slot, segment_time(start, slot.delay, config.build), gate, config.build);
+        const int phase = tap % kSegmentClocks;
+        const int64_t start =
+            cw[active] ? cw_segment_used(group, phase, cw_tap_group(result.marker_clocks[active]), next_switch)
+                       : segment_start(group, phase);
+        playing[size_t(tap)] = players[size_t(tap)].play(start, group);
       }
     }
     const int64_t pulse_sample = int64_t(spc) * (p.gate_start + p.coarse);
@@ -368,7 +371,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
       int64_t sample = config.build == Build::W ? 4 * t + l : t;
       if (config.mode == Mode::BitTrue) {
         std::complex<int64_t> tree =
-            (rotating ? rotated_tree(p.set, rotated, channel, coarse[channel], sample)
+            (rotating ? rotated_tree(playing, channel, coarse[channel], sample)
                       : tap_tree(p.set, channel, coarse[channel], sample)) +
             added[size_t(l)];
         uint64_t magnitude = uint64_t(std::max(std::llabs(tree.real()), std::llabs(tree.imag())));

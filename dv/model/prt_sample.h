@@ -39,11 +39,6 @@ struct PulsePlay {
   // contributions falls (NaN takes the first gated sample)
   int offset = 0;
   double origin = std::numeric_limits<double>::quiet_NaN();
-  // Refresh part of a CW update (model only): part 1 on switch the taps as an
-  // update does but carry no marker and change no gain, and played, when
-  // nonzero, is the part's own length for the rotator's moment time
-  int part = 0;
-  uint32_t played = 0;
 };
 
 struct SamplePathConfig {
@@ -96,6 +91,9 @@ struct SamplePathResult {
   // Rotated coefficient saturations of each pulse with a set, by pulse
   // number, counted up to the load of the next marker of the plan
   std::map<uint32_t, int> rotator_saturations;
+  // Members of the slots turned off at the window edge in each pulse with a
+  // set, by pulse number, saturating at 4,095 (bit-true mode)
+  std::map<uint32_t, int> turned_off;
 };
 
 SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,

@@ -182,8 +182,20 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
     std::array<int64_t, kMaxChannels> c_re{}, c_im{}, b0_re{}, b0_im{}, b1_re{}, b1_im{};
   };
   std::array<Acc, kTaps> acc{};
-  std::array<uint32_t, kTaps> tag{};
-  std::array<int32_t, kTaps> tag_rate{};
+  // Key of each slot: delay, reference rate, crossing and step direction,
+  // with the slot's first member's rate and the member count
+  struct Key {
+    uint32_t delay = 0;
+    int32_t rate = 0;
+    int crossing = 0;
+    bool down = false;
+    bool operator==(const Key& o) const {
+      return delay == o.delay && rate == o.rate && crossing == o.crossing && down == o.down;
+    }
+  };
+  std::array<Key, kTaps> tag{};
+  std::array<int32_t, kTaps> first_alpha{};
+  std::array<int, kTaps> members{};
   int used = 0;
   auto round_product = [](int64_t a, int64_t w) {
     int64_t p = a * w + (int64_t(1) << 11);
@@ -197,15 +209,20 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
     int32_t beta_ref = 0;
     uint32_t offset = 0;
     rate_bin(w.beta, rate_bin_shift, &beta_ref, &offset);
+    Key key;
+    key.delay = w.delay_int;
+    key.rate = beta_ref;
+    key.crossing = w.crossing;
+    key.down = w.crossing != kCrossNone && w.alpha < 0;
     int slot = -1;
     if (!w.out_of_window && w.delay_int <= dmax) {
       for (int i = 0; i < used; ++i) {
-        if (tag[i] == w.delay_int && tag_rate[i] == beta_ref) slot = i;
+        if (tag[i] == key) slot = i;
       }
       if (slot < 0 && used < kTaps) {
         slot = used++;
-        tag[slot] = w.delay_int;
-        tag_rate[slot] = beta_ref;
+        tag[slot] = key;
+        first_alpha[slot] = w.alpha;
       }
     }
     if (slot < 0) {
@@ -215,7 +232,10 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
       continue;
     }
     if (kept) (*kept)[k] = 1;
-    int64_t w1 = w.delay_frac & 0xFFFF;
+    members[slot] = std::min(members[slot] + 1, kMembersMax);
+    // Signed weights: a member keyed one sample on has w1 = f - 2^16 or
+    // f + 2^16, so w0 and w1 lie outside 0 to 2^16
+    int64_t w1 = w.delay_frac;
     int64_t w0 = 65536 - w1;
     Acc& a = acc[slot];
     for (int ch = 0; ch < chans; ++ch) {
@@ -258,8 +278,11 @@ CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeade
     Slot& s = set.slot[i];
     const Acc& a = acc[i];
     s.valid = true;
-    s.delay = int(tag[i]);
-    s.beta_ref = tag_rate[i];
+    s.delay = int(tag[i].delay);
+    s.beta_ref = tag[i].rate;
+    s.crossing = tag[i].crossing;
+    s.alpha = first_alpha[i];
+    s.members = members[i];
     for (int ch = 0; ch < chans; ++ch) {
       s.w0[ch] = {finish(a.re0[ch]), finish(a.im0[ch])};
       s.w1[ch] = {finish(a.re1[ch]), finish(a.im1[ch])};

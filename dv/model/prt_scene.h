@@ -53,7 +53,10 @@ using AmplitudeStage = std::function<void(const Scene&, const ScatterGeometry&, 
 struct ContribWord {
   bool out_of_window = false;
   uint32_t delay_int = 0;
-  uint32_t delay_frac = 0;
+  // Key fraction, signed: outside 0 to 65,535 for a member keyed one sample
+  // on from its delay at local time 0
+  int32_t delay_frac = 0;
+  int crossing = kCrossNone;
   std::array<int32_t, kMaxChannels> re{};
   std::array<int32_t, kMaxChannels> im{};
   int32_t alpha = 0;  // 2^-40 sample per sample
@@ -90,8 +93,9 @@ GroupResult group_contributions(const std::vector<PathContribution>& paths, Buil
 
 // Bit-true grouping of contribution words in arrival order, with the header
 // counts of the set and, when kept is given, a flag per word that found a slot.
-// Slots are keyed on the integer delay and the reference rate of the given
-// rate bin shift, and accumulate the delay and phase moments.
+// Slots are keyed on the integer delay, the reference rate of the given rate
+// bin shift, the crossing index and the step direction, and accumulate the
+// delay and phase moments.
 CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts,
                     std::vector<uint8_t>* kept = nullptr, int rate_bin_shift = 0);
 

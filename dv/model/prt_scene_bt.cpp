@@ -233,6 +233,24 @@ void range_reciprocal(uint64_t path_range, uint32_t* y, int* lead) {
   *lead = l;
 }
 
+KeyedDelay keyed_delay(int64_t whole, int32_t fraction, int32_t alpha, uint32_t reciprocal, int lead,
+                       int64_t played) {
+  KeyedDelay key;
+  key.delay = whole;
+  key.fraction = fraction;
+  if (alpha == 0) return key;
+  const int64_t distance = alpha > 0 ? 65536 - int64_t(fraction) : int64_t(fraction);
+  key.first_crossing = std::min<int64_t>(((distance * int64_t(reciprocal)) << 7) >> lead, kCrossingTimeMax);
+  if (key.first_crossing >= played) return key;
+  const int64_t u = key.first_crossing + whole;
+  key.crossing = int((u + kStepSamples / 2) >> 14);
+  if (key.crossing == 0) {
+    key.delay = alpha > 0 ? whole + 1 : whole - 1;
+    key.fraction = alpha > 0 ? fraction - 65536 : fraction + 65536;
+  }
+  return key;
+}
+
 uint32_t antenna_sum(const Scene& scene, uint32_t theta) {
   uint32_t a = (theta >> 8) & 0xFF;
   uint32_t f = theta & 0xFF;
@@ -291,9 +309,6 @@ void SceneBitTrue::advance(Motion& body, int64_t x0, int64_t y0, int32_t vx, int
   if (command.scene_first) {
     body.x = (uint64_t(x0) << 20) & kMask60;
     body.y = (uint64_t(y0) << 20) & kMask60;
-  } else if (command.step != kNoStep) {
-    body.x = (body.x + uint64_t(int64_t(vx) * command.step)) & kMask60;
-    body.y = (body.y + uint64_t(int64_t(vy) * command.step)) & kMask60;
   } else if (body.pulse != command.pulse) {
     const int64_t step = int64_t(scene.pri) + command.offset;
     body.x = (body.x + uint64_t(int64_t(vx) * step)) & kMask60;
@@ -368,7 +383,7 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
   }
 
   const __int128 window_start = __int128(spc) * (kLatencyClocks + int64_t(scene.coarse_delay)) << kDelayIntShift;
-  const int64_t middle = int64_t(spc) * int64_t(played_length(scene, command));
+  const int64_t played = int64_t(spc) * int64_t(played_length(scene));
   std::vector<BtContribution> out;
   for (const ScatRecord& r : records) {
     AmpPair gain = amp_pair(antenna_sum(scene, r.look_angle), 24);
@@ -377,6 +392,9 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
     uint64_t rcs_factor = uint64_t(r.rcs_amp) * w;
     int32_t alpha = scene.doppler_enable ? delay_rate(scene.k_delay, r.range_rate, build_) : 0;
     int32_t beta = scene.doppler_enable ? phase_rate(scene.k_phase, r.range_rate, build_) : 0;
+    uint32_t rate_reciprocal = 0;
+    int rate_lead = 0;
+    if (alpha != 0) range_reciprocal(uint64_t(std::llabs(alpha)), &rate_reciprocal, &rate_lead);
 
     for (int p = 0; p < r.paths; ++p) {
       BtContribution b;
@@ -386,17 +404,23 @@ std::vector<BtContribution> SceneBitTrue::amplitude(const Scene& scene, const Pu
       uint32_t extra = scene.path_extra[size_t((r.target * kMaxScatterers + r.scatterer) * kMaxPaths + p)];
       b.path_range = r.range + extra;
 
-      // Delay at the middle of the played samples
+      // Delay at local time 0, then the crossing and the key
       __int128 nd = __int128(b.path_range) * __int128(scene.k_delay);
       __int128 pd = nd - window_start;
-      __int128 pm = pd + __int128(alpha) * middle * 32768;
       ContribWord& word = b.word;
       word.alpha = alpha;
       word.beta = beta;
-      word.out_of_window = r.out_of_range || pm < 0 || (pm >> kDelayIntShift) > delay_max;
+      word.out_of_window = r.out_of_range || pd < 0 || (pd >> kDelayIntShift) > delay_max;
       if (!word.out_of_window) {
-        word.delay_int = uint32_t(pm >> kDelayIntShift);
-        word.delay_frac = uint32_t((pm >> kDelayFracShift) & 0xFFFF);
+        const int64_t whole = int64_t(pd >> kDelayIntShift);
+        const int32_t fraction = int32_t((pd >> kDelayFracShift) & 0xFFFF);
+        const KeyedDelay key = keyed_delay(whole, fraction, alpha, rate_reciprocal, rate_lead, played);
+        word.out_of_window = key.delay < 0 || key.delay > delay_max;
+        if (!word.out_of_window) {
+          word.delay_int = uint32_t(key.delay);
+          word.delay_frac = key.fraction;
+          word.crossing = key.crossing;
+        }
       }
 
       // Carrier phase
@@ -436,7 +460,10 @@ BtSet SceneBitTrue::compute(const Scene& scene, const PulseCommand& command) {
   words.reserve(result.contributions.size());
   for (const BtContribution& b : result.contributions) words.push_back(b.word);
   result.set = group_words(words, build_, &result.counts, &result.kept, int(scene.rate_bin_shift));
-  result.rotator_saturations = rotator_saturations(result.set, played_length(scene, command), build_);
+  result.rotator_saturations = rotator_saturations(result.set, played_length(scene), build_);
+  StepTiming timing;
+  timing.played = played_length(scene);
+  result.turned_off = step_plan(result.set, build_, timing).turned_off;
   return result;
 }
 

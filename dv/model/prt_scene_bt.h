@@ -19,8 +19,6 @@ namespace prt {
 // Records between the stages
 // =============================================================================
 
-constexpr int64_t kNoStep = std::numeric_limits<int64_t>::min();
-
 struct PulseCommand {
   uint32_t pulse = 0;
   bool cpi_first = false;
@@ -28,11 +26,6 @@ struct PulseCommand {
   // Trigger offset of the CW pulse whose strobe requested the set: the step
   // is PRI + offset clocks of motion
   int offset = 0;
-  // Refresh of the set within a CW update (model only). A step other than
-  // kNoStep replaces PRI + offset, and a nonzero played length replaces the
-  // scene's for the middle reference. The defaults leave the set unchanged.
-  int64_t step = kNoStep;
-  uint32_t played = 0;
 };
 
 // Scatterer record as the geometry unit sends it (scat_rec_t)
@@ -68,22 +61,21 @@ struct BtSet {
   SetHeaderCounts counts;
   // One flag per contribution that found a slot
   std::vector<uint8_t> kept;
-  // Rotated coefficient saturations of the pulse that plays this set
+  // Rotated coefficient saturations of the pulse that plays this set, and
+  // the members of its slots turned off at the window edge, both for a
+  // pulsed set (a CW update's come from its play, which has the offset)
   int rotator_saturations = 0;
+  int turned_off = 0;
 };
 
 // =============================================================================
 // Scene path state across pulses
 // =============================================================================
 
-// Played length N in clocks, whose middle S*N/2 holds the delay of a moving
-// contribution and the zero of the rotator's moment time
+// Played length N in clocks, over which a moving contribution's first
+// crossing is looked for
 inline uint32_t played_length(const Scene& scene) { return scene.cw_mode ? scene.pri : scene.gate_width; }
 
-// The same for one compute command, which may name a refresh part's own
-inline uint32_t played_length(const Scene& scene, const PulseCommand& command) {
-  return command.played ? command.played : played_length(scene);
-}
 
 class SceneBitTrue {
  public:
@@ -155,6 +147,20 @@ uint32_t swerling_map(uint32_t uniform);
 
 // Reciprocal of Rp: y (2^16 to 2^17) and the leading-one position L
 void range_reciprocal(uint64_t path_range, uint32_t* y, int* lead);
+
+// Crossing index and key of a contribution whose delay at local time 0 is
+// whole + fraction/2^16, with delay rate alpha and the reciprocal y, L of
+// |alpha| (range_reciprocal), over played = S*N samples. first_crossing is
+// the saturated local time m_c of the first crossing of 0 or 1.
+constexpr int64_t kCrossingTimeMax = (int64_t(1) << 20) - 1;
+struct KeyedDelay {
+  int64_t delay = 0;
+  int32_t fraction = 0;
+  int crossing = kCrossNone;
+  int64_t first_crossing = 0;
+};
+KeyedDelay keyed_delay(int64_t whole, int32_t fraction, int32_t alpha, uint32_t reciprocal, int lead,
+                       int64_t played);
 
 // Interpolation sums at look angle theta before their rounding: antenna G24
 // and aspect C22

@@ -254,7 +254,12 @@ PhaseError doppler_phase_error(const BtSet& set, const std::vector<DoublePath>& 
     int tap = -1;
     for (int t = 0; t < kTaps; ++t) {
       const Slot& slot = set.set.slot[size_t(t)];
-      if (slot.valid && uint32_t(slot.delay) == b.word.delay_int && slot.beta_ref == beta_ref) tap = t;
+      const bool down = slot.crossing != kCrossNone && slot.alpha < 0;
+      const bool word_down = b.word.crossing != kCrossNone && b.word.alpha < 0;
+      if (slot.valid && uint32_t(slot.delay) == b.word.delay_int && slot.beta_ref == beta_ref &&
+          slot.crossing == b.word.crossing && down == word_down) {
+        tap = t;
+      }
     }
     if (tap < 0) continue;
     const int delay = int(b.word.delay_int);
