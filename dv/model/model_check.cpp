@@ -801,6 +801,384 @@ void check_doppler_descriptor() {
 }
 
 // =============================================================================
+// Integer-delay steps
+// =============================================================================
+
+void check_crossing() {
+  // Reciprocal of |alpha| = 5*2^24 + 2^16: L = 26, i = 64, rho = 256, and
+  // y = TR[64] - (((TR[64] - TR[65])*256 + 2^9) >> 10) = 104,858 - 82
+  uint32_t y = 0;
+  int lead = 0;
+  const int32_t alpha = 5 * (1 << 24) + (1 << 16);
+  range_reciprocal(uint64_t(alpha), &y, &lead);
+  expect(y == 104776 && lead == 26, "crossing: reciprocal of |alpha|");
+
+  // f = 0x6000 moving up: dist = 40,960 and mc = ((dist*y) << 7) >> 26 =
+  // 8,185 samples, against 8,185.6 exactly
+  KeyedDelay k = keyed_delay(8000, 0x6000, alpha, y, lead, 4 * 4096);
+  expect(k.first_crossing == 8185 && k.crossing == 1 && k.delay == 8000 && k.fraction == 0x6000,
+         "crossing: u = 16,185 rounds to instant 1");
+
+  // u = mc + d0 rounds half up on 2^14: 8,191 gives 0, 8,192 gives 1
+  k = keyed_delay(6, 0x6000, alpha, y, lead, 4 * 4096);
+  expect(k.crossing == 0 && k.delay == 7 && k.fraction == 0x6000 - 65536, "crossing: u = 8,191 keys at d + 1");
+  k = keyed_delay(7, 0x6000, alpha, y, lead, 4 * 4096);
+  expect(k.crossing == 1 && k.delay == 7 && k.fraction == 0x6000, "crossing: u = 8,192 keys at d");
+
+  // No crossing within the played samples P = S*N: mc = 8,185 in M
+  k = keyed_delay(7, 0x6000, alpha, y, lead, 8185);
+  expect(k.crossing == kCrossNone && k.delay == 7 && k.fraction == 0x6000, "crossing: mc = P does not cross");
+  k = keyed_delay(7, 0x6000, alpha, y, lead, 8186);
+  expect(k.crossing == 1, "crossing: mc = P - 1 crosses");
+
+  // Moving down from f = 0x2000 at 2^26: y = 2^17, L = 26, dist = 8,192 and
+  // mc = 2,048, so u = 3,048 keys at d - 1 with f + 2^16
+  range_reciprocal(uint64_t(1) << 26, &y, &lead);
+  expect(y == 131072 && lead == 26, "crossing: reciprocal of a power of two");
+  k = keyed_delay(1000, 0x2000, -(1 << 26), y, lead, 4 * 4096);
+  expect(k.first_crossing == 2048 && k.crossing == 0 && k.delay == 999 && k.fraction == 0x2000 + 65536,
+         "crossing: keyed at d - 1 moving down");
+  k = keyed_delay(0, 0x2000, -(1 << 26), y, lead, 4 * 4096);
+  expect(k.delay == -1 && k.crossing == 0, "crossing: a key below 0 for the window check");
+
+  // f = 0 moving down crosses at once, and f = 0 moving up after a whole
+  // sample (mc = 2^16/4 = 16,384, so u = 16,484 is instant 1)
+  k = keyed_delay(100, 0, -(1 << 26), y, lead, 4 * 4096);
+  expect(k.first_crossing == 0 && k.crossing == 0 && k.delay == 99 && k.fraction == 65536,
+         "crossing: f = 0 moving down");
+  k = keyed_delay(100, 0, 1 << 26, y, lead, 4 * 8192);
+  expect(k.first_crossing == 16384 && k.crossing == 1 && k.delay == 100 && k.fraction == 0,
+         "crossing: f = 0 moving up");
+
+  // A slow rate saturates mc at 2^20 - 1, and alpha = 0 never crosses
+  range_reciprocal(1, &y, &lead);
+  k = keyed_delay(100, 0x8000, 1, y, lead, 4 * 38400);
+  expect(k.first_crossing == (int64_t(1) << 20) - 1 && k.crossing == kCrossNone, "crossing: mc saturates");
+  k = keyed_delay(100, 0x8000, 0, 0, 0, 4 * 38400);
+  expect(k.crossing == kCrossNone && k.delay == 100 && k.fraction == 0x8000, "crossing: alpha = 0");
+}
+
+void check_step_keys() {
+  auto word = [](uint32_t delay, int32_t fraction, int crossing, int32_t alpha) {
+    ContribWord w;
+    w.delay_int = delay;
+    w.delay_frac = fraction;
+    w.crossing = crossing;
+    w.alpha = alpha;
+    w.re[0] = 1000;
+    return w;
+  };
+
+  // Keyed at d + 1 with f = 0xE000: w1 = -8,192 and w0 = 73,728, so
+  // r0 = (1,000*73,728 + 2^11) >>> 12 = 18,000, r1 = -2,000, W0 = 1,125 and
+  // W1 = (-2,000 + 8) >>> 4 = -125. Keyed at d - 1 the weights swap.
+  SetHeaderCounts counts;
+  CoefSet set = group_words({word(1001, 0xE000 - 65536, 0, 1 << 26), word(999, 0x2000 + 65536, 0, -(1 << 26))},
+                            Build::W, &counts);
+  expect(set.slot[0].w0[0].re == 1125 && set.slot[0].w1[0].re == -125 && set.slot[1].w0[0].re == -125 &&
+             set.slot[1].w1[0].re == 1125 && counts.coef_saturations == 0,
+         "keys: signed weights of members keyed at d + 1 and d - 1");
+
+  // One delay and bin: different crossings, the two directions of one
+  // crossing, and no crossing with either sign of alpha (direction 0)
+  set = group_words({word(50, 100, 2, 300), word(50, 200, 3, 400), word(50, 300, 2, -500), word(50, 400, 2, 600),
+                     word(50, 500, kCrossNone, -700), word(50, 600, kCrossNone, 800)},
+                    Build::W, &counts);
+  expect(set.slot[0].crossing == 2 && set.slot[0].alpha == 300 && set.slot[0].members == 2 &&
+             set.slot[1].crossing == 3 && set.slot[1].members == 1 && set.slot[2].crossing == 2 &&
+             set.slot[2].alpha == -500 && set.slot[2].members == 1 && set.slot[3].crossing == kCrossNone &&
+             set.slot[3].alpha == -700 && set.slot[3].members == 2 && !set.slot[4].valid,
+         "keys: crossing and direction split a delay");
+  expect(set.slot[4].crossing == 0 && set.slot[4].alpha == 0 && set.slot[4].members == 0 && set.slot[4].delay == 0,
+         "keys: a slot not taken is zero");
+
+  // Members saturate at 4,095
+  std::vector<ContribWord> many(4100, word(9, 0, kCrossNone, 0));
+  set = group_words(many, Build::W, &counts);
+  expect(set.slot[0].members == 4095, "keys: members saturate");
+}
+
+TapBase operand_base(int64_t w0_re, int64_t w0_im, int64_t w1_re, int64_t w1_im) {
+  TapBase b;
+  b.valid = true;
+  b.delay = 500;
+  b.w0[0] = {w0_re, w0_im};
+  b.w1[0] = {w1_re, w1_im};
+  return b;
+}
+
+bool coefficients(const RotatedSlot& r, int32_t w0_re, int32_t w0_im, int32_t w1_re, int32_t w1_im) {
+  return same(r.w0[0], w0_re, w0_im) && same(r.w1[0], w1_re, w1_im);
+}
+
+bool operands_are(const TapBase& b, int64_t w0_re, int64_t w0_im, int64_t w1_re, int64_t w1_im) {
+  return b.w0[0].re == w0_re && b.w0[0].im == w0_im && b.w1[0].re == w1_re && b.w1[0].im == w1_im;
+}
+
+void check_step_transform() {
+  // P0 = (16,000, -3,200), P1 = (4,800, 800) with no moments and no phase:
+  // Sum = (20,800, -2,400), and every result is P/16
+  const TapBase base = operand_base(16000, -3200, 4800, 800);
+  StepUpdate u = step_update(base, 1000, 1, 1, true, Build::W);
+  expect(operands_are(u.next, 36800, -5600, -16000, 3200) && coefficients(u.coefficients, 2300, -350, -1000, 200) &&
+             u.coefficients.saturations == 0 && u.next.delay == 501,
+         "transform: k = 1 up is (2P0 + P1, -P0)");
+  u = step_update(base, 1000, 1, -1, true, Build::W);
+  expect(operands_are(u.next, -4800, -800, 25600, -1600) && coefficients(u.coefficients, -300, -50, 1600, -100) &&
+             u.next.delay == 499,
+         "transform: k = 1 down is (-P1, P0 + 2P1)");
+  u = step_update(base, 1000, 3, 1, true, Build::W);
+  expect(operands_are(u.next, 78400, -10400, -57600, 8000) && coefficients(u.coefficients, 4900, -650, -3600, 500) &&
+             u.next.delay == 503,
+         "transform: k = 3 up is (4P0 + 3P1, -3P0 - 2P1)");
+  u = step_update(base, 1000, 3, -1, true, Build::W);
+  expect(operands_are(u.next, -46400, 4000, 67200, -6400) && coefficients(u.coefficients, -2900, 250, 4200, -400) &&
+             u.next.delay == 497,
+         "transform: k = 3 down is (-2P0 - 3P1, 3P0 + 4P1)");
+
+  // Three steps of one sample give the closed form of k = 3
+  TapBase twice = step_update(step_update(base, 1000, 1, 1, true, Build::W).next, 1000, 1, 1, true, Build::W).next;
+  twice.origin = 0;
+  TapBase thrice = step_update(twice, 1000, 1, 1, true, Build::W).next;
+  expect(operands_are(thrice, 78400, -10400, -57600, 8000), "transform: three single steps equal k = 3");
+
+  // Phase moments transform alike: B0 = 1,000 and B1 = 3,000 step up to
+  // 5,000 and -1,000, and C is kept
+  TapBase moments = base;
+  moments.b0[0] = {1000, -7};
+  moments.b1[0] = {3000, 7};
+  moments.c[0] = {123, -456};
+  u = step_update(moments, 0, 1, 1, true, Build::W);
+  expect(u.next.b0[0].re == 5000 && u.next.b0[0].im == -7 && u.next.b1[0].re == -1000 && u.next.b1[0].im == 7 &&
+             u.next.c[0].re == 123 && u.next.c[0].im == -456,
+         "transform: B0 and B1 step, C is kept");
+
+  // Saturation: 2P0 + P1 = 17,000,000 clamps to 2^23 - 1 and then 2^17 - 1,
+  // and -P0 clamps at clamp18, one count each. B0 + (B0 + B1) = 3*2^30
+  // clamps to 2^31 - 1 and counts one more.
+  TapBase big = operand_base(8000000, 0, 1000000, 0);
+  big.b0[0] = {int64_t(1) << 30, 0};
+  big.b1[0] = {int64_t(1) << 30, 0};
+  u = step_update(big, 0, 1, 1, true, Build::W);
+  expect(u.next.w0[0].re == 8388607 && u.next.w1[0].re == -8000000 && u.next.b0[0].re == 2147483647 &&
+             u.next.b1[0].re == -(int64_t(1) << 30) && coefficients(u.coefficients, 131071, 0, -131072, 0) &&
+             u.coefficients.saturations == 3,
+         "transform: clamp24 of the transform and clamp32 of a moment count");
+}
+
+void check_rebase() {
+  // Tap 1 (q = 1) at d = 1,000 in W with W0 = 10,000, W1 = 5,000 and
+  // C = 2^20, so mC = t2. Crossing 1 and a small rate step it up by one at
+  // instant 1, group 4,096 of a gate of 4,096 clocks, and instant 2 (8,192)
+  // is skipped.
+  CoefSet set;
+  set.present = true;
+  Slot& slot = set.slot[1];
+  slot = still_slot({10000, 0}, {5000, 0});
+  slot.delay = 1000;
+  slot.c[0] = {1 << 20, 0};
+  slot.crossing = 1;
+  slot.alpha = 1 << 20;
+  slot.members = 3;
+  StepTiming timing;
+  timing.played = 4096;
+  StepPlan plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 1 && plan.instants[0] == 4096 && plan.taps[1].size() == 1 &&
+             plan.taps[1][0].count == 1 && plan.taps[1][0].delay == 1001 && !plan.taps[1][0].off &&
+             plan.turned_off == 0,
+         "re-base: one step up at instant 1");
+
+  // Segment 4,091 (m2 = 30,743): P0 = 129,257 and P1 = 110,743 play up to
+  // group 4,095. The step segment 4,095 has m2_s = 30,775, P0 = 129,225,
+  // P1 = 110,775, Sum = 240,000, so P0' = 369,225 and P1' = -129,225, which
+  // play from group 4,096 with d = 1,001.
+  TapPlayer player(slot, 1, plan.taps[1], timing, Build::W);
+  TapPlayer::Play before = player.play(4091, 4091);
+  TapPlayer::Play held = player.play(4095, 4095);
+  TapPlayer::Play stepped = player.play(4095, 4096);
+  TapPlayer::Play last = player.play(4095, 4098);
+  expect(before.valid && before.delay == 1000 && coefficients(before.coefficients, 8079, 0, 6921, 0),
+         "re-base: segment before the step");
+  expect(held.delay == 1000 && coefficients(held.coefficients, 8079, 0, 6921, 0),
+         "re-base: groups before the instant keep the previous value");
+  expect(stepped.delay == 1001 && coefficients(stepped.coefficients, 23077, 0, -8077, 0) &&
+             last.delay == 1001 && coefficients(last.coefficients, 23077, 0, -8077, 0),
+         "re-base: the pending value plays from the instant with the new delay");
+
+  // Origin r = 30,775 - 2 = 30,773. Segment 4,099 at d = 1,001 has m2 =
+  // 30,805, so t2 = 32 = 2S*(4,099 - 4,095) and mC = 32.
+  TapPlayer::Play next = player.play(4099, 4099);
+  expect(next.delay == 1001 && coefficients(next.coefficients, 23075, 0, -8075, 0),
+         "re-base: the next segment counts t2 from the step");
+  RotatedSlot written;
+  int delay = 0;
+  expect(player.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 23077, 0, -8077, 0),
+         "re-base: the step segment writes the step update");
+
+  // Tap 0 (q = 0) starts its segment at the instant, so nothing is held
+  set.slot[0] = slot;
+  set.slot[1] = Slot{};
+  plan = step_plan(set, Build::W, timing);
+  TapPlayer aligned(set.slot[0], 0, plan.taps[0], timing, Build::W);
+  expect(aligned.play(4096, 4096).delay == 1001 && aligned.play(4092, 4095).delay == 1000,
+         "re-base: aligned tap steps at its segment");
+}
+
+void check_step_plan() {
+  CoefSet set;
+  set.present = true;
+  auto slot = [](int delay, int crossing, int32_t alpha, int members) {
+    Slot s = still_slot({1000, 0}, {0, 0});
+    s.delay = delay;
+    s.crossing = crossing;
+    s.alpha = alpha;
+    s.members = members;
+    return s;
+  };
+
+  // Crossing 0 at 2.5*2^26: A = 2^25 at the load, then k = 3, 2, 3, 2 as
+  // floor(1/2 + 2.5*i) = 3, 5, 8, 10. Crossing 2 at 2^24: k = 1 at instant
+  // 2, then A = 2^25 + 2^24*(i - 2) gives k = 1 at instant 4 only.
+  const int32_t fast = 167772160;
+  set.slot[0] = slot(100, 0, fast, 1);
+  set.slot[1] = slot(4000, 0, -fast, 1);
+  set.slot[2] = slot(200, 2, 1 << 24, 1);
+  set.slot[3] = slot(300, kCrossNone, fast, 1);
+  StepTiming timing;
+  timing.played = 16384;
+  StepPlan plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 4 && plan.instants[3] == 16384, "step plan: instants before N + window");
+  const auto& up = plan.taps[0];
+  expect(up.size() == 4 && up[0].count == 3 && up[1].count == 2 && up[2].count == 3 && up[3].count == 2 &&
+             up[3].delay == 110 && up[3].direction == 1 && plan.largest_count == 3,
+         "step plan: counts from the drift accumulator");
+  const auto& down = plan.taps[1];
+  expect(down.size() == 4 && down[0].delay == 3997 && down[3].delay == 3990 && down[0].direction == -1,
+         "step plan: steps down");
+  const auto& later = plan.taps[2];
+  expect(later.size() == 2 && later[0].instant == 2 && later[0].count == 1 && later[1].instant == 4 &&
+             later[1].delay == 202,
+         "step plan: first step at the crossing, the next one a sample of drift later");
+  expect(plan.taps[3].empty(), "step plan: no crossing never steps");
+
+  // Turn-off at the window edges: d = 8,189 up by 3 and d = 1 down by 3 are
+  // turned off at instant 1, and their members are counted
+  set = CoefSet{};
+  set.present = true;
+  set.slot[5] = slot(8189, 0, fast, 7);
+  set.slot[6] = slot(1, 0, -fast, 4095);
+  set.slot[7] = slot(8187, 0, fast, 2);
+  plan = step_plan(set, Build::W, timing);
+  expect(plan.taps[5].size() == 1 && plan.taps[5][0].off && plan.taps[5][0].delay == 8189 &&
+             plan.taps[6].size() == 1 && plan.taps[6][0].off && plan.taps[7].size() == 2 &&
+             !plan.taps[7][0].off && plan.taps[7][0].delay == 8190 && plan.taps[7][1].off &&
+             plan.taps[7][1].instant == 2 && plan.turned_off == 4095,
+         "step plan: turn-off at both window edges, members saturate");
+  TapPlayer off(set.slot[5], 5, plan.taps[5], timing, Build::W);
+  RotatedSlot written;
+  int delay = 0;
+  expect(off.play(4095, 4095).valid && !off.play(4095, 4096).valid && !off.play(4099, 4099).valid &&
+             off.written(4095, &written, &delay) && !off.written(4099, &written, &delay),
+         "step plan: a turned-off tap plays zero from its instant");
+
+  // Skip rules. Pulsed: a_i < N + 2,048, so instant 1 (4,096) needs N >
+  // 2,048 in W. CW: a_i = i*U_G - o < N - E - 64.
+  timing.played = 2048;
+  expect(step_plan(set, Build::W, timing).instants.empty(), "skip: pulsed N = 2,048 has no instant");
+  timing.played = 2049;
+  expect(step_plan(set, Build::W, timing).instants.size() == 1, "skip: pulsed N = 2,049 has instant 1");
+  timing.played = 14336;
+  expect(step_plan(set, Build::M, timing).instants.empty(), "skip: pulsed M needs N > 14,336");
+  timing.played = 14337;
+  expect(step_plan(set, Build::M, timing).instants.size() == 1, "skip: pulsed M at N = 14,337");
+  timing.cw = true;
+  timing.played = 4160;
+  expect(step_plan(set, Build::W, timing).instants.empty(), "skip: CW instant at N - 64 is skipped");
+  timing.played = 4161;
+  expect(step_plan(set, Build::W, timing).instants.size() == 1, "skip: CW instant at N - 65 is kept");
+  timing.offset = -384;
+  timing.early = 384;
+  timing.played = 4928;
+  expect(step_plan(set, Build::W, timing).instants.empty(), "skip: CW early trigger, instant at 4,480 skipped");
+  timing.played = 4929;
+  plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 1 && plan.instants[0] == 4480, "skip: CW early trigger, instant at 4,480 kept");
+  timing.offset = 16;
+  timing.early = 0;
+  expect(step_group(1, 16, Build::W) == 4080 && step_group(2, -5, Build::M) == 32773,
+         "skip: instant groups with the offset");
+}
+
+// A ramp is extrapolated exactly, so a still slot that steps plays the same
+// output as one that does not. A parabola around the samples read at the
+// instant changes the output by -W0 times its second difference there.
+void check_step_output(Build build) {
+  const std::string tag = build == Build::W ? "step output W: " : "step output M: ";
+  const int spc = samples_per_clock(build);
+  const int64_t interval = step_interval(build);
+  const int gate = int(interval) + 400;
+  const int64_t gate_start = 100;
+  const int64_t clocks = gate_start + gate + 400;
+  const int delay = 20;
+  const int64_t centre = spc * interval - delay - 1;
+  for (int shape = 0; shape < 2; ++shape) {
+    std::vector<AdcGroup> input(static_cast<size_t>(clocks));
+    for (int64_t n = 0; n < clocks; ++n) {
+      for (int l = 0; l < kLanes; ++l) {
+        const int64_t i = (build == Build::W ? 4 * n + l : n) - spc * gate_start;
+        const int64_t offset = std::min<int64_t>(std::llabs(i - centre), 45);
+        const int64_t x = shape == 0 ? i : 16 * offset * offset;
+        input[size_t(n)].lane[l] = {int16_t(x), int16_t(shape == 0 ? -x : 0)};
+      }
+    }
+    PulsePlay p;
+    p.pulse = 3;
+    p.cpi_first = true;
+    p.gate_start = gate_start;
+    p.gate_width = gate;
+    p.gain = {17, 0x8000};
+    p.set.present = true;
+    Slot& s = p.set.slot[2];
+    s = still_slot({60000, 0}, {10000, 0});
+    for (int c = 1; c < kMaxChannels; ++c) {
+      s.w0[size_t(c)] = s.w0[0];
+      s.w1[size_t(c)] = s.w1[0];
+    }
+    s.delay = delay;
+    s.crossing = kCrossNone;
+    SamplePathConfig config;
+    config.build = build;
+    SamplePathResult still = run_sample_path(input, {p}, config);
+    s.crossing = 1;
+    s.alpha = 1 << 20;
+    s.members = 5;
+    SamplePathResult stepped = run_sample_path(input, {p}, config);
+    const int64_t marker = still.marker_clocks[0];
+    int64_t first = -1;
+    for (int64_t m = marker; m < int64_t(still.out.size()) && first < 0; ++m) {
+      for (int l = 0; l < kLanes; ++l) {
+        if (still.out[size_t(m)].lane[l] != stepped.out[size_t(m)].lane[l]) first = m;
+      }
+    }
+    if (shape == 0) {
+      // The ramp stops being linear where the gate closes
+      expect(first < 0 || first >= marker + gate, tag + "a ramp plays the same across the step, first change at " +
+                                                       std::to_string(first - marker));
+    } else {
+      // At the instant the taps read the parabola at its vertex: the second
+      // difference is 32, so the tree moves by -60,000 * 32 = -1,920,000,
+      // 14.6 LSB after the gain of 2^-17
+      const Cplx16 a = still.out[size_t(marker + interval)].lane[0];
+      const Cplx16 b = stepped.out[size_t(marker + interval)].lane[0];
+      expect(first == marker + interval && a.re - b.re >= 14 && a.re - b.re <= 15,
+             tag + "a parabola changes at the instant, first change at " + std::to_string(first - marker) +
+                 " by " + std::to_string(a.re - b.re));
+    }
+    expect(stepped.turned_off[3] == 0, tag + "nothing turned off");
+  }
+}
+
+// =============================================================================
 // Continuous-wave mode
 // =============================================================================
 
@@ -1346,6 +1724,13 @@ int main(int argc, char** argv) {
   check_cw_still(Build::W);
   check_cw_still(Build::M);
   check_cw_descriptor();
+  check_crossing();
+  check_step_keys();
+  check_step_transform();
+  check_rebase();
+  check_step_plan();
+  check_step_output(Build::W);
+  check_step_output(Build::M);
   check_rotator();
   check_rates();
   check_rate_bins();
