@@ -850,6 +850,12 @@ void check_crossing() {
   expect(k.first_crossing == 16384 && k.crossing == 1 && k.delay == 100 && k.fraction == 0,
          "crossing: f = 0 moving up");
 
+  // The largest gate in W: alpha = 2^20 gives mc = 16*dist = 230,000 for
+  // f = 51,161, and u = 238,000 rounds to 15, which is limited to 14
+  range_reciprocal(uint64_t(1) << 20, &y, &lead);
+  k = keyed_delay(8000, 51161, 1 << 20, y, lead, 4 * 65535);
+  expect(k.first_crossing == 230000 && k.crossing == 14 && k.delay == 8000, "crossing: index limited to 14");
+
   // A slow rate saturates mc at 2^20 - 1, and alpha = 0 never crosses
   range_reciprocal(1, &y, &lead);
   k = keyed_delay(100, 0x8000, 1, y, lead, 4 * 38400);
@@ -1069,6 +1075,9 @@ void check_step_plan() {
   set.slot[6] = slot(1, 0, -fast, 4095);
   set.slot[7] = slot(8187, 0, fast, 2);
   plan = step_plan(set, Build::W, timing);
+  expect(record_dropped({65000, 3}, {600}) == 65535 && record_dropped({2}, {0, 7}) == 9 &&
+             dropped_events({0, 1}, {0, 4095}) == 2,
+         "step plan: record and counter sums of the turned-off members");
   expect(plan.taps[5].size() == 1 && plan.taps[5][0].off && plan.taps[5][0].delay == 8189 &&
              plan.taps[6].size() == 1 && plan.taps[6][0].off && plan.taps[7].size() == 2 &&
              !plan.taps[7][0].off && plan.taps[7][0].delay == 8190 && plan.taps[7][1].off &&
@@ -1264,6 +1273,31 @@ void check_cw_descriptor() {
   expect(check(encode(next), late) == REASON_OK, "CW descriptor: second STEP term at its limit");
   next.gate_delay -= 1;
   expect(check(encode(next), late) == REASON_STEP, "CW descriptor: second STEP term one below");
+
+  // With Doppler on in the active CW scene, PRI_cw + gate_delay must not
+  // shrink: 3,840 + 100 against 3,840 + 100, then a gate delay one smaller,
+  // made up by a PRI one longer, and the trigger source with early 10
+  CheckContext moving;
+  moving.scene_active = true;
+  moving.active = cw;
+  moving.active.doppler_enable = true;
+  moving.active.update_internal = true;
+  moving.active.gate_delay = 100;
+  Scene swap = moving.active;
+  swap.scene_id = 78;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: Doppler swap at the step bound");
+  swap.gate_delay = 99;
+  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: Doppler swap one clock early is STEP");
+  swap.pri += 1;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: a longer PRI makes up the gate delay");
+  swap.update_internal = false;
+  swap.early = 10;
+  swap.gate_delay = 109;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: trigger source at the step bound");
+  swap.gate_delay = 108;
+  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: early of the trigger source shortens PRI_cw");
+  moving.active.doppler_enable = false;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: the rule needs Doppler on");
 }
 
 void check_cw_triggers() {

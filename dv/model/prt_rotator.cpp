@@ -459,4 +459,12 @@ uint32_t coef_sat_events(const std::vector<int>& set_saturations, const std::vec
   return events;
 }
 
+uint32_t record_dropped(const std::vector<int>& set_dropped, const std::vector<int>& turned_off) {
+  return record_coef_saturations(set_dropped, turned_off);
+}
+
+uint32_t dropped_events(const std::vector<int>& set_dropped, const std::vector<int>& turned_off) {
+  return coef_sat_events(set_dropped, turned_off);
+}
+
 }  // namespace prt

@@ -230,4 +230,13 @@ uint32_t record_coef_saturations(const std::vector<int>& set_saturations,
 // a rotated saturation
 uint32_t coef_sat_events(const std::vector<int>& set_saturations, const std::vector<int>& rotator_saturations);
 
+// Status record dropped of a CPI: the header counts of its sets plus the
+// members turned off in its pulses, saturating at 65,535 (no dropped power
+// is added for a turned-off member)
+uint32_t record_dropped(const std::vector<int>& set_dropped, const std::vector<int>& turned_off);
+
+// DROPPED counter events of a CPI: sets with a dropped contribution plus
+// pulses with a turned-off member
+uint32_t dropped_events(const std::vector<int>& set_dropped, const std::vector<int>& turned_off);
+
 }  // namespace prt

@@ -243,7 +243,9 @@ KeyedDelay keyed_delay(int64_t whole, int32_t fraction, int32_t alpha, uint32_t 
   key.first_crossing = std::min<int64_t>(((distance * int64_t(reciprocal)) << 7) >> lead, kCrossingTimeMax);
   if (key.first_crossing >= played) return key;
   const int64_t u = key.first_crossing + whole;
-  key.crossing = int((u + kStepSamples / 2) >> 14);
+  // The limit keeps an index of a played length that the host rejects
+  // apart from kCrossNone
+  key.crossing = int(std::min<int64_t>((u + kStepSamples / 2) >> 14, kCrossingMax));
   if (key.crossing == 0) {
     key.delay = alpha > 0 ? whole + 1 : whole - 1;
     key.fraction = alpha > 0 ? fraction - 65536 : fraction + 65536;

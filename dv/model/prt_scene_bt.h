@@ -151,8 +151,10 @@ void range_reciprocal(uint64_t path_range, uint32_t* y, int* lead);
 // Crossing index and key of a contribution whose delay at local time 0 is
 // whole + fraction/2^16, with delay rate alpha and the reciprocal y, L of
 // |alpha| (range_reciprocal), over played = S*N samples. first_crossing is
-// the saturated local time m_c of the first crossing of 0 or 1.
+// the saturated local time m_c of the first crossing of 0 or 1, and the
+// index is limited to 14.
 constexpr int64_t kCrossingTimeMax = (int64_t(1) << 20) - 1;
+constexpr int kCrossingMax = 14;
 struct KeyedDelay {
   int64_t delay = 0;
   int32_t fraction = 0;
