@@ -1187,6 +1187,88 @@ void check_step_output(Build build) {
   }
 }
 
+// The same in a CW update with an early trigger (o = -100), whose instant
+// lies at group U_G + 100, and a slot at the top of the window that is
+// turned off there
+void check_step_output_cw(Build build) {
+  const std::string tag = build == Build::W ? "CW step output W: " : "CW step output M: ";
+  const int spc = samples_per_clock(build);
+  const int64_t instant = step_interval(build) + 100;
+  Scene scene;
+  scene.cw_mode = true;
+  scene.pri = uint32_t(step_interval(build) + 400);
+  scene.early = 100;
+  scene.update_internal = false;
+  const int64_t gate_start = 100;
+  const int64_t clocks = gate_start + int64_t(scene.pri) + 300;
+  const int delay = 20;
+  const int64_t centre = spc * instant - delay - 1;
+  for (int shape = 0; shape < 2; ++shape) {
+    std::vector<AdcGroup> input(static_cast<size_t>(clocks));
+    for (int64_t n = 0; n < clocks; ++n) {
+      for (int l = 0; l < kLanes; ++l) {
+        const int64_t i = (build == Build::W ? 4 * n + l : n) - spc * gate_start;
+        const int64_t offset = std::min<int64_t>(std::llabs(i - centre), 45);
+        const int64_t x = shape == 0 ? std::max<int64_t>(i, 0) : 16 * offset * offset;
+        input[size_t(n)].lane[l] = {int16_t(x), int16_t(shape == 0 ? -x : 0)};
+      }
+    }
+    std::vector<PulsePlay> plays(2);
+    for (int k = 0; k < 2; ++k) {
+      PulsePlay& p = plays[size_t(k)];
+      p.pulse = uint32_t(10 + k);
+      p.cpi_first = k == 0;
+      p.scene_first = k == 0;
+      p.scene = &scene;
+      p.gate_start = gate_start + k * int64_t(scene.pri);
+      p.gain = {17, 0x8000};
+      p.offset = k == 0 ? -100 : 0;
+      p.set.present = true;
+      Slot& s = p.set.slot[2];
+      s = still_slot({60000, 0}, {10000, 0});
+      for (int c = 1; c < kMaxChannels; ++c) {
+        s.w0[size_t(c)] = s.w0[0];
+        s.w1[size_t(c)] = s.w1[0];
+      }
+      s.delay = delay;
+      s.crossing = kCrossNone;
+    }
+    cw_link_gates(plays);
+    SamplePathConfig config;
+    config.build = build;
+    config.cw_mode = true;
+    SamplePathResult still = run_sample_path(input, plays, config);
+    Slot& moving = plays[0].set.slot[2];
+    moving.crossing = 1;
+    moving.alpha = 1 << 20;
+    moving.members = 5;
+    Slot& edge = plays[0].set.slot[5];
+    edge = moving;
+    edge.delay = tap_delay_max(build);
+    edge.w0.fill(Coef{});
+    edge.w1.fill(Coef{});
+    SamplePathResult stepped = run_sample_path(input, plays, config);
+    const int64_t marker = still.marker_clocks[0];
+    int64_t first = -1;
+    for (int64_t m = marker; m < still.marker_clocks[1] && first < 0; ++m) {
+      for (int l = 0; l < kLanes; ++l) {
+        if (still.out[size_t(m)].lane[l] != stepped.out[size_t(m)].lane[l]) first = m;
+      }
+    }
+    if (shape == 0) {
+      expect(first < 0, tag + "a ramp plays the same across the step, first change at " +
+                            std::to_string(first - marker));
+    } else {
+      const Cplx16 a = still.out[size_t(marker + instant)].lane[0];
+      const Cplx16 b = stepped.out[size_t(marker + instant)].lane[0];
+      expect(first == marker + instant && a.re - b.re >= 14 && a.re - b.re <= 15,
+             tag + "a parabola changes at the instant, first change at " + std::to_string(first - marker) +
+                 " by " + std::to_string(a.re - b.re));
+    }
+    expect(stepped.turned_off[10] == 5 && stepped.turned_off[11] == 0, tag + "the edge slot is turned off");
+  }
+}
+
 // =============================================================================
 // Continuous-wave mode
 // =============================================================================
@@ -1765,6 +1847,8 @@ int main(int argc, char** argv) {
   check_step_plan();
   check_step_output(Build::W);
   check_step_output(Build::M);
+  check_step_output_cw(Build::W);
+  check_step_output_cw(Build::M);
   check_rotator();
   check_rates();
   check_rate_bins();
