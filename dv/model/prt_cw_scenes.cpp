@@ -317,18 +317,6 @@ std::vector<CwDraw> draw_cw_line(Build build, uint32_t seed, bool format) {
 // Phase within an update
 // =============================================================================
 
-namespace {
-
-int slot_of(const CoefSet& set, uint32_t delay, int32_t beta_ref) {
-  for (int k = 0; k < kTaps; ++k) {
-    const Slot& slot = set.slot[size_t(k)];
-    if (slot.valid && uint32_t(slot.delay) == delay && slot.beta_ref == beta_ref) return k;
-  }
-  return -1;
-}
-
-}  // namespace
-
 double turns_between(double a, double b) {
   double d = a - b;
   return d - std::floor(d + 0.5);
@@ -361,10 +349,7 @@ std::vector<CwMember> cw_members(Build build, const BtSet& set, const std::vecto
     member.value = &values[index];
     member.path = &paths[index];
     ++index;
-    int32_t beta_ref = 0;
-    uint32_t offset = 0;
-    rate_bin(member.word->word.beta, 0, &beta_ref, &offset);
-    member.slot = slot_of(set.set, member.word->word.delay_int, beta_ref);
+    member.slot = slot_of_word(set.set, member.word->word, 0);
     if (member.slot < 0) {
       ++*orphans;
       continue;
@@ -377,10 +362,16 @@ std::vector<CwMember> cw_members(Build build, const BtSet& set, const std::vecto
 }
 
 void cw_update_phase(Build build, const BtSet& set, const std::vector<CwMember>& members, int offset,
-                     int64_t length, int64_t next_switch, PhaseSum* sum) {
+                     int64_t length, int64_t next_switch, PhaseSum* sum, const StepTiming* timing) {
   const int spc = samples_per_clock(build);
+  StepTiming steps;
+  steps.cw = true;
+  steps.offset = offset;
+  const StepPlan plan = timing ? step_plan(set.set, build, *timing) : StepPlan{};
+  if (timing) steps = *timing;
   for (const CwMember& member : members) {
     const Slot& slot = set.set.slot[size_t(member.slot)];
+    TapPlayer player(slot, member.slot, plan.taps[size_t(member.slot)], steps, build);
     const int phase_of_tap = member.slot % kSegmentClocks;
     const double word = std::ldexp(double(member.word->phase), -24);
     const double phase = member.path->path.phase;
@@ -390,10 +381,11 @@ void cw_update_phase(Build build, const BtSet& set, const std::vector<CwMember>&
     int64_t used = std::numeric_limits<int64_t>::min();
     double applied = 0.0;
     for (int64_t g = 0; g < length; ++g) {
-      int64_t start = cw_segment_used(g, phase_of_tap, 0, next_switch);
-      if (start != used) {
-        used = start;
-        RotatorPhase turn = rotator_phase(slot.beta_ref, cw_segment_time(start, slot.delay, offset, build));
+      const TapPlayer::Play play = player.play(cw_segment_used(g, phase_of_tap, 0, next_switch), g);
+      if (!play.valid) break;
+      if (play.time != used) {
+        used = play.time;
+        RotatorPhase turn = rotator_phase(slot.beta_ref, play.time);
         applied = word + std::atan2(double(turn.sin), double(turn.cos)) / (2.0 * M_PI);
       }
       for (int i = 0; i < spc; ++i) {

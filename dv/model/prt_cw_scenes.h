@@ -86,8 +86,9 @@ std::vector<CwMember> cw_members(Build build, const BtSet& set, const std::vecto
 // of the update, from its switch up to the next one (length clocks), against
 // the double phase at the transmit instant that reaches that sample. The
 // tap holds the segment before a straddled switch, as the bit-true model
-// gives it.
+// gives it. With the update's step timing (cw_step_timing) the phase
+// follows the taps' delay steps, and a turned-off tap counts no sample.
 void cw_update_phase(Build build, const BtSet& set, const std::vector<CwMember>& members, int offset,
-                     int64_t length, int64_t next_switch, PhaseSum* sum);
+                     int64_t length, int64_t next_switch, PhaseSum* sum, const StepTiming* timing = nullptr);
 
 }  // namespace prt

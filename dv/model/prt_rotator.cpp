@@ -343,18 +343,22 @@ TapPlayer::Play TapPlayer::play(int64_t segment, int64_t group) {
         if (e.off) return p;
         p.valid = true;
         p.delay = e.update.next.delay;
+        p.time = local_time(segment, e.before.delay);
         p.coefficients = e.update.coefficients;
         return p;
       }
+      const int64_t used = e.off ? segment : segment - kSegmentClocks;
       p.valid = true;
       p.delay = e.before.delay;
-      p.coefficients = rotated(e.off ? segment : segment - kSegmentClocks, event);
+      p.time = local_time(used, e.before.delay);
+      p.coefficients = rotated(used, event);
       return p;
     }
     break;
   }
   p.valid = true;
   p.delay = base_after(event).delay;
+  p.time = local_time(segment, p.delay);
   p.coefficients = rotated(segment, event);
   return p;
 }

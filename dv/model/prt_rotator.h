@@ -154,9 +154,11 @@ class TapPlayer {
   TapPlayer() = default;
   TapPlayer(const Slot& slot, int tap, const std::vector<TapStep>& steps, const StepTiming& timing, Build build);
 
+  // time is the local time m2 of the update whose result plays
   struct Play {
     bool valid = false;
     int delay = 0;
+    int64_t time = 0;
     RotatedSlot coefficients;
   };
 

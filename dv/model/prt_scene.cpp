@@ -160,6 +160,22 @@ void rate_bin(int32_t beta, int shift, int32_t* beta_ref, uint32_t* offset) {
   *offset = uint32_t(int64_t(beta) - edge);
 }
 
+int slot_of_word(const CoefSet& set, const ContribWord& word, int rate_bin_shift) {
+  int32_t beta_ref = 0;
+  uint32_t offset = 0;
+  rate_bin(word.beta, rate_bin_shift, &beta_ref, &offset);
+  const bool down = word.crossing != kCrossNone && word.alpha < 0;
+  for (int k = 0; k < kTaps; ++k) {
+    const Slot& slot = set.slot[size_t(k)];
+    const bool slot_down = slot.crossing != kCrossNone && slot.alpha < 0;
+    if (slot.valid && uint32_t(slot.delay) == word.delay_int && slot.beta_ref == beta_ref &&
+        slot.crossing == word.crossing && slot_down == down) {
+      return k;
+    }
+  }
+  return -1;
+}
+
 int64_t delay_moment_term(int32_t alpha, int64_t component) {
   return (int64_t(alpha) * component + (int64_t(1) << 16)) >> 17;
 }

@@ -99,6 +99,10 @@ GroupResult group_contributions(const std::vector<PathContribution>& paths, Buil
 CoefSet group_words(const std::vector<ContribWord>& words, Build build, SetHeaderCounts* counts,
                     std::vector<uint8_t>* kept = nullptr, int rate_bin_shift = 0);
 
+// Slot of a set whose key (delay, reference rate at the shift, crossing and
+// direction) is that of a contribution word, or -1
+int slot_of_word(const CoefSet& set, const ContribWord& word, int rate_bin_shift);
+
 // Rate bin of a phase rate: the bin's lower edge and the offset from it
 void rate_bin(int32_t beta, int shift, int32_t* beta_ref, uint32_t* offset);
 

@@ -236,7 +236,8 @@ PhaseError phase_error(const std::vector<BtContribution>& bit_true, const std::v
 }
 
 PhaseError doppler_phase_error(const BtSet& set, const std::vector<DoublePath>& reference, Build build,
-                               int rate_bin_shift, int window_groups, double min_magnitude) {
+                               int rate_bin_shift, int window_groups, double min_magnitude,
+                               const StepTiming* timing) {
   PhaseError e;
   double sum = 0.0;
   const int spc = samples_per_clock(build);
@@ -251,31 +252,28 @@ PhaseError doppler_phase_error(const BtSet& set, const std::vector<DoublePath>& 
     int32_t beta_ref = 0;
     uint32_t offset = 0;
     rate_bin(b.word.beta, rate_bin_shift, &beta_ref, &offset);
-    int tap = -1;
-    for (int t = 0; t < kTaps; ++t) {
-      const Slot& slot = set.set.slot[size_t(t)];
-      const bool down = slot.crossing != kCrossNone && slot.alpha < 0;
-      const bool word_down = b.word.crossing != kCrossNone && b.word.alpha < 0;
-      if (slot.valid && uint32_t(slot.delay) == b.word.delay_int && slot.beta_ref == beta_ref &&
-          slot.crossing == b.word.crossing && down == word_down) {
-        tap = t;
-      }
-    }
+    const int tap = slot_of_word(set.set, b.word, rate_bin_shift);
     if (tap < 0) continue;
     const int delay = int(b.word.delay_int);
+    std::vector<TapStep> none;
+    StepTiming still;
+    const StepPlan plan = timing ? step_plan(set.set, build, *timing) : StepPlan{};
+    TapPlayer player(set.set.slot[size_t(tap)], tap, timing ? plan.taps[size_t(tap)] : none,
+                     timing ? *timing : still, build);
 
     for (int ch = 0; ch < channels(build); ++ch) {
       std::complex<double> ref = d.path.amp[size_t(ch)] * kFullScale;
       if (std::abs(ref) < min_magnitude) continue;
       std::complex<double> word(b.word.re[size_t(ch)], b.word.im[size_t(ch)]);
       double base = std::arg(word * std::conj(ref)) / kTwoPi;
-      int64_t start = std::numeric_limits<int64_t>::min();
+      int64_t time = std::numeric_limits<int64_t>::min();
       double applied = 0.0;
       for (int64_t g = 0; g < window_groups; ++g) {
-        int64_t a = segment_start(g, tap % kSegmentClocks);
-        if (a != start) {
-          start = a;
-          uint32_t m2 = segment_time(a, delay, build);
+        const TapPlayer::Play play = player.play(segment_start(g, tap % kSegmentClocks), g);
+        if (!play.valid) break;
+        if (play.time != time) {
+          time = play.time;
+          const int64_t m2 = play.time;
           RotatorPhase p = rotator_phase(beta_ref, m2);
           double first_order = std::atan(kTwoPi * std::ldexp(double(offset), -34) * 0.5 * m2) / kTwoPi;
           applied = -std::atan2(double(p.sin), double(p.cos)) / kTwoPi - first_order;

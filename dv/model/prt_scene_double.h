@@ -12,6 +12,7 @@
 
 #include "prt_desc.h"
 #include "prt_model.h"
+#include "prt_rotator.h"
 #include "prt_scene.h"
 #include "prt_scene_bt.h"
 
@@ -99,9 +100,11 @@ PhaseError phase_error(const std::vector<BtContribution>& bit_true, const std::v
 // and the first-order rate offset term) against the double path of the same
 // index, exp(-j*2*pi*(phase + beta*m)). reference is every path of the pulse
 // in delivery order (scene_paths_double) and window_groups the groups played.
+// With the set's step timing the phase follows the tap's delay steps, and a
+// turned-off tap counts no sample.
 PhaseError doppler_phase_error(const BtSet& set, const std::vector<DoublePath>& reference, Build build,
                                int rate_bin_shift, int window_groups = kWindowClocks,
-                               double min_magnitude = 1024.0);
+                               double min_magnitude = 1024.0, const StepTiming* timing = nullptr);
 
 // Number of distinct integer delays among the in-window contributions
 int distinct_delays(const std::vector<BtContribution>& contributions);
