@@ -38,12 +38,6 @@ constexpr double kFastMps = 2500.0;
 // Scenes
 // =============================================================================
 
-// Programmed delay of a range in metres under the scene's K_delay
-double range_for_inverse(const Scene& s, double metres) {
-  double total = metres * std::ldexp(1.0, 20) * double(s.k_delay) / std::ldexp(1.0, 56);
-  return total - double(samples_per_clock(kBuild)) * kLatencyClocks;
-}
-
 // Fetch a descriptor and return its reason code
 int load(Env& env, const Scene& c, int slot, bool corrupt_crc = false) {
   return env.load_scene(c, desc_address(kDescBase, slot), corrupt_crc);
@@ -1133,26 +1127,6 @@ void test_fmcw(Env& env) {
 // top_cw_doppler and top_cw_offset
 // =============================================================================
 
-// The hold of the old coefficient up to the switch gives under 0.2 degrees
-// at 28 kHz, and output rounding adds about 0.01 degrees
-constexpr double kPhaseRmsLimit = 0.05;
-constexpr double kPhaseMaxLimit = 0.25;
-constexpr double kNrmseLimit = 0.0025;
-
-// Impulses on every channel, one every spacing samples of the channel
-void impulse_stimulus(Env& env, int64_t spacing, int amplitude) {
-  env.stimulus = [=](int64_t clock, AdcGroup& g) {
-    g.valid = 0xF;
-    g.ovr = 0;
-    for (int l = 0; l < kLanes; ++l) {
-      int64_t n = kBuild == Build::W ? 4 * clock + l : clock;
-      g.lane[size_t(l)] = {int16_t(n % spacing == 0 ? amplitude : 0), 0};
-    }
-  };
-}
-
-int64_t impulse_spacing() { return kBuild == Build::W ? 257 : 67; }
-
 // Moving targets whose programmed delays fall a quarter of the impulse
 // spacing apart, so the echo of every contribution stands alone
 Scene doppler_scene(uint32_t id, const std::vector<double>& speeds, int early, int late) {
@@ -1172,118 +1146,6 @@ Scene doppler_scene(uint32_t id, const std::vector<double>& speeds, int early, i
     add_target(s, double(programmed) + 0.3, 0.25, speeds[i]);
   }
   return s;
-}
-
-std::vector<DacGroup> port_output(const Env& env) {
-  std::vector<DacGroup> groups;
-  for (const OutputClock& o : env.output) groups.push_back(o.dac);
-  return groups;
-}
-
-struct PhaseStats {
-  int count = 0;
-  double sum2 = 0.0;
-  double worst = 0.0;
-  void add(double degrees) {
-    ++count;
-    sum2 += degrees * degrees;
-    worst = std::max(worst, std::fabs(degrees));
-  }
-  double rms() const { return count ? std::sqrt(sum2 / count) : 0.0; }
-};
-
-// Every echo of every impulse, each a run of nonzero samples of the double
-// model, is summed over the run and one sample either side in the output
-// and in the model. The phase of the ratio is the carrier phase error of
-// that contribution at that transmit sample, and the sums hold whatever
-// integer delay either side chose. Echoes within 16 clocks of a switch are
-// also counted apart.
-void check_echo_phase(Env& env, const std::vector<DacGroup>& output, const Scene& s, const SamplePathResult& dbl,
-                      const SamplePathResult& bit, int64_t from, int64_t to, const std::string& what,
-                      bool enforce = true) {
-  const int spc = samples_per_clock(kBuild);
-  const int chans = channels(kBuild);
-  const int64_t spacing = impulse_spacing();
-  to = std::min<int64_t>(to, std::min<int64_t>(int64_t(output.size()), int64_t(dbl.out_double.size())));
-  std::vector<int64_t> residues;
-  for (uint32_t t = 0; t < s.targets; ++t) {
-    double programmed = range_for_inverse(s, double(s.target[t].y) / std::ldexp(1.0, 20));
-    residues.push_back(((int64_t(std::floor(programmed)) % spacing) + spacing) % spacing);
-  }
-  // The bit-true model is measured the same way, to tell a miss of the
-  // specification from one of the RTL, and its figures are only reported
-  auto fail = [&](const std::string& text) {
-    if (enforce) env.error(text);
-  };
-  std::vector<PhaseStats> per_target(residues.size());
-  PhaseStats at_switch;
-  double error_power = 0.0;
-  double signal_power = 0.0;
-  auto rtl = [&](int channel, int64_t q) -> std::complex<double> {
-    int64_t m = kBuild == Build::W ? q / 4 : q;
-    int lane = kBuild == Build::W ? int(q % 4) : channel;
-    const Cplx16& v = output[size_t(m)].lane[size_t(lane)];
-    return {double(v.re), double(v.im)};
-  };
-  auto model = [&](int channel, int64_t q) -> std::complex<double> {
-    int64_t m = kBuild == Build::W ? q / 4 : q;
-    int lane = kBuild == Build::W ? int(q % 4) : channel;
-    return dbl.out_double[size_t(m)][size_t(lane)];
-  };
-  for (int channel = 0; channel < chans; ++channel) {
-    int64_t q = from * spc;
-    const int64_t end = to * spc - 2;
-    while (q < end) {
-      if (std::abs(model(channel, q)) < 1.0) {
-        ++q;
-        continue;
-      }
-      int64_t first = q;
-      while (q < end && (std::abs(model(channel, q)) >= 1.0 || std::abs(model(channel, q + 1)) >= 1.0)) ++q;
-      std::complex<double> seen = 0.0;
-      std::complex<double> want = 0.0;
-      for (int64_t i = first - 1; i <= q; ++i) {
-        std::complex<double> a = rtl(channel, i);
-        std::complex<double> b = model(channel, i);
-        seen += a;
-        want += b;
-        error_power += std::norm(a - b);
-        signal_power += std::norm(b);
-      }
-      double degrees = std::arg(seen * std::conj(want)) * 180.0 / M_PI;
-      int64_t delay = ((first - int64_t(spc) * kLatencyClocks) % spacing + spacing) % spacing;
-      size_t nearest = 0;
-      for (size_t i = 1; i < residues.size(); ++i) {
-        auto gap = [&](int64_t r) {
-          return std::min((delay - r + spacing) % spacing, (r - delay + spacing) % spacing);
-        };
-        if (gap(residues[i]) < gap(residues[nearest])) nearest = i;
-      }
-      per_target[nearest].add(degrees);
-      int64_t clock = first / spc;
-      for (int64_t marker : bit.marker_clocks) {
-        if (std::llabs(clock - marker) <= 16) {
-          at_switch.add(degrees);
-          break;
-        }
-      }
-    }
-  }
-  double nrmse = signal_power > 0 ? std::sqrt(error_power / signal_power) : 0.0;
-  std::printf("%s: NRMSE %.4f%% over the echoes (target at most %.2f%%)\n", what.c_str(), 100.0 * nrmse,
-              100.0 * kNrmseLimit);
-  for (size_t i = 0; i < per_target.size(); ++i) {
-    std::printf("%s: target %zu at %.0f m/s, %d echoes, phase error %.4f deg RMS, worst %.4f deg\n", what.c_str(), i,
-                double(s.target[i].vy) * kClockHz / std::ldexp(1.0, 40), per_target[i].count, per_target[i].rms(),
-                per_target[i].worst);
-    if (per_target[i].count < 100) fail(what + ": too few echoes of target " + std::to_string(i));
-    if (per_target[i].rms() > kPhaseRmsLimit) fail(what + ": phase error above 0.05 deg RMS");
-    if (per_target[i].worst > kPhaseMaxLimit) fail(what + ": phase error above 0.25 deg");
-  }
-  std::printf("%s: %d echoes within 16 clocks of a switch, phase error %.4f deg RMS, worst %.4f deg\n", what.c_str(),
-              at_switch.count, at_switch.rms(), at_switch.worst);
-  if (at_switch.count == 0) fail(what + ": no echo near a switch");
-  if (nrmse > kNrmseLimit) fail(what + ": NRMSE above 0.25%");
 }
 
 void test_doppler(Env& env) {

@@ -189,4 +189,30 @@ void expect_quiet(Env& env, int64_t gate_close, int coarse, int64_t to, const st
 prt::TriggerResult check_pulsed(Env& env, const prt::Scene& p, int64_t from, const prt::TriggerConfig& config,
                                 int count, const std::string& what);
 
+// =============================================================================
+// Echo phase of impulse runs
+// =============================================================================
+
+// The hold of the old coefficient up to the switch gives under 0.2 degrees
+// at 28 kHz, and output rounding adds about 0.01 degrees
+constexpr double kPhaseRmsLimit = 0.05;
+constexpr double kPhaseMaxLimit = 0.25;
+constexpr double kNrmseLimit    = 0.0025;
+
+// Programmed delay of a range in metres under the scene's K_delay
+double range_for_inverse(const prt::Scene& s, double metres);
+
+// Impulses on every channel, one every spacing samples of the channel
+void impulse_stimulus(Env& env, int64_t spacing, int amplitude);
+int64_t impulse_spacing();
+
+std::vector<prt::DacGroup> port_output(const Env& env);
+
+// Carrier phase of every echo of every impulse against the double model,
+// per target and near the switches, and the RMS error over the echoes;
+// enforce false only reports the figures
+void check_echo_phase(Env& env, const std::vector<prt::DacGroup>& output, const prt::Scene& s,
+                      const prt::SamplePathResult& dbl, const prt::SamplePathResult& bit, int64_t from, int64_t to,
+                      const std::string& what, bool enforce = true);
+
 }  // namespace tb
