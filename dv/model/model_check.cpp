@@ -10,7 +10,6 @@
 #include <set>
 #include <string>
 
-#include "cw_refresh.h"
 #include "prt_clutter.h"
 #include "prt_cw.h"
 #include "prt_rotator.h"
@@ -503,13 +502,13 @@ void check_rotator() {
   r = rotate_slot(s, 2, 0, Build::W);
   expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: delay moment");
 
-  // The moment time runs from the middle h = S * G: with G = 1 in W, h = 4
-  // and m2 = 2 give t2 = -2, one sample before the middle, so 2 LSB move back
-  expect(moment_time(2, 1, Build::W) == -2 && moment_time(0, 30000, Build::W) == -120000 &&
-             moment_time(kLocalTimeMax, 65535, Build::M) == 458752,
-         "rotator: moment time from the middle");
-  r = rotate_slot(s, 2, 1, Build::W);
-  expect(same(r.w0[0], 102, 0) && same(r.w1[0], 48, 0), "rotator: delay moment before the middle");
+  // The moment time runs from the tap's origin r: 0 from the load, and a
+  // pulsed m2 clamped to 0 gives t2 = 0 whatever r is
+  expect(moment_time(2, 0, true) == 2 && moment_time(100, 96, true) == 4 && moment_time(0, -6, true) == 0 &&
+             moment_time(0, -6, false) == 6 && moment_time(-40, 8, false) == -48,
+         "rotator: moment time from the origin");
+  r = rotate_slot(s, 2, 30000, Build::W);
+  expect(same(r.w0[0], 98, 0) && same(r.w1[0], 52, 0), "rotator: no middle reference");
 
   // Phase moment: m = 2,048 and B0 = 2^28 give -j * 2*pi*m*B0 = -j * 1,608.5 LSB
   s = still_slot({0, 0}, {0, 0});
@@ -547,14 +546,15 @@ void check_rotator() {
          "rotator: local time and its clamp at 0");
 
   // Pulse count: C = -2^31 at d = 0 in W and a gate of 2,048 clocks give
-  // m2 = 32j + 15 for j = 0 to 511 and t2 = m2 - 8,192. W0.re clamps for
-  // t2 >= 1,024 or t2 <= -1,025 and W1.re for t2 <= -1,024 or t2 >= 1,025,
-  // 448 segments each, and clamp24 adds nothing to either.
+  // m2 = t2 = 32j + 15 for j = 0 to 511 and mC = -2,048*t2, so W0.re =
+  // 128*t2 clamps for t2 >= 1,024 and W1.re = -128*t2 for t2 >= 1,025,
+  // j = 32 to 511 for both, 480 segments each
   CoefSet set;
   set.present = true;
   set.slot[0] = still_slot({0, 0}, {0, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].c[0].re = -(int64_t(1) << 31);
-  expect(rotator_saturations(set, 2048, Build::W) == 896, "rotator: saturations of one pulse");
+  expect(rotator_saturations(set, 2048, Build::W) == 960, "rotator: saturations of one pulse");
   set.slot[0].c[0].re = 0;
   set.slot[0].w0[0] = {131071, -131072};
   expect(!set.slot[0].moving() && rotator_saturations(set, 2048, Build::W) == 0,
@@ -569,31 +569,35 @@ void check_rotator() {
          "rotator: counted segments end with the gate");
 
   // Largest delay in W: W1 = (131,000, 0) and C = 3,100,000 clamp W1.re for
-  // t2 >= 387. A gate of 2,048 clocks reaches t2 = 8,177 and counts 244
-  // segments, one of 30,000 clocks reaches t2 = 119,985 and counts 3,738.
+  // t2 >= 387. Segment 4j has m2 = t2 = 32j - 16,365 from j = 512 on, so
+  // W1.re clamps from j = 524. A gate of 2,048 clocks counts up to j =
+  // 1,023 (500 segments), one of 30,000 clocks up to j = 8,011 (7,488).
   set.slot[0] = still_slot({72, 0}, {131000, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 244 &&
-             rotator_saturations(set, 30000, Build::W) == 3738,
+  expect(rotator_saturations(set, 1, Build::W) == 0 && rotator_saturations(set, 2048, Build::W) == 500 &&
+             rotator_saturations(set, 30000, Build::W) == 7488,
          "rotator: late saturations of the largest delay in a long gate");
 
   // Report cut short by the next load, D clocks after the pulse's own: the
   // results written up to that load are segments a <= D - 14. The slot of
-  // the pulse count above sits on tap 0 (a = 4j) and tap 3 (a = 4j - 3), and
-  // clamps from the first segment of each, 1,794 components in all.
+  // the pulse count above sits on tap 0 (a = 4j, clamping for j = 32 to 511)
+  // and tap 3 (a = 4j - 3, m2 = 32j - 9, clamping for j = 33 to 512), 1,920
+  // components in all.
   set.slot[0] = still_slot({0, 0}, {0, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].c[0].re = -(int64_t(1) << 31);
   set.slot[3] = set.slot[0];
   const int full = rotator_saturations(set, 2048, Build::W);
-  expect(full == 1794, "rotator cut: whole pulse on taps 0 and 3");
-  expect(rotator_saturations(set, 2048, Build::W, 32) == 22 && rotator_saturations(set, 2048, Build::W, 141) == 130 &&
-             rotator_saturations(set, 2048, Build::W, 142) == 132 &&
-             rotator_saturations(set, 2048, Build::W, 146) == 136 &&
-             rotator_saturations(set, 2048, Build::W, 1014) == 898,
+  expect(full == 1920, "rotator cut: whole pulse on taps 0 and 3");
+  expect(rotator_saturations(set, 2048, Build::W, 32) == 0 && rotator_saturations(set, 2048, Build::W, 141) == 0 &&
+             rotator_saturations(set, 2048, Build::W, 142) == 2 &&
+             rotator_saturations(set, 2048, Build::W, 146) == 6 &&
+             rotator_saturations(set, 2048, Build::W, 1014) == 874,
          "rotator cut: segments written up to the next load");
-  expect(rotator_saturations(set, 2048, Build::W, 2057) == 1790 &&
-             rotator_saturations(set, 2048, Build::W, 2058) == 1792 &&
+  expect(rotator_saturations(set, 2048, Build::W, 2057) == 1916 &&
+             rotator_saturations(set, 2048, Build::W, 2058) == 1918 &&
              rotator_saturations(set, 2048, Build::W, 2061) == full,
          "rotator cut: the last counted segments of each phase");
 
@@ -604,21 +608,21 @@ void check_rotator() {
              rotator_saturations(set, 2048, Build::W, 40000) == full,
          "rotator cut: a next load after the full report");
 
-  // In M, m2 = 8j + 3 and t2 = m2 - 2,048 on tap 0 clamp both components up
-  // to t2 = -1,025 and again from 1,024, so the first 128 segments count
-  // before a load at 526. The largest delay in W clamps W1.re only after
-  // the middle of a long gate.
+  // In M, m2 = t2 = 8j + 3 on tap 0 clamps both components from j = 128 to
+  // 511, so a load at 526 (segments up to j = 128) cuts the count to 2. The
+  // largest delay in W clamps W1.re from j = 524 on.
   set.slot[3] = Slot{};
-  expect(rotator_saturations(set, 2048, Build::M) == 512 && rotator_saturations(set, 2048, Build::M, 525) == 256 &&
-             rotator_saturations(set, 2048, Build::M, 526) == 256 &&
-             rotator_saturations(set, 2048, Build::M, 1038) == 256,
+  expect(rotator_saturations(set, 2048, Build::M) == 768 && rotator_saturations(set, 2048, Build::M, 525) == 0 &&
+             rotator_saturations(set, 2048, Build::M, 526) == 2 &&
+             rotator_saturations(set, 2048, Build::M, 1038) == 258,
          "rotator cut: build M");
   set.slot[0] = still_slot({72, 0}, {131000, 0});
+  set.slot[0].crossing = kCrossNone;
   set.slot[0].delay = 8190;
   set.slot[0].c[0].re = 3100000;
-  expect(rotator_saturations(set, 30000, Build::W, 4110) == 0 &&
-             rotator_saturations(set, 30000, Build::W, 32057) == 3737 &&
-             rotator_saturations(set, 30000, Build::W, 32058) == 3738,
+  expect(rotator_saturations(set, 30000, Build::W, 4110) == 501 &&
+             rotator_saturations(set, 30000, Build::W, 32057) == 7487 &&
+             rotator_saturations(set, 30000, Build::W, 32058) == 7488,
          "rotator cut: late saturations of the largest delay");
 
   expect(record_coef_saturations({65535}, {1}) == 65535 && record_coef_saturations({2, 0}, {3}) == 5 &&
@@ -797,6 +801,393 @@ void check_doppler_descriptor() {
 }
 
 // =============================================================================
+// Integer-delay steps
+// =============================================================================
+
+void check_crossing() {
+  // Reciprocal of |alpha| = 5*2^24 + 2^16: L = 26, i = 64, rho = 256, and
+  // y = TR[64] - (((TR[64] - TR[65])*256 + 2^9) >> 10) = 104,858 - 82
+  uint32_t y = 0;
+  int lead = 0;
+  const int32_t alpha = 5 * (1 << 24) + (1 << 16);
+  range_reciprocal(uint64_t(alpha), &y, &lead);
+  expect(y == 104776 && lead == 26, "crossing: reciprocal of |alpha|");
+
+  // f = 0x6000 moving up: dist = 40,960 and mc = ((dist*y) << 7) >> 26 =
+  // 8,185 samples, against 8,185.6 exactly
+  KeyedDelay k = keyed_delay(8000, 0x6000, alpha, y, lead, 4 * 4096);
+  expect(k.first_crossing == 8185 && k.crossing == 1 && k.delay == 8000 && k.fraction == 0x6000,
+         "crossing: u = 16,185 rounds to instant 1");
+
+  // u = mc + d0 rounds half up on 2^14: 8,191 gives 0, 8,192 gives 1
+  k = keyed_delay(6, 0x6000, alpha, y, lead, 4 * 4096);
+  expect(k.crossing == 0 && k.delay == 7 && k.fraction == 0x6000 - 65536, "crossing: u = 8,191 keys at d + 1");
+  k = keyed_delay(7, 0x6000, alpha, y, lead, 4 * 4096);
+  expect(k.crossing == 1 && k.delay == 7 && k.fraction == 0x6000, "crossing: u = 8,192 keys at d");
+
+  // No crossing within the played samples P = S*N: mc = 8,185 in M
+  k = keyed_delay(7, 0x6000, alpha, y, lead, 8185);
+  expect(k.crossing == kCrossNone && k.delay == 7 && k.fraction == 0x6000, "crossing: mc = P does not cross");
+  k = keyed_delay(7, 0x6000, alpha, y, lead, 8186);
+  expect(k.crossing == 1, "crossing: mc = P - 1 crosses");
+
+  // Moving down from f = 0x2000 at 2^26: y = 2^17, L = 26, dist = 8,192 and
+  // mc = 2,048, so u = 3,048 keys at d - 1 with f + 2^16
+  range_reciprocal(uint64_t(1) << 26, &y, &lead);
+  expect(y == 131072 && lead == 26, "crossing: reciprocal of a power of two");
+  k = keyed_delay(1000, 0x2000, -(1 << 26), y, lead, 4 * 4096);
+  expect(k.first_crossing == 2048 && k.crossing == 0 && k.delay == 999 && k.fraction == 0x2000 + 65536,
+         "crossing: keyed at d - 1 moving down");
+  k = keyed_delay(0, 0x2000, -(1 << 26), y, lead, 4 * 4096);
+  expect(k.delay == -1 && k.crossing == 0, "crossing: a key below 0 for the window check");
+
+  // f = 0 moving down crosses at once, and f = 0 moving up after a whole
+  // sample (mc = 2^16/4 = 16,384, so u = 16,484 is instant 1)
+  k = keyed_delay(100, 0, -(1 << 26), y, lead, 4 * 4096);
+  expect(k.first_crossing == 0 && k.crossing == 0 && k.delay == 99 && k.fraction == 65536,
+         "crossing: f = 0 moving down");
+  k = keyed_delay(100, 0, 1 << 26, y, lead, 4 * 8192);
+  expect(k.first_crossing == 16384 && k.crossing == 1 && k.delay == 100 && k.fraction == 0,
+         "crossing: f = 0 moving up");
+
+  // The largest gate in W: alpha = 2^20 gives mc = 16*dist = 230,000 for
+  // f = 51,161, and u = 238,000 rounds to 15, which is limited to 14
+  range_reciprocal(uint64_t(1) << 20, &y, &lead);
+  k = keyed_delay(8000, 51161, 1 << 20, y, lead, 4 * 65535);
+  expect(k.first_crossing == 230000 && k.crossing == 14 && k.delay == 8000, "crossing: index limited to 14");
+
+  // A slow rate saturates mc at 2^20 - 1, and alpha = 0 never crosses
+  range_reciprocal(1, &y, &lead);
+  k = keyed_delay(100, 0x8000, 1, y, lead, 4 * 38400);
+  expect(k.first_crossing == (int64_t(1) << 20) - 1 && k.crossing == kCrossNone, "crossing: mc saturates");
+  k = keyed_delay(100, 0x8000, 0, 0, 0, 4 * 38400);
+  expect(k.crossing == kCrossNone && k.delay == 100 && k.fraction == 0x8000, "crossing: alpha = 0");
+}
+
+void check_step_keys() {
+  auto word = [](uint32_t delay, int32_t fraction, int crossing, int32_t alpha) {
+    ContribWord w;
+    w.delay_int = delay;
+    w.delay_frac = fraction;
+    w.crossing = crossing;
+    w.alpha = alpha;
+    w.re[0] = 1000;
+    return w;
+  };
+
+  // Keyed at d + 1 with f = 0xE000: w1 = -8,192 and w0 = 73,728, so
+  // r0 = (1,000*73,728 + 2^11) >>> 12 = 18,000, r1 = -2,000, W0 = 1,125 and
+  // W1 = (-2,000 + 8) >>> 4 = -125. Keyed at d - 1 the weights swap.
+  SetHeaderCounts counts;
+  CoefSet set = group_words({word(1001, 0xE000 - 65536, 0, 1 << 26), word(999, 0x2000 + 65536, 0, -(1 << 26))},
+                            Build::W, &counts);
+  expect(set.slot[0].w0[0].re == 1125 && set.slot[0].w1[0].re == -125 && set.slot[1].w0[0].re == -125 &&
+             set.slot[1].w1[0].re == 1125 && counts.coef_saturations == 0,
+         "keys: signed weights of members keyed at d + 1 and d - 1");
+
+  // One delay and bin: different crossings, the two directions of one
+  // crossing, and no crossing with either sign of alpha (direction 0)
+  set = group_words({word(50, 100, 2, 300), word(50, 200, 3, 400), word(50, 300, 2, -500), word(50, 400, 2, 600),
+                     word(50, 500, kCrossNone, -700), word(50, 600, kCrossNone, 800)},
+                    Build::W, &counts);
+  expect(set.slot[0].crossing == 2 && set.slot[0].alpha == 300 && set.slot[0].members == 2 &&
+             set.slot[1].crossing == 3 && set.slot[1].members == 1 && set.slot[2].crossing == 2 &&
+             set.slot[2].alpha == -500 && set.slot[2].members == 1 && set.slot[3].crossing == kCrossNone &&
+             set.slot[3].alpha == -700 && set.slot[3].members == 2 && !set.slot[4].valid,
+         "keys: crossing and direction split a delay");
+  expect(set.slot[4].crossing == 0 && set.slot[4].alpha == 0 && set.slot[4].members == 0 && set.slot[4].delay == 0,
+         "keys: a slot not taken is zero");
+
+  // Members saturate at 4,095
+  std::vector<ContribWord> many(4100, word(9, 0, kCrossNone, 0));
+  set = group_words(many, Build::W, &counts);
+  expect(set.slot[0].members == 4095, "keys: members saturate");
+}
+
+TapBase operand_base(int64_t w0_re, int64_t w0_im, int64_t w1_re, int64_t w1_im) {
+  TapBase b;
+  b.valid = true;
+  b.delay = 500;
+  b.w0[0] = {w0_re, w0_im};
+  b.w1[0] = {w1_re, w1_im};
+  return b;
+}
+
+bool coefficients(const RotatedSlot& r, int32_t w0_re, int32_t w0_im, int32_t w1_re, int32_t w1_im) {
+  return same(r.w0[0], w0_re, w0_im) && same(r.w1[0], w1_re, w1_im);
+}
+
+bool operands_are(const TapBase& b, int64_t w0_re, int64_t w0_im, int64_t w1_re, int64_t w1_im) {
+  return b.w0[0].re == w0_re && b.w0[0].im == w0_im && b.w1[0].re == w1_re && b.w1[0].im == w1_im;
+}
+
+void check_step_transform() {
+  // P0 = (16,000, -3,200), P1 = (4,800, 800) with no moments and no phase:
+  // Sum = (20,800, -2,400), and every result is P/16
+  const TapBase base = operand_base(16000, -3200, 4800, 800);
+  StepUpdate u = step_update(base, 1000, 1, 1, true, Build::W);
+  expect(operands_are(u.next, 36800, -5600, -16000, 3200) && coefficients(u.coefficients, 2300, -350, -1000, 200) &&
+             u.coefficients.saturations == 0 && u.next.delay == 501,
+         "transform: k = 1 up is (2P0 + P1, -P0)");
+  u = step_update(base, 1000, 1, -1, true, Build::W);
+  expect(operands_are(u.next, -4800, -800, 25600, -1600) && coefficients(u.coefficients, -300, -50, 1600, -100) &&
+             u.next.delay == 499,
+         "transform: k = 1 down is (-P1, P0 + 2P1)");
+  u = step_update(base, 1000, 3, 1, true, Build::W);
+  expect(operands_are(u.next, 78400, -10400, -57600, 8000) && coefficients(u.coefficients, 4900, -650, -3600, 500) &&
+             u.next.delay == 503,
+         "transform: k = 3 up is (4P0 + 3P1, -3P0 - 2P1)");
+  u = step_update(base, 1000, 3, -1, true, Build::W);
+  expect(operands_are(u.next, -46400, 4000, 67200, -6400) && coefficients(u.coefficients, -2900, 250, 4200, -400) &&
+             u.next.delay == 497,
+         "transform: k = 3 down is (-2P0 - 3P1, 3P0 + 4P1)");
+
+  // Three steps of one sample give the closed form of k = 3
+  TapBase twice = step_update(step_update(base, 1000, 1, 1, true, Build::W).next, 1000, 1, 1, true, Build::W).next;
+  twice.origin = 0;
+  TapBase thrice = step_update(twice, 1000, 1, 1, true, Build::W).next;
+  expect(operands_are(thrice, 78400, -10400, -57600, 8000), "transform: three single steps equal k = 3");
+
+  // Phase moments transform alike: B0 = 1,000 and B1 = 3,000 step up to
+  // 5,000 and -1,000, and C is kept
+  TapBase moments = base;
+  moments.b0[0] = {1000, -7};
+  moments.b1[0] = {3000, 7};
+  moments.c[0] = {123, -456};
+  u = step_update(moments, 0, 1, 1, true, Build::W);
+  expect(u.next.b0[0].re == 5000 && u.next.b0[0].im == -7 && u.next.b1[0].re == -1000 && u.next.b1[0].im == 7 &&
+             u.next.c[0].re == 123 && u.next.c[0].im == -456,
+         "transform: B0 and B1 step, C is kept");
+
+  // Saturation: 2P0 + P1 = 17,000,000 clamps to 2^23 - 1 and then 2^17 - 1,
+  // and -P0 clamps at clamp18, one count each. B0 + (B0 + B1) = 3*2^30
+  // clamps to 2^31 - 1 and counts one more.
+  TapBase big = operand_base(8000000, 0, 1000000, 0);
+  big.b0[0] = {int64_t(1) << 30, 0};
+  big.b1[0] = {int64_t(1) << 30, 0};
+  u = step_update(big, 0, 1, 1, true, Build::W);
+  expect(u.next.w0[0].re == 8388607 && u.next.w1[0].re == -8000000 && u.next.b0[0].re == 2147483647 &&
+             u.next.b1[0].re == -(int64_t(1) << 30) && coefficients(u.coefficients, 131071, 0, -131072, 0) &&
+             u.coefficients.saturations == 3,
+         "transform: clamp24 of the transform and clamp32 of a moment count");
+}
+
+void check_rebase() {
+  // Tap 1 (q = 1) at d = 1,000 in W with W0 = 10,000, W1 = 5,000 and
+  // C = 2^20, so mC = t2. Crossing 1 and a small rate step it up by one at
+  // instant 1, group 4,096 of a gate of 4,096 clocks, and instant 2 (8,192)
+  // is skipped.
+  CoefSet set;
+  set.present = true;
+  Slot& slot = set.slot[1];
+  slot = still_slot({10000, 0}, {5000, 0});
+  slot.delay = 1000;
+  slot.c[0] = {1 << 20, 0};
+  slot.crossing = 1;
+  slot.alpha = 1 << 20;
+  slot.members = 3;
+  StepTiming timing;
+  timing.played = 4096;
+  StepPlan plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 1 && plan.instants[0] == 4096 && plan.taps[1].size() == 1 &&
+             plan.taps[1][0].count == 1 && plan.taps[1][0].delay == 1001 && !plan.taps[1][0].off &&
+             plan.turned_off == 0,
+         "re-base: one step up at instant 1");
+
+  // Segment 4,091 (m2 = 30,743): P0 = 129,257 and P1 = 110,743 play up to
+  // group 4,095. The step segment 4,095 has m2_s = 30,775, P0 = 129,225,
+  // P1 = 110,775, Sum = 240,000, so P0' = 369,225 and P1' = -129,225, which
+  // play from group 4,096 with d = 1,001.
+  TapPlayer player(slot, 1, plan.taps[1], timing, Build::W);
+  TapPlayer::Play before = player.play(4091, 4091);
+  TapPlayer::Play held = player.play(4095, 4095);
+  TapPlayer::Play stepped = player.play(4095, 4096);
+  TapPlayer::Play last = player.play(4095, 4098);
+  expect(before.valid && before.delay == 1000 && coefficients(before.coefficients, 8079, 0, 6921, 0),
+         "re-base: segment before the step");
+  expect(held.delay == 1000 && coefficients(held.coefficients, 8079, 0, 6921, 0),
+         "re-base: groups before the instant keep the previous value");
+  expect(stepped.delay == 1001 && coefficients(stepped.coefficients, 23077, 0, -8077, 0) &&
+             last.delay == 1001 && coefficients(last.coefficients, 23077, 0, -8077, 0),
+         "re-base: the pending value plays from the instant with the new delay");
+
+  // Origin r = 30,775 - 2 = 30,773. Segment 4,099 at d = 1,001 has m2 =
+  // 30,805, so t2 = 32 = 2S*(4,099 - 4,095) and mC = 32.
+  TapPlayer::Play next = player.play(4099, 4099);
+  expect(next.delay == 1001 && coefficients(next.coefficients, 23075, 0, -8075, 0),
+         "re-base: the next segment counts t2 from the step");
+  RotatedSlot written;
+  int delay = 0;
+  expect(player.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 23077, 0, -8077, 0),
+         "re-base: the step segment writes the step update");
+
+  // Tap 0 (q = 0) starts its segment at the instant, so nothing is held
+  set.slot[0] = slot;
+  set.slot[1] = Slot{};
+  plan = step_plan(set, Build::W, timing);
+  TapPlayer aligned(set.slot[0], 0, plan.taps[0], timing, Build::W);
+  expect(aligned.play(4096, 4096).delay == 1001 && aligned.play(4092, 4095).delay == 1000,
+         "re-base: aligned tap steps at its segment");
+}
+
+void check_step_plan() {
+  CoefSet set;
+  set.present = true;
+  auto slot = [](int delay, int crossing, int32_t alpha, int members) {
+    Slot s = still_slot({1000, 0}, {0, 0});
+    s.delay = delay;
+    s.crossing = crossing;
+    s.alpha = alpha;
+    s.members = members;
+    return s;
+  };
+
+  // Crossing 0 at 2.5*2^26: A = 2^25 at the load, then k = 3, 2, 3, 2 as
+  // floor(1/2 + 2.5*i) = 3, 5, 8, 10. Crossing 2 at 2^24: k = 1 at instant
+  // 2, then A = 2^25 + 2^24*(i - 2) gives k = 1 at instant 4 only.
+  const int32_t fast = 167772160;
+  set.slot[0] = slot(100, 0, fast, 1);
+  set.slot[1] = slot(4000, 0, -fast, 1);
+  set.slot[2] = slot(200, 2, 1 << 24, 1);
+  set.slot[3] = slot(300, kCrossNone, fast, 1);
+  StepTiming timing;
+  timing.played = 16384;
+  StepPlan plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 4 && plan.instants[3] == 16384, "step plan: instants before N + window");
+  const auto& up = plan.taps[0];
+  expect(up.size() == 4 && up[0].count == 3 && up[1].count == 2 && up[2].count == 3 && up[3].count == 2 &&
+             up[3].delay == 110 && up[3].direction == 1 && plan.largest_count == 3,
+         "step plan: counts from the drift accumulator");
+  const auto& down = plan.taps[1];
+  expect(down.size() == 4 && down[0].delay == 3997 && down[3].delay == 3990 && down[0].direction == -1,
+         "step plan: steps down");
+  const auto& later = plan.taps[2];
+  expect(later.size() == 2 && later[0].instant == 2 && later[0].count == 1 && later[1].instant == 4 &&
+             later[1].delay == 202,
+         "step plan: first step at the crossing, the next one a sample of drift later");
+  expect(plan.taps[3].empty(), "step plan: no crossing never steps");
+
+  // Turn-off at the window edges: d = 8,189 up by 3 and d = 1 down by 3 are
+  // turned off at instant 1, and their members are counted
+  set = CoefSet{};
+  set.present = true;
+  set.slot[5] = slot(8189, 0, fast, 7);
+  set.slot[6] = slot(1, 0, -fast, 4095);
+  set.slot[7] = slot(8187, 0, fast, 2);
+  plan = step_plan(set, Build::W, timing);
+  expect(record_dropped({65000, 3}, {600}) == 65535 && record_dropped({2}, {0, 7}) == 9 &&
+             dropped_events({0, 1}, {0, 4095}) == 2,
+         "step plan: record and counter sums of the turned-off members");
+  expect(plan.taps[5].size() == 1 && plan.taps[5][0].off && plan.taps[5][0].delay == 8189 &&
+             plan.taps[6].size() == 1 && plan.taps[6][0].off && plan.taps[7].size() == 2 &&
+             !plan.taps[7][0].off && plan.taps[7][0].delay == 8190 && plan.taps[7][1].off &&
+             plan.taps[7][1].instant == 2 && plan.turned_off == 4095,
+         "step plan: turn-off at both window edges, members saturate");
+  TapPlayer off(set.slot[5], 5, plan.taps[5], timing, Build::W);
+  RotatedSlot written;
+  int delay = 0;
+  expect(off.play(4095, 4095).valid && !off.play(4095, 4096).valid && !off.play(4099, 4099).valid &&
+             off.written(4095, &written, &delay) && !off.written(4099, &written, &delay),
+         "step plan: a turned-off tap plays zero from its instant");
+
+  // Skip rules. Pulsed: a_i < N + 2,048, so instant 1 (4,096) needs N >
+  // 2,048 in W. CW: a_i = i*U_G - o < N - E - 64.
+  timing.played = 2048;
+  expect(step_plan(set, Build::W, timing).instants.empty(), "skip: pulsed N = 2,048 has no instant");
+  timing.played = 2049;
+  expect(step_plan(set, Build::W, timing).instants.size() == 1, "skip: pulsed N = 2,049 has instant 1");
+  timing.played = 14336;
+  expect(step_plan(set, Build::M, timing).instants.empty(), "skip: pulsed M needs N > 14,336");
+  timing.played = 14337;
+  expect(step_plan(set, Build::M, timing).instants.size() == 1, "skip: pulsed M at N = 14,337");
+  timing.cw = true;
+  timing.played = 4160;
+  expect(step_plan(set, Build::W, timing).instants.empty(), "skip: CW instant at N - 64 is skipped");
+  timing.played = 4161;
+  expect(step_plan(set, Build::W, timing).instants.size() == 1, "skip: CW instant at N - 65 is kept");
+  timing.offset = -384;
+  timing.early = 384;
+  timing.played = 4928;
+  expect(step_plan(set, Build::W, timing).instants.empty(), "skip: CW early trigger, instant at 4,480 skipped");
+  timing.played = 4929;
+  plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 1 && plan.instants[0] == 4480, "skip: CW early trigger, instant at 4,480 kept");
+  timing.offset = 16;
+  timing.early = 0;
+  expect(step_group(1, 16, Build::W) == 4080 && step_group(2, -5, Build::M) == 32773,
+         "skip: instant groups with the offset");
+}
+
+// A ramp is extrapolated exactly, so a still slot that steps plays the same
+// output as one that does not. A parabola around the samples read at the
+// instant changes the output by -W0 times its second difference there.
+void check_step_output(Build build) {
+  const std::string tag = build == Build::W ? "step output W: " : "step output M: ";
+  const int spc = samples_per_clock(build);
+  const int64_t interval = step_interval(build);
+  const int gate = int(interval) + 400;
+  const int64_t gate_start = 100;
+  const int64_t clocks = gate_start + gate + 400;
+  const int delay = 20;
+  const int64_t centre = spc * interval - delay - 1;
+  for (int shape = 0; shape < 2; ++shape) {
+    std::vector<AdcGroup> input(static_cast<size_t>(clocks));
+    for (int64_t n = 0; n < clocks; ++n) {
+      for (int l = 0; l < kLanes; ++l) {
+        const int64_t i = (build == Build::W ? 4 * n + l : n) - spc * gate_start;
+        const int64_t offset = std::min<int64_t>(std::llabs(i - centre), 45);
+        const int64_t x = shape == 0 ? i : 16 * offset * offset;
+        input[size_t(n)].lane[l] = {int16_t(x), int16_t(shape == 0 ? -x : 0)};
+      }
+    }
+    PulsePlay p;
+    p.pulse = 3;
+    p.cpi_first = true;
+    p.gate_start = gate_start;
+    p.gate_width = gate;
+    p.gain = {17, 0x8000};
+    p.set.present = true;
+    Slot& s = p.set.slot[2];
+    s = still_slot({60000, 0}, {10000, 0});
+    for (int c = 1; c < kMaxChannels; ++c) {
+      s.w0[size_t(c)] = s.w0[0];
+      s.w1[size_t(c)] = s.w1[0];
+    }
+    s.delay = delay;
+    s.crossing = kCrossNone;
+    SamplePathConfig config;
+    config.build = build;
+    SamplePathResult still = run_sample_path(input, {p}, config);
+    s.crossing = 1;
+    s.alpha = 1 << 20;
+    s.members = 5;
+    SamplePathResult stepped = run_sample_path(input, {p}, config);
+    const int64_t marker = still.marker_clocks[0];
+    int64_t first = -1;
+    for (int64_t m = marker; m < int64_t(still.out.size()) && first < 0; ++m) {
+      for (int l = 0; l < kLanes; ++l) {
+        if (still.out[size_t(m)].lane[l] != stepped.out[size_t(m)].lane[l]) first = m;
+      }
+    }
+    if (shape == 0) {
+      // The ramp stops being linear where the gate closes
+      expect(first < 0 || first >= marker + gate, tag + "a ramp plays the same across the step, first change at " +
+                                                       std::to_string(first - marker));
+    } else {
+      // At the instant the taps read the parabola at its vertex: the second
+      // difference is 32, so the tree moves by -60,000 * 32 = -1,920,000,
+      // 14.6 LSB after the gain of 2^-17
+      const Cplx16 a = still.out[size_t(marker + interval)].lane[0];
+      const Cplx16 b = stepped.out[size_t(marker + interval)].lane[0];
+      expect(first == marker + interval && a.re - b.re >= 14 && a.re - b.re <= 15,
+             tag + "a parabola changes at the instant, first change at " + std::to_string(first - marker) +
+                 " by " + std::to_string(a.re - b.re));
+    }
+    expect(stepped.turned_off[3] == 0, tag + "nothing turned off");
+  }
+}
+
+// =============================================================================
 // Continuous-wave mode
 // =============================================================================
 
@@ -882,6 +1273,31 @@ void check_cw_descriptor() {
   expect(check(encode(next), late) == REASON_OK, "CW descriptor: second STEP term at its limit");
   next.gate_delay -= 1;
   expect(check(encode(next), late) == REASON_STEP, "CW descriptor: second STEP term one below");
+
+  // With Doppler on in the active CW scene, PRI_cw + gate_delay must not
+  // shrink: 3,840 + 100 against 3,840 + 100, then a gate delay one smaller,
+  // made up by a PRI one longer, and the trigger source with early 10
+  CheckContext moving;
+  moving.scene_active = true;
+  moving.active = cw;
+  moving.active.doppler_enable = true;
+  moving.active.update_internal = true;
+  moving.active.gate_delay = 100;
+  Scene swap = moving.active;
+  swap.scene_id = 78;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: Doppler swap at the step bound");
+  swap.gate_delay = 99;
+  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: Doppler swap one clock early is STEP");
+  swap.pri += 1;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: a longer PRI makes up the gate delay");
+  swap.update_internal = false;
+  swap.early = 10;
+  swap.gate_delay = 109;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: trigger source at the step bound");
+  swap.gate_delay = 108;
+  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: early of the trigger source shortens PRI_cw");
+  moving.active.doppler_enable = false;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: the rule needs Doppler on");
 }
 
 void check_cw_triggers() {
@@ -1169,7 +1585,7 @@ void check_cw_switch(Build build) {
   expect(cw_segment_time(-2, 100, -300, build) == 2 * s * (-302) + 4 * s - 1 - 200, tag + "signed local time");
 
   // A still slot returns W0 and W1 at negative local times, and a moving one
-  // uses the moment time from S*pri/2
+  // takes its moment time from local time 0
   Scene scene;
   scene.cw_mode = true;
   scene.pri = 3840;
@@ -1192,7 +1608,7 @@ void check_cw_switch(Build build) {
   RotatedSlot direct = rotate_slot(slot, m2, 3840, build);
   expect(m2 < 0 && moved.w0[0].re == direct.w0[0].re && moved.w1[0].im == direct.w1[0].im,
          tag + "moving slot rotated at its signed time");
-  expect(moment_time(m2, 3840, build) == m2 - int64_t(s) * 3840, tag + "moment time from S*pri");
+  expect(moment_time(m2, 0, false) == m2, tag + "moment time from local time 0");
 }
 
 // A moving scene in CW under trigger offsets: the bit-true run against the
@@ -1228,8 +1644,7 @@ void check_cw_accuracy(Build build, uint64_t seed, bool single) {
       scene.target[0].x = x0 + int64_t(std::lround(dx / range * double(step << 13)));
       scene.target[0].y = y0 + int64_t(std::lround(dy / range * double(step << 13)));
       const DoublePath p = scene_paths_double(scene, build, 0, roots)[0];
-      const double middle = p.path.delay + p.path.alpha * 0.5 * samples_per_clock(build) * 3840.0;
-      const double fraction = middle - std::floor(middle);
+      const double fraction = p.path.delay - std::floor(p.path.delay);
       if (fraction > 0.25 && fraction < 0.35) break;
     }
   }
@@ -1318,113 +1733,19 @@ void check_cw_accuracy(Build build, uint64_t seed, bool single) {
   }
 }
 
-// =============================================================================
-// Refresh of the set within a CW update
-// =============================================================================
-
-// The refresh is a model option for a design that the RTL does not have. It
-// must leave the design as built alone and switch seamlessly at every part.
-void check_cw_refresh(Build build) {
-  const std::string tag = build == Build::W ? "CW refresh W: " : "CW refresh M: ";
-  Scene scene = random_scene(21, build);
-  scene.cw_mode = true;
-  scene.doppler_enable = true;
-  scene.rate_bin_shift = 0;
-  scene.early = 384;
-  scene.late = 16;
-  scene.gate_delay = 30;
-  scene.pri = 12000;
-
-  const int offsets[4] = {0, -384, 16, -5};
-  std::vector<CwUpdatePlan> plan(4);
-  int64_t ref = 500;
-  for (int k = 0; k < 4; ++k) {
-    if (k > 0) ref += int64_t(scene.pri) + offsets[k];
-    plan[size_t(k)].event.ref = ref;
-    plan[size_t(k)].event.offset = offsets[k];
-    plan[size_t(k)].event.pulse = uint32_t(k);
-    plan[size_t(k)].event.cpi_first = k % 2 == 0;
-    plan[size_t(k)].scene = &scene;
-    plan[size_t(k)].scene_first = k == 0;
-  }
-  const int64_t drain = ref + 3000;
-  std::vector<AdcGroup> input = cw_input(size_t(ref + 2 * scene.pri));
-  SamplePathConfig config;
-  config.build = build;
-  config.cw_mode = true;
-  config.initial_gain = {17, 0x8000};
-
-  auto same_output = [](const SamplePathResult& a, const SamplePathResult& b) {
-    if (a.out.size() != b.out.size()) return false;
-    for (size_t m = 0; m < a.out.size(); ++m) {
-      const DacGroup& x = a.out[m];
-      const DacGroup& y = b.out[m];
-      if (x.lane != y.lane || x.pulse_marker != y.pulse_marker || x.cpi_marker != y.cpi_marker) return false;
-    }
-    return true;
-  };
-
-  // Parts no longer than the PRI leave every play and output as built
-  expect(cw_refresh_parts(12000, 0) == 1 && cw_refresh_parts(12000, 12000) == 1 &&
-             cw_refresh_parts(12000, 4096) == 3 && cw_refresh_parts(12001, 4000) == 4,
-         tag + "part counts");
-  expect(cw_part_start(12000, 3, 1) == 4000 && cw_part_start(12001, 4, 3) == 9000, tag + "part starts");
-  std::vector<PulsePlay> built = cw_plays(plan, build, Mode::BitTrue, drain);
-  std::vector<PulsePlay> whole = cw_plays(plan, build, Mode::BitTrue, drain, 12000);
-  SamplePathResult as_built = run_sample_path(input, built, config);
-  expect(whole.size() == built.size() && same_output(as_built, run_sample_path(input, whole, config)),
-         tag + "a part of a whole PRI changes nothing");
-
-  // Three parts an update, with the markers of the updates only
-  std::vector<CwPlaySet> sets;
-  std::vector<PulsePlay> parted = cw_plays(plan, build, Mode::BitTrue, drain, 4096, &sets);
-  expect(parted.size() == 12 && sets.size() == 12, tag + "three parts an update");
-  expect(parted[4].part == 1 && parted[4].gate_start == built[1].gate_start - offsets[1] + 4000 &&
-             parted[4].played == 4000 && parted[5].offset == 0 && sets[5].motion == sets[3].motion + 8000,
-         tag + "part start, length and motion");
-  SamplePathResult refreshed = run_sample_path(input, parted, config);
-  int markers = 0;
-  int moved = 0;
-  for (size_t m = 0; m < refreshed.out.size(); ++m) {
-    markers += refreshed.out[m].pulse_marker;
-    moved += refreshed.out[m].pulse_marker != as_built.out[m].pulse_marker ||
-             refreshed.out[m].cpi_marker != as_built.out[m].cpi_marker;
-  }
-  expect(markers == 4 && moved == 0, tag + "markers of the updates only");
-  expect(!same_output(as_built, refreshed), tag + "moving scene changed by the parts");
-
-  // Still bodies give the same set in every part, so the switches between
-  // parts must not show
-  Scene still = scene;
-  still.platform_vx = still.platform_vy = 0;
-  for (TargetRec& target : still.target) target.vx = target.vy = 0;
-  for (CwUpdatePlan& u : plan) u.scene = &still;
-  SamplePathResult still_built = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue, drain), config);
-  SamplePathResult still_parted = run_sample_path(input, cw_plays(plan, build, Mode::BitTrue, drain, 4096), config);
-  expect(same_output(still_built, still_parted), tag + "still scene unchanged by the parts");
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  // A named case runs alone: +test=cw_refresh with +build and +seed
   std::string test;
-  std::string build = "w";
-  uint32_t seed = 0;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
-    if (arg.rfind("+build=", 0) == 0) build = arg.substr(7);
-    if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6), nullptr, 0));
   }
-  if (test == "cw_refresh") return cw_refresh_study(build == "m" ? Build::M : Build::W, seed);
   if (!test.empty() && test != "model_check") {
     std::printf("FAIL unknown case %s\n", test.c_str());
     return 1;
   }
 
-  check_cw_refresh(Build::W);
-  check_cw_refresh(Build::M);
   check_cw_accuracy(Build::W, 11, false);
   check_cw_accuracy(Build::M, 12, false);
   check_cw_accuracy(Build::W, 13, true);
@@ -1437,6 +1758,13 @@ int main(int argc, char** argv) {
   check_cw_still(Build::W);
   check_cw_still(Build::M);
   check_cw_descriptor();
+  check_crossing();
+  check_step_keys();
+  check_step_transform();
+  check_rebase();
+  check_step_plan();
+  check_step_output(Build::W);
+  check_step_output(Build::M);
   check_rotator();
   check_rates();
   check_rate_bins();
