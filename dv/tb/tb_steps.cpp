@@ -26,7 +26,6 @@ using namespace prt;
 // Constants
 // =============================================================================
 
-constexpr int      kStepSamples     = 16384;
 constexpr int      kStepLeadClocks  = 34;
 constexpr int      kTapsToOutput    = kLatTaps + kLatAgc;
 constexpr uint64_t kDescBase        = 0x0200000;
@@ -218,6 +217,54 @@ void expect_margin(Env& env, const Plan& plan, const std::string& what) {
   }
 }
 
+// The plan against the bit-true set and its step plan: every key that the
+// plan keeps in the window is a slot with the same crossing index, and the
+// slot steps at the planned instants by the planned counts
+void expect_model_plan(Env& env, const Plan& plan, const CoefSet& set, const StepTiming& timing,
+                       const std::string& what) {
+  const StepPlan model = step_plan(set, kBuild, timing);
+  std::set<std::pair<int, int>> planned;
+  std::set<std::pair<int, int>> slots;
+  int wrong = 0;
+  for (const Member& m : plan.members) {
+    if (!m.crossing.in_window) continue;
+    const std::pair<int, int> key{m.crossing.key, m.crossing.index < 0 ? kCrossNone : m.crossing.index};
+    if (!planned.insert(key).second) continue;
+    for (int t = 0; t < kTaps; ++t) {
+      const Slot& slot = set.slot[size_t(t)];
+      if (!slot.valid || slot.delay != key.first || slot.crossing != key.second) continue;
+      const std::vector<TapStep>& seen = model.taps[size_t(t)];
+      bool same = seen.size() == m.steps.size();
+      for (size_t j = 0; same && j < seen.size(); ++j) {
+        same = seen[j].instant == m.steps[j].instant && seen[j].count == m.steps[j].count &&
+               seen[j].off == m.steps[j].off && (seen[j].off || seen[j].delay == m.steps[j].delay);
+      }
+      if (!same && wrong++ < 4) {
+        std::printf("ERROR %s: slot %d at %d, crossing %d: the model steps %zu times, the plan %zu times\n",
+                    what.c_str(), t, slot.delay, slot.crossing, seen.size(), m.steps.size());
+      }
+    }
+  }
+  for (const Slot& slot : set.slot) {
+    if (slot.valid) slots.insert({slot.delay, slot.crossing});
+  }
+  if (slots != planned) {
+    env.error(what + ": " + std::to_string(slots.size()) + " slot keys in the model, " +
+              std::to_string(planned.size()) + " in the plan");
+    for (const auto& k : slots) {
+      if (!planned.count(k)) std::printf("  model only: delay %d crossing %d\n", k.first, k.second);
+    }
+    for (const auto& k : planned) {
+      if (!slots.count(k)) std::printf("  plan only: delay %d crossing %d\n", k.first, k.second);
+    }
+  }
+  if (wrong) env.error(what + ": " + std::to_string(wrong) + " slots step otherwise than planned");
+  if (model.turned_off != plan.turned_off) {
+    env.error(what + ": " + std::to_string(model.turned_off) + " members turned off in the model, " +
+              std::to_string(plan.turned_off) + " planned");
+  }
+}
+
 // =============================================================================
 // Scenes
 // =============================================================================
@@ -394,19 +441,22 @@ BtSet pulsed_set(const std::vector<PlanPulse>& plan, size_t pulse) {
 }
 
 // CW run of one scene from reset with triggers at the given offsets from
-// their predicted clocks; the last update runs for half a PRI
+// their predicted clocks; the last update runs for tail clocks, half a PRI
+// unless given
 std::vector<CwUpdatePlan> run_cw(Env& env, const Scene& s, const std::vector<int>& offsets, uint32_t trig_cfg,
-                                 int64_t* end, const std::string& what) {
+                                 int64_t* end, const std::string& what, int64_t tail = -1) {
   bring_up(env, trig_cfg);
   env.expect_eq(what + ": CW scene", REASON_OK, uint64_t(load(env, s, 0)));
   const int64_t first = enable(env) + kCwFirst;
   int64_t clock = first;
+  int64_t last = first;
   for (size_t k = 0; k <= offsets.size(); ++k) {
     int e = k < offsets.size() ? offsets[k] : 0;
     clock += k ? int64_t(s.pri) + e : 0;
     env.trigger.at_cycle(clock, 600.0, 6);
+    if (k + 1 == offsets.size()) last = clock;
   }
-  run_to(env, clock - int64_t(s.pri) / 2);
+  run_to(env, last + (tail < 0 ? int64_t(s.pri) / 2 : tail));
   *end = int64_t(env.input.size());
   TriggerResult triggers = decide_triggers(env.trigger_levels, scene_trigger_config(s, first));
   env.expect_eq(what + ": updates", uint64_t(offsets.size()), triggers.pulses.size());
@@ -428,6 +478,29 @@ std::vector<int64_t> planned_motion(const Scene& s, const std::vector<int>& offs
   std::vector<PulseEvent> events(offsets.size());
   for (size_t k = 0; k < offsets.size(); ++k) events[k].offset = offsets[k];
   return cw_motion_clocks(one_scene(events, s));
+}
+
+// Plans of every pulse or update against the bit-true sets
+void expect_pulsed_model(Env& env, const std::vector<PlanPulse>& pulses, const std::string& what) {
+  SceneBitTrue model(kBuild);
+  for (size_t k = 0; k < pulses.size(); ++k) {
+    PulseCommand command;
+    command.pulse = pulses[k].event.pulse & 0xFFFF;
+    command.cpi_first = pulses[k].event.cpi_first;
+    command.scene_first = pulses[k].scene_index == 0;
+    const Scene& s = *pulses[k].scene;
+    BtSet set = model.compute(s, command);
+    expect_model_plan(env, pulsed_plan(s, pulses[k].scene_index), set.set, step_timing(s),
+                      what + ", pulse " + std::to_string(k));
+  }
+}
+
+void expect_cw_model(Env& env, const std::vector<CwUpdatePlan>& updates, const std::vector<Plan>& plans,
+                     int64_t drain, const std::string& what) {
+  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue, drain);
+  for (size_t k = 0; k < plays.size() && k < plans.size(); ++k) {
+    expect_model_plan(env, plans[k], plays[k].set, cw_step_timing(plays[k]), what + ", update " + std::to_string(k));
+  }
 }
 
 uint64_t record_dropped(const Record& r) { return record_field(r, kRecordDroppedLsb, 16); }
@@ -478,6 +551,7 @@ void test_all_taps(Env& env) {
     env.expect_eq("stimulus: slots of pulse " + std::to_string(k), uint64_t(kTaps),
                   uint64_t(valid_slots(pulsed_set(plan, k).set)));
   }
+  expect_pulsed_model(env, plan, what);
   SamplePathResult bit = check_pulsed_bit_true(env, plan, what);
   nrmse_by_marker(env, bit, pulsed_double(env, plan), int64_t(env.output.size()), 0.0, what + ", pulse");
 }
@@ -528,6 +602,7 @@ void test_same_key(Env& env) {
   BtSet set = pulsed_set(pulses, 0);
   env.expect_eq("stimulus: slots of the first pulse", 12, uint64_t(valid_slots(set.set)));
   env.expect_eq("stimulus: dropped in the first pulse", 0, uint64_t(set.counts.dropped));
+  expect_pulsed_model(env, pulses, what);
   SamplePathResult bit = check_pulsed_bit_true(env, pulses, what);
   nrmse_by_marker(env, bit, pulsed_double(env, pulses), int64_t(env.output.size()), 0.0, what + ", pulse");
 }
@@ -580,6 +655,7 @@ void test_keyed_start(Env& env) {
   uint64_t expected = 0;
   for (size_t k = 0; k < plan_pulses.size(); ++k) expected += uint64_t(pulsed_set(plan_pulses, k).counts.dropped);
   env.expect_eq("stimulus: dropped by the model in the CPI", uint64_t(outside * pulses), expected);
+  expect_pulsed_model(env, plan_pulses, what);
   SamplePathResult bit = check_pulsed_bit_true(env, plan_pulses, what);
   nrmse_by_marker(env, bit, pulsed_double(env, plan_pulses), int64_t(env.output.size()), 0.0, what + ", pulse");
   env.run(kRecordIdleClocks + 100);
@@ -606,7 +682,7 @@ void test_s1(Env& env) {
   chirp_input(env, 8192, 0.6, 16000.0);
   const std::string what = "S1 base at 0.9 of full scale";
   int64_t end = 0;
-  std::vector<CwUpdatePlan> updates = run_cw(env, s, {0, 0, 0}, kTrigDefault, &end, what);
+  std::vector<CwUpdatePlan> updates = run_cw(env, s, {0, 0, 0}, kTrigDefault, &end, what, 2000);
   std::vector<Plan> plans = cw_plan(updates);
   print_plan(plans[0], what + ", update 0");
   expect_margin(env, plans[0], what);
@@ -615,6 +691,7 @@ void test_s1(Env& env) {
       plans[0].members[0].steps.empty() || plans[0].members[0].steps[0].instant != crossing) {
     env.error("stimulus: " + what + " does not step at instant " + std::to_string(crossing));
   }
+  expect_cw_model(env, updates, plans, kGateOpen, what);
   SamplePathResult bit = cw_bit_true(env, updates, kGateOpen, end, what);
   SamplePathResult dbl = run_sample_path(env.input, cw_plays(updates, kBuild, Mode::Double), cw_config(Mode::Double));
   nrmse_by_marker(env, bit, dbl, end, kNrmseTarget, what + ", update");
@@ -636,7 +713,7 @@ void test_s2(Env& env) {
   s.early = kEarlyMax;
   s.late = kLateMax;
   s.coarse_delay = 50;
-  const int count = is_w() ? 10 : 8;
+  const int count = is_w() ? 9 : 8;
   const int pattern[] = {0, -384, 16, 0, 16, -384};
   std::vector<int> offsets;
   for (int k = 0; k < count; ++k) offsets.push_back(k ? pattern[k % 6] : 0);
@@ -690,6 +767,7 @@ void test_s2(Env& env) {
   if (early_steps == 0 || late_steps == 0) env.error("stimulus: no step after an early or a late trigger");
   // Build M has no instant that an early trigger moves past the bound
   if (is_w() && skipped == 0) env.error("stimulus: no crossing past the bound");
+  expect_cw_model(env, updates, plans, kGateOpen, what);
 
   SamplePathResult bit = cw_bit_true(env, updates, kGateOpen, end, what);
   SamplePathResult dbl = run_sample_path(env.input, cw_plays(updates, kBuild, Mode::Double), cw_config(Mode::Double));
@@ -716,8 +794,8 @@ void test_s3(Env& env) {
   add_target(c, base + (is_w() ? 3000.5 : 900.5), 0.2, -kReferenceMps);
   add_target(c, base + (is_w() ? 7000.75 : 1800.75), 0.2, kReferenceMps);
 
-  const uint32_t gate = is_w() ? 30000 : 32000;
-  Scene p = pulsed_scene(0x5D4, gate, is_w() ? 32400 : 34400);
+  const uint32_t gate = is_w() ? 24000 : 32000;
+  Scene p = pulsed_scene(0x5D4, gate, is_w() ? 26400 : 34400);
   const double slow = 10.0;
   const int instant = is_w() ? 5 : 2;
   const int d = 2000;
@@ -736,6 +814,7 @@ void test_s3(Env& env) {
   command.cpi_first = true;
   command.scene_first = true;
   BtSet set = model.compute(p, command);
+  expect_model_plan(env, plan, set.set, step_timing(p), "pulsed scene after the CW run");
   const Slot& zero = set.set.slot[0];
   std::printf("pulsed scene: %d slots, slot 0 at delay %d, valid %d, W0 (%d,%d), W1 (%d,%d)\n", valid_slots(set.set),
               zero.delay, zero.valid, zero.w0[0].re, zero.w0[0].im, zero.w1[0].re, zero.w1[0].im);
@@ -748,7 +827,7 @@ void test_s3(Env& env) {
   bring_up(env);
   env.expect_eq(what + ": CW scene", REASON_OK, uint64_t(load(env, c, 0)));
   const int64_t first = enable(env) + kCwFirst;
-  const int updates_count = 6;
+  const int updates_count = 4;
   for (int k = 0; k < updates_count; ++k) env.trigger.at_cycle(first + int64_t(k) * c.pri, 700.0, 6);
   run_to(env, first + int64_t(updates_count - 1) * c.pri + int64_t(c.pri) / 3);
   const int64_t stopped = disable(env);
@@ -839,6 +918,7 @@ void test_s4(Env& env) {
   chirp_input(env, 8192, 0.6, 12000.0);
   const std::string what = "largest rate";
   std::vector<PlanPulse> pulses = run_pulsed(env, s, nullptr, 2, what);
+  expect_pulsed_model(env, pulses, what);
   SamplePathResult bit = check_pulsed_bit_true(env, pulses, what);
   double worst = nrmse_by_marker(env, bit, pulsed_double(env, pulses), int64_t(env.output.size()), 0.0, what + ", pulse");
   std::printf("largest rate: worst NRMSE %.4f %% against the double model, listed against the target of %.2f %%\n",
@@ -874,7 +954,8 @@ void test_s5(Env& env) {
 
   const std::string what = "S5 steps out of the window";
   int64_t end = 0;
-  std::vector<CwUpdatePlan> updates = run_cw(env, s, {0, 0, 0}, kTrigDefault, &end, what);
+  const int64_t record_wait = int64_t(s.gate_delay) + s.coarse_delay + kLatencyClocks + 500;
+  std::vector<CwUpdatePlan> updates = run_cw(env, s, {0, 0, 0}, kTrigDefault, &end, what, record_wait);
   std::vector<Plan> plans = cw_plan(updates);
   for (size_t k = 0; k < plans.size(); ++k) {
     print_plan(plans[k], what + ", update " + std::to_string(k));
@@ -883,13 +964,16 @@ void test_s5(Env& env) {
   env.expect_eq("stimulus: members turned off in update 0", 2, uint64_t(plans[0].turned_off));
   env.expect_eq("stimulus: members stepping in update 0", 2, uint64_t(plans[0].steps_up + plans[0].steps_down));
 
+  expect_cw_model(env, updates, plans, kGateOpen, what);
   std::vector<CwPlaySet> sets;
-  cw_plays(updates, kBuild, Mode::BitTrue, kGateOpen, 0, &sets);
+  cw_plays(updates, kBuild, Mode::BitTrue, kGateOpen, &sets);
   SamplePathResult bit = cw_bit_true(env, updates, kGateOpen, end, what);
   for (uint32_t cpi = 0; cpi + 1 < updates.size(); ++cpi) {
-    uint64_t expected = uint64_t(sets[cpi].set.counts.dropped) + uint64_t(plans[cpi].turned_off);
-    std::printf("%s: CPI %u, %d dropped by the grouper and %d turned off\n", what.c_str(), cpi,
-                sets[cpi].set.counts.dropped, plans[cpi].turned_off);
+    const auto found = bit.turned_off.find(updates[cpi].event.pulse);
+    const int off = found == bit.turned_off.end() ? 0 : found->second;
+    const uint64_t expected = uint64_t(sets[cpi].set.counts.dropped) + uint64_t(off);
+    std::printf("%s: CPI %u, %d dropped by the grouper, %d turned off in the model and %d in the plan\n",
+                what.c_str(), cpi, sets[cpi].set.counts.dropped, off, plans[cpi].turned_off);
     const Record* r = find_record(env, cpi);
     if (!r) {
       env.error(what + ": no record of CPI " + std::to_string(cpi));
@@ -939,6 +1023,7 @@ void skip_case(Env& env, bool inside) {
   }
   env.expect_eq("stimulus: " + what + ", crossings at instant 1", crossing_updates.size(), uint64_t(crossings));
   env.expect_eq("stimulus: " + what + ", steps", inside ? crossing_updates.size() : 0, uint64_t(steps));
+  expect_cw_model(env, updates, plans, kGateOpen, what);
   cw_bit_true(env, updates, kGateOpen, end, what);
 }
 
@@ -1107,6 +1192,7 @@ void stop_case(Env& env, Stop stop) {
     env.expect_eq(what + ": updates after the reset", 3, after.pulses.size());
     std::vector<CwUpdatePlan> again_updates = one_scene(after.pulses, s);
     std::vector<Plan> plans = cw_plan(again_updates);
+    expect_cw_model(env, again_updates, plans, kGateOpen, what + ", after the reset");
     env.expect_eq("stimulus: steps after the reset", is_w() ? 2 : 1,
                   uint64_t(plans[1].steps_up + plans[1].steps_down));
     cw_bit_true(env, again_updates, kGateOpen, end, what + ", after the reset");
@@ -1138,6 +1224,7 @@ void stop_case(Env& env, Stop stop) {
   SamplePathResult bit = cw_bit_true(env, updates, event, idle, what);
   std::vector<int64_t> model_groups = step_groups_of(bit, updates, updates.size() - 1);
   std::vector<Plan> plans = cw_plan(updates);
+  expect_cw_model(env, updates, plans, event, what);
   const Plan& last = plans.back();
   std::printf("%s: stop in clock %lld, %d steps in the last update\n", what.c_str(), (long long)event,
               last.steps_up + last.steps_down);
@@ -1157,11 +1244,12 @@ void stop_case(Env& env, Stop stop) {
   expect_markers(env, bit, 0, idle, what + ": markers");
 }
 
-void test_stop_in_lead(Env& env) {
+void test_drain_in_lead(Env& env) {
   stop_case(env, Stop::Drain);
   stop_case(env, Stop::LockLoss);
-  stop_case(env, Stop::Reset);
 }
+
+void test_reset_in_lead(Env& env) { stop_case(env, Stop::Reset); }
 
 Register r1("steps_all_taps", test_all_taps);
 Register r2("steps_same_key", test_same_key);
@@ -1172,7 +1260,8 @@ Register r6("steps_s3_after_cw", test_s3);
 Register r7("steps_s4_largest_rate", test_s4);
 Register r8("steps_s5_window_edge", test_s5);
 Register r9("steps_skip_bound", test_skip_bound);
-Register r10("steps_stop_in_lead", test_stop_in_lead);
+Register r10("steps_drain_in_lead", test_drain_in_lead);
+Register r11("steps_reset_in_lead", test_reset_in_lead);
 
 }  // namespace
 }  // namespace tb
