@@ -2266,6 +2266,105 @@ the RTL's in every scene above 0.05 % (0.264 % against 0.268 % and 0.301 %
 against 0.329 % in the two misses), and differs by up to 77 % in scenes
 below 0.02 %.
 
+3.18 Integer-delay steps
+------------------------
+
+These lines check the steps of a tap's integer delay at the instants of its
+set (Interface specification, section 5.4, and Tap Bank specification,
+section 12). Each runs in both builds (``_w`` and ``_m``) on bench case
+``steps_*`` of ``dv/tb/tb_steps.cpp``, and every output clock is compared bit
+for bit with the bit-true model.
+
+Before its run each line plans its scene in double precision. From the
+delay and delay rate of every member at local time 0 of each pulse or
+update it takes the crossing index, the key and the steps of every tap by
+the rules of the Numbers specification, section 5.4, with the skip bounds of
+the Tap Bank specification. The line fails when a planned crossing lies
+within 0.04 instant of the edge at which its index would round the other
+way, when the plan misses the case that the line is written for, and when
+the keys of the bit-true set, its crossing indices, steps and turned-off
+members differ from the plan. Members are point targets on the line of
+sight at a carrier of 10 GHz, one scatterer and one path each, with the
+physical K_delay unless stated.
+
+The following table gives the tests.
+
+=================================  ==============================================================
+Test                               Stimulus and check
+=================================  ==============================================================
+``top_steps_all_taps``             Two pulsed scenes of 32 members at 32 delays across the window,
+                                   one slot each, white input. Scene A (one CPI of two pulses)
+                                   recedes at 425 m/s, and every member crosses at instant 1 of
+                                   its second pulse, so all 32 taps step up at one group. Scene B,
+                                   swapped in at the next CPI, closes at 425 m/s, and all 32 taps
+                                   step down at instant 1 of its first pulse, the next instant
+                                   played. Gate of 6,000 (W) or 17,500 (M) clocks
+``top_steps_same_key``             Six delays with three members each of one velocity, so of one
+                                   rate bin, whose fractions give two crossing indices in the
+                                   order x, y, x: 1, 2, 1 and 2, none, 2 in W, and 1, none, 1 and
+                                   1, 0, 1 in M, where index 0 is a member keyed from the sample
+                                   beside. Three members a delay put two keys of one delay into
+                                   one clock and into consecutive clocks for either pairing of
+                                   the amplitude unit. The set holds 12 slots and drops nothing
+``top_steps_keyed_start``          Receding and closing members at 425 m/s with crossing index 0,
+                                   keyed at d + 1 and d − 1, one of them at key 0 and one beside
+                                   a still member of the same delay, and a closing member at
+                                   d = 0 (in M also a receding one at DMAX) whose key leaves the
+                                   window. The gate of 2,000 clocks holds no instant. The dropped
+                                   count of the CPI's record must equal the model's
+``top_steps_s1_base``              Design review S1. CW, trigger source, PRI 38,400 clocks, one
+                                   member at d = 1,000, f = 0.57, 0.9 of full scale, receding at
+                                   425 m/s, crossing index 9. M has no crossing within that PRI
+                                   at 425 m/s for f below 0.89, so it takes f = 0.87 at 600 m/s
+                                   (index 2, 2W0 + W1 of 1.02 of full scale). Chirp over 0.6 of
+                                   the sample rate. Every update must be within 0.25 % NRMSE of
+                                   the double-precision model, and COEF_SAT must stay at zero
+``top_steps_s2_offsets``           Design review S2. CW, trigger source, early 384 and late 16,
+                                   triggers at offsets 0, −384, +16, 0, +16, −384 in turn, PRI
+                                   9,000 (W) or 17,300 (M) clocks. Six (W) or five (M) members at
+                                   ±425 m/s are placed through the planned motion to cross in
+                                   updates of early and of late triggers. In W one crossing falls
+                                   on an instant that the early trigger moves past the skip
+                                   bound. Impulse input, with the carrier phase of every echo and
+                                   the error power over the echoes measured against the
+                                   double-precision model as ``top_cw_offset`` measures them
+``top_steps_s3_after_cw``          Design review S3. A CW run of four updates with moving
+                                   members, a disable in mid-update and the drain, then a pulsed
+                                   scene whose slot 0 holds a member of zero amplitude (scatterer
+                                   RCS of 0) at 10 m/s crossing at instant 5 of a 24,000-clock
+                                   gate (W) or instant 2 of a 32,000-clock gate (M), with eight
+                                   still members in the other slots. Both parts bit for bit
+``top_steps_s4_largest_rate``      Design review S4. K_delay at its largest (2^40 − 1) and every
+                                   velocity word at its end along the diagonal, the platform
+                                   moving against the targets, so a receding and a closing member
+                                   drift 1.41 (W) or 5.65 (M) samples an instant and step at 5 (W)
+                                   or 2 (M) instants by up to 2 or 6 samples. Chirp input. The
+                                   NRMSE of each pulse is printed and not judged
+``top_steps_s5_window_edge``       Design review S5. CW, PRI 38,400 clocks, one update a CPI. At
+                                   d = 0 a closing member (in W f = 0.40, index 9) is turned off
+                                   at its step and a receding one steps up, and at DMAX a
+                                   receding member is turned off and a closing one steps down.
+                                   The dropped count of each record is the set's drops plus the
+                                   turned-off members of its update: 2 turned off in update 0,
+                                   2 dropped by the grouper in update 1
+``top_steps_skip_bound``           CW, trigger source, early 16, PRI of U_G + 81 clocks (an
+                                   instant one clock inside the skip bound) and of U_G + 80 (at
+                                   the bound). Members cross at instant 1 of updates whose next
+                                   trigger comes 16 clocks early. Inside the bound every crossing
+                                   steps, and at the bound none does
+``top_steps_drain_in_lead``        Two runs whose members cross in update 1: a disable and a loss
+                                   of lock (missing limit 1, with the coarse delay chosen from a
+                                   model run of the planned triggers), each between a step's lead
+                                   start n_i − 34 and its step group n_i. Each drain runs to idle
+                                   and is compared with the drain clock given to the model, and
+                                   the last set must still step at n_i
+``top_steps_reset_in_lead``        The same scene with a reset between n_i − 34 and n_i. The
+                                   output before the reset is compared with the model. An
+                                   AXI4-Lite write and read must be accepted in the first clock
+                                   after it, the output must stay quiet, and the scene, loaded
+                                   again, must run and step bit for bit
+=================================  ==============================================================
+
 4 Cover points
 ==============
 
