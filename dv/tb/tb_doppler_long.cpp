@@ -349,16 +349,20 @@ void long_gate(Env& env, bool targets) {
     int64_t to = k + 1 < dbl.marker_clocks.size() ? dbl.marker_clocks[k + 1] : end;
     std::vector<std::complex<double>> reference;
     std::vector<std::complex<double>> seen;
+    std::vector<std::complex<double>> model;
     for (int64_t m = from; m < std::min(to, end); ++m) {
       for (int l = 0; l < kLanes; ++l) {
         reference.push_back(dbl.out_double[size_t(m)][size_t(l)]);
         const Cplx16& y = env.output[size_t(m)].dac.lane[size_t(l)];
         seen.push_back({double(y.re), double(y.im)});
+        const Cplx16& b = bit.out[size_t(std::min<int64_t>(m, int64_t(bit.out.size()) - 1))].lane[size_t(l)];
+        model.push_back({double(b.re), double(b.im)});
       }
     }
     double value = nrmse(reference, seen);
-    std::printf("long gate pulse %zu: NRMSE %.4f %% against the double model (target at most 0.25 %%)\n", k,
-                100.0 * value);
+    std::printf("long gate pulse %zu: NRMSE %.4f %% against the double model, bit-true model %.4f %% (target at "
+                "most 0.25 %%)\n",
+                k, 100.0 * value, 100.0 * nrmse(reference, model));
     figures.nrmse_worst = std::max(figures.nrmse_worst, value);
   }
 
