@@ -2310,18 +2310,23 @@ Test                               Stimulus and check
                                    keyed at d + 1 and d − 1, one of them at key 0 and one beside
                                    a still member of the same delay, and a closing member at
                                    d = 0 (in M also a receding one at DMAX) whose key leaves the
-                                   window. The gate of 2,000 clocks holds no instant. The dropped
+                                   window. The gate of 2,000 (W) or 4,000 (M) clocks holds every
+                                   first crossing and no instant. The dropped
                                    count of the CPI's record must equal the model's
 ``top_steps_s1_base``              Design review S1. CW, trigger source, PRI 38,400 clocks, one
                                    member at d = 1,000, f = 0.57, 0.9 of full scale, receding at
                                    425 m/s, crossing index 9. M has no crossing within that PRI
                                    at 425 m/s for f below 0.89, so it takes f = 0.87 at 600 m/s
-                                   (index 2, 2W0 + W1 of 1.02 of full scale). Chirp over 0.6 of
-                                   the sample rate. Every update must be within 0.25 % NRMSE of
-                                   the double-precision model, and COEF_SAT must stay at zero
+                                   (index 2, 2W0 + W1 of 1.02 of full scale). White input of
+                                   ±20,000 on I and Q, as the full-range CW lines take it, because
+                                   the NRMSE divides by the range of the echo magnitude, which a
+                                   chirp of constant envelope leaves near zero. Every update must
+                                   be within 0.25 % NRMSE of the double-precision model, and
+                                   COEF_SAT must stay at zero
 ``top_steps_s2_offsets``           Design review S2. CW, trigger source, early 384 and late 16,
                                    triggers at offsets 0, −384, +16, 0, +16, −384 in turn, PRI
-                                   9,000 (W) or 17,300 (M) clocks. Six (W) or five (M) members at
+                                   9,000 (W) or 17,300 (M) clocks, nine (W) or six (M) updates.
+                                   Six (W) or five (M) members at
                                    ±425 m/s are placed through the planned motion to cross in
                                    updates of early and of late triggers. In W one crossing falls
                                    on an instant that the early trigger moves past the skip
@@ -2346,7 +2351,9 @@ Test                               Stimulus and check
                                    receding member is turned off and a closing one steps down.
                                    The dropped count of each record is the set's drops plus the
                                    turned-off members of its update: 2 turned off in update 0,
-                                   2 dropped by the grouper in update 1
+                                   2 dropped by the grouper in update 1. The DROPPED counter
+                                   counts one event for every set with a drop and one for every
+                                   update with a turned-off member
 ``top_steps_skip_bound``           CW, trigger source, early 16, PRI of U_G + 81 clocks (an
                                    instant one clock inside the skip bound) and of U_G + 80 (at
                                    the bound). Members cross at instant 1 of updates whose next

@@ -614,9 +614,10 @@ void test_same_key(Env& env) {
 // Receding and closing members whose first crossing lies within half a step
 // interval of local time 0, so they are keyed at d + 1 and d - 1; one at the
 // key of another still member, and ones whose key leaves the window. The
-// gate is shorter than one step interval, so no instant is played.
+// gate of 2,000 (W) or 4,000 (M) clocks holds every first crossing and no
+// instant.
 void test_keyed_start(Env& env) {
-  Scene s = pulsed_scene(0x5C3, 2000, 4400);
+  Scene s = is_w() ? pulsed_scene(0x5C3, 2000, 4400) : pulsed_scene(0x5C3, 4000, 6400);
   s.cpi_len = 3;
   const double alpha = rate_of(kReferenceMps);
   struct Keyed {
@@ -679,7 +680,10 @@ void test_s1(Env& env) {
   Scene s = stepping_cw_scene(0x5D1, kPriMax);
   const double speed = is_w() ? kReferenceMps : 600.0;
   add_target(s, is_w() ? 1000.57 : 1000.87, 0.9, speed);
-  chirp_input(env, 8192, 0.6, 16000.0);
+  // White input, as the full-range CW lines take it: the NRMSE divides by
+  // the range of the echo's magnitude, which a chirp of constant envelope
+  // leaves near zero once the echo has started
+  env.converter.config.amplitude = 20000;
   const std::string what = "S1 base at 0.9 of full scale";
   int64_t end = 0;
   std::vector<CwUpdatePlan> updates = run_cw(env, s, {0, 0, 0}, kTrigDefault, &end, what, 2000);
@@ -696,7 +700,6 @@ void test_s1(Env& env) {
   SamplePathResult dbl = run_sample_path(env.input, cw_plays(updates, kBuild, Mode::Double), cw_config(Mode::Double));
   nrmse_by_marker(env, bit, dbl, end, kNrmseTarget, what + ", update");
   env.expect_eq(what + ": COEF_SAT counter", 0, counter(env, PRT_CNT_COEF_SAT));
-  env.stimulus = nullptr;
 }
 
 // =============================================================================
@@ -713,7 +716,7 @@ void test_s2(Env& env) {
   s.early = kEarlyMax;
   s.late = kLateMax;
   s.coarse_delay = 50;
-  const int count = is_w() ? 9 : 8;
+  const int count = is_w() ? 9 : 6;
   const int pattern[] = {0, -384, 16, 0, 16, -384};
   std::vector<int> offsets;
   for (int k = 0; k < count; ++k) offsets.push_back(k ? pattern[k % 6] : 0);
@@ -981,6 +984,16 @@ void test_s5(Env& env) {
     }
     env.expect_eq(what + ": record dropped of CPI " + std::to_string(cpi), expected, record_dropped(*r));
   }
+  // One DROPPED event for every set with a dropped contribution and one for
+  // every played update with a turned-off member; the last update's report
+  // has not come yet
+  uint64_t events = 0;
+  for (size_t k = 0; k < updates.size(); ++k) {
+    const auto found = bit.turned_off.find(updates[k].event.pulse);
+    events += sets[k].set.counts.dropped > 0;
+    events += k + 1 < updates.size() && found != bit.turned_off.end() && found->second > 0;
+  }
+  env.expect_eq(what + ": DROPPED counter", events, counter(env, PRT_CNT_DROPPED));
   env.expect_eq(what + ": dropped by the grouper in update 1", 2, uint64_t(sets[1].set.counts.dropped));
 }
 
