@@ -225,12 +225,14 @@ struct LongFigures {
 
 // Carrier phase that each tap applies at every transmit sample of the gate,
 // from the played W0 + W1 of its single member, against the double model's
-// phase at the transmit instant that reaches the same output sample
+// phase at the transmit instant that reaches the same output sample. The tap
+// reads each sample at its delay of the moment, which its steps change.
 void played_phase(const Scene& s, int64_t pulse_index, const BtSet& set, const SwerlingRoots& roots,
                   LongFigures* figures) {
   std::vector<Contribution> kept;
   std::vector<DoublePath> paths;
   kept_contributions(s, kBuild, pulse_index, set, roots, &kept, &paths);
+  const StepPlan steps = step_plan(set.set, kBuild, step_timing(s));
   const double shift = double(spc()) * s.coarse_delay;
   const int64_t samples = int64_t(spc()) * s.gate_width;
   size_t index = 0;
@@ -238,21 +240,21 @@ void played_phase(const Scene& s, int64_t pulse_index, const BtSet& set, const S
     if (!set.kept[j]) continue;
     const BtContribution& b = set.contributions[j];
     const Contribution& c = kept[index++];
-    int32_t beta_ref = 0;
-    uint32_t offset = 0;
-    rate_bin(b.word.beta, int(s.rate_bin_shift), &beta_ref, &offset);
-    int tap = -1;
-    for (int k = 0; k < kTaps; ++k) {
-      const Slot& slot = set.set.slot[size_t(k)];
-      if (slot.valid && uint32_t(slot.delay) == b.word.delay_int && slot.beta_ref == beta_ref) tap = k;
-    }
+    const int tap = slot_of_word(set.set, b.word, int(s.rate_bin_shift));
     if (tap < 0) continue;
-    const int delay = set.set.slot[size_t(tap)].delay;
+    const std::vector<TapStep>& own = steps.taps[size_t(tap)];
+    size_t next = 0;
+    int delay = set.set.slot[size_t(tap)].delay;
     const double programmed = c.delay - shift;
     int64_t group = -1;
     RotatedSlot played;
     for (int64_t m = 0; m < samples; ++m) {
-      const int64_t q = m + delay;
+      int64_t q = m + delay;
+      while (next < own.size() && q / spc() >= own[next].group && !own[next].off) {
+        delay = own[next++].delay;
+        q = m + delay;
+      }
+      if (next < own.size() && own[next].off && q / spc() >= own[next].group) break;
       if (q / spc() != group) {
         group = q / spc();
         played = tap_coefficients(set.set, tap, group, s.gate_width, kBuild);

@@ -311,7 +311,8 @@ void run_full_cw(Env& env, bool format) {
       if (orphans) env.error(where + ": a kept contribution finds no slot of its key");
       const PulsePlay& play = scene_plays[size_t(k)][u];
       int64_t next_switch = u + 1 < plan.size() ? int64_t(play.gate_width) : kGateOpen;
-      cw_update_phase(kBuild, set, members, plan[u].event.offset, play.gate_width, next_switch, &f.phase);
+      const StepTiming timing = cw_step_timing(play);
+      cw_update_phase(kBuild, set, members, plan[u].event.offset, play.gate_width, next_switch, &f.phase, &timing);
     }
     within.add(f.phase);
   }

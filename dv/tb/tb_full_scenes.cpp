@@ -407,14 +407,6 @@ struct Member {
 
 double turns_to_degrees(double turns) { return 360.0 * (turns - std::floor(turns + 0.5)); }
 
-int slot_of(const CoefSet& set, uint32_t delay, int32_t beta_ref) {
-  for (int k = 0; k < kTaps; ++k) {
-    const Slot& slot = set.slot[size_t(k)];
-    if (slot.valid && uint32_t(slot.delay) == delay && slot.beta_ref == beta_ref) return k;
-  }
-  return -1;
-}
-
 // Members of every slot, in the order of the kept words
 std::vector<Member> members_of(const BtSet& set, const std::vector<Contribution>& values,
                                const std::vector<DoublePath>& paths, int shift, int coarse, int* orphans) {
@@ -431,7 +423,7 @@ std::vector<Member> members_of(const BtSet& set, const std::vector<Contribution>
     ++index;
     int32_t beta_ref = 0;
     rate_bin(member.word->word.beta, shift, &beta_ref, &member.offset);
-    member.slot = slot_of(set.set, member.word->word.delay_int, beta_ref);
+    member.slot = slot_of_word(set.set, member.word->word, shift);
     if (member.slot < 0) {
       ++*orphans;
       continue;
