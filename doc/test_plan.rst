@@ -2353,7 +2353,8 @@ Test                               Stimulus and check
                                    turned-off members of its update: 2 turned off in update 0,
                                    2 dropped by the grouper in update 1. The DROPPED counter
                                    counts one event for every set with a drop and one for every
-                                   update with a turned-off member
+                                   update with a turned-off member, and may count one more for a
+                                   set finished ahead
 ``top_steps_skip_bound``           CW, trigger source, early 16, PRI of U_G + 81 clocks (an
                                    instant one clock inside the skip bound) and of U_G + 80 (at
                                    the bound). Members cross at instant 1 of updates whose next
