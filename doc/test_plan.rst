@@ -2373,6 +2373,42 @@ Test                               Stimulus and check
                                    again, must run and step bit for bit
 =================================  ==============================================================
 
+The lines were run by ``dv/run_tests.py --sim simulator --jobs 2 --only`` with
+the bit-true model of the steps and the RTL of version 1.2, which has no
+steps. In both builds every plan agreed with the bit-true sets and their step
+plans, and every stimulus check passed. Every line failed its bit-for-bit
+comparison, as RTL without steps must, so none has passed on RTL yet. With
+the model of version 1.2 the W lines ``all_taps``, ``keyed_start``,
+``s1_base``, ``s3_after_cw``, ``s4_largest_rate``, ``skip_bound`` and the
+drain, loss of lock and reset runs passed bit for bit, which checks their
+triggers, drains, reset and record timing at the ports. The disable landed
+16 clocks, the loss of lock 17 clocks and the reset 17 clocks before their
+step groups.
+
+The following table gives the figures of the bit-true model against the
+double-precision model in these runs. They are the figures that the RTL must
+give once it matches the model.
+
+=================================  ======================================  ======================================
+Line                               W                                       M
+=================================  ======================================  ======================================
+``top_steps_s1_base``              0.224 % (update 0), 0.029 % after       0.058 % (update 0), 0.042 % after
+``top_steps_s2_offsets``           0.065 % of the echo power, phase        0.062 % of the echo power
+                                   0.031° to 0.033° RMS
+``top_steps_s4_largest_rate``      37.0 % and 22.2 %                       139 % and 146 %
+``top_steps_all_taps``             0.022 % to 0.029 %                      0.027 % to 0.072 %
+``top_steps_same_key``             0.077 % and 0.055 %                     0.078 % and 0.163 %
+``top_doppler_long_targets``       0.040 %, phase 0.033° RMS               0.044 %, phase 0.038° RMS
+``top_cw_doppler``                 0.228 %, phase up to 0.032° RMS         Not run
+``top_cw_offset``                  0.380 %, phase up to 0.033° RMS         0.059 %, phase up to 0.029° RMS
+=================================  ======================================  ======================================
+
+The largest rate drifts 1.41 (W) and 5.65 (M) samples between instants,
+and a member is extrapolated over up to half of that, so its figure is far
+from the target, as the design review expects. ``top_cw_offset_w`` runs at a
+PRI of 3,840 clocks, below the first instant of W (4,096 groups), so its
+crossings are never stepped and its figure stays above the target.
+
 4 Cover points
 ==============
 

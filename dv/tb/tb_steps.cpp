@@ -26,14 +26,13 @@ using namespace prt;
 // Constants
 // =============================================================================
 
-constexpr int      kStepLeadClocks  = 34;
-constexpr int      kTapsToOutput    = kLatTaps + kLatAgc;
-constexpr uint64_t kDescBase        = 0x0200000;
-constexpr int      kPulsedFirst     = 4500;
-constexpr int      kCwFirst         = 9000;
-constexpr double   kTriggerOffsetPs = 700.0;
-constexpr double   kReferenceMps    = 425.0;
-constexpr double   kNrmseTarget     = 0.0025;
+constexpr int      kStepLeadClocks   = 34;
+constexpr uint64_t kDescBase         = 0x0200000;
+constexpr int      kPulsedFirst      = 4500;
+constexpr int      kCwFirst          = 9000;
+constexpr double   kTriggerOffsetPs  = 700.0;
+constexpr double   kReferenceMps     = 425.0;
+constexpr double   kNrmseTarget      = 0.0025;
 constexpr int      kRecordDroppedLsb = 128;
 
 // A planned crossing lies at least this far, in instants, from the edge at
@@ -107,7 +106,8 @@ std::vector<Step> steps_of(const Crossing& x, double alpha, int last_instant) {
   for (int i = std::max(1, x.index); i <= last_instant; ++i) {
     int count = 1;
     if (i != x.index) {
-      count = int(std::floor(0.5 + per_instant * (i - x.index))) - int(std::floor(0.5 + per_instant * (i - 1 - x.index)));
+      count = int(std::floor(0.5 + per_instant * (i - x.index))) -
+              int(std::floor(0.5 + per_instant * (i - 1 - x.index)));
     }
     if (count == 0) continue;
     int next = delay + x.sigma * count;
@@ -213,7 +213,8 @@ void print_plan(const Plan& plan, const std::string& what) {
 
 void expect_margin(Env& env, const Plan& plan, const std::string& what) {
   if (plan.margin < kCrossingMargin) {
-    env.error("stimulus: " + what + " has a crossing within " + std::to_string(plan.margin) + " instant of a rounding edge");
+    env.error("stimulus: " + what + " has a crossing within " + std::to_string(plan.margin) +
+              " instant of a rounding edge");
   }
 }
 
@@ -923,7 +924,8 @@ void test_s4(Env& env) {
   std::vector<PlanPulse> pulses = run_pulsed(env, s, nullptr, 2, what);
   expect_pulsed_model(env, pulses, what);
   SamplePathResult bit = check_pulsed_bit_true(env, pulses, what);
-  double worst = nrmse_by_marker(env, bit, pulsed_double(env, pulses), int64_t(env.output.size()), 0.0, what + ", pulse");
+  double worst =
+      nrmse_by_marker(env, bit, pulsed_double(env, pulses), int64_t(env.output.size()), 0.0, what + ", pulse");
   std::printf("largest rate: worst NRMSE %.4f %% against the double model, listed against the target of %.2f %%\n",
               100.0 * worst, 100.0 * kNrmseTarget);
   env.stimulus = nullptr;
