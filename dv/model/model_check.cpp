@@ -1076,6 +1076,48 @@ void check_cw_still(Build build) {
 // The double-precision echo is continuous across switches with early and
 // late triggers: the delay and phase of a fast radial target at the first
 // sample of update k + 1 are the same from the old set and the new one
+// DC settings written during a CW run: a constant input of 1,000 on every
+// lane, shift 4 from the start, a gate over groups 100 to 199, and writes
+// seen by groups 150 (shift 2), 160 (DC_ENABLE cleared) and 170 (set again)
+void check_dc_hold() {
+  const int64_t g0 = 100;
+  const int64_t c = 200;
+  std::vector<AdcGroup> input(260);
+  for (AdcGroup& g : input) {
+    for (Cplx16& x : g.lane) x = {1000, -1000};
+  }
+  const std::vector<DcSetting> writes = {{0, true, 4}, {150, true, 2}, {160, false, 2}, {170, true, 2}};
+  const std::vector<DcSetting> cleared = {{0, true, 4}, {150, true, 2}, {160, false, 2}};
+
+  // Accumulator after group g0 - 1, by hand
+  int64_t a = 0;
+  int64_t b = 0;
+  for (int64_t m = 0; m < g0; ++m) {
+    a = a - (a >> 4) + 1000;
+    b = b - (b >> 4) - 1000;
+  }
+  const int16_t held = int16_t(1000 - ((a + 8) >> 4));
+  const int16_t held_im = int16_t(-1000 - ((b + 8) >> 4));
+  const int64_t after = a - (a >> 2) + 1000;
+
+  const std::vector<AdcGroup> run = dc_track(input, {{g0, c, true}}, writes, Build::W);
+  bool same = true;
+  for (int64_t m = g0 + 2; m <= c + 2; ++m) same = same && run[size_t(m)].lane[2].re == held;
+  expect(same && held != 1000, "DC: estimate after group g0 - 1 held from g0 + 2 to c + 2");
+  expect(run[size_t(c + 3)].lane[2].re == int16_t(1000 - ((after + 2) >> 2)),
+         "DC: group c updates with the values written during the run");
+  expect(run[size_t(c + 2)].lane[1].im == held_im, "DC: held estimate of a negative offset");
+
+  const std::vector<AdcGroup> off = dc_track(input, {{g0, c, true}}, cleared, Build::W);
+  expect(off[size_t(c + 2)].lane[0].re == held, "DC: a clear during the run leaves the held estimate");
+  expect(off[size_t(c + 3)].lane[0].re == 1000, "DC: a clear during the run takes effect at group c");
+
+  // The same writes in a pulsed gate scale and then clear the estimate
+  const std::vector<AdcGroup> pulsed = dc_track(input, {{g0, c, false}}, writes, Build::W);
+  expect(pulsed[size_t(152)].lane[0].re == int16_t(1000 - ((a + 2) >> 2)), "DC: a pulsed gate takes a new shift");
+  expect(pulsed[size_t(162)].lane[0].re == 1000, "DC: a pulsed gate takes a clear");
+}
+
 void check_cw_double(Build build) {
   const std::string tag = build == Build::W ? "CW double W: " : "CW double M: ";
   Scene s = base_scene();
@@ -1431,6 +1473,7 @@ int main(int argc, char** argv) {
   check_cw_accuracy(Build::M, 14, true);
   check_cw_switch(Build::W);
   check_cw_switch(Build::M);
+  check_dc_hold();
   check_cw_double(Build::W);
   check_cw_double(Build::M);
   check_cw_triggers();

@@ -139,6 +139,92 @@ Gain agc_update(uint64_t peak, uint32_t target, const Gain& current) {
 // Sample path
 // =============================================================================
 
+std::vector<DcGate> dc_gates(const std::vector<PulsePlay>& plays, bool cw_mode) {
+  std::vector<DcGate> gates;
+  for (const PulsePlay& p : plays) {
+    if (p.gate_width <= 0) continue;
+    DcGate g;
+    g.start = p.gate_start;
+    g.end = p.gate_start + p.gate_width;
+    g.cw = cw_mode || (p.scene && p.scene->cw_mode);
+    if (g.cw && !gates.empty() && gates.back().cw && gates.back().end == g.start) {
+      gates.back().end = g.end;
+    } else {
+      gates.push_back(g);
+    }
+  }
+  return gates;
+}
+
+std::vector<AdcGroup> dc_track(const std::vector<AdcGroup>& input, const std::vector<DcGate>& gates,
+                               const std::vector<DcSetting>& settings, Build build) {
+  const int64_t clocks = int64_t(input.size());
+  const size_t count = static_cast<size_t>(clocks);
+
+  // Setting of the update by each group, and of the estimate subtracted
+  // from it, the one of the group two before
+  std::vector<DcSetting> update(count);
+  size_t next = 0;
+  DcSetting current;
+  for (int64_t m = 0; m < clocks; ++m) {
+    while (next < settings.size() && settings[next].from <= m) current = settings[next++];
+    update[size_t(m)] = current;
+  }
+  std::vector<DcSetting> used(count);
+  for (int64_t m = 2; m < clocks; ++m) used[size_t(m)] = update[size_t(m - 2)];
+
+  // Gated groups. Over a CW run from g0 to c - 1 the accumulator is neither
+  // updated nor cleared, and groups g0 + 2 to c + 2 take the estimate after
+  // group g0 - 1 with the setting of group g0.
+  std::vector<uint8_t> in_gate(count, 0);
+  std::vector<uint8_t> held(count, 0);
+  for (const DcGate& g : gates) {
+    const int64_t from = std::max<int64_t>(g.start, 0);
+    const int64_t to = std::min(g.end, clocks);
+    for (int64_t m = from; m < to; ++m) in_gate[size_t(m)] = 1;
+    if (!g.cw || from >= to) continue;
+    for (int64_t m = from; m < to; ++m) held[size_t(m)] = 1;
+    for (int64_t m = from + 2; m <= std::min(to + 2, clocks - 1); ++m) used[size_t(m)] = update[size_t(from)];
+  }
+
+  // Accumulators per lane and component; group m subtracts the estimate
+  // after the update by group m - 3
+  auto estimate = [](int64_t a, int shift) {
+    int64_t rounded = shift >= 1 ? (a + (int64_t(1) << (shift - 1))) >> shift : a;
+    return sat_signed(rounded, kSampleW, nullptr);
+  };
+  std::vector<AdcGroup> corrected = input;
+  std::array<int64_t, 2 * kLanes> acc{};
+  std::vector<std::array<int64_t, 2 * kLanes>> history(count);
+  for (int64_t m = 0; m < clocks; ++m) {
+    const AdcGroup& g = input[size_t(m)];
+    const DcSetting& subtract = used[size_t(m)];
+    const DcSetting& own = update[size_t(m)];
+    for (int l = 0; l < kLanes; ++l) {
+      const bool good = build == Build::W ? g.valid == 0xF : ((g.valid >> l) & 1u) != 0;
+      for (int part = 0; part < 2; ++part) {
+        const size_t index = size_t(2 * l + part);
+        const int64_t x = part ? g.lane[l].im : g.lane[l].re;
+        const int64_t dc = m >= 3 && subtract.enable ? estimate(history[size_t(m - 3)][index], subtract.shift) : 0;
+        const int16_t y = int16_t(sat_signed(x - dc, kSampleW, nullptr));
+        if (part) {
+          corrected[size_t(m)].lane[l].im = y;
+        } else {
+          corrected[size_t(m)].lane[l].re = y;
+        }
+        if (held[size_t(m)]) continue;
+        if (!own.enable) {
+          acc[index] = 0;
+        } else if (good && !in_gate[size_t(m)]) {
+          acc[index] = acc[index] - (acc[index] >> own.shift) + x;
+        }
+      }
+    }
+    history[size_t(m)] = acc;
+  }
+  return corrected;
+}
+
 SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,
                                  const SamplePathConfig& config) {
   const int spc = samples_per_clock(config.build);
@@ -147,47 +233,15 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
   const int64_t samples = clocks * spc;
   SamplePathResult result;
 
-  // DC tracker per lane and component, updated outside the gates by good
-  // samples; group m subtracts the estimate after the update by group m - 3
+  // DC tracker
   std::vector<AdcGroup> corrected;
-  if (config.dc_enable) {
-    std::vector<uint8_t> in_gate(size_t(clocks), 0);
-    for (const PulsePlay& p : pulses) {
-      for (int64_t n = std::max<int64_t>(0, p.gate_start); n < p.gate_start + p.gate_width && n < clocks; ++n) {
-        in_gate[size_t(n)] = 1;
-      }
-    }
-    const int shift = config.dc_shift;
-    auto estimate = [&](int64_t a) {
-      int64_t rounded = shift >= 1 ? (a + (int64_t(1) << (shift - 1))) >> shift : a;
-      return sat_signed(rounded, kSampleW);
-    };
-    corrected = input;
-    std::array<int64_t, 2 * kLanes> acc{};
-    std::vector<std::array<int64_t, 2 * kLanes>> history(static_cast<size_t>(clocks));
-    for (int64_t m = 0; m < clocks; ++m) {
-      const AdcGroup& g = input[size_t(m)];
-      for (int l = 0; l < kLanes; ++l) {
-        bool good = config.build == Build::W ? g.valid == 0xF : ((g.valid >> l) & 1u) != 0;
-        for (int part = 0; part < 2; ++part) {
-          const int index = 2 * l + part;
-          int64_t x = part ? g.lane[l].im : g.lane[l].re;
-          int64_t dc = m >= 3 ? estimate(history[size_t(m - 3)][size_t(index)]) : 0;
-          int16_t y = int16_t(sat_signed(x - dc, kSampleW));
-          if (part) {
-            corrected[size_t(m)].lane[l].im = y;
-          } else {
-            corrected[size_t(m)].lane[l].re = y;
-          }
-          if (good && !in_gate[size_t(m)] && m >= config.dc_from) {
-            acc[size_t(index)] = acc[size_t(index)] - (acc[size_t(index)] >> shift) + x;
-          }
-        }
-      }
-      history[size_t(m)] = acc;
-    }
+  const bool tracking = config.dc_enable || !config.dc_settings.empty();
+  if (tracking) {
+    std::vector<DcSetting> settings = config.dc_settings;
+    if (settings.empty()) settings.push_back({config.dc_from, true, config.dc_shift});
+    corrected = dc_track(input, dc_gates(pulses, config.cw_mode), settings, config.build);
   }
-  const std::vector<AdcGroup>& source = config.dc_enable ? corrected : input;
+  const std::vector<AdcGroup>& source = tracking ? corrected : input;
 
   // Gate, valid and overrange checks
   std::vector<std::vector<std::complex<int64_t>>> gated(chans, std::vector<std::complex<int64_t>>(samples));

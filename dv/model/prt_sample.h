@@ -46,6 +46,22 @@ struct PulsePlay {
   uint32_t played = 0;
 };
 
+// DC tracker setting from input group from on: the values of CTRL.DC_ENABLE
+// and DC_CFG in clock from + 28, in which that group updates the estimate
+struct DcSetting {
+  int64_t from = 0;
+  bool enable = false;
+  int shift = 0;
+};
+
+// Input groups [start, end) inside a gate. The gates of a CW run join into
+// one span, over which the tracker holds its estimate and setting.
+struct DcGate {
+  int64_t start = 0;
+  int64_t end = 0;
+  bool cw = false;
+};
+
 struct SamplePathConfig {
   Build build = Build::W;
   Mode mode = Mode::BitTrue;
@@ -57,10 +73,12 @@ struct SamplePathConfig {
   // peak of the CPI before, towards agc_target
   bool agc_automatic = false;
   uint32_t agc_target = 0x4000;
-  // DC tracker with its shift, updated by groups from dc_from on
+  // DC tracker with its shift, updated by groups from dc_from on, or with
+  // the settings of dc_settings when that is not empty
   bool dc_enable = false;
   int dc_shift = 0;
   int64_t dc_from = 0;
+  std::vector<DcSetting> dc_settings;
   // Clutter and noise enables, taken at every CPI-first marker
   bool clutter_enable = false;
   bool noise_enable = false;
@@ -97,6 +115,21 @@ struct SamplePathResult {
   // number, counted up to the load of the next marker of the plan
   std::map<uint32_t, int> rotator_saturations;
 };
+
+// Gated spans of a list of plays, with the gates of CW plays that follow on
+// from each other joined into one span per run
+std::vector<DcGate> dc_gates(const std::vector<PulsePlay>& plays, bool cw_mode);
+
+// Converter input after the DC tracker of the Ingress unit specification,
+// section 5: updated outside the gates by good samples, each group less the
+// estimate after the update by the group three before it, with the setting
+// of the group two before it. Over a CW run from g0 to c - 1 the estimate
+// after group g0 - 1 with the setting of group g0 is subtracted from groups
+// g0 + 2 to c + 2, and the accumulator is neither updated nor cleared up to
+// group c, which takes the setting of its own clock. The settings are sorted
+// by group, and before the first one the tracker is off.
+std::vector<AdcGroup> dc_track(const std::vector<AdcGroup>& input, const std::vector<DcGate>& gates,
+                               const std::vector<DcSetting>& settings, Build build);
 
 SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::vector<PulsePlay>& pulses,
                                  const SamplePathConfig& config);
