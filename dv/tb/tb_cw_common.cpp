@@ -114,6 +114,13 @@ int64_t disable(Env& env) {
   return int64_t(env.input.size());
 }
 
+int64_t write_held(Env& env, uint32_t address, uint32_t data) {
+  const int64_t start = int64_t(env.input.size());
+  env.write(address, data);
+  const LiteOp& op = env.lite.result();
+  return start + std::max(op.aw_clock, op.w_clock) + 2;
+}
+
 void run_to(Env& env, int64_t clock) {
   int64_t now = int64_t(env.input.size());
   if (clock > now) env.run(clock - now);
@@ -365,7 +372,7 @@ void expect_quiet(Env& env, int64_t gate_close, int coarse, int64_t to, const st
 }
 
 TriggerResult check_pulsed(Env& env, const Scene& p, int64_t from, const TriggerConfig& config, int count,
-                           const std::string& what) {
+                           const std::string& what, const std::vector<AdcGroup>* input) {
   TriggerResult triggers = decide_triggers(levels_between(env, from, int64_t(env.trigger_levels.size())), config);
   std::vector<PlanPulse> plan;
   for (size_t k = 0; k < triggers.pulses.size(); ++k) {
@@ -375,7 +382,7 @@ TriggerResult check_pulsed(Env& env, const Scene& p, int64_t from, const Trigger
     q.scene_index = int64_t(k);
     plan.push_back(q);
   }
-  SamplePathResult bit = expected_output(env.input, plan, Mode::BitTrue, kUnity);
+  SamplePathResult bit = expected_output(input ? *input : env.input, plan, Mode::BitTrue, kUnity);
   env.compare(bit, from + kLatencyClocks, int64_t(env.output.size()), what);
   env.expect_eq(what + ": pulses", uint64_t(count), triggers.pulses.size());
   return triggers;

@@ -89,6 +89,11 @@ void bring_up(Env& env, uint32_t trig_cfg = kTrigDefault);
 int64_t enable(Env& env, uint32_t mode = kManual);
 int64_t disable(Env& env);
 
+// Writes a register and returns the first clock in which the register holds
+// the new value, two clocks after the later of the AW and W handshakes
+// (Interface specification, section 3.1)
+int64_t write_held(Env& env, uint32_t address, uint32_t data);
+
 void run_to(Env& env, int64_t clock);
 bool wait_idle(Env& env, int64_t limit);
 uint32_t counter(Env& env, int index);
@@ -185,8 +190,10 @@ void expect_markers(Env& env, const prt::SamplePathResult& r, int64_t from, int6
 void expect_quiet(Env& env, int64_t gate_close, int coarse, int64_t to, const std::string& what);
 
 // A pulsed scene enabled at clock from, decided with config on the levels
-// since from and compared with the bit-true model from there on
+// since from and compared with the bit-true model from there on, played from
+// input (the converter input when null)
 prt::TriggerResult check_pulsed(Env& env, const prt::Scene& p, int64_t from, const prt::TriggerConfig& config,
-                                int count, const std::string& what);
+                                int count, const std::string& what,
+                                const std::vector<prt::AdcGroup>* input = nullptr);
 
 }  // namespace tb

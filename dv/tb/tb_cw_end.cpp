@@ -377,6 +377,17 @@ void test_sat_end(Env& env) {
 constexpr uint32_t kTriggerPri = 3968;
 constexpr uint32_t kInternalPri = 4224;
 
+// A trigger-sourced scene whose first window opens this much later than in
+// the source swap tests, so that the old scene's last update outlasts its
+// own PRI by some 1,000 clocks before the disable and the window follows
+// some 1,000 clocks after it
+constexpr uint32_t kLaterWindow = 2400;
+constexpr int64_t kPastPri = 1000;
+
+// The drain of a disable begins this many clocks after the first clock in
+// which CTRL holds the written value
+constexpr int64_t kDrainAfterHeld = 0;
+
 // A moving and a still echo, with intra-pulse Doppler, in CPIs of two
 // updates; shift moves both echoes so that every tap changes at the swap
 Scene swap_scene(uint32_t id, bool internal, double shift) {
@@ -444,19 +455,29 @@ TriggerResult pulsed_after_drain(Env& env, const std::string& what, uint32_t fir
   return check_pulsed(env, p, from, config, count, what + ": pulsed scene after the drain");
 }
 
+enum class SwapDrain { ToTrigger, ToInternal, PastPri };
+
 // Scene O for one CPI with N pending, a disable after N's swapping set is
 // written and before N's first update, a new enable that primes N as a new
-// scene for one CPI, a second disable, and a pulsed scene. With to_internal
+// scene for one CPI, a second disable, and a pulsed scene. With ToInternal
 // O takes triggers and N the internal source, and the disable follows the
-// write of the set by 16 clocks; otherwise O is internal, N takes triggers,
-// and the disable comes 200 clocks before N's first window opens. A trigger
-// at the predicted reference of the first update not issued comes during
-// each first drain and must be ignored.
-void swap_drain_case(Env& env, bool to_internal) {
-  const std::string what = to_internal ? "swap to the internal source" : "swap to the trigger source";
-  const Scene o = swap_scene(to_internal ? 0xE21 : 0xE23, !to_internal, 0.0);
-  const Scene n = swap_scene(to_internal ? 0xE22 : 0xE24, to_internal, kBuild == Build::W ? 137.5 : 37.5);
-  const Scene p = pulsed_scene(to_internal ? 0xE2F : 0xE2E);
+// write of the set by 16 clocks. Otherwise O is internal and N takes
+// triggers: with ToTrigger the disable comes 200 clocks before N's first
+// window opens, and with PastPri N's first window comes kLaterWindow clocks
+// later and the disable kPastPri clocks after O's last PRI has passed, so
+// that the gate closes from the clock of the drain. A trigger at the
+// predicted reference of the first update not issued comes during each
+// first drain and must be ignored.
+void swap_drain_case(Env& env, SwapDrain kind) {
+  const bool to_internal = kind == SwapDrain::ToInternal;
+  const std::string what = to_internal                  ? "swap to the internal source"
+                           : kind == SwapDrain::ToTrigger ? "swap to the trigger source"
+                                                          : "swap to a later trigger window";
+  const uint32_t id = kind == SwapDrain::ToInternal ? 0xE21 : kind == SwapDrain::ToTrigger ? 0xE23 : 0xE25;
+  const Scene o = swap_scene(id, !to_internal, 0.0);
+  Scene n = swap_scene(id + 1, to_internal, kBuild == Build::W ? 137.5 : 37.5);
+  if (kind == SwapDrain::PastPri) n.pri += kLaterWindow;
+  const Scene p = pulsed_scene(to_internal ? 0xE2F : kind == SwapDrain::ToTrigger ? 0xE2E : 0xE2D);
   bring_up(env, kTrigDefault);
   env.expect_eq(what + ": scene O", REASON_OK, uint64_t(load(env, o, 0)));
   const int64_t enabled = enable(env);
@@ -486,10 +507,19 @@ void swap_drain_case(Env& env, bool to_internal) {
     env.error(what + ": no set after the swap strobe");
     return;
   }
-  run_to(env, to_internal ? written + 16 : run_o.refs[1] + int64_t(n.pri) - n.early - 200);
-  const int64_t stopped = disable(env);
-  std::printf("%s: swap strobe at clock %lld, set written at %lld, disable at %lld, next update due at %lld\n",
-              what.c_str(), (long long)swap_strobe, (long long)written, (long long)stopped, (long long)not_issued);
+  if (kind == SwapDrain::PastPri && written > run_o.refs[1] + int64_t(o.pri)) {
+    env.error(what + ": stimulus: swapping set written after O's PRI");
+  }
+  run_to(env, to_internal                     ? written + 16
+              : kind == SwapDrain::ToTrigger ? run_o.refs[1] + int64_t(n.pri) - n.early - 200
+                                             : run_o.refs[1] + int64_t(o.pri) + kPastPri);
+  const int64_t held = write_held(env, PRT_REG_CTRL, kManual);
+  const int64_t stopped = int64_t(env.input.size());
+  const int64_t drain = held + kDrainAfterHeld;
+  std::printf("%s: swap strobe at clock %lld, set written at %lld, CTRL written at %lld, drain from %lld, next update "
+              "due at %lld\n",
+              what.c_str(), (long long)swap_strobe, (long long)written, (long long)held, (long long)drain,
+              (long long)not_issued);
   if (!wait_idle(env, int64_t(o.pri) + o.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the disable");
   }
@@ -537,9 +567,28 @@ void swap_drain_case(Env& env, bool to_internal) {
   const auto updates = cw_updates(all.pulses, scene_of);
   const std::vector<const Scene*> scene_before(scene_of.begin(), scene_of.begin() + 2);
   const SamplePathResult first_run = run_sample_path(
-      env.input, cw_plays(cw_updates(before.pulses, scene_before), kBuild, Mode::BitTrue, stopped), cw_config());
+      env.input, cw_plays(cw_updates(before.pulses, scene_before), kBuild, Mode::BitTrue, drain), cw_config());
   compare_output(env, first_run, 0, restarted, what + ", first run");
-  const int64_t close_first = cw_gate_close(before.pulses.back(), o, stopped);
+  const int64_t close_first = cw_gate_close(before.pulses.back(), o, drain);
+  if (kind == SwapDrain::PastPri) {
+    // A drain one clock either side must change the output
+    if (close_first != drain + int64_t(o.gate_delay)) {
+      env.error(what + ": stimulus: the gate does not close from the clock of the drain");
+    }
+    for (int64_t moved : {drain - 1, drain + 1}) {
+      const SamplePathResult other = run_sample_path(
+          env.input, cw_plays(cw_updates(before.pulses, scene_before), kBuild, Mode::BitTrue, moved), cw_config());
+      bool differs = false;
+      for (int64_t m = 0; m < std::min<int64_t>(restarted, int64_t(other.out.size())); ++m) {
+        for (int l = 0; l < kLanes; ++l) {
+          differs = differs || other.out[size_t(m)].lane[size_t(l)] != first_run.out[size_t(m)].lane[size_t(l)];
+        }
+      }
+      if (!differs) {
+        env.error(what + ": stimulus: a drain at clock " + std::to_string(moved) + " gives the same output");
+      }
+    }
+  }
   const int64_t close_again = cw_gate_close(after.pulses.back(), n, stopped_again);
   const SamplePathResult second_run =
       run_sample_path(env.input, closed_plays(updates, {{1, close_first}, {3, close_again}}), cw_config());
@@ -564,12 +613,18 @@ void swap_drain_case(Env& env, bool to_internal) {
 
 void test_swap_drain(Env& env) {
   if (!env.need_probes()) return;
-  swap_drain_case(env, false);
-  swap_drain_case(env, true);
+  swap_drain_case(env, SwapDrain::ToTrigger);
+  swap_drain_case(env, SwapDrain::ToInternal);
+}
+
+void test_swap_drain_late(Env& env) {
+  if (!env.need_probes()) return;
+  swap_drain_case(env, SwapDrain::PastPri);
 }
 
 Register r1("cw_sat_end", test_sat_end);
 Register r2("cw_swap_drain", test_swap_drain);
+Register r3("cw_swap_drain_late", test_swap_drain_late);
 
 }  // namespace
 }  // namespace tb
