@@ -13,8 +13,9 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes, and item 37 those of the saturation count at
-the end of a continuous-wave update.
+pulsed and continuous-wave scenes, item 37 those of the saturation count at
+the end of a continuous-wave update, and item 40 those of the DC settings
+written during a continuous-wave run.
 
 The following table lists the open items.
 
@@ -137,21 +138,6 @@ No.   Item                                                            Reason or 
                                                                       and each total stays above 90 %. ``python3
                                                                       dv/coverage/coverage.py --with-left-out`` runs them and
                                                                       fails on any difference
-23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart``,
-                                                                      ``top_cw_source_swap_to_internal`` and
-                                                                      ``top_cw_swap_drain`` pass bit-exactly in both builds
-                                                                      (Test plan, section 3.15). Between a swap to the internal
-                                                                      source and its first update they disable while the
-                                                                      swapping set is computed and just after it is written.
-                                                                      Between a swap to the trigger source and its first window
-                                                                      they disable 200 clocks before the window opens, and lose
-                                                                      lock in the window. A disable that comes after the old
-                                                                      scene's last update has outlasted its own PRI, ahead of a
-                                                                      later first window of the trigger-sourced scene, is not
-                                                                      run, because the gate then closes at the clock in which
-                                                                      the drain begins, which the Interface specification does
-                                                                      not tie to the clock of the AXI4-Lite write. Found by
-                                                                      reasoning
 24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
                                                                       estimate (W by 8 ps, M by 30 ps). On their netlists
                                                                       ``coarse_d0`` and the X check of ``make gate`` pass in W,
@@ -297,13 +283,23 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    In a CW run the DC estimate is held from the gate opening to    The tracker updates only outside the gate (Ingress unit
-      the stop, and a write of ``DC_CFG`` or ``CTRL.DC_ENABLE``       specification, section 5.2), and the gate of a CW run
-      during the run leaves a scaled or zero estimate until the run   stays open with no bound in time. A shift lowered from 8
-      ends                                                            to 4 subtracts 16 times the offset, and ``DC_ENABLE``
-                                                                      cleared and set again leaves the estimate at zero. A drift
-                                                                      of the converter offset during the run is not followed.
-                                                                      Found by reasoning, no test covers it
+40    A write of ``DC_CFG`` or ``CTRL.DC_ENABLE`` during a CW run     The Interface specification, section 5.6, holds the
+      takes effect at once, so the held DC estimate is scaled or      estimate and its settings up to the gate close.
+      cleared until the run ends                                      ``top_cw_dc_write_w`` and ``_m`` run an internal CW scene
+                                                                      with an offset of 1,050 to 3,400 LSB on every lane and
+                                                                      the tracker at shift 8, write shift 5 in the third
+                                                                      update, clear ``DC_ENABLE`` in the third and set it in
+                                                                      the fourth. The model keeps the estimate of shift 8 to
+                                                                      the gate close. On 62086ea the output matches it up to
+                                                                      the shift write, and then 14,714 (W) and 14,765 (M)
+                                                                      output clocks of the run differ, each equal to the model
+                                                                      with the writes taken at once: the estimate is read at
+                                                                      shift 5, 8 times the offset, and is zero from the clear
+                                                                      to the end of the run. The mean of the corrected input
+                                                                      over one update then reaches 8,146 (W) and 8,163 (M)
+                                                                      LSB, against at most 81 and 83 in the model. The pulsed
+                                                                      scene after the run is bit-exact. Both lines are listed
+                                                                      as known (Test plan, section 3.14)
 ====  ==============================================================  ==========================================================
 
 2 CI run time

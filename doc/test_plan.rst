@@ -179,6 +179,10 @@ Disable after the set of a source-changing swap is     ``top_cw_swap_drain``
 written, before the new scene's first update or
 window, a new enable and a pulsed scene after the
 drain
+Disable after the old scene's last update has          ``top_cw_swap_drain_late``
+outlasted its PRI, ahead of the first window of a
+trigger-sourced scene: gate close from the clock of
+the write
 Disable and new enable during a trigger-sourced        ``top_cw_source_swap_to_internal``
 scene, then a swap to the internal source
 =====================================================  ======================================================
@@ -200,6 +204,9 @@ Envelope gate, minimum and maximum width, missing      ``top_envelope_late_burst
 envelope gives an empty tag                            ``ingress_envelope_mode``, ``ingress_envelope_miss``,
                                                        ``coarse_empty_tag``
 DC tracking outside the gate                           Ingress testbench; ``ingress_dc_tracking``
+DC estimate held through a CW run, and ``DC_CFG`` and  ``top_cw_dc_write``, ``model_check``
+``DC_ENABLE`` written during it taken at the gate
+close
 Coarse delay D = 0, 1, 16,383 and 16,384               ``coarse_d*``, ``top_coarse_d*``;
                                                        ``coarse_release_d0``, ``coarse_release_dmax``
 Seven sets and tags in flight at the shortest PRI      ``top_shortest_pri``, ``coarse_random_*``;
@@ -1501,6 +1508,12 @@ Test                             Stimulus                                       
                                  CPI, in four parts: ended by a disable and by a     every output clock
                                  loss of lock, and followed by a swap whose first
                                  update comes 3,000 clocks after the old PRI
+``top_cw_dc_write``              Internal source, an offset of 1,050 to 3,400 LSB    Every output clock against the model with the
+                                 on every lane with DC tracking at shift 8,          estimate held to the gate close, three pulses
+                                 ``DC_CFG`` written to shift 5 and ``DC_ENABLE``     of the pulsed scene, the mean of the corrected
+                                 cleared in the third update and set again in the    input in the gates within 250 LSB, the
+                                 fourth, a disable in the sixth, then a pulsed       records and the log
+                                 scene with tracking on
 ===============================  ==================================================  ==============================================
 
 The Doppler and offset tests drive an impulse on every channel at a fixed
@@ -1598,6 +1611,23 @@ clocks after it at 60,000, in 21 and 25 s of CPU time.
 ``top_cw_internal_disable`` passed in both builds on the same RTL,
 with the first run idle 152 clocks after its enable and the second idle
 6,120 clocks after its disable, in 4.0 and 4.6 s of CPU time.
+
+``top_cw_dc_write`` gives the tracker some 3,000 clocks to settle before the
+enable, so the run holds an estimate close to the offset. The model takes
+each write from the first clock of its ``bvalid`` and applies the rule of
+the Interface specification, section 5.6 (``dc_track``), and ``model_check``
+works the rule by hand on a constant input. The test also checks that its
+stimulus shows both halves of the rule: the model with the writes taken at
+once differs from the expected output of the run, and the model that keeps
+shift 8 after the run differs from the expected pulsed output. On the RTL
+of commit ``62086ea`` both lines fail and are listed as known (Known issues,
+item 40). The output matches the model up to the shift write, and from
+there 14,714 (W) and 14,765 (M) output clocks of the run differ, every one
+equal to the model with the writes taken at once, in which the mean of the
+corrected input over one update reaches 8,146 (W) and 8,163 (M) LSB against
+at most 81 and 83 in the expected run. The pulsed scene after the run is
+bit-exact, with the mean of the corrected input at most 84 (W) and 103 (M)
+LSB in its gates. Each line takes about 18 s of CPU time.
 
 ``top_cw_idle_arm`` reads ``STATUS`` every other clock from the drain on,
 and the reads for one ``arm_window`` fall on the other clock parity from
@@ -1897,6 +1927,19 @@ Line                       Result    CPU time
 ``top_cw_swap_drain_w``    Pass      20 s
 ``top_cw_swap_drain_m``    Pass      23 s
 =========================  ========  ========
+
+``top_cw_swap_drain_late`` (case ``cw_swap_drain_late``, both builds) runs
+the swap to the trigger source of ``top_cw_swap_drain`` with N's PRI raised
+by 2,400 to 6,368 clocks, so that N's first window opens 6,240 clocks after
+O's last reference. The disable comes 1,000 clocks after O's PRI of 4,224
+has passed, so the gate closes ``gate_delay`` clocks after the drain begins,
+in the first clock of the ``bvalid`` of the write (Interface specification,
+section 5.5). The test takes that clock from the handshakes of the write,
+checks that the model's gate close follows it and that a drain one clock
+earlier or later changes the output, and checks the rest as
+``top_cw_swap_drain`` does. The trigger at N's predicted reference falls in
+the drain. Both lines passed on the RTL of commit ``62086ea``, in 19 s (W)
+and 23 s (M) of CPU time.
 
 3.16 Continuous-wave scenes over the full ranges
 ------------------------------------------------
