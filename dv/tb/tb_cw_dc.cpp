@@ -127,9 +127,9 @@ double largest_residual(const std::vector<AdcGroup>& corrected, const std::vecto
 // =============================================================================
 
 // An internal CW run with DC tracking on at shift 8 and an offset on every
-// lane. During the run DC_CFG is written to shift 4, and CTRL.DC_ENABLE is
+// lane. During the run DC_CFG is written to shift 5, and CTRL.DC_ENABLE is
 // cleared and set again. The run is disabled in its sixth update, and a
-// pulsed scene follows with the tracker at shift 4.
+// pulsed scene follows with the tracker at shift 5.
 void test_dc_write(Env& env) {
   const std::string what = "DC settings written during the run";
   const Scene s = dc_cw_scene(0xD31);
