@@ -384,10 +384,6 @@ constexpr uint32_t kInternalPri = 4224;
 constexpr uint32_t kLaterWindow = 2400;
 constexpr int64_t kPastPri = 1000;
 
-// The drain of a disable begins this many clocks after the first clock in
-// which CTRL holds the written value
-constexpr int64_t kDrainAfterHeld = 0;
-
 // A moving and a still echo, with intra-pulse Doppler, in CPIs of two
 // updates; shift moves both echoes so that every tap changes at the swap
 Scene swap_scene(uint32_t id, bool internal, double shift) {
@@ -513,13 +509,11 @@ void swap_drain_case(Env& env, SwapDrain kind) {
   run_to(env, to_internal                     ? written + 16
               : kind == SwapDrain::ToTrigger ? run_o.refs[1] + int64_t(n.pri) - n.early - 200
                                              : run_o.refs[1] + int64_t(o.pri) + kPastPri);
-  const int64_t held = write_held(env, PRT_REG_CTRL, kManual);
+  // The drain begins in the first clock of the write's bvalid
+  const int64_t drain = write_held(env, PRT_REG_CTRL, kManual);
   const int64_t stopped = int64_t(env.input.size());
-  const int64_t drain = held + kDrainAfterHeld;
-  std::printf("%s: swap strobe at clock %lld, set written at %lld, CTRL written at %lld, drain from %lld, next update "
-              "due at %lld\n",
-              what.c_str(), (long long)swap_strobe, (long long)written, (long long)held, (long long)drain,
-              (long long)not_issued);
+  std::printf("%s: swap strobe at clock %lld, set written at %lld, drain from %lld, next update due at %lld\n",
+              what.c_str(), (long long)swap_strobe, (long long)written, (long long)drain, (long long)not_issued);
   if (!wait_idle(env, int64_t(o.pri) + o.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the disable");
   }
