@@ -114,11 +114,20 @@ int64_t disable(Env& env) {
   return int64_t(env.input.size());
 }
 
-int64_t write_held(Env& env, uint32_t address, uint32_t data) {
+int64_t write_held(Env& env, uint32_t address, uint32_t data, bool at_once) {
+  LiteOp op;
+  op.write = true;
+  op.address = address;
+  op.data = data;
+  if (at_once) {
+    op.aw_delay = 0;
+    op.w_delay = 0;
+  }
   const int64_t start = int64_t(env.input.size());
-  env.write(address, data);
-  const LiteOp& op = env.lite.result();
-  return start + std::max(op.aw_clock, op.w_clock) + 2;
+  env.lite.start(op);
+  if (!env.run_until([&] { return !env.lite.busy(); }, 1000)) env.error("AXI4-Lite write timed out");
+  const LiteOp& done = env.lite.result();
+  return start + std::max(done.aw_clock, done.w_clock) + 2;
 }
 
 void run_to(Env& env, int64_t clock) {

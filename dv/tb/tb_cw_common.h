@@ -91,8 +91,9 @@ int64_t disable(Env& env);
 
 // Writes a register and returns the first clock in which the register holds
 // the new value, two clocks after the later of the AW and W handshakes
-// (Interface specification, section 3.1)
-int64_t write_held(Env& env, uint32_t address, uint32_t data);
+// (Interface specification, section 3.1). With at_once both valids are
+// raised in the first clock.
+int64_t write_held(Env& env, uint32_t address, uint32_t data, bool at_once = false);
 
 void run_to(Env& env, int64_t clock);
 bool wait_idle(Env& env, int64_t limit);

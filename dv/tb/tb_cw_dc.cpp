@@ -57,6 +57,15 @@ constexpr double kResidualMax = 250.0;
 
 constexpr uint32_t kRunMode = kManual | PRT_CTRL_DC_ENABLE;
 
+// Runs of one update whose DC_ENABLE clear lands next to the clock g0 + 28,
+// in which the first gated group g0 updates the estimate. Landings at
+// g0 + 26 to g0 + 28 change the corrected group g0, g0 + 1 or every group
+// from g0 + 2 on, and one at g0 + 29 waits for the end of the run.
+constexpr int kShiftOpen                 = 4;
+constexpr int64_t kSettleOpenClocks      = 400;
+const int kOpenLandings[]                = {-2, -1, 0, 1};
+constexpr int64_t kDisableAfterRefClocks = 1000;
+
 // =============================================================================
 // Scenes
 // =============================================================================
@@ -270,7 +279,86 @@ void test_dc_write(Env& env) {
   check_log(env, what, fault_entries(joined(run, pulsed)));
 }
 
+// One update with DC tracking at shift 4, whose DC_ENABLE clear lands at
+// clock g0 + kUpdateLead + landing, disabled within the update
+void dc_clear_at_open(Env& env, int landing) {
+  const std::string what = "DC_ENABLE cleared at g0 + " + std::to_string(kUpdateLead + landing);
+  const Scene s = dc_cw_scene(0xD32);
+  env.converter.config.amplitude = 0;
+  bring_up(env);
+  env.write(PRT_REG_DC_CFG, kShiftOpen);
+  env.write(PRT_REG_CTRL, kRunMode);
+  const int64_t on = int64_t(env.input.size()) + kQuietClocks;
+  env.stimulus = [&](int64_t clock, AdcGroup& g) {
+    if (clock < on) return;
+    for (int l = 0; l < kLanes; ++l) {
+      g.lane[size_t(l)].re = int16_t(g.lane[size_t(l)].re + kOffsetRe[l]);
+      g.lane[size_t(l)].im = int16_t(g.lane[size_t(l)].im + kOffsetIm[l]);
+    }
+  };
+  env.expect_eq(what + ": CW scene", REASON_OK, uint64_t(env.load_scene(s, desc_address(kDescBase, 2))));
+  run_to(env, on);
+  env.converter.config.amplitude = kAmplitude;
+  run_to(env, on + kSettleOpenClocks);
+
+  // The clear, both valids in the clock two before the landing
+  const int64_t enabled = enable(env, kRunMode);
+  const int64_t arm = strobe_after(env, enabled, enabled + 20000, 1);
+  if (arm < 0) {
+    env.error(what + ": no update after the enable");
+    return;
+  }
+  const int64_t first_ref = arm + kInternalRefAfterStrobe;
+  const int64_t g0 = first_ref + int64_t(s.gate_delay);
+  const int64_t target = g0 + kUpdateLead + landing;
+  run_to(env, target - 2);
+  const int64_t cleared = write_held(env, PRT_REG_CTRL, kManual | PRT_CTRL_ENABLE, true);
+  if (cleared != target) {
+    env.error(what + ": stimulus: the clear landed at clock " + std::to_string(cleared) + ", not " +
+              std::to_string(target));
+  }
+  run_to(env, first_ref + kDisableAfterRefClocks);
+  const int64_t stopped = write_held(env, PRT_REG_CTRL, kManual);
+  if (!wait_idle(env, int64_t(s.pri) + s.coarse_delay + kDrainClocks + 2000)) {
+    env.error(what + ": block not idle after the disable");
+  }
+  env.run(kRecordIdleClocks + 100);
+  env.stimulus = nullptr;
+  const int64_t end = int64_t(env.input.size());
+
+  // Model, and the same with the clear a clock either side
+  TriggerResult run = decide_triggers(levels_between(env, 0, stopped), scene_trigger_config(s, arm));
+  env.expect_eq(what + ": updates", 1, run.pulses.size());
+  if (run.pulses.size() != 1) return;
+  const std::vector<PulsePlay> plays = cw_plays(one_scene(run.pulses, s), kBuild, Mode::BitTrue, stopped);
+  const std::vector<DcGate> gates = dc_gates(plays, true);
+  auto expected = [&](int64_t clear, bool hold = true) {
+    const std::vector<DcSetting> settings = {{0, true, kShiftOpen}, {clear - kUpdateLead, false, kShiftOpen}};
+    std::vector<DcGate> spans = gates;
+    for (DcGate& g : spans) g.cw = hold;
+    return run_sample_path(dc_track(env.input, spans, settings, kBuild), plays, cw_config());
+  };
+  const SamplePathResult bit = expected(cleared);
+  if (env.compare(bit, 0, end, what + ", bit-true")) describe_mismatches(env, bit, 0, end, what);
+  expect_markers(env, bit, 0, end, what + ": markers");
+  const int64_t earlier = differing_clocks(bit.out, expected(cleared - 1).out, 0, end);
+  const int64_t later = differing_clocks(bit.out, expected(cleared + 1).out, 0, end);
+  const int64_t seen_at_once = differing_clocks(seen_output(env), expected(cleared, false).out, 0, end);
+  std::printf("%s (clock %lld, first gated group %lld): %lld output clocks differ with the clear a clock earlier, "
+              "%lld a clock later, %lld of the output seen from the model with the clear taken at once\n",
+              what.c_str(), (long long)cleared, (long long)g0, (long long)earlier, (long long)later,
+              (long long)seen_at_once);
+  if (landing > kOpenLandings[0] && earlier == 0) env.error(what + ": stimulus: a clock earlier looks the same");
+  if (landing < 1 && later == 0) env.error(what + ": stimulus: a clock later looks the same");
+  check_log(env, what, fault_entries(run));
+}
+
+void test_dc_open(Env& env) {
+  for (int landing : kOpenLandings) dc_clear_at_open(env, landing);
+}
+
 Register r1("cw_dc_write", test_dc_write);
+Register r2("cw_dc_open", test_dc_open);
 
 }  // namespace
 }  // namespace tb
