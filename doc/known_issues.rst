@@ -298,8 +298,13 @@ No.   Item                                                            Reason or 
                                                                       to the end of the run. The mean of the corrected input
                                                                       over one update then reaches 8,146 (W) and 8,163 (M)
                                                                       LSB, against at most 81 and 83 in the model. The pulsed
-                                                                      scene after the run is bit-exact. Both lines are listed
-                                                                      as known (Test plan, section 3.14)
+                                                                      scene after the run is bit-exact. In
+                                                                      ``top_cw_dc_open_w`` and ``_m`` a clear of
+                                                                      ``DC_ENABLE`` that lands 29 clocks after the first gated
+                                                                      input clock takes effect at once, in 4,138 (W) and 4,188
+                                                                      (M) output clocks of its run, while clears landing 26 to
+                                                                      28 clocks after it are bit-exact. The four lines are
+                                                                      listed as known (Test plan, section 3.14)
 ====  ==============================================================  ==========================================================
 
 2 CI run time

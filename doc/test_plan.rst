@@ -204,8 +204,8 @@ Envelope gate, minimum and maximum width, missing      ``top_envelope_late_burst
 envelope gives an empty tag                            ``ingress_envelope_mode``, ``ingress_envelope_miss``,
                                                        ``coarse_empty_tag``
 DC tracking outside the gate                           Ingress testbench; ``ingress_dc_tracking``
-DC estimate held through a CW run, and ``DC_CFG`` and  ``top_cw_dc_write``, ``model_check``
-``DC_ENABLE`` written during it taken at the gate
+DC estimate held through a CW run, and ``DC_CFG`` and  ``top_cw_dc_write``, ``top_cw_dc_open``,
+``DC_ENABLE`` written during it taken at the gate      ``model_check``
 close
 Coarse delay D = 0, 1, 16,383 and 16,384               ``coarse_d*``, ``top_coarse_d*``;
                                                        ``coarse_release_d0``, ``coarse_release_dmax``
@@ -1514,6 +1514,10 @@ Test                             Stimulus                                       
                                  cleared in the third update and set again in the    input in the gates within 250 LSB, the
                                  fourth, a disable in the sixth, then a pulsed       records and the log
                                  scene with tracking on
+``top_cw_dc_open``               Internal source, DC tracking at shift 4, four runs  Every output clock against the model, and
+                                 of one update from reset, each with a clear of      against the model with the clear a clock
+                                 ``DC_ENABLE`` that lands 26, 27, 28 or 29 clocks    earlier and later, which must differ where
+                                 after the first gated input clock g0                the rule tells those clocks apart
 ===============================  ==================================================  ==============================================
 
 The Doppler and offset tests drive an impulse on every channel at a fixed
@@ -1628,6 +1632,18 @@ corrected input over one update reaches 8,146 (W) and 8,163 (M) LSB against
 at most 81 and 83 in the expected run. The pulsed scene after the run is
 bit-exact, with the mean of the corrected input at most 84 (W) and 103 (M)
 LSB in its gates. Each line takes about 18 s of CPU time.
+
+``top_cw_dc_open`` raises both valids of the clear two clocks before its
+landing and checks that it lands there. A clear that lands in clock g0 +
+26, g0 + 27 or g0 + 28 removes the estimate from group g0, from group g0 + 1
+or from every group from g0 + 2 on, and one in clock g0 + 29 waits for the
+end of the run (Interface specification, section 5.6). In the model the
+landings 26 and 27, and 27 and 28, differ in the 4 output clocks that echo
+one group, and 28 and 29 in over 4,100. On the RTL of
+commit ``62086ea`` the landings 26 to 28 are bit-exact in both builds, and
+the landing 29 fails in 4,138 (W) and 4,188 (M) output clocks of its run,
+each equal to the model with the clear taken at once. Both lines are listed
+as known (Known issues, item 40). Each line takes about 20 s of CPU time.
 
 ``top_cw_idle_arm`` reads ``STATUS`` every other clock from the drain on,
 and the reads for one ``arm_window`` fall on the other clock parity from
