@@ -1644,6 +1644,10 @@ commit ``62086ea`` the landings 26 to 28 are bit-exact in both builds, and
 the landing 29 fails in 4,138 (W) and 4,188 (M) output clocks of its run,
 each equal to the model with the clear taken at once. Both lines are listed
 as known (Known issues, item 40). Each line takes about 20 s of CPU time.
+On the RTL of commit ``bf857f8``, whose ingress holds the settings through
+the run, ``top_cw_dc_write`` and ``top_cw_dc_open`` pass in both builds,
+every output clock bit-exact, together with ``top_cw_swap_drain_late``,
+``top_cw_swap_drain``, ``top_cw_drain`` and ``top_dc_offset``.
 
 ``top_cw_idle_arm`` reads ``STATUS`` every other clock from the drain on,
 and the reads for one ``arm_window`` fall on the other clock parity from
