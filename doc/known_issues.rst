@@ -137,24 +137,6 @@ No.   Item                                                            Reason or 
                                                                       and each total stays above 90 %. ``python3
                                                                       dv/coverage/coverage.py --with-left-out`` runs them and
                                                                       fails on any difference
-23    Not every drain right after a source-changing CW swap is run    ``top_cw_source_swap_restart``,
-                                                                      ``top_cw_source_swap_to_internal`` and
-                                                                      ``top_cw_swap_drain`` pass bit-exactly in both builds
-                                                                      (Test plan, section 3.15). Between a swap to the internal
-                                                                      source and its first update they disable while the
-                                                                      swapping set is computed and just after it is written.
-                                                                      Between a swap to the trigger source and its first window
-                                                                      they disable 200 clocks before the window opens, and lose
-                                                                      lock in the window. A disable that comes after the old
-                                                                      scene's last update has outlasted its own PRI, ahead of a
-                                                                      later first window of the trigger-sourced scene, is not
-                                                                      run by a line of the test list. The gate then closes
-                                                                      ``gate_delay`` of the old scene after the first clock of
-                                                                      the write's ``bvalid`` (Interface specification, section
-                                                                      5.5). A check run once in W outside the test list, with
-                                                                      two handshake timings of the write, matched the bit-true
-                                                                      model with that close and differed from it with the close
-                                                                      1 to 3 clocks earlier or later
 24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
                                                                       estimate (W by 8 ps, M by 30 ps). On their netlists
                                                                       ``coarse_d0`` and the X check of ``make gate`` pass in W,
@@ -295,17 +277,6 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    No top-level test writes ``DC_CFG`` or ``CTRL.DC_ENABLE``       The tracker holds its settings with the estimate from the
-      during a CW run                                                 run's gate opening and takes a write made during the run
-                                                                      in the clock in which the group of the gate close reaches
-                                                                      it (Interface specification, section 5.6, Ingress unit
-                                                                      specification, section 5.3). ``unit_ingress_w`` and
-                                                                      ``_m`` check it against a model of that rule, with writes
-                                                                      of the shift and of the enable in both CW runs of the
-                                                                      bench and in pulsed mode. On the RTL before the hold
-                                                                      ``unit_ingress_w`` fails in 753 output groups. A drift
-                                                                      of the converter offset during a run is still not
-                                                                      followed
 ====  ==============================================================  ==========================================================
 
 2 CI run time
