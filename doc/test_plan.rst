@@ -2381,9 +2381,8 @@ comparison, as RTL without steps must, so none has passed on RTL yet. With
 the model of version 1.2 the W lines ``all_taps``, ``keyed_start``,
 ``s1_base``, ``s3_after_cw``, ``s4_largest_rate``, ``skip_bound`` and the
 drain, loss of lock and reset runs passed bit for bit, which checks their
-triggers, drains, reset and record timing at the ports. The disable landed
-16 clocks, the loss of lock 17 clocks and the reset 17 clocks before their
-step groups.
+triggers, drains, reset and record timing at the ports. The disable, the loss
+of lock and the reset landed 14 to 17 clocks before their step groups.
 
 The following table gives the figures of the bit-true model against the
 double-precision model in these runs. They are the figures that the RTL must
