@@ -2398,7 +2398,7 @@ Line                               W                                       M
 ``top_steps_all_taps``             0.022 % to 0.029 %                      0.027 % to 0.072 %
 ``top_steps_same_key``             0.077 % and 0.055 %                     0.078 % and 0.163 %
 ``top_doppler_long_targets``       0.040 %, phase 0.033° RMS               0.044 %, phase 0.038° RMS
-``top_cw_doppler``                 0.228 %, phase up to 0.032° RMS         Not run
+``top_cw_doppler``                 0.228 %, phase up to 0.032° RMS         0.124 %, phase up to 0.034° RMS
 ``top_cw_offset``                  0.380 %, phase up to 0.033° RMS         0.059 %, phase up to 0.029° RMS
 =================================  ======================================  ======================================
 
