@@ -2465,9 +2465,8 @@ comparison, as RTL without steps must, so none has passed on RTL yet. With
 the model of version 1.2 the W lines ``all_taps``, ``keyed_start``,
 ``s1_base``, ``s3_after_cw``, ``s4_largest_rate``, ``skip_bound`` and the
 drain, loss of lock and reset runs passed bit for bit, which checks their
-triggers, drains, reset and record timing at the ports. The disable landed
-16 clocks, the loss of lock 17 clocks and the reset 17 clocks before their
-step groups.
+triggers, drains, reset and record timing at the ports. The disable, the loss
+of lock and the reset landed 14 to 17 clocks before their step groups.
 
 The following table gives the figures of the bit-true model against the
 double-precision model in these runs. They are the figures that the RTL must
@@ -2483,7 +2482,7 @@ Line                               W                                       M
 ``top_steps_all_taps``             0.022 % to 0.029 %                      0.027 % to 0.072 %
 ``top_steps_same_key``             0.077 % and 0.055 %                     0.078 % and 0.163 %
 ``top_doppler_long_targets``       0.040 %, phase 0.033° RMS               0.044 %, phase 0.038° RMS
-``top_cw_doppler``                 0.228 %, phase up to 0.032° RMS         Not run
+``top_cw_doppler``                 0.228 %, phase up to 0.032° RMS         0.124 %, phase up to 0.034° RMS
 ``top_cw_offset``                  0.380 %, phase up to 0.033° RMS         0.059 %, phase up to 0.029° RMS
 =================================  ======================================  ======================================
 
