@@ -477,7 +477,6 @@ WINDOW (3)  Pulsed scene only: gate_delay + arm_window + gate_width + 2,048 + G 
 MODE (8)    With a scene A active: ``cw_mode``\ (new) differs from ``cw_mode``\ (A)
 STEP (4)    With a scene A active, pulsed: PRI_min(new) + gate_delay(new) + D(new) < gate_delay(A) + arm_window(A) + gate_width(A) + 2,048 + G + D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + arm_window(A) + gate_width(A)
 STEP (4)    With a scene A active, continuous-wave: D(new) differs from D(A), or PRI_min(new) + gate_delay(new) < gate_delay(A) + G
-STEP (4)    With a continuous-wave scene A active whose ``doppler_enable`` is 1: PRI_cw(new) + gate_delay(new) < PRI_cw(A) + gate_delay(A)
 ==========  =======================================================================
 
 The following table gives the continuous-wave rules of RANGE, which apply only
@@ -498,16 +497,12 @@ place of WINDOW, so that no more updates are in flight than in pulsed mode,
 and the second term of the continuous-wave STEP keeps the first update of the
 new scene after the last of the active one at the ingress. STEP lets a
 continuous-wave scene change ``gate_delay``, which moves the instant that its
-positions refer to (section 5.5). The last row keeps the first switch of the
-new scene at least PRI_cw(A) clocks after the last switch of A, because the
-taps decide the delay steps of A's last update from that distance (5.4). It
-applies only while A has intra-pulse Doppler on. A smaller ``gate_delay``
-must then be made up by a longer PRI_cw, and a change from the internal
-source to the trigger source with ``early`` above 0 shortens PRI_cw.
+positions refer to (section 5.5). A swap that brings the first switch of the new scene
+closer to the last switch of the active one than the delay steps of the
+active scene allow for cancels the steps in the way (Tap Bank
+specification, section 13.3).
 
-PRI_min is ``pri − early`` of the scene in question, PRI_cw is ``pri −
-early`` for a scene with ``update_internal`` at 0 and ``pri`` for one with
-``update_internal`` at 1, and G is 64 clocks (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
+PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
 compares the last pulse of the active scene with the first pulse of the new
 one, which follows it by the new scene's PRI_min because the flywheel takes
 the new PRI from the first pulse of the new scene. Its second term keeps the

@@ -261,8 +261,7 @@ After the last beat the checks of the Interface specification, section 4.5,
 are evaluated and the first failing reason in the order BUS, CRC, RANGE,
 BUDGET, WINDOW, MODE, STEP is written. The following table gives the exact
 conditions, with all sums formed without wrap. PRI_min is ``pri`` minus
-``early``, PRI_cw is ``pri`` when ``update_internal`` is 1 and ``pri`` minus
-``early`` when it is 0, G is ``GUARD_CLOCKS`` (64), and CW stands for
+``early``, G is ``GUARD_CLOCKS`` (64), and CW stands for
 ``cw_mode`` of the new scene.
 
 ==========  ==============================================================================================
@@ -275,7 +274,6 @@ WINDOW      CW is 0 and ``gate_delay`` + ``arm_window`` + ``gate_width`` + 2,048
 MODE        CW differs from ``cw_mode``\ (A)
 STEP        CW is 0 and ``pri``\ (new) + ``gate_delay``\ (new) + D(new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + 2,048 + G + D(A) + ``early``\ (new), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + ``arm_window``\ (A) + ``gate_width``\ (A) + ``early``\ (new)
 STEP        CW is 1 and D(new) differs from D(A), or ``pri``\ (new) + ``gate_delay``\ (new) < ``gate_delay``\ (A) + G + ``early``\ (new)
-STEP        CW is 1, ``doppler_enable``\ (A) is 1 and PRI_cw(new) + ``gate_delay``\ (new) < PRI_cw(A) + ``gate_delay``\ (A)
 ==========  ==============================================================================================
 
 S is the number of used scatterers and C the number of contributions. Target
