@@ -231,20 +231,79 @@ C8    Low       CW swap from a scene with ``gate_delay`` 100 to    None in the d
                 by the PRIs. Each update's time starts at its      specification, section 5.5, gives the input clock
                 gate, so every target jumps by v times 1,000       that a CW scene's positions refer to, so the host
                 clocks of motion at the swap                       can load a continuous scene
-C9    Medium    W, CW, reference ranges, PRI of 32,865 clocks: a   None in the RTL. A refresh of the set in equal parts  ``top_full_cw_w_*``,
-                contribution's fraction drifts by 0.308 sample     of at most U_max clocks, each part computed after     ``model_cw_refresh_w``
-                over the update, and the tap extrapolates it past  its own motion and switched in like an update, was    (both known)
-                0 and 1 at both ends from one integer delay,       evaluated in the models and brings every W scene
-                1.93 % NRMSE. 26 of 200 full-range W scenes miss   within 0.25 % at U_max = 5,488 and 4,096 (3 misses
-                0.25 %                                             at 8,192 and 9,600). It is not built, because it
-                                                                   changes the scene path's rate, the set sequencing
-                                                                   and the drop counts per update (Numbers
-                                                                   specification, section 5.4)
+C9    Medium    W, CW, reference ranges, PRI of 32,865 clocks: a   Integer-delay steps within the set (section 5).       ``top_full_cw_w_*``,
+                contribution's fraction drifts by 0.308 sample     Before them, a refresh of the set in equal parts of   ``top_steps_s1_base``
+                over the update, and the tap extrapolates it past  at most U_max clocks, each part computed after its
+                0 and 1 at both ends from one integer delay,       own motion and switched in like an update, was
+                1.93 % NRMSE. 26 of 200 full-range W scenes miss   evaluated in the bit-true and double-precision
+                0.25 %                                             models. Over the same 200 W scenes it gave a worst
+                                                                   NRMSE of 0.425 % (3 misses) at U_max = 9,600 and
+                                                                   8,192 clocks, 0.199 % at 5,488 and 0.129 % at
+                                                                   4,096, with no miss. It was not built, because it
+                                                                   multiplies the scene path's work, the sets in flight
+                                                                   and the drop accounting, and cannot serve pulsed
+                                                                   mode, where a pulse uses one coefficient set
 ====  ========  =================================================  ====================================================  ==========================
 
 C6 was found while the specification of the timing unit was written, by
 working the case of C5 through two switches.
 
 C7 and C8 were found by a review of the version 1.2 RTL. C9 was found by
-the full-range CW lines of version 1.2, and its remedy was evaluated in the
-bit-true and double-precision models only.
+the full-range CW lines of version 1.2. The refresh was evaluated in the
+models only, and the integer-delay steps of section 5 replace it.
+
+5 Integer-delay steps
+=====================
+
+The plan of integer-delay steps, which replaces the middle reference of
+version 1.2, was reviewed before its specification by one reviewer who had
+only the requirements and the plan, with the project's documents for
+reference. The reviewer checked the step transforms, the extrapolation bound
+of a first step, the spare-slot cover of any subset of taps stepping at one
+group and the budgets, and found them sound. I1 to I5 were taken into the
+plan before the specification was written. I6 was found while the tap bank
+specification was written, by working a CW scene swap through the skip
+rule.
+
+The following table gives the findings.
+
+====  ========  =================================================  ====================================================  ==========================
+ID    Severity  Failing case                                       Fix                                                   Test
+====  ========  =================================================  ====================================================  ==========================
+I1    High      W, CW, PRI 38,400 clocks, one member at d =        The rotator re-bases a tap at each step: the          ``top_steps_s1_base``,
+                1,000, f = 0.57, 0.9 of full scale, receding at    transformed values at the step become its base and    ``top_steps_keyed_start``,
+                425 m/s, crossing index 9. A transform of the      its moment time counts from there. The grouper's      ``unit_rotator``,
+                base values of local time 0 gives W0' = 168,690    weights are signed with one more integer bit          ``unit_group``
+                LSB against an 18-bit limit of 131,071, so the
+                clamped coefficient plays 31 % low for the rest
+                of the update. Members with c = 0 get weights
+                2 − f and f − 1 that unsigned weights cannot hold
+I2    Medium    W, trigger source, a trigger accepted 384 clocks   Instants lie on the axis of local time plus tap       ``top_steps_s2_offsets``
+                early. The set's local time starts at −1,536       delay, at group i·U_s/S − o after the switch, with o
+                samples while instants stay at i·U_s after the     the update's trigger offset
+                switch, so a member steps 1,536 samples before
+                its crossing, 0.0275 sample against the stated
+                0.023
+I3    Medium    A pulsed scene after a CW run, with one copy       The pending register is written at every step, and    ``top_steps_s3_after_cw``,
+                whose slots all have zero rate moments, one of     a copy that holds a slot with a crossing index is     ``unit_rotator``
+                them a slow target of zero amplitude that          never still
+                crosses at instant 5 of a 30,000-clock gate. The
+                still copy's pending register holds a value of
+                the last CW set, and the step makes it active
+I4    Low       The slot word carries only the phase rate at the   The slot word carries the delay rate of its first     ``top_steps_s4_largest_rate``
+                lower edge of its bin. At 6,140 m/s a member       member, and later steps follow it at the instant
+                first crossing 8,000 samples after its instant     nearest each further sample of drift, with a bound
+                crosses again 0.66 sample from the slot's next     of \|α\|·U_s
+                instant, against a bound of 0.34
+I5    Low       W, CW, PRI 38,400, a target at d = 0, f = 0.40,    A slot whose step would leave the window is turned    ``top_steps_s5_window_edge``
+                closing at 425 m/s. Its delay leaves the window    off at that instant, and its members are counted as
+                only at 92 % of the update, but a rule that drops  dropped in the status record
+                a member leaving the window at any instant
+                removes it for the whole update
+I6    Medium    W, internal source, a Doppler CW scene of PRI      A CW lead start cancels every step of the old set     ``unit_taps_cw_steps``,
+                38,400 swapped for one of PRI 4,106. The next      whose exchange it would meet, and the taps of a       ``unit_rotator``
+                switch comes at 4,106 clocks, while the first      cancelled step play zero up to the switch. A STEP
+                instant of the old set at 4,096 groups has         rule that rejects such swaps was built first and
+                started its lead, and both leads claim the idle    withdrawn, because it refused swaps that the
+                prefetch buffers                                   existing CW tests make
+====  ========  =================================================  ====================================================  ==========================
