@@ -25,6 +25,9 @@ module prt_tap_rotator
     // The group of a CW run's gate close reaches the tap bank
     input logic i_close,
 
+    // Lead start of the CW update that replaces the set
+    input logic i_cancel,
+
     // Coefficient writes, to the pending register for a step update
     output logic  [COPY_TAPS-1:0]               o_write,
     output logic  [COPY_TAPS-1:0]               o_write_pending,
@@ -200,6 +203,7 @@ module prt_tap_rotator
       .i_early      (i_early),
       .i_take       (take),
       .i_slot       (i_slot),
+      .i_cancel     (i_cancel),
       .i_delay      (base_delay_r),
       .i_issue      (issue),
       .i_issue_tap  (issue_copy_tap),
@@ -872,6 +876,26 @@ module prt_tap_rotator
   logic [COPY_TAPS-1:0] expect_pending_r;
   logic [          5:0] since_step_r;
   logic                 step_open_r;
+  logic [COPY_TAPS-1:0] issued_now;
+  logic [COPY_TAPS-1:0] issued_r;
+
+  // Step updates issued since the decision, which a cancel still writes
+  always_comb begin
+    issued_now = issued_r;
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      if (step_issue[lane]) begin
+        issued_now[issue_copy_tap[lane]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_step_valid) begin
+      issued_r <= '0;
+    end else begin
+      issued_r <= issued_now;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -889,6 +913,12 @@ module prt_tap_rotator
         expect_pending_r <= o_step;
         since_step_r     <= 6'd1;
         step_open_r      <= (o_step | o_step_off) != '0;
+      end else if (i_cancel) begin
+        expect_pending_r <= expect_pending_r & issued_now & ~o_write_pending;
+        step_open_r      <= 1'b0;
+        if (since_step_r != 6'(SINCE_STEP_MAX)) begin
+          since_step_r <= since_step_r + 1'b1;
+        end
       end else begin
         expect_pending_r <= expect_pending_r & ~o_write_pending;
         if (since_step_r != 6'(SINCE_STEP_MAX)) begin

@@ -20,6 +20,9 @@ module prt_tap_rotator_steps
     input logic        [    COPY_TAPS-1:0] i_take,
     input slot_t       [    COPY_TAPS-1:0] i_slot,
 
+    // Lead start of the CW update that replaces the set
+    input logic i_cancel,
+
     // Delay of every tap, and the taps that the lanes issue now
     input logic [COPY_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
     input logic                                  i_issue,
@@ -111,10 +114,10 @@ module prt_tap_rotator_steps
       instants_r <= 1'b0;
       decide_r   <= 1'b0;
     end else begin
-      decide_r <= !i_load && evaluate && !skip;
+      decide_r <= !i_load && !i_cancel && evaluate && !skip;
       if (i_load) begin
         instants_r <= 1'b1;
-      end else if (evaluate && skip) begin
+      end else if (i_cancel || (evaluate && skip)) begin
         instants_r <= 1'b0;
       end
     end
@@ -218,7 +221,7 @@ module prt_tap_rotator_steps
       step_valid_r  <= 1'b0;
       window_wait_r <= '0;
     end else begin
-      step_valid_r <= decide_r && !i_load;
+      step_valid_r <= decide_r && !i_load && !i_cancel;
       if (i_load) begin
         window_wait_r <= '0;
       end else if (decide_r) begin
@@ -245,7 +248,11 @@ module prt_tap_rotator_steps
     end else begin
       if (decide_r) begin
         can_step_r <= can_step_r & ~turning_off;
-        pending_r  <= stepping;
+      end
+      if (i_cancel) begin
+        pending_r <= '0;
+      end else if (decide_r) begin
+        pending_r <= stepping;
       end else begin
         for (int lane = 0; lane < ROT_LANES; lane++) begin
           if (o_step_issue[lane]) begin
@@ -270,7 +277,8 @@ module prt_tap_rotator_steps
     end
   end
 
-  assign o_step_valid = step_valid_r;
+  // A decision formed before the cancel is not given in its clock
+  assign o_step_valid = step_valid_r && !i_cancel;
   assign o_step       = step_r;
   assign o_step_off   = step_off_r;
   assign o_step_delay = step_delay_r;
@@ -305,10 +313,18 @@ module prt_tap_rotator_steps
   // the decision
   localparam int MEMBERS_SUM_W = MEMBERS_W + COPY_TAP_W;
 
+  // The latest instant is cancelled when the lead starts in clocks n_i - 35
+  // to n_i + 14, and its members are added in clock n_i - 34, so they are
+  // taken back when the cancel comes up to UNDO_CLOCKS clocks after the add
+  localparam int UNDO_CLOCKS = STEP_COEF_SWITCH - 1;
+  localparam int UNDO_COUNT_W = 6;
+
   logic [MEMBERS_SUM_W-1:0] off_members;
   logic [MEMBERS_SUM_W-1:0] off_members_r;
   logic                     off_add_r;
   logic [    MEMBERS_W-1:0] dropped_r;
+  logic [    MEMBERS_W-1:0] dropped_before_r;
+  logic [ UNDO_COUNT_W-1:0] undo_wait_r;
   logic [    MEMBERS_W-1:0] cut_dropped_r;
   logic [      MEMBERS_W:0] dropped_sum;
 
@@ -327,10 +343,26 @@ module prt_tap_rotator_steps
     if (!i_rst_n) begin
       off_add_r <= 1'b0;
       dropped_r <= '0;
+      dropped_before_r <= '0;
+      undo_wait_r <= '0;
     end else begin
-      off_add_r <= step_valid_r;
+      off_add_r <= step_valid_r && !i_cancel;
+      if (i_load) begin
+        undo_wait_r <= '0;
+      end else if (off_add_r && !i_cancel) begin
+        undo_wait_r <= UNDO_COUNT_W'(UNDO_CLOCKS);
+      end else if (undo_wait_r != '0) begin
+        undo_wait_r <= undo_wait_r - 1'b1;
+      end
+      if (off_add_r) begin
+        dropped_before_r <= dropped_r;
+      end
       if (i_load) begin
         dropped_r <= '0;
+      end else if (i_cancel) begin
+        if (undo_wait_r != '0) begin
+          dropped_r <= dropped_before_r;
+        end
       end else if (off_add_r) begin
         if ((off_members_r >> MEMBERS_W) != '0 || dropped_sum[MEMBERS_W]) begin
           dropped_r <= '1;

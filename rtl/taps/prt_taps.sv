@@ -540,8 +540,20 @@ module prt_taps
   logic            [  BUILT_TAPS-1:0]                   tap_turn_off_r;
   logic            [  BUILT_TAPS-1:0]                   pending_switch_r;
   logic                                                 cw_coef_switch;
+  logic                                                 step_begun;
+  logic            [  BUILT_TAPS-1:0]                   live_taps;
+  logic            [  BUILT_TAPS-1:0]                   off_now;
+  logic            [  BUILT_TAPS-1:0]                   silent_r;
+  logic            [  BUILT_TAPS-1:0]                   silent_read_r;
 
   assign step_decision = (copy_step_valid != '0);
+
+  // A CW lead start cancels a step whose exchange is still to come. The
+  // count is then n0' - n_i: at 0 the step is dropped, and from 1 its taps
+  // are turned off at the step's coefficient switch instead.
+  assign step_begun = (step_count_r != '0);
+  assign live_taps = lead_r ? '0 : step_taps_r;
+  assign off_now = (lead_r && step_begun) ? (off_taps_r | step_taps_r) : off_taps_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -557,10 +569,35 @@ module prt_taps
         off_taps_r    <= step_off;
       end else if (step_active_r) begin
         step_count_r <= step_count_r + 1'b1;
-        if (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH)) begin
+        if (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH) || (lead_r && !step_begun)) begin
           step_active_r <= 1'b0;
           step_taps_r   <= '0;
           off_taps_r    <= '0;
+        end else begin
+          step_taps_r <= live_taps;
+          off_taps_r  <= off_now;
+        end
+      end
+    end
+  end
+
+  // Silenced taps: up to the CW coefficient switch, and for the read point
+  // checks of the prefetch up to the CW exchange
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      silent_r <= '0;
+      silent_read_r <= '0;
+    end else begin
+      if (lead_r && step_active_r && step_begun
+          && (step_count_r != LEAD_COUNT_W'(STEP_COEF_SWITCH))) begin
+        silent_r <= step_taps_r | off_taps_r;
+        silent_read_r <= step_taps_r | off_taps_r;
+      end else begin
+        if (pending_switch_r != '0) begin
+          silent_r <= '0;
+        end
+        if (swap) begin
+          silent_read_r <= '0;
         end
       end
     end
@@ -586,13 +623,13 @@ module prt_taps
     end else begin
       for (int tap = 0; tap < BUILT_TAPS; tap++) begin
         tap_lead_r[tap] <= step_decision && step[tap];
-        tap_main_switch_r[tap] <= step_active_r && step_taps_r[tap]
+        tap_main_switch_r[tap] <= step_active_r && live_taps[tap]
             && (step_count_r == LEAD_COUNT_W'(LEAD_MAIN_SWITCH - 1));
-        tap_swap_r[tap] <= step_active_r && step_taps_r[tap]
+        tap_swap_r[tap] <= step_active_r && live_taps[tap]
             && (step_count_r == LEAD_COUNT_W'(LEAD_SWAP - 1));
-        tap_turn_off_r[tap] <= step_active_r && off_taps_r[tap]
+        tap_turn_off_r[tap] <= step_active_r && off_now[tap]
             && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH - 1));
-        pending_switch_r[tap] <= cw_coef_switch || (step_active_r && step_taps_r[tap]
+        pending_switch_r[tap] <= cw_coef_switch || (step_active_r && live_taps[tap]
             && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH - 1)));
       end
     end
@@ -660,6 +697,7 @@ module prt_taps
         .i_early        (skip_early),
         .i_slot         (slot[copy*COPY_TAPS+:COPY_TAPS]),
         .i_close        (close_r),
+        .i_cancel       (lead_r),
         .o_write        (write[copy*COPY_TAPS+:COPY_TAPS]),
         .o_write_pending(write_pending[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w0           (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
@@ -676,13 +714,16 @@ module prt_taps
     for (genvar copy_tap = 0; copy_tap < COPY_TAPS; copy_tap++) begin : g_tap
       localparam int TAP = copy * COPY_TAPS + copy_tap;
 
-      // A step lead takes the rotator's new delay, which is always in range
+      // A step lead takes the rotator's new delay, which is always in range.
+      // A CW lead in the same clock wins, and its lead start also drops the
+      // step strobes of that clock.
+      logic                   step_lead;
       logic                   tap_delay_valid;
       logic [TAP_DELAY_W-1:0] tap_delay;
 
-      assign tap_delay_valid = tap_lead_r[TAP]
-          || ((lead_r ? lead_found : match) && slot_valid[TAP]);
-      assign tap_delay = tap_lead_r[TAP] ? step_delay_r[TAP] : slot_delay[TAP];
+      assign step_lead = tap_lead_r[TAP] && !lead_r;
+      assign tap_delay_valid = step_lead || ((lead_r ? lead_found : match) && slot_valid[TAP]);
+      assign tap_delay = step_lead ? step_delay_r[TAP] : slot_delay[TAP];
 
       prt_tap_prefetch #(
           .BUILD   (BUILD),
@@ -696,8 +737,9 @@ module prt_taps
           .i_first_word   (first_word_r),
           .i_lead         (lead_r || tap_lead_r[TAP]),
           .i_switch_group (switch_group_r),
-          .i_main_switch  (main_switch || tap_main_switch_r[TAP]),
-          .i_swap         (swap || tap_swap_r[TAP]),
+          .i_main_switch  (main_switch || (tap_main_switch_r[TAP] && !lead_r)),
+          .i_swap         (swap || (tap_swap_r[TAP] && !lead_r)),
+          .i_silent       (silent_read_r[TAP]),
           .i_unmasked     (unmasked),
           .i_bcast_word   (bcast_word),
           .i_bcast_index  (bcast_index),
@@ -1005,17 +1047,65 @@ module prt_taps
     );
   end
 
-  a_step_lead_apart :
+  // A CW lead start leaves no step lead, main switch, exchange or pending
+  // switch to make, and only a swap of scene banks cancels an instant
+  logic step_cancelled_r;
+  logic lead_bank_r;
+  logic set_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_cancelled_r <= 1'b0;
+      lead_bank_r <= 1'b0;
+      set_bank_r <= 1'b0;
+    end else begin
+      if (step_decision) begin
+        step_cancelled_r <= 1'b0;
+      end else if (lead_r && step_active_r) begin
+        step_cancelled_r <= 1'b1;
+      end
+      if (lead_due) begin
+        lead_bank_r <= queue_head.info.bank;
+      end
+      if (restart) begin
+        set_bank_r <= marker_q[RESTART_STAGE].info.bank;
+      end
+    end
+  end
+
+  a_step_not_in_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_active_r |-> !step_decision);
+
+  a_step_cancelled_in_lead :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    !((step_decision || step_active_r) && (lead_due || lead_active_r))
+    lead_active_r && !lead_r |-> (step_taps_r == '0) && (tap_lead_r == '0)
+        && (tap_main_switch_r == '0) && (tap_swap_r == '0) && (pending_switch_r == '0)
+  );
+
+  a_cancel_other_bank :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    lead_r && step_active_r && (step_count_r != LEAD_COUNT_W'(STEP_COEF_SWITCH))
+        |-> lead_bank_r != set_bank_r
   );
 
   a_step_no_marker :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    step_decision || step_active_r |-> !i_marker.valid && (marker_valid == '0)
+    step_decision || (step_active_r && !step_cancelled_r) |-> !i_marker.valid && (marker_valid == '0)
   );
+
+  for (genvar tap = 0; tap < BUILT_TAPS; tap++) begin : g_silent_check
+    a_silent_no_step_switch :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      silent_r[tap] && pending_switch_r[tap] |-> marker_q[SWITCH_STAGE].valid
+    );
+
+    a_silent_no_swap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) silent_r[tap] |-> !tap_swap_r[tap]);
+  end
 
   // The step group is the group the decision names, read first with the
   // new delay at the exchange
@@ -1044,7 +1134,7 @@ module prt_taps
     a_pending_write_in_step :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      write[tap] && write_pending[tap] |-> step_active_r && step_taps_r[tap]
+      write[tap] && write_pending[tap] |-> step_active_r && (step_taps_r[tap] || silent_r[tap])
           && (step_count_r >= LEAD_COUNT_W'(STEP_PENDING_FIRST))
           && (step_count_r <= LEAD_COUNT_W'(STEP_COEF_SWITCH))
     );
