@@ -335,6 +335,12 @@ struct Load {
   bool instants_done = false;
   int64_t steps = 0;
   int64_t turned_off = 0;
+
+  // Lead start of the CW update that replaces the set (section 11.9), and
+  // the latest decision with the turned-off count before it
+  int64_t cancel = -1;
+  int64_t last_decision = -1;
+  uint32_t dropped_before = 0;
 };
 
 struct Bench {
@@ -353,6 +359,7 @@ struct Bench {
   int64_t step_saturations = 0;
   int64_t multi_steps = 0;
   int64_t late_steps = 0;  // steps past group 65,535
+  int64_t cancels = 0;
 
   // Loads since the last reset, and the expected o_saturations of each clock
   std::deque<Load> loads;
@@ -366,6 +373,7 @@ struct Bench {
     dut->i_load = 0;
     dut->i_cw = 0;
     dut->i_close = 0;
+    dut->i_cancel = 0;
     dut->eval();
   }
 
@@ -425,10 +433,12 @@ struct Bench {
     std::array<int, kCopyTaps> expect_delay{};
     if (l && !l->instants_done) {
       const int64_t group = instant_group(*l, l->instant);
-      if (skipped(*l, group)) {
+      if (skipped(*l, group) || (l->cancel >= 0 && clock >= l->cancel)) {
         l->instants_done = true;
       } else if (l->clock + group - kDecisionLead == clock) {
         expect = true;
+        l->last_decision = clock;
+        l->dropped_before = l->expected_dropped;
         for (int t = 0; t < kCopyTaps; ++t) {
           TapState& st = l->tap[size_t(t)];
           const TbSlot& s = l->slot[size_t(t)];
@@ -537,6 +547,7 @@ struct Bench {
       TapState& st = governing->tap[size_t(tap)];
       const TbSlot& slot = governing->slot[size_t(tap)];
       const int64_t issue = clock - kRotDepth;
+      if (st.pending && governing->cancel >= 0 && issue > governing->cancel) st.pending = false;
       const bool step = st.pending && issue >= st.window_start && issue < st.window_start + kSegmentClocks;
       if (st.pending && issue >= st.window_start + kSegmentClocks) {
         error("tap " + std::to_string(tap) + " missed its step window");
@@ -669,10 +680,22 @@ struct Bench {
 
   // One clock: drive, read the outputs of the clock, then the rising edge
   void tick(bool load = false, const Load* pending = nullptr, bool reset = false, bool found = true,
-            bool close = false) {
+            bool close = false, bool cancel = false) {
     dut->i_rst_n = reset ? 0 : 1;
     dut->i_load = load ? 1 : 0;
     dut->i_close = close ? 1 : 0;
+    dut->i_cancel = cancel ? 1 : 0;
+    if (cancel && !loads.empty()) {
+      // A decision of the last 49 clocks is cancelled, and its turned-off
+      // members come off the count
+      Load& latest = loads.back();
+      latest.cancel = clock;
+      const int64_t since = clock - latest.last_decision;
+      if (latest.last_decision >= 0 && since >= 1 && since <= 49) {
+        latest.expected_dropped = latest.dropped_before;
+        ++cancels;
+      }
+    }
     dut->i_cw = (load && pending->cw) ? 1 : 0;
     dut->i_offset = (load ? uint32_t(pending->offset) : uint32_t(rng())) & kOffsetMask;
     // A CW set is read from the shadow up to three clocks after its load
@@ -761,6 +784,12 @@ struct Bench {
 
   void reset(int clocks) {
     for (int i = 0; i < clocks; ++i) tick(false, nullptr, true);
+  }
+
+  // Lead start of the CW update that replaces the set
+  void cancel() {
+    if (trace) std::printf("cancel at clock %lld\n", (long long)clock);
+    tick(false, nullptr, false, true, false, true);
   }
 
   // The group of a CW run's gate close reaches the tap bank
@@ -1331,6 +1360,40 @@ void case_steps_cw(Bench& b, int updates) {
   finish_case(b, "steps_cw", before);
 }
 
+// CW step sets each replaced by a CW update whose lead starts j clocks after
+// the decision of instant 1: before it, in its clock, inside the 49 clocks
+// that cancel it (also within the step window, so that some step updates
+// are made in full), and after them. The next load follows the lead start
+// by 35 clocks, as the switch does.
+void case_steps_cancel(Bench& b) {
+  int before = b.errors;
+  const int64_t cancels_before = b.cancels;
+  b.load(b.random_load(1));
+  b.run(300);
+  const int js[] = {-3, -1, 0, 1, 2, 14, 36, 37, 38, 39, 40, 41, 48, 49, 50, 60, int(b.pick(3, 47))};
+  for (int j : js) {
+    Load l = b.step_load(65535);
+    l.cw = true;
+    l.offset = b.offset();
+    l.early = 0;
+    const int64_t load_clock = b.clock;
+    b.load(l);
+    const int64_t decision = load_clock + Bench::instant_group(l, 1) - kDecisionLead;
+    b.run(int(decision + j - b.clock));
+    b.cancel();
+    b.run(34);
+  }
+  Load last = b.step_load(65535);
+  last.cw = true;
+  last.offset = b.offset();
+  b.load(last);
+  b.run(300);
+  b.close();
+  b.run(2100);
+  if (b.cancels - cancels_before < 12) b.error("too few decisions cancelled");
+  finish_case(b, "steps_cancel", before);
+}
+
 // A set with no rate or moment, after a moving set, in which one slot of
 // zero amplitude crosses at instant 1: the copy is not still, and the step
 // writes its tap's pending register
@@ -1417,6 +1480,7 @@ int main(int argc, char** argv) {
   case_steps_pulsed(b, 6);
   case_steps_cw(b, 8);
   case_steps_group_saturates(b);
+  case_steps_cancel(b);
 
   std::printf("%lld writes checked, %lld with counted saturations, %lld of them past the played length, %lld "
               "reports\n",

@@ -140,6 +140,7 @@ struct Scenario {
   int cw_banks = 0;
   int gate_width = 0;
   int pri = 0;
+  int bank_pri[2] = {0, 0};
   bool internal = false;
   int gate_stop = -1;
   std::vector<int> dropped;
@@ -215,18 +216,46 @@ static int clamp_coef(int value) {
   return std::max(-COEF_MAX - 1, std::min(COEF_MAX, value));
 }
 
+static int pri_of(const Scenario& scenario, const Marker* marker) {
+  return scenario.bank_pri[marker->bank] > 0 ? scenario.bank_pri[marker->bank] : scenario.pri;
+}
+
+static const Marker* next_marker(const Scenario& scenario, const Marker* marker) {
+  const Marker* next = nullptr;
+  for (const Marker& other : scenario.markers) {
+    if (other.group > marker->group && (next == nullptr || other.group < next->group)) {
+      next = &other;
+    }
+  }
+  return next;
+}
+
+// Instant 1 of a set is cancelled when the next update is a CW update that
+// switches 1 to 48 groups after it (Tap Bank specification, section 13.3.1)
+static bool instant_cancelled(const Scenario& scenario, const Marker* marker) {
+  const Marker* next = next_marker(scenario, marker);
+  if (next == nullptr || !next->cw) {
+    return false;
+  }
+  const int k = next->group - (marker->group + STEP_GROUPS - marker->offset);
+  return k >= 1 && k <= 48;
+}
+
 // Delay and coefficients of a slot at a group, for slots whose only step is
 // the first one at instant 1 (crossing 1 and a rate far below one sample per
-// instant). False once the slot is turned off. A CW set of the internal
-// source skips an instant from pri - GUARD_CLOCKS on.
+// instant). False once the slot is turned off or silenced by a cancel. A CW
+// set of the internal source skips an instant from pri - GUARD_CLOCKS on.
 static bool step_slot(const Scenario& scenario, const Marker* marker, Slot& slot, int group) {
   if (slot.crossing != 1) {
     return true;
   }
   const int instant = STEP_GROUPS - marker->offset;
-  const int skip_from = marker->cw ? scenario.pri - GUARD_CLOCKS : scenario.gate_width + WINDOW_CLOCKS;
+  const int skip_from = marker->cw ? pri_of(scenario, marker) - GUARD_CLOCKS : scenario.gate_width + WINDOW_CLOCKS;
   if (instant >= skip_from || group < marker->group + instant) {
     return true;
+  }
+  if (instant_cancelled(scenario, marker)) {
+    return false;
   }
   const bool up = slot.alpha >= 0;
   const int delay = slot.delay + (up ? 1 : -1);
@@ -687,6 +716,71 @@ static Scenario cw_steps_scenario() {
   return scenario;
 }
 
+// CW updates of the internal source that swap scene banks, each switching k
+// groups after instant 1 of the update before it. The two banks have one
+// long pri, so no instant is skipped, and the swaps play the shorter pri of
+// a new scene. A k of 1 to 48 cancels the instant, where the stepping taps
+// and the turned-off tap go silent up to the switch and no member is
+// counted. A k of 0 or below leaves the instant to the new set, and a lead
+// that starts before the decision (k of -1 and below) skips it. At 49 the
+// step is made.
+static Scenario cw_cancel_scenario() {
+  Scenario scenario;
+  scenario.cw_banks = 3;
+  scenario.internal = true;
+  scenario.pri = STEP_GROUPS + 400;
+  scenario.bank_pri[0] = scenario.pri;
+  scenario.bank_pri[1] = STEP_GROUPS + 300;
+  const int ks[] = {20, 44, 47, 48, 0, -10, 1, 49, 43, random_range(2, 42)};
+  const int updates = 11;
+  const int first = 400;
+  int group = first;
+  for (int update = 0; update < updates; update++) {
+    Marker marker;
+    marker.cw = true;
+    marker.bank = update % 2;
+    marker.group = group;
+    marker.pulse = static_cast<uint16_t>(300 + update);
+    marker.present = true;
+    marker.offset = random_range(-200, 300);
+    marker.age = AGE_INTERNAL;
+    marker.notice_clock = marker.group - NOTICE_TO_MARKER + marker.age;
+    const bool up = update % 2 == 0;
+    std::vector<int> delays;
+    for (int tap = 0; tap < TAPS; tap++) {
+      delays.push_back(random_range(1, DELAY_MAX - 1));
+    }
+    const int edge_tap = random_range(0, TAPS - 1);
+    delays[edge_tap] = up ? DELAY_MAX : 0;
+    marker.set = random_set(marker.pulse, delays);
+    for (int tap = 0; tap < TAPS; tap++) {
+      Slot& slot = marker.set.slot[tap];
+      slot.crossing = tap == (edge_tap + 5) % TAPS ? -1 : 1;
+      slot.alpha = up ? random_range(0, 1000) : -random_range(1, 1000);
+      slot.members = random_range(1, 300);
+      for (int ch = 0; ch < 4; ch++) {
+        for (Coef* coef : {&slot.w0[ch], &slot.w1[ch]}) {
+          coef->re /= 4;
+          coef->im /= 4;
+        }
+      }
+    }
+    const int instant = STEP_GROUPS - marker.offset;
+    const bool last = update == updates - 1;
+    const int k = last ? pri_of(scenario, &marker) - instant : ks[update];
+    scenario.dropped.push_back(k >= 49 ? marker.set.slot[edge_tap].members : 0);
+    scenario.queue.push_back({update == 0 ? 10 : scenario.markers.back().group + 40, marker.set});
+    scenario.markers.push_back(marker);
+    group += instant + k;
+  }
+
+  // A gate stop whose close group is the switch the run would make next
+  scenario.gate_stop = group - CLOSE_AFTER_STOP;
+  scenario.data.resize(group + WINDOW_CLOCKS + 200);
+  fill_random(scenario, 0, static_cast<int>(scenario.data.size()));
+  return scenario;
+}
+
 // A flush empties a loaded shadow and forgets the expected pulse
 static Scenario flush_scenario() {
   Scenario scenario;
@@ -796,6 +890,9 @@ static void run(Vprt_taps* dut, const Scenario& scenario, int limit) {
   dut->i_update_internal = static_cast<uint8_t>(rng() & 3);
   if (scenario.pri > 0) {
     dut->i_pri = static_cast<uint32_t>(scenario.pri) * 0x10001u;
+  }
+  if (scenario.bank_pri[0] > 0) {
+    dut->i_pri = (static_cast<uint32_t>(scenario.bank_pri[1]) << 16) | static_cast<uint32_t>(scenario.bank_pri[0]);
   }
   if (scenario.internal) {
     dut->i_update_internal = 3;
@@ -1017,6 +1114,8 @@ int main(int argc, char** argv) {
     run(dut, steps_scenario(), 0);
   } else if (test == "cw_steps") {
     run(dut, cw_steps_scenario(), 0);
+  } else if (test == "cw_cancel") {
+    run(dut, cw_cancel_scenario(), 0);
   } else if (test == "flush") {
     run(dut, flush_scenario(), 0);
   } else if (test == "reset") {
