@@ -6,6 +6,8 @@
 switch
 fill_tap0
 cover
+cancel
+cancel_cover
 
 [options]
 switch: mode bmc
@@ -14,16 +16,24 @@ fill_tap0: mode bmc
 fill_tap0: depth 56
 cover: mode cover
 cover: depth 64
+cancel: mode bmc
+cancel: depth 56
+cancel_cover: mode cover
+cancel_cover: depth 60
 
 [engines]
 switch: abc bmc3
 fill_tap0: abc bmc3
 cover: smtbmc yices
+cancel: abc bmc3
+cancel_cover: smtbmc yices
 
 [script]
 switch: read_slang -D SYNTHESIS -D FORMAL -D FV_SWITCH_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
 fill_tap0: read_slang -D SYNTHESIS -D FORMAL -D FV_FILL_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
 cover: read_slang -D SYNTHESIS -D FORMAL --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
+cancel: read_slang -D SYNTHESIS -D FORMAL -D FV_CANCEL -D FV_SWITCH_ONLY --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
+cancel_cover: read_slang -D SYNTHESIS -D FORMAL -D FV_CANCEL --top fv_switch prt_pkg.sv prt_taps_pkg.sv fv_ram_sp.sv fv_tap_tree.sv prt_fifo.sv prt_window.sv prt_tap_prefetch.sv prt_tap_shadow.sv fv_tap_mac.sv fv_tap_rotator.sv prt_taps.sv fill_props.sv switch_props.sv switch_step_props.sv switch_bind.sv fv_switch.sv
 setundef -undriven -anyseq
 prep -top fv_switch
 

@@ -13,6 +13,7 @@ module prt_switch_step_props
     input logic                                         i_rst_n,
     input marker_t                                      i_marker,
     input logic                                         lead_due,
+    input logic                                         lead_r,
     input logic                                         lead_active_r,
     input marker_t [  MARKER_STAGES:1]                  marker_q,
     input logic    [GROUP_INDEX_W-1:0]                  group_r,
@@ -27,9 +28,11 @@ module prt_switch_step_props
     input logic    [   BUILT_TAPS-1:0]                  write,
     input logic    [   BUILT_TAPS-1:0]                  write_pending,
     input logic    [   BUILT_TAPS-1:0]                  tap_lead_r,
+    input logic    [   BUILT_TAPS-1:0]                  tap_main_switch_r,
     input logic    [   BUILT_TAPS-1:0]                  tap_swap_r,
     input logic    [   BUILT_TAPS-1:0]                  tap_turn_off_r,
     input logic    [   BUILT_TAPS-1:0]                  pending_switch_r,
+    input logic    [   BUILT_TAPS-1:0]                  silent_r,
     input logic                                         cw_coef_switch
 );
 
@@ -83,21 +86,47 @@ module prt_switch_step_props
   // No CW lead or marker around a decision, which the skip rules give
   assign quiet = !lead_due && !lead_active_r && !marker_inside && !i_marker.valid;
 
+  // A CW lead start during a step cancels it, and from a count of 1 its
+  // stepping and turned-off taps are silenced
+  logic                  cancelled_r;
+  logic [BUILT_TAPS-1:0] silenced_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || step_decision) begin
+      cancelled_r <= 1'b0;
+      silenced_r  <= '0;
+    end else if (lead_r && step_active_r && (step_count_r != LEAD_COUNT_W'(STEP_COEF_SWITCH))) begin
+      cancelled_r <= 1'b1;
+      silenced_r  <= (step_count_r != '0) ? (step_taps_r | off_r) : '0;
+    end
+  end
+
 `ifdef FORMAL
   // The rotator decides one instant at a time, apart from every switch, with
   // new delays in range, and writes the pending register of every stepping
   // tap once in the last four clocks of the step. A notice may come during
   // a step, but its lead starts after it.
+  // With FV_CANCEL a CW lead may start during a step, and the rotator then
+  // decides nothing from the lead start on; a silenced tap may still get the
+  // pending write of a step update issued before it.
   always @(*) begin
     if (i_rst_n) begin
+`ifdef FV_CANCEL
+      assume (!step_decision || (!lead_r && !lead_active_r && !marker_inside && !i_marker.valid
+          && !step_active_r));
+      assume (!(write_pending & ~(step_taps_r | silenced_r)));
+      assume (!(step_active_r && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH)) && !cancelled_r)
+          || (step_taps_r == pending_now));
+`else
       assume (!step_decision || (quiet && !step_active_r));
-      assume (!step_decision || ((step & step_off) == '0));
       assume (!((step_decision || step_active_r) && (lead_due || i_marker.valid)));
-      assume (!(write_pending != '0) || in_window);
       assume (!(write_pending & ~step_taps_r));
-      assume (!(write & write_pending & written_r));
       assume (!(step_active_r && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH)))
           || (step_taps_r == pending_now));
+`endif
+      assume (!step_decision || ((step & step_off) == '0));
+      assume (!(write_pending != '0) || in_window);
+      assume (!(write & write_pending & written_r));
     end
   end
 
@@ -119,9 +148,20 @@ module prt_switch_step_props
       assert ((pending_switch_r == '0) || cw_coef_q || (pending_switch_r == swapped_r));
       a_step_coef_written :
       assert ((pending_switch_r == '0) || cw_coef_q || ((pending_switch_r & ~pending_now) == '0));
-      a_step_turn_off : assert ((tap_turn_off_r == '0) || (tap_turn_off_r == off_r));
+      a_step_turn_off :
+      assert ((tap_turn_off_r == '0) || (tap_turn_off_r == (cancelled_r ? silenced_r : off_r)));
+      a_cancel_quiet :
+      assert (!(lead_active_r && !lead_r) || ((tap_main_switch_r == '0) && (tap_swap_r == '0)
+          && (pending_switch_r == '0)));
+      a_cancel_silent : assert (!(cancelled_r && step_active_r) || (silent_r == silenced_r));
+`ifdef FV_CANCEL
+      c_cancel_main_made : cover (lead_r && step_active_r && (step_count_r == 6'd45));
+      c_cancel_exchanged : cover (lead_r && step_active_r && (step_count_r == 6'd48));
+      c_cancel_turn_off : cover (cancelled_r && (tap_turn_off_r != '0) && (silenced_r != off_r));
+`else
       c_step_subset : cover ((pending_switch_r != '0) && !cw_coef_q && (pending_switch_r != '1));
       c_step_turn_off : cover ((tap_turn_off_r != '0) && (pending_switch_r != '0));
+`endif
     end
   end
 `endif
@@ -143,6 +183,19 @@ module prt_switch_step_props
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     (pending_switch_r != '0) && !cw_coef_q |-> (pending_switch_r & ~pending_now) == '0
+  );
+
+  a_cancel_quiet :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    lead_active_r && !lead_r |-> (tap_main_switch_r == '0) && (tap_swap_r == '0)
+        && (pending_switch_r == '0)
+  );
+
+  a_cancel_silent :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    cancelled_r && step_active_r |-> silent_r == silenced_r
   );
 `endif
 
