@@ -1356,9 +1356,10 @@ void check_cw_descriptor() {
   next.gate_delay -= 1;
   expect(check(encode(next), late) == REASON_STEP, "CW descriptor: second STEP term one below");
 
-  // With Doppler on in the active CW scene, PRI_cw + gate_delay must not
-  // shrink: 3,840 + 100 against 3,840 + 100, then a gate delay one smaller,
-  // made up by a PRI one longer, and the trigger source with early 10
+  // A swap away from a CW scene with Doppler on may bring the next switch
+  // earlier (a smaller gate delay, the trigger source with early 10): the
+  // tap bank cancels the steps that come too close to it, and the host
+  // accepts the scene
   CheckContext moving;
   moving.scene_active = true;
   moving.active = cw;
@@ -1367,19 +1368,14 @@ void check_cw_descriptor() {
   moving.active.gate_delay = 100;
   Scene swap = moving.active;
   swap.scene_id = 78;
-  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: Doppler swap at the step bound");
   swap.gate_delay = 99;
-  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: Doppler swap one clock early is STEP");
-  swap.pri += 1;
-  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: a longer PRI makes up the gate delay");
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: Doppler swap one clock early is accepted");
   swap.update_internal = false;
   swap.early = 10;
-  swap.gate_delay = 109;
-  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: trigger source at the step bound");
-  swap.gate_delay = 108;
-  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: early of the trigger source shortens PRI_cw");
-  moving.active.doppler_enable = false;
-  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: the rule needs Doppler on");
+  swap.gate_delay = 64;
+  expect(check(encode(swap), moving) == REASON_OK, "CW descriptor: Doppler swap to the trigger source is accepted");
+  swap.coarse_delay = cw.coarse_delay + 1;
+  expect(check(encode(swap), moving) == REASON_STEP, "CW descriptor: another D is still STEP with Doppler on");
 }
 
 void check_cw_triggers() {

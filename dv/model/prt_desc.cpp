@@ -275,14 +275,7 @@ int check_fields(const Scene& s, const CheckContext& context) {
     // the ingress
     const bool step = s.coarse_delay != context.active.coarse_delay ||
                       long(s.pri_min()) + s.gate_delay < long(context.active.gate_delay) + kGuardClocks;
-    if (step) return REASON_STEP;
-
-    // The delay steps of the active scene's last update are decided from
-    // the distance to the next switch, which must not shrink
-    const Scene& a = context.active;
-    auto pri_cw = [](const Scene& x) { return long(x.update_internal ? x.pri : x.pri - x.early); };
-    if (a.doppler_enable && pri_cw(s) + long(s.gate_delay) < pri_cw(a) + long(a.gate_delay)) return REASON_STEP;
-    return REASON_OK;
+    return step ? REASON_STEP : REASON_OK;
   }
   if (follows) {
     // The new scene's first pulse follows the active scene's last by the
