@@ -163,9 +163,15 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
 int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
                            int64_t end) {
   if (!play.set.present) return 0;
-  end = std::min(end, next_switch == kGateOpen ? int64_t(play.gate_width) : next_switch);
+  const bool closed = next_switch == kGateOpen;
   const StepTiming timing = cw_step_timing(play);
   const StepPlan plan = step_plan(play.set, build, timing);
+
+  // A set cut short by the next load counts every segment that it plays.
+  // The last update of a run counts the segments whose middle lies inside
+  // the gate up to its close group, as a pulsed set of that gate width.
+  const uint32_t close_group = uint32_t(std::clamp<int64_t>(play.gate_width, 0, kGroupMax));
+  if (!closed) end = std::min(end, next_switch);
   int64_t count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = play.set.slot[size_t(tap)];
@@ -173,12 +179,18 @@ int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t 
     if (!slot.valid || (!slot.moving() && steps.empty())) continue;
     TapPlayer player(slot, tap, steps, timing, build);
     const int phase = tap % kSegmentClocks;
-    for (int64_t start = cw_segment_used(0, phase, switch_group, kGateOpen); start < end; start += kSegmentClocks) {
-      if (next_switch != kGateOpen && start + kSegmentClocks > next_switch) break;
+    const int64_t last = closed ? std::min(segment_start(kGroupMax, phase), end - 1) : end - 1;
+    for (int64_t start = cw_segment_used(0, phase, switch_group, kGateOpen); start <= last;
+         start += kSegmentClocks) {
+      if (!closed && start + kSegmentClocks > next_switch) break;
       RotatedSlot result;
       int delay = 0;
       if (!player.written(start, &result, &delay)) break;
-      count += result.saturations;
+      if (!closed || segment_counted(start, delay, close_group, build)) {
+        count += result.saturations;
+      } else if (start >= player.last_step_segment()) {
+        break;
+      }
     }
   }
   return int(std::min<int64_t>(count, 65535));

@@ -126,9 +126,11 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
                                 int64_t next_switch, Build build);
 
 // Rotated saturations of a CW update: every segment whose result plays, from
-// the one that holds the switch group up to the next switch, or to the end of
-// the update's gate part when no next switch is given, and before group end,
-// saturating at 65,535
+// the one that holds the switch group up to the next switch. Without a next
+// switch the update is the last of its run, and its segments count by the
+// pulsed rule with the gate close group (gate_width of the play, saturating
+// at 65,535) as the gate. Only segments before group end count, and the sum
+// saturates at 65,535.
 int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
                            int64_t end = kGateOpen);
 
