@@ -13,8 +13,8 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes, and item 37 those of the saturation count of
-the last update of a continuous-wave run ended by a disable.
+pulsed and continuous-wave scenes, and item 37 the M line of the saturation
+count at the end of a continuous-wave run.
 
 The following table lists the open items.
 
@@ -256,21 +256,15 @@ No.   Item                                                            Reason or 
                                                                       never reaches, and a simulation-only saturation of the
                                                                       rotator report age are excluded with their reasons (Test
                                                                       plan, section 7.4)
-37    The saturation count of a CW update that a disable ends         The rotator counts a segment of the run's last update when
-      differs from the bit-true model                                 the transmit sample at its middle lies before the gate
-                                                                      close, as a pulsed set does at its gate end (Tap Bank
-                                                                      specification, sections 11.5 and 12.7). The model counts
-                                                                      only the segments that begin before the close group, and
-                                                                      leaves out those that play the echo of the last gated
-                                                                      samples through a tap of nonzero delay. The Interface
-                                                                      specification, section 5.4, counts every rotated
-                                                                      coefficient that saturates and does not name the segments
-                                                                      of a run's last update. With the tap 100 samples (W) or
-                                                                      400 samples (M) deep the record holds 111 and 296 against
-                                                                      86 and 208 of the model. The loss of lock and both swaps
-                                                                      of ``top_cw_sat_end_w`` and ``_m`` match the model, as do
-                                                                      ``COEF_SAT`` and every output clock (Test plan, section
-                                                                      3.14). Both lines are listed as known
+37    The M line of the saturation count at the end of a CW run does  In M the stimulus search of ``top_cw_sat_end_m`` plans no
+      not build its stimulus                                          rotated saturation in the groups where the two counting
+                                                                      rules part, in any part, and with the tap 400 samples deep
+                                                                      the set saturates in the grouper, which the test refuses
+                                                                      as a stimulus fault. The target was placed for the middle
+                                                                      reference of version 1.2 and has not been placed again for
+                                                                      the integer-delay steps. Every record ``coef_saturations``
+                                                                      and ``COEF_SAT`` equal the bit-true model in all four
+                                                                      parts, and ``top_cw_sat_end_w`` passes
 38    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
       than their whole range                                          rate, D follows from the placement of the scene (at most
                                                                       3,403 clocks), extra path lengths are at most 27 m, every
