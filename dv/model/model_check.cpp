@@ -1118,6 +1118,155 @@ void check_step_plan() {
          "skip: instant groups with the offset");
 }
 
+// Rotated saturations of the last update of a CW run. Tap 0 (q = 0) holds
+// W0 = (131,071, 131,071) with a small beta_ref, so each segment away from
+// m2 = 0 clamps one component. With the gate close at group 3,000 and
+// m2 = 8a + 15 - 2d, a segment counts when 8a + 15 - 2d < 24,000: up to
+// a = 3,020 for d = 103 and up to a = 3,024 for d = 104, so the count
+// equals that of a set cut short by a switch at 3,024 or 3,028 (755 and
+// 756), six and seven segments more than those begun before the close (749).
+void check_cw_end_count() {
+  PulsePlay play;
+  play.set.present = true;
+  Slot& slot = play.set.slot[0];
+  slot = still_slot({131071, 131071}, {0, 0});
+  slot.crossing = kCrossNone;
+  slot.beta_ref = 1 << 11;
+  play.gate_width = 3000;
+  for (int delay = 103; delay <= 104; ++delay) {
+    slot.delay = delay;
+    const int closed = cw_rotator_saturations(play, 0, kGateOpen, Build::W);
+    const int cut = cw_rotator_saturations(play, 0, delay == 103 ? 3024 : 3028, Build::W);
+    const int begun = cw_rotator_saturations(play, 0, 3000, Build::W);
+    expect(closed == cut && closed == begun + delay - 97,
+           "CW end count: d = " + std::to_string(delay) + " counts " + std::to_string(closed) + " against " +
+               std::to_string(cut) + " up to the last segment whose middle was gated, " + std::to_string(begun) +
+               " up to the close group");
+  }
+}
+
+// Cancel at a CW lead start. Tap 1 (q = 1) of check_rebase steps up at
+// instant 1 (group 4,096) of a CW set with pri 8,000, and tap 5 at d = 8,190
+// is turned off there with 7 members. A next switch at n0' decides the
+// instant when 4,096 - 35 < n0' - 34 and cancels it when its exchange,
+// 4,096 + 14 = 4,110, is at or after n0' - 34: n0' = 4,145 steps, 4,144 to
+// 4,096 cancel, 4,095 leaves the instant undecided.
+void check_step_cancel() {
+  CoefSet set;
+  set.present = true;
+  Slot& slot = set.slot[1];
+  slot = still_slot({10000, 0}, {5000, 0});
+  slot.delay = 1000;
+  slot.c[0] = {1 << 20, 0};
+  slot.crossing = 1;
+  slot.alpha = 1 << 20;
+  slot.members = 3;
+  Slot& edge = set.slot[5];
+  edge = slot;
+  edge.delay = 8190;
+  edge.members = 7;
+  set.slot[3] = still_slot({2000, 0}, {0, 0});
+  set.slot[3].crossing = kCrossNone;
+  StepTiming timing;
+  timing.cw = true;
+  timing.played = 8000;
+
+  StepPlan plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 1 && plan.instants[0] == 4096 && plan.taps[1].size() == 1 &&
+             !plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1001 && plan.taps[5][0].off &&
+             plan.turned_off == 7,
+         "cancel: no next switch, tap 1 steps and tap 5 is turned off");
+  timing.next_switch = 4145;
+  plan = step_plan(set, Build::W, timing);
+  expect(!step_cancelled(4096, timing) && !plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1001 &&
+             plan.taps[5][0].off && !plan.taps[5][0].cancelled && plan.turned_off == 7,
+         "cancel: exchange one clock before the lead start steps");
+  TapPlayer kept(slot, 1, plan.taps[1], timing, Build::W);
+  expect(kept.play(4095, 4096).valid && kept.play(4095, 4096).delay == 1001, "cancel: the kept step plays d'");
+
+  // Segment 4,091 (m2 = 30,743) gives W0 = 8,079 and W1 = 6,921 up to group
+  // 4,095, as in check_rebase, and the tap is silent from 4,096 to n0'
+  timing.next_switch = 4144;
+  plan = step_plan(set, Build::W, timing);
+  expect(step_cancelled(4096, timing) && plan.instants.size() == 1 && plan.taps[1].size() == 1 &&
+             plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1000 && plan.taps[5].size() == 1 &&
+             plan.taps[5][0].cancelled && !plan.taps[5][0].off && plan.turned_off == 0,
+         "cancel: exchange at the lead start cancels the step and the turn-off, no members counted");
+  TapPlayer cancelled(slot, 1, plan.taps[1], timing, Build::W);
+  const TapPlayer::Play held = cancelled.play(4095, 4095);
+  expect(held.valid && held.delay == 1000 && coefficients(held.coefficients, 8079, 0, 6921, 0),
+         "cancel: groups before the instant keep the previous segment");
+  expect(!cancelled.play(4095, 4096).valid && !cancelled.play(4139, 4143).valid,
+         "cancel: the tap plays zero from the instant to the switch");
+  RotatedSlot written;
+  int delay = 0;
+  expect(cancelled.written(4091, &written, &delay) && !cancelled.written(4095, &written, &delay) &&
+             !cancelled.written(4099, &written, &delay),
+         "cancel: the step update and later segments of the tap do not count");
+  TapPlayer still(set.slot[3], 3, plan.taps[3], timing, Build::W);
+  expect(plan.taps[3].empty() && still.play(4097, 4100).valid, "cancel: a tap that does not step plays on");
+
+  timing.next_switch = 4096;
+  plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.size() == 1 && plan.taps[1][0].cancelled && plan.turned_off == 0,
+         "cancel: instant at the switch group is decided and cancelled");
+  timing.next_switch = 4095;
+  plan = step_plan(set, Build::W, timing);
+  expect(plan.instants.empty() && plan.taps[1].empty() && plan.taps[5].empty() && plan.turned_off == 0,
+         "cancel: decision at the lead start is not made");
+
+  // Sample path: a still input through tap 1 at W0 = 1/2, and an empty set
+  // after the switch. With markers 4,144 apart the tap is silent from group
+  // 4,096, with 4,145 it plays through to the switch.
+  Scene scene;
+  scene.cw_mode = true;
+  scene.update_internal = true;
+  scene.pri = 8000;
+  const int64_t gate_start = 100;
+  std::vector<AdcGroup> input(size_t(gate_start + 8400));
+  for (AdcGroup& g : input) {
+    for (Cplx16& x : g.lane) x = {8000, -4000};
+  }
+  for (int64_t spacing = 4144; spacing <= 4145; ++spacing) {
+    std::vector<PulsePlay> plays(2);
+    for (int k = 0; k < 2; ++k) {
+      PulsePlay& p = plays[size_t(k)];
+      p.pulse = uint32_t(20 + k);
+      p.cpi_first = k == 0;
+      p.scene_first = k == 0;
+      p.scene = &scene;
+      p.gate_start = gate_start + k * spacing;
+      p.gain = {17, 0x8000};
+      p.set.present = true;
+    }
+    Slot& tap = plays[0].set.slot[1];
+    tap = slot;
+    tap.w0.fill(Coef{1 << 15, 0});
+    tap.w1.fill(Coef{});
+    tap.c.fill(Moment{});
+    plays[0].set.slot[5] = edge;
+    plays[0].set.slot[5].w0.fill(Coef{});
+    plays[0].set.slot[5].w1.fill(Coef{});
+    cw_link_gates(plays);
+    SamplePathConfig config;
+    config.build = Build::W;
+    config.cw_mode = true;
+    const SamplePathResult r = run_sample_path(input, plays, config);
+    const int64_t marker = r.marker_clocks[0];
+    int silent = 0;
+    for (int64_t g = 4096; g < spacing; ++g) silent += r.out[size_t(marker + g)].lane[0] == Cplx16{};
+    const bool before = r.out[size_t(marker + 4095)].lane[0] != Cplx16{};
+    const std::string what = "cancel: sample path, markers " + std::to_string(spacing) + " apart, ";
+    if (spacing == 4144) {
+      expect(before && silent == 48 && r.turned_off.at(20) == 0,
+             what + "silent from the instant, " + std::to_string(silent) + " zero groups, no members");
+    } else {
+      expect(before && silent == 0 && r.turned_off.at(20) == 7,
+             what + "plays to the switch, " + std::to_string(silent) + " zero groups, 7 members");
+    }
+  }
+}
+
 // A ramp is extrapolated exactly, so a still slot that steps plays the same
 // output as one that does not. A parabola around the samples read at the
 // instant changes the output by -W0 times its second difference there.
@@ -1884,6 +2033,8 @@ int main(int argc, char** argv) {
   check_step_transform();
   check_rebase();
   check_step_plan();
+  check_step_cancel();
+  check_cw_end_count();
   check_step_output(Build::W);
   check_step_output(Build::M);
   check_step_output_cw(Build::W);

@@ -154,7 +154,8 @@ RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build
 RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t switch_group,
                                 int64_t next_switch, Build build) {
   if (!play.set.present) return RotatedSlot{};
-  const StepTiming timing = cw_step_timing(play);
+  StepTiming timing = cw_step_timing(play);
+  if (next_switch != kGateOpen) timing.next_switch = next_switch;
   const StepPlan plan = step_plan(play.set, build, timing);
   TapPlayer player(play.set.slot[size_t(tap)], tap, plan.taps[size_t(tap)], timing, build);
   return player.play(cw_segment_used(group, tap % kSegmentClocks, switch_group, next_switch), group).coefficients;
@@ -164,7 +165,8 @@ int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t 
                            int64_t end) {
   if (!play.set.present) return 0;
   const bool closed = next_switch == kGateOpen;
-  const StepTiming timing = cw_step_timing(play);
+  StepTiming timing = cw_step_timing(play);
+  if (!closed) timing.next_switch = next_switch;
   const StepPlan plan = step_plan(play.set, build, timing);
 
   // A set cut short by the next load counts every segment that it plays.

@@ -221,9 +221,24 @@ int64_t step_interval(Build build) { return kStepSamples / samples_per_clock(bui
 
 int64_t step_group(int instant, int offset, Build build) { return int64_t(instant) * step_interval(build) - offset; }
 
+// Clocks of a step and of a CW switch from their groups: the decision of
+// instant i at n_i - 35, the exchange at n_i + 14, the lead start at n0' - 34
+constexpr int64_t kStepDecisionClocks = 35;
+constexpr int64_t kStepExchangeClocks = 14;
+constexpr int64_t kLeadStartClocks = kCwLeadClocks - kStepExchangeClocks;
+
 bool step_skipped(int64_t group, const StepTiming& timing) {
-  if (timing.cw) return group >= int64_t(timing.played) - int64_t(timing.early) - kGuardClocks;
+  if (timing.cw) {
+    if (group >= int64_t(timing.played) - int64_t(timing.early) - kGuardClocks) return true;
+    return timing.next_switch != kNoNextSwitch &&
+           group - kStepDecisionClocks >= timing.next_switch - kLeadStartClocks;
+  }
   return group >= int64_t(timing.played) + kWindowClocks;
+}
+
+bool step_cancelled(int64_t group, const StepTiming& timing) {
+  return timing.cw && timing.next_switch != kNoNextSwitch &&
+         group + kStepExchangeClocks >= timing.next_switch - kLeadStartClocks;
 }
 
 StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing) {
@@ -263,6 +278,14 @@ StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing) {
       step.group = plan.instants[n];
       step.count = count;
       step.direction = direction;
+
+      // The tap is silent from a cancelled instant to the next switch
+      if (step_cancelled(step.group, timing)) {
+        step.cancelled = true;
+        step.delay = delay;
+        plan.taps[size_t(tap)].push_back(step);
+        break;
+      }
       const int next = delay + direction * count;
       step.off = next < 0 || next > delay_max;
       step.delay = step.off ? delay : next;
@@ -291,16 +314,17 @@ TapPlayer::TapPlayer(const Slot& slot, int tap, const std::vector<TapStep>& step
     Event e;
     e.group = step.group;
     e.segment = step.group - (((step.group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
-    e.off = step.off;
+    e.off = step.off || step.cancelled;
+    e.cancelled = step.cancelled;
     e.before = base;
-    if (!step.off) {
+    if (!e.off) {
       e.update = step_update(base, local_time(e.segment, base.delay), step.count, step.direction, pulsed(), build);
       base = e.update.next;
     } else {
       e.update.next = base;
     }
     events_.push_back(e);
-    if (step.off) break;
+    if (e.off) break;
   }
 }
 
@@ -338,7 +362,8 @@ TapPlayer::Play TapPlayer::play(int64_t segment, int64_t group) {
       // The step segment's update goes to the pending register, so the
       // groups before the instant keep the previous segment's value. A
       // turned-off tap has its usual update there and plays zero from the
-      // instant on.
+      // instant on, and a cancelled step keeps the previous value and
+      // plays zero from the instant on.
       if (group >= e.group) {
         if (e.off) return p;
         p.valid = true;
@@ -347,7 +372,7 @@ TapPlayer::Play TapPlayer::play(int64_t segment, int64_t group) {
         p.coefficients = e.update.coefficients;
         return p;
       }
-      const int64_t used = e.off ? segment : segment - kSegmentClocks;
+      const int64_t used = e.off && !e.cancelled ? segment : segment - kSegmentClocks;
       p.valid = true;
       p.delay = e.before.delay;
       p.time = local_time(used, e.before.delay);
@@ -375,6 +400,7 @@ bool TapPlayer::written(int64_t segment, RotatedSlot* result, int* delay) {
       event = int(j);
       continue;
     }
+    if (e.segment == segment && e.cancelled) return false;
     if (e.segment == segment && !e.off) {
       *result = e.update.coefficients;
       *delay = e.before.delay;

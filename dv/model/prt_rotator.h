@@ -72,13 +72,16 @@ RotatedSlot rotate_slot(const Slot& slot, int64_t m2, uint32_t gate_width, Build
 
 // Timing of a set's step instants: CW or pulsed, the set's offset o (CW
 // info.offset of the update's notice, 0 pulsed), the played length N in
-// clocks (gate_width pulsed, pri in CW) and the scene's early E for a CW
-// scene of the trigger source (0 otherwise)
+// clocks (gate_width pulsed, pri in CW), the scene's early E for a CW scene
+// of the trigger source (0 otherwise) and, for a CW set, the group of the
+// next CW switch counted from the set's own (kNoNextSwitch when none comes)
+constexpr int64_t kNoNextSwitch = std::numeric_limits<int64_t>::max();
 struct StepTiming {
   bool cw = false;
   int offset = 0;
   uint32_t played = 0;
   uint32_t early = 0;
+  int64_t next_switch = kNoNextSwitch;
 };
 
 // Timing of a pulsed set of the scene, or of a CW update with offset o
@@ -90,11 +93,19 @@ int64_t step_interval(Build build);
 int64_t step_group(int instant, int offset, Build build);
 
 // True when an instant at group a is skipped: pulsed at or past N plus the
-// receive window, CW at or past N - E - GUARD_CLOCKS
+// receive window, CW at or past N - E - GUARD_CLOCKS, and CW when its
+// decision (group a - 35) comes at or after the next switch's lead start
+// (group n0' - 34)
 bool step_skipped(int64_t group, const StepTiming& timing);
 
+// True when a decided CW instant at group a is cancelled by the next
+// switch: its exchange (a + 14) comes at or after that switch's lead start
+bool step_cancelled(int64_t group, const StepTiming& timing);
+
 // Step or turn-off of one tap at instant i (group a_i) with count k and
-// direction sigma: delay is the new delay d', or the old one for a turn-off
+// direction sigma: delay is the new delay d', or the old one for a turn-off.
+// A cancelled step or turn-off leaves the tap silent from group a_i to the
+// next switch, with its old delay and no members counted.
 struct TapStep {
   int instant = 0;
   int64_t group = 0;
@@ -102,6 +113,7 @@ struct TapStep {
   int direction = 1;
   int delay = 0;
   bool off = false;
+  bool cancelled = false;
 };
 
 // Steps of a set: the groups of the instants that are not skipped, every
@@ -167,8 +179,9 @@ class TapPlayer {
   Play play(int64_t segment, int64_t group);
 
   // Result written for segment a, a step update's included, and whether it
-  // is written at all (a turned-off tap's later segments are not). delay is
-  // the delay of the segment's local time.
+  // counts at all (a turned-off tap's later segments do not, nor does a
+  // cancelled step's update or any later segment). delay is the delay of
+  // the segment's local time.
   bool written(int64_t segment, RotatedSlot* result, int* delay);
 
   // Local time m2 of segment a for delay d
@@ -184,6 +197,7 @@ class TapPlayer {
     int64_t segment = 0;
     int64_t group = 0;
     bool off = false;
+    bool cancelled = false;
     TapBase before;
     StepUpdate update;
   };

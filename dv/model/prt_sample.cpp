@@ -316,6 +316,7 @@ SamplePathResult run_sample_path(const std::vector<AdcGroup>& input, const std::
     cw[k] = config.cw_mode || (pulses[k].scene && pulses[k].scene->cw_mode);
     if (cw[k]) {
       timing[k] = cw_step_timing(pulses[k]);
+      if (k + 1 < pulses.size()) timing[k].next_switch = result.marker_clocks[k + 1] - result.marker_clocks[k];
     } else {
       timing[k].played = pulses[k].scene ? pulses[k].scene->gate_width : uint32_t(pulses[k].gate_width);
     }
