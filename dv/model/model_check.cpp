@@ -1147,10 +1147,12 @@ void check_cw_end_count() {
 
 // Cancel at a CW lead start. Tap 1 (q = 1) of check_rebase steps up at
 // instant 1 (group 4,096) of a CW set with pri 8,000, and tap 5 at d = 8,190
-// is turned off there with 7 members. A next switch at n0' decides the
-// instant when 4,096 - 35 < n0' - 34 and cancels it when its exchange,
-// 4,096 + 14 = 4,110, is at or after n0' - 34: n0' = 4,145 steps, 4,144 to
-// 4,096 cancel, 4,095 leaves the instant undecided.
+// is turned off there with 7 members. With the next switch at n0' and its
+// lead start at n0' - 34, the instant is undecided from n0' = 4,096 down
+// (decision at 4,061, or k = n0' - n_i = 0), cancelled for k = 1 to 48 and
+// made from k = 49 (exchange at 4,110 before the lead start). Tap 1 issues
+// its step update in clock n_i + 5 - ((4,096 + 1) mod 4) = 4,100, so the
+// update of a cancelled step is made in full from n0' = 4,134 on.
 void check_step_cancel() {
   CoefSet set;
   set.present = true;
@@ -1180,36 +1182,57 @@ void check_step_cancel() {
   plan = step_plan(set, Build::W, timing);
   expect(!step_cancelled(4096, timing) && !plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1001 &&
              plan.taps[5][0].off && !plan.taps[5][0].cancelled && plan.turned_off == 7,
-         "cancel: exchange one clock before the lead start steps");
+         "cancel: k = 49, exchange one clock before the lead start, steps");
   TapPlayer kept(slot, 1, plan.taps[1], timing, Build::W);
   expect(kept.play(4095, 4096).valid && kept.play(4095, 4096).delay == 1001, "cancel: the kept step plays d'");
 
-  // Segment 4,091 (m2 = 30,743) gives W0 = 8,079 and W1 = 6,921 up to group
-  // 4,095, as in check_rebase, and the tap is silent from 4,096 to n0'
+  // k = 48: segment 4,091 (W0 = 8,079, W1 = 6,921 as in check_rebase) plays
+  // up to group 4,095, the tap is silent from 4,096 to n0' - 1, and the
+  // rotator writes the step update (23,077, -8,077) and the re-based
+  // segment 4,099 (23,075, -8,075) as without the cancel
   timing.next_switch = 4144;
   plan = step_plan(set, Build::W, timing);
   expect(step_cancelled(4096, timing) && plan.instants.size() == 1 && plan.taps[1].size() == 1 &&
-             plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1000 && plan.taps[5].size() == 1 &&
-             plan.taps[5][0].cancelled && !plan.taps[5][0].off && plan.turned_off == 0,
-         "cancel: exchange at the lead start cancels the step and the turn-off, no members counted");
-  TapPlayer cancelled(slot, 1, plan.taps[1], timing, Build::W);
-  const TapPlayer::Play held = cancelled.play(4095, 4095);
+             plan.taps[1][0].cancelled && plan.taps[1][0].made && plan.taps[5].size() == 1 &&
+             plan.taps[5][0].cancelled && plan.taps[5][0].off && plan.turned_off == 0,
+         "cancel: k = 48 cancels the step and the turn-off, no members counted");
+  TapPlayer made(slot, 1, plan.taps[1], timing, Build::W);
+  TapPlayer::Play held = made.play(4095, 4095);
   expect(held.valid && held.delay == 1000 && coefficients(held.coefficients, 8079, 0, 6921, 0),
-         "cancel: groups before the instant keep the previous segment");
-  expect(!cancelled.play(4095, 4096).valid && !cancelled.play(4139, 4143).valid,
-         "cancel: the tap plays zero from the instant to the switch");
+         "cancel: k = 48, groups before the instant keep the previous segment");
+  expect(!made.play(4095, 4096).valid && !made.play(4139, 4143).valid,
+         "cancel: k = 48, the tap plays zero from the instant to the switch");
   RotatedSlot written;
   int delay = 0;
-  expect(cancelled.written(4091, &written, &delay) && !cancelled.written(4095, &written, &delay) &&
-             !cancelled.written(4099, &written, &delay),
-         "cancel: the step update and later segments of the tap do not count");
+  expect(made.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 23077, 0, -8077, 0) &&
+             made.written(4099, &written, &delay) && delay == 1001 && coefficients(written, 23075, 0, -8075, 0),
+         "cancel: k = 48, the step update is made in full and the tap is re-based");
   TapPlayer still(set.slot[3], 3, plan.taps[3], timing, Build::W);
   expect(plan.taps[3].empty() && still.play(4097, 4100).valid, "cancel: a tap that does not step plays on");
 
+  // k = 40 still makes the update (issue 4,100 at the lead start 4,102)
+  timing.next_switch = 4136;
+  expect(step_plan(set, Build::W, timing).taps[1][0].made, "cancel: k = 40, update issued at the lead start");
+
+  // k = 37: the update would be issued at 4,100 after the lead start 4,099,
+  // so the tap gets the ordinary update of segment 4,095 (m2 = 30,775, W0 =
+  // 129,225/16, W1 = 110,775/16) and keeps its base, delay and origin
+  timing.next_switch = 4133;
+  plan = step_plan(set, Build::W, timing);
+  expect(plan.taps[1][0].cancelled && !plan.taps[1][0].made, "cancel: k = 37, update issued after the lead start");
+  TapPlayer ordinary(slot, 1, plan.taps[1], timing, Build::W);
+  held = ordinary.play(4095, 4095);
+  expect(held.valid && held.delay == 1000 && coefficients(held.coefficients, 8077, 0, 6923, 0) &&
+             !ordinary.play(4095, 4096).valid,
+         "cancel: k = 37, the ordinary update plays up to the instant, then zero");
+  expect(ordinary.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 8077, 0, 6923, 0) &&
+             ordinary.written(4099, &written, &delay) && delay == 1000 && coefficients(written, 8075, 0, 6925, 0),
+         "cancel: k = 37, ordinary updates from the old base");
+
   timing.next_switch = 4096;
   plan = step_plan(set, Build::W, timing);
-  expect(plan.instants.size() == 1 && plan.taps[1][0].cancelled && plan.turned_off == 0,
-         "cancel: instant at the switch group is decided and cancelled");
+  expect(plan.instants.empty() && plan.taps[1].empty() && plan.turned_off == 0,
+         "cancel: k = 0 changes nothing");
   timing.next_switch = 4095;
   plan = step_plan(set, Build::W, timing);
   expect(plan.instants.empty() && plan.taps[1].empty() && plan.taps[5].empty() && plan.turned_off == 0,

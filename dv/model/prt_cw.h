@@ -130,9 +130,9 @@ RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, i
 // the one that holds the switch group up to the next switch. Without a next
 // switch the update is the last of its run, and its segments count by the
 // pulsed rule with the gate close group (gate_width of the play, saturating
-// at 65,535) as the gate. A tap whose step the next switch cancels counts
-// no segment from that step's on. Only segments before group end count, and
-// the sum saturates at 65,535.
+// at 65,535) as the gate. A tap that the next switch silences counts the
+// results that its rotator writes. Only segments before group end count,
+// and the sum saturates at 65,535.
 int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
                            int64_t end = kGateOpen);
 

@@ -222,16 +222,18 @@ int64_t step_interval(Build build) { return kStepSamples / samples_per_clock(bui
 int64_t step_group(int instant, int offset, Build build) { return int64_t(instant) * step_interval(build) - offset; }
 
 // Clocks of a step and of a CW switch from their groups: the decision of
-// instant i at n_i - 35, the exchange at n_i + 14, the lead start at n0' - 34
+// instant i at n_i - 35, the issue of the step update at n_i + 5 less the
+// segment phase, the exchange at n_i + 14, the lead start at n0' - 34
 constexpr int64_t kStepDecisionClocks = 35;
+constexpr int64_t kStepIssueClocks = 5;
 constexpr int64_t kStepExchangeClocks = 14;
 constexpr int64_t kLeadStartClocks = kCwLeadClocks - kStepExchangeClocks;
 
 bool step_skipped(int64_t group, const StepTiming& timing) {
   if (timing.cw) {
     if (group >= int64_t(timing.played) - int64_t(timing.early) - kGuardClocks) return true;
-    return timing.next_switch != kNoNextSwitch &&
-           group - kStepDecisionClocks >= timing.next_switch - kLeadStartClocks;
+    if (timing.next_switch == kNoNextSwitch) return false;
+    return group - kStepDecisionClocks >= timing.next_switch - kLeadStartClocks || group >= timing.next_switch;
   }
   return group >= int64_t(timing.played) + kWindowClocks;
 }
@@ -279,16 +281,18 @@ StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing) {
       step.count = count;
       step.direction = direction;
 
-      // The tap is silent from a cancelled instant to the next switch
-      if (step_cancelled(step.group, timing)) {
-        step.cancelled = true;
-        step.delay = delay;
-        plan.taps[size_t(tap)].push_back(step);
-        break;
-      }
       const int next = delay + direction * count;
       step.off = next < 0 || next > delay_max;
       step.delay = step.off ? delay : next;
+
+      // A cancelled instant is the last that the set decides
+      step.cancelled = step_cancelled(step.group, timing);
+      if (step.cancelled) {
+        const int64_t phase = ((step.group + tap) % kSegmentClocks + kSegmentClocks) % kSegmentClocks;
+        step.made = !step.off && step.group + kStepIssueClocks - phase <= timing.next_switch - kLeadStartClocks;
+        plan.taps[size_t(tap)].push_back(step);
+        break;
+      }
       plan.taps[size_t(tap)].push_back(step);
       if (step.off) {
         members += slot.members;
@@ -314,17 +318,18 @@ TapPlayer::TapPlayer(const Slot& slot, int tap, const std::vector<TapStep>& step
     Event e;
     e.group = step.group;
     e.segment = step.group - (((step.group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
-    e.off = step.off || step.cancelled;
+    e.off = step.off;
     e.cancelled = step.cancelled;
+    e.made = step.made;
     e.before = base;
-    if (!e.off) {
+    if (!e.off && (!e.cancelled || e.made)) {
       e.update = step_update(base, local_time(e.segment, base.delay), step.count, step.direction, pulsed(), build);
       base = e.update.next;
     } else {
       e.update.next = base;
     }
     events_.push_back(e);
-    if (e.off) break;
+    if (e.off || e.cancelled) break;
   }
 }
 
@@ -354,25 +359,25 @@ TapPlayer::Play TapPlayer::play(int64_t segment, int64_t group) {
   for (size_t j = 0; j < events_.size(); ++j) {
     const Event& e = events_[j];
     if (e.segment < segment) {
-      if (e.off) return p;
+      if (e.off || e.cancelled) return p;
       event = int(j);
       continue;
     }
     if (e.segment == segment) {
       // The step segment's update goes to the pending register, so the
       // groups before the instant keep the previous segment's value. A
-      // turned-off tap has its usual update there and plays zero from the
-      // instant on, and a cancelled step keeps the previous value and
-      // plays zero from the instant on.
+      // turned-off tap, or a silenced one whose step update was not made,
+      // has its usual update there, and both play zero from the instant on.
       if (group >= e.group) {
-        if (e.off) return p;
+        if (e.off || e.cancelled) return p;
         p.valid = true;
         p.delay = e.update.next.delay;
         p.time = local_time(segment, e.before.delay);
         p.coefficients = e.update.coefficients;
         return p;
       }
-      const int64_t used = e.off && !e.cancelled ? segment : segment - kSegmentClocks;
+      const bool ordinary = e.off || (e.cancelled && !e.made);
+      const int64_t used = ordinary ? segment : segment - kSegmentClocks;
       p.valid = true;
       p.delay = e.before.delay;
       p.time = local_time(used, e.before.delay);
@@ -400,8 +405,7 @@ bool TapPlayer::written(int64_t segment, RotatedSlot* result, int* delay) {
       event = int(j);
       continue;
     }
-    if (e.segment == segment && e.cancelled) return false;
-    if (e.segment == segment && !e.off) {
+    if (e.segment == segment && !e.off && (!e.cancelled || e.made)) {
       *result = e.update.coefficients;
       *delay = e.before.delay;
       return true;

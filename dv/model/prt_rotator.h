@@ -93,9 +93,10 @@ int64_t step_interval(Build build);
 int64_t step_group(int instant, int offset, Build build);
 
 // True when an instant at group a is skipped: pulsed at or past N plus the
-// receive window, CW at or past N - E - GUARD_CLOCKS, and CW when its
+// receive window, CW at or past N - E - GUARD_CLOCKS. A CW instant whose
 // decision (group a - 35) comes at or after the next switch's lead start
-// (group n0' - 34)
+// (group n0' - 34) is skipped too, and so is one at the switch group
+// itself, whose decision changes nothing.
 bool step_skipped(int64_t group, const StepTiming& timing);
 
 // True when a decided CW instant at group a is cancelled by the next
@@ -104,8 +105,10 @@ bool step_cancelled(int64_t group, const StepTiming& timing);
 
 // Step or turn-off of one tap at instant i (group a_i) with count k and
 // direction sigma: delay is the new delay d', or the old one for a turn-off.
-// A cancelled step or turn-off leaves the tap silent from group a_i to the
-// next switch, with its old delay and no members counted.
+// A cancelled step or turn-off silences the tap from group a_i to the next
+// switch, and a turned-off tap's members are not counted. The rotator makes
+// a cancelled step's update in full (made) when it is issued by the lead
+// start, and gives the tap an ordinary update otherwise.
 struct TapStep {
   int instant = 0;
   int64_t group = 0;
@@ -114,6 +117,7 @@ struct TapStep {
   int delay = 0;
   bool off = false;
   bool cancelled = false;
+  bool made = false;
 };
 
 // Steps of a set: the groups of the instants that are not skipped, every
@@ -179,9 +183,9 @@ class TapPlayer {
   Play play(int64_t segment, int64_t group);
 
   // Result written for segment a, a step update's included, and whether it
-  // counts at all (a turned-off tap's later segments do not, nor does a
-  // cancelled step's update or any later segment). delay is the delay of
-  // the segment's local time.
+  // is written at all (a turned-off tap's later segments are not). A
+  // silenced tap keeps writing as its rotator state gives. delay is the
+  // delay of the segment's local time.
   bool written(int64_t segment, RotatedSlot* result, int* delay);
 
   // Local time m2 of segment a for delay d
@@ -198,6 +202,7 @@ class TapPlayer {
     int64_t group = 0;
     bool off = false;
     bool cancelled = false;
+    bool made = false;
     TapBase before;
     StepUpdate update;
   };
