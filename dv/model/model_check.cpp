@@ -1210,9 +1210,9 @@ void check_step_cancel() {
   TapPlayer still(set.slot[3], 3, plan.taps[3], timing, Build::W);
   expect(plan.taps[3].empty() && still.play(4097, 4100).valid, "cancel: a tap that does not step plays on");
 
-  // k = 40 still makes the update (issue 4,100 at the lead start 4,102)
-  timing.next_switch = 4136;
-  expect(step_plan(set, Build::W, timing).taps[1][0].made, "cancel: k = 40, update issued at the lead start");
+  // k = 38 still makes the update (issue at the lead start, 4,100)
+  timing.next_switch = 4134;
+  expect(step_plan(set, Build::W, timing).taps[1][0].made, "cancel: k = 38, update issued at the lead start");
 
   // k = 37: the update would be issued at 4,100 after the lead start 4,099,
   // so the tap gets the ordinary update of segment 4,095 (m2 = 30,775, W0 =
