@@ -94,12 +94,19 @@ void check_records(Env& env, const std::vector<RecordPlan>& plan, const std::str
 constexpr double kTargetMps = PRT_BUILD ? 2900.0 : 2000.0;
 constexpr double kPlatformMps = PRT_BUILD ? -2900.0 : 0.0;
 
-// The last update's set takes this fraction at its middle, so its fraction
-// passes 1 some way before the end of the update. With a coefficient just
-// below full scale, W1 then clamps at the phases near an axis in the late
-// segments and in every segment played after the end, and nowhere else.
-constexpr double kLastFraction = 0.97;
-constexpr double kSaturatingLevel = 0.9997;
+// The slot holds two receding scatterers that stay in phase, a whole
+// number of half wavelengths apart, with fractions about kFractionGap apart.
+// The leading one reaches kEndFraction at the end of the last update's
+// played samples, so neither crosses inside them and the set is not keyed
+// one sample on. Their summed W1 then exceeds full scale only once the
+// leading fraction has passed about 0.95, late in the update and in every
+// segment played after it, and it clamps there at the phases near an axis.
+// In the sets computed after the last update the leading scatterer is keyed
+// one sample on and the trailing one is not, so they fall into two slots of
+// half the level and never clamp in the grouper.
+constexpr double kEndFraction = 0.99;
+constexpr double kFractionGap = 0.15;
+constexpr double kMemberLevel = 0.57;
 
 // Tap delays in samples: one whose echo plays 100 groups past the close of
 // the gate, and one below 2S, whose echo ends with the gate
@@ -113,25 +120,43 @@ constexpr uint32_t kLargerGateDelay = 3000;
 
 constexpr int kSaturatingUpdates = 2;
 
-// The set of update last_update (counted from the scene's first) has
-// fraction kLastFraction at its middle, with the tap at delay. The carrier
-// is raised by step sixteenths of a turn of two-way phase at the target's
-// range, which moves the phase of the late segments and leaves the delay.
+// The set of update last_update (counted from the scene's first) has its
+// leading fraction at kEndFraction at the end of its played samples, with
+// the tap at delay. The carrier is raised by step sixteenths of a turn of
+// two-way phase at the target's range, which moves the phase of the late
+// segments and leaves the delay.
 Scene saturating_at(uint32_t id, int delay, int last_update, int step) {
   Scene s = cw_base(id, false);
   s.platform_vy = velocity_word(kPlatformMps);
   const double rate = 2.0 * (kTargetMps - kPlatformMps) / kLightSpeed;
-  const double middle = double(spc()) * (double(last_update) * s.pri + 0.5 * s.pri);
-  const double programmed = double(delay) + kLastFraction - rate * middle;
-  const double range = range_for(s, programmed);
-  s.k_phase = k_phase_of(kCarrierHz + double(step) * kLightSpeed / (32.0 * range));
-  add_target(s, programmed, kSaturatingLevel, kTargetMps);
+  const double end = double(spc()) * double(last_update + 1) * s.pri;
+  const double leading = double(delay) + kEndFraction - rate * end;
+  const double range = range_for(s, leading);
+  const double carrier = kCarrierHz + double(step) * kLightSpeed / (32.0 * range);
+  s.k_phase = k_phase_of(carrier);
+
+  // Trailing scatterer whole half wavelengths nearer
+  const double sample_metres = range_for(s, leading + 1.0) - range;
+  const double half_wave = 0.5 * kLightSpeed / carrier;
+  const double gap = std::round(kFractionGap * sample_metres / half_wave) * half_wave / sample_metres;
+  add_target(s, leading, kMemberLevel, kTargetMps);
+  add_target(s, leading - gap, kMemberLevel, kTargetMps);
   return s;
 }
 
+// Planned run of a saturating scene, every update on time
+struct SaturationPlan {
+  int rotated = 0;
+  int grouper = 0;
+  int slots = 0;
+  int members = 0;
+  int crossing = kCrossNone;
+};
+
 // Rotated saturations of the planned run's last update in the segments that
-// overlap groups [from, to) of the update, with every update on time
-int planned_saturations(const Scene& s, int last_update, int64_t from, int64_t to) {
+// overlap groups [from, to) of the update, and the grouper saturations of
+// every set of the run and of the flushed sets computed after it
+SaturationPlan planned_saturations(const Scene& s, int last_update, int64_t from, int64_t to, int flushed) {
   std::vector<CwUpdatePlan> updates;
   for (int k = 0; k <= last_update; ++k) {
     CwUpdatePlan u;
@@ -143,32 +168,58 @@ int planned_saturations(const Scene& s, int last_update, int64_t from, int64_t t
     u.scene_first = k == 0;
     updates.push_back(u);
   }
+  SaturationPlan plan;
   const PulsePlay play = cw_plays(updates, kBuild, Mode::BitTrue).back();
-  int count = 0;
   for (int tap = 0; tap < kTaps; ++tap) {
     const Slot& slot = play.set.slot[size_t(tap)];
-    if (!slot.valid || !slot.moving()) continue;
+    if (!slot.valid) continue;
+    ++plan.slots;
+    plan.members += slot.members;
+    plan.crossing = slot.crossing;
+    if (!slot.moving()) continue;
     for (int64_t a = -(tap % kSegmentClocks); a < to; a += kSegmentClocks) {
-      if (a + kSegmentClocks > from) count += cw_rotate(play, tap, a, kBuild).saturations;
+      if (a + kSegmentClocks > from) plan.rotated += cw_rotate(play, tap, a, kBuild).saturations;
     }
   }
-  return count;
+
+  // Grouper saturations, as check_saturations counts them
+  SceneBitTrue model(kBuild);
+  for (size_t k = 0; k < updates.size(); ++k) {
+    plan.grouper += model.compute(s, update_command(updates, k)).counts.coef_saturations;
+  }
+  for (int n = 0; n < flushed; ++n) {
+    PulseCommand command;
+    command.pulse = uint32_t(last_update + 1);
+    command.cpi_first = true;
+    plan.grouper += model.compute(s, command).counts.coef_saturations;
+  }
+  return plan;
 }
 
 // The saturating scene whose last update has the most rotated saturations
-// in groups [from, to), where the two counts part
-Scene saturating_scene(uint32_t id, int delay, int last_update, int64_t from, int64_t to) {
+// in groups [from, to), where the two counts part, among those whose sets
+// never saturate in the grouper
+Scene saturating_scene(Env& env, uint32_t id, int delay, int last_update, int64_t from, int64_t to, int flushed) {
   int best = 0;
-  int best_count = -1;
+  SaturationPlan best_plan;
+  best_plan.rotated = -1;
   for (int step = 0; step < 16; ++step) {
-    const int count = planned_saturations(saturating_at(id, delay, last_update, step), last_update, from, to);
-    if (count > best_count) {
+    const SaturationPlan plan =
+        planned_saturations(saturating_at(id, delay, last_update, step), last_update, from, to, flushed);
+    if (plan.grouper == 0 && plan.rotated > best_plan.rotated) {
       best = step;
-      best_count = count;
+      best_plan = plan;
     }
   }
-  std::printf("scene %X: carrier step %d, %d rotated saturations planned in groups %lld to %lld of the last update\n",
-              id, best, best_count, (long long)from, (long long)(to - 1));
+  std::printf("scene %X: carrier step %d, %d rotated saturations planned in groups %lld to %lld of the last update, "
+              "%d slots of %d members, crossing %d\n",
+              id, best, best_plan.rotated, (long long)from, (long long)(to - 1), best_plan.slots, best_plan.members,
+              best_plan.crossing);
+  if (best_plan.rotated <= 0) {
+    char name[16];
+    std::snprintf(name, sizeof name, "%X", id);
+    env.error(std::string("scene ") + name + ": stimulus: no rotated saturation planned where the counts part");
+  }
   return saturating_at(id, delay, last_update, best);
 }
 
@@ -262,7 +313,8 @@ void saturation_at_stop(Env& env, bool lock_loss) {
   const int64_t end_of_pri = kPri;
   const int64_t from = lock_loss ? end_of_pri - 2 : end_of_pri;
   const int64_t to = lock_loss ? end_of_pri + kLateMax + 4 : end_of_pri + delay / spc() - 2;
-  const Scene s = saturating_scene(lock_loss ? 0xE12 : 0xE11, delay, kSaturatingUpdates - 1, from, to);
+  const int flushed = lock_loss ? 2 : 1;
+  const Scene s = saturating_scene(env, lock_loss ? 0xE12 : 0xE11, delay, kSaturatingUpdates - 1, from, to, flushed);
   bring_up(env, lock_loss ? kTrigOneMissing : kTrigDefault);
   env.expect_eq(what + ": scene", REASON_OK, uint64_t(load(env, s, 0)));
   const int64_t first = enable(env) + kArmClocks;
@@ -301,7 +353,7 @@ void saturation_at_stop(Env& env, bool lock_loss) {
 
   // Output, records, counter and log
   compare_output(env, bit, 0, end, what);
-  check_saturations(env, what, updates, plays, bit, lock_loss ? 2 : 1);
+  check_saturations(env, what, updates, plays, bit, flushed);
   check_log(env, what, fault_entries(triggers));
 }
 
@@ -312,7 +364,8 @@ void saturation_at_swap(Env& env, bool longer_pri) {
   const std::string what = longer_pri ? "swap to a longer PRI" : "swap to a larger gate delay";
   const int delay = longer_pri ? kLongDelay : kShortDelay;
   const int64_t bound = int64_t(kPri) + delay / spc() - 2;
-  const Scene a = saturating_scene(longer_pri ? 0xE13 : 0xE15, delay, kSaturatingUpdates - 1, bound, bound + 400);
+  const Scene a =
+      saturating_scene(env, longer_pri ? 0xE13 : 0xE15, delay, kSaturatingUpdates - 1, bound, bound + 400, 1);
   const Scene b = still_scene(longer_pri ? 0xE14 : 0xE16, longer_pri ? kPri + kLongerPri : kPri,
                               longer_pri ? kGateDelay : kGateDelay + kLargerGateDelay, delay + 7);
   bring_up(env, kTrigDefault);
