@@ -13,8 +13,7 @@ Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
 known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
-pulsed and continuous-wave scenes, and item 37 the M line of the saturation
-count at the end of a continuous-wave run.
+pulsed and continuous-wave scenes.
 
 The following table lists the open items.
 
@@ -256,15 +255,6 @@ No.   Item                                                            Reason or 
                                                                       never reaches, and a simulation-only saturation of the
                                                                       rotator report age are excluded with their reasons (Test
                                                                       plan, section 7.4)
-37    The M line of the saturation count at the end of a CW run does  In M the stimulus search of ``top_cw_sat_end_m`` plans no
-      not build its stimulus                                          rotated saturation in the groups where the two counting
-                                                                      rules part, in any part, and with the tap 400 samples deep
-                                                                      the set saturates in the grouper, which the test refuses
-                                                                      as a stimulus fault. The target was placed for the middle
-                                                                      reference of version 1.2 and has not been placed again for
-                                                                      the integer-delay steps. Every record ``coef_saturations``
-                                                                      and ``COEF_SAT`` equal the bit-true model in all four
-                                                                      parts, and ``top_cw_sat_end_w`` passes
 38    The full-range CW lines draw some descriptor fields over less   ``k_delay`` stays at the physical value of the sample
       than their whole range                                          rate, D follows from the placement of the scene (at most
                                                                       3,403 clocks), extra path lengths are at most 27 m, every

@@ -1505,11 +1505,12 @@ Test                             Stimulus                                       
                                  each update, one update per CPI, 12 updates. The
                                  ``_late`` lines add every second trigger 8 clocks
                                  late, with a delay below 16 samples
-``top_cw_sat_end``               A receding target whose coefficient clamps only     ``coef_saturations`` of every record and
-                                 late in the last update of a run, one update per    ``COEF_SAT`` against the bit-true model, and
-                                 CPI, in four parts: ended by a disable and by a     every output clock
-                                 loss of lock, and followed by a swap whose first
-                                 update comes 3,000 clocks after the old PRI
+``top_cw_sat_end``               Two receding scatterers in one slot whose           ``coef_saturations`` of every record and
+                                 coefficient clamps only late in the last update of  ``COEF_SAT`` against the bit-true model, and
+                                 a run, one update per CPI, in four parts: ended by  every output clock
+                                 a disable and by a loss of lock, and followed by a
+                                 swap whose first update comes 3,000 clocks after
+                                 the old PRI
 ``top_cw_dc_write``              Internal source, an offset of 1,050 to 3,400 LSB    Every output clock against the model with the
                                  on every lane with DC tracking at shift 8,          estimate held to the gate close, three pulses
                                  ``DC_CFG`` written to shift 5 and ``DC_ENABLE``     of the pulsed scene, the mean of the corrected
@@ -1677,19 +1678,31 @@ passed in both builds on both RTLs.
 
 ``top_cw_sat_end`` (case ``cw_sat_end``) checks the rotated saturation
 count of a CW update that ends without a next load within the wait of the
-rotator. Its target recedes at 2,000 m/s in W, and in M at 2,900 m/s from a
-platform that moves the other way at 2,900 m/s, so the delay drifts by about
-0.2 (W) and 0.15 (M) sample over an update of 3,840 clocks. The target is
-placed so that the set of the second and last saturating update takes a
-fraction of 0.97 at the middle of the update, with a coefficient of 0.9997
-of full scale. W1 then clamps at the phases near an axis only after the
-fraction has passed 1, late in the update and in every segment played after
-it. The carrier is raised in steps of a sixteenth of a turn of two-way phase
-at the target's range, which leaves the delay, and the test takes the step
-that puts the most rotated saturations into the groups where the two counts
-part. No set clamps in the grouper, which the test checks, so ``COEF_SAT``
-counts one event per update with a rotated saturation. Each part starts
-from reset, and the following table gives them.
+rotator. Its slot holds two scatterers that recede at 2,000 m/s in W, and in
+M at 2,900 m/s from a platform that moves the other way at 2,900 m/s, so the
+delay drifts by about 0.2 (W) and 0.15 (M) sample over an update of 3,840
+clocks. The two scatterers lie a whole number of half wavelengths apart (one
+in W and four in M, 0.154 sample in both), so they stay in phase, and each
+has a coefficient of 0.57 of full scale. The leading one is placed so that
+its fraction reaches 0.99 at the end of the played samples of the second
+and last saturating update. Neither scatterer crosses an integer delay
+inside the played length, so that set is not keyed one sample on (Amplitude
+unit specification, section 4.11). The summed W1 passes full scale once the
+leading fraction has passed about 0.95, and it then clamps at the phases
+near an axis late in the update and in every segment played after it. In
+the sets computed after the last update the leading scatterer is keyed one
+sample on and the trailing one is not, so the two fall into separate slots
+of half the level.
+
+The carrier is raised in steps of a sixteenth of a turn of two-way phase at
+the target's range, which leaves the delay. The test plans every step with
+the bit-true model and takes the one that puts the most rotated saturations
+into the groups where the two counts part, among the steps whose sets never
+clamp in the grouper, the sets flushed by the drain included. A part whose
+chosen step plans no such saturation fails as a stimulus fault. With no set
+clamped in the grouper, ``COEF_SAT`` counts one event per update with a
+rotated saturation. Each part starts from reset, and the following table
+gives them.
 
 ========================  ====================================================  ================================
 Part                      Stimulus                                              Groups where the counts part
@@ -1707,14 +1720,37 @@ Swap to a larger          Tap at delay 1, a still scene with ``gate_delay``     
 ========================  ====================================================  ================================
 
 The following table gives the run of both lines in the simulator
-(``dv/run_tests.py --sim simulator --jobs 2``) on the RTL of commit
-``bdf4e9c``. Each entry is the record's ``coef_saturations`` of the last
+(``dv/run_tests.py --sim simulator --jobs 1``) on the RTL of commit
+``6cad435``. Each entry is the record's ``coef_saturations`` of the last
+saturating update, which equals the model's in every part, with the rotated
+saturations planned in the groups where the counts part in parentheses.
+Every output clock was bit-exact, no set clamped in the grouper, and
+``COEF_SAT`` was 1 in every part, as in the model. Both lines pass.
+
+======================  =========  ============  ===========  =================  ========
+Line                    Disable    Loss of lock  Longer PRI   Larger gate delay  CPU time
+======================  =========  ============  ===========  =================  ========
+``top_cw_sat_end_w``    21 (21)    46 (6)        469 (74)     492 (70)           46 s
+``top_cw_sat_end_m``    232 (72)   228 (24)      1,788 (192)  1,824 (188)        50 s
+======================  =========  ============  ===========  =================  ========
+
+Up to version 1.2 the test placed a single target with a coefficient of
+0.9997 of full scale, whose fraction was 0.97 at the middle of the last
+update. Once the delay is taken at local time 0, that placement keys the M
+set one sample on, because its crossing comes before the first step
+instant. Its W0 then lies above full scale, so it clamps early in the
+update, and with the tap 100 groups deep it clamps in the grouper too. The
+search then planned no rotated saturation in the groups where the counts
+part in any M part. The two runs below used that placement.
+
+On the RTL of commit ``bdf4e9c`` both lines were run in the simulator
+(``dv/run_tests.py --sim simulator --jobs 2``), with the results of the
+following table. Each entry is the record's ``coef_saturations`` of the last
 saturating update, with the model's in parentheses. Every output clock was
 bit-exact and ``COEF_SAT`` equal to the model's in every part, and every
 record count seen equals the count of the segments whose middle lies inside
 one PRI of transmit samples (Tap Bank specification, section 11.5), which
-the test prints beside it. Both lines are listed as known (Known issues,
-item 37).
+the test prints beside it. Both lines were then listed as known.
 
 ======================  =========  ============  ===========  =================  ========
 Line                    Disable    Loss of lock  Longer PRI   Larger gate delay  CPU time
@@ -1732,8 +1768,8 @@ gate close through the tap 100 samples (W) or 400 samples (M) deep. The
 rotator counts them, because the transmit sample at their middle was gated,
 as in a pulsed scene, and the model leaves them out because they begin
 after the gate close. Every output clock was bit-exact and ``COEF_SAT``
-equal to the model's in every part. Both lines stay known (Known issues,
-item 37). The following table gives the counts in the same form.
+equal to the model's in every part. Both lines stayed known. The following
+table gives the counts in the same form.
 
 ======================  =========  ============  =============  =================
 Line                    Disable    Loss of lock  Longer PRI     Larger gate delay

@@ -149,7 +149,7 @@ bit-exactly with the bit-true model and runs in both builds.
 | Range and Doppler of isolated targets under an FMCW transmit signal | within c/2B and one Doppler bin | every target within c/2B (0.39 m in W, 0.78 m in M) and one bin of 3,125 Hz | `make test` (`top_cw_fmcw_w`, `_m`) |
 | Update time of 2,048 contributions with CW on | within 2,600 clocks of the update strobe | 1,154 clocks worst, W and M | `make test` (`top_update_time_cw_w`, `_m`) |
 | Latency at zero programmed delay in CW | at most 80 clocks | 72 clocks in W and M | `make test` (`top_latency_cw_w`, `_m`) |
-| Saturations of the status record at the end of a CW update that no next load cuts short | as the bit-true model | `COEF_SAT` as the model, and the record count of the last saturating update as the model after a loss of lock and before both swaps (W 97, 565 and 590, M 260, 1,840 and 1,828), and different after a disable: W 111 against 86, M 296 against 208 (Known issues, item 37) | `make test` (`top_cw_sat_end_w`, `_m` are known) |
+| Saturations of the status record at the end of a CW update that no next load cuts short | as the bit-true model | `COEF_SAT` and the record count of the last saturating update as the model in all four parts, after a disable, a loss of lock and before both swaps (W 21, 46, 469 and 492, M 232, 228, 1,788 and 1,824) | `make test` (`top_cw_sat_end_w`, `_m`) |
 
 The following table gives the verification and implementation figures.
 
