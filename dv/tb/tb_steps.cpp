@@ -6,6 +6,7 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <map>
 #include <set>
 #include <string>
 #include <utility>
@@ -1269,6 +1270,252 @@ void test_drain_in_lead(Env& env) {
 
 void test_reset_in_lead(Env& env) { stop_case(env, Stop::Reset); }
 
+// =============================================================================
+// Cancel of a step at the lead start of a CW swap
+// =============================================================================
+
+// Scene A, of the internal source, plays one CPI of two updates. In its
+// second update four members at 425 m/s (two receding, two closing) cross
+// at instant 1, a closing member at delay 0 is turned off there, and a
+// still member never steps.
+Scene cancel_scene_a(uint32_t id, uint32_t pri) {
+  Scene s = cw_scene(id, true, 2);
+  s.doppler_enable = true;
+  s.pri = pri;
+  std::vector<int64_t> motion = planned_motion(s, {0, 0});
+  const double alpha = rate_of(kReferenceMps);
+  const double moved = double(spc()) * double(motion[1]);
+  const std::vector<int> delays = is_w() ? std::vector<int>{900, 2700, 4300, 6100}
+                                         : std::vector<int>{230, 680, 1090, 1530};
+  for (size_t j = 0; j < delays.size(); ++j) {
+    const int d = delays[j];
+    const double rate = j % 2 ? -alpha : alpha;
+    const double at_update = d + fraction_for(double(kStepSamples) - d, rate);
+    add_target(s, at_update - rate * moved, 0.15, j % 2 ? -kReferenceMps : kReferenceMps);
+  }
+  add_target(s, fraction_for(double(kStepSamples), -alpha) + alpha * moved, 0.15, -kReferenceMps);
+  add_target(s, is_w() ? 3500.5 : 850.5, 0.15, 0.0);
+  return s;
+}
+
+// Scene B, of the internal source, with two still members. Its PRI puts its
+// first switch lag groups after instant 1 of A's last update.
+Scene cancel_scene_b(uint32_t id, int lag) {
+  Scene s = cw_scene(id, true, 2);
+  s.doppler_enable = true;
+  s.pri = uint32_t(step_groups() + lag);
+  add_target(s, is_w() ? 1800.25 : 450.25, 0.2, 0.0);
+  add_target(s, is_w() ? 5200.75 : 1300.75, 0.2, 0.0);
+  return s;
+}
+
+// Clocks of the pulse markers seen at the port, scanned from *scanned on
+void scan_markers(const Env& env, size_t* scanned, std::vector<int64_t>* markers) {
+  for (; *scanned < env.output.size(); ++*scanned) {
+    if (env.output[*scanned].dac.pulse_marker) markers->push_back(int64_t(*scanned));
+  }
+}
+
+bool run_to_markers(Env& env, size_t count, int64_t limit, size_t* scanned, std::vector<int64_t>* markers) {
+  const int64_t stop = int64_t(env.input.size()) + limit;
+  for (;;) {
+    scan_markers(env, scanned, markers);
+    if (markers->size() >= count) return true;
+    if (int64_t(env.input.size()) >= stop) return false;
+    env.run(16);
+  }
+}
+
+// A swap from A to B whose first switch n0' lies lag groups after instant 1
+// of A's last update. For lag 1 to 48 the lead start n0' - 34 falls after
+// the instant's decision and at or before its exchange, so the instant is
+// cancelled; for lag -2 or less it falls before the decision, and the
+// instant is skipped. The updates of the internal source are taken from the
+// markers at the port, and their spacing is checked against the PRIs.
+void cancel_case(Env& env, uint32_t pri_a, int lag) {
+  const bool cancel = lag >= 1;
+  const std::string what = std::string(cancel ? "step cancelled" : "instant skipped") + " by a swap " +
+                           std::to_string(lag) + " groups after it";
+  Scene a = cancel_scene_a(cancel ? 0x5E5 : 0x5E6, pri_a);
+  Scene b = cancel_scene_b(cancel ? 0x5B5 : 0x5B6, lag);
+
+  bring_up(env);
+  env.expect_eq(what + ": scene A", REASON_OK, uint64_t(load(env, a, 0)));
+  const int64_t enabled = enable(env);
+  size_t scanned = 0;
+  std::vector<int64_t> markers;
+  if (!run_to_markers(env, 1, 20000, &scanned, &markers)) {
+    env.error(what + ": no marker of the first update");
+    return;
+  }
+
+  // B pending before the strobe of A's last update, which starts the set of
+  // the next CPI
+  const int64_t first_ref = markers[0] - a.gate_delay - a.coarse_delay - kLatencyClocks;
+  run_to(env, markers[0] + 300);
+  env.expect_eq(what + ": scene B", REASON_OK, uint64_t(load(env, b, 1)));
+  env.expect_eq(what + ": SCENE_PENDING", b.scene_id, env.read(PRT_REG_SCENE_PENDING));
+  const int64_t strobe = first_ref + int64_t(a.pri) - kInternalRefAfterStrobe;
+  if (int64_t(env.input.size()) + 50 > strobe) {
+    env.error("stimulus: " + what + ": B pending only at clock " + std::to_string(env.input.size()) +
+              ", strobe of A's last update at " + std::to_string(strobe));
+  }
+
+  // Up to B's first marker and past the record of CPI 0
+  const size_t count = a.cpi_len + 1;
+  if (!run_to_markers(env, count, 2 * int64_t(a.pri) + int64_t(b.pri), &scanned, &markers)) {
+    env.error(what + ": " + std::to_string(markers.size()) + " markers seen, " + std::to_string(count) + " expected");
+    return;
+  }
+  env.run(2000);
+  const int64_t end = int64_t(env.input.size());
+  scan_markers(env, &scanned, &markers);
+  env.expect_eq(what + ": markers", count, markers.size());
+  env.expect_eq(what + ": SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
+  std::printf("%s: enabled at clock %lld, markers at", what.c_str(), (long long)enabled);
+  for (int64_t m : markers) std::printf(" %lld", (long long)m);
+  std::printf("\n");
+
+  // Updates from the markers, each at its reference plus gate delay, D and
+  // the latency, with references one PRI of the later scene apart
+  std::vector<PulseEvent> events;
+  std::vector<const Scene*> scene_of;
+  for (size_t k = 0; k < markers.size(); ++k) {
+    const Scene* s = k < a.cpi_len ? &a : &b;
+    PulseEvent e;
+    e.ref = markers[k] - s->gate_delay - s->coarse_delay - kLatencyClocks;
+    e.pulse = uint32_t(k);
+    e.cpi = k < a.cpi_len ? 0 : 1 + uint32_t((k - a.cpi_len) / b.cpi_len);
+    e.cpi_first = k < a.cpi_len ? k == 0 : (k - a.cpi_len) % b.cpi_len == 0;
+    e.triggered = false;
+    e.offset = 0;
+    if (k > 0) {
+      env.expect_eq(what + ": reference spacing before update " + std::to_string(k), s->pri,
+                    uint64_t(e.ref - events.back().ref));
+    }
+    events.push_back(e);
+    scene_of.push_back(s);
+  }
+  std::vector<CwUpdatePlan> updates = cw_updates(events, scene_of);
+
+  // Double-precision plan: the members cross at instant 1 of A's last
+  // update, and nothing steps in any other update
+  std::vector<Plan> plans = cw_plan(updates);
+  for (size_t k = 0; k < plans.size(); ++k) {
+    print_plan(plans[k], what + ", update " + std::to_string(k));
+    expect_margin(env, plans[k], what);
+  }
+  const size_t last_a = a.cpi_len - 1;
+  for (size_t k = 0; k < plans.size(); ++k) {
+    const bool there = k == last_a;
+    env.expect_eq("stimulus: " + what + ", steps planned in update " + std::to_string(k), there ? 4 : 0,
+                  uint64_t(plans[k].steps_up + plans[k].steps_down));
+    env.expect_eq("stimulus: " + what + ", turn-offs planned in update " + std::to_string(k), there ? 1 : 0,
+                  uint64_t(plans[k].turned_off));
+  }
+  expect_cw_model(env, updates, plans, kGateOpen, what);
+
+  // Every output clock against the bit-true model
+  std::vector<CwPlaySet> sets;
+  std::vector<PulsePlay> plays = cw_plays(updates, kBuild, Mode::BitTrue, kGateOpen, &sets);
+  SamplePathResult bit = cw_bit_true(env, updates, kGateOpen, end, what);
+  expect_markers(env, bit, 0, end, what + ": markers against the model");
+  if (bit.marker_clocks.size() < count) {
+    env.error(what + ": the model has " + std::to_string(bit.marker_clocks.size()) + " markers");
+    return;
+  }
+
+  // The model's step plan of A's last update, with and without B's switch
+  StepTiming timing = cw_step_timing(plays[last_a]);
+  const StepPlan alone = step_plan(plays[last_a].set, kBuild, timing);
+  timing.next_switch = bit.marker_clocks[last_a + 1] - bit.marker_clocks[last_a];
+  const StepPlan swapped = step_plan(plays[last_a].set, kBuild, timing);
+  const int64_t instant = step_group(1, plays[last_a].offset, kBuild);
+  const int64_t group = cw_tap_group(bit.marker_clocks[last_a]) + instant;
+  const int64_t lead = cw_tap_group(bit.marker_clocks[last_a + 1]) - kStepLeadClocks;
+  std::printf("%s: instant 1 at group %lld (decision %lld, exchange %lld), lead start of B at %lld\n", what.c_str(),
+              (long long)group, (long long)(group - 35), (long long)(group + 14), (long long)lead);
+  env.expect_eq("stimulus: " + what + ", switch of B after instant 1", uint64_t(int64_t(lag)),
+                uint64_t(timing.next_switch - instant));
+  int alone_steps = 0;
+  int cancelled = 0;
+  int made = 0;
+  int other = 0;
+  for (int t = 0; t < kTaps; ++t) {
+    for (const TapStep& step : alone.taps[size_t(t)]) alone_steps += step.instant == 1 && !step.cancelled;
+    for (const TapStep& step : swapped.taps[size_t(t)]) {
+      const bool here = step.instant == 1 && step.cancelled;
+      cancelled += here;
+      made += here && step.made;
+      other += !here;
+      if (here) {
+        std::printf("%s: tap %d %s at instant 1, phase %lld, step update %s\n", what.c_str(), t,
+                    step.off ? "turned off" : "steps", (long long)(((step.group + t) % 4 + 4) % 4),
+                    step.made ? "made" : "replaced by an ordinary update");
+      }
+    }
+  }
+  std::printf("%s: %d taps change at instant 1 alone, %d cancelled with the swap (%d step updates made), "
+              "%d members turned off alone and %d with the swap\n",
+              what.c_str(), alone_steps, cancelled, made, alone.turned_off, swapped.turned_off);
+  env.expect_eq("model: " + what + ", taps changing at instant 1 without the swap", 5, uint64_t(alone_steps));
+  env.expect_eq("model: " + what + ", members turned off without the swap", 1, uint64_t(alone.turned_off));
+  env.expect_eq("model: " + what + ", members turned off with the swap", 0, uint64_t(swapped.turned_off));
+  env.expect_eq("model: " + what + ", other steps with the swap", 0, uint64_t(other));
+  if (cancel) {
+    if (!(group - 35 < lead && lead <= group + 14)) env.error("stimulus: B's lead start outside the cancel window");
+    env.expect_eq("model: " + what + ", taps cancelled at instant 1", 5, uint64_t(cancelled));
+    // From 36 to 38 groups the lead start comes between the issue clocks of
+    // the update phases, so some step updates are made and some replaced
+    if (lag >= 36 && lag <= 38 && (made == 0 || made == 4)) {
+      env.error("stimulus: " + what + " does not split the step updates");
+    }
+  } else {
+    if (!(lead < group - 35)) env.error("stimulus: B's lead start not before the decision of instant 1");
+    env.expect_eq("model: " + what + ", instants decided with the swap", 0, uint64_t(swapped.instants.size()));
+    env.expect_eq("model: " + what + ", taps cancelled", 0, uint64_t(cancelled));
+  }
+  const auto found = bit.turned_off.find(updates[last_a].event.pulse);
+  env.expect_eq("model: " + what + ", turned off in A's last update", 0,
+                uint64_t(found == bit.turned_off.end() ? 0 : found->second));
+
+  // Record of CPI 0 in the clock after B's first marker, and the DROPPED
+  // counter, neither counting the cancelled turn-off
+  uint64_t dropped = 0;
+  uint64_t events_expected = 0;
+  for (size_t k = 0; k < updates.size(); ++k) {
+    const auto off = bit.turned_off.find(updates[k].event.pulse);
+    const int turned_off = off == bit.turned_off.end() ? 0 : off->second;
+    if (k < a.cpi_len) dropped += uint64_t(sets[k].set.counts.dropped) + uint64_t(turned_off);
+    events_expected += sets[k].set.counts.dropped > 0;
+    events_expected += k + 1 < updates.size() && turned_off > 0;
+  }
+  const std::map<uint32_t, int64_t> records = cw_record_clocks(plays, bit);
+  const Record* record = find_record(env, 0);
+  if (!record || !records.count(0)) {
+    env.error(what + ": no record of CPI 0");
+  } else {
+    env.expect_eq(what + ": record of CPI 0, clock", uint64_t(records.at(0)), uint64_t(record->cycle));
+    env.expect_eq(what + ": record of CPI 0, scene_id", a.scene_id, record_field(*record, kRecordSceneLsb, 32));
+    env.expect_eq(what + ": record of CPI 0, pulses", a.cpi_len, record_field(*record, kRecordPulsesLsb, 11));
+    env.expect_eq(what + ": record of CPI 0, dropped", dropped, record_dropped(*record));
+  }
+  const uint64_t seen = counter(env, PRT_CNT_DROPPED);
+  std::printf("%s: record dropped %llu, DROPPED counter %llu, %llu events expected\n", what.c_str(),
+              (unsigned long long)dropped, (unsigned long long)seen, (unsigned long long)events_expected);
+  if (seen < events_expected || seen > events_expected + 1) {
+    env.error(what + ": DROPPED counter outside the expected events");
+  }
+}
+
+// The cancel at 37 groups (W), where the step updates of taps in update
+// phases 0 and 1 come after the lead start, or at 48 groups (M), where the
+// lead start meets the exchange; the skip 2 groups before the instant
+void test_cancel(Env& env) {
+  cancel_case(env, kPriMax, is_w() ? 37 : 48);
+  cancel_case(env, is_w() ? 12000 : 24000, -2);
+}
+
 Register r1("steps_all_taps", test_all_taps);
 Register r2("steps_same_key", test_same_key);
 Register r3("steps_keyed_start", test_keyed_start);
@@ -1280,6 +1527,7 @@ Register r8("steps_s5_window_edge", test_s5);
 Register r9("steps_skip_bound", test_skip_bound);
 Register r10("steps_drain_in_lead", test_drain_in_lead);
 Register r11("steps_reset_in_lead", test_reset_in_lead);
+Register r12("steps_cancel", test_cancel);
 
 }  // namespace
 }  // namespace tb
