@@ -2455,6 +2455,26 @@ Test                               Stimulus and check
                                    AXI4-Lite write and read must be accepted in the first clock
                                    after it, the output must stay quiet, and the scene, loaded
                                    again, must run and step bit for bit
+``top_steps_cancel``               Two swaps of CW scenes of the internal source at a CPI
+                                   boundary (Tap Bank specification, section 13.3.1). Scene A
+                                   plays one CPI of two updates. In the second, four members at
+                                   ±425 m/s cross at instant 1, a closing member at delay 0 is
+                                   turned off there and a still member plays on. Scene B has two
+                                   still members. In the first run A has a PRI of 38,400 clocks
+                                   and B one of U_G + 37 (W) or U_G + 48 (M), so B's lead start
+                                   comes after the instant's decision and at or before its
+                                   exchange, and the instant is cancelled. At 37 groups the step
+                                   updates of two taps are made and two are replaced, at 48 all
+                                   four are made. In the second run A has a PRI of 12,000 (W) or
+                                   24,000 (M) clocks and B one of U_G − 2, so B's lead start
+                                   comes before the decision and the instant is skipped. The
+                                   updates are taken from the markers at the port, one PRI of the
+                                   later scene apart. The line fails unless the model's step plan
+                                   of A's last update, given B's switch, cancels all five taps of
+                                   the instant (first run) or decides no instant (second run),
+                                   where without the swap four step and one is turned off. The
+                                   record of CPI 0 and ``DROPPED`` must count no turned-off
+                                   member
 =================================  ==============================================================
 
 The lines were run by ``dv/run_tests.py --sim simulator --jobs 2 --only`` with
@@ -2467,6 +2487,10 @@ the model of version 1.2 the W lines ``all_taps``, ``keyed_start``,
 drain, loss of lock and reset runs passed bit for bit, which checks their
 triggers, drains, reset and record timing at the ports. The disable, the loss
 of lock and the reset landed 14 to 17 clocks before their step groups.
+
+``top_steps_cancel`` was run on the RTL with the cancel of the Tap Bank
+specification, section 13.3.1, and passed bit for bit in both builds,
+in 55 s (W) and 79 s (M) of CPU time.
 
 The following table gives the figures of the bit-true model against the
 double-precision model in these runs. They are the figures that the RTL must
