@@ -2489,8 +2489,8 @@ triggers, drains, reset and record timing at the ports. The disable, the loss
 of lock and the reset landed 14 to 17 clocks before their step groups.
 
 ``top_steps_cancel`` was run on the RTL with the cancel of the Tap Bank
-specification, section 13.3.1, and passed bit for bit in both builds,
-in 55 s (W) and 79 s (M) of CPU time.
+specification, section 13.3.1, and passed bit for bit in both builds, in
+at most 55 s (W) and 79 s (M) of CPU time.
 
 The following table gives the figures of the bit-true model against the
 double-precision model in these runs. They are the figures that the RTL must
