@@ -7,9 +7,10 @@ fractional-delay taps, and scales the result to 16 bits in a two-stage AGC.
 It runs on one 384 MHz clock, at 1,536 MS/s on one channel (build W) or
 384 MS/s on each of four channels (build M), in ASAP7.
 
-Version 1.2, which adds continuous-wave mode for FMCW radars to version 1.1
-and takes the delay of a moving contribution at the middle of the played
-samples. The `VERSION` register reads major version 1 in bits 23:16, minor
+Version 1.2, which adds continuous-wave mode for FMCW radars to version 1.1,
+with the integer-delay steps of version 1.3 built. The results below are of
+version 1.2 unless a row says otherwise, and the checks of version 1.3 that
+have not yet run are listed in the Known Issues document. The `VERSION` register reads major version 1 in bits 23:16, minor
 version 2 in bits 15:8, the Doppler capability in bit 24 and the
 continuous-wave capability in bit 25 (Interface specification, section 3.2).
 
@@ -46,8 +47,10 @@ continuous-wave capability in bit 25 (Interface specification, section 3.2).
   and rate bin, and a coefficient rotator in the tap bank rewrites every
   tap's coefficients every 4 clocks from the delay and phase moments of its
   group, and holds a set that does not move. A moving contribution takes its
-  integer delay and fraction at the middle of the played samples. Off, the
-  output is bit-identical to version 1.0.
+  integer delay and fraction at the first sample of the gate, and a tap steps
+  its integer delay within the set at fixed instants, every 16,384 samples of
+  local time plus delay, where its members cross 0 or 1. Off, the output is
+  bit-identical to version 1.0.
 - Continuous-wave mode, on per scene: the transmit never stops, and the
   coefficient set changes at every update exactly at one output group, with
   no sample lost, repeated or zeroed. Updates come from the trigger, with the
