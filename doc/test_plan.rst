@@ -2503,124 +2503,136 @@ used, because Verilator reports no coverage for them.
 
 The following table lists the cover points.
 
-====================================  =====================  ====================================================
-Cover point                           Bound into             Condition
-====================================  =====================  ====================================================
-``group_equal_same_clock``            ``prt_group``          Both lanes valid, in the window, equal delays
-``group_equal_then_next``             ``prt_group``          As above, then a hit on the same delay next clock
-``group_back_to_back_hit``            ``prt_group``          A lane hits a delay given in the previous clock
-``group_out_of_window``               ``prt_group``          A valid lane marked out of window
-``group_flush_with_sets``             ``prt_group``          Flush with sets in the queue
-``group_empty_set``                   ``prt_group``          Set written without contributions
-``group_set_dropped``                 ``prt_group``          Set with a dropped contribution
-``group_set_coef_sat``                ``prt_group``          Set with a saturated coefficient
-``group_queue_full``                  ``prt_group``          Eight sets queued
-``group_pop_with_write``              ``prt_group``          Pop in the clock a set is written
-``group_other_bin_same_clock``        ``prt_group``          Both lanes valid, in the window, equal delays in
-                                                             different rate bins
-``group_other_bin_next``              ``prt_group``          A lane on a delay given in the previous clock, in
-                                                             another rate bin
-``group_key_other_lane``              ``prt_group``          A lane on the key, with nonzero rates, that the
-                                                             other lane gave in the previous clock
-``group_moment_saturation``           ``prt_group``          Slot read from the queue with a moment at its clamp
-                                                             value
-``taps_rotated_saturation``           ``prt_tap_rotator``    Rotated saturation counted
-``taps_rotator_cut_short``            ``prt_tap_rotator``    Load before the report of the open pulse
-``taps_rotator_group_limit``          ``prt_tap_rotator``    Write at least ``ROT_LEAD`` + 65,536 clocks after
-                                                             the load, with the group count held at 65,535.
-                                                             Only a moving set writes that late
-``taps_rotator_still_after_moving``   ``prt_tap_rotator``    Set judged still four clocks after its load, the
-                                                             set judged before it moving
-``taps_rotator_moving_after_still``   ``prt_tap_rotator``    Set judged moving four clocks after its load, the
-                                                             set judged before it still
-``status_rotated_report``             ``prt_status``         Rotated report with a nonzero count
-``status_record_rotated``             ``prt_status``         Record with coefficient saturations after such a
-                                                             report
-``status_hold_flushed``               ``prt_status``         Set header held ahead of its pulse and discarded
-                                                             by a flush
-``status_two_held``                   ``prt_status``         Two set headers held ahead of their gate commands
-``timing_pulse``                      ``prt_timing``         Pulse strobe
-``timing_trigger_accepted``           ``prt_timing``         Trigger in the accept window
-``timing_glitch``                     ``prt_timing``         Glitch
-``timing_early``                      ``prt_timing``         Early trigger
-``timing_missing``                    ``prt_timing``         Flywheel pulse for a missing trigger
-``timing_late``                       ``prt_timing``         Late trigger
-``timing_lock_lost``                  ``prt_timing``         Loss of lock
-``timing_flush``                      ``prt_timing``         Flush command
-``timing_scene_swap``                 ``prt_timing``         Scene swap strobe
-``timing_scene_at_once``              ``prt_timing``         Scene activated at once
-``timing_cpi_first``                  ``prt_timing``         Compute command of a CPI-first pulse
-``host_desc_accepted``                ``prt_host``           Descriptor accepted
-``host_reject_crc``                   ``prt_host``           Rejected with CRC
-``host_reject_budget``                ``prt_host``           Rejected with BUDGET
-``host_reject_window``                ``prt_host``           Rejected with WINDOW
-``host_reject_step``                  ``prt_host``           Rejected with STEP
-``host_reject_range``                 ``prt_host``           Rejected with RANGE
-``host_reject_bus``                   ``prt_host``           Rejected with BUS
-``host_reject_busy``                  ``prt_host``           Rejected with BUSY
-``host_pending_swap``                 ``prt_host``           Swap strobe with a scene pending
-``host_irq``                          ``prt_host``           Interrupt asserted
-``host_record``                       ``prt_host``           Status record received
-``log_two_sources``                   ``prt_log``            Two or more entries in one clock
-``log_push_and_pop``                  ``prt_log``            Entry added in the clock of a pop
-``log_full``                          ``prt_log``            64 entries held
-``log_dropped``                       ``prt_log``            Entry dropped on a full log
-``ingress_overrange_pulse``           ``prt_ingress``        Pulse with overrange in the gate
-``ingress_gap_pulse``                 ``prt_ingress``        Pulse with a valid gap in the gate
-``ingress_envelope_miss``             ``prt_ingress``        Armed envelope gate that never opened
-``ingress_lane_mismatch``             ``prt_ingress``        Lane mismatch log entry
-``ingress_envelope_mode``             ``prt_ingress``        Tag issued in envelope mode
-``ingress_dc_tracking``               ``prt_ingress``        Tag issued with DC tracking on
-``coarse_release``                    ``prt_coarse``         Release marker
-``coarse_empty_tag``                  ``prt_coarse``         Empty tag accepted
-``coarse_seven_tags``                 ``prt_coarse``         Seven or more tags held
-``coarse_flush``                      ``prt_coarse``         Flush
-``coarse_release_d0``                 ``prt_coarse``         Release at D = 0
-``coarse_release_dmax``               ``prt_coarse``         Release at D = 16,384
-``taps_marker_with_set``              ``prt_taps``           Marker with its set
-``taps_marker_without_set``           ``prt_taps``           Marker played with an empty set
-``taps_set_late``                     ``prt_taps``           ``SET_LATE`` counted
-``taps_set_stale``                    ``prt_taps``           ``SET_STALE`` counted
-``taps_flush``                        ``prt_taps``           Flush
-``agc_saturation``                    ``prt_agc``            Saturated output lane
-``agc_cpi_auto``                      ``prt_agc``            CPI-first marker in automatic mode, not scene-first
-``agc_cpi_manual``                    ``prt_agc``            CPI-first marker in manual mode
-``agc_cpi_frozen``                    ``prt_agc``            CPI-first marker in frozen mode
-``agc_scene_first``                   ``prt_agc``            CPI-first marker of a new scene
-``timing_cw_trigger_update``          ``prt_flywheel``       CW update on an accepted trigger
-``timing_cw_internal_update``         ``prt_flywheel``       CW update of the internal source
-``timing_cw_flywheel_update``         ``prt_flywheel``       CW update that the flywheel issues for a missing
-                                                             trigger
-``timing_cw_offset_early``            ``prt_flywheel``       Update issued with a negative trigger offset
-``timing_cw_offset_late``             ``prt_flywheel``       Update issued with a positive trigger offset
-``timing_cw_gate_stop``               ``prt_flywheel``       Stop command of the CW gate
-``timing_cw_drain_disable``           ``prt_flywheel``       Flush ending a CW drain that a disable started
-``timing_cw_drain_lock_lost``         ``prt_flywheel``       Flush ending a CW drain that a loss of lock started
-``ingress_cw_gate_open``              ``prt_gate``           CW command that opens the gate
-``ingress_cw_update_join``            ``prt_gate``           CW command that finds the gate open, gate delay 0
-``ingress_cw_update_join_delayed``    ``prt_gate``           As above, with a nonzero gate delay
-``ingress_cw_gate_stop``              ``prt_gate``           Stop taken with the gate open, gate delay 0
-``ingress_cw_gate_stop_delayed``      ``prt_gate``           As above, with a nonzero gate delay
-``host_reject_mode``                  ``prt_host``           Rejected with MODE
-``host_reject_step_cw``               ``prt_host``           CW scene rejected with STEP
-``host_reject_range_cw_clutter``      ``prt_host``           CW scene rejected with RANGE for clutter on, every
-                                                             field in range
-``host_reject_range_notice``          ``prt_host``           Trigger-sourced CW scene rejected with RANGE, gate
-                                                             delay plus D below ``CW_NOTICE_MIN_CLOCKS``
-``host_cw_accepted``                  ``prt_host``           CW descriptor accepted
-``coarse_cw_join``                    ``prt_coarse``         Release of a tag that joins the running read
-``agc_cw_peak_restart``               ``prt_agc``            CW peak window restarted ahead of a CPI-first
-                                                             marker
-``agc_cw_cpi_start``                  ``prt_agc``            CPI-first marker of a CW scene at the AGC
-``taps_cw_move_up``                   ``prt_tap_prefetch``   Buffer exchange to a longer delay
-``taps_cw_move_down``                 ``prt_tap_prefetch``   Buffer exchange to a shorter delay
-``taps_cw_move_same``                 ``prt_tap_prefetch``   Buffer exchange to the same delay
-``taps_cw_spare_fill``                ``prt_tap_prefetch``   Idle buffer takes a word from a spare-slot read
-``taps_cw_first_word_carried``        ``prt_tap_prefetch``   Exchange whose previous group ends the first word
-                                                             of the idle buffer
-``taps_cw_pending_taken``             ``prt_tap_mac``        CW switch that activates the pending coefficients
-``taps_cw_write_at_switch``           ``prt_tap_mac``        CW switch in the clock of a new-set write
-====================================  =====================  ====================================================
+====================================  =========================  ====================================================
+Cover point                           Bound into                 Condition
+====================================  =========================  ====================================================
+``group_equal_same_clock``            ``prt_group``              Both lanes valid, in the window, equal delays
+``group_equal_then_next``             ``prt_group``              As above, then a hit on the same delay next clock
+``group_back_to_back_hit``            ``prt_group``              A lane hits a delay given in the previous clock
+``group_out_of_window``               ``prt_group``              A valid lane marked out of window
+``group_flush_with_sets``             ``prt_group``              Flush with sets in the queue
+``group_empty_set``                   ``prt_group``              Set written without contributions
+``group_set_dropped``                 ``prt_group``              Set with a dropped contribution
+``group_set_coef_sat``                ``prt_group``              Set with a saturated coefficient
+``group_queue_full``                  ``prt_group``              Eight sets queued
+``group_pop_with_write``              ``prt_group``              Pop in the clock a set is written
+``group_other_bin_same_clock``        ``prt_group``              Both lanes valid, in the window, equal delays in
+                                                                 different rate bins
+``group_other_bin_next``              ``prt_group``              A lane on a delay given in the previous clock, in
+                                                                 another rate bin
+``group_key_other_lane``              ``prt_group``              A lane on the key, with nonzero rates, that the
+                                                                 other lane gave in the previous clock
+``group_moment_saturation``           ``prt_group``              Slot read from the queue with a moment at its clamp
+                                                                 value
+``taps_rotated_saturation``           ``prt_tap_rotator``        Rotated saturation counted
+``taps_rotator_cut_short``            ``prt_tap_rotator``        Load before the report of the open pulse
+``taps_rotator_group_limit``          ``prt_tap_rotator``        Write at least ``ROT_LEAD`` + 65,536 clocks after
+                                                                 the load, with the group count held at 65,535.
+                                                                 Only a moving set writes that late
+``taps_rotator_still_after_moving``   ``prt_tap_rotator``        Set judged still four clocks after its load, the
+                                                                 set judged before it moving
+``taps_rotator_moving_after_still``   ``prt_tap_rotator``        Set judged moving four clocks after its load, the
+                                                                 set judged before it still
+``status_rotated_report``             ``prt_status``             Rotated report with a nonzero count
+``status_record_rotated``             ``prt_status``             Record with coefficient saturations after such a
+                                                                 report
+``status_hold_flushed``               ``prt_status``             Set header held ahead of its pulse and discarded
+                                                                 by a flush
+``status_two_held``                   ``prt_status``             Two set headers held ahead of their gate commands
+``timing_pulse``                      ``prt_timing``             Pulse strobe
+``timing_trigger_accepted``           ``prt_timing``             Trigger in the accept window
+``timing_glitch``                     ``prt_timing``             Glitch
+``timing_early``                      ``prt_timing``             Early trigger
+``timing_missing``                    ``prt_timing``             Flywheel pulse for a missing trigger
+``timing_late``                       ``prt_timing``             Late trigger
+``timing_lock_lost``                  ``prt_timing``             Loss of lock
+``timing_flush``                      ``prt_timing``             Flush command
+``timing_scene_swap``                 ``prt_timing``             Scene swap strobe
+``timing_scene_at_once``              ``prt_timing``             Scene activated at once
+``timing_cpi_first``                  ``prt_timing``             Compute command of a CPI-first pulse
+``host_desc_accepted``                ``prt_host``               Descriptor accepted
+``host_reject_crc``                   ``prt_host``               Rejected with CRC
+``host_reject_budget``                ``prt_host``               Rejected with BUDGET
+``host_reject_window``                ``prt_host``               Rejected with WINDOW
+``host_reject_step``                  ``prt_host``               Rejected with STEP
+``host_reject_range``                 ``prt_host``               Rejected with RANGE
+``host_reject_bus``                   ``prt_host``               Rejected with BUS
+``host_reject_busy``                  ``prt_host``               Rejected with BUSY
+``host_pending_swap``                 ``prt_host``               Swap strobe with a scene pending
+``host_irq``                          ``prt_host``               Interrupt asserted
+``host_record``                       ``prt_host``               Status record received
+``log_two_sources``                   ``prt_log``                Two or more entries in one clock
+``log_push_and_pop``                  ``prt_log``                Entry added in the clock of a pop
+``log_full``                          ``prt_log``                64 entries held
+``log_dropped``                       ``prt_log``                Entry dropped on a full log
+``ingress_overrange_pulse``           ``prt_ingress``            Pulse with overrange in the gate
+``ingress_gap_pulse``                 ``prt_ingress``            Pulse with a valid gap in the gate
+``ingress_envelope_miss``             ``prt_ingress``            Armed envelope gate that never opened
+``ingress_lane_mismatch``             ``prt_ingress``            Lane mismatch log entry
+``ingress_envelope_mode``             ``prt_ingress``            Tag issued in envelope mode
+``ingress_dc_tracking``               ``prt_ingress``            Tag issued with DC tracking on
+``coarse_release``                    ``prt_coarse``             Release marker
+``coarse_empty_tag``                  ``prt_coarse``             Empty tag accepted
+``coarse_seven_tags``                 ``prt_coarse``             Seven or more tags held
+``coarse_flush``                      ``prt_coarse``             Flush
+``coarse_release_d0``                 ``prt_coarse``             Release at D = 0
+``coarse_release_dmax``               ``prt_coarse``             Release at D = 16,384
+``taps_marker_with_set``              ``prt_taps``               Marker with its set
+``taps_marker_without_set``           ``prt_taps``               Marker played with an empty set
+``taps_set_late``                     ``prt_taps``               ``SET_LATE`` counted
+``taps_set_stale``                    ``prt_taps``               ``SET_STALE`` counted
+``taps_flush``                        ``prt_taps``               Flush
+``agc_saturation``                    ``prt_agc``                Saturated output lane
+``agc_cpi_auto``                      ``prt_agc``                CPI-first marker in automatic mode, not scene-first
+``agc_cpi_manual``                    ``prt_agc``                CPI-first marker in manual mode
+``agc_cpi_frozen``                    ``prt_agc``                CPI-first marker in frozen mode
+``agc_scene_first``                   ``prt_agc``                CPI-first marker of a new scene
+``timing_cw_trigger_update``          ``prt_flywheel``           CW update on an accepted trigger
+``timing_cw_internal_update``         ``prt_flywheel``           CW update of the internal source
+``timing_cw_flywheel_update``         ``prt_flywheel``           CW update that the flywheel issues for a missing
+                                                                 trigger
+``timing_cw_offset_early``            ``prt_flywheel``           Update issued with a negative trigger offset
+``timing_cw_offset_late``             ``prt_flywheel``           Update issued with a positive trigger offset
+``timing_cw_gate_stop``               ``prt_flywheel``           Stop command of the CW gate
+``timing_cw_drain_disable``           ``prt_flywheel``           Flush ending a CW drain that a disable started
+``timing_cw_drain_lock_lost``         ``prt_flywheel``           Flush ending a CW drain that a loss of lock started
+``ingress_cw_gate_open``              ``prt_gate``               CW command that opens the gate
+``ingress_cw_update_join``            ``prt_gate``               CW command that finds the gate open, gate delay 0
+``ingress_cw_update_join_delayed``    ``prt_gate``               As above, with a nonzero gate delay
+``ingress_cw_gate_stop``              ``prt_gate``               Stop taken with the gate open, gate delay 0
+``ingress_cw_gate_stop_delayed``      ``prt_gate``               As above, with a nonzero gate delay
+``host_reject_mode``                  ``prt_host``               Rejected with MODE
+``host_reject_step_cw``               ``prt_host``               CW scene rejected with STEP
+``host_reject_range_cw_clutter``      ``prt_host``               CW scene rejected with RANGE for clutter on, every
+                                                                 field in range
+``host_reject_range_notice``          ``prt_host``               Trigger-sourced CW scene rejected with RANGE, gate
+                                                                 delay plus D below ``CW_NOTICE_MIN_CLOCKS``
+``host_cw_accepted``                  ``prt_host``               CW descriptor accepted
+``coarse_cw_join``                    ``prt_coarse``             Release of a tag that joins the running read
+``agc_cw_peak_restart``               ``prt_agc``                CW peak window restarted ahead of a CPI-first
+                                                                 marker
+``agc_cw_cpi_start``                  ``prt_agc``                CPI-first marker of a CW scene at the AGC
+``taps_cw_move_up``                   ``prt_tap_prefetch``       Buffer exchange to a longer delay
+``taps_cw_move_down``                 ``prt_tap_prefetch``       Buffer exchange to a shorter delay
+``taps_cw_move_same``                 ``prt_tap_prefetch``       Buffer exchange to the same delay
+``taps_cw_spare_fill``                ``prt_tap_prefetch``       Idle buffer takes a word from a spare-slot read
+``taps_cw_first_word_carried``        ``prt_tap_prefetch``       Exchange whose previous group ends the first word
+                                                                 of the idle buffer
+``taps_cw_pending_taken``             ``prt_tap_mac``            CW switch that activates the pending coefficients
+``taps_cw_write_at_switch``           ``prt_tap_mac``            CW switch in the clock of a new-set write
+``group_keyed_next_sample``           ``prt_group``              A valid lane in the window with crossing index 0,
+                                                                 keyed one sample on from its delay
+``taps_step_up``                      ``prt_tap_rotator_steps``  Step decision with a tap moving to a longer delay
+``taps_step_down``                    ``prt_tap_rotator_steps``  Step decision with a tap moving to a shorter delay
+``taps_step_skipped``                 ``prt_tap_rotator_steps``  Instant skipped by the skip rule while a tap would
+                                                                 step at it
+``taps_step_turn_off``                ``prt_tap_rotator_steps``  Step decision with a tap turned off at the window
+                                                                 edge
+``taps_step_twice``                   ``prt_tap_rotator_steps``  Step decision with a tap that has already stepped in
+                                                                 its set
+``taps_step_several``                 ``prt_tap_rotator_steps``  Step decision with a tap moving by more than one
+                                                                 sample
+====================================  =========================  ====================================================
 
 5 Line and branch coverage
 ==========================

@@ -9,7 +9,8 @@ module prt_group_cover #(
     parameter int BIN_SHIFT_W = 5,
     parameter int BETA_W      = 28,
     parameter int MOMENT_W    = 32,
-    parameter int MOMENTS     = 24
+    parameter int MOMENTS     = 24,
+    parameter int CROSS_W     = 4
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -19,6 +20,8 @@ module prt_group_cover #(
     input logic        [                 1:0] i_out_of_window,
     input logic        [         DELAY_W-1:0] i_delay_0,
     input logic        [         DELAY_W-1:0] i_delay_1,
+    input logic        [         CROSS_W-1:0] i_crossing_0,
+    input logic        [         CROSS_W-1:0] i_crossing_1,
     input logic signed [          BETA_W-1:0] i_beta_0,
     input logic signed [          BETA_W-1:0] i_beta_1,
     input logic                               i_slot_valid,
@@ -89,6 +92,11 @@ module prt_group_cover #(
                      || (live[1] && valid_r[0] && i_delay_1 == delay_0_r)
                      || (live[1] && valid_r[1] && i_delay_1 == delay_1_r);
 
+  // Crossing index 0 marks a member keyed one sample on from its delay
+  logic keyed_next_sample;
+
+  assign keyed_next_sample = (live[0] && i_crossing_0 == '0) || (live[1] && i_crossing_1 == '0);
+
   logic other_bin_same_clock;
   logic other_bin_next;
   logic key_other_lane;
@@ -150,6 +158,8 @@ module prt_group_cover #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n) other_bin_next);
   group_key_other_lane :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) key_other_lane);
+  group_keyed_next_sample :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) keyed_next_sample);
   group_moment_saturation :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_valid && moment_clamped);
 
@@ -160,7 +170,8 @@ bind prt_group prt_group_cover #(
     .BIN_SHIFT_W($bits(i_rate_bin_shift)),
     .BETA_W     ($bits(i_contrib[0].beta)),
     .MOMENT_W   ($bits(o_setq_rd_data.c[0].re)),
-    .MOMENTS    (6 * $size(o_setq_rd_data.c))
+    .MOMENTS    (6 * $size(o_setq_rd_data.c)),
+    .CROSS_W    ($bits(i_contrib[0].crossing))
 ) group_cover (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -170,6 +181,8 @@ bind prt_group prt_group_cover #(
     .i_out_of_window ({i_contrib[1].out_of_window, i_contrib[0].out_of_window}),
     .i_delay_0       (i_contrib[0].delay_int),
     .i_delay_1       (i_contrib[1].delay_int),
+    .i_crossing_0    (i_contrib[0].crossing),
+    .i_crossing_1    (i_contrib[1].crossing),
     .i_beta_0        (i_contrib[0].beta),
     .i_beta_1        (i_contrib[1].beta),
     .i_slot_valid    (o_setq_rd_data.valid),
