@@ -121,14 +121,18 @@ RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build
 int cw_turned_off(const PulsePlay& play, Build build);
 
 // Coefficients of tap t for group g of an update whose switch is tap bank
-// group switch_group
+// group switch_group. A next switch cancels the steps whose exchange comes
+// at or after its lead start, and those taps play zero up to it.
 RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t switch_group,
                                 int64_t next_switch, Build build);
 
 // Rotated saturations of a CW update: every segment whose result plays, from
-// the one that holds the switch group up to the next switch, or to the end of
-// the update's gate part when no next switch is given, and before group end,
-// saturating at 65,535
+// the one that holds the switch group up to the next switch. Without a next
+// switch the update is the last of its run, and its segments count by the
+// pulsed rule with the gate close group (gate_width of the play, saturating
+// at 65,535) as the gate. A tap that the next switch silences counts the
+// results that its rotator writes. Only segments before group end count,
+// and the sum saturates at 65,535.
 int cw_rotator_saturations(const PulsePlay& play, int64_t switch_group, int64_t next_switch, Build build,
                            int64_t end = kGateOpen);
 
