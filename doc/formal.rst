@@ -165,60 +165,78 @@ switch     At the exchange the idle buffer of tap 0 holds the     BMC3         5
            word before the first group of the new delay, every
            unmasked read finds its word at the buffer head, and
            no buffer holds more than three words
+switch     At an integer-delay step of any subset of taps, only   BMC3         72     Pass    As above, step decisions taken from
+           the stepping taps start a lead and exchange their                                  free rotator outputs one at a time,
+           buffers, the exchange comes in the clock whose read                                away from CW leads and markers
+           group is the one before the instant group, a tap
+           takes its pending coefficients only after its
+           exchange and its pending write, and only the taps
+           that the decision names are turned off
+switch     A CW lead start during a step cancels it: from the     BMC3         56     Pass    As above, a CW lead free to start in
+           next clock no tap has a step main switch, exchange or                              any clock of a step, fill properties
+           coefficient switch to make, the taps that lose their                               left out
+           valid bit are the silenced ones, and the silenced set
+           holds the stepping and turned-off taps of the step
 =========  =====================================================  ===========  =====  ======  ======================================
 
-``make formal`` passed with ``JOBS=4`` in 154 seconds of wall time: all
-21 proof and cover tasks, then the seven harnesses in the simulator.
-Other jobs kept the load average of the 8-core machine between 25 and 30
-during the run. The following table gives the time of each task in that run.
+``formal/run.py --jobs 2`` ran every task of the main line with the
+integer-delay steps and before the step cancel (the RTL of commit
+``efd7bce``), which is how ``make formal`` runs them with ``JOBS=2``. Other
+jobs kept the load average of the 8-core machine between 18 and 23. Every
+task passed but ``switch/fill_tap0``, which reached depth 54 in the 480 s
+limit of the script and failed it. Run alone with no limit under the same
+load, that task passed at depth 56 in 1,580 s of wall time and 529 s of
+CPU time, which is above the limit on an idle machine as well. Once the
+step cancel had joined the main line (commit ``433053b``),
+``formal/run.py --jobs 2 --timeout 2400 switch`` ran the five tasks of the
+switch job again, at a load average between 20 and 39, and every task
+passed. The following table gives the time of each task in both runs.
 
-==========================  ======  ========
-Task                        Result  Time
-==========================  ======  ========
+==========================  ======  ========  ======================
+Task                        Result  Time      Time with the cancel
+==========================  ======  ========  ======================
 ``axil/cover``              Pass    2 s
 ``axil/prove``              Pass    5 s
-``coarse/bmc``              Pass    112 s
+``coarse/bmc``              Pass    57 s
 ``coarse/cover``            Pass    8 s
 ``fifo/cover_depth3``       Pass    1 s
 ``fifo/prove_depth3``       Pass    2 s
 ``fifo/prove_depth4``       Pass    3 s
-``flywheel/cover``          Pass    2 s
-``flywheel/prove``          Pass    4 s
-``flywheel/single``         Pass    2 s
-``group/cover``             Pass    30 s
-``group/prove_counts``      Pass    14 s
-``group/prove_pairs``       Pass    118 s
+``flywheel/cover``          Pass    3 s
+``flywheel/prove``          Pass    8 s
+``flywheel/single``         Pass    3 s
+``group/cover``             Pass    29 s
+``group/prove_counts``      Pass    12 s
+``group/prove_pairs``       Pass    96 s
 ``group/prove_queue``       Pass    17 s
-``group/prove_results``     Pass    126 s
-``log/cover_depth4``        Pass    2 s
-``log/prove_depth4``        Pass    40 s
+``group/prove_results``     Pass    96 s
+``log/cover_depth4``        Pass    1 s
+``log/prove_depth4``        Pass    29 s
 ``set_queue/cover_depth2``  Pass    2 s
-``set_queue/prove_depth2``  Pass    15 s
-``set_queue/prove_depth4``  Pass    28 s
-``set_queue/prove_depth8``  Pass    23 s
-==========================  ======  ========
-
-The longest task (``group/prove_results``) bounds the run on 8 cores with
-one task a core. The task times add up to 9 minutes, which bounds the
-run on 2 cores. Neither case was timed on an idle machine.
-
-The jobs ``spare`` and ``switch`` of continuous-wave mode were run with
-``formal/run.py --jobs 1 spare switch`` on the RTL of the tap bank as it
-joined the main line (commit ``3220be7``), one task at a time, with other
-jobs sharing the machine. The following table gives the time of each task.
-
-==========================  ======  ========
-Task                        Result  Time
-==========================  ======  ========
-``spare/cover``             Pass    1 s
+``set_queue/prove_depth2``  Pass    10 s
+``set_queue/prove_depth4``  Pass    14 s
+``set_queue/prove_depth8``  Pass    32 s
+``spare/cover``             Pass    2 s
 ``spare/prove``             Pass    2 s
-``switch/cover``            Pass    58 s
-``switch/fill_tap0``        Pass    312 s
-``switch/switch``           Pass    148 s
-==========================  ======  ========
+``switch/cancel``                             119 s, Pass
+``switch/cancel_cover``                       250 s, Pass
+``switch/cover``            Pass    148 s     211 s, Pass
+``switch/fill_tap0``        Fail    480 s     482 s, Pass
+``switch/switch``           Pass    305 s     349 s, Pass
+==========================  ======  ========  ======================
 
-``switch/fill_tap0`` is now the longest task of ``make formal``, within the
-480 s limit of ``formal/run.py`` by less than a third.
+``switch/fill_tap0`` passed with the cancel only because the second run was
+given 2,400 s a task, so ``make formal`` fails on it while it takes more
+than the 480 s limit. The grouper proofs with the crossing index in the
+slot key (``group/prove_pairs`` and ``group/prove_results``) are
+unbounded, by k-induction at depth 2, and the bounded tasks have the depths
+of the table above and of section 3. The cover task ``switch/cover``
+reached a filled idle buffer at a CW exchange in clock 50, the coefficient
+switch of a step of some but not all taps and of a step with a turned-off
+tap in clock 52, and a CW coefficient switch in clock 53. The cover task
+``switch/cancel_cover`` reached a cancel after the step's main switch in
+clock 48, a cancel after its exchange in clock 51 and a silenced turn-off
+in clock 52.
 
 3 Limits
 ========
@@ -259,6 +277,27 @@ groups of other frame phases, are checked only in simulation. The fill of
 every pair of delays and every frame phase is shown by the exhaustive
 check of the spare schedule in the Tap Bank specification, section 12.6,
 against the specification's rules rather than the RTL.
+
+The step properties of task ``switch`` hold for every subset of the copy's
+taps, with the new delays and the turn-offs free at each decision. The
+step outputs of the abstracted rotator are free as well, and the harness
+assumes of them only what the rotator states in the Tap Bank
+specification, section 13: one decision at a time, none while a CW lead or
+a marker is due or in progress, no tap both stepping and turned off, new
+delays up to DMAX, and one pending write for each stepping tap in the last
+four clocks of its step. The cover task reaches the coefficient switch of a
+step of some but not all taps, and of a step with a turned-off tap, in
+clock 52 after reset. Depth 72 therefore covers every step whose switch
+falls in clocks 52 to 72, which is a step decided at most 20 clocks after
+the earliest decision. It reaches no second step of a set and no step that
+follows a CW switch, which are checked only in simulation.
+
+The task ``cancel`` lets a CW lead start in any clock of a step, and the
+rotator then decides nothing from the lead start on. It leaves out the fill
+properties to stay within the limit of a task, and only ``cancel_cover``
+keeps them bound while it reaches its cover statements. A CW
+exchange that follows a cancel late in its step lies beyond these depths and
+is checked only in simulation (``unit_taps_cw_cancel_w`` and ``_m``).
 
 The grouper has no parameter for its slot count. Its conservation proof is
 unbounded, over the full delay and rate ranges, so it covers drops on slot
@@ -320,9 +359,10 @@ are on. The coefficient set queue and the coarse delay use the real RAM
 wrapper and macro models in simulation. The flywheel harness keeps the full
 PRI and early ranges in simulation and models the shadow coefficients and
 the scene path's busy flag, because the unit's own assertions check the
-shortest PRI and the compute handshake. All seven harnesses ran to the end
-with no assertion failure on seed 1 in the run of section 2, with the helper
-properties of section 1 as concurrent assertions.
+shortest PRI and the compute handshake. All nine harnesses ran to the end
+with no assertion failure on seed 1 (``make formal-sim``), with the helper
+properties of section 1 as concurrent assertions, both on the RTL before the
+step cancel and on that of commit ``433053b``.
 
 The ``switch`` harness reads the RTL rotator, MACs and tree in simulation.
 The abstraction files hold their module only when ``FORMAL`` is defined,
