@@ -65,8 +65,8 @@ lint-%:
 # The long random-scene lines would take most of the simulation time, so the
 # per-landing CI keeps one short full-range line, which measures the NRMSE
 # and phase targets, and the others run under make accuracy.
-ACCURACY_TESTS := top_full_cw_[wm]_*,top_full_cw_format_[wm]_*,top_full_doppler_[wm]_*,top_full_scenes_m_*,top_full_scenes_w_[1-7],top_rms_error_200_w_[1-7],top_moving_targets_*,top_phase_error_*,top_doppler_long_targets_*
-ACCURACY_LINES := ^(top_full_cw_[wm]_[0-7]|top_full_cw_format_[wm]_[0-7]|top_full_doppler_[wm]_[0-9]|top_full_scenes_m_[0-7]|top_full_scenes_w_[1-7]|top_rms_error_200_w_[1-7]|top_moving_targets_(2_)?[wm]|top_phase_error_[wm]|top_doppler_long_targets_[wm])$$
+ACCURACY_TESTS := top_full_cw_[wm]_*,top_full_cw_format_[wm]_*,top_full_doppler_[wm]_*,top_full_doppler_format_[wm],top_full_scenes_m_*,top_full_scenes_w_[1-7],top_rms_error_200_w_[1-7],top_moving_targets_*,top_phase_error_*,top_doppler_long_targets_*
+ACCURACY_LINES := ^(top_full_cw_[wm]_[0-7]|top_full_cw_format_[wm]_[0-7]|top_full_doppler_[wm]_[0-9]|top_full_doppler_format_[wm]|top_full_scenes_m_[0-7]|top_full_scenes_w_[1-7]|top_rms_error_200_w_[1-7]|top_moving_targets_(2_)?[wm]|top_phase_error_[wm]|top_doppler_long_targets_[wm])$$
 
 # The longest lines of the rest run under make long. Each but the 200-scene
 # line has a shorter line of the same case that stays in make test, and the

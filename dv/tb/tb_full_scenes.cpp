@@ -51,6 +51,12 @@ constexpr uint32_t kRotateLimit  = 79593;
 constexpr double kPhaseTarget    = 0.05;
 constexpr double kNrmseTarget    = 0.0025;
 
+// Whole fields of the format lines: 24-bit velocity words and the 40-bit
+// phase constant
+constexpr int32_t  kVelocityWordMin = -(int32_t(1) << 23);
+constexpr int32_t  kVelocityWordMax = (int32_t(1) << 23) - 1;
+constexpr uint64_t kPhaseWordMax    = (uint64_t(1) << 40) - 1;
+
 // Extended targets of the intra-pulse Doppler draw
 constexpr double kSpacingLow     = 1.0;
 constexpr double kSpacingHigh    = 4.0;
@@ -83,6 +89,7 @@ struct Variant {
   bool doppler = false;
   int bin_shift = 0;
   bool wide = false;
+  bool format = false;
   int scenes = 0;
 };
 
@@ -123,7 +130,7 @@ double turns_between(double a, double b) {
 // the amplitude so that the kept contributions of every pulse sum to at most
 // kFill of full scale. Fails when the scene does not fit the window or cannot
 // reach kFillLeast of full scale.
-bool place(Scene& s, int pulses, bool* too_wide) {
+bool place(Scene& s, int pulses, bool* too_wide, double headroom = 1.0) {
   const int spc = samples_per_clock(kBuild);
   *too_wide = false;
   s.amp_scale = 1;
@@ -166,7 +173,7 @@ bool place(Scene& s, int pulses, bool* too_wide) {
     for (const DoublePath& d : scene_paths_double(s, kBuild, k, roots)) single = std::max(single, d.magnitude);
   }
   if (kept_sum <= 0.0) return false;
-  double scale = std::min(kFill * kFullScale / kept_sum, kFill * kFullScale / single);
+  double scale = std::min(kFill * kFullScale / kept_sum, kFill * kFullScale / single) / headroom;
   scale = std::min(std::floor(scale), 65535.0);
   if (scale < 1.0 || scale * kept_sum < kFillLeast * kFullScale) return false;
   s.amp_scale = uint32_t(scale);
@@ -240,6 +247,14 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi, co
     d.carrier = uniform(1e9, 10e9);
     s.k_delay = uint64_t(std::llround(samples_per_metre * std::ldexp(1.0, 36)));
     s.k_phase = uint64_t(std::llround(2.0 * d.carrier / kLightSpeed * std::ldexp(1.0, 32)));
+    if (variant.format) {
+      s.k_phase = std::uniform_int_distribution<uint64_t>(1, kPhaseWordMax)(rng);
+      d.carrier = std::ldexp(double(s.k_phase), -32) * kLightSpeed / 2.0;
+    }
+    auto velocity = [&](double speed) {
+      if (variant.format) return int32_t(std::uniform_int_distribution<int32_t>(kVelocityWordMin, kVelocityWordMax)(rng));
+      return int32_t(std::llround(uniform(-speed, speed) * velocity_lsb));
+    };
     if (whole_cpi) {
       s.pri = uint32_t(pick(kPriMin, kPriMin + 360));
       s.cpi_len = kCpiPulses;
@@ -287,8 +302,8 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi, co
     double platform_y = uniform(kPlatformLow, kPlatformHigh);
     s.platform_x = std::llround(platform_x * kMetre);
     s.platform_y = std::llround(platform_y * kMetre);
-    s.platform_vx = int32_t(std::llround(uniform(-kPlatformSpeed, kPlatformSpeed) * velocity_lsb));
-    s.platform_vy = int32_t(std::llround(uniform(-kPlatformSpeed, kPlatformSpeed) * velocity_lsb));
+    s.platform_vx = velocity(kPlatformSpeed);
+    s.platform_vy = velocity(kPlatformSpeed);
 
     // Targets, scatterers and paths
     s.targets = uint32_t(full ? kMaxTargets : pick(1, variant.wide ? kWideTargets : kMaxTargets));
@@ -301,8 +316,8 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi, co
       } while (std::hypot(x - platform_x, y - platform_y) < kNearest + 2.0 * kScatterOffset);
       target.x = std::llround(x * kMetre);
       target.y = std::llround(y * kMetre);
-      target.vx = int32_t(std::llround(uniform(-kTargetSpeed, kTargetSpeed) * velocity_lsb));
-      target.vy = int32_t(std::llround(uniform(-kTargetSpeed, kTargetSpeed) * velocity_lsb));
+      target.vx = velocity(kTargetSpeed);
+      target.vy = velocity(kTargetSpeed);
       target.priority = uint32_t(pick(0, 255));
       target.scatterers = uint32_t(full ? kMaxScatterers : pick(1, kMaxScatterers));
       target.swerling = true;
@@ -330,8 +345,21 @@ Draw draw_scene(std::mt19937_64& rng, uint32_t id, bool full, bool whole_cpi, co
       extend(s, rng, full, variant);
     }
 
+    // The format lines leave room for a fraction extrapolated by h samples
+    // between steps, as the CW format lines do
+    double headroom = 1.0;
+    if (variant.format) {
+      double fastest = 0.0;
+      for (uint32_t t = 0; t < s.targets; ++t) {
+        fastest = std::max(fastest, std::hypot(double(s.target[t].vx), double(s.target[t].vy)));
+      }
+      double speed = (std::hypot(double(s.platform_vx), double(s.platform_vy)) + fastest) / velocity_lsb;
+      double span = std::min(double(samples_per_clock(kBuild)) * s.gate_width, double(kStepSamples));
+      headroom = 1.0 + 2.0 * (2.0 * speed / kLightSpeed) * span;
+    }
+
     bool too_wide = false;
-    if (place(s, d.pulses, &too_wide)) return d;
+    if (place(s, d.pulses, &too_wide, headroom)) return d;
     if (too_wide) half *= 0.9;
   }
   return Draw();
@@ -386,6 +414,7 @@ struct SceneFigures {
   uint32_t gate = 0;
   double drift = 0.0;
   double nrmse = 0.0;
+  double excursion = 0.0;
   DopplerTotals doppler;
 };
 
@@ -447,6 +476,38 @@ void for_segments(int tap, int delay, int64_t end, Visit visit) {
     if (from >= to) continue;
     visit(segment_time(start, delay, kBuild), from - delay, to - delay);
   }
+}
+
+// Largest distance of a kept member's fraction past 0 or 1, against the
+// tap's delay between its steps, over the transmit samples of the gate. The
+// fraction is linear between steps, so the ends of each interval hold it.
+double fraction_excursion(const BtSet& set, const std::vector<Member>& members, const Scene& scene) {
+  const int64_t spc = samples_per_clock(kBuild);
+  const int64_t played = spc * int64_t(scene.gate_width);
+  const StepPlan steps = step_plan(set.set, kBuild, step_timing(scene));
+  double largest = 0.0;
+  for (const Member& member : members) {
+    const Slot& slot = set.set.slot[size_t(member.slot)];
+    const std::vector<TapStep>& taps = steps.taps[size_t(member.slot)];
+    const double ideal = double(slot.delay) + member.fraction;
+    const double alpha = member.value->alpha;
+    int delay = slot.delay;
+    int64_t start = 0;
+    for (size_t n = 0; n <= taps.size(); ++n) {
+      const int64_t end = n < taps.size() ? spc * taps[n].group : INT64_MAX;
+      const int64_t from = std::max<int64_t>(start, delay);
+      const int64_t to = std::min<int64_t>(end, int64_t(delay) + played) - 1;
+      for (int64_t u : {from, to}) {
+        if (from > to) break;
+        double fraction = ideal + alpha * double(u - delay) - double(delay);
+        largest = std::max({largest, -fraction, fraction - 1.0});
+      }
+      if (n == taps.size() || taps[n].off) break;
+      delay = taps[n].delay;
+      start = end;
+    }
+  }
+  return largest;
 }
 
 // Carrier phase that the tap applies to each kept contribution at every
@@ -798,6 +859,7 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
       if (orphans) env.error(where + ": a kept contribution finds no slot of its key");
       if (rotator_saturations(set.set, s.gate_width, kBuild)) env.error(where + ": rotated coefficients saturate");
       doppler_pulse(set, members, s.gate_width, &scene_figures.doppler);
+      scene_figures.excursion = std::max(scene_figures.excursion, fraction_excursion(set, members, s));
       if (variant.wide) {
         BtSet zero_set = zero_model.compute(zero_scenes[size_t(scene_of[i])], command);
         bin_remainder(set, zero_set, int(s.rate_bin_shift), s.gate_width, &doppler);
@@ -844,7 +906,7 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
   // Figures by band of gate width, and the drift at which the misses start
   for (const SceneFigures& f : figures) add_phase(&doppler, f.doppler);
   std::array<int, kBandTop.size()> band_scenes{};
-  std::array<double, kBandTop.size()> band_nrmse{}, band_drift{};
+  std::array<double, kBandTop.size()> band_nrmse{}, band_mean{}, band_drift{}, band_excursion{};
   std::array<DopplerTotals, kBandTop.size()> band_phase{};
   double first_miss = std::numeric_limits<double>::infinity();
   double last_pass = 0.0;
@@ -855,10 +917,14 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
     bool miss = f.nrmse > kNrmseTarget || phase > kPhaseTarget;
     std::printf("%s scene %d: gate %u clocks, drift %.4f samples, NRMSE %.4f%%", label.c_str(), k, f.gate, f.drift,
                 100.0 * f.nrmse);
-    if (variant.doppler) std::printf(", phase within the pulse %.4f deg RMS", phase);
+    if (variant.doppler) {
+      std::printf(", phase within the pulse %.4f deg RMS, fraction excursion %.4f samples", phase, f.excursion);
+    }
     std::printf("%s\n", miss ? ", misses a target" : "");
     ++band_scenes[band];
     band_nrmse[band] = std::max(band_nrmse[band], f.nrmse);
+    band_mean[band] += f.nrmse;
+    band_excursion[band] = std::max(band_excursion[band], f.excursion);
     band_drift[band] = std::max(band_drift[band], f.drift);
     add_phase(&band_phase[band], f.doppler);
     if (miss) first_miss = std::min(first_miss, f.drift);
@@ -867,11 +933,13 @@ void full_scenes(Env& env, bool whole_cpi, const Variant& variant = Variant()) {
   for (size_t band = 0; band < kBandTop.size(); ++band) {
     uint32_t low = band ? kBandTop[band - 1] + 1 : 0;
     double phase = rms(band_phase[band].phase_square, band_phase[band].phase_count);
-    std::printf("%s band %u to %u clocks: %d scenes, worst NRMSE %.4f%% (target at most 0.25%%)", label.c_str(), low,
-                kBandTop[band], band_scenes[band], 100.0 * band_nrmse[band]);
+    double mean = band_scenes[band] ? band_mean[band] / band_scenes[band] : 0.0;
+    std::printf("%s band %u to %u clocks: %d scenes, worst NRMSE %.4f%%, mean %.4f%% (target at most 0.25%%)",
+                label.c_str(), low, kBandTop[band], band_scenes[band], 100.0 * band_nrmse[band], 100.0 * mean);
     if (variant.doppler) {
-      std::printf(", phase within the pulse %.4f deg RMS (target at most 0.05 deg RMS), largest drift %.4f samples",
-                  phase, band_drift[band]);
+      std::printf(", phase within the pulse %.4f deg RMS (target at most 0.05 deg RMS), largest drift %.4f samples, "
+                  "largest fraction excursion %.4f samples",
+                  phase, band_drift[band], band_excursion[band]);
     }
     std::printf("\n");
     if (variant.doppler && phase > kPhaseTarget) {
@@ -963,6 +1031,12 @@ void test_full_doppler(Env& env) { full_scenes(env, false, doppler_variant(false
 void test_full_doppler_cpi(Env& env) { full_scenes(env, true, doppler_variant(false)); }
 void test_full_doppler_wide(Env& env) { full_scenes(env, false, doppler_variant(true)); }
 
+void test_full_doppler_format(Env& env) {
+  Variant v = doppler_variant(false);
+  v.format = true;
+  full_scenes(env, false, v);
+}
+
 void test_full_scenes_short(Env& env) {
   Variant v;
   v.scenes = kShortScenes;
@@ -980,6 +1054,7 @@ Register r_full_cpi("full_scenes_cpi", test_full_scenes_cpi);
 Register r_full_doppler("full_doppler", test_full_doppler);
 Register r_full_doppler_cpi("full_doppler_cpi", test_full_doppler_cpi);
 Register r_full_doppler_wide("full_doppler_wide", test_full_doppler_wide);
+Register r_full_doppler_format("full_doppler_format", test_full_doppler_format);
 Register r_full_short("full_scenes_short", test_full_scenes_short);
 Register r_full_doppler_wide_short("full_doppler_wide_short", test_full_doppler_wide_short);
 
