@@ -11,7 +11,7 @@ Potto-RTS Known Issues
 
 Each line below is an open item with its reason, and each names the make
 target or document that shows it where one exists. None of them is a
-known data corruption or hang. Items 17, 26, 29 and 33 hold the known failures
+known data corruption or hang. Items 26, 29 and 33 hold the known failures
 of the test list that measure intra-pulse Doppler against the echo model, in
 pulsed and continuous-wave scenes, and item 37 those of the saturation count of
 the last update of a continuous-wave run ended by a disable.
@@ -81,23 +81,6 @@ No.   Item                                                            Reason or 
                                                                       on the M netlists of 347847c, of the first RTL of version
                                                                       1.1, of 639ead6 and of e32134a (Implementation report,
                                                                       section 7)
-17    Long gates at high range rates miss the NRMSE target of         The tap keeps one integer delay for the pulse and
-      intra-pulse Doppler against the echo model                      extrapolates a fraction that drifts past 0 or 1 (Numbers
-                                                                      specification, section 5.4). Over 200 scenes per build
-                                                                      with gates up to the WINDOW rule's limit, W misses in one
-                                                                      of 8 scenes above 8,192 clocks (0.64 % at 28,042 clocks
-                                                                      and a drift of 0.183 sample), and the misses start between
-                                                                      a drift of 0.108 and 0.183 sample. M has no miss up to its
-                                                                      largest drift of 0.028 sample. The gates up to 8,192
-                                                                      clocks and the phase target are met in both builds (``make
-                                                                      accuracy``, ``top_full_doppler_*`` on the RTL of
-                                                                      version 1.2, commit ``6733736``, Test plan, section 3.8).
-                                                                      Under a chirp over 0.6 of the sample rate and a gate of
-                                                                      32,000 clocks at 425 m/s the NRMSE is 8.9 % (W) and 2.2 %
-                                                                      (M) in a pulse whose fractions lie near an integer at the
-                                                                      middle (``top_doppler_long_targets_w``, ``_m``, on the
-                                                                      same commit, Test plan, section 3.13). These three lines
-                                                                      are listed as known
 18    The full-range scene lines, the 200-scene W test, the moving-   They keep the CI within its time on 2 cores (Test plan,
       target and port phase-error tests, the 400 full-range scenes    sections 8.6 and 8.8). Line 0 of the full-range W scenes
       with intra-pulse Doppler, ``top_doppler_long_targets``,         and of the 200-scene W test, ``top_enable_toggle`` and
@@ -152,43 +135,32 @@ No.   Item                                                            Reason or 
                                                                       at +170.5 ps (W) and +307.6 ps (M) of WC setup and +20.1
                                                                       ps and +21.9 ps of BC hold in ``make pnr`` (item 1;
                                                                       Implementation report, sections 3, 7 and 9)
-25    In continuous-wave mode the fraction drift of a fast target     The played length is the PRI, so a fraction leaves [0, 1]
-      spans the whole PRI, and the refresh of the set that would      by up to 0.21 sample at both ends of every update in W at
-      shorten it is evaluated in the models only                      a PRI of 38,400 clocks and 425 m/s (Numbers specification,
-                                                                      section 5.4). The first remedy, the integer delay and
-                                                                      fraction taken at the middle of the update, is built. A
-                                                                      second one, a refresh of the set in equal parts of at most
-                                                                      U_max clocks within a long update, was evaluated in the
-                                                                      bit-true and double-precision models on the scenes of item
-                                                                      33 and not built. Against the contributions that each part
-                                                                      kept, parts of at most 5,488 or 4,096 clocks bring every W
-                                                                      scene within 0.25 % (worst 0.199 % and 0.129 %), and 9,600
-                                                                      and 8,192 clocks leave 3 of 200 above (worst 0.425 %). A
-                                                                      third sample per lane with quadratic interpolation was not
-                                                                      evaluated, because the refresh meets the target. It is not
-                                                                      in the RTL because it changes the scene path's rate and
-                                                                      the update's set sequencing in the timing, coarse delay
-                                                                      and tap bank units, which needs its own plan and closure.
-                                                                      The evaluation also shows what such a plan must settle.
-                                                                      U_max = 4,096 gives parts as short as 2,048 clocks, under
-                                                                      the update time target plus the notice. A set computed at
-                                                                      the update strobe is released the gate delay plus D later,
-                                                                      so about (gate delay + D) / U sets of parts are in flight
-                                                                      against a set queue of 8. The grouper keeps a contribution
-                                                                      in one part and drops it in another in 7 W and 6 to 9 M
-                                                                      scenes of 200, which reach 2.3 % (W) and 6.9 % (M) against
-                                                                      the contributions that each update kept. These are found
-                                                                      by reasoning and the models, not measured on the RTL
-26    At a gate edge, a tap whose fraction is extrapolated places     The drift bound of the Numbers specification, section 5.4,
-      the first or last echo sample up to the excursion early or      holds for a smooth input, while the gated input steps at
-      late                                                            the gate edges. There the echo model's integer delay
-                                                                      differs from the tap's, and the output differs from it by
-                                                                      more than 1 % of the sample. ``top_doppler_probe_drift_w``,
-                                                                      ``_m`` (fractions more than a sample past 0 and 1 at the
-                                                                      format's largest velocity) and
-                                                                      ``top_doppler_probe_long_gate_w`` (0.2 sample at the gate
-                                                                      start, one output clock of 48,947) show it and are listed
-                                                                      as known
+25    In continuous-wave mode a fraction is extrapolated between the  Version 1.3 steps each tap's integer delay at instants
+      integer-delay steps of its tap, and an update shorter than the  16,384 samples apart (Numbers specification, section 5.4).
+      first step instant is not stepped                               The first step leaves a member extrapolated by at most
+                                                                      \|α\|·U_s/2 and later steps by at most \|α\|·U_s, 0.023
+                                                                      and 0.046 sample at 425 m/s, in place of the drift over
+                                                                      the whole PRI of version 1.2. An update with no instant
+                                                                      inside its skip bound (a PRI of at most 4,160 clocks in W
+                                                                      and 16,448 in M with no early trigger or offset) keeps the
+                                                                      drift of version 1.2 over its PRI, as item 29 shows. A
+                                                                      refresh of the set in parts of a long update was evaluated
+                                                                      in the models before the steps were chosen and was not
+                                                                      built. Its figures are kept in the Design review
+26    At a gate edge, the first or last echo sample of a moving       The tap's integer delay changes only at its step instants
+      contribution can differ from the echo model by more than 1 %    and the echo model's wherever the fraction crosses 0 or 1,
+      of the sample                                                   while the gated input steps at the gate edges. Where the
+                                                                      two delays differ at an edge, the tap interpolates across
+                                                                      the edge and the output leaves the 1 % tolerance of the
+                                                                      probe. On the RTL of version 1.3 (commit efd7bce), at the
+                                                                      format's largest velocity, ``top_doppler_probe_drift_w``
+                                                                      and ``_m`` have 6 of 31,380 and 4 of 31,394 output clocks
+                                                                      outside it, all at the gate edges of the two echoes, with
+                                                                      every output clock bit-exact with the bit-true model and
+                                                                      an NRMSE of 0.117 % (W) and 0.048 % (M). Both are listed
+                                                                      as known. ``top_doppler_probe_long_gate_w``, which showed
+                                                                      the effect on version 1.2, passes (NRMSE 0.044 %, Test
+                                                                      plan, section 3.19)
 27    The carrier phase of a moving contribution is applied at the    The echo model plays the transmit instant m − f, so each
       transmit sample of the tap's first sample                       contribution carries a constant phase offset of β·f, at
                                                                       most 0.0066° in W and 0.027° in M at 425 m/s and 10 GHz.
