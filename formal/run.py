@@ -90,7 +90,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=float, default=480.0,
+    # The fill proof of the switch job with the step properties takes some
+    # 530 CPU seconds alone, and the CI steps share the cores, so the wall
+    # clock limit leaves room for a fourfold slowdown
+    parser.add_argument("--timeout", type=float, default=2400.0,
                         help="seconds per task before it counts as failed")
     parser.add_argument("--record-costs", action="store_true",
                         help="write the CPU time of each task into the cost table")
