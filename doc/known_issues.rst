@@ -171,14 +171,18 @@ No.   Item                                                            Reason or 
                                                                       the added error of a wide bin over longer gates is
                                                                       measured only by ``top_doppler_probe_long_gate_*`` at one
                                                                       less shift per doubling
-29    The NRMSE target is missed in CW in W on a wideband input       ``top_cw_doppler_w`` gives 0.30 % (four targets up to 400
-                                                                      m/s) and ``top_cw_offset_w`` 0.38 % (±425 m/s) against
-                                                                      the double model on an impulse input, where fractions
-                                                                      cross 0 or 1 within an update (item 25). Every output
-                                                                      clock is bit-exact with the bit-true model, the carrier
-                                                                      phase stays within 0.018° to 0.033° RMS per contribution,
-                                                                      and the M lines give 0.065 % and 0.059 %. Both W lines
-                                                                      are listed as known
+29    The NRMSE target is missed in CW in W on a wideband input       On the RTL of version 1.3 (commit efd7bce)
+                                                                      ``top_cw_offset_w`` gives 0.380 % (±425 m/s) against the
+                                                                      double model on an impulse input, with every output clock
+                                                                      bit-exact with the bit-true model and a carrier phase of
+                                                                      0.031° and 0.033° RMS per target. Its PRI of 3,840 clocks
+                                                                      holds no step instant, so its fractions drift over the
+                                                                      whole update as on version 1.2 (item 25).
+                                                                      ``top_cw_doppler_w`` gave 0.30 % on version 1.2 and 0.228
+                                                                      % in the bit-true model of the steps (Test plan, section
+                                                                      3.18), and has not run on this RTL. The M lines gave 0.065
+                                                                      % and 0.059 % on version 1.2. Both W lines are listed as
+                                                                      known
 30    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
       switch                                                          scene before it, so ``top_cw_taps_move`` and
                                                                       ``top_cw_notice`` swap every two updates, and in between
@@ -190,32 +194,26 @@ No.   Item                                                            Reason or 
                                                                       taps. The bit-true tests cover the switches
 32    The bounded CW switch proofs reach only the first update        Depths 72 and 56 (Formal proofs, section 3). Later
       after reset                                                     switches are checked in simulation only
-33    Full-range continuous-wave scenes of W miss the NRMSE target    Over 200 scenes per build from the reference ranges, with
-      at PRIs above 10,000 clocks, and scenes at the format's         intra-pulse Doppler on and both update sources, every
-      velocities and carriers miss both targets                       output clock is bit-exact with the bit-true model. M meets
-                                                                      both targets (worst scene 0.166 %, phase within the update
-                                                                      0.0098° RMS). W meets the phase target (0.0092° RMS) and
-                                                                      misses the NRMSE target in 26 scenes, all at a PRI above
-                                                                      10,000 clocks, worst 1.93 % at a drift of 0.308 sample
-                                                                      (``make accuracy`` on the final RTL, f7134f8), because the
-                                                                      tap extrapolates the fraction from one integer delay over
-                                                                      the whole PRI (item 25). The W misses start at a drift of
-                                                                      0.049 sample, and the share of scenes that miss grows with
-                                                                      the drift: in the models, 0 of 58 scenes up to 0.025
-                                                                      sample, 1 of 58 up to 0.05, 5 of 48 up to 0.1, 13 of 28 up
-                                                                      to 0.2 and 7 of 8 above. With the refresh of item 25 no
-                                                                      scene misses below a drift of 0.046 sample over a part
-                                                                      (``make accuracy``, ``model_cw_refresh_w``, listed as
-                                                                      known for its parts of 9,600 and 8,192 clocks, and
-                                                                      ``model_cw_refresh_m``, passing; Numbers specification,
-                                                                      section 5.4). At the format's velocities (range rates up
-                                                                      to about 8,300 m/s) and carriers up to 38.4 GHz the worst
-                                                                      scene NRMSE is 64.8 % (W) and 17.2 % (M), and the phase
-                                                                      within the update 0.364° (W) and 0.410° (M) RMS, from a
-                                                                      drift of up to 5.3 samples and Doppler frequencies of up
-                                                                      to 1.55 MHz. ``make accuracy``, ``top_full_cw_w_*`` and
-                                                                      ``top_full_cw_format_*`` listed as known,
-                                                                      ``top_full_cw_m_*`` passing (Test plan, section 3.16)
+33    Full-range continuous-wave scenes of W missed the NRMSE target  Over 200 scenes per build from the reference ranges, on
+      at PRIs above 10,000 clocks on version 1.2, and scenes at the   the final RTL of version 1.2 (f7134f8), every output clock
+      format's velocities and carriers miss both targets              was bit-exact with the bit-true model. M met both targets
+                                                                      (worst scene 0.166 %, phase within the update 0.0098°
+                                                                      RMS), and W met the phase target (0.0092° RMS) and missed
+                                                                      the NRMSE target in 26 scenes, worst 1.93 % at a drift of
+                                                                      0.308 sample, because the tap extrapolated the fraction
+                                                                      over the whole PRI. At the format's velocities (range
+                                                                      rates up to about 8,300 m/s) and carriers up to 38.4 GHz
+                                                                      the worst scene NRMSE was 64.8 % (W) and 17.2 % (M) and
+                                                                      the phase within the update 0.364° and 0.410° RMS
+                                                                      (6733736). Version 1.3 bounds the extrapolation by its
+                                                                      steps (item 25), and none of these lines has a result on
+                                                                      its RTL yet (Test plan, section 3.19).
+                                                                      ``top_full_doppler_format_w`` and ``_m``, the pulsed lines
+                                                                      at the format's velocities and carriers, have not run
+                                                                      either. ``make accuracy``, ``top_full_cw_w_*``,
+                                                                      ``top_full_cw_format_*`` and ``top_full_doppler_format_*``
+                                                                      listed as known, ``top_full_cw_m_*`` passing (Test plan,
+                                                                      sections 3.8 and 3.16)
 34    The adder tree at one window copy does not elaborate in the     Its zero assignments by ``'{default: ...}`` are refused
       proof flow                                                      there, so the CW switch proof takes a stand-in tree with
                                                                       free outputs (Formal proofs, section 3). Synthesis and

@@ -602,10 +602,32 @@ key, when no two slots share a delay (shift 0) or no slot holds two rates
 (wide shift), when the phase within the pulse of a band of gate width
 exceeds 0.05° RMS, or when there is nothing to measure. Each line prints,
 for every scene, the gate width, the largest drift \|α\|·S·N of a kept
-contribution, the NRMSE and the phase within the pulse, then per band of
-gate width (up to 1,024 clocks, 1,025 to 8,192, and above 8,192) the worst
-NRMSE, the phase within the pulse and the largest drift, and the smallest
-drift of a scene that misses a target.
+contribution, the NRMSE, the phase within the pulse and the fraction
+excursion, then per band of gate width (up to 1,024 clocks, 1,025 to 8,192,
+and above 8,192) the worst and mean NRMSE, the phase within the pulse, the
+largest drift and the largest fraction excursion, and the smallest drift of
+a scene that misses a target.
+
+The fraction excursion is taken from the bit-true set and its step plan
+(Tap Bank specification, section 12), without the RTL. For every kept
+member of slot k, the fraction against the tap's current delay d is
+f + α·m + d_0 − d at transmit sample m, where d_0 is the slot's key delay
+and f the member's double fraction within it. The excursion is the largest
+distance of that fraction below 0 or above 1 over the transmit samples of
+the gate, taken at both ends of every interval between the tap's steps,
+because the fraction is linear between them. A turned-off tap is measured
+up to its turn-off.
+
+The lines ``top_full_doppler_format_w`` and ``top_full_doppler_format_m``
+(case ``full_doppler_format``, seeds 450 and 470) run 25 short scenes each
+with the draw of the other shift-0 lines, except that every velocity word
+is drawn over its whole 24-bit field and ``k_phase`` from 1 LSB over its
+whole 40-bit field, as in the CW format lines of section 3.16. To leave room
+for the extrapolated fractions, the amplitude scale is divided by 1 + 2h,
+with h = 2v/c·min(S·N, U_s), v the platform speed plus the fastest target
+speed and U_s the step interval of 16,384 samples. These scenes lie outside
+the reference ranges that the targets apply to, and the lines show the
+accuracy of the format there. They run under ``make accuracy``.
 
 The figures below are those of the sixteen lines of ``make accuracy`` and
 the two wide lines on the RTL of version 1.2 (commit ``6733736``), in
@@ -2491,6 +2513,106 @@ and a member is extrapolated over up to half of that, so its figure is far
 from the target, as the design review expects. ``top_cw_offset_w`` runs at a
 PRI of 3,840 clocks, below the first instant of W (4,096 groups), so its
 crossings are never stepped and its figure stays above the target.
+
+3.19 Accuracy on the RTL of version 1.3
+---------------------------------------
+
+The lines of this section ran on the integrated RTL of version 1.3 (commit
+``efd7bce``), in which every tap steps its integer delay at the instants of
+its set, with the testbench of the same tree and the changes of section 3.8
+(band means, fraction excursion and the format lines). They belong to
+``make accuracy``, except the directed probes and ``top_doppler_long_*``,
+which belong to ``make test``. The first call of the runner took the sixteen
+Doppler lines with three jobs (``dv/run_tests.py --sim simulator --jobs 3
+--only top_full_doppler_...``). It ran M lines first and was stopped after
+three of them had ended, so that the W lines could run. Every other line ran by a call of its
+own (``--jobs 1 --only LINE``), three lines at a time, and the last six
+probes by one call with three jobs. The machine was shared
+at a load average of 15 to 42 on 8 cores, so each line had 35 to 40 % of a
+core and took 1.5 to 2 times the CPU time of its run on version 1.2 (section
+3.12). Wall and CPU times are those that the runner printed.
+
+Every line that finished compared every output clock with the bit-true model
+and found no difference, and simulated exactly the clocks of its run on
+version 1.2, because the draws have not changed. The following table gives
+the full-range lines, with the largest fraction excursion of each line in
+samples.
+
+========================  ======  ============  ===========  ==========  =========  ========  =======  =======
+Line                      Result  NRMSE, worst  NRMSE, mean  Phase, RMS  Excursion  Wall (s)  CPU (s)  Clocks
+========================  ======  ============  ===========  ==========  =========  ========  =======  =======
+``top_full_doppler_w_2``  Pass    0.012 %       0.0043 %     0.0084°     0.0063     1,426     523      616,713
+``top_full_doppler_w_3``  Pass    0.014 %       0.0034 %     0.0099°     0.0002     1,479     526      614,917
+``top_full_doppler_w_5``  Pass    0.050 %       0.0062 %     0.0111°     0.0118     1,438     535      660,307
+``top_full_doppler_m_2``  Pass    0.023 %       0.0054 %     0.0090°     0.0078     1,712     604      686,007
+========================  ======  ============  ===========  ==========  =========  ========  =======  =======
+
+``top_full_doppler_m_0`` and ``_m_1`` (case ``full_doppler_cpi``) reached
+the runner's limit of 1,800 s of wall time after 634 and 639 s of CPU time
+and were stopped, so they have no result on this RTL. They passed on version
+1.2 in 552 and 471 s of CPU time.
+
+The following table gives the Doppler lines that finished by band of gate width.
+
+=================  ======  ===========  ============  ==========  =============  =========  ======
+Band, build        Scenes  NRMSE, mean  NRMSE, worst  Phase, RMS  Largest drift  Excursion  Misses
+=================  ======  ===========  ============  ==========  =============  =========  ======
+Up to 1,024, W     47      0.0026 %     0.0086 %      0.0100°     0.008          0.0008     0
+1,025 to 8,192, W  23      0.0060 %     0.016 %       0.0111°     0.032          0.0107     0
+Above 8,192, W     5       0.017 %      0.050 %       0.0154°     0.183          0.0118     0
+Up to 1,024, M     12      0.0029 %     0.0073 %      0.0107°     0.001          0.0000     0
+1,025 to 8,192, M  11      0.0062 %     0.012 %       0.0081°     0.009          0.0048     0
+Above 8,192, M     2       0.016 %      0.023 %       0.0113°     0.024          0.0078     0
+=================  ======  ===========  ============  ==========  =============  =========  ======
+
+The worst scene of ``top_full_doppler_w_5`` (scene 0, gate of 28,042
+clocks, drift 0.183 sample), which missed the NRMSE target on version 1.2
+with 0.64 %, gives 0.050 % here, with a fraction excursion of 0.012 sample.
+Every excursion lies within the bound of the Numbers specification, section
+5.4 (0.035 sample at the largest range rate of these lines, 321.5 m/s).
+The phase within the pulse meets its target in every band, and the phase
+figure of a band is the largest of the lines' figures for that band.
+
+No full-range CW line has a result on this RTL. At 06:00 UTC every process
+of the run was ended from outside by a termination signal, which stopped
+``top_full_cw_w_7`` at scene 8 of 25, ``top_full_doppler_w_4`` after 728 s
+and ``top_doppler_probe_long_gate_m`` after 77 s, and none of them was run
+again. The CW lines keep the status and figures of version 1.2 (section
+3.16) until they run on this RTL.
+
+The following table gives the directed lines that measure intra-pulse
+Doppler against the echo model. Every one compared every output clock with
+the bit-true model and found no difference.
+
+==================================  ======  ===============================================  ========================
+Line                                Result  Figure on version 1.3                            Version 1.2
+==================================  ======  ===============================================  ========================
+``top_doppler_long_targets_w``      Pass    NRMSE 0.040 % (worst pulse), phase 0.0328° RMS   Known, 8.9 %
+``top_doppler_long_targets_m``      Pass    NRMSE 0.054 % (worst pulse), phase 0.0384° RMS   Known, 2.2 %
+``top_doppler_probe_long_gate_w``   Pass    NRMSE 0.044 % over a gate of 36,256 clocks       Known
+``top_doppler_probe_drift_w``       Known   6 of 31,380 clocks outside 1 % at the gate       Known
+                                            edges, NRMSE 0.117 %
+``top_doppler_probe_drift_m``       Known   4 of 31,394 clocks outside 1 % at the gate       Known
+                                            edges, NRMSE 0.048 %
+``top_cw_offset_w``                 Known   NRMSE 0.380 %, phase 0.031° and 0.033° RMS       Known, 0.38 %
+==================================  ======  ===============================================  ========================
+
+The long-gate lines took 216 and 219 s (73 and 72 s of CPU time) and the
+long-gate probe 76 s. ``top_cw_offset_w`` runs at a PRI of 3,840 clocks,
+which holds no step instant, so its figure is that of version 1.2 (Known
+issues, item 29). The probes ``moments``, ``rate_limits``, ``shift_range``,
+``step_swap``, ``busy``, ``envelope`` and ``envelope_drain`` of both builds and
+``long_gate_m`` (NRMSE 0.047 %) passed in 17 to 165 s each.
+
+The following lines of the accuracy run did not run on this RTL:
+lines 0, 1, 6 and 7 of ``top_full_doppler_w`` and lines 3 to 7 of
+``top_full_doppler_m``, every ``top_full_cw_*`` and ``top_full_cw_format_*``
+line, both ``top_full_doppler_format`` lines, every feature-off line of
+section 3.7 (``top_full_scenes_*``, ``top_rms_error_200_w_*``,
+``top_moving_targets_*`` and ``top_phase_error_*``), ``top_cw_doppler_*``,
+``top_cw_offset_m``, ``top_doppler_long_w`` and ``_m``, and the probes
+``swap_saturation``, ``long_products``, ``quick_rearm``,
+``swap_to_still``, ``rearm_cpi`` and ``lock_rearm`` of both builds.
 
 4 Cover points
 ==============
