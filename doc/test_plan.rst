@@ -2957,6 +2957,69 @@ the share of the machine's memory that could be given to it. The figures of
 the changed lines against the rest over the whole set are therefore not
 measured.
 
+7.5 Integer-delay steps
+-----------------------
+
+The RTL of the steps is taken as every line added or changed since commit
+``b2ffcbc``, the package change that started them. Its lines and branches
+must be covered as those of the rest of the RTL are, and the seven cover
+points of the steps in section 4 (``group_keyed_next_sample`` and the six
+``taps_step_*`` points) must be hit.
+
+The grouper testbench (``group_w``), the rotator testbench (``rotator_w``)
+and the tap bank smoke cases (``taps_smoke_w``, with the lines
+``unit_taps_steps_w`` and ``unit_taps_cw_steps_w``) were run through
+``coverage.py --only rotator_w,group_w,taps_smoke_w --new-since b2ffcbc`` on
+the RTL before the step cancel (commit ``efd7bce``). Every run passed, and
+every one of the seven cover points was hit. The following table gives
+their counts.
+
+=============================  =====
+Cover point                    Count
+=============================  =====
+``group_keyed_next_sample``    8,186
+``taps_step_up``               83
+``taps_step_down``             100
+``taps_step_skipped``          5
+``taps_step_turn_off``         28
+``taps_step_twice``            94
+``taps_step_several``          79
+=============================  =====
+
+The following table gives the line and branch figures of that run, with the
+exclusions of section 5. They cover only the files that these three
+testbenches reach (the grouper, the tap bank and the common modules that
+they hold) and are no measure of the whole RTL.
+
+===========================  ====================  ====================
+Part                         Lines                 Branches
+===========================  ====================  ====================
+Changed since ``b2ffcbc``    246 of 246, 100.0 %   187 of 187, 100.0 %
+Rest                         978 of 983, 99.5 %    699 of 702, 99.6 %
+===========================  ====================  ====================
+
+Before the exclusions the run left four lines and four branches of the
+changed RTL uncovered, all of them limit arms of the two clamp functions
+of a step update in ``prt_tap_rotator_channel.sv`` (``clamp32`` and
+``clamp_step``). Both end in ``return``, which the simulator never counts,
+as for the clamp functions already excluded, so both were excluded with
+that reason. The rotator testbench counts 1,300 saturations of step
+updates, each checked against the model.
+
+The whole coverage set (``coverage.py --jobs 3 --new-since b2ffcbc``, as
+``make coverage`` runs it with ``JOBS=3``) was started on the merged RTL with
+the step cancel (commit ``a52a7b6``) and had not finished 32 minutes later,
+when the figures of this section were taken, at a load average of 20 to 39
+on the 8-core machine. Its top-level lines had written no data by then. The
+unit benches ``group_m``, ``group_smoke_m``, ``taps_m`` and
+``taps_smoke_m`` had finished, but for the ``cw_cancel`` run of
+``taps_smoke_m``, which was terminated from outside the run and wrote no
+data, as was the build of ``taps_w``. Their data, merged with
+``--report-only``, hit ``group_keyed_next_sample`` and four of the six step
+points in build M, and ``taps_step_twice`` and ``taps_step_several`` were
+not hit there. The line and branch figures of the whole RTL and of the lines
+changed since ``b2ffcbc`` over the whole set were therefore not measured.
+
 8 CI run time
 =============
 
@@ -3863,3 +3926,109 @@ sat strategy failed it as well.
 Row 57 was proved again after
 ``prt_gate.sv`` changed, with the same result, and row 56 was killed
 again.
+
+9.6 Rows of the integer-delay steps
+-----------------------------------
+
+Rows 67 to 76 were drawn from the lines that the integer-delay steps added or
+changed since commit ``b2ffcbc``, the package change that started them, in
+the amplitude unit, the grouper and the rotator and tap bank files. The
+210 candidate lines (24 of the amplitude unit, 24 of the grouper and 162 of
+the tap bank) gave eight rows in proportion, one each to the amplitude unit
+and the grouper and six to the tap bank, four of them control rows. Each
+draw was committed before any of its rows was run. Row 70 did not build and
+moved to the removed rows, and row 75 was drawn in its place. The cancel of
+a step at a CW lead start then changed the line of row 75, which moved to
+the removed rows as well, and row 76 was drawn from the changed lines of
+the merged RTL, which hold the cancel. The following table gives the calls.
+
+=======  ===========  ====================================  ====  =======  ================
+Rows     ``UNITS``    ``FILES``                             Rows  Control  ``SEED``
+=======  ===========  ====================================  ====  =======  ================
+67       amp          all of the unit                       1     0        ``steps-rows``
+68       group        all of the unit                       1     1        ``steps-rows``
+69-74    taps         ``taps/prt_tap_rotator*.sv``,         6     3        ``steps-rows``
+                      ``taps/prt_taps.sv``
+75       taps         as above                              1     1        ``steps-rows-2``
+76       taps         as above                              1     1        ``steps-rows-3``
+=======  ===========  ====================================  ====  =======  ================
+
+Each call had the form ``make mutants-draw UNITS=taps COUNT=6 CONTROL=3
+SEED=steps-rows SINCE=b2ffcbc FILES="taps=taps/prt_tap_rotator*.sv
+taps=taps/prt_taps.sv" TESTS="taps=unit_rotator_w
+prt_taps.sv=unit_taps_steps_w"``. Row 76 changes the early window of the
+skip rule, which only a CW set uses, so its test was set to
+``unit_taps_cw_steps_w`` before the row was committed. The following table
+gives the result of each row.
+
+===  ====================================  =======  ==================================  ==================================
+Row  File                                  Kind     Fault                               Result
+===  ====================================  =======  ==================================  ==================================
+67   ``amp/prt_amp_lane.sv``               data     ``-`` to ``+`` in the depth of the  Killed by ``unit_amp_w``
+                                                    key delay line
+68   ``group/prt_group_match.sv``          control  ``||`` to ``&&`` in the clear of    Killed by ``unit_group_w``
+                                                    the member counts
+69   ``taps/prt_tap_rotator_steps.sv``     control  ``==`` to ``!=`` in the end of the  Killed by ``unit_rotator_w``
+                                                    step window
+71   ``taps/prt_tap_rotator_channel.sv``   control  ``+`` to ``-`` in the operand sum   Killed by ``unit_rotator_w``
+                                                    of a step
+72   ``taps/prt_tap_rotator.sv``           data     Time origin of a step formed as a   Killed by ``unit_rotator_w``
+                                                    sum
+73   ``taps/prt_tap_rotator_channel.sv``   data     ``^`` to ``&`` in the moment term   Killed by ``unit_rotator_w``
+                                                    of a step
+74   ``taps/prt_tap_rotator_channel.sv``   data     Upper limit of ``clamp32`` taken    Equivalent,
+                                                    two bits wider                      ``prt_tap_rotator_channel``
+76   ``taps/prt_taps.sv``                  control  ``&&`` to ``||`` in the early       Killed by ``unit_taps_cw_steps_w``
+                                                    window of the skip rule
+===  ====================================  =======  ==================================  ==================================
+
+The rows were run with ``dv/mutants/mutants.py run`` and a table that holds
+only them, first on the RTL before the step cancel and again, once the
+cancel had joined, on the merged RTL of commit ``a52a7b6``, with the same
+results. Row 75 (``==`` to ``!=`` in the end of a step in ``prt_taps.sv``)
+was killed by ``unit_taps_steps_w`` on the first RTL before its line
+changed. Row 67 delays the key of every contribution, which the amplitude
+testbench finds against the bit-true model. Row 68 keeps the member counts
+of one set into the next, and the grouper's assertion that the member
+counts add up to the accumulated contributions fails. Row 69 stops the
+saturation count of a tap turned off at the window edge before its step
+window ends, so the rotator testbench finds a saturation count of zero
+where the model counts two. Rows 71 to 73 give wrong coefficients
+at or after the first step, which the rotator testbench compares with the
+model. Row 76 gives a CW set of the internal source the early window of the
+scene, which skips an instant that must step, and the tree output of the
+tap bank differs from the expected one.
+
+Row 74 returns ``MOMENT_TOP[MOMENT_W+1:0]`` where the function returns
+``MOMENT_W`` bits, so the two extra bits are dropped again and the logic
+does not change. It passed ``unit_rotator_w`` and was proved equivalent on
+``prt_tap_rotator_channel`` by eqy, with 1,632 partitions.
+
+The steps changed ``prt_tap_rotator_lane.sv``, ``prt_tap_rotator_channel.sv``,
+``prt_status.sv`` and ``prt_gate.sv`` since commit ``62086ea``, so the
+proved rows 17, 35, 36, 38, 47 and 57 were proved again with row 74, on the
+RTL before the cancel, which changed none of these files. The window file
+of row 66 did not change, and its proof was not run. The following table
+gives the result and the wall-clock time of each proof. Other jobs kept the
+load average of the 8-core machine between 18 and 39.
+
+===  ===========================  ==================================  ============  ======  ======
+Row  Module                       Fault                               Result        Wall    CPU
+===  ===========================  ==================================  ============  ======  ======
+17   ``prt_status``               Gate index slice two bits wider     Equivalent    529 s   175 s
+35   ``prt_tap_rotator_lane``     ``<`` to ``<=`` in the local time   Equivalent    1350 s  452 s
+                                  clamp
+36   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp18``      Not finished  --      --
+38   ``prt_tap_rotator_lane``     W0 register array two elements      Equivalent    1081 s  384 s
+                                  wider
+47   ``prt_tap_rotator_channel``  ``>`` to ``>=`` in ``clamp24``      Equivalent    453 s   288 s
+57   ``prt_gate``                 Reset value of the CW flag          Equivalent    89 s    36 s
+74   ``prt_tap_rotator_channel``  Upper limit of ``clamp32`` two      Equivalent    890 s   298 s
+                                  bits wider
+===  ===========================  ==================================  ============  ======  ======
+
+The lane rows were proved over 2,796 partitions each, the channel rows over
+1,632, row 17 over 807 and row 57 over 201. The proof of row 36 had proved
+1,469 of its 1,632 partitions, with none failed, when the session's time
+ran out, so row 36 is not yet proved on the RTL of the steps and ``make
+mutants-prove`` has not been run as a whole on it.
