@@ -3008,13 +3008,13 @@ updates, each checked against the model.
 
 The whole coverage set (``coverage.py --jobs 3 --new-since b2ffcbc``, as
 ``make coverage`` runs it with ``JOBS=3``) was started on the merged RTL with
-the step cancel (commit ``a52a7b6``) and had not finished 32 minutes later,
-when the figures of this section were taken, at a load average of 20 to 39
-on the 8-core machine. Its top-level lines had written no data by then. The
+the step cancel (commit ``a52a7b6``), at a load average of 20 to 39 on the
+8-core machine, and was terminated from outside the run some 30 minutes
+later, before its top-level lines had written any data. The
 unit benches ``group_m``, ``group_smoke_m``, ``taps_m`` and
 ``taps_smoke_m`` had finished, but for the ``cw_cancel`` run of
-``taps_smoke_m``, which was terminated from outside the run and wrote no
-data, as was the build of ``taps_w``. Their data, merged with
+``taps_smoke_m``, which was terminated with the run and wrote no data, as
+was the build of ``taps_w``. Their data, merged with
 ``--report-only``, hit ``group_keyed_next_sample`` and four of the six step
 points in build M, and ``taps_step_twice`` and ``taps_step_several`` were
 not hit there. The line and branch figures of the whole RTL and of the lines
@@ -4029,6 +4029,6 @@ Row  Module                       Fault                               Result    
 
 The lane rows were proved over 2,796 partitions each, the channel rows over
 1,632, row 17 over 807 and row 57 over 201. The proof of row 36 had proved
-1,469 of its 1,632 partitions, with none failed, when the session's time
-ran out, so row 36 is not yet proved on the RTL of the steps and ``make
+1,469 of its 1,632 partitions, with none failed, when it was terminated
+from outside the run, so row 36 is not yet proved on the RTL of the steps and ``make
 mutants-prove`` has not been run as a whole on it.
