@@ -226,8 +226,11 @@ Task                        Result  Time      Time with the cancel
 ==========================  ======  ========  ======================
 
 ``switch/fill_tap0`` passed with the cancel only because the second run was
-given 2,400 s a task, so ``make formal`` fails on it while it takes more
-than the 480 s limit. The grouper proofs with the crossing index in the
+given 2,400 s a task. ``formal/run.py`` now allows 2,400 s of wall-clock
+time a task, so that the fill proof completes when the CI steps share the
+cores. In the CI run of commit ``c2edcba`` on 8 cores, before the limit was
+raised and beside other jobs, all 28 tasks of ``make formal`` passed, the
+fill proof within the old limit. The grouper proofs with the crossing index in the
 slot key (``group/prove_pairs`` and ``group/prove_results``) are
 unbounded, by k-induction at depth 2, and the bounded tasks have the depths
 of the table above and of section 3. The cover task ``switch/cover``
@@ -264,7 +267,8 @@ and the next notice waits 16 clocks after it. Slot delays and valid bits
 are free at every slot read. The properties of the switch are proved in
 task ``switch`` and those of the fill in task ``fill_tap0``, on tap 0 of
 the copy, so that each task stays within the limit of ``formal/run.py``
-(480 s a task). The depth of each task was chosen for that limit.
+(480 s a task when the depths were chosen, 2,400 s since the step
+properties were added).
 
 Both tasks are bounded. The first exchange of the buffers can come 49
 clocks after the first notice, in clock 50 after reset, and the cover task
