@@ -94,11 +94,9 @@ No.   Item                                                            Reason or 
                                                                       ``f7134f8``. With the draw over the whole gate range,
                                                                       ``top_full_scenes_w_2`` and ``_m_0`` passed on the RTL of
                                                                       the middle reference and the other 13 feature-off lines on
-                                                                      version 1.2 (Test plan, section 3.7). Every other line ran
-                                                                      on the RTL of version 1.2 (commit ``6733736``, Test plan,
-                                                                      section 3.12). All of them passed but
-                                                                      ``top_full_doppler_w_5`` and ``top_doppler_long_targets``,
-                                                                      which are listed as known (item 17)
+                                                                      version 1.2 (Test plan, section 3.7). On the RTL of the
+                                                                      integer-delay steps only the lines of Test plan, section
+                                                                      3.19 have run (item 41)
 19    The event counters ``DROPPED`` and ``COEF_SAT`` also count a    The status record counts only the sets of pulses that were
       set that a drain flushed before it was played                   issued (Interface specification, section 3.8), while the
                                                                       counters count every set the grouper and the rotators
@@ -170,18 +168,16 @@ No.   Item                                                            Reason or 
                                                                       the added error of a wide bin over longer gates is
                                                                       measured only by ``top_doppler_probe_long_gate_*`` at one
                                                                       less shift per doubling
-29    The NRMSE target is missed in CW in W on a wideband input       On the RTL of version 1.3 (commit efd7bce)
-                                                                      ``top_cw_offset_w`` gives 0.380 % (±425 m/s) against the
+29    The NRMSE target is missed in CW in W on a wideband input at    On the RTL of version 1.3 (commit efd7bce)
+      a PRI that holds no step instant                                ``top_cw_offset_w`` gives 0.380 % (±425 m/s) against the
                                                                       double model on an impulse input, with every output clock
                                                                       bit-exact with the bit-true model and a carrier phase of
                                                                       0.031° and 0.033° RMS per target. Its PRI of 3,840 clocks
                                                                       holds no step instant, so its fractions drift over the
-                                                                      whole update as on version 1.2 (item 25).
-                                                                      ``top_cw_doppler_w`` gave 0.30 % on version 1.2 and 0.228
-                                                                      % in the bit-true model of the steps (Test plan, section
-                                                                      3.18), and has not run on this RTL. The M lines gave 0.065
-                                                                      % and 0.059 % on version 1.2. Both W lines are listed as
-                                                                      known
+                                                                      whole update as on version 1.2 (item 25). It is listed as
+                                                                      known. ``top_cw_doppler_w``, known on version 1.2 at
+                                                                      0.30 %, passes at 0.228 % on the integrated RTL of the
+                                                                      steps before the cancel (``make test``)
 30    A scene swap moves every tap far only at every second CW        A new scene's bank is freed by the first release of the
       switch                                                          scene before it, so ``top_cw_taps_move`` and
                                                                       ``top_cw_notice`` swap every two updates, and in between
@@ -240,6 +236,19 @@ No.   Item                                                            Reason or 
                                                                       Bank specification, section 13.3.1). The echo model keeps
                                                                       these paths, so the output differs from it in those
                                                                       groups
+41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make synth`` of both
+                                                                      tops, ``make gate``, the full coverage run with its
+                                                                      figures, ``make mutants-prove`` as a whole (rows 17, 35,
+                                                                      38, 47, 57 and 74 were proved, row 36 stopped unfinished),
+                                                                      and the CI time on 2 cores. Of ``make accuracy``, the
+                                                                      full-range CW lines, the feature-off lines, the format
+                                                                      lines and 12 of the 16 full-range Doppler lines (Test
+                                                                      plan, section 3.19). The layouts of the changed units are
+                                                                      given in the Implementation report as far as they ran.
+                                                                      In the bit-true model against the double-precision
+                                                                      model, 200 full-range CW scenes per build gave a worst
+                                                                      NRMSE of 0.103 % (W) and 0.168 % (M), which the RTL lines
+                                                                      have not yet measured
 ====  ==============================================================  ==========================================================
 
 2 CI run time
