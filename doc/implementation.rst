@@ -903,13 +903,165 @@ gate close was synthesized in the same way, with the figures in the Tap
 Bank specification, section 11.9. Neither unit was laid out again, and the
 top was not synthesized on this RTL.
 
-10 Not run
+10 Version 1.3
+==============
+
+10.1 Runs
+---------
+
+Version 1.3 adds the integer-delay steps. Since version 1.2 (f7134f8) the
+RTL changed in ``prt_amp`` (crossing index), ``prt_group`` (crossing in the
+slot key, signed weights), ``prt_status`` (members turned off at the window
+edge), ``prt_ingress`` (DC hold through a CW run, with its gate module) and
+the tap bank (the step logic of the rotator in ``prt_tap_rotator_steps``,
+the MAC, the prefetch buffers, the shadow and ``prt_taps``). The units
+outside the tap bank were built from efd7bce, on which their RTL is final.
+The tap bank designs were built from 433053b, which adds the cancel of a
+step at the lead start of a CW update (Tap Bank specification, section
+11.9) and changes no file outside ``rtl/taps``. The other units and the
+common package were not built again.
+
+The synthesis step of ``make pnr`` ran as the target calls it, once with
+``PNR_UNITS`` set to the four units and once with the six tap bank designs.
+The layout and equivalence steps then ran by the scripts of the target
+with its arguments, one build per process and the builds side by side, so
+that the long layout of ``prt_group`` M did not hold up the rest. Each
+layout ran with four threads at a lower priority, beside up to three other
+layouts or checks of this report, on a machine shared with other jobs at a
+load average of 15 to 36 on eight cores. The settings of ``syn/`` are those
+of version 1.2.
+
+At 06:01 UTC every long process on the machine ended at once, the jobs of
+this report among them. Four minutes earlier the kernel had stopped a
+process of the equivalence check of ``prt_group`` M, at 9.5 GB resident,
+because the machine had run out of memory. The checks and small layouts
+under way were started again at 06:04 where the time left allowed, and the
+work stopped at 06:25. A run without a result is listed as not finished.
+
+10.2 Synthesis
+--------------
+
+The following table gives the results of the synthesis step. Slack is the
+estimate of the layout, as in section 3, and every design meets it.
+
+====================  =====  =======  =========  ==========  ===========  ========
+Design                Build  RTL      Cells      Registers   Area (um2)   Estimate
+====================  =====  =======  =========  ==========  ===========  ========
+``prt_amp``           W      efd7bce     64,472      13,084      9,634.5  +11 ps
+``prt_amp``           M      efd7bce     95,065      22,076     14,773.6  +30 ps
+``prt_group``         W      efd7bce    117,140      21,329     22,951.5  +6 ps
+``prt_group``         M      efd7bce    411,262      70,111     74,759.5  +50 ps
+``prt_status``        W/M    efd7bce     15,341       3,890      2,268.6  +0 ps
+``prt_ingress``       W      efd7bce     17,138       5,257      2,589.9  +1 ps
+``prt_ingress``       M      efd7bce     17,012       5,228      2,567.3  +1 ps
+``prt_tap_rotator``   W      433053b     81,716      12,343     11,861.6  +2 ps
+``prt_tap_rotator``   M      433053b    263,234      39,553     38,532.8  +9 ps
+``prt_tap_mac``       W      433053b     24,184       2,414      3,500.2  +50 ps
+``prt_tap_mac``       M      433053b     25,122       2,630      3,641.1  +11 ps
+``prt_tap_prefetch``  W      433053b     26,829       6,782      4,025.3  +185 ps
+``prt_tap_prefetch``  M      433053b     26,804       6,872      4,021.5  +139 ps
+``prt_tap_shadow``    W      433053b     34,501      11,369      5,177.1  +417 ps
+``prt_tap_shadow``    M      433053b    110,697      36,713     16,730.0  +415 ps
+``prt_window``        W/M    433053b     11,119       3,458     23,755.9  +522 ps
+``prt_taps_c1``       W      433053b    492,718     101,735    100,663.8  +16 ps
+``prt_taps_c1``       M      433053b    694,921     137,701    131,265.9  +15 ps
+====================  =====  =======  =========  ==========  ===========  ========
+
+``prt_status`` meets the estimate with no picosecond to spare, on a path
+from ``add_cpi_r`` to the set power sum (``set_power_t``). The latest
+paths of ``prt_group`` run in both builds from the beta offset of stage 2
+of the slots to a moment term of stage 3 (``s3_moment_r``), and those of
+``prt_ingress`` from the DC shift of ``i_ctrl`` to the accumulator of
+``u_dc``, as in version 1.2. In ``prt_amp`` they end at the path
+attenuation product of a lane (W) and at the delay rate reciprocal
+(``u_alpha``, M). The rotator and the bank at one copy have their latest
+paths in the moment products of a rotator channel, from
+``moment_down_r``. The rotator figures are those of the Tap Bank
+specification, section 11.9, for the RTL with the cancel.
+
+10.3 Layout
+-----------
+
+The following table gives the layout results. Cells are standard cells
+after layout, and slack is in ps from the routed layout with extracted
+parasitics, as in section 5.
+
+====================  =====  =========  =======  ===  ========  ========  =======  ========  =======
+Design                Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hold  BC setup  BC hold
+====================  =====  =========  =======  ===  ========  ========  =======  ========  =======
+``prt_amp``           W         64,472  101,039    0         0     +57.4    +85.3    +906.1    +15.9
+``prt_group``         W        117,140  173,682    0         0    +192.1    +78.7    +993.3    +16.0
+``prt_group``         M        411,262  649,633    0         0     +45.8    +66.2    +924.3     +8.6
+``prt_status``        W/M       15,341   25,476    0         0    +317.2    +39.2   +1033.4    +17.9
+``prt_ingress``       W         17,138   33,812    0         0    +111.6    +42.9    +916.3    +17.0
+``prt_ingress``       M         17,012   33,644    0         0    +103.7    +75.3    +910.4    +16.2
+``prt_tap_rotator``   W         81,716  127,187    0         0    +187.1    +83.3    +549.0    +14.6
+``prt_tap_mac``       W         24,184   29,350    0         0    +394.5    +39.3   +1065.7    +17.8
+``prt_tap_prefetch``  W         26,829   58,747    0         0    +760.3    +59.6   +1250.9    +18.5
+``prt_tap_mac``       M         25,122   32,447    0         0    +301.0    +65.7   +1024.9    +18.1
+====================  =====  =========  =======  ===  ========  ========  =======  ========  =======
+
+Every layout of the table has every net routed, no router DRC violation and
+no negative setup or hold slack at WC and BC. The smallest margins are
++45.8 ps of WC setup and +8.6 ps of BC hold, both in ``prt_group`` M. In
+that layout the hold repair after clock tree synthesis stopped at its
+buffer limit (93,751 buffers) against 63,709 endpoints that missed hold, and
+the clock tree step took 30 of the 71.5 minutes of the layout.
+
+The layouts of ``prt_amp`` M, ``prt_tap_rotator`` M, ``prt_tap_mac`` M,
+``prt_tap_shadow`` W and ``prt_window`` and the layout of ``prt_taps_c1`` W
+were under way at 06:01 and ended without a result. ``prt_amp`` M,
+``prt_tap_mac`` M, ``prt_tap_shadow`` W and ``prt_window`` were started
+again after 06:04, with ``prt_tap_prefetch`` M. ``prt_tap_rotator`` M and
+``prt_tap_shadow`` M were not started again, and ``prt_taps_c1`` was not
+laid out in either build, because each needs more than the time that was
+left. A design that is missing from the table did not finish.
+
+10.4 Time and equivalence
+-------------------------
+
+The following table gives the time and peak memory of each layout, from
+the logs of the layout step, and the result and time of its equivalence
+check. The peak of a check is the largest resident size of its process,
+sampled every 10 s.
+
+====================  =====  ============  =========  ==============  ===========  =========
+Design                Build  Layout (min)  Peak (GB)  Equivalence     Check (min)  Peak (GB)
+====================  =====  ============  =========  ==============  ===========  =========
+``prt_amp``           W               5.8        1.3  Equivalent              7.1        2.3
+``prt_group``         W              13.6        2.3  Equivalent              4.6        3.3
+``prt_group``         M              71.5        6.9  Not finished             --         --
+``prt_status``        W/M             2.1        0.5  Equivalent              0.3        0.5
+``prt_ingress``       W               1.7        0.5  Equivalent              0.3        0.5
+``prt_ingress``       M               1.8        0.5  Not finished             --         --
+``prt_tap_rotator``   W              12.6        1.6  Equivalent              4.2        2.6
+``prt_tap_mac``       W               3.3        0.6  Equivalent              1.6        1.0
+``prt_tap_prefetch``  W               4.3        0.8  Equivalent              0.7        0.8
+``prt_tap_mac``       M               3.6        0.6  Not finished             --         --
+====================  =====  ============  =========  ==============  ===========  =========
+
+Every routed netlist that was checked is equivalent to its RTL. The
+equivalence check of ``prt_group`` M was run twice. The first run ended
+at 06:01 with the other jobs, and the second had not ended at 06:25.
+
+10.5 Tops
+---------
+
+Neither top was synthesized on 433053b, so ``make synth`` gives no estimate
+and no latest path of version 1.3, and ``make gate`` did not run. The tap
+bank layouts came first, and while they ran the machine had less free
+memory than a top synthesis needs (some 13 GB for W and 20 GB for M,
+section 3). After 06:01 the time left was too short for one. The estimates
+that stand for the tap bank are those of the bank at one copy in section
+10.2, which meet the clock by 16 ps (W) and 15 ps (M).
+
+11 Not run
 ==========
 
 The following were not run, and each stands as an open item:
 
-- ``make pnr`` as one call (sections 5, 8 and 9 list how the same scripts
-  were run);
+- ``make pnr`` as one call (sections 5, 8, 9 and 10 list how the same
+  scripts were run);
 - layout of the full-size tap bank and of the whole top;
 - with intra-pulse Doppler, the synthesis of the full-size tap bank alone;
 - the equivalence check of ``prt_taps_c1`` W on the RTL before the hold of
@@ -925,4 +1077,9 @@ The following were not run, and each stands as an open item:
 - ``coarse_d0`` on any M top netlist of version 1.1 or 1.2 (section 7);
 - layout and synthesis of the top, and layout of ``prt_ingress``,
   ``prt_tap_rotator`` and ``prt_taps_c1``, on the RTL with the DC hold of a
-  CW run and the CW count up to the gate close (section 9).
+  CW run and the CW count up to the gate close (section 9), of which the
+  later RTL of version 1.3 has ``prt_ingress`` in both builds and
+  ``prt_tap_rotator`` W laid out (section 10);
+- on version 1.3, the synthesis of both tops and ``make gate`` (section
+  10.5), and the layouts and equivalence checks that section 10 lists as not
+  finished or not started, ``prt_taps_c1`` in both builds among them.

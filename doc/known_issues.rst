@@ -280,6 +280,17 @@ No.   Item                                                            Reason or 
                                                                       Bank specification, section 13.3.1). The echo model keeps
                                                                       these paths, so the output differs from it in those
                                                                       groups
+40    Version 1.3 has not been laid out as a whole, and its tops      The units outside the tap bank (efd7bce) and the tap bank
+      were not synthesized                                            designs with the step cancel (433053b) meet the synthesis
+                                                                      estimate, the bank at one copy by 16 ps (W) and 15 ps (M).
+                                                                      Every layout that finished has every net routed, no router
+                                                                      DRC violation and no negative slack at WC and BC, the
+                                                                      smallest margins being +45.8 ps of WC setup and +8.6 ps of
+                                                                      BC hold in ``prt_group`` M, and every routed netlist that
+                                                                      was checked is equivalent to its RTL. The tops, ``make
+                                                                      gate``, ``prt_taps_c1`` in both builds and the layouts and
+                                                                      checks that the Implementation report, section 10, lists
+                                                                      as not finished did not run to a result
 ====  ==============================================================  ==========================================================
 
 2 CI run time
