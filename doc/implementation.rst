@@ -998,7 +998,11 @@ Design                Build  Synthesis  Layout   DRC  Unrouted  WC setup  WC hol
 ``prt_tap_rotator``   W         81,716  127,187    0         0    +187.1    +83.3    +549.0    +14.6
 ``prt_tap_mac``       W         24,184   29,350    0         0    +394.5    +39.3   +1065.7    +17.8
 ``prt_tap_prefetch``  W         26,829   58,747    0         0    +760.3    +59.6   +1250.9    +18.5
+``prt_amp``           M         95,065  153,116    0         0     +86.7    +82.2    +943.4    +11.3
 ``prt_tap_mac``       M         25,122   32,447    0         0    +301.0    +65.7   +1024.9    +18.1
+``prt_tap_prefetch``  M         26,804   59,579    0         0    +842.1    +59.8   +1277.2    +17.6
+``prt_tap_shadow``    W         34,501   74,879    0         0    +478.0    +59.1    +627.5    +14.3
+``prt_window``        W/M       11,119   45,890    0         0    +314.8    +30.6   +1059.1    +16.4
 ====================  =====  =========  =======  ===  ========  ========  =======  ========  =======
 
 Every layout of the table has every net routed, no router DRC violation and
@@ -1010,12 +1014,11 @@ the clock tree step took 30 of the 71.5 minutes of the layout.
 
 The layouts of ``prt_amp`` M, ``prt_tap_rotator`` M, ``prt_tap_mac`` M,
 ``prt_tap_shadow`` W and ``prt_window`` and the layout of ``prt_taps_c1`` W
-were under way at 06:01 and ended without a result. ``prt_amp`` M,
-``prt_tap_mac`` M, ``prt_tap_shadow`` W and ``prt_window`` were started
-again after 06:04, with ``prt_tap_prefetch`` M. ``prt_tap_rotator`` M and
-``prt_tap_shadow`` M were not started again, and ``prt_taps_c1`` was not
-laid out in either build, because each needs more than the time that was
-left. A design that is missing from the table did not finish.
+were under way at 06:01 and ended without a result. All but those of the
+rotator and of the bank at one copy were started again after 06:04, with
+``prt_tap_prefetch`` M, and closed. ``prt_tap_rotator`` M,
+``prt_tap_shadow`` M and ``prt_taps_c1`` in both builds were not laid out,
+because each needs more than the time that was left.
 
 10.4 Time and equivalence
 -------------------------
@@ -1033,16 +1036,21 @@ Design                Build  Layout (min)  Peak (GB)  Equivalence     Check (min
 ``prt_group``         M              71.5        6.9  Not finished             --         --
 ``prt_status``        W/M             2.1        0.5  Equivalent              0.3        0.5
 ``prt_ingress``       W               1.7        0.5  Equivalent              0.3        0.5
-``prt_ingress``       M               1.8        0.5  Not finished             --         --
+``prt_ingress``       M               1.8        0.5  Equivalent              0.2        0.5
 ``prt_tap_rotator``   W              12.6        1.6  Equivalent              4.2        2.6
 ``prt_tap_mac``       W               3.3        0.6  Equivalent              1.6        1.0
 ``prt_tap_prefetch``  W               4.3        0.8  Equivalent              0.7        0.8
-``prt_tap_mac``       M               3.6        0.6  Not finished             --         --
+``prt_tap_mac``       M               3.6        0.6  Equivalent              0.9        0.9
+``prt_tap_prefetch``  M               3.7        0.8  Equivalent              0.4        0.9
+``prt_tap_shadow``    W               2.5        1.0  Equivalent              0.2        0.7
+``prt_window``        W/M             2.7        0.8  Equivalent              0.1        0.4
+``prt_amp``           M               7.0        1.7  Equivalent              7.4        3.1
 ====================  =====  ============  =========  ==============  ===========  =========
 
 Every routed netlist that was checked is equivalent to its RTL. The
 equivalence check of ``prt_group`` M was run twice. The first run ended
-at 06:01 with the other jobs, and the second had not ended at 06:25.
+at 06:01 with the other jobs, and the second was stopped at 06:25 after 21
+minutes without a result, at 19 minutes of search against its budget of 40.
 
 10.5 Tops
 ---------
