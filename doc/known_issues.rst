@@ -290,7 +290,7 @@ No.   Item                                                            Reason or 
                                                                       was checked is equivalent to its RTL. The tops, ``make
                                                                       gate``, ``prt_taps_c1`` in both builds and the layouts and
                                                                       checks that the Implementation report, section 10, lists
-                                                                      as not finished did not run to a result
+                                                                      as not finished or not laid out did not run to a result
 ====  ==============================================================  ==========================================================
 
 2 CI run time
