@@ -1649,8 +1649,7 @@ works the rule by hand on a constant input. The test also checks that its
 stimulus shows both halves of the rule: the model with the writes taken at
 once differs from the expected output of the run, and the model that keeps
 shift 8 after the run differs from the expected pulsed output. On the RTL
-of commit ``62086ea`` both lines fail and are listed as known (Known issues,
-item 40). The output matches the model up to the shift write, and from
+of commit ``62086ea``, before the DC hold, both lines fail. The output matches the model up to the shift write, and from
 there 14,714 (W) and 14,765 (M) output clocks of the run differ, every one
 equal to the model with the writes taken at once, in which the mean of the
 corrected input over one update reaches 8,146 (W) and 8,163 (M) LSB against
@@ -1667,12 +1666,13 @@ landings 26 and 27, and 27 and 28, differ in the 4 output clocks that echo
 one group, and 28 and 29 in over 4,100. On the RTL of
 commit ``62086ea`` the landings 26 to 28 are bit-exact in both builds, and
 the landing 29 fails in 4,138 (W) and 4,188 (M) output clocks of its run,
-each equal to the model with the clear taken at once. Both lines are listed
-as known (Known issues, item 40). Each line takes about 20 s of CPU time.
+each equal to the model with the clear taken at once. Each line takes about
+20 s of CPU time.
 On the RTL of commit ``bf857f8``, whose ingress holds the settings through
 the run, ``top_cw_dc_write`` and ``top_cw_dc_open`` pass in both builds,
 every output clock bit-exact, together with ``top_cw_swap_drain_late``,
-``top_cw_swap_drain``, ``top_cw_drain`` and ``top_dc_offset``.
+``top_cw_swap_drain``, ``top_cw_drain`` and ``top_dc_offset``, and all
+four DC lines are listed as passing.
 
 ``top_cw_idle_arm`` reads ``STATUS`` every other clock from the drain on,
 and the reads for one ``arm_window`` fall on the other clock parity from
