@@ -2356,57 +2356,12 @@ Line                        Result  NRMSE, worst  Phase, RMS  Wall (s)  CPU (s) 
 3.17 Refresh of the set within a CW update, in the models
 ---------------------------------------------------------
 
-The lines ``model_cw_refresh_w`` and ``model_cw_refresh_m`` (case
-``cw_refresh`` of the model bench) evaluate a design that the RTL does not
-have, a refresh of the set in equal parts of a long CW update (Numbers
-specification, section 5.4). Each line draws the 200 scenes of
-``top_full_cw_w_0`` to ``_7`` (seeds 970 to 977) or ``top_full_cw_m_0`` to
-``_7`` (seeds 980 to 987) with the same draw code, and plays them through
-the bit-true and double-precision models alone. Both lines run under ``make
-accuracy`` and are left out of ``make test`` and ``make coverage``.
-
-Each scene is played as in section 3.16, with two updates, a disable a
-third of a PRI after the reference of the second and the drain. The trigger
-model takes the triggers where the top-level line places them, and the
-internal source gives updates one PRI apart. The first update comes 1,700
-clocks plus the update budget plus 1,200 clocks after the scene's start, the
-1,700 clocks standing in for the descriptor load. The input is white over
-±24,000 on I and Q. Each scene is played once through the double-precision
-model, whose plays do not change with the refresh, and five times through
-the bit-true model: without the refresh and with parts of at most 9,600,
-8,192, 5,488 and 4,096 clocks.
-
-The NRMSE of a scene is taken over all its clocks as in section 3.16, twice:
-against the double-precision model with the contributions that each
-update's set kept, as the top-level lines take it, and with the contributions
-that each part's set kept, which follows the grouper's drops in every part.
-Where no part changes its kept set the two references agree sample for
-sample, and the line checks that they do. The phase within the update and
-the carrier phase word are measured on the set of every part as section
-3.16 measures them on the set of every update.
-
-A line fails when a variant with the refresh has a scene above 0.25 %
-against the contributions that its parts kept or above 0.05° RMS of phase
-within the update, on any saturation, and when a scene has no valid draw, no
-echo or not two updates. The figures without the refresh are printed and not
-judged, because ``top_full_cw_*`` judge them. Each line prints the figures of
-every scene and then the totals by variant, by PRI band and by the drift over
-a part.
-
-Both lines ran on commit ``4c60f38`` by ``dv/run_tests.py --sim simulator
---jobs 2 --only model_cw_refresh_w,model_cw_refresh_m``, in 235 s (W) and
-283 s (M). ``model_cw_refresh_w`` fails at 9,600 and 8,192 clocks and is
-listed as known (Known issues, item 33), and ``model_cw_refresh_m`` passes.
-Their figures are given in the Numbers specification, section 5.4. Without
-the refresh they reproduce the count of W scenes above 0.25 % and the
-largest drifts of section 3.16. ``top_full_cw_w_0`` was run again on the RTL
-of version 1.2 with the same commit's testbench, whose draw now comes from
-the model, and gave the line figures of section 3.16 (worst 0.329 %, mean
-0.0500 %, phase 0.0071° RMS). Against it the models give every scene's drift
-exactly and the same two scenes above 0.25 %. Their NRMSE lies within 9 % of
-the RTL's in every scene above 0.05 % (0.264 % against 0.268 % and 0.301 %
-against 0.329 % in the two misses), and differs by up to 77 % in scenes
-below 0.02 %.
+Version 1.2 evaluated a refresh of the set in equal parts of a long CW
+update in the bit-true and double-precision models, on the 200 scenes per
+build of ``top_full_cw_*``. The integer-delay steps of section 3.18 replace
+it, so its model lines and the refresh option of the model were removed.
+Its figures, and the reasons it was not built, are kept in the Design
+review, section 4 (C9).
 
 3.18 Integer-delay steps
 ------------------------

@@ -97,8 +97,7 @@ struct SamplePathResult {
   std::map<uint32_t, PulseCounts> pulse_counts;
   std::map<uint32_t, int64_t> cpi_out_saturations;
   int64_t saturated_clocks = 0;
-  // Output clock of each play's switch, which carries the markers unless the
-  // play is a refresh part
+  // Output clock of each play's switch, which carries its markers
   std::vector<int64_t> marker_clocks;
   // Gain applied at each pulse's marker, and the peak |s| of each CPI that
   // ended at a CPI-first marker, in pulse order

@@ -84,7 +84,7 @@ The test command is `bash .ci/run`, which installs what it needs and runs
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Unit and top-level tests, directed and random, on fixed seeds |
-| `make accuracy` | The full-range scene lines but line 0 of W, lines 1 to 7 of the 200-scene W test, the moving-target and port phase-error tests, the 400 full-range scenes with intra-pulse Doppler, the full-range CW lines and the model lines of a CW set refresh, outside the per-landing CI |
+| `make accuracy` | The full-range scene lines but line 0 of W, lines 1 to 7 of the 200-scene W test, the moving-target and port phase-error tests, the 400 full-range scenes with intra-pulse Doppler, the full-range CW lines and the full-range Doppler lines at the format's velocities, outside the per-landing CI |
 | `make long` | The longest lines of the test list (line 0 of the full-range W scenes and of the 200-scene W test, the enable toggle and the wide-bin lines), outside the per-landing CI, where shorter lines of the same cases run |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Mutant rows of the units whose own tests pass, but the rows that only a proof resolves |
