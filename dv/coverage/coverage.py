@@ -246,6 +246,7 @@ def run_test_list(build_dir, jobs, taken, left_out, record_costs):
                      "--sim", "verilator", "--coverage", "--jobs", str(jobs),
                      "--skip", "top_rms_error_200_w_[1-7]", "--skip", "top_full_doppler_[wm]_*",
                      "--skip", "top_full_cw_[wm]_*", "--skip", "top_full_cw_format_[wm]_*",
+                     "--skip", "top_full_doppler_format_[wm]",
                      "--skip", "top_full_scenes_[wm]_[1-7]",
                      "--skip", ",".join(taken + left_out)] + (["--record-costs"] if record_costs else []),
                     log, ROOT, env=env)
