@@ -248,18 +248,17 @@ No.   Item                                                            Reason or 
                                                                       checks that the Implementation report, section 10, lists
                                                                       as not finished or not laid out did not run to a result
 41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make synth`` of both
-                                                                      tops, ``make gate``, the full coverage run with its
-                                                                      figures, ``make mutants-prove`` as a whole (rows 17, 35,
-                                                                      38, 47, 57 and 74 were proved, row 36 stopped unfinished),
-                                                                      and the CI time on 2 cores. Of ``make accuracy``, the
-                                                                      full-range CW lines, the feature-off lines, the format
-                                                                      lines and 12 of the 16 full-range Doppler lines (Test
-                                                                      plan, section 3.19). The layouts of the changed units are
-                                                                      given in the Implementation report as far as they ran.
-                                                                      In the bit-true model against the double-precision
-                                                                      model, 200 full-range CW scenes per build gave a worst
-                                                                      NRMSE of 0.103 % (W) and 0.168 % (M), which the RTL lines
-                                                                      have not yet measured
+                                                                      tops, ``make gate``, ``make mutants-prove`` as a whole
+                                                                      (rows 17, 35, 38, 47, 57 and 74 were proved, row 36
+                                                                      stopped unfinished), and the CI time on 2 cores. Of ``make
+                                                                      accuracy``, the full-range CW lines, the feature-off
+                                                                      lines, the format lines and 12 of the 16 full-range
+                                                                      Doppler lines (Test plan, section 3.19). The layouts of
+                                                                      the changed units are given in the Implementation report
+                                                                      as far as they ran. In the bit-true model against the
+                                                                      double-precision model, 200 full-range CW scenes per build
+                                                                      gave a worst NRMSE of 0.103 % (W) and 0.168 % (M), which
+                                                                      the RTL lines have not yet measured
 ====  ==============================================================  ==========================================================
 
 2 CI run time

@@ -3154,8 +3154,40 @@ unit benches ``group_m``, ``group_smoke_m``, ``taps_m`` and
 was the build of ``taps_w``. Their data, merged with
 ``--report-only``, hit ``group_keyed_next_sample`` and four of the six step
 points in build M, and ``taps_step_twice`` and ``taps_step_several`` were
-not hit there. The line and branch figures of the whole RTL and of the lines
-changed since ``b2ffcbc`` over the whole set were therefore not measured.
+not hit there.
+
+The coverage step of the CI run of commit ``530d008`` (``bash .ci/run`` in
+a fresh clone with an empty HOME on 8 cores, section 8) then ran the whole
+set, and ``coverage.py --report-only --new-since b2ffcbc`` read its data.
+Every cover point but the excluded one was hit, 105 of 106, the seven of
+the steps with the counts of the following table.
+
+=============================  ======
+Cover point                    Count
+=============================  ======
+``group_keyed_next_sample``    22,388
+``taps_step_up``               253
+``taps_step_down``             256
+``taps_step_skipped``          39
+``taps_step_turn_off``         68
+``taps_step_twice``            115
+``taps_step_several``          114
+=============================  ======
+
+The following table gives the line and branch figures of that run.
+
+===========================  ======================  ======================
+Part                         Lines                   Branches
+===========================  ======================  ======================
+Changed since ``b2ffcbc``    324 of 324, 100.0 %     259 of 259, 100.0 %
+Rest                         3,827 of 3,847, 99.5 %  3,216 of 3,235, 99.4 %
+Whole RTL                    4,151 of 4,171, 99.5 %  3,475 of 3,494, 99.5 %
+===========================  ======================  ======================
+
+That run still held the two full-range Doppler lines at the format's
+velocities in the coverage set, which a later commit leaves out with the
+other accuracy lines, so the figures of the final commit were not measured
+separately.
 
 8 CI run time
 =============
