@@ -275,6 +275,18 @@ No.   Item                                                            Reason or 
                                                                       made, and from these figures it would exceed 120 minutes.
                                                                       The model's sample path must be made faster, or lines
                                                                       moved to ``make long``, before a landing on 2 cores
+43    The W line of rotated saturations after group 2,048 no longer   ``top_doppler_saturation_w`` places its receding targets
+      reaches its case                                                at fractions of 0.97 and 0.64 near the largest tap delay,
+                                                                      so that with the delay taken at the middle of the gate a
+                                                                      W1 passes full scale late in the gate. With the delay at
+                                                                      the gate start the first target crosses 1 within the first
+                                                                      half step interval and is keyed one sample on, and the
+                                                                      line's own check finds fewer than two pulses that saturate
+                                                                      after group 2,048. Every output clock, record and counter
+                                                                      matches the bit-true model, and
+                                                                      ``top_doppler_saturation_m`` passes. Found by the CI run
+                                                                      of commit ``530d008``; the line is listed as known until
+                                                                      its targets are placed again
 ====  ==============================================================  ==========================================================
 
 2 CI run time
