@@ -260,21 +260,22 @@ No.   Item                                                            Reason or 
                                                                       gave a worst NRMSE of 0.103 % (W) and 0.168 % (M), which
                                                                       the RTL lines have not yet measured
 42    The CI exceeds its time targets on the RTL and model of the     A CI run (``bash .ci/run``) of commit ``530d008`` in a
-      integer-delay steps                                             fresh clone with an empty HOME on the 8-core machine
-                                                                      passed lint, elab, formal, mutants and coverage and had
-                                                                      passed every test that had ended 45 minutes after its
-                                                                      start, against a target of 30 minutes. The test and
-                                                                      coverage steps take some 26,000 CPU seconds in all,
-                                                                      against the 3,787 s of wall time of the 2-core run of
-                                                                      version 1.2, because the CW lines of the test list take 2
-                                                                      to 3 times their CPU time of version 1.2
-                                                                      (``top_cw_still_w`` 507 s against 275 s,
-                                                                      ``top_cw_internal_w`` 141 s against 43 s) in the bit-true
-                                                                      sample path of the model, which plays each tap's delay and
-                                                                      coefficients group by group. A run on 2 cores was not
-                                                                      made, and from these figures it would exceed 120 minutes.
-                                                                      The model's sample path must be made faster, or lines
-                                                                      moved to ``make long``, before a landing on 2 cores
+      integer-delay steps                                             fresh clone with an empty HOME and build folder on the
+                                                                      8-core machine, nothing else running, took 3,089 s (51.5
+                                                                      minutes) against a target of 30 minutes. Lint, elab,
+                                                                      formal, mutants and coverage passed, and the test step
+                                                                      passed 331 lines with one failure,
+                                                                      ``top_doppler_saturation_w`` (item 43), listed as known
+                                                                      since. The test and coverage steps take some 26,000 CPU
+                                                                      seconds, because the CW lines of the test list take 2 to 3
+                                                                      times their CPU time of version 1.2 (``top_cw_still_w``
+                                                                      507 s against 275 s, ``top_cw_internal_w`` 141 s against
+                                                                      43 s) in the bit-true sample path of the model, which
+                                                                      plays each tap's delay and coefficients group by group. A
+                                                                      run on 2 cores was not made, and from these figures it
+                                                                      would exceed 120 minutes. The model's sample path must be
+                                                                      made faster, or lines moved to ``make long``, before a
+                                                                      landing on 2 cores
 43    The W line of rotated saturations after group 2,048 no longer   ``top_doppler_saturation_w`` places its receding targets
       reaches its case                                                at fractions of 0.97 and 0.64 near the largest tap delay,
                                                                       so that with the delay taken at the middle of the gate a
