@@ -260,7 +260,12 @@ i    Name                  Counts
 -------------
 
 The log holds 64 entries. An entry is added for each fault in the table
-below, one per pulse and kind. ``LOG_DATA_LO`` and
+below. OVERRANGE, GAP and LANE_MISMATCH come once per pulse and carry the
+pulse's count, and the other codes come once per fault, so two glitches
+before one pulse give two GLITCH entries with the same pulse number. A
+trigger fault names the pulse being waited for (GLITCH, EARLY), the flywheel
+pulse issued (MISSING), the flywheel pulse whose window was missed (LATE) or
+the last pulse issued (LOCK_LOST). ``LOG_DATA_LO`` and
 ``LOG_DATA_HI`` show the oldest entry, and a read of ``LOG_DATA_HI`` removes
 it. An entry that arrives while the log is full is dropped and counted. Two
 sources reporting in the same clock are both kept, in the order timing,
@@ -335,6 +340,13 @@ slots turned off at the window edge during the pulse (5.4). These add
 nothing to ``dropped_power``. A set that was
 computed but flushed by a drain is never counted, also when the priming after
 the drain computes the same pulse number again.
+
+GLITCH, EARLY, MISSING and LATE are counted in ``trigger_faults``, and
+LOCK_LOST sets ``broken``, in the record of the CPI of the pulse that the log
+entry names (3.7). A GLITCH or EARLY fault whose pulse is not issued before a drain is
+counted in the next record with that pulse's CPI number. That is the record
+of the drained CPI, or the first CPI of the next run when the pulse would
+have been CPI-first.
 
 4 Descriptor
 ============
