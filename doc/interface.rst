@@ -137,7 +137,7 @@ Offset  Name                  Access  Reset        Fields
 0x024   ``SCENE_PENDING``     RO      0            Scene ID of the pending scene
 0x028   ``IRQ_STATUS``        W1C     0            See 3.5
 0x02C   ``IRQ_ENABLE``        RW      0            Same bits as ``IRQ_STATUS``
-0x030   ``TRIG_CFG``          RW      0x00000304   Bits 3:0 glitch filter length, 11:8 missing limit
+0x030   ``TRIG_CFG``          RW      0x00000304   Bits 3:0 glitch filter length, 11:8 missing limit (5.1)
 0x034   ``ENV_HIGH``          RW      0            Envelope open threshold, bits 15:0
 0x038   ``ENV_LOW``           RW      0            Envelope close threshold, bits 15:0
 0x03C   ``ENV_MIN_WIDTH``     RW      0            Minimum envelope gate width in clocks, bits 15:0
@@ -552,14 +552,17 @@ the next clock. Until then the last update of the old scene is still playing.
 
 The reference clock of a triggered pulse is the first clock edge at which
 ``i_trigger`` is sampled high, counting only triggers that then stay high for
-``GLITCH_LEN`` samples (a length of 0 counts as 1). The predicted reference of
+``GLITCH_LEN`` samples (a length of 0 counts as 1, and lengths above 8 count
+as 8). The predicted reference of
 the next pulse is the last reference plus ``pri``. A trigger whose reference
 lies from ``pri − early`` to ``pri + late`` after the last reference is the
-pulse, and resynchronizes the prediction. A shorter pulse is a glitch. A
-trigger before that window is early and ignored. When no trigger has come by
+pulse, and resynchronizes the prediction. A shorter pulse is a glitch. When no trigger has come by
 the end of the window the flywheel issues the pulse with its reference at the
-predicted clock, and counts a missing trigger. A trigger after the window and
-before the next window is late and ignored. After ``MISSING_LIMIT``
+predicted clock, and counts a missing trigger. A trigger whose offset, its
+reference less the last reference, is below ``pri − early`` is ignored. It
+is LATE when the last pulse came from the flywheel, whose window it missed,
+and its info word is then the offset less ``late`` of that pulse. Otherwise
+it is EARLY, with the info word ``pri − early`` − offset. After ``MISSING_LIMIT``
 consecutive missing triggers (0 means never) lock is lost: the CPI in
 progress is marked broken, the block drains and flushes as for a disable, and
 then re-arms on the next trigger by itself.
