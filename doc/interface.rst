@@ -503,7 +503,7 @@ Notice                                 ``update_internal`` is 0 and gate_delay +
 Gate delay                             gate_delay + G > PRI_min
 =====================================  ===============================================================
 
-``CW_NOTICE_MIN_CLOCKS`` (``prt_pkg``) is the shortest notice of a switch that
+``CW_NOTICE_MIN_CLOCKS`` (27 clocks, ``prt_pkg``) is the shortest notice of a switch that
 the prefetch of the tap bank can serve. With the internal source the notice is
 always long enough, and the rule does not apply. The gate delay rule takes the
 place of WINDOW, so that no more updates are in flight than in pulsed mode,

@@ -437,11 +437,10 @@ Scene rules                          WINDOW, STEP while running, STEP skipped on
 Error log                            Three sources in one clock, overflow count and interrupt, counter clear, drain
 Reset in mid-fetch                   Reset values after it, and a reload into bank 1
 Continuous-wave scenes               Fields, mode changes at once in both directions, MODE while running and WINDOW ahead of it, STEP on another D, a gate past the WINDOW limit, both clutter cases of RANGE, the clutter mask, bank release by the new marker
-Notice rule                          Gate delay + D at ``CW_NOTICE_MIN_CLOCKS``, and one below it when the constant is above 0
+Notice rule                          Gate delay + D at ``CW_NOTICE_MIN_CLOCKS`` (27), and one below it, rejected with the trigger source and accepted with the internal source
 ===================================  =====================================================
 
 The test list runs it as ``unit_host``. It was run under Verilator 5.052
 and in the simulator through ``dv/run_tests.py`` (the runner of ``make
-test``), with assertions on, and passed all 570 checks in both. With the
-placeholder value 0 of ``CW_NOTICE_MIN_CLOCKS`` the notice rule cannot reject
-a scene, so its rejection case has not run.
+test``), with assertions on, and passed all 588 checks in both, the rejection
+of a trigger-sourced scene one clock short of the notice included.
