@@ -193,7 +193,7 @@ The following table gives the fields of ``STATUS``.
 =====  ===============  ======================================================================
 Bit    Field            Meaning
 =====  ===============  ======================================================================
-0      ``RUNNING``      Enabled and issuing pulses
+0      ``RUNNING``      ``CTRL.ENABLE`` is 1 and ``IDLE`` is 0
 1      ``SCENE_VALID``  A scene is active
 2      ``PENDING``      A validated scene waits for a CPI boundary
 3      ``FETCHING``     A descriptor fetch is in progress
@@ -236,7 +236,7 @@ is lost. The index i is ``counter_e`` of ``prt_pkg``.
 i    Name                  Counts
 ===  ====================  ==================================================
 0    ``PULSES``            Pulse strobes issued
-1    ``TRIGGERS``          Triggers accepted in the window
+1    ``TRIGGERS``          Triggers accepted in the window, and the first trigger after an enable or a loss of lock
 2    ``GLITCHES``          Triggers shorter than the glitch filter
 3    ``EARLY``             Triggers before the accept window
 4    ``MISSING``           Flywheel pulses for missing triggers
