@@ -293,8 +293,8 @@ Code  Name                   Info word
 3.8 Status record
 -----------------
 
-One record is written per CPI, when the CPI's last receive window has left
-the output, or when the block drains after a disable or a loss of lock.
+One record is written per CPI, in the clock after ``o_pulse_marker`` of the
+next CPI's first pulse, or when the block drains after a disable or a loss of lock (5.5).
 In a continuous-wave scene there is no quiet gap after the last update of a
 CPI, and the record is written in the clock after ``o_cpi_marker`` of the
 next CPI, whose first release then has left the output. The last CPI before
