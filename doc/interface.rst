@@ -604,9 +604,12 @@ total delay N_d samples (2R·Fs/c) is produced as
 with N_d − S·Λ = S·D + d + f, W0 = (1 − f)·a and W1 = f·a, where Λ is
 ``LATENCY_CLOCKS`` and D is the scene's ``coarse_delay``. A contribution with
 N_d − S·Λ − S·D outside 0 to 8,190 samples (W) or 0 to 2,046 (M) is dropped
-and counted. ``o_pulse_marker`` is high with output clock n_ref +
-``gate_delay`` + Λ + D, the group that carries the echo of the first gated
-group at d = 0.
+and counted. ``o_pulse_marker`` is high with output clock g0 + Λ + D, where
+g0 is the first gated input clock (n_ref + ``gate_delay`` in trigger mode).
+This is the group that carries the echo of the first gated group at d = 0.
+When an envelope gate never opens, the marker is high with output clock
+a + Λ + D, where a is the last armed input clock, n_ref + ``gate_delay`` +
+max(``arm_window``, 1) − 1.
 
 5.4 Intra-pulse Doppler
 -----------------------
