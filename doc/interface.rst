@@ -590,7 +590,7 @@ complete or broken.
 Let n_ref be the input clock of a pulse's reference. In trigger mode the gate
 holds input clocks n_ref + ``gate_delay`` to n_ref + ``gate_delay`` +
 ``gate_width`` − 1. In envelope mode the gate is armed over the same first
-clock for ``arm_window`` clocks, opens on the first clock whose envelope
+clock for max(``arm_window``, 1) clocks, opens on the first clock whose envelope
 exceeds ``ENV_HIGH``, closes on the first clock below ``ENV_LOW`` after
 ``ENV_MIN_WIDTH`` clocks, and never exceeds ``gate_width`` clocks. Input
 outside the gate is replaced by zero.
