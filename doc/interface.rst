@@ -544,6 +544,11 @@ clock of ``o_pulse_marker`` of the new scene's first update, when its first
 release has passed every unit of the sample path, and ``BANK_FREE`` rises in
 the next clock. Until then the last update of the old scene is still playing.
 
+A scene that is pending when ``ENABLE`` is cleared stays pending through the
+drain and while the block is disabled. It becomes active when the next enable
+starts the set of the first pulse (5.2), and until then a doorbell is refused
+with BUSY.
+
 5 Timing
 ========
 
@@ -774,7 +779,7 @@ nonzero sample after gap zeroing and DC subtraction. After a disable,
 ``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on, where n_idle
 is the later of g + D + 2,119 and c + D + 38. This is c + D + 2,118 when the
 group of clock c − 1 holds a nonzero sample, and never later. ``arm_window``
-plays no part. A scene of either mode can be loaded from n_idle on. After a
+plays no part. A scene of either mode can be loaded from n_idle on when no scene is pending. After a
 loss of lock the drain ends in the same clock, and the block, still enabled,
 primes its next run at once. ``STATUS.IDLE`` then rises only when
 ``ENABLE`` is cleared.
