@@ -345,8 +345,8 @@ GLITCH, EARLY, MISSING and LATE are counted in ``trigger_faults``, and
 LOCK_LOST sets ``broken``, in the record of the CPI of the pulse that the log
 entry names (3.7). A GLITCH or EARLY fault whose pulse is not issued before a drain is
 counted in the next record with that pulse's CPI number. That is the record
-of the drained CPI, or the first CPI of the next run when the pulse would
-have been CPI-first.
+of the drained CPI, or that of the first CPI of the next run when the pulse
+would have been CPI-first.
 
 4 Descriptor
 ============
