@@ -343,10 +343,10 @@ the drain computes the same pulse number again.
 
 GLITCH, EARLY, MISSING and LATE are counted in ``trigger_faults``, and
 LOCK_LOST sets ``broken``, in the record of the CPI of the pulse that the log
-entry names (3.7). A GLITCH or EARLY fault whose pulse is not issued before a drain is
-counted in the next record with that pulse's CPI number. That is the record
-of the drained CPI, or that of the first CPI of the next run when the pulse
-would have been CPI-first.
+entry names (3.7). A GLITCH or EARLY fault whose pulse is not issued before a
+drain is counted in the next record with that pulse's CPI number. That is the
+record of the drained CPI, or that of the first CPI of the next run when the
+pulse would have been CPI-first.
 
 4 Descriptor
 ============
@@ -558,16 +558,16 @@ with BUSY.
 The reference clock of a triggered pulse is the first clock edge at which
 ``i_trigger`` is sampled high, counting only triggers that then stay high for
 ``GLITCH_LEN`` samples (a length of 0 counts as 1, and lengths above 8 count
-as 8). The predicted reference of
-the next pulse is the last reference plus ``pri``. A trigger whose reference
-lies from ``pri − early`` to ``pri + late`` after the last reference is the
-pulse, and resynchronizes the prediction. A shorter pulse is a glitch. When no trigger has come by
-the end of the window the flywheel issues the pulse with its reference at the
-predicted clock, and counts a missing trigger. A trigger whose offset, its
-reference less the last reference, is below ``pri − early`` is ignored. It
-is LATE when the last pulse came from the flywheel, whose window it missed,
-and its info word is then the offset less ``late`` of that pulse. Otherwise
-it is EARLY, with the info word ``pri − early`` − offset. After ``MISSING_LIMIT``
+as 8). The predicted reference of the next pulse is the last reference plus
+``pri``. A trigger whose reference lies from ``pri − early`` to ``pri + late``
+after the last reference is the pulse, and resynchronizes the prediction. A
+shorter pulse is a glitch. When no trigger has come by the end of the window
+the flywheel issues the pulse with its reference at the predicted clock, and
+counts a missing trigger. A trigger whose reference lies Δ clocks after the
+last reference, with Δ below ``pri − early``, is ignored. It is LATE when the
+last pulse came from the flywheel, whose window it missed, and its info word
+is then Δ − ``late`` of that pulse. Otherwise it is EARLY, with the info word
+``pri − early`` − Δ. After ``MISSING_LIMIT``
 consecutive missing triggers (0 means never) lock is lost: the CPI in
 progress is marked broken, the block drains and flushes as for a disable, and
 then re-arms on the next trigger by itself.
