@@ -705,7 +705,7 @@ counts no trigger fault.
 
 Each update decided on an accepted trigger carries the trigger's offset e,
 its reference less the predicted reference (the last reference plus
-``pri``). An early trigger has a negative offset. The offset is zero for
+``pri``). A trigger before the predicted reference has a negative offset. The offset is zero for
 the first update after an enable, for a flywheel update and for the
 internal source. The set of an update is computed for its predicted
 reference, so the taps start its local time at S·e, and the set computed
