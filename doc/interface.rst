@@ -238,9 +238,9 @@ i    Name                  Counts
 0    ``PULSES``            Pulse strobes issued
 1    ``TRIGGERS``          Triggers accepted in the window, and the first trigger after an enable or a loss of lock
 2    ``GLITCHES``          Triggers shorter than the glitch filter
-3    ``EARLY``             Triggers before the accept window
+3    ``EARLY``             Triggers before the accept window (5.1)
 4    ``MISSING``           Flywheel pulses for missing triggers
-5    ``LATE``              Triggers after the accept window
+5    ``LATE``              Triggers after a missed accept window (5.1)
 6    ``LOCK_LOST``         Losses of lock
 7    ``OVR_PULSES``        Pulses with overrange inside the gate
 8    ``GAP_PULSES``        Pulses with valid gaps inside the gate
