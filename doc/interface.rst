@@ -137,7 +137,7 @@ Offset  Name                  Access  Reset        Fields
 0x024   ``SCENE_PENDING``     RO      0            Scene ID of the pending scene
 0x028   ``IRQ_STATUS``        W1C     0            See 3.5
 0x02C   ``IRQ_ENABLE``        RW      0            Same bits as ``IRQ_STATUS``
-0x030   ``TRIG_CFG``          RW      0x00000304   Bits 3:0 glitch filter length, 11:8 missing limit
+0x030   ``TRIG_CFG``          RW      0x00000304   Bits 3:0 glitch filter length, 11:8 missing limit (5.1)
 0x034   ``ENV_HIGH``          RW      0            Envelope open threshold, bits 15:0
 0x038   ``ENV_LOW``           RW      0            Envelope close threshold, bits 15:0
 0x03C   ``ENV_MIN_WIDTH``     RW      0            Minimum envelope gate width in clocks, bits 15:0
@@ -193,7 +193,7 @@ The following table gives the fields of ``STATUS``.
 =====  ===============  ======================================================================
 Bit    Field            Meaning
 =====  ===============  ======================================================================
-0      ``RUNNING``      Enabled and issuing pulses
+0      ``RUNNING``      ``CTRL.ENABLE`` is 1 and ``IDLE`` is 0
 1      ``SCENE_VALID``  A scene is active
 2      ``PENDING``      A validated scene waits for a CPI boundary
 3      ``FETCHING``     A descriptor fetch is in progress
@@ -236,11 +236,11 @@ is lost. The index i is ``counter_e`` of ``prt_pkg``.
 i    Name                  Counts
 ===  ====================  ==================================================
 0    ``PULSES``            Pulse strobes issued
-1    ``TRIGGERS``          Triggers accepted in the window
+1    ``TRIGGERS``          Triggers accepted in the window, and the first trigger after an enable or a loss of lock
 2    ``GLITCHES``          Triggers shorter than the glitch filter
-3    ``EARLY``             Triggers before the accept window
+3    ``EARLY``             Triggers before the accept window (5.1)
 4    ``MISSING``           Flywheel pulses for missing triggers
-5    ``LATE``              Triggers after the accept window
+5    ``LATE``              Triggers after a missed accept window (5.1)
 6    ``LOCK_LOST``         Losses of lock
 7    ``OVR_PULSES``        Pulses with overrange inside the gate
 8    ``GAP_PULSES``        Pulses with valid gaps inside the gate
@@ -260,7 +260,12 @@ i    Name                  Counts
 -------------
 
 The log holds 64 entries. An entry is added for each fault in the table
-below, one per pulse and kind. ``LOG_DATA_LO`` and
+below. OVERRANGE, GAP and LANE_MISMATCH come once per pulse and carry the
+pulse's count, and the other codes come once per fault, so two glitches
+before one pulse give two GLITCH entries with the same pulse number. A
+trigger fault names the pulse being waited for (GLITCH, EARLY), the flywheel
+pulse issued (MISSING), the flywheel pulse whose window was missed (LATE) or
+the last pulse issued (LOCK_LOST). ``LOG_DATA_LO`` and
 ``LOG_DATA_HI`` show the oldest entry, and a read of ``LOG_DATA_HI`` removes
 it. An entry that arrives while the log is full is dropped and counted. Two
 sources reporting in the same clock are both kept, in the order timing,
@@ -288,8 +293,8 @@ Code  Name                   Info word
 3.8 Status record
 -----------------
 
-One record is written per CPI, when the CPI's last receive window has left
-the output, or when the block drains after a disable or a loss of lock.
+One record is written per CPI, in the clock after ``o_pulse_marker`` of the
+next CPI's first pulse, or when the block drains after a disable or a loss of lock (5.5).
 In a continuous-wave scene there is no quiet gap after the last update of a
 CPI, and the record is written in the clock after ``o_cpi_marker`` of the
 next CPI, whose first release then has left the output. The last CPI before
@@ -335,6 +340,13 @@ slots turned off at the window edge during the pulse (5.4). These add
 nothing to ``dropped_power``. A set that was
 computed but flushed by a drain is never counted, also when the priming after
 the drain computes the same pulse number again.
+
+GLITCH, EARLY, MISSING and LATE are counted in ``trigger_faults``, and
+LOCK_LOST sets ``broken``, in the record of the CPI of the pulse that the log
+entry names (3.7). A GLITCH or EARLY fault whose pulse is not issued before a
+drain is counted in the next record with that pulse's CPI number. That is the
+record of the drained CPI, or that of the first CPI of the next run when the
+pulse would have been CPI-first.
 
 4 Descriptor
 ============
@@ -491,7 +503,7 @@ Notice                                 ``update_internal`` is 0 and gate_delay +
 Gate delay                             gate_delay + G > PRI_min
 =====================================  ===============================================================
 
-``CW_NOTICE_MIN_CLOCKS`` (``prt_pkg``) is the shortest notice of a switch that
+``CW_NOTICE_MIN_CLOCKS`` (27 clocks, ``prt_pkg``) is the shortest notice of a switch that
 the prefetch of the tap bank can serve. With the internal source the notice is
 always long enough, and the rule does not apply. The gate delay rule takes the
 place of WINDOW, so that no more updates are in flight than in pulsed mode,
@@ -532,6 +544,11 @@ clock of ``o_pulse_marker`` of the new scene's first update, when its first
 release has passed every unit of the sample path, and ``BANK_FREE`` rises in
 the next clock. Until then the last update of the old scene is still playing.
 
+A scene that is pending when ``ENABLE`` is cleared stays pending through the
+drain and while the block is disabled. It becomes active when the next enable
+starts the set of the first pulse (5.2), and until then a doorbell is refused
+with BUSY.
+
 5 Timing
 ========
 
@@ -540,14 +557,17 @@ the next clock. Until then the last update of the old scene is still playing.
 
 The reference clock of a triggered pulse is the first clock edge at which
 ``i_trigger`` is sampled high, counting only triggers that then stay high for
-``GLITCH_LEN`` samples (a length of 0 counts as 1). The predicted reference of
-the next pulse is the last reference plus ``pri``. A trigger whose reference
-lies from ``pri − early`` to ``pri + late`` after the last reference is the
-pulse, and resynchronizes the prediction. A shorter pulse is a glitch. A
-trigger before that window is early and ignored. When no trigger has come by
-the end of the window the flywheel issues the pulse with its reference at the
-predicted clock, and counts a missing trigger. A trigger after the window and
-before the next window is late and ignored. After ``MISSING_LIMIT``
+``GLITCH_LEN`` samples (a length of 0 counts as 1, and lengths above 8 count
+as 8). The predicted reference of the next pulse is the last reference plus
+``pri``. A trigger whose reference lies from ``pri − early`` to ``pri + late``
+after the last reference is the pulse, and resynchronizes the prediction. A
+shorter pulse is a glitch. When no trigger has come by the end of the window
+the flywheel issues the pulse with its reference at the predicted clock, and
+counts a missing trigger. A trigger whose reference lies Δ clocks after the
+last reference, with Δ below ``pri − early``, is ignored. It is LATE when the
+last pulse came from the flywheel, whose window it missed, and its info word
+is then Δ − ``late`` of that pulse. Otherwise it is EARLY, with the info word
+``pri − early`` − Δ. After ``MISSING_LIMIT``
 consecutive missing triggers (0 means never) lock is lost: the CPI in
 progress is marked broken, the block drains and flushes as for a disable, and
 then re-arms on the next trigger by itself.
@@ -575,7 +595,7 @@ complete or broken.
 Let n_ref be the input clock of a pulse's reference. In trigger mode the gate
 holds input clocks n_ref + ``gate_delay`` to n_ref + ``gate_delay`` +
 ``gate_width`` − 1. In envelope mode the gate is armed over the same first
-clock for ``arm_window`` clocks, opens on the first clock whose envelope
+clock for max(``arm_window``, 1) clocks, opens on the first clock whose envelope
 exceeds ``ENV_HIGH``, closes on the first clock below ``ENV_LOW`` after
 ``ENV_MIN_WIDTH`` clocks, and never exceeds ``gate_width`` clocks. Input
 outside the gate is replaced by zero.
@@ -589,9 +609,12 @@ total delay N_d samples (2R·Fs/c) is produced as
 with N_d − S·Λ = S·D + d + f, W0 = (1 − f)·a and W1 = f·a, where Λ is
 ``LATENCY_CLOCKS`` and D is the scene's ``coarse_delay``. A contribution with
 N_d − S·Λ − S·D outside 0 to 8,190 samples (W) or 0 to 2,046 (M) is dropped
-and counted. ``o_pulse_marker`` is high with output clock n_ref +
-``gate_delay`` + Λ + D, the group that carries the echo of the first gated
-group at d = 0.
+and counted. ``o_pulse_marker`` is high with output clock g0 + Λ + D, where
+g0 is the first gated input clock (n_ref + ``gate_delay`` in trigger mode).
+This is the group that carries the echo of the first gated group at d = 0.
+When an envelope gate never opens, the marker is high with output clock
+a + Λ + D, where a is the last armed input clock, n_ref + ``gate_delay`` +
+max(``arm_window``, 1) − 1.
 
 5.4 Intra-pulse Doppler
 -----------------------
@@ -682,7 +705,7 @@ counts no trigger fault.
 
 Each update decided on an accepted trigger carries the trigger's offset e,
 its reference less the predicted reference (the last reference plus
-``pri``). An early trigger has a negative offset. The offset is zero for
+``pri``). A trigger before the predicted reference has a negative offset. The offset is zero for
 the first update after an enable, for a flywheel update and for the
 internal source. The set of an update is computed for its predicted
 reference, so the taps start its local time at S·e, and the set computed
@@ -756,7 +779,7 @@ nonzero sample after gap zeroing and DC subtraction. After a disable,
 ``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on, where n_idle
 is the later of g + D + 2,119 and c + D + 38. This is c + D + 2,118 when the
 group of clock c − 1 holds a nonzero sample, and never later. ``arm_window``
-plays no part. A scene of either mode can be loaded from n_idle on. After a
+plays no part. A scene of either mode can be loaded from n_idle on when no scene is pending. After a
 loss of lock the drain ends in the same clock, and the block, still enabled,
 primes its next run at once. ``STATUS.IDLE`` then rises only when
 ``ENABLE`` is cleared.
