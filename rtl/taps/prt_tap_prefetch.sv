@@ -25,10 +25,6 @@ module prt_tap_prefetch
     input logic                     i_swap,
     input logic                     i_unmasked,
 
-    // The tap plays zero after a cancelled step, and its active buffer may
-    // run dry up to the CW exchange
-    input logic i_silent,
-
     // Window copy
     input  word_t                    i_bcast_word,
     input  logic  [WORD_INDEX_W-1:0] i_bcast_index,
@@ -111,8 +107,6 @@ module prt_tap_prefetch
         main_lag_r <= tap_nxt.lag;
         main_broadcast_r <= tap_nxt.broadcast;
       end
-      // A lead start also returns the main slots to the active delay, which
-      // undoes the main switch of a step that the lead cancels
       if (i_lead) begin
         idle_tap_r <= tap_nxt;
         main_lag_r <= tap_r.lag;
@@ -376,13 +370,13 @@ module prt_tap_prefetch
   a_no_underflow :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    !mask_now && !i_silent |-> (count_r[active_r] != '0)
+    !mask_now |-> (count_r[active_r] != '0)
   );
 
   a_head_word :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    !mask_now && !i_silent |-> (head_word == source_group[GROUP_INDEX_W-1:WORD_SLOT_W])
+    !mask_now |-> (head_word == source_group[GROUP_INDEX_W-1:WORD_SLOT_W])
   );
 
   // In the clock before the exchange the idle buffer holds the word of the
@@ -404,9 +398,6 @@ module prt_tap_prefetch
 
   a_lead_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lead |-> !i_swap && !i_main_switch);
-`else
-  logic unused_silent;
-  assign unused_silent = i_silent;
 `endif
 
 endmodule

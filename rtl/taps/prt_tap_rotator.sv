@@ -25,8 +25,10 @@ module prt_tap_rotator
     // The group of a CW run's gate close reaches the tap bank
     input logic i_close,
 
-    // Lead start of the CW update that replaces the set
+    // Lead start of the CW update that replaces the set, and the clock
+    // before it
     input logic i_cancel,
+    input logic i_cancel_soon,
 
     // Coefficient writes, to the pending register for a step update
     output logic  [COPY_TAPS-1:0]               o_write,
@@ -184,6 +186,10 @@ module prt_tap_rotator
   logic [COPY_TAPS-1:0]                   crossing;
   logic [MEMBERS_W-1:0]                   dropped;
   logic [MEMBERS_W-1:0]                   cut_dropped;
+  logic                                   hold;
+  logic                                   hold_soon;
+  logic [COPY_TAPS-1:0][STEP_COUNT_W-1:0] tap_count;
+  logic [COPY_TAPS-1:0]                   tap_down;
 
   always_comb begin
     for (int lane = 0; lane < ROT_LANES; lane++) begin
@@ -204,6 +210,7 @@ module prt_tap_rotator
       .i_take       (take),
       .i_slot       (i_slot),
       .i_cancel     (i_cancel),
+      .i_cancel_soon(i_cancel_soon),
       .i_delay      (base_delay_r),
       .i_issue      (issue),
       .i_issue_tap  (issue_copy_tap),
@@ -217,6 +224,10 @@ module prt_tap_rotator
       .o_issue_delay(issue_delay),
       .o_counts     (counts),
       .o_crossing   (crossing),
+      .o_hold       (hold),
+      .o_hold_soon  (hold_soon),
+      .o_tap_count  (tap_count),
+      .o_tap_down   (tap_down),
       .o_dropped    (dropped),
       .o_cut_dropped(cut_dropped)
   );
@@ -367,6 +378,47 @@ module prt_tap_rotator
   end
 
   // ===========================================================================
+  // Held instants
+  // ===========================================================================
+
+  // A tap re-based by its step update at the latest instant marks every
+  // later issue of the set. When a lead start holds that instant, these
+  // results of its stepping taps go through the inverse step transform, from
+  // the clock before the lead start on.
+  logic [COPY_TAPS-1:0] rebased_r;
+  logic [COPY_TAPS-1:0] held_r;
+  logic [COPY_TAPS-1:0] invert_taps;
+  logic [ROT_LANES-1:0] issue_rebased;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_load || o_step_valid) begin
+      rebased_r <= '0;
+    end else begin
+      for (int lane = 0; lane < ROT_LANES; lane++) begin
+        if (step_issue[lane]) begin
+          rebased_r[issue_copy_tap[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_step_valid) begin
+      held_r <= '0;
+    end else if (hold) begin
+      held_r <= o_step;
+    end
+  end
+
+  assign invert_taps = held_r | ((hold || hold_soon) ? o_step : '0);
+
+  always_comb begin
+    for (int lane = 0; lane < ROT_LANES; lane++) begin
+      issue_rebased[lane] = step_issue[lane] || rebased_r[issue_copy_tap[lane]];
+    end
+  end
+
+  // ===========================================================================
   // Lanes
   // ===========================================================================
 
@@ -411,6 +463,10 @@ module prt_tap_rotator
         .i_step         (step_issue[lane]),
         .i_step_count   (issue_count[lane]),
         .i_step_down    (issue_down[lane]),
+        .i_rebased      (issue_rebased[lane]),
+        .i_invert_taps  (invert_taps[FIRST+:LANE_TAPS]),
+        .i_invert_count (tap_count[FIRST+:LANE_TAPS]),
+        .i_invert_down  (tap_down[FIRST+:LANE_TAPS]),
         .o_local_time   (lane_local_time[lane]),
         .o_base_b0      (lane_base_b0[lane]),
         .o_base_b1      (lane_base_b1[lane]),
@@ -913,6 +969,12 @@ module prt_tap_rotator
         expect_pending_r <= o_step;
         since_step_r     <= 6'd1;
         step_open_r      <= (o_step | o_step_off) != '0;
+      end else if (hold) begin
+        expect_pending_r <= '0;
+        step_open_r      <= 1'b0;
+        if (since_step_r != 6'(SINCE_STEP_MAX)) begin
+          since_step_r <= since_step_r + 1'b1;
+        end
       end else if (i_cancel) begin
         expect_pending_r <= expect_pending_r & issued_now & ~o_write_pending;
         step_open_r      <= 1'b0;

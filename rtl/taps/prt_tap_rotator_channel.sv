@@ -36,6 +36,12 @@ module prt_tap_rotator_channel
     input logic signed [SINE_W-1:0] i_cos,
     input logic signed [SINE_W-1:0] i_sin,
 
+    // Stage 9: inverse step transform of a held tap, with its count and
+    // direction
+    input logic                    i_invert,
+    input logic [STEP_COUNT_W-1:0] i_invert_count,
+    input logic                    i_invert_down,
+
     // New base values of a step update, B0 and B1 registered after stage 4,
     // W0 and W1 in stage 6
     output moment_t    o_base_b0,
@@ -606,12 +612,20 @@ module prt_tap_rotator_channel
   // Stage 9: result clamp
   // ===========================================================================
 
-  coef_t       result        [2];
-  logic  [3:0] result_sat;
-  coef_t       w0_r;
-  coef_t       w1_r;
-  logic  [3:0] component_sat;
-  logic  [3:0] saturations_r;
+  localparam int INVERSE_SUM_W = COEF_W + 1;
+  localparam int INVERSE_SCALED_W = INVERSE_SUM_W + STEP_COUNT_W;
+
+  coef_t                                result        [2];
+  logic        [                   3:0] result_sat;
+  logic signed [     INVERSE_SUM_W-1:0] inverse_sum   [2];
+  logic signed [  INVERSE_SCALED_W-1:0] inverse_scaled[2];
+  logic signed [         ROTATED_W-1:0] inverse_full  [2][2];
+  coef_t                                inverse       [2];
+  logic        [                   3:0] inverse_sat;
+  coef_t                                w0_r;
+  coef_t                                w1_r;
+  logic        [                   3:0] component_sat;
+  logic        [                   3:0] saturations_r;
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin
@@ -621,13 +635,34 @@ module prt_tap_rotator_channel
       result_sat[2*term+1] = clamped18(rotated_r[term][1]);
     end
 
+    // Inverse step transform per component: W0 - sigma k S and W1 + sigma k S
+    inverse_sum[0] = INVERSE_SUM_W'(result[0].re) + INVERSE_SUM_W'(result[1].re);
+    inverse_sum[1] = INVERSE_SUM_W'(result[0].im) + INVERSE_SUM_W'(result[1].im);
+    for (int part = 0; part < 2; part++) begin
+      inverse_scaled[part] = INVERSE_SCALED_W'(inverse_sum[part])
+          * INVERSE_SCALED_W'(signed'({1'b0, i_invert_count}));
+      if (i_invert_down) begin
+        inverse_scaled[part] = -inverse_scaled[part];
+      end
+    end
+    inverse_full[0][0] = ROTATED_W'(result[0].re) - ROTATED_W'(inverse_scaled[0]);
+    inverse_full[0][1] = ROTATED_W'(result[0].im) - ROTATED_W'(inverse_scaled[1]);
+    inverse_full[1][0] = ROTATED_W'(result[1].re) + ROTATED_W'(inverse_scaled[0]);
+    inverse_full[1][1] = ROTATED_W'(result[1].im) + ROTATED_W'(inverse_scaled[1]);
+    for (int term = 0; term < 2; term++) begin
+      inverse[term].re = clamp18(inverse_full[term][0]);
+      inverse[term].im = clamp18(inverse_full[term][1]);
+      inverse_sat[2*term] = i_invert && clamped18(inverse_full[term][0]);
+      inverse_sat[2*term+1] = i_invert && clamped18(inverse_full[term][1]);
+    end
+
     // A component clamped twice counts once
-    component_sat = rotated_sat_r | result_sat;
+    component_sat = rotated_sat_r | result_sat | inverse_sat;
   end
 
   always_ff @(posedge i_clk) begin
-    w0_r <= result[0];
-    w1_r <= result[1];
+    w0_r <= i_invert ? inverse[0] : result[0];
+    w1_r <= i_invert ? inverse[1] : result[1];
     saturations_r <= 4'(component_sat[0]) + 4'(component_sat[1]) + 4'(component_sat[2])
         + 4'(component_sat[3]) + 4'(rotated_moment_sat_r[0]) + 4'(rotated_moment_sat_r[1])
         + 4'(rotated_moment_sat_r[2]) + 4'(rotated_moment_sat_r[3]);

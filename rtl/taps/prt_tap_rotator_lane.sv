@@ -37,6 +37,14 @@ module prt_tap_rotator_lane
     input logic        [STEP_COUNT_W-1:0] i_step_count,
     input logic                           i_step_down,
 
+    // The issued update follows the tap's step update of the latest instant,
+    // and the taps of a held instant take such results through the inverse
+    // step transform
+    input logic                                    i_rebased,
+    input logic [LANE_TAPS-1:0]                    i_invert_taps,
+    input logic [LANE_TAPS-1:0][STEP_COUNT_W-1:0] i_invert_count,
+    input logic [LANE_TAPS-1:0]                    i_invert_down,
+
     // Local time of the update issued one clock before, and the new base
     // values of a step update, B0 and B1 five clocks and W0 and W1 six
     // clocks after its issue
@@ -87,19 +95,32 @@ module prt_tap_rotator_lane
   logic [ROT_DEPTH:1][  LANE_TAP_W-1:0] tap_q;
   logic [        4:1][STEP_COUNT_W-1:0] count_q;
   logic [        4:1]                   down_q;
+  logic [ROT_DEPTH-1:1]                 rebased_q;
+  logic                                 invert;
+  logic                                 invert_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_q <= '0;
-      step_q  <= '0;
+      valid_q   <= '0;
+      step_q    <= '0;
+      rebased_q <= '0;
+      invert_r  <= 1'b0;
     end else if (i_kill) begin
-      valid_q <= '0;
-      step_q  <= '0;
+      valid_q   <= '0;
+      step_q    <= '0;
+      rebased_q <= '0;
+      invert_r  <= 1'b0;
     end else begin
-      valid_q <= {valid_q[ROT_DEPTH-1:1], i_issue};
-      step_q  <= {step_q[ROT_DEPTH-1:1], i_issue && i_step};
+      valid_q   <= {valid_q[ROT_DEPTH-1:1], i_issue};
+      step_q    <= {step_q[ROT_DEPTH-1:1], i_issue && i_step};
+      rebased_q <= {rebased_q[ROT_DEPTH-2:1], i_issue && i_rebased};
+      invert_r  <= invert;
     end
   end
+
+  // The hold is known by the clock before the step update's write at the
+  // latest, which is the clamp stage
+  assign invert = rebased_q[ROT_DEPTH-1] && i_invert_taps[tap_q[ROT_DEPTH-1]];
 
   // Every update that is not a step carries a count of zero, which leaves
   // its operands and moments unchanged
@@ -415,6 +436,9 @@ module prt_tap_rotator_lane
         .i_w1           (w1_r[ch]),
         .i_cos          (cos_r),
         .i_sin          (sin_r),
+        .i_invert       (invert),
+        .i_invert_count (i_invert_count[tap_q[ROT_DEPTH-1]]),
+        .i_invert_down  (i_invert_down[tap_q[ROT_DEPTH-1]]),
         .o_base_b0      (o_base_b0[ch]),
         .o_base_b1      (o_base_b1[ch]),
         .o_base_w0      (o_base_w0[ch]),
@@ -426,7 +450,7 @@ module prt_tap_rotator_lane
   end
 
   assign o_write   = valid_q[ROT_DEPTH];
-  assign o_pending = step_q[ROT_DEPTH];
+  assign o_pending = step_q[ROT_DEPTH] && !invert_r;
   assign o_tap     = tap_q[ROT_DEPTH];
 
   // ===========================================================================

@@ -20,8 +20,10 @@ module prt_tap_rotator_steps
     input logic        [    COPY_TAPS-1:0] i_take,
     input slot_t       [    COPY_TAPS-1:0] i_slot,
 
-    // Lead start of the CW update that replaces the set
+    // Lead start of the CW update that replaces the set, and the clock
+    // before it
     input logic i_cancel,
+    input logic i_cancel_soon,
 
     // Delay of every tap, and the taps that the lanes issue now
     input logic [COPY_TAPS-1:0][TAP_DELAY_W-1:0] i_delay,
@@ -43,6 +45,13 @@ module prt_tap_rotator_steps
     // Taps that count saturations, and taps with a crossing index
     output logic [COPY_TAPS-1:0] o_counts,
     output logic [COPY_TAPS-1:0] o_crossing,
+
+    // The lead start holds the latest instant now or in the next clock, and
+    // the count and direction of every tap at that instant
+    output logic                                   o_hold,
+    output logic                                   o_hold_soon,
+    output logic [COPY_TAPS-1:0][STEP_COUNT_W-1:0] o_tap_count,
+    output logic [COPY_TAPS-1:0]                   o_tap_down,
 
     // Turned-off members of the open pulse, and of the pulse before the last
     // load
@@ -206,6 +215,7 @@ module prt_tap_rotator_steps
 
   logic                                        step_valid_r;
   logic [     COPY_TAPS-1:0]                   step_r;
+  logic [     COPY_TAPS-1:0]                   step_down_r;
   logic [     COPY_TAPS-1:0]                   step_off_r;
   logic [     COPY_TAPS-1:0][ TAP_DELAY_W-1:0] step_delay_r;
   logic [     COPY_TAPS-1:0][STEP_COUNT_W-1:0] step_count_r;
@@ -269,6 +279,7 @@ module prt_tap_rotator_steps
   always_ff @(posedge i_clk) begin
     if (decide_r) begin
       step_r     <= stepping;
+      step_down_r <= down_r;
       step_off_r <= turning_off;
       for (int tap = 0; tap < COPY_TAPS; tap++) begin
         step_delay_r[tap] <= TAP_DELAY_W'(new_delay[tap]);
@@ -280,6 +291,8 @@ module prt_tap_rotator_steps
   // A decision formed before the cancel is not given in its clock
   assign o_step_valid = step_valid_r && !i_cancel;
   assign o_step       = step_r;
+  assign o_tap_count  = step_count_r;
+  assign o_tap_down   = step_down_r;
   assign o_step_off   = step_off_r;
   assign o_step_delay = step_delay_r;
 
@@ -313,10 +326,10 @@ module prt_tap_rotator_steps
   // the decision
   localparam int MEMBERS_SUM_W = MEMBERS_W + COPY_TAP_W;
 
-  // The latest instant is cancelled when the lead starts in clocks n_i - 35
-  // to n_i + 14, and its members are added in clock n_i - 34, so they are
-  // taken back when the cancel comes up to UNDO_CLOCKS clocks after the add
-  localparam int UNDO_CLOCKS = STEP_COEF_SWITCH - 1;
+  // The latest instant is held when the lead starts in clocks n_i - 33 to
+  // n_i + 12, and its members are added in clock n_i - 34, so they are
+  // taken back when the lead starts up to UNDO_CLOCKS clocks after the add
+  localparam int UNDO_CLOCKS = STEP_HOLD_LAST;
   localparam int UNDO_COUNT_W = 6;
 
   logic [MEMBERS_SUM_W-1:0] off_members;
@@ -380,6 +393,8 @@ module prt_tap_rotator_steps
     end
   end
 
+  assign o_hold        = i_cancel && (undo_wait_r != '0);
+  assign o_hold_soon   = i_cancel_soon && (undo_wait_r > UNDO_COUNT_W'(1));
   assign o_dropped     = dropped_r;
   assign o_cut_dropped = cut_dropped_r;
 

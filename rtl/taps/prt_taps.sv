@@ -156,6 +156,8 @@ module prt_taps
   logic                                       queue_valid;
   notice_entry_t                              queue_head;
   logic                                       lead_due;
+  logic                                       lead_soon;
+  logic          [           LEAD_TIME_W-1:0] notice_ahead;
   logic          [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
 
   always_ff @(posedge i_clk) begin
@@ -171,11 +173,12 @@ module prt_taps
   assign notice_cw = i_notice.valid && i_cw_mode[i_notice.info.bank];
 
   always_comb begin
-    notice_entry.info = i_notice.info;
-    notice_entry.lead_time = time_r + LEAD_TIME_W'(NOTICE_SETUP_CLOCKS - 1)
+    notice_ahead = LEAD_TIME_W'(NOTICE_SETUP_CLOCKS - 1)
         + LEAD_TIME_W'(i_gate_delay[i_notice.info.bank])
         + LEAD_TIME_W'(i_coarse_delay[i_notice.info.bank])
         - LEAD_TIME_W'(i_notice.age);
+    notice_entry.info = i_notice.info;
+    notice_entry.lead_time = time_r + notice_ahead;
   end
 
   prt_fifo #(
@@ -195,6 +198,12 @@ module prt_taps
   );
 
   assign lead_due = queue_valid && (queue_head.lead_time == time_r);
+
+  // A lead start in one of the next two clocks, from the queue head or from
+  // a notice in this clock, which comes no later than that
+  assign lead_soon = lead_due
+      || (queue_valid && (queue_head.lead_time == time_r + 1'b1))
+      || (notice_cw && (notice_ahead == LEAD_TIME_W'(NOTICE_SETUP_CLOCKS - 1)));
 
   // ===========================================================================
   // Gate close of a CW run
@@ -273,11 +282,15 @@ module prt_taps
   // so that the taps form their first word from a flop
   logic [GROUP_INDEX_W-1:0] switch_group_r;
 
+  logic [GROUP_INDEX_W-1:0] late_switch_group_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       switch_group_r <= GROUP_INDEX_W'(LEAD_TO_MARKER);
+      late_switch_group_r <= GROUP_INDEX_W'(LEAD_TO_MARKER - 1);
     end else begin
       switch_group_r <= group_r + GROUP_INDEX_W'(LEAD_TO_MARKER + 1);
+      late_switch_group_r <= switch_group_r;
     end
   end
 
@@ -541,19 +554,22 @@ module prt_taps
   logic            [  BUILT_TAPS-1:0]                   pending_switch_r;
   logic                                                 cw_coef_switch;
   logic                                                 step_begun;
+  logic                                                 step_dropped;
+  logic                                                 step_held;
   logic            [  BUILT_TAPS-1:0]                   live_taps;
   logic            [  BUILT_TAPS-1:0]                   off_now;
-  logic            [  BUILT_TAPS-1:0]                   silent_r;
-  logic            [  BUILT_TAPS-1:0]                   silent_read_r;
+  logic            [  BUILT_TAPS-1:0]                   late_lead_r;
 
   assign step_decision = (copy_step_valid != '0);
 
-  // A CW lead start cancels a step whose exchange is still to come. The
-  // count is then n0' - n_i: at 0 the step is dropped, and from 1 its taps
-  // are turned off at the step's coefficient switch instead.
+  // A CW lead start meets a step at a swap of scene banks. The count is
+  // then n0' - n_i: at 0 the step is dropped, up to STEP_HOLD_LAST every tap
+  // keeps its delay, valid bit and buffers, and later the step is made.
   assign step_begun = (step_count_r != '0);
-  assign live_taps = lead_r ? '0 : step_taps_r;
-  assign off_now = (lead_r && step_begun) ? (off_taps_r | step_taps_r) : off_taps_r;
+  assign step_dropped = lead_r && !step_begun;
+  assign step_held = lead_r && step_begun && (step_count_r <= LEAD_COUNT_W'(STEP_HOLD_LAST));
+  assign live_taps = (step_dropped || step_held) ? '0 : step_taps_r;
+  assign off_now = step_held ? '0 : off_taps_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,36 +585,28 @@ module prt_taps
         off_taps_r    <= step_off;
       end else if (step_active_r) begin
         step_count_r <= step_count_r + 1'b1;
-        if (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH) || (lead_r && !step_begun)) begin
+        if (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH) || step_dropped || step_held) begin
           step_active_r <= 1'b0;
           step_taps_r   <= '0;
           off_taps_r    <= '0;
-        end else begin
-          step_taps_r <= live_taps;
-          off_taps_r  <= off_now;
         end
       end
     end
   end
 
-  // Silenced taps: up to the CW coefficient switch, and for the read point
-  // checks of the prefetch up to the CW exchange
+  // A tap that exchanges in the clock of a CW lead start starts its CW lead
+  // one clock later, on the buffer that the exchange leaves idle, with the
+  // set decision of the lead start
+  logic late_found_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      silent_r <= '0;
-      silent_read_r <= '0;
+      late_lead_r <= '0;
+      late_found_r <= 1'b0;
     end else begin
-      if (lead_r && step_active_r && step_begun
-          && (step_count_r != LEAD_COUNT_W'(STEP_COEF_SWITCH))) begin
-        silent_r <= step_taps_r | off_taps_r;
-        silent_read_r <= step_taps_r | off_taps_r;
-      end else begin
-        if (pending_switch_r != '0) begin
-          silent_r <= '0;
-        end
-        if (swap) begin
-          silent_read_r <= '0;
-        end
+      late_lead_r <= lead_r ? tap_swap_r : '0;
+      if (lead_r) begin
+        late_found_r <= lead_found;
       end
     end
   end
@@ -624,7 +632,7 @@ module prt_taps
       for (int tap = 0; tap < BUILT_TAPS; tap++) begin
         tap_lead_r[tap] <= step_decision && step[tap];
         tap_main_switch_r[tap] <= step_active_r && live_taps[tap]
-            && (step_count_r == LEAD_COUNT_W'(LEAD_MAIN_SWITCH - 1));
+            && (step_count_r == LEAD_COUNT_W'(STEP_MAIN_SWITCH - 1));
         tap_swap_r[tap] <= step_active_r && live_taps[tap]
             && (step_count_r == LEAD_COUNT_W'(LEAD_SWAP - 1));
         tap_turn_off_r[tap] <= step_active_r && off_now[tap]
@@ -698,6 +706,7 @@ module prt_taps
         .i_slot         (slot[copy*COPY_TAPS+:COPY_TAPS]),
         .i_close        (close_r),
         .i_cancel       (lead_r),
+        .i_cancel_soon  (lead_due),
         .o_write        (write[copy*COPY_TAPS+:COPY_TAPS]),
         .o_write_pending(write_pending[copy*COPY_TAPS+:COPY_TAPS]),
         .o_w0           (rotated_w0[copy*COPY_TAPS+:COPY_TAPS]),
@@ -715,15 +724,22 @@ module prt_taps
       localparam int TAP = copy * COPY_TAPS + copy_tap;
 
       // A step lead takes the rotator's new delay, which is always in range.
-      // A CW lead in the same clock wins, and its lead start also drops the
-      // step strobes of that clock.
-      logic                   step_lead;
-      logic                   tap_delay_valid;
-      logic [TAP_DELAY_W-1:0] tap_delay;
+      // A CW lead in the same clock wins and drops the step strobes of that
+      // clock, except an exchange, which delays the tap's CW lead instead. A
+      // step main switch is not made when a lead start is due within two
+      // clocks, because that lead will hold the step.
+      logic                     step_lead;
+      logic                     cw_lead;
+      logic                     tap_delay_valid;
+      logic [  TAP_DELAY_W-1:0] tap_delay;
+      logic [GROUP_INDEX_W-1:0] tap_switch_group;
 
       assign step_lead = tap_lead_r[TAP] && !lead_r;
-      assign tap_delay_valid = step_lead || ((lead_r ? lead_found : match) && slot_valid[TAP]);
+      assign cw_lead = (lead_r && !tap_swap_r[TAP]) || late_lead_r[TAP];
+      assign tap_delay_valid = step_lead || (late_lead_r[TAP] ? late_found_r && slot_valid[TAP]
+          : ((lead_r ? lead_found : match) && slot_valid[TAP]));
       assign tap_delay = step_lead ? step_delay_r[TAP] : slot_delay[TAP];
+      assign tap_switch_group = late_lead_r[TAP] ? late_switch_group_r : switch_group_r;
 
       prt_tap_prefetch #(
           .BUILD   (BUILD),
@@ -735,11 +751,10 @@ module prt_taps
           .i_delay_valid  (tap_delay_valid),
           .i_delay        (tap_delay),
           .i_first_word   (first_word_r),
-          .i_lead         (lead_r || tap_lead_r[TAP]),
-          .i_switch_group (switch_group_r),
-          .i_main_switch  (main_switch || (tap_main_switch_r[TAP] && !lead_r)),
-          .i_swap         (swap || (tap_swap_r[TAP] && !lead_r)),
-          .i_silent       (silent_read_r[TAP]),
+          .i_lead         (cw_lead || step_lead),
+          .i_switch_group (tap_switch_group),
+          .i_main_switch  (main_switch || (tap_main_switch_r[TAP] && !lead_soon && !lead_r)),
+          .i_swap         (swap || tap_swap_r[TAP]),
           .i_unmasked     (unmasked),
           .i_bcast_word   (bcast_word),
           .i_bcast_index  (bcast_index),
@@ -1047,28 +1062,36 @@ module prt_taps
     );
   end
 
-  // A CW lead start leaves no step lead, main switch, exchange or pending
-  // switch to make, and only a swap of scene banks cancels an instant
-  logic step_cancelled_r;
+  // After a CW lead start only a step made before it goes on, and only a
+  // swap of scene banks meets a step. A held step made no main switch, and
+  // no tap turns off or switches to pending coefficients for it.
   logic lead_bank_r;
   logic set_bank_r;
+  logic main_switched_r;
+  logic held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_cancelled_r <= 1'b0;
       lead_bank_r <= 1'b0;
       set_bank_r <= 1'b0;
+      main_switched_r <= 1'b0;
+      held_r <= 1'b0;
     end else begin
-      if (step_decision) begin
-        step_cancelled_r <= 1'b0;
-      end else if (lead_r && step_active_r) begin
-        step_cancelled_r <= 1'b1;
-      end
       if (lead_due) begin
         lead_bank_r <= queue_head.info.bank;
       end
       if (restart) begin
         set_bank_r <= marker_q[RESTART_STAGE].info.bank;
+      end
+      if (step_decision) begin
+        main_switched_r <= 1'b0;
+      end else if ((tap_main_switch_r != '0) && !lead_soon && !lead_r) begin
+        main_switched_r <= 1'b1;
+      end
+      if (step_decision) begin
+        held_r <= 1'b0;
+      end else if (step_held) begin
+        held_r <= 1'b1;
       end
     end
   end
@@ -1076,36 +1099,36 @@ module prt_taps
   a_step_not_in_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_active_r |-> !step_decision);
 
-  a_step_cancelled_in_lead :
+  a_step_made_in_lead :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    lead_active_r && !lead_r |-> (step_taps_r == '0) && (tap_lead_r == '0)
-        && (tap_main_switch_r == '0) && (tap_swap_r == '0) && (pending_switch_r == '0)
+    lead_active_r && !lead_r && step_active_r
+        |-> (step_count_r > LEAD_COUNT_W'(STEP_HOLD_LAST + 1)) && (tap_lead_r == '0)
+        && (tap_main_switch_r == '0)
   );
 
-  a_cancel_other_bank :
+  a_lead_meets_other_bank :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     lead_r && step_active_r && (step_count_r != LEAD_COUNT_W'(STEP_COEF_SWITCH))
         |-> lead_bank_r != set_bank_r
   );
 
+  a_held_no_main_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_held |-> !main_switched_r);
+
+  a_held_no_step_switch :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    held_r |-> (tap_swap_r == '0) && (tap_turn_off_r == '0)
+        && ((pending_switch_r == '0) || marker_q[SWITCH_STAGE].valid)
+  );
+
   a_step_no_marker :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    step_decision || (step_active_r && !step_cancelled_r) |-> !i_marker.valid && (marker_valid == '0)
+    step_decision || step_active_r |-> !i_marker.valid && (marker_valid == '0)
   );
-
-  for (genvar tap = 0; tap < BUILT_TAPS; tap++) begin : g_silent_check
-    a_silent_no_step_switch :
-    assert property (
-      @(posedge i_clk) disable iff (!i_rst_n)
-      silent_r[tap] && pending_switch_r[tap] |-> marker_q[SWITCH_STAGE].valid
-    );
-
-    a_silent_no_swap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) silent_r[tap] |-> !tap_swap_r[tap]);
-  end
 
   // The step group is the group the decision names, read first with the
   // new delay at the exchange
@@ -1134,7 +1157,7 @@ module prt_taps
     a_pending_write_in_step :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      write[tap] && write_pending[tap] |-> step_active_r && (step_taps_r[tap] || silent_r[tap])
+      write[tap] && write_pending[tap] |-> step_active_r && step_taps_r[tap]
           && (step_count_r >= LEAD_COUNT_W'(STEP_PENDING_FIRST))
           && (step_count_r <= LEAD_COUNT_W'(STEP_COEF_SWITCH))
     );

@@ -86,6 +86,12 @@ package prt_taps_pkg;
   localparam int STEP_DECISION_CLOCKS = LEAD_TO_MARKER + 1;
   localparam int STEP_COEF_SWITCH = LEAD_SWAP + 2;
   localparam int STEP_PENDING_FIRST = STEP_COEF_SWITCH - 3;
+
+  // A step's main slots take the new delay one clock later than a CW
+  // switch's, so every lead start up to STEP_HOLD_LAST clocks after the
+  // step's own is known in time to stop them, and such a lead holds the step
+  localparam int STEP_MAIN_SWITCH = LEAD_MAIN_SWITCH + 1;
+  localparam int STEP_HOLD_LAST = STEP_MAIN_SWITCH + NOTICE_SETUP_CLOCKS;
   localparam int DROPPED_MAX = 2 ** MEMBERS_W - 1;
 
   // Frame phase and number of the spare schedule, counted at the access
