@@ -49,6 +49,8 @@ constexpr int kEarlyMax = 384;
 constexpr int64_t kInstantGroups = 16384 / kSamples;
 constexpr int kEvaluateLead = 38;
 constexpr int kDecisionLead = 36;
+// A lead start up to this many clocks after a decision holds its instant
+constexpr int kHoldClocks = 47;
 constexpr int kWindowClocks = 2048;
 constexpr int kGuardClocks = 64;
 constexpr int kCrossNone = 15;
@@ -172,6 +174,11 @@ struct TapState {
   bool down = false;
   int new_delay = 0;
   int64_t count_end = INT64_MAX;
+  // Steps at the latest instant, re-based by its step update, and held by
+  // a lead start (Tap Bank specification, section 13.3.1)
+  bool stepping = false;
+  bool rebased = false;
+  bool held = false;
 };
 
 int32_t sine_table(int k, bool cosine) {
@@ -222,7 +229,9 @@ bool segment_counted(int64_t start, int delay, uint32_t gate_width) {
   return 2 * kSamples * start + 4 * kSamples - 1 - 2 * int64_t(delay) < 2 * kSamples * int64_t(gate_width);
 }
 
-Update rotate(const TbSlot& slot, const TapState& st, int64_t m2, int count, bool down) {
+// The inverse step transform of a held tap applies to the clamped result,
+// and its clamps count with those of the same component
+Update rotate(const TbSlot& slot, const TapState& st, int64_t m2, int count, bool down, int inverse_sigma_k = 0) {
   Update u;
   if (!slot.valid) return u;
   const int64_t t2 = m2 - st.origin;
@@ -262,6 +271,14 @@ Update rotate(const TbSlot& slot, const TapState& st, int64_t m2, int count, boo
       w[2 * term] = clamp_bits(shift_floor(re * ph.cos + im * ph.sin + (int64_t(1) << 23), 24), 18, sat[2 * term]);
       w[2 * term + 1] =
           clamp_bits(shift_floor(im * ph.cos - re * ph.sin + (int64_t(1) << 23), 24), 18, sat[2 * term + 1]);
+    }
+    if (inverse_sigma_k != 0) {
+      const int64_t sum_re = w[0] + w[2];
+      const int64_t sum_im = w[1] + w[3];
+      w[0] = clamp_bits(w[0] - inverse_sigma_k * sum_re, 18, sat[0]);
+      w[1] = clamp_bits(w[1] - inverse_sigma_k * sum_im, 18, sat[1]);
+      w[2] = clamp_bits(w[2] + inverse_sigma_k * sum_re, 18, sat[2]);
+      w[3] = clamp_bits(w[3] + inverse_sigma_k * sum_im, 18, sat[3]);
     }
     u.w0[c] = {w[0], w[1]};
     u.w1[c] = {w[2], w[3]};
@@ -360,6 +377,7 @@ struct Bench {
   int64_t multi_steps = 0;
   int64_t late_steps = 0;  // steps past group 65,535
   int64_t cancels = 0;
+  int64_t inverted_writes = 0;
 
   // Loads since the last reset, and the expected o_saturations of each clock
   std::deque<Load> loads;
@@ -374,6 +392,7 @@ struct Bench {
     dut->i_cw = 0;
     dut->i_close = 0;
     dut->i_cancel = 0;
+    dut->i_cancel_soon = 0;
     dut->eval();
   }
 
@@ -442,6 +461,9 @@ struct Bench {
         for (int t = 0; t < kCopyTaps; ++t) {
           TapState& st = l->tap[size_t(t)];
           const TbSlot& s = l->slot[size_t(t)];
+          st.stepping = false;
+          st.rebased = false;
+          st.held = false;
           const int k = step_count(st, s, l->instant);
           if (k > 7) error("step count " + std::to_string(k) + " out of its format");
           if (k == 0) continue;
@@ -457,6 +479,7 @@ struct Bench {
             expect_step |= 1u << t;
             expect_delay[size_t(t)] = d;
             st.pending = true;
+            st.stepping = true;
             st.window_start = l->clock + group + 1;
             st.count = k;
             st.down = down;
@@ -553,12 +576,15 @@ struct Bench {
         error("tap " + std::to_string(tap) + " missed its step window");
         st.pending = false;
       }
-      if (seen_pending != step) {
+      const bool invert = st.held && (step || st.rebased);
+      if (seen_pending != (step && !invert)) {
         error("tap " + std::to_string(tap) + " pending strobe " + std::to_string(int(seen_pending)) + ", expected " +
-              std::to_string(int(step)));
+              std::to_string(int(step && !invert)));
       }
       const int64_t m2 = local_time(start, st.delay, governing->cw, governing->offset);
-      const Update r = rotate(slot, st, m2, step ? st.count : 0, step && st.down);
+      const int inverse_sigma_k = invert ? (st.down ? -st.count : st.count) : 0;
+      if (invert) ++inverted_writes;
+      const Update r = rotate(slot, st, m2, step ? st.count : 0, step && st.down, inverse_sigma_k);
       ++writes_checked;
       // A CW set counts every segment issued up to its gate close, and
       // after it the segments whose middle lies before the close group
@@ -608,6 +634,7 @@ struct Bench {
         st.origin = m2 - 2 * (st.down ? -st.count : st.count);
         st.delay = st.new_delay;
         st.pending = false;
+        st.rebased = true;
       }
     }
 
@@ -680,19 +707,22 @@ struct Bench {
 
   // One clock: drive, read the outputs of the clock, then the rising edge
   void tick(bool load = false, const Load* pending = nullptr, bool reset = false, bool found = true,
-            bool close = false, bool cancel = false) {
+            bool close = false, bool cancel = false, bool cancel_soon = false) {
     dut->i_rst_n = reset ? 0 : 1;
     dut->i_load = load ? 1 : 0;
     dut->i_close = close ? 1 : 0;
     dut->i_cancel = cancel ? 1 : 0;
+    dut->i_cancel_soon = cancel_soon ? 1 : 0;
     if (cancel && !loads.empty()) {
-      // A decision of the last 49 clocks is cancelled, and its turned-off
-      // members come off the count
+      // A decision of the last 47 clocks is held: its turned-off members
+      // come off the count, and its stepping taps take every result from
+      // their step update on through the inverse transform
       Load& latest = loads.back();
       latest.cancel = clock;
       const int64_t since = clock - latest.last_decision;
-      if (latest.last_decision >= 0 && since >= 1 && since <= 49) {
+      if (latest.last_decision >= 0 && since >= 1 && since <= kHoldClocks) {
         latest.expected_dropped = latest.dropped_before;
+        for (TapState& st : latest.tap) st.held = st.stepping;
         ++cancels;
       }
     }
@@ -786,9 +816,11 @@ struct Bench {
     for (int i = 0; i < clocks; ++i) tick(false, nullptr, true);
   }
 
-  // Lead start of the CW update that replaces the set
+  // Lead start of the CW update that replaces the set, announced one clock
+  // ahead
   void cancel() {
     if (trace) std::printf("cancel at clock %lld\n", (long long)clock);
+    tick(false, nullptr, false, true, false, false, true);
     tick(false, nullptr, false, true, false, true);
   }
 
@@ -1370,7 +1402,7 @@ void case_steps_cancel(Bench& b) {
   const int64_t cancels_before = b.cancels;
   b.load(b.random_load(1));
   b.run(300);
-  const int js[] = {-3, -1, 0, 1, 2, 14, 36, 37, 38, 39, 40, 41, 48, 49, 50, 60, int(b.pick(3, 47))};
+  const int js[] = {-3, -1, 0, 1, 2, 14, 36, 37, 38, 39, 40, 41, 45, 46, 47, 48, 49, 50, 60, int(b.pick(3, 47))};
   for (int j : js) {
     Load l = b.step_load(65535);
     l.cw = true;
@@ -1379,7 +1411,7 @@ void case_steps_cancel(Bench& b) {
     const int64_t load_clock = b.clock;
     b.load(l);
     const int64_t decision = load_clock + Bench::instant_group(l, 1) - kDecisionLead;
-    b.run(int(decision + j - b.clock));
+    b.run(int(decision + j - b.clock) - 1);
     b.cancel();
     b.run(34);
   }
@@ -1487,9 +1519,9 @@ int main(int argc, char** argv) {
               (long long)b.writes_checked, (long long)b.saturating_writes, (long long)b.late_writes,
               (long long)b.reports_checked);
   std::printf("%lld decisions, %lld steps (%lld of more than one sample), %lld taps turned off, "
-              "%lld saturations of step updates\n",
+              "%lld saturations of step updates, %lld held writes inverted\n",
               (long long)b.decisions_checked, (long long)b.steps_checked, (long long)b.multi_steps,
-              (long long)b.turn_offs_checked, (long long)b.step_saturations);
+              (long long)b.turn_offs_checked, (long long)b.step_saturations, (long long)b.inverted_writes);
   int passed = 0;
   int failed = 0;
   for (const Result& r : results) (r.pass ? passed : failed)++;

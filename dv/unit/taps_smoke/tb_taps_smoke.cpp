@@ -230,21 +230,23 @@ static const Marker* next_marker(const Scenario& scenario, const Marker* marker)
   return next;
 }
 
-// Instant 1 of a set is cancelled when the next update is a CW update that
-// switches 1 to 48 groups after it (Tap Bank specification, section 13.3.1)
-static bool instant_cancelled(const Scenario& scenario, const Marker* marker) {
+// Instant 1 of a set is held when the next update is a CW update that
+// switches 1 to 46 groups after it (Tap Bank specification, section 13.3.1)
+static bool instant_held(const Scenario& scenario, const Marker* marker) {
   const Marker* next = next_marker(scenario, marker);
   if (next == nullptr || !next->cw) {
     return false;
   }
   const int k = next->group - (marker->group + STEP_GROUPS - marker->offset);
-  return k >= 1 && k <= 48;
+  return k >= 1 && k <= 46;
 }
 
 // Delay and coefficients of a slot at a group, for slots whose only step is
 // the first one at instant 1 (crossing 1 and a rate far below one sample per
-// instant). False once the slot is turned off or silenced by a cancel. A CW
-// set of the internal source skips an instant from pri - GUARD_CLOCKS on.
+// instant). False once the slot is turned off. A held tap keeps its delay,
+// and with no rate or moment its coefficients stay W0 and W1, also through
+// the inverse step transform. A CW set of the internal source skips an
+// instant from pri - GUARD_CLOCKS on.
 static bool step_slot(const Scenario& scenario, const Marker* marker, Slot& slot, int group) {
   if (slot.crossing != 1) {
     return true;
@@ -254,8 +256,8 @@ static bool step_slot(const Scenario& scenario, const Marker* marker, Slot& slot
   if (instant >= skip_from || group < marker->group + instant) {
     return true;
   }
-  if (instant_cancelled(scenario, marker)) {
-    return false;
+  if (instant_held(scenario, marker)) {
+    return true;
   }
   const bool up = slot.alpha >= 0;
   const int delay = slot.delay + (up ? 1 : -1);
@@ -719,11 +721,13 @@ static Scenario cw_steps_scenario() {
 // CW updates of the internal source that swap scene banks, each switching k
 // groups after instant 1 of the update before it. The two banks have one
 // long pri, so no instant is skipped, and the swaps play the shorter pri of
-// a new scene. A k of 1 to 48 cancels the instant, where the stepping taps
-// and the turned-off tap go silent up to the switch and no member is
-// counted. A k of 0 or below leaves the instant to the new set, and a lead
-// that starts before the decision (k of -1 and below) skips it. At 49 the
-// step is made.
+// a new scene. A k of 1 to 46 holds the instant, where every tap plays its
+// old delay up to the switch and no member is counted (36 and above with
+// step updates made and inverted, 45 and 46 with the main switch stopped
+// ahead of the lead start). A k of 0 or below leaves the instant to the new
+// set, and a lead that starts before the decision (k of -1 and below) skips
+// it. From 47 on the step is made, at 47 with the CW lead of the stepping
+// taps one clock late.
 static Scenario cw_cancel_scenario() {
   Scenario scenario;
   scenario.cw_banks = 3;
@@ -731,8 +735,8 @@ static Scenario cw_cancel_scenario() {
   scenario.pri = STEP_GROUPS + 400;
   scenario.bank_pri[0] = scenario.pri;
   scenario.bank_pri[1] = STEP_GROUPS + 300;
-  const int ks[] = {20, 44, 47, 48, 0, -10, 1, 49, 43, random_range(2, 42)};
-  const int updates = 11;
+  const int ks[] = {20, 44, 45, 46, 47, 48, 0, -10, 1, 49, 43, 36, random_range(2, 42)};
+  const int updates = 14;
   const int first = 400;
   int group = first;
   for (int update = 0; update < updates; update++) {
@@ -768,7 +772,7 @@ static Scenario cw_cancel_scenario() {
     const int instant = STEP_GROUPS - marker.offset;
     const bool last = update == updates - 1;
     const int k = last ? pri_of(scenario, &marker) - instant : ks[update];
-    scenario.dropped.push_back(k >= 49 ? marker.set.slot[edge_tap].members : 0);
+    scenario.dropped.push_back(k >= 47 ? marker.set.slot[edge_tap].members : 0);
     scenario.queue.push_back({update == 0 ? 10 : scenario.markers.back().group + 40, marker.set});
     scenario.markers.push_back(marker);
     group += instant + k;
