@@ -20,7 +20,6 @@ module prt_fill_props
     input logic [ BUFFER_PTR_W-1:0] count_r       [BUFFERS],
     input logic [ WORD_INDEX_W-1:0] next_word_r   [BUFFERS],
     input logic                     mask_now,
-    input logic                     i_silent,
     input logic [GROUP_INDEX_W-1:0] source_group
 );
 
@@ -55,8 +54,7 @@ module prt_fill_props
 
   assign idle_head = next_word_r[!active_r] - WORD_INDEX_W'(count_r[!active_r]);
   assign active_head = next_word_r[active_r] - WORD_INDEX_W'(count_r[active_r]);
-  // A silenced tap's active buffer may run dry up to the CW exchange
-  assign reading = !mask_now && !i_silent;
+  assign reading = !mask_now;
 
 `ifdef FORMAL
   // The proof checks tap 0 of the copy, which keeps it within the time limit

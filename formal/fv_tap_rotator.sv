@@ -29,6 +29,7 @@ module prt_tap_rotator
 
     input logic i_close,
     input logic i_cancel,
+    input logic i_cancel_soon,
 
     output logic  [COPY_TAPS-1:0]               o_write,
     output coef_t [COPY_TAPS-1:0][CHANNELS-1:0] o_w0,
@@ -48,7 +49,7 @@ module prt_tap_rotator
   logic unused_inputs;
 
   assign unused_inputs = ^{i_clk, i_rst_n, i_load, i_cw, i_offset, i_found, i_cpi, i_gate_width, i_early,
-                           i_slot, i_close, i_cancel};
+                           i_slot, i_close, i_cancel, i_cancel_soon};
 
 endmodule
 `endif

@@ -14,6 +14,7 @@ module prt_switch_step_props
     input marker_t                                      i_marker,
     input logic                                         lead_due,
     input logic                                         lead_r,
+    input logic                                         lead_soon,
     input logic                                         lead_active_r,
     input marker_t [  MARKER_STAGES:1]                  marker_q,
     input logic    [GROUP_INDEX_W-1:0]                  group_r,
@@ -32,7 +33,7 @@ module prt_switch_step_props
     input logic    [   BUILT_TAPS-1:0]                  tap_swap_r,
     input logic    [   BUILT_TAPS-1:0]                  tap_turn_off_r,
     input logic    [   BUILT_TAPS-1:0]                  pending_switch_r,
-    input logic    [   BUILT_TAPS-1:0]                  silent_r,
+    input logic                                         step_held,
     input logic                                         cw_coef_switch
 );
 
@@ -86,18 +87,26 @@ module prt_switch_step_props
   // No CW lead or marker around a decision, which the skip rules give
   assign quiet = !lead_due && !lead_active_r && !marker_inside && !i_marker.valid;
 
-  // A CW lead start during a step cancels it, and from a count of 1 its
-  // stepping and turned-off taps are silenced
-  logic                  cancelled_r;
-  logic [BUILT_TAPS-1:0] silenced_r;
+  // A CW lead start with a step count of 1 to STEP_HOLD_LAST holds the step,
+  // and a later one lets it finish. A main switch made by the step is
+  // remembered, to show that no held step has made one.
+  logic held_r;
+  logic main_made_r;
+  logic hold_count;
+
+  assign hold_count = (step_count_r != '0) && (step_count_r <= LEAD_COUNT_W'(STEP_HOLD_LAST));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || step_decision) begin
-      cancelled_r <= 1'b0;
-      silenced_r  <= '0;
-    end else if (lead_r && step_active_r && (step_count_r != LEAD_COUNT_W'(STEP_COEF_SWITCH))) begin
-      cancelled_r <= 1'b1;
-      silenced_r  <= (step_count_r != '0) ? (step_taps_r | off_r) : '0;
+      held_r <= 1'b0;
+      main_made_r <= 1'b0;
+    end else begin
+      if (lead_r && step_active_r && hold_count) begin
+        held_r <= 1'b1;
+      end
+      if ((tap_main_switch_r != '0) && !lead_soon && !lead_r) begin
+        main_made_r <= 1'b1;
+      end
     end
   end
 
@@ -107,15 +116,16 @@ module prt_switch_step_props
   // tap once in the last four clocks of the step. A notice may come during
   // a step, but its lead starts after it.
   // With FV_CANCEL a CW lead may start during a step, and the rotator then
-  // decides nothing from the lead start on; a silenced tap may still get the
-  // pending write of a step update issued before it.
+  // decides nothing from the lead start on. A held step gets no pending
+  // write from the lead start on, and a step that goes on gets all of them.
   always @(*) begin
     if (i_rst_n) begin
 `ifdef FV_CANCEL
       assume (!step_decision || (!lead_r && !lead_active_r && !marker_inside && !i_marker.valid
           && !step_active_r));
-      assume (!(write_pending & ~(step_taps_r | silenced_r)));
-      assume (!(step_active_r && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH)) && !cancelled_r)
+      assume (!(write_pending & ~step_taps_r));
+      assume (!((write_pending != '0) && (held_r || (lead_r && step_active_r && hold_count))));
+      assume (!(step_active_r && (step_count_r == LEAD_COUNT_W'(STEP_COEF_SWITCH)))
           || (step_taps_r == pending_now));
 `else
       assume (!step_decision || (quiet && !step_active_r));
@@ -148,16 +158,18 @@ module prt_switch_step_props
       assert ((pending_switch_r == '0) || cw_coef_q || (pending_switch_r == swapped_r));
       a_step_coef_written :
       assert ((pending_switch_r == '0) || cw_coef_q || ((pending_switch_r & ~pending_now) == '0));
-      a_step_turn_off :
-      assert ((tap_turn_off_r == '0) || (tap_turn_off_r == (cancelled_r ? silenced_r : off_r)));
-      a_cancel_quiet :
-      assert (!(lead_active_r && !lead_r) || ((tap_main_switch_r == '0) && (tap_swap_r == '0)
-          && (pending_switch_r == '0)));
-      a_cancel_silent : assert (!(cancelled_r && step_active_r) || (silent_r == silenced_r));
+      a_step_turn_off : assert ((tap_turn_off_r == '0) || (!held_r && (tap_turn_off_r == off_r)));
+      a_hold_quiet :
+      assert (!held_r || ((tap_swap_r == '0) && (tap_turn_off_r == '0) && (step_taps_r == '0)
+          && ((pending_switch_r == '0) || cw_coef_q)));
+      a_hold_main_kept : assert (!step_held || !main_made_r);
+      a_lead_after_main :
+      assert (!(lead_active_r && !lead_r) || ((tap_main_switch_r == '0) && (tap_lead_r == '0)));
 `ifdef FV_CANCEL
-      c_cancel_main_made : cover (lead_r && step_active_r && (step_count_r == 6'd45));
-      c_cancel_exchanged : cover (lead_r && step_active_r && (step_count_r == 6'd48));
-      c_cancel_turn_off : cover (cancelled_r && (tap_turn_off_r != '0) && (silenced_r != off_r));
+      c_hold_ahead : cover (lead_r && step_active_r && (step_count_r == 6'(STEP_HOLD_LAST)));
+      c_hold_late_lead : cover (lead_r && step_active_r && (step_count_r == 6'(STEP_HOLD_LAST + 1)));
+      c_hold_exchanged : cover (lead_r && step_active_r && (step_count_r == 6'(STEP_HOLD_LAST + 2)));
+      c_hold_turn_off : cover (held_r && lead_active_r && (off_r != '0));
 `else
       c_step_subset : cover ((pending_switch_r != '0) && !cw_coef_q && (pending_switch_r != '1));
       c_step_turn_off : cover ((tap_turn_off_r != '0) && (pending_switch_r != '0));
@@ -185,17 +197,26 @@ module prt_switch_step_props
     (pending_switch_r != '0) && !cw_coef_q |-> (pending_switch_r & ~pending_now) == '0
   );
 
-  a_cancel_quiet :
+  a_step_turn_off :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    lead_active_r && !lead_r |-> (tap_main_switch_r == '0) && (tap_swap_r == '0)
-        && (pending_switch_r == '0)
+    tap_turn_off_r != '0 |-> !held_r && (tap_turn_off_r == off_r)
   );
 
-  a_cancel_silent :
+  a_hold_quiet :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    cancelled_r && step_active_r |-> silent_r == silenced_r
+    held_r |-> (tap_swap_r == '0) && (tap_turn_off_r == '0) && (step_taps_r == '0)
+        && ((pending_switch_r == '0) || cw_coef_q)
+  );
+
+  a_hold_main_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_held |-> !main_made_r);
+
+  a_lead_after_main :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    lead_active_r && !lead_r |-> (tap_main_switch_r == '0) && (tap_lead_r == '0)
   );
 `endif
 
