@@ -18,7 +18,6 @@ COPY_TAPS = 8
 BUFFER_WORDS = 3
 BROADCAST_MAX_DELAY = 11
 BANK_WORDS = 129
-MAIN_SWITCH = 10
 GROUP_DELAYS = list(range(0, 256)) + list(range(1920, 2048))
 AFTER_SWITCH = 60
 
@@ -47,7 +46,7 @@ def spare_owner(formed):
     return bank, (slot - frame(formed + 1)) % COPY_TAPS
 
 
-def fill(tap, delay, n0, lead):
+def fill(tap, delay, n0, lead, main_switch):
     """Return (error, largest spare lag, largest occupancy) of one switch."""
     switch = n0 + READ_STAGE
     start = switch - lead
@@ -82,7 +81,7 @@ def fill(tap, delay, n0, lead):
 
         # Spare slot of this tap, until the main slots serve the new delay
         owner = spare_owner(clock)
-        if clock < n0 + MAIN_SWITCH and owner is not None and owner[1] == tap:
+        if clock < n0 + main_switch and owner is not None and owner[1] == tap:
             newest = newest_word(clock)
             pending = any(word == next_word for _, word, _ in in_flight)
             if (next_word <= first + 2 and next_word % 2 == owner[0]
@@ -91,7 +90,7 @@ def fill(tap, delay, n0, lead):
                 in_flight.append((clock + 3, next_word, False))
 
         # Main slot with the new lag
-        if lag is not None and clock >= n0 + MAIN_SWITCH and phase(clock) % 8 == tap:
+        if lag is not None and clock >= n0 + main_switch and phase(clock) % 8 == tap:
             in_flight.append((clock + 3, newest_word(clock) - 2 * lag, True))
 
     for clock in range(switch - 1, switch + AFTER_SWITCH):
@@ -110,6 +109,8 @@ def fill(tap, delay, n0, lead):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lead", type=int, default=48, help="lead L in clocks")
+    parser.add_argument("--main-switch", type=int, default=10,
+                        help="clocks from the switch group to the first main read of the new delay")
     args = parser.parse_args()
 
     failures = 0
@@ -119,7 +120,7 @@ def main():
     for tap in range(COPY_TAPS):
         for delay in GROUP_DELAYS:
             for n0 in range(base, base + FRAME * FRAMES):
-                error, spare_lag, occupancy = fill(tap, delay, n0, args.lead)
+                error, spare_lag, occupancy = fill(tap, delay, n0, args.lead, args.main_switch)
                 worst_lag = max(worst_lag, spare_lag)
                 worst_occupancy = max(worst_occupancy, occupancy)
                 if error:
@@ -127,8 +128,8 @@ def main():
                     if failures <= 5:
                         print(f"tap {tap} delay {delay} n0 {n0}: {error}")
 
-    print(f"lead {args.lead}: {failures} late, largest occupancy {worst_occupancy}, "
-          f"largest spare lag {worst_lag}")
+    print(f"lead {args.lead}, main switch {args.main_switch}: {failures} late, "
+          f"largest occupancy {worst_occupancy}, largest spare lag {worst_lag}")
     bad = failures or worst_occupancy > BUFFER_WORDS or worst_lag >= BANK_WORDS
     return 1 if bad else 0
 
