@@ -300,10 +300,12 @@ I5    Low       W, CW, PRI 38,400, a target at d = 0, f = 0.40,    A slot whose 
                 only at 92 % of the update, but a rule that drops  dropped in the status record
                 a member leaving the window at any instant
                 removes it for the whole update
-I6    Medium    W, internal source, a Doppler CW scene of PRI      A CW lead start cancels every step of the old set     ``top_steps_cancel``,
-                38,400 swapped for one of PRI 4,106. The next      whose exchange it would meet, and the taps of a       ``unit_taps_cw_cancel``,
-                switch comes at 4,106 clocks, while the first      cancelled step play zero up to the switch. A STEP     ``unit_rotator``
-                instant of the old set at 4,096 groups has         rule that rejects such swaps was built first and
-                started its lead, and both leads claim the idle    withdrawn, because it refused swaps that the
-                prefetch buffers                                   existing CW tests make
+I6    Medium    W, internal source, a Doppler CW scene of PRI      A CW lead start up to 46 groups before the switch     ``top_steps_cancel``,
+                38,400 swapped for one of PRI 4,106. The next      holds the step of the old set: every tap keeps its    ``unit_taps_cw_cancel``,
+                switch comes at 4,106 clocks, while the first      delay and valid bit up to the switch, and a tap       ``unit_rotator``,
+                instant of the old set at 4,096 groups has         whose step update was made takes the later results    formal ``switch/cancel``
+                started its lead, and both leads claim the idle    through the inverse step transform. At 47 and 48
+                prefetch buffers                                   groups the step is made. A STEP rule that rejects
+                                                                   such swaps was built first and withdrawn, because
+                                                                   it refused swaps that the existing CW tests make
 ====  ========  =================================================  ====================================================  ==========================

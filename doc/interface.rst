@@ -500,8 +500,8 @@ new scene after the last of the active one at the ingress. STEP lets a
 continuous-wave scene change ``gate_delay``, which moves the instant that its
 positions refer to (section 5.5). A swap that brings the first switch of the new scene
 closer to the last switch of the active one than the delay steps of the
-active scene allow for cancels the steps in the way (Tap Bank
-specification, section 13.3).
+active scene allow for holds the steps in the way, and every tap plays on
+up to the switch (Tap Bank specification, section 13.3.1).
 
 PRI_min is ``pri − early`` of the scene in question, and G is 64 clocks (``GUARD_CLOCKS``). BUDGET and WINDOW use the new descriptor's own fields. STEP
 compares the last pulse of the active scene with the first pulse of the new

@@ -227,15 +227,6 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-39    Stepping taps are silent for at most 48 groups before a CW      A swap to a CW scene with a shorter ``pri``, a larger
-      switch that a scene swap brings inside the step bound           ``early``, a smaller ``gate_delay`` or another source can
-                                                                      bring the next switch within 48 groups after a step
-                                                                      instant of the active set. The tap bank then cancels the
-                                                                      step, and every tap that steps or is turned off there
-                                                                      plays zero from the instant's group up to the switch (Tap
-                                                                      Bank specification, section 13.3.1). The echo model keeps
-                                                                      these paths, so the output differs from it in those
-                                                                      groups
 40    Version 1.3 has not been laid out as a whole, and its tops      The units outside the tap bank (efd7bce) and the tap bank
       were not synthesized                                            designs with the step cancel (433053b) meet the synthesis
                                                                       estimate, the bank at one copy by 16 ps (W) and 15 ps (M).
