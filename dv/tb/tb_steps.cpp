@@ -1326,49 +1326,45 @@ bool run_to_markers(Env& env, size_t count, int64_t limit, size_t* scanned, std:
   }
 }
 
-// A swap from A to B whose first switch n0' lies lag groups after instant 1
-// of A's last update. For lag 1 to 48 the lead start n0' - 34 falls after
-// the instant's decision and at or before its exchange, so the instant is
-// cancelled; for lag -2 or less it falls before the decision, and the
-// instant is skipped. The updates of the internal source are taken from the
-// markers at the port, and their spacing is checked against the PRIs.
-void cancel_case(Env& env, uint32_t pri_a, int lag) {
-  const bool cancel = lag >= 1;
-  const std::string what = std::string(cancel ? "step cancelled" : "instant skipped") + " by a swap " +
-                           std::to_string(lag) + " groups after it";
-  Scene a = cancel_scene_a(cancel ? 0x5E5 : 0x5E6, pri_a);
-  Scene b = cancel_scene_b(cancel ? 0x5B5 : 0x5B6, lag);
-
+// A swap from scene A to scene B, both of the internal source: B is loaded
+// 300 clocks after the marker of A's second-to-last update, before the
+// strobe of A's last update, and the run goes on for tail clocks after B's
+// first marker. The updates are taken from the markers at the port, and
+// their spacing is checked against the PRIs. Returns no update on a failure.
+std::vector<CwUpdatePlan> run_swap(Env& env, const Scene& a, const Scene& b, int64_t tail, int64_t* end,
+                                   const std::string& what) {
+  std::vector<CwUpdatePlan> none;
   bring_up(env);
   env.expect_eq(what + ": scene A", REASON_OK, uint64_t(load(env, a, 0)));
   const int64_t enabled = enable(env);
   size_t scanned = 0;
   std::vector<int64_t> markers;
-  if (!run_to_markers(env, 1, 20000, &scanned, &markers)) {
-    env.error(what + ": no marker of the first update");
-    return;
+  const size_t before = a.cpi_len - 1;
+  if (!run_to_markers(env, before, 20000 + int64_t(before) * a.pri, &scanned, &markers)) {
+    env.error(what + ": no marker of update " + std::to_string(before - 1));
+    return none;
   }
 
   // B pending before the strobe of A's last update, which starts the set of
   // the next CPI
   const int64_t first_ref = markers[0] - a.gate_delay - a.coarse_delay - kLatencyClocks;
-  run_to(env, markers[0] + 300);
+  run_to(env, markers.back() + 300);
   env.expect_eq(what + ": scene B", REASON_OK, uint64_t(load(env, b, 1)));
   env.expect_eq(what + ": SCENE_PENDING", b.scene_id, env.read(PRT_REG_SCENE_PENDING));
-  const int64_t strobe = first_ref + int64_t(a.pri) - kInternalRefAfterStrobe;
+  const int64_t strobe = first_ref + int64_t(before) * a.pri - kInternalRefAfterStrobe;
   if (int64_t(env.input.size()) + 50 > strobe) {
     env.error("stimulus: " + what + ": B pending only at clock " + std::to_string(env.input.size()) +
               ", strobe of A's last update at " + std::to_string(strobe));
   }
 
-  // Up to B's first marker and past the record of CPI 0
+  // Up to B's first marker and the tail after it
   const size_t count = a.cpi_len + 1;
   if (!run_to_markers(env, count, 2 * int64_t(a.pri) + int64_t(b.pri), &scanned, &markers)) {
     env.error(what + ": " + std::to_string(markers.size()) + " markers seen, " + std::to_string(count) + " expected");
-    return;
+    return none;
   }
-  env.run(2000);
-  const int64_t end = int64_t(env.input.size());
+  env.run(tail);
+  *end = int64_t(env.input.size());
   scan_markers(env, &scanned, &markers);
   env.expect_eq(what + ": markers", count, markers.size());
   env.expect_eq(what + ": SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
@@ -1396,7 +1392,24 @@ void cancel_case(Env& env, uint32_t pri_a, int lag) {
     events.push_back(e);
     scene_of.push_back(s);
   }
-  std::vector<CwUpdatePlan> updates = cw_updates(events, scene_of);
+  return cw_updates(events, scene_of);
+}
+
+// A swap from A to B whose first switch n0' lies lag groups after instant 1
+// of A's last update. For lag 1 to 48 the lead start n0' - 34 falls after
+// the instant's decision and at or before its exchange, so the instant is
+// cancelled; for lag -2 or less it falls before the decision, and the
+// instant is skipped.
+void cancel_case(Env& env, uint32_t pri_a, int lag) {
+  const bool cancel = lag >= 1;
+  const std::string what = std::string(cancel ? "step cancelled" : "instant skipped") + " by a swap " +
+                           std::to_string(lag) + " groups after it";
+  Scene a = cancel_scene_a(cancel ? 0x5E5 : 0x5E6, pri_a);
+  Scene b = cancel_scene_b(cancel ? 0x5B5 : 0x5B6, lag);
+  int64_t end = 0;
+  std::vector<CwUpdatePlan> updates = run_swap(env, a, b, 2000, &end, what);
+  if (updates.empty()) return;
+  const size_t count = a.cpi_len + 1;
 
   // Double-precision plan: the members cross at instant 1 of A's last
   // update, and nothing steps in any other update
@@ -1516,6 +1529,122 @@ void test_cancel(Env& env) {
   cancel_case(env, is_w() ? 12000 : 24000, -2);
 }
 
+// =============================================================================
+// Echo up to a swap that comes just after a step instant
+// =============================================================================
+
+constexpr double kSwapMps = 113.0;
+
+int swap_delay() { return is_w() ? 7316 : 1829; }
+
+// The tap of M reaches instant 1 at 14,555 samples from local time 0, where
+// W's reaches it at 9,068. M takes a smaller fraction, which crosses 1 some
+// 550 samples before the instant, so that the tap is not extrapolated over
+// thousands of samples and its crossing lies inside the played PRI.
+double swap_fraction() { return is_w() ? 0.9916 : 0.9894; }
+
+// Scene A, of the internal source, with one member receding at 113 m/s
+// whose tap in A's last update has delay 7,316 (1,829 in M) and fraction
+// 0.9916 (0.9894 in M), so that it crosses 1 near instant 1. Build M plays
+// two updates of A where W plays three, to keep the run short.
+Scene swap_scene_a(uint32_t id) {
+  Scene s = cw_scene(id, true, is_w() ? 3 : 2);
+  s.doppler_enable = true;
+  s.rate_bin_shift = 0;
+  s.pri = is_w() ? 4411 : 16500;
+  s.early = 0;
+  s.gate_delay = 100;
+  s.coarse_delay = 8;
+  std::vector<int64_t> motion = planned_motion(s, std::vector<int>(s.cpi_len, 0));
+  const double moved = rate_of(kSwapMps) * spc() * double(motion.back());
+  add_target(s, double(spc()) * s.coarse_delay + swap_delay() + swap_fraction() - moved, 0.25, kSwapMps);
+  return s;
+}
+
+// Scene B, of the internal source, with one still member. Its PRI puts its
+// first switch lag groups after instant 1 of A's last update (PRI 3,919 for
+// 19 groups in W).
+Scene swap_scene_b(uint32_t id, const Scene& a, int lag) {
+  Scene s = cw_scene(id, true, 2);
+  s.early = 0;
+  s.gate_delay = 296;
+  s.coarse_delay = a.coarse_delay;
+  s.pri = uint32_t(step_groups() + lag + int(a.gate_delay) - int(s.gate_delay));
+  add_target(s, double(spc()) * s.coarse_delay + (is_w() ? 3000.5 : 700.5), 0.25, 0.0);
+  return s;
+}
+
+// Every tap plays on up to the switch, so the groups from the instant to
+// B's switch meet the accuracy target against the double-precision model
+void swap_echo_case(Env& env, int lag) {
+  const std::string what = "swap " + std::to_string(lag) + " groups after a step instant";
+  Scene a = swap_scene_a(0x5E8);
+  Scene b = swap_scene_b(0x5B8, a, lag);
+  int64_t end = 0;
+  std::vector<CwUpdatePlan> updates = run_swap(env, a, b, 200, &end, what);
+  if (updates.empty()) return;
+  const size_t last_a = a.cpi_len - 1;
+
+  // The member steps at instant 1 of A's last update and nowhere else
+  std::vector<Plan> plans = cw_plan(updates);
+  for (size_t k = 0; k < plans.size(); ++k) {
+    print_plan(plans[k], what + ", update " + std::to_string(k));
+    expect_margin(env, plans[k], what);
+    const bool there = k == last_a;
+    env.expect_eq("stimulus: " + what + ", steps planned in update " + std::to_string(k), there ? 1 : 0,
+                  uint64_t(plans[k].steps_up + plans[k].steps_down + plans[k].turned_off));
+  }
+  const Plan& plan = plans[last_a];
+  if (plan.members.size() != 1 || plan.members[0].crossing.key != swap_delay() ||
+      plan.members[0].crossing.index != 1 || plan.members[0].steps.empty() ||
+      plan.members[0].steps[0].instant != 1) {
+    env.error("stimulus: " + what + ": the member is not keyed at " + std::to_string(swap_delay()) +
+              " with crossing index 1");
+  } else {
+    std::printf("%s: tap at delay %d, fraction %.4f in update %zu\n", what.c_str(), plan.members[0].crossing.key,
+                plan.members[0].delay - plan.members[0].crossing.key, last_a);
+  }
+  expect_cw_model(env, updates, plans, kGateOpen, what);
+
+  // Every output clock against the bit-true model
+  SamplePathResult bit = cw_bit_true(env, updates, kGateOpen, end, what);
+  expect_markers(env, bit, 0, end, what + ": markers against the model");
+  if (bit.marker_clocks.size() < a.cpi_len + 1) {
+    env.error(what + ": the model has " + std::to_string(bit.marker_clocks.size()) + " markers");
+    return;
+  }
+  const int64_t instant = bit.marker_clocks[last_a] + step_group(1, 0, kBuild);
+  const int64_t switched = bit.marker_clocks[last_a + 1];
+  env.expect_eq("stimulus: " + what + ", groups from the instant to B's switch", uint64_t(lag),
+                uint64_t(switched - instant));
+
+  // Output groups from the instant to the switch against the double model,
+  // with the groups around them for reference
+  SamplePathResult dbl = run_sample_path(env.input, cw_plays(updates, kBuild, Mode::Double), cw_config(Mode::Double));
+  const double seen = window_nrmse(env, dbl, instant, switched);
+  const double model = model_nrmse(bit, dbl, instant, switched);
+  const double before = window_nrmse(env, dbl, instant - 200, instant);
+  const double after = window_nrmse(env, dbl, switched, end);
+  std::printf("%s: output groups %lld to %lld, NRMSE %.4f %% against the double model, bit-true model %.4f %%, "
+              "%.4f %% over the 200 groups before and %.4f %% after the switch\n",
+              what.c_str(), (long long)instant, (long long)(switched - 1), 100.0 * seen, 100.0 * model,
+              100.0 * before, 100.0 * after);
+  if (!(seen <= kNrmseTarget)) env.error(what + ": NRMSE above 0.25 % from the instant to the switch");
+  if (!(before <= kNrmseTarget) || !(after <= kNrmseTarget)) {
+    env.error(what + ": NRMSE above 0.25 % before the instant or after the switch");
+  }
+}
+
+// W: 19 groups, the case of three updates of A. M: 1 and 2 groups.
+void test_swap_echo(Env& env) {
+  if (is_w()) {
+    swap_echo_case(env, 19);
+    return;
+  }
+  swap_echo_case(env, 1);
+  swap_echo_case(env, 2);
+}
+
 Register r1("steps_all_taps", test_all_taps);
 Register r2("steps_same_key", test_same_key);
 Register r3("steps_keyed_start", test_keyed_start);
@@ -1528,6 +1657,7 @@ Register r9("steps_skip_bound", test_skip_bound);
 Register r10("steps_drain_in_lead", test_drain_in_lead);
 Register r11("steps_reset_in_lead", test_reset_in_lead);
 Register r12("steps_cancel", test_cancel);
+Register r13("steps_swap_echo", test_swap_echo);
 
 }  // namespace
 }  // namespace tb
