@@ -1145,15 +1145,15 @@ void check_cw_end_count() {
   }
 }
 
-// Cancel at a CW lead start. Tap 1 (q = 1) of check_rebase steps up at
+// Step at a CW lead start. Tap 1 (q = 1) of check_rebase steps up at
 // instant 1 (group 4,096) of a CW set with pri 8,000, and tap 5 at d = 8,190
 // is turned off there with 7 members. With the next switch at n0' and its
 // lead start at n0' - 34, the instant is undecided from n0' = 4,096 down
-// (decision at 4,061, or k = n0' - n_i = 0), cancelled for k = 1 to 48 and
-// made from k = 49 (exchange at 4,110 before the lead start). Tap 1 issues
+// (decision at 4,061, or k = n0' - n_i = 0), held for k = 1 to 46 (lead
+// start at 4,108 = n_i + 12 or before) and made from k = 47. Tap 1 issues
 // its step update in clock n_i + 5 - ((4,096 + 1) mod 4) = 4,100, so the
-// update of a cancelled step is made in full from n0' = 4,134 on.
-void check_step_cancel() {
+// update of a held step is made in full from n0' = 4,134 on.
+void check_step_hold() {
   CoefSet set;
   set.present = true;
   Slot& slot = set.slot[1];
@@ -1175,72 +1175,94 @@ void check_step_cancel() {
 
   StepPlan plan = step_plan(set, Build::W, timing);
   expect(plan.instants.size() == 1 && plan.instants[0] == 4096 && plan.taps[1].size() == 1 &&
-             !plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1001 && plan.taps[5][0].off &&
+             !plan.taps[1][0].held && plan.taps[1][0].delay == 1001 && plan.taps[5][0].off &&
              plan.turned_off == 7,
-         "cancel: no next switch, tap 1 steps and tap 5 is turned off");
-  timing.next_switch = 4145;
-  plan = step_plan(set, Build::W, timing);
-  expect(!step_cancelled(4096, timing) && !plan.taps[1][0].cancelled && plan.taps[1][0].delay == 1001 &&
-             plan.taps[5][0].off && !plan.taps[5][0].cancelled && plan.turned_off == 7,
-         "cancel: k = 49, exchange one clock before the lead start, steps");
-  TapPlayer kept(slot, 1, plan.taps[1], timing, Build::W);
-  expect(kept.play(4095, 4096).valid && kept.play(4095, 4096).delay == 1001, "cancel: the kept step plays d'");
+         "hold: no next switch, tap 1 steps and tap 5 is turned off");
 
-  // k = 48: segment 4,091 (W0 = 8,079, W1 = 6,921 as in check_rebase) plays
-  // up to group 4,095, the tap is silent from 4,096 to n0' - 1, and the
-  // rotator writes the step update (23,077, -8,077) and the re-based
-  // segment 4,099 (23,075, -8,075) as without the cancel
-  timing.next_switch = 4144;
+  // k = 49 to 47: the step is made, k = 47 with its exchange in the clock of
+  // the lead start; segment 4,091 (W0 = 8,079, W1 = 6,921) plays up to
+  // group 4,095 and d' from 4,096
+  for (int64_t k = 49; k >= 47; --k) {
+    const std::string what = "hold: k = " + std::to_string(k) + ", ";
+    timing.next_switch = 4096 + k;
+    plan = step_plan(set, Build::W, timing);
+    expect(!step_held(4096, timing) && !plan.taps[1][0].held && plan.taps[1][0].delay == 1001 &&
+               plan.taps[5][0].off && !plan.taps[5][0].held && plan.turned_off == 7,
+           what + "the step and the turn-off are made, 7 members");
+    TapPlayer kept(slot, 1, plan.taps[1], timing, Build::W);
+    const TapPlayer::Play before = kept.play(4095, 4095);
+    expect(before.valid && before.delay == 1000 && coefficients(before.coefficients, 8079, 0, 6921, 0) &&
+               kept.play(4095, 4096).valid && kept.play(4095, 4096).delay == 1001,
+           what + "the step plays d' from the instant");
+    TapPlayer off(edge, 5, plan.taps[5], timing, Build::W);
+    expect(off.play(4095, 4095).valid && !off.play(4095, 4096).valid, what + "tap 5 plays zero from the instant");
+  }
+
+  // k = 46: the step update (23,077, -8,077) and the re-based segment 4,099
+  // (23,075, -8,075) are made and play at d = 1,000 through the inverse
+  // transform, as (8,077, 6,923) from group 4,095 and (8,075, 6,925)
+  timing.next_switch = 4142;
   plan = step_plan(set, Build::W, timing);
-  expect(step_cancelled(4096, timing) && plan.instants.size() == 1 && plan.taps[1].size() == 1 &&
-             plan.taps[1][0].cancelled && plan.taps[1][0].made && plan.taps[5].size() == 1 &&
-             plan.taps[5][0].cancelled && plan.taps[5][0].off && plan.turned_off == 0,
-         "cancel: k = 48 cancels the step and the turn-off, no members counted");
+  expect(step_held(4096, timing) && plan.instants.size() == 1 && plan.taps[1].size() == 1 &&
+             plan.taps[1][0].held && plan.taps[1][0].made && plan.taps[5].size() == 1 && plan.taps[5][0].held &&
+             plan.taps[5][0].off && plan.turned_off == 0,
+         "hold: k = 46 holds the step and the turn-off, no members counted");
   TapPlayer made(slot, 1, plan.taps[1], timing, Build::W);
   TapPlayer::Play held = made.play(4095, 4095);
-  expect(held.valid && held.delay == 1000 && coefficients(held.coefficients, 8079, 0, 6921, 0),
-         "cancel: k = 48, groups before the instant keep the previous segment");
-  expect(!made.play(4095, 4096).valid && !made.play(4139, 4143).valid,
-         "cancel: k = 48, the tap plays zero from the instant to the switch");
+  expect(held.valid && held.delay == 1000 && coefficients(held.coefficients, 8077, 0, 6923, 0),
+         "hold: k = 46, the step update plays through the inverse from its segment");
+  held = made.play(4099, 4141);
+  expect(made.play(4095, 4096).delay == 1000 && held.valid && held.delay == 1000 &&
+             coefficients(held.coefficients, 8075, 0, 6925, 0),
+         "hold: k = 46, the tap plays at its delay up to the switch, re-based and inverted");
   RotatedSlot written;
   int delay = 0;
-  expect(made.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 23077, 0, -8077, 0) &&
-             made.written(4099, &written, &delay) && delay == 1001 && coefficients(written, 23075, 0, -8075, 0),
-         "cancel: k = 48, the step update is made in full and the tap is re-based");
+  expect(made.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 8077, 0, 6923, 0) &&
+             made.written(4099, &written, &delay) && delay == 1001 && coefficients(written, 8075, 0, 6925, 0),
+         "hold: k = 46, the rotator writes the inverted results");
+  TapPlayer kept_edge(edge, 5, plan.taps[5], timing, Build::W);
+  TapPlayer plain_edge(edge, 5, {}, timing, Build::W);
+  const TapPlayer::Play edge_held = kept_edge.play(4099, 4100);
+  const TapPlayer::Play edge_plain = plain_edge.play(4099, 4100);
+  expect(edge_held.valid && edge_held.delay == 8190 &&
+             coefficients(edge_held.coefficients, edge_plain.coefficients.w0[0].re, 0,
+                          edge_plain.coefficients.w1[0].re, 0),
+         "hold: k = 46, tap 5 plays on as a tap that does not step");
   TapPlayer still(set.slot[3], 3, plan.taps[3], timing, Build::W);
-  expect(plan.taps[3].empty() && still.play(4097, 4100).valid, "cancel: a tap that does not step plays on");
+  expect(plan.taps[3].empty() && still.play(4097, 4100).valid, "hold: a tap that does not step plays on");
 
   // k = 38 still makes the update (issue at the lead start, 4,100)
   timing.next_switch = 4134;
-  expect(step_plan(set, Build::W, timing).taps[1][0].made, "cancel: k = 38, update issued at the lead start");
+  expect(step_plan(set, Build::W, timing).taps[1][0].made, "hold: k = 38, update issued at the lead start");
 
   // k = 37: the update would be issued at 4,100 after the lead start 4,099,
   // so the tap gets the ordinary update of segment 4,095 (m2 = 30,775, W0 =
   // 129,225/16, W1 = 110,775/16) and keeps its base, delay and origin
   timing.next_switch = 4133;
   plan = step_plan(set, Build::W, timing);
-  expect(plan.taps[1][0].cancelled && !plan.taps[1][0].made, "cancel: k = 37, update issued after the lead start");
+  expect(plan.taps[1][0].held && !plan.taps[1][0].made, "hold: k = 37, update issued after the lead start");
   TapPlayer ordinary(slot, 1, plan.taps[1], timing, Build::W);
   held = ordinary.play(4095, 4095);
   expect(held.valid && held.delay == 1000 && coefficients(held.coefficients, 8077, 0, 6923, 0) &&
-             !ordinary.play(4095, 4096).valid,
-         "cancel: k = 37, the ordinary update plays up to the instant, then zero");
+             ordinary.play(4095, 4096).valid && ordinary.play(4095, 4096).delay == 1000,
+         "hold: k = 37, the ordinary update plays before and after the instant");
   expect(ordinary.written(4095, &written, &delay) && delay == 1000 && coefficients(written, 8077, 0, 6923, 0) &&
              ordinary.written(4099, &written, &delay) && delay == 1000 && coefficients(written, 8075, 0, 6925, 0),
-         "cancel: k = 37, ordinary updates from the old base");
+         "hold: k = 37, ordinary updates from the old base");
 
   timing.next_switch = 4096;
   plan = step_plan(set, Build::W, timing);
   expect(plan.instants.empty() && plan.taps[1].empty() && plan.turned_off == 0,
-         "cancel: k = 0 changes nothing");
+         "hold: k = 0 changes nothing");
   timing.next_switch = 4095;
   plan = step_plan(set, Build::W, timing);
   expect(plan.instants.empty() && plan.taps[1].empty() && plan.taps[5].empty() && plan.turned_off == 0,
-         "cancel: decision at the lead start is not made");
+         "hold: decision at the lead start is not made");
 
-  // Sample path: a still input through tap 1 at W0 = 1/2, and an empty set
-  // after the switch. With markers 4,144 apart the tap is silent from group
-  // 4,096, with 4,145 it plays through to the switch.
+  // Sample path: a still input through tap 1 at W0 = 1/2 and tap 5 at zero,
+  // and an empty set after the switch. The step keeps W0 + W1, so the
+  // output stays at its value before the instant up to the switch whether
+  // the step is held (markers 4,142 apart) or made (4,144 and 4,145).
   Scene scene;
   scene.cw_mode = true;
   scene.update_internal = true;
@@ -1250,7 +1272,7 @@ void check_step_cancel() {
   for (AdcGroup& g : input) {
     for (Cplx16& x : g.lane) x = {8000, -4000};
   }
-  for (int64_t spacing = 4144; spacing <= 4145; ++spacing) {
+  for (int64_t spacing : {4142, 4144, 4145}) {
     std::vector<PulsePlay> plays(2);
     for (int k = 0; k < 2; ++k) {
       PulsePlay& p = plays[size_t(k)];
@@ -1276,17 +1298,17 @@ void check_step_cancel() {
     config.cw_mode = true;
     const SamplePathResult r = run_sample_path(input, plays, config);
     const int64_t marker = r.marker_clocks[0];
-    int silent = 0;
-    for (int64_t g = 4096; g < spacing; ++g) silent += r.out[size_t(marker + g)].lane[0] == Cplx16{};
-    const bool before = r.out[size_t(marker + 4095)].lane[0] != Cplx16{};
-    const std::string what = "cancel: sample path, markers " + std::to_string(spacing) + " apart, ";
-    if (spacing == 4144) {
-      expect(before && silent == 48 && r.turned_off.at(20) == 0,
-             what + "silent from the instant, " + std::to_string(silent) + " zero groups, no members");
-    } else {
-      expect(before && silent == 0 && r.turned_off.at(20) == 7,
-             what + "plays to the switch, " + std::to_string(silent) + " zero groups, 7 members");
+    const Cplx16 level = r.out[size_t(marker + 4095)].lane[0];
+    int moved = 0;
+    for (int64_t g = 4096; g < spacing; ++g) {
+      const Cplx16 y = r.out[size_t(marker + g)].lane[0];
+      moved += std::abs(y.re - level.re) > 1 || std::abs(y.im - level.im) > 1;
     }
+    const int members = spacing == 4142 ? 0 : 7;
+    const std::string what = "hold: sample path, markers " + std::to_string(spacing) + " apart, ";
+    expect(level != Cplx16{} && moved == 0 && r.turned_off.at(20) == members,
+           what + std::to_string(moved) + " groups off the level up to the switch, " +
+               std::to_string(r.turned_off.at(20)) + " members");
   }
 }
 
@@ -1530,7 +1552,7 @@ void check_cw_descriptor() {
 
   // A swap away from a CW scene with Doppler on may bring the next switch
   // earlier (a smaller gate delay, the trigger source with early 10): the
-  // tap bank cancels the steps that come too close to it, and the host
+  // tap bank holds the steps that come too close to it, and the host
   // accepts the scene
   CheckContext moving;
   moving.scene_active = true;
@@ -2056,7 +2078,7 @@ int main(int argc, char** argv) {
   check_step_transform();
   check_rebase();
   check_step_plan();
-  check_step_cancel();
+  check_step_hold();
   check_cw_end_count();
   check_step_output(Build::W);
   check_step_output(Build::M);

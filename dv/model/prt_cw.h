@@ -121,8 +121,8 @@ RotatedSlot cw_rotate(const PulsePlay& play, int tap, int64_t start, Build build
 int cw_turned_off(const PulsePlay& play, Build build);
 
 // Coefficients of tap t for group g of an update whose switch is tap bank
-// group switch_group. A next switch cancels the steps whose exchange comes
-// at or after its lead start, and those taps play zero up to it.
+// group switch_group. A next switch whose lead start comes at or before
+// n_i + 12 holds the step of instant i, and every tap plays on up to it.
 RotatedSlot cw_tap_coefficients(const PulsePlay& play, int tap, int64_t group, int64_t switch_group,
                                 int64_t next_switch, Build build);
 

@@ -143,6 +143,27 @@ Coef turn(const Operand& p, const RotatorPhase& phase, bool re_hit, bool im_hit,
   return out;
 }
 
+// turn() with the flag of each component kept, for the inverse of a held tap
+Coef turn_flagged(const Operand& p, const RotatorPhase& phase, bool* re_hit, bool* im_hit) {
+  Coef out;
+  out.re = int32_t(clamp(round_shift(p.re * phase.cos + p.im * phase.sin, 24), kCoefW, re_hit));
+  out.im = int32_t(clamp(round_shift(p.im * phase.cos - p.re * phase.sin, 24), kCoefW, im_hit));
+  return out;
+}
+
+// Inverse step transform of one channel of a held tap's result, with the
+// forward flags in hit (W0.re, W0.im, W1.re, W1.im); a component counts
+// once for all its clamps
+void held_inverse(Coef* w0, Coef* w1, int64_t factor, std::array<bool, 4> hit, int* saturations) {
+  const int64_t sum_re = int64_t(w0->re) + w1->re;
+  const int64_t sum_im = int64_t(w0->im) + w1->im;
+  w0->re = int32_t(clamp(w0->re - factor * sum_re, kCoefW, &hit[0]));
+  w0->im = int32_t(clamp(w0->im - factor * sum_im, kCoefW, &hit[1]));
+  w1->re = int32_t(clamp(w1->re + factor * sum_re, kCoefW, &hit[2]));
+  w1->im = int32_t(clamp(w1->im + factor * sum_im, kCoefW, &hit[3]));
+  for (bool h : hit) *saturations += int(h);
+}
+
 }  // namespace
 
 RotatedSlot rotate_base(const TapBase& base, int64_t m2, bool pulsed, Build build) {
@@ -162,7 +183,8 @@ RotatedSlot rotate_base(const TapBase& base, int64_t m2, bool pulsed, Build buil
   return r;
 }
 
-StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction, bool pulsed, Build build) {
+StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction, bool pulsed, Build build,
+                       bool held) {
   StepUpdate u;
   u.next = base;
   if (!base.valid) return u;
@@ -184,8 +206,16 @@ StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction
     q0.im = clamp(p0.im + factor * sum_im, kOperandW, &hit[1]);
     q1.re = clamp(p1.re - factor * sum_re, kOperandW, &hit[2]);
     q1.im = clamp(p1.im - factor * sum_im, kOperandW, &hit[3]);
-    u.coefficients.w0[c] = turn(q0, phase, hit[0], hit[1], &u.coefficients.saturations);
-    u.coefficients.w1[c] = turn(q1, phase, hit[2], hit[3], &u.coefficients.saturations);
+    if (held) {
+      Coef w0 = turn_flagged(q0, phase, &hit[0], &hit[1]);
+      Coef w1 = turn_flagged(q1, phase, &hit[2], &hit[3]);
+      held_inverse(&w0, &w1, factor, hit, &u.coefficients.saturations);
+      u.coefficients.w0[c] = w0;
+      u.coefficients.w1[c] = w1;
+    } else {
+      u.coefficients.w0[c] = turn(q0, phase, hit[0], hit[1], &u.coefficients.saturations);
+      u.coefficients.w1[c] = turn(q1, phase, hit[2], hit[3], &u.coefficients.saturations);
+    }
 
     // Re-base, with the phase moments transformed alike
     u.next.w0[c] = q0;
@@ -202,6 +232,26 @@ StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction
   u.next.delay = base.delay + int(factor);
   u.next.origin = m2 - 2 * factor;
   return u;
+}
+
+RotatedSlot rotate_held(const TapBase& base, int64_t m2, bool pulsed, Build build, int64_t factor) {
+  RotatedSlot r;
+  if (!base.valid) return r;
+  const RotatorPhase phase = rotator_phase(base.beta_ref, m2);
+  const int64_t t2 = moment_time(m2, base.origin, pulsed);
+  const int64_t m_pi = rotator_time_factor(t2);
+  for (int ch = 0; ch < channels(build); ++ch) {
+    const size_t c = size_t(ch);
+    Operand p0, p1;
+    std::array<bool, 4> hit{};
+    operands(base, c, t2, m_pi, &p0, &p1, &hit);
+    Coef w0 = turn_flagged(p0, phase, &hit[0], &hit[1]);
+    Coef w1 = turn_flagged(p1, phase, &hit[2], &hit[3]);
+    held_inverse(&w0, &w1, factor, hit, &r.saturations);
+    r.w0[c] = w0;
+    r.w1[c] = w1;
+  }
+  return r;
 }
 
 // =============================================================================
@@ -223,10 +273,12 @@ int64_t step_group(int instant, int offset, Build build) { return int64_t(instan
 
 // Clocks of a step and of a CW switch from their groups: the decision of
 // instant i at n_i - 35, the issue of the step update at n_i + 5 less the
-// segment phase, the exchange at n_i + 14, the lead start at n0' - 34
+// segment phase, the exchange at n_i + 14, the last lead start that holds
+// the step at n_i + 12, the lead start at n0' - 34
 constexpr int64_t kStepDecisionClocks = 35;
 constexpr int64_t kStepIssueClocks = 5;
 constexpr int64_t kStepExchangeClocks = 14;
+constexpr int64_t kStepHoldClocks = 12;
 constexpr int64_t kLeadStartClocks = kCwLeadClocks - kStepExchangeClocks;
 
 bool step_skipped(int64_t group, const StepTiming& timing) {
@@ -238,9 +290,9 @@ bool step_skipped(int64_t group, const StepTiming& timing) {
   return group >= int64_t(timing.played) + kWindowClocks;
 }
 
-bool step_cancelled(int64_t group, const StepTiming& timing) {
+bool step_held(int64_t group, const StepTiming& timing) {
   return timing.cw && timing.next_switch != kNoNextSwitch &&
-         group + kStepExchangeClocks >= timing.next_switch - kLeadStartClocks;
+         group + kStepHoldClocks >= timing.next_switch - kLeadStartClocks;
 }
 
 StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing) {
@@ -285,9 +337,9 @@ StepPlan step_plan(const CoefSet& set, Build build, const StepTiming& timing) {
       step.off = next < 0 || next > delay_max;
       step.delay = step.off ? delay : next;
 
-      // A cancelled instant is the last that the set decides
-      step.cancelled = step_cancelled(step.group, timing);
-      if (step.cancelled) {
+      // A held instant is the last that the set decides
+      step.held = step_held(step.group, timing);
+      if (step.held) {
         const int64_t phase = ((step.group + tap) % kSegmentClocks + kSegmentClocks) % kSegmentClocks;
         step.made = !step.off && step.group + kStepIssueClocks - phase <= timing.next_switch - kLeadStartClocks;
         plan.taps[size_t(tap)].push_back(step);
@@ -315,21 +367,23 @@ TapPlayer::TapPlayer(const Slot& slot, int tap, const std::vector<TapStep>& step
   const int phase = tap % kSegmentClocks;
   TapBase base = initial_;
   for (const TapStep& step : steps) {
+    // A held step whose update was not issued plays as no step at all
+    if (step.held && !step.off && !step.made) break;
     Event e;
     e.group = step.group;
     e.segment = step.group - (((step.group + phase) % kSegmentClocks + kSegmentClocks) % kSegmentClocks);
     e.off = step.off;
-    e.cancelled = step.cancelled;
-    e.made = step.made;
+    e.held = step.held;
     e.before = base;
-    if (!e.off && (!e.cancelled || e.made)) {
-      e.update = step_update(base, local_time(e.segment, base.delay), step.count, step.direction, pulsed(), build);
+    if (!e.off) {
+      e.update = step_update(base, local_time(e.segment, base.delay), step.count, step.direction, pulsed(), build,
+                             e.held);
       base = e.update.next;
     } else {
       e.update.next = base;
     }
     events_.push_back(e);
-    if (e.off || e.cancelled) break;
+    if (e.off || e.held) break;
   }
 }
 
@@ -358,26 +412,47 @@ TapPlayer::Play TapPlayer::play(int64_t segment, int64_t group) {
   int event = -1;
   for (size_t j = 0; j < events_.size(); ++j) {
     const Event& e = events_[j];
+
+    // A tap turned off at a held instant keeps its base and plays on
+    if (e.off && e.held) {
+      event = int(j);
+      break;
+    }
+
+    // A held step made in full plays its whole segment and every later one
+    // at the old delay, through the inverse transform
+    if (e.held && e.segment <= segment) {
+      p.valid = true;
+      p.delay = e.before.delay;
+      if (e.segment == segment) {
+        p.time = local_time(segment, e.before.delay);
+        p.coefficients = e.update.coefficients;
+      } else {
+        const TapBase& base = e.update.next;
+        p.time = local_time(segment, base.delay);
+        p.coefficients = rotate_held(base, p.time, pulsed(), build_, int64_t(base.delay) - e.before.delay);
+      }
+      return p;
+    }
     if (e.segment < segment) {
-      if (e.off || e.cancelled) return p;
+      if (e.off) return p;
       event = int(j);
       continue;
     }
     if (e.segment == segment) {
       // The step segment's update goes to the pending register, so the
       // groups before the instant keep the previous segment's value. A
-      // turned-off tap, or a silenced one whose step update was not made,
-      // has its usual update there, and both play zero from the instant on.
+      // turned-off tap has its usual update there and plays zero from the
+      // instant on.
       if (group >= e.group) {
-        if (e.off || e.cancelled) return p;
+        if (e.off) return p;
         p.valid = true;
         p.delay = e.update.next.delay;
         p.time = local_time(segment, e.before.delay);
         p.coefficients = e.update.coefficients;
         return p;
       }
-      const bool ordinary = e.off || (e.cancelled && !e.made);
-      const int64_t used = ordinary ? segment : segment - kSegmentClocks;
+      const int64_t used = e.off ? segment : segment - kSegmentClocks;
       p.valid = true;
       p.delay = e.before.delay;
       p.time = local_time(used, e.before.delay);
@@ -398,14 +473,23 @@ bool TapPlayer::written(int64_t segment, RotatedSlot* result, int* delay) {
   *delay = initial_.delay;
   if (!initial_.valid) return true;
   int event = -1;
+  bool uncounted = false;
   for (size_t j = 0; j < events_.size(); ++j) {
     const Event& e = events_[j];
     if (e.segment < segment) {
-      if (e.off) return false;
+      if (e.off && !e.held) return false;
+      uncounted = e.off;
       event = int(j);
+      if (e.held && !e.off) {
+        const TapBase& base = e.update.next;
+        *result = rotate_held(base, local_time(segment, base.delay), pulsed(), build_,
+                              int64_t(base.delay) - e.before.delay);
+        *delay = base.delay;
+        return true;
+      }
       continue;
     }
-    if (e.segment == segment && !e.off && (!e.cancelled || e.made)) {
+    if (e.segment == segment && !e.off) {
       *result = e.update.coefficients;
       *delay = e.before.delay;
       return true;
@@ -414,6 +498,7 @@ bool TapPlayer::written(int64_t segment, RotatedSlot* result, int* delay) {
   }
   *result = rotated(segment, event);
   *delay = base_after(event).delay;
+  if (uncounted) result->saturations = 0;
   return true;
 }
 

@@ -99,16 +99,19 @@ int64_t step_group(int instant, int offset, Build build);
 // itself, whose decision changes nothing.
 bool step_skipped(int64_t group, const StepTiming& timing);
 
-// True when a decided CW instant at group a is cancelled by the next
-// switch: its exchange (a + 14) comes at or after that switch's lead start
-bool step_cancelled(int64_t group, const StepTiming& timing);
+// True when a decided CW instant at group a is held by the next switch:
+// that switch's lead start comes at or before a + 12 (k = n0' - a of 46 or
+// less)
+bool step_held(int64_t group, const StepTiming& timing);
 
 // Step or turn-off of one tap at instant i (group a_i) with count k and
 // direction sigma: delay is the new delay d', or the old one for a turn-off.
-// A cancelled step or turn-off silences the tap from group a_i to the next
+// At a held instant the tap keeps its delay and valid bit up to the next
 // switch, and a turned-off tap's members are not counted. The rotator makes
-// a cancelled step's update in full (made) when it is issued by the lead
-// start, and gives the tap an ordinary update otherwise.
+// a held step's update and re-base in full (made) when the update is issued
+// by the lead start, and every result of the tap from it on plays through
+// the inverse step transform. Otherwise the tap plays as one that does not
+// step.
 struct TapStep {
   int instant = 0;
   int64_t group = 0;
@@ -116,7 +119,7 @@ struct TapStep {
   int direction = 1;
   int delay = 0;
   bool off = false;
-  bool cancelled = false;
+  bool held = false;
   bool made = false;
 };
 
@@ -157,12 +160,20 @@ TapBase tap_base(const Slot& slot);
 RotatedSlot rotate_base(const TapBase& base, int64_t m2, bool pulsed, Build build);
 
 // Step update at local time m2 of the step segment with the old delay: the
-// coefficients written to the pending register and the re-based state
+// coefficients written to the pending register and the re-based state. For
+// a held step the coefficients pass the inverse step transform.
 struct StepUpdate {
   RotatedSlot coefficients;
   TapBase next;
 };
-StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction, bool pulsed, Build build);
+StepUpdate step_update(const TapBase& base, int64_t m2, int count, int direction, bool pulsed, Build build,
+                       bool held = false);
+
+// Result of a held tap: rotate_base of its re-based state at m2 (formed with
+// the new delay) through the inverse step transform of factor sigma*k,
+// where a component counts one saturation for its forward and inverse
+// clamps together
+RotatedSlot rotate_held(const TapBase& base, int64_t m2, bool pulsed, Build build, int64_t factor);
 
 // Taps of one played set: what each tap plays at every group, with its steps
 class TapPlayer {
@@ -183,9 +194,9 @@ class TapPlayer {
   Play play(int64_t segment, int64_t group);
 
   // Result written for segment a, a step update's included, and whether it
-  // is written at all (a turned-off tap's later segments are not). A
-  // silenced tap keeps writing as its rotator state gives. delay is the
-  // delay of the segment's local time.
+  // is written at all (a turned-off tap's later segments are not). The
+  // later segments of a tap turned off at a held instant are written and
+  // count no saturation. delay is the delay of the segment's local time.
   bool written(int64_t segment, RotatedSlot* result, int* delay);
 
   // Local time m2 of segment a for delay d
@@ -201,8 +212,7 @@ class TapPlayer {
     int64_t segment = 0;
     int64_t group = 0;
     bool off = false;
-    bool cancelled = false;
-    bool made = false;
+    bool held = false;
     TapBase before;
     StepUpdate update;
   };

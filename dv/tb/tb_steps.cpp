@@ -1396,16 +1396,18 @@ std::vector<CwUpdatePlan> run_swap(Env& env, const Scene& a, const Scene& b, int
 }
 
 // A swap from A to B whose first switch n0' lies lag groups after instant 1
-// of A's last update. For lag 1 to 48 the lead start n0' - 34 falls after
-// the instant's decision and at or before its exchange, so the instant is
-// cancelled; for lag -2 or less it falls before the decision, and the
-// instant is skipped.
+// of A's last update. For lag 1 to 46 the lead start n0' - 34 falls after
+// the instant's decision and at or before n_i + 12, so the instant is held;
+// for lag 47 and 48 it falls at n_i + 13 or n_i + 14, and the step is made;
+// for lag -2 or less it falls before the decision, and the instant is
+// skipped.
 void cancel_case(Env& env, uint32_t pri_a, int lag) {
-  const bool cancel = lag >= 1;
-  const std::string what = std::string(cancel ? "step cancelled" : "instant skipped") + " by a swap " +
+  const bool skip = lag < 1;
+  const bool hold = lag >= 1 && lag <= 46;
+  const std::string what = std::string(skip ? "instant skipped" : hold ? "step held" : "step made") + " by a swap " +
                            std::to_string(lag) + " groups after it";
-  Scene a = cancel_scene_a(cancel ? 0x5E5 : 0x5E6, pri_a);
-  Scene b = cancel_scene_b(cancel ? 0x5B5 : 0x5B6, lag);
+  Scene a = cancel_scene_a(skip ? 0x5E6 : 0x5E5, pri_a);
+  Scene b = cancel_scene_b(skip ? 0x5B6 : 0x5B5, lag);
   int64_t end = 0;
   std::vector<CwUpdatePlan> updates = run_swap(env, a, b, 2000, &end, what);
   if (updates.empty()) return;
@@ -1451,49 +1453,53 @@ void cancel_case(Env& env, uint32_t pri_a, int lag) {
   env.expect_eq("stimulus: " + what + ", switch of B after instant 1", uint64_t(int64_t(lag)),
                 uint64_t(timing.next_switch - instant));
   int alone_steps = 0;
-  int cancelled = 0;
+  int held = 0;
+  int stepped = 0;
   int made = 0;
-  int other = 0;
   for (int t = 0; t < kTaps; ++t) {
-    for (const TapStep& step : alone.taps[size_t(t)]) alone_steps += step.instant == 1 && !step.cancelled;
+    for (const TapStep& step : alone.taps[size_t(t)]) alone_steps += step.instant == 1 && !step.held;
     for (const TapStep& step : swapped.taps[size_t(t)]) {
-      const bool here = step.instant == 1 && step.cancelled;
-      cancelled += here;
-      made += here && step.made;
-      other += !here;
-      if (here) {
+      held += step.instant == 1 && step.held;
+      stepped += step.instant == 1 && !step.held;
+      made += step.instant == 1 && step.held && step.made;
+      if (step.held) {
         std::printf("%s: tap %d %s at instant 1, phase %lld, step update %s\n", what.c_str(), t,
                     step.off ? "turned off" : "steps", (long long)(((step.group + t) % 4 + 4) % 4),
                     step.made ? "made" : "replaced by an ordinary update");
       }
     }
   }
-  std::printf("%s: %d taps change at instant 1 alone, %d cancelled with the swap (%d step updates made), "
+  std::printf("%s: %d taps change at instant 1 alone, %d with the swap and %d held (%d step updates made), "
               "%d members turned off alone and %d with the swap\n",
-              what.c_str(), alone_steps, cancelled, made, alone.turned_off, swapped.turned_off);
+              what.c_str(), alone_steps, stepped, held, made, alone.turned_off, swapped.turned_off);
   env.expect_eq("model: " + what + ", taps changing at instant 1 without the swap", 5, uint64_t(alone_steps));
   env.expect_eq("model: " + what + ", members turned off without the swap", 1, uint64_t(alone.turned_off));
-  env.expect_eq("model: " + what + ", members turned off with the swap", 0, uint64_t(swapped.turned_off));
-  env.expect_eq("model: " + what + ", other steps with the swap", 0, uint64_t(other));
-  if (cancel) {
-    if (!(group - 35 < lead && lead <= group + 14)) env.error("stimulus: B's lead start outside the cancel window");
-    env.expect_eq("model: " + what + ", taps cancelled at instant 1", 5, uint64_t(cancelled));
+  const uint64_t turned_off = skip || hold ? 0 : 1;
+  env.expect_eq("model: " + what + ", members turned off with the swap", turned_off, uint64_t(swapped.turned_off));
+  env.expect_eq("model: " + what + ", taps held at instant 1", hold ? 5 : 0, uint64_t(held));
+  env.expect_eq("model: " + what + ", taps changing at instant 1 with the swap", skip || hold ? 0 : 5,
+                uint64_t(stepped));
+  if (hold) {
+    if (!(group - 35 < lead && lead <= group + 12)) env.error("stimulus: B's lead start outside the hold window");
     // From 36 to 38 groups the lead start comes between the issue clocks of
     // the update phases, so some step updates are made and some replaced
     if (lag >= 36 && lag <= 38 && (made == 0 || made == 4)) {
       env.error("stimulus: " + what + " does not split the step updates");
     }
+  } else if (!skip) {
+    if (!(group + 12 < lead && lead <= group + 14)) {
+      env.error("stimulus: B's lead start not in the last two clocks before the exchange");
+    }
   } else {
     if (!(lead < group - 35)) env.error("stimulus: B's lead start not before the decision of instant 1");
     env.expect_eq("model: " + what + ", instants decided with the swap", 0, uint64_t(swapped.instants.size()));
-    env.expect_eq("model: " + what + ", taps cancelled", 0, uint64_t(cancelled));
   }
   const auto found = bit.turned_off.find(updates[last_a].event.pulse);
-  env.expect_eq("model: " + what + ", turned off in A's last update", 0,
+  env.expect_eq("model: " + what + ", turned off in A's last update", turned_off,
                 uint64_t(found == bit.turned_off.end() ? 0 : found->second));
 
   // Record of CPI 0 in the clock after B's first marker, and the DROPPED
-  // counter, neither counting the cancelled turn-off
+  // counter, which count the turn-off only where the step is made
   uint64_t dropped = 0;
   uint64_t events_expected = 0;
   for (size_t k = 0; k < updates.size(); ++k) {
@@ -1521,9 +1527,10 @@ void cancel_case(Env& env, uint32_t pri_a, int lag) {
   }
 }
 
-// The cancel at 37 groups (W), where the step updates of taps in update
-// phases 0 and 1 come after the lead start, or at 48 groups (M), where the
-// lead start meets the exchange; the skip 2 groups before the instant
+// The hold at 37 groups (W), where the step updates of taps in update
+// phases 0 and 1 come after the lead start, or the step made at 48 groups
+// (M), where the lead start meets the exchange; the skip 2 groups before
+// the instant
 void test_cancel(Env& env) {
   cancel_case(env, kPriMax, is_w() ? 37 : 48);
   cancel_case(env, is_w() ? 12000 : 24000, -2);
