@@ -368,10 +368,7 @@ module prt_tap_prefetch
   end
 
   a_no_underflow :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    !mask_now |-> (count_r[active_r] != '0)
-  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mask_now |-> (count_r[active_r] != '0));
 
   a_head_word :
   assert property (

@@ -615,17 +615,17 @@ module prt_tap_rotator_channel
   localparam int INVERSE_SUM_W = COEF_W + 1;
   localparam int INVERSE_SCALED_W = INVERSE_SUM_W + STEP_COUNT_W;
 
-  coef_t                                result        [2];
-  logic        [                   3:0] result_sat;
-  logic signed [     INVERSE_SUM_W-1:0] inverse_sum   [2];
-  logic signed [  INVERSE_SCALED_W-1:0] inverse_scaled[2];
-  logic signed [         ROTATED_W-1:0] inverse_full  [2][2];
-  coef_t                                inverse       [2];
-  logic        [                   3:0] inverse_sat;
-  coef_t                                w0_r;
-  coef_t                                w1_r;
-  logic        [                   3:0] component_sat;
-  logic        [                   3:0] saturations_r;
+  coef_t                              result        [2];
+  logic        [                 3:0] result_sat;
+  logic signed [   INVERSE_SUM_W-1:0] inverse_sum   [2];
+  logic signed [INVERSE_SCALED_W-1:0] inverse_scaled[2];
+  logic signed [       ROTATED_W-1:0] inverse_full  [2] [2];
+  coef_t                              inverse       [2];
+  logic        [                 3:0] inverse_sat;
+  coef_t                              w0_r;
+  coef_t                              w1_r;
+  logic        [                 3:0] component_sat;
+  logic        [                 3:0] saturations_r;
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin

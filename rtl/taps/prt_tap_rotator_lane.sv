@@ -40,10 +40,10 @@ module prt_tap_rotator_lane
     // The issued update follows the tap's step update of the latest instant,
     // and the taps of a held instant take such results through the inverse
     // step transform
-    input logic                                    i_rebased,
-    input logic [LANE_TAPS-1:0]                    i_invert_taps,
+    input logic                                   i_rebased,
+    input logic [LANE_TAPS-1:0]                   i_invert_taps,
     input logic [LANE_TAPS-1:0][STEP_COUNT_W-1:0] i_invert_count,
-    input logic [LANE_TAPS-1:0]                    i_invert_down,
+    input logic [LANE_TAPS-1:0]                   i_invert_down,
 
     // Local time of the update issued one clock before, and the new base
     // values of a step update, B0 and B1 five clocks and W0 and W1 six
@@ -90,14 +90,14 @@ module prt_tap_rotator_lane
   // Control pipeline
   // ===========================================================================
 
-  logic [ROT_DEPTH:1]                   valid_q;
-  logic [ROT_DEPTH:1]                   step_q;
-  logic [ROT_DEPTH:1][  LANE_TAP_W-1:0] tap_q;
-  logic [        4:1][STEP_COUNT_W-1:0] count_q;
-  logic [        4:1]                   down_q;
-  logic [ROT_DEPTH-1:1]                 rebased_q;
-  logic                                 invert;
-  logic                                 invert_r;
+  logic [  ROT_DEPTH:1]                   valid_q;
+  logic [  ROT_DEPTH:1]                   step_q;
+  logic [  ROT_DEPTH:1][  LANE_TAP_W-1:0] tap_q;
+  logic [          4:1][STEP_COUNT_W-1:0] count_q;
+  logic [          4:1]                   down_q;
+  logic [ROT_DEPTH-1:1]                   rebased_q;
+  logic                                   invert;
+  logic                                   invert_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -278,9 +278,9 @@ module prt_tap_rotator_steps
 
   always_ff @(posedge i_clk) begin
     if (decide_r) begin
-      step_r     <= stepping;
+      step_r      <= stepping;
       step_down_r <= down_r;
-      step_off_r <= turning_off;
+      step_off_r  <= turning_off;
       for (int tap = 0; tap < COPY_TAPS; tap++) begin
         step_delay_r[tap] <= TAP_DELAY_W'(new_delay[tap]);
         step_count_r[tap] <= count_r[tap];

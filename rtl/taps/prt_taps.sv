@@ -601,7 +601,7 @@ module prt_taps
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_lead_r <= '0;
+      late_lead_r  <= '0;
       late_found_r <= 1'b0;
     end else begin
       late_lead_r <= lead_r ? tap_swap_r : '0;
