@@ -172,11 +172,12 @@ switch     At an integer-delay step of any subset of taps, only   BMC3         7
            takes its pending coefficients only after its
            exchange and its pending write, and only the taps
            that the decision names are turned off
-switch     A CW lead start during a step cancels it: from the     BMC3         56     Pass    As above, a CW lead free to start in
-           next clock no tap has a step main switch, exchange or                              any clock of a step, fill properties
-           coefficient switch to make, the taps that lose their                               left out
-           valid bit are the silenced ones, and the silenced set
-           holds the stepping and turned-off taps of the step
+switch     A CW lead start at a step count of 1 to 46 holds the   BMC3         56     Pass    As above, a CW lead free to start in
+           step: no tap has a step exchange, turn-off or                                      any clock of a step, fill properties
+           coefficient switch to make, and the step never made                                left out
+           its main switch. After any lead start no step lead
+           or main switch is left, and only the turned-off
+           taps of a step that is not held lose their valid bit
 =========  =====================================================  ===========  =====  ======  ======================================
 
 ``formal/run.py --jobs 2`` ran every task of the main line with the
@@ -237,9 +238,16 @@ of the table above and of section 3. The cover task ``switch/cover``
 reached a filled idle buffer at a CW exchange in clock 50, the coefficient
 switch of a step of some but not all taps and of a step with a turned-off
 tap in clock 52, and a CW coefficient switch in clock 53. The cover task
-``switch/cancel_cover`` reached a cancel after the step's main switch in
-clock 48, a cancel after its exchange in clock 51 and a silenced turn-off
-in clock 52.
+``switch/cancel_cover`` reached a held step with a turned-off tap in clock
+5, a hold at count 46 (the main switch stopped two clocks ahead of the lead
+start) in clock 49, a lead start at count 47 (exchange in its clock and the
+late CW lead) in clock 50 and one at count 48 in clock 51.
+
+With the hold of a step at a CW lead start (Tap Bank specification, section
+13.3.1), ``formal/run.py --jobs 1 switch`` ran the five tasks of the switch
+job again at a load average near 17, and every task passed: ``switch`` in
+166 s, ``fill_tap0`` in 730 s, ``cover`` in 182 s, ``cancel`` in 38 s and
+``cancel_cover`` in 253 s.
 
 3 Limits
 ========
@@ -297,11 +305,12 @@ the earliest decision. It reaches no second step of a set and no step that
 follows a CW switch, which are checked only in simulation.
 
 The task ``cancel`` lets a CW lead start in any clock of a step, and the
-rotator then decides nothing from the lead start on. It leaves out the fill
-properties to stay within the limit of a task, and only ``cancel_cover``
-keeps them bound while it reaches its cover statements. A CW
-exchange that follows a cancel late in its step lies beyond these depths and
-is checked only in simulation (``unit_taps_cw_cancel_w`` and ``_m``).
+rotator then decides nothing from the lead start on and writes no pending
+coefficients for a held step. It leaves out the fill properties to stay
+within the limit of a task, and only ``cancel_cover`` keeps them bound
+while it reaches its cover statements. A CW exchange that follows a held
+step late in its lead lies beyond these depths and is checked only in
+simulation (``unit_taps_cw_cancel_w`` and ``_m``).
 
 The grouper has no parameter for its slot count. Its conservation proof is
 unbounded, over the full delay and rate ranges, so it covers drops on slot
