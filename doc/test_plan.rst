@@ -2474,20 +2474,34 @@ Test                               Stimulus and check
                                    ±425 m/s cross at instant 1, a closing member at delay 0 is
                                    turned off there and a still member plays on. Scene B has two
                                    still members. In the first run A has a PRI of 38,400 clocks
-                                   and B one of U_G + 37 (W) or U_G + 48 (M), so B's lead start
-                                   comes after the instant's decision and at or before its
-                                   exchange, and the instant is cancelled. At 37 groups the step
-                                   updates of two taps are made and two are replaced, at 48 all
-                                   four are made. In the second run A has a PRI of 12,000 (W) or
-                                   24,000 (M) clocks and B one of U_G − 2, so B's lead start
-                                   comes before the decision and the instant is skipped. The
-                                   updates are taken from the markers at the port, one PRI of the
-                                   later scene apart. The line fails unless the model's step plan
-                                   of A's last update, given B's switch, cancels all five taps of
-                                   the instant (first run) or decides no instant (second run),
-                                   where without the swap four step and one is turned off. The
-                                   record of CPI 0 and ``DROPPED`` must count no turned-off
-                                   member
+                                   and B one of U_G + 37 (W) or U_G + 48 (M). In W B's lead start
+                                   comes after the instant's decision and before n_i + 13, so
+                                   the instant is held, with the step updates of two taps made
+                                   in full and two replaced. In M it comes in the clock of the
+                                   exchange, and the step is made. In the second run A has a PRI
+                                   of 12,000 (W) or 24,000 (M) clocks and B one of U_G − 2, so
+                                   B's lead start comes before the decision and the instant is
+                                   skipped. The updates are taken from the markers at the port,
+                                   one PRI of the later scene apart. The line fails unless the
+                                   model's step plan of A's last update, given B's switch, holds
+                                   all five taps of the instant (W), makes the four steps and the
+                                   turn-off (M) or decides no instant (second run), where without
+                                   the swap four step and one is turned off. The record of CPI 0
+                                   and ``DROPPED`` must count the turned-off member only where
+                                   the step is made
+``top_steps_swap_echo``            A swap of CW scenes of the internal source whose first switch
+                                   comes k groups after a step instant, with k = 19 in W and 1
+                                   and 2 in M. Scene A has a PRI of 4,411 (W) or 16,500 (M)
+                                   clocks, gate delay 100, coarse delay 8, three (W) or two (M)
+                                   updates and one member receding at 113 m/s, whose tap in the
+                                   last update has delay 7,316 and fraction 0.9916 (W) or 1,829
+                                   and 0.9894 (M) and steps at instant 1. Scene B has one still
+                                   member, gate delay 296 and a PRI of U_G + k − 196 (3,919 in
+                                   W), and is loaded during the update before A's last. Random
+                                   converter input. Every output clock is compared bit for bit,
+                                   and the groups from the instant to the switch, the 200 groups
+                                   before them and the groups after the switch must each be
+                                   within 0.25 % NRMSE of the double-precision model
 =================================  ==============================================================
 
 The lines were run by ``dv/run_tests.py --sim simulator --jobs 2 --only`` with
@@ -2501,9 +2515,23 @@ drain, loss of lock and reset runs passed bit for bit, which checks their
 triggers, drains, reset and record timing at the ports. The disable, the loss
 of lock and the reset landed 14 to 17 clocks before their step groups.
 
-``top_steps_cancel`` was run on the RTL with the cancel of the Tap Bank
-specification, section 13.3.1, and passed bit for bit in both builds, in
-at most 55 s (W) and 79 s (M) of CPU time.
+``top_steps_cancel`` and ``top_steps_swap_echo`` were run on the RTL that
+holds a step at a CW lead start (Tap Bank specification, section 13.3.1)
+and passed bit for bit in both builds, in 58 s and 13 s (W) and 142 s and
+83 s (M) of CPU time on a machine with a load average near 17. The
+following table gives the NRMSE of ``top_steps_swap_echo`` against the
+double-precision model.
+
+=====  ===========  ==========================  ======================  =====================
+Build  k (groups)   Instant to switch           200 groups before       After the switch
+=====  ===========  ==========================  ======================  =====================
+W      19           0.026 %                     0.019 %                 0.017 %
+M      1            0.130 %                     0.049 %                 0.017 %
+M      2            0.094 %                     0.050 %                 0.015 %
+=====  ===========  ==========================  ======================  =====================
+
+On RTL that silences the stepping taps from the instant to the switch, the
+line fails in both builds, at 79.9 % (W) and 134 % and 68.6 % (M).
 
 The following table gives the figures of the bit-true model against the
 double-precision model in these runs. They are the figures that the RTL must
