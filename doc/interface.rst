@@ -293,7 +293,13 @@ the output, or when the block drains after a disable or a loss of lock.
 In a continuous-wave scene there is no quiet gap after the last update of a
 CPI, and the record is written in the clock after ``o_cpi_marker`` of the
 next CPI, whose first release then has left the output. The last CPI before
-a drain is closed by the drain as in pulsed mode. It is
+a drain is closed by the drain as in pulsed mode. The record of a CPI closed
+by a drain has ``o_record_valid`` high in clock n_idle − 1, with n_idle the
+clock in which the drain ends (5.2 for a pulsed run, 5.5 for a
+continuous-wave run). A ``RECORD[0]`` read, ``CPIS`` and
+``IRQ_STATUS.RECORD`` therefore show it from the first clock in which
+``STATUS.IDLE`` reads 1. After a loss of lock the record comes in the same
+clock, although ``IDLE`` stays 0. A record is
 driven on ``o_record`` with a one-clock ``o_record_valid`` and kept in
 ``RECORD[0..7]`` (``status_rec_t`` packed, bit 0 of the struct in bit 0 of
 word 0). A read of ``RECORD[0]`` takes a snapshot of the whole record in the
@@ -562,6 +568,33 @@ Triggers before that are ignored and not logged. When ``ENABLE`` is cleared no
 further pulse is issued, pulses in flight finish, and then every queued set,
 tag and shadow coefficient is flushed.
 
+A pulse is in flight until the last group of its receive window has left the
+output, whatever the samples hold. Let m be the output clock of
+``o_pulse_marker`` of the last pulse issued, w its scene's max(``gate_width``,
+1), and n_d the clock in which the drain begins (5.5). After a disable of a
+pulsed run, ``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on,
+where
+
+  n_idle = max(m + w + 2,047, n_d + 4)
+
+The group of output clock m + w + 2,046 carries the echo of the last gated
+group at the largest delay, and is the last of the window. In trigger mode
+m + w + 2,047 is c + D + 2,119, with c = n_ref + ``gate_delay`` + w the first
+input clock after the gate (5.3). In envelope mode m is the clock of the
+gate's opening, or of the last armed group when the gate never opened, and
+the formula holds also for a gate that closes before w groups. With no pulse
+issued since the enable, the drain also waits for the set of the first
+pulse to be finished, so n_idle can then be later than n_d + 4. A scene of
+either mode can be loaded from n_idle on.
+
+After a loss of lock the drain ends in the same clock n_idle, with n_d the
+clock in which lock is lost (5.5), and ``STATUS.IDLE`` stays 0. The block
+then primes its next run as after an enable that takes effect in clock
+n_idle − 2. A trigger decided in clock n_idle − 1 or later starts the next
+run once the set of its first pulse is ready, and one decided earlier is
+ignored and not logged. Both rules hold for a continuous-wave run with its
+own n_idle (5.5).
+
 Pulse and CPI numbers are 16 bits and wrap. The first pulse after reset is
 pulse 0 of CPI 0, also when the block was enabled and disabled again before
 it. The first pulse after a disable and a new enable, or after a loss of lock,
@@ -750,16 +783,18 @@ only contributions with d > 0 still play, for d samples, the echo of the
 input before c. The noise goes on. Loss of lock marks the CPI broken, as in
 pulsed mode. A reset ends a run at once, with no drain.
 
-The drain ends once the coarse delay has played out and the window memory
-holds only zeros. Let g be the last input clock before c whose group holds a
-nonzero sample after gap zeroing and DC subtraction. After a disable,
-``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on, where n_idle
-is the later of g + D + 2,119 and c + D + 38. This is c + D + 2,118 when the
-group of clock c − 1 holds a nonzero sample, and never later. ``arm_window``
-plays no part. A scene of either mode can be loaded from n_idle on. After a
-loss of lock the drain ends in the same clock, and the block, still enabled,
-primes its next run at once. ``STATUS.IDLE`` then rises only when
-``ENABLE`` is cleared.
+The drain ends once the window of the last group played has left the
+output, whatever the samples hold. After a disable, ``STATUS.IDLE`` reads 0
+before clock n_idle and 1 from it on, where
+
+  n_idle = c + D + 2,119
+
+The group of output clock c + D + 2,118 carries the echo of input clock
+c − 1 at the largest delay. ``arm_window`` plays no part. A run drained
+before its first update ends as a pulsed run with no pulse issued (5.2). A scene of either
+mode can be loaded from n_idle on. After a loss of lock the drain ends in
+the same clock, and the block, still enabled, primes its next run as given
+in section 5.2. ``STATUS.IDLE`` then rises only when ``ENABLE`` is cleared.
 
 5.6 DC estimate
 ---------------
