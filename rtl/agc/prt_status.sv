@@ -18,12 +18,10 @@ module prt_status
     input ingress_report_t                    i_ingress_report,
     input logic                               i_set_done,
     input rotator_report_t                    i_rotator_report,
-    input logic                               i_rotator_busy,
     input marker_t                            i_out_marker,
     input logic            [             2:0] i_out_saturations,
     input logic            [GAIN_SHIFT_W-1:0] i_gain_shift,
     input logic            [ GAIN_FINE_W-1:0] i_gain_fine,
-    input logic                               i_idle,
     input logic                               i_flush,
 
     output logic        o_record_valid,
@@ -37,10 +35,6 @@ module prt_status
   localparam int ENTRIES = 16;
   localparam int INDEX_W = $clog2(ENTRIES);
   localparam int TAG_W = CPI_W - INDEX_W;
-
-  // Longest time the last window takes to leave the output once pulses stop
-  localparam int DRAIN_CLOCKS = WINDOW_CLOCKS + LAT_TAPS + LAT_AGC;
-  localparam int DRAIN_W = $clog2(DRAIN_CLOCKS + 1);
 
   // ===========================================================================
   // Saturating adds
@@ -397,77 +391,23 @@ module prt_status
   logic [            31:0] open_out_sat_r;
   logic [GAIN_SHIFT_W-1:0] open_gain_shift_r;
   logic [ GAIN_FINE_W-1:0] open_gain_fine_r;
-  logic [     DRAIN_W-1:0] idle_count_r;
-  logic                    drained_r;
-  logic                    idle;
-  logic                    drain_done;
   logic                    opens;
   logic                    closes;
   logic                    open_bank;
 
+  // The timing unit flushes once the last window of a drain has left the
+  // output and the rotator has reported it, so the flush closes the CPI
   assign open_bank = i_out_marker.info.bank;
   assign opens = i_out_marker.valid
                && (i_out_marker.info.cpi_first || !open_r || (i_out_marker.info.cpi != open_cpi_r));
-  // A drain close waits while the rotator may still report the last pulse,
-  // and one clock more for the report to reach its table
-  logic rotator_busy_q;
-  logic rotator_wait;
-  logic drain_due;
-  logic drain_held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rotator_busy_q <= 1'b0;
-    end else begin
-      rotator_busy_q <= i_rotator_busy;
-    end
-  end
-
-  assign rotator_wait = i_rotator_busy || rotator_busy_q;
-  assign drain_due = idle && (idle_count_r == DRAIN_W'(DRAIN_CLOCKS - 1));
-  assign drain_done = idle && (drain_due || drain_held_r) && !rotator_wait;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_held_r <= 1'b0;
-    end else if (!idle || opens || drain_done) begin
-      drain_held_r <= 1'b0;
-    end else if (drain_due && open_r) begin
-      drain_held_r <= 1'b1;
-    end
-  end
-  assign closes = open_r && (opens || drain_done);
-
-  // A loss of lock drains and flushes while the block stays enabled, so the
-  // flush also counts as idle until the next pulse leaves the output
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drained_r <= 1'b0;
-    end else if (i_out_marker.valid) begin
-      drained_r <= 1'b0;
-    end else if (i_flush) begin
-      drained_r <= 1'b1;
-    end
-  end
-
-  assign idle = i_idle || drained_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_count_r <= '0;
-    end else if (!idle) begin
-      idle_count_r <= '0;
-    end else if (idle_count_r != DRAIN_W'(DRAIN_CLOCKS)) begin
-      idle_count_r <= idle_count_r + 1'b1;
-    end
-  end
+  assign closes = open_r && (opens || i_flush);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= 1'b0;
     end else if (opens) begin
       open_r <= 1'b1;
-    end else if (drain_done) begin
+    end else if (i_flush) begin
       open_r <= 1'b0;
     end
   end
@@ -636,6 +576,10 @@ module prt_status
 
   a_close_needs_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_record_valid |-> $past(open_r));
+
+  // Nothing of a drained CPI is still on its way to the output
+  a_flush_not_opening :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_out_marker.valid);
 `endif
 
 endmodule

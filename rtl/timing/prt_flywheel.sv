@@ -26,10 +26,15 @@ module prt_flywheel
     output logic         o_idle,
 
     // Sample path and scene path state
-    input logic i_coarse_idle,
-    input logic i_window_clear,
-    input logic i_shadow_valid,
-    input logic i_scene_busy,
+    input logic    i_coarse_idle,
+    input logic    i_window_clear,
+    input logic    i_shadow_valid,
+    input logic    i_scene_busy,
+    // Only the valid bit and bank of a release are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input marker_t i_release,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    i_rotator_busy,
 
     // Commands
     output pulse_cmd_t o_gate_cmd,
@@ -56,6 +61,18 @@ module prt_flywheel
   localparam int TAG_WAIT_W = GATE_W + 2;
   localparam int TAG_MARGIN_CLOCKS = 8;
   localparam int MISSING_W = 4;
+
+  // IDLE rises three clocks after the drain end decision, and the record
+  // strobe comes one clock before it. A released pulse's receive window has
+  // left the output LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 clocks after its
+  // last group entered the tap bank, and a CW gate stop leaves ALIGN_CLOCKS
+  // after the reference of the close.
+  localparam int IDLE_AFTER_DONE = 3;
+  localparam int WINDOW_OUT_CLOCKS = LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 - IDLE_AFTER_DONE;
+  localparam int RELEASE_WAIT_CLOCKS = WINDOW_OUT_CLOCKS - 2;
+  localparam int STOP_WAIT_OUT_CLOCKS = LAT_INGRESS + LAT_COARSE + WINDOW_OUT_CLOCKS
+                                      - ALIGN_CLOCKS - 1;
+  localparam int WINDOW_WAIT_W = GATE_W + 2;
 
   localparam logic signed [ELAPSED_W-1:0] ELAPSED_MAX = {1'b0, {(ELAPSED_W - 1) {1'b1}}};
   localparam logic signed [TRIG_OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(TRIG_OFFSET_W - 1) {1'b1}}};
@@ -247,9 +264,11 @@ module prt_flywheel
   logic set_open_r;
   logic stop_pending_r;
 
+  logic window_out;
+
   assign drain_done = (state_r == ST_DRAIN) && (gate_wait_r == '0) && (tag_wait_r == '0) &&
                       !o_gate_cmd.valid && i_coarse_idle && i_window_clear && !i_scene_busy &&
-                      !set_open_r && !stop_pending_r && !o_gate_stop;
+                      !set_open_r && !stop_pending_r && !o_gate_stop && window_out;
 
   // ===========================================================================
   // Flywheel state
@@ -579,7 +598,9 @@ module prt_flywheel
       o_gate_cmd.valid <= gate_fire;
       o_gate_cmd.info <= gate_info;
       o_flush <= drain_done;
-      o_idle <= (state_r == ST_OFF) && !enabled;
+      // One clock behind the flush, so the record of a drained CPI is
+      // visible in the first IDLE clock
+      o_idle <= (state_r == ST_OFF) && !enabled && !o_flush;
     end
   end
 
@@ -626,6 +647,68 @@ module prt_flywheel
       o_gate_stop <= stop_fire;
     end
   end
+
+  // ===========================================================================
+  // Receive window in flight
+  // ===========================================================================
+
+  // The drain ends once the last receive window has left the output, timed
+  // from the release of a pulsed window into the tap bank or from the stop of
+  // a CW gate. The wait does not look at the samples, because a window of
+  // zeros is still in flight.
+  logic                     release_r;
+  logic                     release_cw;
+  logic                     rotator_busy_r;
+  logic                     release_bank_r;
+  logic [WINDOW_WAIT_W-1:0] window_wait_r;
+  logic [WINDOW_WAIT_W-1:0] window_wait_nxt;
+  logic [       GATE_W-1:0] release_width;
+  /* verilator lint_off UNUSEDSIGNAL */
+  scene_t                   release_scene;
+  scene_t                   stop_scene;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= 1'b0;
+      rotator_busy_r <= 1'b0;
+    end else begin
+      release_r <= i_release.valid;
+      rotator_busy_r <= i_rotator_busy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_bank_r <= i_release.info.bank;
+  end
+
+  assign release_scene = i_scene[release_bank_r];
+  assign release_cw = release_scene.cw_mode;
+  assign release_width = (release_scene.gate_width == '0) ? GATE_W'(1) : release_scene.gate_width;
+  assign stop_scene = i_scene[gate_info_r.bank];
+
+  // A CW update's window lasts until the gate stop, which sets the count
+  always_comb begin
+    window_wait_nxt = (window_wait_r != '0) ? window_wait_r - 1'b1 : '0;
+    if (o_gate_stop) begin
+      window_wait_nxt = WINDOW_WAIT_W'(stop_scene.gate_delay)
+          + WINDOW_WAIT_W'(stop_scene.coarse_delay) + WINDOW_WAIT_W'(STOP_WAIT_OUT_CLOCKS);
+    end else if (release_r && !release_cw) begin
+      window_wait_nxt = WINDOW_WAIT_W'(release_width) + WINDOW_WAIT_W'(RELEASE_WAIT_CLOCKS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_wait_r <= '0;
+    end else begin
+      window_wait_r <= window_wait_nxt;
+    end
+  end
+
+  // The rotator reports a pulse before its window ends, and the wait on it
+  // keeps the status record complete should that ever change
+  assign window_out = (window_wait_r == '0) && !release_r && !rotator_busy_r;
 
   // ===========================================================================
   // Notice of each pulse
@@ -868,6 +951,13 @@ module prt_flywheel
     @(posedge i_clk) disable iff (!i_rst_n)
     o_flush |-> !o_gate_cmd.valid && !o_compute_cmd.valid
   );
+
+  // The coarse delay is idle at the end of a drain, so no window follows it
+  a_no_release_at_drain_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_done |-> !i_release.valid);
+
+  a_stop_starts_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_stop |=> window_wait_r != '0);
 
   a_no_flush_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !set_outstanding);
