@@ -172,6 +172,16 @@ module fv_flywheel
   // Flywheel
   // ===========================================================================
 
+  // Releases into the tap bank and the rotator's busy flag are free, and a
+  // release takes bank 0 or 1 from the stimulus
+  marker_t        release_marker;
+
+  always_comb begin
+    release_marker = '0;
+    release_marker.valid = i_stim[22];
+    release_marker.info.bank = i_stim[23];
+  end
+
   logic           scene_swap;
   logic           idle;
   pulse_cmd_t     gate_cmd;
@@ -197,6 +207,8 @@ module fv_flywheel
       .i_window_clear   (i_stim[18]),
       .i_shadow_valid   (SHADOW_MODEL ? shadow_valid_r : i_stim[21]),
       .i_scene_busy     (SHADOW_MODEL ? scene_busy_r : busy_free),
+      .i_release        (release_marker),
+      .i_rotator_busy   (i_stim[24]),
       .o_gate_cmd       (gate_cmd),
       .o_compute_cmd    (compute_cmd),
       .o_flush          (flush),

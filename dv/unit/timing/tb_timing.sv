@@ -60,6 +60,8 @@ module tb_timing
   logic                 window_clear;
   logic                 shadow_valid;
   logic                 scene_busy;
+  marker_t              release_marker;
+  logic                 rotator_busy;
   pulse_cmd_t           gate_cmd;
   logic                 gate_stop;
   pulse_cmd_t           compute_cmd;
@@ -85,6 +87,8 @@ module tb_timing
       .i_window_clear   (window_clear),
       .i_shadow_valid   (shadow_valid),
       .i_scene_busy     (scene_busy),
+      .i_release        (release_marker),
+      .i_rotator_busy   (rotator_busy),
       .o_gate_cmd       (gate_cmd),
       .o_gate_stop      (gate_stop),
       .o_compute_cmd    (compute_cmd),
@@ -334,7 +338,11 @@ module tb_timing
   localparam int TRIGGER_AGE = DECIDE_AFTER + 1;
   localparam int INTERNAL_AGE = -NOTICE_LEAD_CLOCKS;
   localparam int FLYWHEEL_AGE = LATE + TRIGGER_AGE;
-  localparam int CW_TAG_WAIT = CW_GATE_DELAY + 1 + 8;
+
+  // Clocks from a release to its flush and from a CW stop to its flush, D 0
+  localparam int RELEASE_FLUSH = 3 + LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 - 3 - 2;
+  localparam int CW_STOP_FLUSH = 2 + CW_GATE_DELAY + LAT_INGRESS + LAT_COARSE + LAT_TAPS + LAT_AGC
+                               + WINDOW_CLOCKS - 1 - 3 - ALIGN_CLOCKS - 1;
 
   localparam int F_FIRST = 2;
   localparam int F_SCENE = 1;
@@ -363,6 +371,8 @@ module tb_timing
     scene_activated = 1'b0;
     coarse_idle = 1'b1;
     window_clear = 1'b1;
+    release_marker = '0;
+    rotator_busy = 1'b0;
     shadow_valid = 1'b0;
     scene_busy = 1'b0;
     busy_left = 0;
@@ -493,7 +503,41 @@ module tb_timing
     wait_clock(flush_at);
     check(!idle, "not idle before the flush");
     wait_clock(flush_at + 1);
-    check(idle, "idle after the flush");
+    check(!idle, "not idle in the clock after the flush");
+    wait_clock(flush_at + 2);
+    check(idle, "idle two clocks after the flush");
+
+    // A window released into the tap bank holds the next drain for its own
+    // length, and the rotator's busy flag holds it beyond that
+    reference += PRI;
+    wait_clock(reference);
+    ctrl.enable = 1'b1;
+    expect_compute(reference + 1, 10, 4, F_BANK1 | F_FIRST);
+    wait_clock(reference + 2);
+    ctrl.enable = 1'b0;
+    wait_clock(reference + 10);
+    release_marker.valid = 1'b1;
+    release_marker.info.bank = 1'b1;
+    wait_clock(reference + 11);
+    release_marker = '0;
+    flush_at = reference + 10 + 100 + RELEASE_FLUSH;
+    expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
+    wait_clock(flush_at - 1);
+    check(!idle, "not idle before the flush of a released window");
+    wait_clock(flush_at + 2);
+    check(idle, "idle after the flush of a released window");
+    wait_clock(flush_at + 100);
+    ctrl.enable = 1'b1;
+    expect_compute(flush_at + 101, 10, 4, F_BANK1 | F_FIRST);
+    wait_clock(flush_at + 102);
+    ctrl.enable = 1'b0;
+    rotator_busy = 1'b1;
+    wait_clock(flush_at + 1000);
+    rotator_busy = 1'b0;
+    flush_at += 1000 + 2;
+    expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
+    wait_clock(flush_at + 2);
+    check(idle, "idle after the rotator's last report");
 
     // Triggers while disabled are ignored
     pulse_trigger(reference + PRI, WIDTH);
@@ -673,9 +717,9 @@ module tb_timing
     window_clear = 1'b1;
     stop_at = reference + PRI + GATE_AFTER;
     expect_event(EV_STOP, stop_at, 0, 0, 0, 0, 0);
-    flush_at = stop_at + CW_TAG_WAIT + 1;
+    flush_at = stop_at + CW_STOP_FLUSH;
     expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
-    wait_clock(flush_at);
+    wait_clock(flush_at + 1);
     check(!idle, "not idle before the flush of the CW run");
     wait_clock(flush_at + 2);
     check(idle, "idle after the CW drain");
@@ -770,7 +814,7 @@ module tb_timing
     expect_event(EV_STOP, stop_at, 0, 0, 0, 0, 0);
     wait_clock(lost_at);
     window_clear = 1'b1;
-    flush_at = stop_at + CW_TAG_WAIT + 1;
+    flush_at = stop_at + CW_STOP_FLUSH;
     expect_event(EV_FLUSH, flush_at, 0, 0, 0, 0, 0);
     expect_compute(flush_at + 1, 14, 4, F_FIRST);
     wait_clock(flush_at + 300);
