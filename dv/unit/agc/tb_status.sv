@@ -5,8 +5,6 @@
 module tb_status;
   import prt_pkg::*;
 
-  localparam int DRAIN_CLOCKS = 2084;
-
   // ===========================================================================
   // Clock, reset and device
   // ===========================================================================
@@ -21,12 +19,10 @@ module tb_status;
   pulse_cmd_t                         gate_cmd;
   logic                               flush;
   rotator_report_t                    rotator_report;
-  logic                               rotator_busy;
   marker_t                            out_marker;
   logic            [             2:0] out_saturations;
   logic            [GAIN_SHIFT_W-1:0] gain_shift;
   logic            [ GAIN_FINE_W-1:0] gain_fine;
-  logic                               idle;
   logic                               record_valid;
   status_rec_t                        record;
 
@@ -42,12 +38,10 @@ module tb_status;
       .i_set_header     (set_header),
       .i_gate_cmd       (gate_cmd),
       .i_rotator_report (rotator_report),
-      .i_rotator_busy   (rotator_busy),
       .i_out_marker     (out_marker),
       .i_out_saturations(out_saturations),
       .i_gain_shift     (gain_shift),
       .i_gain_fine      (gain_fine),
-      .i_idle           (idle),
       .i_flush          (flush),
       .o_record_valid   (record_valid),
       .o_record         (record)
@@ -126,8 +120,6 @@ module tb_status;
     scene[1].cpi_len = 11'd3;
     gain_shift = 6'd19;
     gain_fine = 16'h8123;
-    idle = 1'b0;
-    rotator_busy = 1'b0;
     step(4);
     rst_n = 1'b1;
     step(4);
@@ -201,14 +193,15 @@ module tb_status;
     step(5);
 
     // Drain with CPI 6 cut short after one pulse of three. The set of the
-    // next pulse is flushed unplayed and never reaches a record.
+    // next pulse is flushed unplayed and never reaches a record, and the
+    // flush closes the CPI with its record strobe in the next clock.
     set_out(6, 14, 100, 5000, 50);
     step(4);
     flush = 1'b1;
     step();
-    idle = 1'b1;
-    step(DRAIN_CLOCKS + 10);
-    idle = 1'b0;
+    check("records in the flush clock", 1, seen.size());
+    step();
+    check("records one clock after the flush", 2, seen.size());
     step(5);
 
     // The prime after the drain computes pulse 14 again, in CPI 7
@@ -217,29 +210,20 @@ module tb_status;
     gate_out(14);
     step(5);
 
-    // Drain of CPI 7 while the rotator still counts its last pulse. The
-    // record waits for the report and takes it.
-    // The flush keeps the unit idle up to this marker, so the idle count
-    // restarts only in the clock after it
+    // Drain of CPI 7 whose last rotator report comes two clocks before the
+    // flush, the least that the timing unit leaves, and is in the record
     marker_out(7, 1'b1, 1'b1, 1'b0);
-    step();
-    rotator_busy = 1'b1;
-    idle = 1'b1;
-    step(DRAIN_CLOCKS + 100);
-    check("records before the late report", 2, seen.size());
+    step(100);
     rotator_report.valid = 1'b1;
     rotator_report.cpi = 16'd7;
     rotator_report.saturations = 16'd9;
+    step(2);
+    check("records before the flush", 2, seen.size());
+    flush = 1'b1;
     step();
-    rotator_busy = 1'b0;
-    check("records in the report clock", 2, seen.size());
+    check("records in the flush clock", 2, seen.size());
     step();
-    check("records one clock after the report", 2, seen.size());
-    step();
-    check("records two clocks after the report", 2, seen.size());
-    step();
-    check("records three clocks after the report", 3, seen.size());
-    idle = 1'b0;
+    check("records one clock after the flush", 3, seen.size());
     step(5);
 
     check("records", 3, seen.size());
@@ -339,11 +323,7 @@ module tb_status;
     ingress_report.gaps = 16'd7;
     step(5);
     flush = 1'b1;
-    step();
-    idle = 1'b1;
-    step(DRAIN_CLOCKS + 10);
-    idle = 1'b0;
-    step(5);
+    step(6);
 
     // The prime computes update 19 again
     set_out(10, 19, 5, 50, 5);
@@ -351,11 +331,9 @@ module tb_status;
     gate_out(19);
     step(5);
     marker_out(10, 1'b1, 1'b1, 1'b0);
-    step();
-    idle = 1'b1;
-    step(DRAIN_CLOCKS + 10);
-    idle = 1'b0;
-    step(5);
+    step(20);
+    flush = 1'b1;
+    step(6);
 
     check("continuous-wave records", 6, seen.size());
     if (seen.size() >= 4) begin
