@@ -53,6 +53,8 @@ Port                   Dir    Type                 Meaning
 ``i_window_clear``     in     logic                The window memory holds only zeros
 ``i_shadow_valid``     in     logic                The taps hold a set in their shadow registers
 ``i_scene_busy``       in     logic                The scene path is computing a set
+``i_release``          in     ``marker_t``         Release marker at the tap bank input
+``i_rotator_busy``     in     logic                The rotator has a rotating pulse not yet reported
 ``o_gate_cmd``         out    ``pulse_cmd_t``      Gate command, one clock
 ``o_gate_stop``        out    logic                Stop command for the CW gate, one clock
 ``o_notice``           out    ``notice_t``         Notice of each pulse, one clock
@@ -269,7 +271,8 @@ length that ends a CPI is that of the CPI's own bank.
 ----------
 
 The unit is off after reset. ``o_idle`` is high in the clock after a clock in
-which the unit is off and ``enable`` and ``i_scene_valid`` are not both high.
+which the unit is off, ``enable`` and ``i_scene_valid`` are not both high and
+``o_flush`` is low.
 When both are high the unit leaves the off state and requests the priming
 compute command. It then waits in the armed state and accepts the first
 trigger event only in a clock in which ``i_shadow_valid``, ``i_coarse_idle``
@@ -298,7 +301,36 @@ The drain ends in the first clock in which all of these hold:
   low;
 - no set is open. A set is open from the clock in which its compute command
   is issued until ``i_scene_busy`` has been sampled high in a clock after the
-  one in which the command is valid on ``o_compute_cmd``.
+  one in which the command is valid on ``o_compute_cmd``;
+- the window wait is zero and ``i_release.valid`` was low in the clock
+  before;
+- ``i_rotator_busy`` was low in the clock before.
+
+The window wait times the last receive window out of the output, whatever
+the samples hold. ``i_release`` and ``i_rotator_busy`` are registered on
+entry. In the clock after a release of a pulsed bank (``cw_mode`` 0 in
+``i_scene[info.bank]``) the wait is loaded with max(``gate_width``, 1) +
+2,078, and in the clock of ``o_gate_stop`` with ``gate_delay`` + D + 2,088,
+both from the bank of the release or of the last pulse. It then counts down
+to zero. A release of a CW bank loads nothing, because its window lasts
+until the stop. The following table gives the clocks of a drain that the
+window wait ends, with a the clock of the release at the tap bank input, w
+the max(``gate_width``, 1) of its bank and c the gate close of a CW run.
+
+============================  ==================  ====================
+Event                         Pulsed              CW
+============================  ==================  ====================
+Drain end decided             a + w + 2,080       c + D + 2,116
+``o_flush``                   a + w + 2,081       c + D + 2,117
+``o_idle`` high (disable)     a + w + 2,083       c + D + 2,119
+============================  ==================  ====================
+
+The output group a + w + 2,082, which leaves the AGC 36 clocks after group
+a + w + 2,046 enters the tap bank, is the last of the window. The tap bank's
+window-clear flag rises in the clock of the decision at the latest, because
+the input is zero after the gate, and the coarse delay is idle by then, so
+neither sets the clock. The rotator reports a pulse at least 15 clocks
+before the decision.
 
 The ``gate_delay``, ``arm_window`` and ``cw_mode`` of the wait are those of
 the bank of the last gated pulse, read when its gate command is issued. A
@@ -312,7 +344,9 @@ accepted but not yet marked busy. With the grouper, which raises
 ``o_busy`` in the clock after the command, it delays no flush.
 
 ``o_flush`` is then high for one clock. After a disable the unit goes off and
-``o_idle`` rises in the clock after ``o_flush``. After a loss of lock, with
+``o_idle`` rises in the second clock after ``o_flush``, so that the status
+record of the drained CPI, strobed in the clock after ``o_flush``, is visible
+at the registers when ``STATUS.IDLE`` first reads 1. After a loss of lock, with
 ``enable`` still high and a scene valid, it primes again at once. The consecutive
 missing count is cleared by the flush.
 
@@ -468,11 +502,10 @@ place of the last gate command. No drain ends before the stop command has
 been issued, and the wait of ``gate_delay`` + 9 clocks is counted from it,
 with ``gate_delay`` of the last pulse's bank. ``arm_window`` plays no part.
 As far as the wait is concerned, the drain can end from clock n_stop +
-``gate_delay`` + 36 on. ``i_coarse_idle`` and ``i_window_clear`` follow the
-closed gate through D and the window memory, so they set the end of the
-drain unless D is 0 and the window already holds only zeros. The clock at
-which ``STATUS.IDLE`` then rises is given in the Interface specification,
-section 5.5.
+``gate_delay`` + 36 on. The stop loads the window wait (section 7.2), which
+ends the drain in clock n_stop + ``gate_delay`` + D + 2,116 whatever the
+samples hold. The clock at which ``STATUS.IDLE`` then rises is given in the
+Interface specification, section 5.5.
 
 10 Reset
 ========
