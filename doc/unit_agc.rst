@@ -243,13 +243,11 @@ Port                    Dir    Type                   Description
 ``i_set_header``        in     ``set_header_t``       Header of that set
 ``i_gate_cmd``          in     ``pulse_cmd_t``        Gate command of an issued pulse
 ``i_rotator_report``    in     ``rotator_report_t``   Rotated saturations and turned-off members of a pulse
-``i_rotator_busy``      in     logic                  A rotating pulse is not yet reported
 ``i_out_marker``        in     ``marker_t``           Marker leaving the output
 ``i_out_saturations``   in     3 bits                 Lanes saturated at the output
 ``i_gain_shift``        in     6 bits                 Gain of the output group
 ``i_gain_fine``         in     16 bits                Gain of the output group
-``i_idle``              in     logic                  Timing idle, nothing in flight
-``i_flush``             in     logic                  Flush after a drain
+``i_flush``             in     logic                  End of a drain, one clock
 ``o_record_valid``      out    logic                  Record strobe, one clock
 ``o_record``            out    ``status_rec_t``       Record of the CPI that ended
 ======================  =====  =====================  ==========================================
@@ -344,16 +342,13 @@ the shortest PRI_min of 3,456 clocks (G up to 1,344). The report is thus in
 the table at least 81 clocks before the record is taken, and a report is
 never cut short by the scene rules.
 
-When a drain closes the record, the idle count cannot start before the last
-gate group of the pulse has left the coarse delay. In trigger mode that is G
-clocks after the marker, so the 2,084 idle clocks leave at least 16 clocks
-of margin. In envelope mode the gate can close after ``ENV_MIN_WIDTH``
-clocks while G stays ``gate_width``, and the report could then miss the
-record. A drain close is therefore held while ``i_rotator_busy`` is high
-and for one clock after it, which lets the report reach the table first.
-The tap bank raises ``i_rotator_busy`` only for a pulse whose set has a
-nonzero rate or moment, so with the feature off, or with every velocity
-zero, the record comes exactly as in release 1.0.
+When a drain closes the record, the flush comes at the earliest
+max(G, 1) + 2,081 clocks after the last marker enters the tap bank, at least
+16 clocks after the report leaves it, also in envelope mode, where the gate
+can close early while G stays ``gate_width``. The timing unit also holds the
+flush until three clocks after the tap bank's rotator busy flag has fallen
+(Timing unit specification, section 7.2), so the report is in the table
+when the record is taken.
 
 9.3 Output CPI and emission
 ---------------------------
@@ -365,15 +360,12 @@ up to the clock before the next CPI opens, including the first marker's own
 clock.
 
 A record is emitted when an open CPI is closed, with ``o_record_valid`` high
-for one clock. A CPI closes when the next one opens (the record is valid in
-the clock after that marker) or when the unit has been idle for 2,084
-consecutive clocks (``WINDOW_CLOCKS`` + ``LAT_TAPS`` + ``LAT_AGC``, the
-longest time the last window takes to leave the output after the pulses
-stop), in which case the record is valid in the clock after the last of
-them. While ``i_rotator_busy`` holds the close (section 9.2), the record is
-valid two clocks after ``i_rotator_busy`` falls. The unit is idle while ``i_idle`` is high, and also from an
-``i_flush`` until the next marker leaves the output, because a loss of lock
-drains and flushes while the block stays enabled. ``broken`` is set when a lock loss was reported for the CPI or when
+for one clock. A CPI closes when the next one opens or at ``i_flush``, and
+the record is valid in the clock after that marker or flush. The timing unit
+gives the flush at the end of every drain, after a disable or a loss of
+lock, once the last window has left the output. Its ``o_idle`` rises in the
+clock after the record strobe (Interface specification, sections 3.8 and
+5.2). ``broken`` is set when a lock loss was reported for the CPI or when
 ``pulses`` differs from the ``cpi_len`` of the CPI's scene, sampled at its
 first marker. ``o_record`` holds its value until the next record.
 
@@ -384,7 +376,7 @@ The unit has no mode of its own, and the rules of 9.2 and 9.3 give the
 record of a continuous-wave CPI. Its record is emitted in the clock after the
 first marker of the next CPI has left the output, which is when the next
 CPI's first release has left the output, and a drain after a disable or a
-loss of lock emits the last record through the idle count. The output
+loss of lock emits the last record at its flush. The output
 saturations of CPI n are those of the output groups from its first marker to
 the clock before the next CPI's first marker, with no gap between the two.
 
@@ -400,7 +392,8 @@ update's marker leaves the output. The ingress reports an update with the
 tag of the next one on the input side, which then still has to pass the
 coarse delay and the 36 clocks of the tap bank and the AGC, so this always
 holds. The ingress report of the last update of a run comes with the stop
-command and is counted by the drain close.
+command and is counted by the drain close, which comes more than 2,000
+clocks later.
 
 Reset closes the open CPI without a record, marks every table group unused
 and discards a held set header. ``o_record`` is zero after reset.
