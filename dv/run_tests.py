@@ -311,11 +311,22 @@ def build_unit(build_dir, rtl_dir, bench, build, sim, coverage, jobs):
     return verilate(build_dir, name, sim, coverage, jobs, sources, spec["top"], extra)
 
 
+# Harness builds of prt_top: file list and parameters. m1 is build M with one
+# window copy, the size at which the tap bank is laid out.
+TOP_BUILDS = {
+    "w":  dict(files="prt_w.f", params=[]),
+    "m":  dict(files="prt_m.f", params=[]),
+    "m1": dict(files="prt_m.f", params=["-GTAP_COPIES=1"]),
+}
+
+
 def build_top(build_dir, rtl_dir, build, sim, coverage, jobs):
     tb = ROOT / "dv" / "tb"
+    spec = TOP_BUILDS[build]
     sources = sorted(str(p) for p in tb.glob("tb_*.cpp")) + MODEL_SOURCES
-    extra = ["-F", str(rtl_dir / f"prt_{build}.f"),
-             "-CFLAGS", f"-I{ROOT / 'dv' / 'model'} -I{ROOT / 'sw'} -DPRT_BUILD={1 if build == 'm' else 0}"]
+    build_m = 1 if build.startswith("m") else 0
+    extra = ["-F", str(rtl_dir / spec["files"])] + spec["params"] + [
+             "-CFLAGS", f"-I{ROOT / 'dv' / 'model'} -I{ROOT / 'sw'} -DPRT_BUILD={build_m}"]
     return verilate(build_dir, "top_" + build, sim, coverage, jobs, sources, "prt_top", extra)
 
 
@@ -590,8 +601,8 @@ def main():
     def build(target, test):
         if target == "model":
             return build_model(build_dir, 2)
-        if target in ("top_w", "top_m"):
-            return build_top(build_dir, rtl_dir, target[-1], args.sim, args.coverage, 2)
+        if test.bench == "top" and test.build in TOP_BUILDS:
+            return build_top(build_dir, rtl_dir, test.build, args.sim, args.coverage, 2)
         if test.bench in UNIT_BENCHES:
             return build_unit(build_dir, rtl_dir, test.bench, test.build, args.sim, args.coverage, 2)
         return None
