@@ -70,9 +70,10 @@ ACCURACY_LINES := ^(top_full_cw_[wm]_[0-7]|top_full_cw_format_[wm]_[0-7]|top_ful
 
 # The longest lines of the rest run under make long. Each but the 200-scene
 # line has a shorter line of the same case that stays in make test, and the
-# 200-scene test keeps its 12-scene line there.
-LONG_TESTS := top_full_scenes_w_0,top_rms_error_200_w_0,top_enable_toggle_[wm],top_full_doppler_wide_[wm]
-LONG_LINES := ^(top_full_scenes_w_0|top_rms_error_200_w_0|top_enable_toggle_[wm]|top_full_doppler_wide_[wm])$$
+# 200-scene test keeps its 12-scene line there. The line of build M with one
+# window copy runs there too, because it needs a harness build of its own.
+LONG_TESTS := top_full_scenes_w_0,top_rms_error_200_w_0,top_enable_toggle_[wm],top_full_doppler_wide_[wm],top_drain_record_m1
+LONG_LINES := ^(top_full_scenes_w_0|top_rms_error_200_w_0|top_enable_toggle_[wm]|top_full_doppler_wide_[wm]|top_drain_record_m1)$$
 
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/dv --sim simulator \
