@@ -761,12 +761,8 @@ void drain_case(Env& env, bool lock_loss) {
   SamplePathResult bit = compare_bit_true(env, one_scene(triggers.pulses, s), drain, 0, idle, what + " in mid-stream");
   expect_markers(env, bit, 0, idle, what + ": markers");
 
-  // Idle clock of a disable when the last played group is fully valid and
-  // not zero
-  const AdcGroup& last_played = env.input[size_t(gate_end - 1)];
-  bool last_nonzero = false;
-  for (int l = 0; l < kLanes; ++l) last_nonzero = last_nonzero || !(last_played.lane[size_t(l)] == Cplx16{});
-  if (!lock_loss && last_played.valid == 0xF && last_nonzero) {
+  // Idle clock of a disable, whatever the last played group holds
+  if (!lock_loss) {
     int64_t due = gate_end + int64_t(s.coarse_delay) + kDrainClocks;
     std::printf("%s: STATUS.IDLE seen %lld clocks after its due clock\n", what.c_str(), (long long)(idle - due));
     if (idle < due || idle > due + kIdlePollClocks) {
@@ -776,8 +772,8 @@ void drain_case(Env& env, bool lock_loss) {
 
   expect_quiet(env, gate_end, int(s.coarse_delay), idle, what);
 
-  // The last record leaves through the idle count of the status unit
-  env.run(kRecordIdleClocks + 100);
+  // The last record is written in the clock before STATUS.IDLE rises
+  env.run(100);
   for (const Record& r : env.records) {
     std::printf("%s: record of CPI %llu at clock %lld, %llu pulses, broken %llu\n", what.c_str(),
                 (unsigned long long)record_field(r, kRecordCpiLsb, 16), (long long)r.cycle,
@@ -1700,7 +1696,7 @@ void test_source_swap_disable(Env& env) {
   run_to(env, third_b + int64_t(b.pri) / 3);
   const int64_t stopped = disable(env);
   if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t restarted = enable(env);
 
   // B again for one CPI, then C rung once its first update is out
@@ -1837,7 +1833,7 @@ void test_source_swap_restart(Env& env) {
   const int64_t stopped = disable(env);
   if (stopped >= last_a + int64_t(b.pri) - kInternalRefAfterStrobe) env.error("disable after B's first strobe");
   if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t restarted = enable(env);
 
   // B for one CPI, with the trigger input toggling, then C rung once B's
@@ -2009,7 +2005,7 @@ void test_source_swap_to_internal(Env& env) {
   run_to(env, ref + int64_t(a.pri) / 3);
   const int64_t stopped = disable(env);
   if (!wait_idle(env, int64_t(a.pri) + a.coarse_delay + kDrainClocks + 2000)) env.error("not idle after the disable");
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t restarted = enable(env);
   const int64_t arm_again = restarted + kFirstTriggerDelay;
 

@@ -37,11 +37,9 @@ constexpr uint64_t kDescStride = 0x0010000;
 constexpr int kStrobeAfterRef         = 10;
 constexpr int kInternalRefAfterStrobe = prt::kNoticeLeadClocks + 1;
 
-// After a disable, STATUS.IDLE rises at most D + 2,118 clocks after the
-// first closed input clock, and the status unit closes the last record
-// after WINDOW_CLOCKS + LAT_TAPS + LAT_AGC idle clocks
-constexpr int kDrainClocks      = 2118;
-constexpr int kRecordIdleClocks = prt::kWindowClocks + prt::kLatTaps + prt::kLatAgc;
+// After a disable, STATUS.IDLE rises D + 2,119 clocks after the first closed
+// input clock, and the last record is written in the clock before
+constexpr int kDrainClocks = 2119;
 
 constexpr double kCarrierHz = 10e9;
 

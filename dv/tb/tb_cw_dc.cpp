@@ -180,7 +180,7 @@ void test_dc_write(Env& env) {
   if (!wait_idle(env, int64_t(s.pri) + s.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the disable");
   }
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   std::printf("%s: updates from clock %lld, shift written at %lld, DC_ENABLE cleared at %lld and set at %lld, "
               "disable at %lld\n",
               what.c_str(), (long long)first_ref, (long long)shift_written, (long long)cleared,
@@ -322,7 +322,7 @@ void dc_clear_at_open(Env& env, int landing) {
   if (!wait_idle(env, int64_t(s.pri) + s.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the disable");
   }
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   env.stimulus = nullptr;
   const int64_t end = int64_t(env.input.size());
 

@@ -327,14 +327,14 @@ void saturation_at_stop(Env& env, bool lock_loss) {
     if (!env.run_until([&] { return (env.read(PRT_REG_STATUS) & PRT_STATUS_LOCK_LOST) != 0; }, 3 * int64_t(s.pri))) {
       env.error(what + ": lock not lost");
     }
-    env.run(s.coarse_delay + kDrainClocks + kRecordIdleClocks + 200);
+    env.run(s.coarse_delay + kDrainClocks + 200);
     stopped = disable(env);
   } else {
     run_to(env, first + int64_t(kSaturatingUpdates - 1) * s.pri + s.pri / 3);
     stopped = disable(env);
   }
   if (!wait_idle(env, limit)) env.error(what + ": block not idle after the drain");
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t end = int64_t(env.input.size());
 
   // Model of the run
@@ -391,7 +391,7 @@ void saturation_at_swap(Env& env, bool longer_pri) {
   if (!wait_idle(env, int64_t(b.pri) + b.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the drain");
   }
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t end = int64_t(env.input.size());
   env.expect_eq(what + ": SCENE_ACTIVE", b.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 
@@ -570,7 +570,7 @@ void swap_drain_case(Env& env, SwapDrain kind) {
   if (!wait_idle(env, int64_t(o.pri) + o.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the disable");
   }
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   env.expect_eq(what + ": SCENE_ACTIVE after the drain", n.scene_id, env.read(PRT_REG_SCENE_ACTIVE));
 
   // N primed as a new scene, one CPI, and a disable in its second update
@@ -585,7 +585,7 @@ void swap_drain_case(Env& env, SwapDrain kind) {
   if (!wait_idle(env, int64_t(n.pri) + n.coarse_delay + kDrainClocks + 2000)) {
     env.error(what + ": block not idle after the second disable");
   }
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t pulsed_from = int64_t(env.input.size());
 
   // Model of both CW runs

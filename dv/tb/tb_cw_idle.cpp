@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "prt_cw.h"
+#include "prt_record.h"
 #include "tb_cw_common.h"
 #include "tb_env.h"
 
@@ -42,13 +43,6 @@ constexpr int kPulsedPulses = 2;
 // Largest gate delay that the continuous-wave gate delay rule accepts
 constexpr int kGateDelayLarge = kPri - kEarly - kGuardClocks;
 constexpr int kCoarseLarge    = 1000;
-
-// STATUS.IDLE rises at the later of g + D + kIdleAfterLast and
-// c + D + kIdleAfterClose, with c the gate close and g the last input clock
-// before it whose group is not zero, so never later than c + D + kIdleBound
-constexpr int kIdleAfterLast  = 2119;
-constexpr int kIdleAfterClose = 38;
-constexpr int kIdleBound      = kIdleAfterLast - 1;
 
 // A late rise is still timed up to the largest arm_window past the bound
 constexpr int kIdleReportClocks = 65535 + 256;
@@ -126,21 +120,8 @@ struct Drain {
 std::string drain_name(bool lock_loss) { return lock_loss ? "loss of lock" : "disable"; }
 
 // Clock in which STATUS.IDLE must rise after a drain whose gate closed at
-// close, from the input played since open. The DC tracker is off, so a
-// group is zero after gap zeroing when none of its valid samples is.
-int64_t idle_expected(const Env& env, int64_t open, int64_t close, int coarse) {
-  int64_t last = -1;
-  for (int64_t n = std::min<int64_t>(close, int64_t(env.input.size())) - 1; n >= open && last < 0; --n) {
-    const AdcGroup& g = env.input[size_t(n)];
-    if (kBuild == Build::W && g.valid != 0xF) continue;
-    for (int l = 0; l < kLanes; ++l) {
-      if (((g.valid >> l) & 1u) && (g.lane[size_t(l)].re != 0 || g.lane[size_t(l)].im != 0)) last = n;
-    }
-  }
-  int64_t rise = close + coarse + kIdleAfterClose;
-  if (last >= 0) rise = std::max(rise, last + coarse + kIdleAfterLast);
-  return rise;
-}
+// close, whatever the input played
+int64_t idle_expected(int64_t close, int coarse) { return cw_drain_end(close, coarse); }
 
 // Reads STATUS every other clock up to limit and returns whether IDLE was
 // seen high
@@ -205,7 +186,7 @@ Drain play_drain(Env& env, const Scene& s, bool lock_loss, const PulseEvent* bef
   int64_t n_stop = std::max(d.drain, last.ref + int64_t(s.pri));
   d.close = n_stop + int64_t(s.gate_delay);
   env.expect_eq(what + ": model gate close", uint64_t(d.close), uint64_t(cw_gate_close(last, s, d.drain)));
-  int64_t bound = d.close + int64_t(s.coarse_delay) + kIdleBound;
+  int64_t bound = idle_expected(d.close, int(s.coarse_delay));
 
   int64_t now = int64_t(env.input.size());
   if ((((now - d.close) % 2) + 2) % 2 != parity) env.run(1);
@@ -215,7 +196,7 @@ Drain play_drain(Env& env, const Scene& s, bool lock_loss, const PulseEvent* bef
   // A late rise is timed all the same, for the report
   if (!d.seen) d.seen = poll_idle(env, bound + kIdleReportClocks, &low_clock, &high_clock);
   d.idle_clock = int64_t(env.input.size());
-  d.expected = idle_expected(env, last.ref + int64_t(s.gate_delay), d.close, int(s.coarse_delay)) - d.close;
+  d.expected = bound - d.close;
   d.low = low_clock - d.close;
   d.high = high_clock - d.close;
   if (low_clock < 0) env.error(what + ": STATUS.IDLE high at the first read after the drain");
@@ -306,9 +287,9 @@ void check_rises(Env& env, const std::vector<Drain>& drains, int coarse, const s
   }
   std::printf("%s: STATUS.IDLE rises %lld%s clocks after the gate close for every arm_window\n", what.c_str(),
               (long long)high, high - low == 1 ? "" : " or fewer");
-  if (high > coarse + kIdleBound) {
+  if (high > coarse + kDrainClocks) {
     env.error(what + ": STATUS.IDLE rises " + std::to_string(high) + " clocks after the gate close, past D + " +
-              std::to_string(kIdleBound));
+              std::to_string(kDrainClocks));
   }
 }
 

@@ -105,7 +105,7 @@ void run_cw_saturation(Env& env, double delay, int late_clocks) {
   run_to(env, stop);
   const int64_t stopped = disable(env);
   if (!wait_idle(env, 3 * int64_t(kPri))) env.error("block not idle after the drain");
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const int64_t end = int64_t(env.input.size());
 
   // Plan of the run

@@ -42,9 +42,9 @@ constexpr double kNrmseTarget    = 0.0025;
 
 constexpr int kUpdates = kCwSceneUpdates;
 
-// After a disable, STATUS.IDLE rises D + 2,118 clocks after the first
-// closed input clock when the last played group is not zero
-constexpr int kDrainClocks = 2118;
+// After a disable, STATUS.IDLE rises D + 2,119 clocks after the first
+// closed input clock
+constexpr int kDrainClocks = 2119;
 
 // Internal strobes come NOTICE_LEAD_CLOCKS + 1 clocks before their reference
 constexpr int kInternalRefAfterStrobe = kNoticeLeadClocks + 1;

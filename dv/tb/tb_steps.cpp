@@ -661,7 +661,7 @@ void test_keyed_start(Env& env) {
   expect_pulsed_model(env, plan_pulses, what);
   SamplePathResult bit = check_pulsed_bit_true(env, plan_pulses, what);
   nrmse_by_marker(env, bit, pulsed_double(env, plan_pulses), int64_t(env.output.size()), 0.0, what + ", pulse");
-  env.run(kRecordIdleClocks + 100);
+  env.run(100);
   const Record* r = find_record(env, 0);
   if (!r) {
     env.error(what + ": no record of CPI 0");

@@ -8,6 +8,8 @@
 #include <cstdlib>
 #include <set>
 
+#include "prt_cw.h"
+#include "prt_record.h"
 #include "prt_scene_double.h"
 #include "tb_env.h"
 
@@ -2051,7 +2053,9 @@ void test_record_after_lock_loss(Env& env) {
   env.expect_eq("record trigger_faults", faults, f.trigger_faults);
   env.expect_eq("record gain_shift", 17, f.gain_shift);
   env.expect_eq("record gain_fine", 0x8000, f.gain_fine);
-  if (rec.cycle < lost + 2084) env.error("record before the unit can have been idle for 2,084 clocks");
+  if (bit.marker_clocks.empty()) return;
+  const int64_t drain_end = pulsed_drain_end(bit.marker_clocks.back(), int(s.gate_width), cw_lock_loss_drain(triggers));
+  env.expect_eq("record clock", uint64_t(drain_record_clock(drain_end)), uint64_t(rec.cycle));
 }
 
 // =============================================================================
