@@ -37,7 +37,8 @@ but the two four-state testbenches, which run in the simulator alone.
 =====================  ===================  ======  ==========================================
 Testbench              Top                  Builds  Runs
 =====================  ===================  ======  ==========================================
-Top-level harness      ``prt_top``          W, M    Every top-level line of the test list
+Top-level harness      ``prt_top``          W, M    Every top-level line of the test list, and
+                                                    M with one window copy for the ``m1`` lines
 Coarse delay           ``tb_coarse``        W       Every ``coarse_*`` line of the test list
 Grouper                ``prt_group``        W, M    One run, seed 1, every case
 Grouper smoke          ``tb_group_smoke``   W, M    One run, seed 1
@@ -108,6 +109,11 @@ Record set counts of issued pulses only, never of a    Status testbench, ``top_d
 set flushed by a disable or a loss of lock             ``top_doppler_probe_lock_rearm``,
                                                        ``top_doppler_probe_quick_rearm``;
                                                        ``status_hold_flushed``
+Record of a drained CPI on ``o_record`` no later than  ``top_drain_record`` (pulsed, also on ``m1``),
+the first clock of ``STATUS.IDLE``, and in             ``top_cw_drain_record`` (CW)
+``RECORD[0..7]``, ``CPIS`` and ``IRQ_STATUS`` when
+software reads them after IDLE, after a disable and
+a loss of lock
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -152,6 +158,9 @@ each                                                   ``timing_glitch``, ``timi
                                                        ``timing_missing``, ``timing_late``
 Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; ``timing_lock_lost``,
                                                        ``timing_flush``
+No flush and no ``STATUS.IDLE`` before the marker of   ``top_drain_marker`` (zero input),
+every pulse in flight has left the output, whatever    ``top_drain_record``
+the gated samples hold
 First trigger after enable waits for the first set     ``top_early_after_enable``, timing testbench
 At most one compute command per pulse, also with the   Timing testbench, flywheel proof; assertion
 shadow flag left set                                   ``a_one_command_per_pulse``
@@ -186,6 +195,37 @@ the write
 Disable and new enable during a trigger-sourced        ``top_cw_source_swap_to_internal``
 scene, then a swap to the internal source
 =====================================================  ======================================================
+
+The drain tests poll ``STATUS`` with AXI4-Lite reads of no random delay, one
+every other clock, and software reads ``RECORD[0..7]``, ``CPIS`` and
+``IRQ_STATUS`` right after the first read that shows IDLE. Each record is
+compared field by field with the model, and the output bit-exactly.
+
+The following table lists the stimulus of each.
+
+==========================  ================================================================
+Test                        Stimulus
+==========================  ================================================================
+``top_drain_record``        Random input. A scene with ``pri`` 4,000, ``early`` 16, ``late``
+                            8, ``gate_width`` 100, ``gate_delay`` 10, ``cpi_len`` 1, D = 0
+                            and one still echo 8,100.5 (W) or 2,020.5 (M) samples into the
+                            window. Two triggers 4,000 clocks apart and a disable written
+                            40 clocks after the second, then a scene of ``cpi_len`` 4 with
+                            two triggers and a loss of lock at the third window, after
+                            which the enable is cleared once ``LOCK_LOST`` reads 1
+``top_drain_marker``        Zero input. For each ``gate_width`` of 1 to 16 and 32, a scene
+                            with ``pri`` 3,840, ``early`` 0, ``late`` 4, ``gate_delay`` 0,
+                            ``cpi_len`` 1 and D = 2,000, one trigger high for 6 clocks from
+                            t0 and a disable written in t0 + 30. The polls alternate in
+                            parity from one width to the next
+``top_cw_drain_record``     Random input, trigger source. A CW scene of ``cpi_len`` 2 with
+                            the same echo, three updates and a disable a third into the
+                            third, then one update and a loss of lock with the enable
+                            cleared as above
+==========================  ================================================================
+
+``top_drain_record`` also runs on build M with one window copy
+(``TAP_COPIES`` = 1, build ``m1`` of the test list) under ``make long``.
 
 3.4 Sample path
 ---------------
