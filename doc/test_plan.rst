@@ -210,9 +210,10 @@ Test                        Stimulus
                             8, ``gate_width`` 100, ``gate_delay`` 10, ``cpi_len`` 1, D = 0
                             and one still echo 8,100.5 (W) or 2,020.5 (M) samples into the
                             window. Two triggers 4,000 clocks apart and a disable written
-                            40 clocks after the second, then a scene of ``cpi_len`` 4 with
-                            two triggers and a loss of lock at the third window, after
-                            which the enable is cleared once ``LOCK_LOST`` reads 1
+                            40 clocks after the second, then a scene of ``cpi_len`` 4 and
+                            D = 2,000 with two triggers and a loss of lock at the third
+                            window, decided before the last window has left, after which
+                            the enable is cleared once ``LOCK_LOST`` reads 1
 ``top_drain_marker``        Zero input. For each ``gate_width`` of 1 to 16 and 32, a scene
                             with ``pri`` 3,840, ``early`` 0, ``late`` 4, ``gate_delay`` 0,
                             ``cpi_len`` 1 and D = 2,000, one trigger high for 6 clocks from

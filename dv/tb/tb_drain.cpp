@@ -36,6 +36,10 @@ constexpr uint32_t kRecordPri     = 4000;
 constexpr int      kDisableAfter  = 40;
 constexpr uint32_t kLockLossCpi   = 4;
 
+// The loss of lock is decided before the last window has left, with time
+// for the host to clear the enable before the drain ends
+constexpr int kLockLossCoarse = 2000;
+
 // Zero-input case: a disable 30 clocks after a trigger of 6 clocks
 constexpr int kMarkerDisableAfter = 30;
 constexpr int kMarkerCoarse       = 2000;
@@ -345,7 +349,7 @@ std::vector<PlanPulse> pulsed_plan(const TriggerResult& r, const Scene& s) {
 // =============================================================================
 
 // Pulsed scene with one still echo near the end of the window
-Scene record_scene(uint32_t id, uint32_t cpi_len) {
+Scene record_scene(uint32_t id, uint32_t cpi_len, int coarse) {
   Scene s = cw_scene(id, false, cpi_len);
   s.cw_mode = false;
   s.pri = kRecordPri;
@@ -353,8 +357,8 @@ Scene record_scene(uint32_t id, uint32_t cpi_len) {
   s.late = 8;
   s.gate_width = 100;
   s.gate_delay = 10;
-  s.coarse_delay = 0;
-  add_target(s, late_echo(), 0.3, 0.0);
+  s.coarse_delay = uint32_t(coarse);
+  add_target(s, double(samples_per_clock(kBuild)) * coarse + late_echo(), 0.3, 0.0);
   return s;
 }
 
@@ -419,12 +423,12 @@ PulsedDrain pulsed_drain(Env& env, const Scene& s, bool lock_loss, uint32_t firs
 
 // A disable 40 clocks after the second of two pulses, each a CPI, with an
 // echo near the window end, then a CPI of four pulses ended by a loss of lock
-// after its second pulse. Software polls STATUS and reads the record,
+// after its second pulse, with D = 2,000. Software polls STATUS and reads the record,
 // CPIS and IRQ_STATUS as soon as it sees IDLE.
 void test_drain_record(Env& env) {
   env.converter.config.amplitude = 6000;
   bring_up_polled(env, kTrigOneMissing);
-  const Scene a = record_scene(0xD2A0, 1);
+  const Scene a = record_scene(0xD2A0, 1, 0);
   env.expect_eq("scene A", REASON_OK, uint64_t(load(env, a, 0)));
   PulsedDrain disabled = pulsed_drain(env, a, false, 0, 0, 0, "disable");
   if (disabled.triggers.pulses.size() != 2) return;
@@ -432,7 +436,7 @@ void test_drain_record(Env& env) {
                        disabled.idle, disabled.view, 2, "disable");
 
   env.write(PRT_REG_IRQ_STATUS, PRT_IRQ_ALL);
-  const Scene b = record_scene(0xD2B0, kLockLossCpi);
+  const Scene b = record_scene(0xD2B0, kLockLossCpi, kLockLossCoarse);
   env.expect_eq("scene B", REASON_OK, uint64_t(load(env, b, 1)));
   PulsedDrain lost = pulsed_drain(env, b, true, 2, 2, 1, "loss of lock");
   if (lost.triggers.pulses.size() != 2) return;
