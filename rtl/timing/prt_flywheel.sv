@@ -656,16 +656,16 @@ module prt_flywheel
   // from the release of a pulsed window into the tap bank or from the stop of
   // a CW gate. The wait does not look at the samples, because a window of
   // zeros is still in flight.
-  logic                     release_r;
-  logic                     release_cw;
-  logic                     rotator_busy_r;
-  logic                     release_bank_r;
-  logic [WINDOW_WAIT_W-1:0] window_wait_r;
-  logic [WINDOW_WAIT_W-1:0] window_wait_nxt;
-  logic [       GATE_W-1:0] release_width;
+  logic                       release_r;
+  logic                       release_cw;
+  logic                       rotator_busy_r;
+  logic                       release_bank_r;
+  logic   [WINDOW_WAIT_W-1:0] window_wait_r;
+  logic   [WINDOW_WAIT_W-1:0] window_wait_nxt;
+  logic   [       GATE_W-1:0] release_width;
   /* verilator lint_off UNUSEDSIGNAL */
-  scene_t                   release_scene;
-  scene_t                   stop_scene;
+  scene_t                     release_scene;
+  scene_t                     stop_scene;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
