@@ -174,7 +174,7 @@ module fv_flywheel
 
   // Releases into the tap bank and the rotator's busy flag are free, and a
   // release takes bank 0 or 1 from the stimulus
-  marker_t        release_marker;
+  marker_t release_marker;
 
   always_comb begin
     release_marker = '0;

@@ -530,7 +530,7 @@ module tb_timing
     ctrl.enable = 1'b1;
     expect_compute(flush_at + 101, 10, 4, F_BANK1 | F_FIRST);
     wait_clock(flush_at + 102);
-    ctrl.enable = 1'b0;
+    ctrl.enable  = 1'b0;
     rotator_busy = 1'b1;
     wait_clock(flush_at + 1000);
     rotator_busy = 1'b0;
