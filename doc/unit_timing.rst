@@ -534,7 +534,9 @@ bank with an arming time of one clock, that
 never high two clocks in a row, that every ``o_gate_cmd`` has exactly one
 ``o_notice`` after the gate command before it (its own clock included), and
 that every pulse and every compute command of a pulsed scene carries an
-offset of 0.
+offset of 0. A drain never ends in a clock with a release on ``i_release``
+(``a_no_release_at_drain_end``), and the window wait is nonzero in the clock
+after every ``o_gate_stop`` (``a_stop_starts_wait``).
 
 It also counts the compute commands on ``o_compute_cmd`` from the clock of
 each pulse strobe on, and asserts that the count never exceeds one
