@@ -74,6 +74,11 @@ module prt_flywheel
                                       - ALIGN_CLOCKS - 1;
   localparam int WINDOW_WAIT_W = GATE_W + 2;
 
+  // A drain lasts at least three clocks, so that the fault report of the
+  // clock in which it starts, and a glitch held behind a loss of lock, are in
+  // the status table when the flush closes the record
+  localparam int DRAIN_MIN_CLOCKS = 3;
+
   localparam logic signed [ELAPSED_W-1:0] ELAPSED_MAX = {1'b0, {(ELAPSED_W - 1) {1'b1}}};
   localparam logic signed [TRIG_OFFSET_W-1:0] OFFSET_MAX = {1'b0, {(TRIG_OFFSET_W - 1) {1'b1}}};
   localparam logic signed [TRIG_OFFSET_W-1:0] OFFSET_MIN = {1'b1, {(TRIG_OFFSET_W - 1) {1'b0}}};
@@ -261,14 +266,16 @@ module prt_flywheel
   // A set is open from its command until busy has been seen high after it.
   // The drain ends only with no set open, so it does not rely on how soon the
   // scene path raises busy after a command.
-  logic set_open_r;
-  logic stop_pending_r;
+  logic                      set_open_r;
+  logic                      stop_pending_r;
 
-  logic window_out;
+  logic                      window_out;
+  logic [DRAIN_CLOCKS_W-1:0] drain_clocks_r;
 
   assign drain_done = (state_r == ST_DRAIN) && (gate_wait_r == '0) && (tag_wait_r == '0) &&
                       !o_gate_cmd.valid && i_coarse_idle && i_window_clear && !i_scene_busy &&
-                      !set_open_r && !stop_pending_r && !o_gate_stop && window_out;
+                      !set_open_r && !stop_pending_r && !o_gate_stop && window_out &&
+                      (drain_clocks_r >= DRAIN_CLOCKS_W'(DRAIN_MIN_CLOCKS));
 
   // ===========================================================================
   // Flywheel state
@@ -610,10 +617,9 @@ module prt_flywheel
 
   // The gate of a CW run closes at the later of the last pulse's reference
   // plus its pri and the clock in which the drain starts
-  logic                             last_cw_r;
-  logic signed [     ELAPSED_W-1:0] stop_due_r;
-  logic        [DRAIN_CLOCKS_W-1:0] drain_clocks_r;
-  logic                             drain_start;
+  logic                        last_cw_r;
+  logic signed [ELAPSED_W-1:0] stop_due_r;
+  logic                        drain_start;
 
   assign drain_start = ((state_r == ST_ARMED) || (state_r == ST_RUN)) && (state_nxt == ST_DRAIN);
   assign stop_fire = stop_pending_r && (elapsed_r >= stop_due_r) &&
