@@ -339,6 +339,9 @@ module tb_timing
   localparam int INTERNAL_AGE = -NOTICE_LEAD_CLOCKS;
   localparam int FLYWHEEL_AGE = LATE + TRIGGER_AGE;
 
+  // Clocks that a drain lasts beyond its first, at the least
+  localparam int DRAIN_MIN = 2;
+
   // Clocks from a release to its flush and from a CW stop to its flush, D 0
   localparam int RELEASE_FLUSH = 3 + LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 - 3 - 2;
   localparam int CW_STOP_FLUSH = 2 + CW_GATE_DELAY + LAT_INGRESS + LAT_COARSE + LAT_TAPS + LAT_AGC
@@ -479,8 +482,8 @@ module tb_timing
     reference += PRI;
     decide = reference + LATE + DECIDE_AFTER;
     expect_log(decide + 1, LOG_LOCK_LOST, 8, MISSING_LIMIT);
-    expect_event(EV_FLUSH, decide + 2, 0, 0, 0, 0, 0);
-    expect_compute(decide + 3, 9, 3, F_BANK1 | F_FIRST);
+    expect_event(EV_FLUSH, decide + 2 + DRAIN_MIN, 0, 0, 0, 0, 0);
+    expect_compute(decide + 3 + DRAIN_MIN, 9, 3, F_BANK1 | F_FIRST);
 
     // A trigger 4 clocks after the loss of lock is not taken
     pulse_trigger(decide + 4, WIDTH);
@@ -605,12 +608,12 @@ module tb_timing
 
     lost_at = reference + PRI + LATE + DECIDE_AFTER;
     expect_log(lost_at + 1, LOG_LOCK_LOST, 12, MISSING_LIMIT);
-    expect_event(EV_FLUSH, lost_at + 2, 0, 0, 0, 0, 0);
-    hold_from = lost_at + 2;
-    hold_to   = lost_at + 12;
+    expect_event(EV_FLUSH, lost_at + 2 + DRAIN_MIN, 0, 0, 0, 0, 0);
+    hold_from = lost_at + 2 + DRAIN_MIN;
+    hold_to   = lost_at + 12 + DRAIN_MIN;
     wait_clock(hold_to);
     ctrl.enable = 1'b0;
-    expect_event(EV_FLUSH, hold_to + 2, 0, 0, 0, 0, 0);
+    expect_event(EV_FLUSH, hold_to + 2 + DRAIN_MIN, 0, 0, 0, 0, 0);
     wait_clock(hold_to + 20);
     check(idle, "idle after a disable during the re-prime");
 
