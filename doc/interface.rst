@@ -575,7 +575,7 @@ output, whatever the samples hold. Let m be the output clock of
 pulsed run, ``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on,
 where
 
-  n_idle = max(m + w + 2,047, n_d + 4)
+  n_idle = max(m + w + 2,047, n_d + 6)
 
 The group of output clock m + w + 2,046 carries the echo of the last gated
 group at the largest delay, and is the last of the window. In trigger mode
@@ -584,7 +584,7 @@ input clock after the gate (5.3). In envelope mode m is the clock of the
 gate's opening, or of the last armed group when the gate never opened, and
 the formula holds also for a gate that closes before w groups. With no pulse
 issued since the enable, the drain also waits for the set of the first
-pulse to be finished, so n_idle can then be later than n_d + 4. A scene of
+pulse to be finished, so n_idle can then be later than n_d + 6. A scene of
 either mode can be loaded from n_idle on.
 
 After a loss of lock the drain ends in the same clock n_idle, with n_d the
