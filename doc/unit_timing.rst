@@ -292,6 +292,9 @@ No further pulse is issued, triggers are ignored and a compute request not
 yet issued is cancelled. A gate command already scheduled is still issued.
 The drain ends in the first clock in which all of these hold:
 
+- at least three clocks have passed since the clock in which the drain was
+  decided, so that a fault report of that clock, and a glitch held behind a
+  loss of lock, reach the status table before the flush closes the record;
 - no gate command is scheduled;
 - at least ``gate_delay`` + a + 8 clocks have passed since the last gate
   command, so that its tag has reached the coarse delay. The arming time a
