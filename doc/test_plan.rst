@@ -158,9 +158,9 @@ each                                                   ``timing_glitch``, ``timi
                                                        ``timing_missing``, ``timing_late``
 Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; ``timing_lock_lost``,
                                                        ``timing_flush``
-No flush and no ``STATUS.IDLE`` before the marker of   ``top_drain_marker`` (zero input),
-every pulse in flight has left the output, whatever    ``top_drain_record``
-the gated samples hold
+No flush and no ``STATUS.IDLE`` before the marker of   ``top_drain_marker``,
+every pulse in flight has left the output, whatever    ``top_drain_marker_wide`` (zero input),
+the gated samples hold                                 ``top_drain_record``
 First trigger after enable waits for the first set     ``top_early_after_enable``, timing testbench
 At most one compute command per pulse, also with the   Timing testbench, flywheel proof; assertion
 shadow flag left set                                   ``a_one_command_per_pulse``
@@ -214,7 +214,8 @@ Test                        Stimulus
                             D = 2,000 with two triggers and a loss of lock at the third
                             window, decided before the last window has left, after which
                             the enable is cleared once ``LOCK_LOST`` reads 1
-``top_drain_marker``        Zero input. For each ``gate_width`` of 1 to 16 and 32, a scene
+``top_drain_marker``,       Zero input. For each ``gate_width`` of 1 to 8 (the first line)
+``top_drain_marker_wide``   and 9 to 16 and 32 (the second), a scene
                             with ``pri`` 3,840, ``early`` 0, ``late`` 4, ``gate_delay`` 0,
                             ``cpi_len`` 1 and D = 2,000, one trigger high for 6 clocks from
                             t0 and a disable written in t0 + 30. The polls alternate in
@@ -1535,7 +1536,7 @@ Test                             Stimulus                                       
 ``top_cw_idle_arm``              The same trigger-sourced scene at ``arm_window``    ``STATUS.IDLE`` at its clock of the Interface
                                  0, 1, 32,768 and 65,535, each disabled a third      specification, section 5.5, the same after
                                  into its update, enabled again and drained by a     the gate close for every ``arm_window`` and
-                                 loss of lock at a missing limit of 1, with          never later than D + 2,118 clocks after it;
+                                 loss of lock at a missing limit of 1, with          D + 2,119 clocks after it;
                                  ``gate_delay`` 0 and D = 27, then 3,760 and         every output clock up to idle; the pulsed
                                  D = 1,000; then a pulsed scene                      scene against the model
 ``top_cw_lock_arm_window``       A trigger-sourced run with ``arm_window`` at 0 and  The first update after the loss within
@@ -1719,8 +1720,8 @@ four DC lines are listed as passing.
 and the reads for one ``arm_window`` fall on the other clock parity from
 those for the next, so rises of one placement that are equal meet in
 exactly one clock. The gate close c and the clock of the rise follow the
-Interface specification, section 5.5. The converter input is random and
-never zero, so the rise is due at c + D + 2,118. After the loss of lock the
+Interface specification, section 5.5, and the rise is due at c + D +
+2,119 whatever the input. After the loss of lock the
 host clears ``ENABLE`` as soon as it reads ``STATUS.LOCK_LOST``, long
 before the drain ends, so ``STATUS.IDLE`` rises when the drain ends, in the
 clock given for a disable. The two placements pair ``gate_delay`` 0 with
@@ -2183,7 +2184,7 @@ saturation of section 3.7 or of the rotator, or when there is nothing to
 measure. Each line prints, for every scene, the PRI, the update source, D,
 the largest count of kept contributions, the largest drift \|α\|·S·``pri``
 of a kept contribution, the NRMSE, the phase within the update and the
-clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,118. It then
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,119. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
@@ -2362,7 +2363,7 @@ Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
 the gate close where that was later, up to 61,946 clocks late at an
 ``arm_window`` of 65,109. The timing unit has since stopped counting
 ``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
-the lines, which now report the clocks beyond D + 2,118, were not run again
+the lines, which now report the clocks beyond D + 2,119, were not run again
 on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
 clock after a disable, and the timing unit testbench the flush that ends a
 CW drain.

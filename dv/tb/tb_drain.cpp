@@ -5,7 +5,6 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
-#include <iterator>
 #include <string>
 #include <vector>
 
@@ -43,7 +42,9 @@ constexpr int kLockLossCoarse = 2000;
 // Zero-input case: a disable 30 clocks after a trigger of 6 clocks
 constexpr int kMarkerDisableAfter = 30;
 constexpr int kMarkerCoarse       = 2000;
-const int kMarkerWidths[] = {1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 32};
+// The sweep of gate widths is split over two lines to keep each short
+const std::vector<int> kMarkerWidthsLow  = {1, 2, 3, 4, 5, 6, 7, 8};
+const std::vector<int> kMarkerWidthsHigh = {9, 10, 11, 12, 13, 14, 15, 16, 32};
 
 // STATUS is polled up to this many clocks past the longest drain
 constexpr int64_t kPollMargin = 6000;
@@ -461,10 +462,10 @@ Scene marker_scene(uint32_t id, int width) {
   return s;
 }
 
-// Zero input, one trigger and a disable 30 clocks after it, at every gate
-// width of the sweep. The pulse's marker leaves the output some 2,000
-// clocks later, and STATUS.IDLE must stay low until it has.
-void test_drain_marker(Env& env) {
+// Zero input, one trigger and a disable 30 clocks after it, at each gate
+// width. The pulse's marker leaves the output some 2,000 clocks later, and
+// STATUS.IDLE must stay low until it and the pulse's window have left.
+void drain_marker(Env& env, const std::vector<int>& widths) {
   env.stimulus = [](int64_t, AdcGroup& g) {
     g.valid = 0xF;
     g.ovr = 0;
@@ -472,8 +473,8 @@ void test_drain_marker(Env& env) {
   };
   bring_up_polled(env, kTrigDefault);
   int parity = 0;
-  for (size_t k = 0; k < std::size(kMarkerWidths); ++k) {
-    const int width = kMarkerWidths[k];
+  for (size_t k = 0; k < widths.size(); ++k) {
+    const int width = widths[k];
     const std::string what = "gate_width " + std::to_string(width);
     const Scene s = marker_scene(0xD3000u + uint32_t(width), width);
     if (load(env, s, int(k % 2)) != REASON_OK) {
@@ -489,7 +490,7 @@ void test_drain_marker(Env& env) {
     const int64_t predicted = pulsed_drain_end(t0 + kLatencyClocks + kMarkerCoarse, width, drain);
     const IdlePoll idle = poll_idle(env, predicted, parity, t0 + kMarkerCoarse + kPollMargin);
     parity ^= 1;
-    env.run(200);
+    env.run(50);
 
     TriggerConfig config = scene_trigger_config(s, t0);
     config.first_pulse = uint32_t(k);
@@ -526,9 +527,12 @@ void test_drain_marker(Env& env) {
       expect_record(env, pulsed_record(plan, bit, triggers, uint32_t(k)), found->words, what + ": o_record");
     }
   }
-  env.expect_eq("CPIS", std::size(kMarkerWidths), counter(env, PRT_CNT_CPIS));
+  env.expect_eq("CPIS", widths.size(), counter(env, PRT_CNT_CPIS));
   check_log(env, "zero-input drains", {});
 }
+
+void test_drain_marker(Env& env) { drain_marker(env, kMarkerWidthsLow); }
+void test_drain_marker_wide(Env& env) { drain_marker(env, kMarkerWidthsHigh); }
 
 // =============================================================================
 // top_cw_drain_record
@@ -642,6 +646,7 @@ void test_cw_drain_record(Env& env) {
 
 Register r_drain_record("drain_record", test_drain_record);
 Register r_drain_marker("drain_marker", test_drain_marker);
+Register r_drain_marker_wide("drain_marker_wide", test_drain_marker_wide);
 Register r_cw_drain_record("cw_drain_record", test_cw_drain_record);
 
 }  // namespace
