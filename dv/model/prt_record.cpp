@@ -93,7 +93,7 @@ StatusRecord unpack_record(const std::array<uint32_t, 8>& words) {
 // Each drain ends one clock after the last output group of its window, the
 // echo of the last gated group at the largest delay
 int64_t pulsed_drain_end(int64_t marker, int gate_width, int64_t n_d) {
-  return std::max(marker + std::max(gate_width, 1) + kWindowClocks - 1, n_d + 4);
+  return std::max(marker + std::max(gate_width, 1) + kWindowClocks - 1, n_d + 6);
 }
 
 int64_t cw_drain_end(int64_t close, int coarse) {
