@@ -229,6 +229,14 @@ Test                        Stimulus
 ``top_drain_record`` also runs on build M with one window copy
 (``TAP_COPIES`` = 1, build ``m1`` of the test list) under ``make long``.
 
+On the RTL of commit ``aafeb9a`` every line fails. The record of the drained
+CPI comes 2,083 clocks after the first clock of ``STATUS.IDLE`` (pulsed and
+CW, in W, M and ``m1``), and the zero-input drain fires ``a_flush_idle`` of
+the tap bank at the first gate width. On the RTL of commit ``e079434``
+every line passes in both builds and on ``m1``, by ``dv/run_tests.py --sim
+simulator``, and so do the top-level lines of the drain, enable, loss of
+lock, idle and record cases and of the CW ends, which follow the same rule.
+
 3.4 Sample path
 ---------------
 
