@@ -232,10 +232,19 @@ Test                        Stimulus
 On the RTL of commit ``aafeb9a`` every line fails. The record of the drained
 CPI comes 2,083 clocks after the first clock of ``STATUS.IDLE`` (pulsed and
 CW, in W, M and ``m1``), and the zero-input drain fires ``a_flush_idle`` of
-the tap bank at the first gate width. On the RTL of commit ``e079434``
-every line passes in both builds and on ``m1``, by ``dv/run_tests.py --sim
-simulator``, and so do the top-level lines of the drain, enable, loss of
-lock, idle and record cases and of the CW ends, which follow the same rule.
+the tap bank at the first gate width. On the RTL of commit ``6201ed0``
+the new lines passed, with the 17 widths as one line, and so did 59 of
+the 61 top-level lines of the drain, enable, loss of lock, idle and record
+cases, of the CW ends and of the tests whose wait for the record was cut.
+The two lines of ``top_lock_loss_trigger_train`` failed, with the record of
+the CPI that lost lock not marked broken. On commit ``e079434``, whose drain
+lasts at least three clocks, every new line passes in both builds and on
+``m1``, and so do ``top_lock_loss_trigger_train``,
+``top_record_after_lock_loss``, ``top_lock_lost_rearm``,
+``top_scene_first_after_drain``, ``top_scene_first_after_lock_loss``,
+``top_enable_toggle_short`` and ``top_cw_swap_drain`` in both builds. The
+other lines were not run again on that commit. Every run used
+``dv/run_tests.py --sim simulator``.
 
 3.4 Sample path
 ---------------
