@@ -233,8 +233,8 @@ On the RTL of commit ``aafeb9a`` every line fails. The record of the drained
 CPI comes 2,083 clocks after the first clock of ``STATUS.IDLE`` (pulsed and
 CW, in W, M and ``m1``), and the zero-input drain fires ``a_flush_idle`` of
 the tap bank at the first gate width. On the RTL of commit ``6201ed0``
-the new lines passed, with the 17 widths as one line, and so did 59 of
-the 61 top-level lines of the drain, enable, loss of lock, idle and record
+the new lines passed, with the 17 widths as one line, and so did 60 of
+the 62 top-level lines of the drain, enable, loss of lock, idle and record
 cases, of the CW ends and of the tests whose wait for the record was cut.
 The two lines of ``top_lock_loss_trigger_train`` failed, with the record of
 the CPI that lost lock not marked broken. On commit ``e079434``, whose drain
