@@ -33,13 +33,18 @@ AdcGroup Converter::next() {
   std::uniform_int_distribution<int> sample(-config.amplitude, config.amplitude);
   int64_t phase = config.period > 0 ? count_ % config.period : count_;
   ++count_;
-  std::mt19937 repeat(uint32_t(seed_ * 2654435761u + uint32_t(phase)));
+
+  // The periodic generator is seeded only when a period is given, because
+  // seeding takes longer than the rest of the clock
+  const bool periodic = config.period > 0;
+  if (periodic) {
+    std::mt19937 repeat(uint32_t(seed_ * 2654435761u + uint32_t(phase)));
+    for (int l = 0; l < kLanes; ++l) g.lane[l] = {int16_t(sample(repeat)), int16_t(sample(repeat))};
+  }
   for (int l = 0; l < kLanes; ++l) {
-    if (config.period > 0) {
-      g.lane[l] = {int16_t(sample(repeat)), int16_t(sample(repeat))};
-    } else if (config.full_scale) {
+    if (!periodic && config.full_scale) {
       g.lane[l] = {-32768, -32768};
-    } else {
+    } else if (!periodic) {
       g.lane[l] = {int16_t(sample(rng_)), int16_t(sample(rng_))};
     }
     if (chance(rng_) < config.ovr_rate) g.ovr |= uint8_t(1u << l);
