@@ -110,13 +110,14 @@ No.   Item                                                            Reason or 
                                                                       proved through a harness that passes on the window's
                                                                       buffer number only under its read strobe, after a check
                                                                       that the row reaches no other window output
-21    The coverage run of CI leaves out 188 top-level tests whose     They were picked on the data of three 8-core CI runs (Test
-      lines, branches and cover points the other tests hit            plan, sections 8.5 and 8.8). A later change of the RTL
-                                                                      whose lines only a left-out test reaches lowers the
-                                                                      figures without failing CI while every cover point is hit
-                                                                      and each total stays above 90 %. ``python3
-                                                                      dv/coverage/coverage.py --with-left-out`` runs them and
-                                                                      fails on any difference
+21    The coverage run of CI leaves out 261 top-level tests whose     They were picked on the data of three 8-core CI runs and,
+      lines, branches and cover points the other tests hit            for the CW and step lines, of one run of the test list
+                                                                      under Verilator (Test plan, sections 8.5, 8.8 and 8.10).
+                                                                      A later change of the RTL whose lines only a left-out
+                                                                      test reaches lowers the figures without failing CI while
+                                                                      every cover point is hit and each total stays above 90 %.
+                                                                      ``python3 dv/coverage/coverage.py --with-left-out`` runs
+                                                                      them and fails on any difference
 24    Version 1.2 has not been laid out as a whole                    Both tops of the final RTL (f7134f8) meet the synthesis
                                                                       estimate (W by 8 ps, M by 30 ps). On their netlists
                                                                       ``coarse_d0`` and the X check of ``make gate`` pass in W,
@@ -260,22 +261,17 @@ No.   Item                                                            Reason or 
                                                                       gave a worst NRMSE of 0.103 % (W) and 0.168 % (M), which
                                                                       the RTL lines have not yet measured
 42    The CI exceeds its time targets on the RTL and model of the     A CI run (``bash .ci/run``) of commit ``530d008`` in a
-      integer-delay steps                                             fresh clone with an empty HOME and build folder on the
-                                                                      8-core machine, nothing else running, took 3,089 s (51.5
-                                                                      minutes) against a target of 30 minutes. Lint, elab,
-                                                                      formal, mutants and coverage passed, and the test step
-                                                                      passed 331 lines with one failure,
-                                                                      ``top_doppler_saturation_w`` (item 43), listed as known
-                                                                      since. The test and coverage steps take some 26,000 CPU
-                                                                      seconds, because the CW lines of the test list take 2 to 3
-                                                                      times their CPU time of version 1.2 (``top_cw_still_w``
-                                                                      507 s against 275 s, ``top_cw_internal_w`` 141 s against
-                                                                      43 s) in the bit-true sample path of the model, which
-                                                                      plays each tap's delay and coefficients group by group. A
-                                                                      run on 2 cores was not made, and from these figures it
-                                                                      would exceed 120 minutes. The model's sample path must be
-                                                                      made faster, or lines moved to ``make long``, before a
-                                                                      landing on 2 cores
+      integer-delay steps                                             fresh clone on the 8-core machine, nothing else running,
+                                                                      took 3,089 s against a target of 30 minutes, and its test
+                                                                      and coverage steps some 26,000 CPU seconds. Profiles of
+                                                                      four lines put 97 to 99 % of their time in the simulated
+                                                                      RTL and at most 1.5 % in the model (Test plan, section
+                                                                      8.10). The RTL of the steps takes 1.5 to 3 times the
+                                                                      simulation time per clock of version 1.2. With the 73
+                                                                      lines that left the coverage run, the CI needs an
+                                                                      estimated 24,000 CPU seconds, some 3.3 hours on 2 cores
+                                                                      against a limit of 120 minutes. A run on 2 cores was
+                                                                      not made
 43    The W line of rotated saturations after group 2,048 no longer   ``top_doppler_saturation_w`` places its receding targets
       reaches its case                                                at fractions of 0.97 and 0.64 near the largest tap delay,
                                                                       so that with the delay taken at the middle of the gate a
@@ -293,7 +289,10 @@ No.   Item                                                            Reason or 
 2 CI run time
 =============
 
-The full CI (``bash .ci/run``) of the final RTL of version 1.2, with the
+The full CI (``bash .ci/run``) of the RTL of the integer-delay steps took
+3,089 s on 8 cores, and an estimated 3.3 hours on 2 cores, over the limit
+of 120 minutes (item 42 and Test plan, section 8.10). The full CI
+(``bash .ci/run``) of the final RTL of version 1.2, with the
 lines of ``make long`` outside it, took 15 minutes 16 seconds on 8 cores and
 63 minutes 7 seconds on 2 cores, from a fresh clone with an empty HOME and
 nothing else running, every step passing, against targets of 30 and 100

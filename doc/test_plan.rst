@@ -3805,6 +3805,90 @@ mutants-prove``. On the data of the 2-core run, ``coverage.py --report-only
 RTL changed for version 1.2, against 99.4 % of the rest. The later commits
 change the testbench's helpers and the documents only.
 
+8.10 Version 1.3
+----------------
+
+The CI of commit ``530d008``, which holds the RTL and model of the
+integer-delay steps, took 3,089 s on 8 cores with nothing else running
+(Known issues, item 42). Its test and coverage steps took some 26,000 s of
+CPU time, against some 8,600 s for the whole CI of version 1.2, and the
+lines of the test list take 1.5 to 3 times their CPU time of version 1.2
+(``top_cw_still_w`` 507 s against 275 s, ``top_coarse_d0_w`` 34 s against
+24 s).
+
+The lines below were profiled by sampling (``perf record``) in the
+simulator, build W, on the 8-core machine while other jobs ran on it. The
+following table gives the share of the samples in the model (the dv/model
+sources and the maths library), in the rest of the testbench, and in the
+simulator with the RTL that it compiled.
+
+============================  ========  =====  =========  =============
+Line                          Clocks    Model  Testbench  Simulated RTL
+============================  ========  =====  =========  =============
+``top_cw_still_w``            776,814   0.3 %  1.3 %      98.4 %
+``top_cw_internal_w``         164,354   0.1 %  1.3 %      98.6 %
+``top_steps_all_taps_w``      42,495    1.5 %  1.1 %      97.4 %
+``top_full_scenes_short_w``   176,629   0.2 %  1.0 %      98.8 %
+============================  ========  =====  =========  =============
+
+The bit-true sample path of the model, with the rotator and the playback of
+each tap's steps, is therefore no cause of the CI time, and it was left as
+it is. Half of the testbench's share was the converter model, which seeded a
+random generator on every clock. It now seeds it only for a periodic
+stimulus, and gives the same stimulus group for group. Under Verilator with
+coverage, ``top_cw_internal_w`` spends 16 % of its time in the library's
+check of the assertion enables (``assertCtlGet`` and ``assertOnMask``) and
+the rest in the RTL, with no function of the model above 0.4 %.
+
+The following settings were each run side by side with the usual build on
+the same line, and none of them is used:
+
+- the simulator without ``--assert`` ran ``top_steps_all_taps_w`` in 36.6 s
+  against 42.1 s, so the assertions take some 13 % of its time;
+- the simulator with one simulation thread ran it in 66.3 s against 63.1 s,
+  because it already simulates on one thread;
+- the Verilator library at ``-O2`` in place of its ``-Os`` ran it in 12.5 s
+  against 12.3 s under Verilator with coverage.
+
+Run side by side at a load average of 17, ``top_cw_internal_w`` took 176 s
+of CPU time in the simulator and 59 s under Verilator with coverage, and
+``top_steps_all_taps_w`` 42 s and 12 s at a load average of 13. On the
+quiet CI machine the simulator took 141 s for the first.
+
+Every top-level line of the coverage run (95 lines) was then run under
+Verilator with coverage on this machine, at a load average of 13 to 19, with
+the table bench of the unit benches. By the rule of section 8.5, longest
+first, 73 CW and integer-delay step lines leave the coverage run, because
+the other lines and the table bench hit every line, branch and cover point
+that they hit, and ``coverage.py --report-only`` over the same data gives
+the same figures without them. They took 3,388 of the 3,831 s of the 95
+lines in that run, and they all stay in ``make test``, or in ``make
+accuracy`` for ``top_doppler_long_targets``. The other unit benches were not
+run, so more lines may leave on the data of a whole coverage run.
+``dv/tests/costs.txt`` holds the CPU times of this run and of five lines of
+the simulator, which the load inflates by up to twice.
+
+The following table gives the estimate of the whole CI from the CI run of
+``530d008`` and these changes. The left-out lines are taken at 80 % of
+their time above, the ratio of ``top_cw_internal_w`` under Verilator on the
+quiet machine and in this run.
+
+===========================================  ============
+Part                                         CPU time (s)
+===========================================  ============
+Test and coverage steps of ``530d008``       26,000
+Formal, mutants, lint and elab               1,000
+Lines left out of the coverage run           −2,700
+Converter model                              −200
+Total                                        24,100
+===========================================  ============
+
+On 2 cores this needs at least 12,050 s, some 3.3 hours, against the limit
+of 120 minutes, which allows some 12,000 s of CPU time with the loss in
+packing. The CI of version 1.3 was not run on 2 cores. Meeting the limit
+needs the test step to take less than half its present time, which no
+change of the testbench, the model or the build settings above gives.
+
 9 Mutants
 =========
 
