@@ -954,11 +954,11 @@ Test                                   Stimulus and check
 ``top_doppler_probe_quick_rearm``      Saturating taps near the largest delay and no input, so that
                                        the window memory stays clear. The block is disabled after one
                                        pulse and enabled again as soon as it is idle, and the next
-                                       trigger comes 1,500 clocks later, less than G + 2,064 clocks
-                                       after the last marker, which cuts the rotator of that pulse
-                                       short at the new load (Tap Bank specification, section 11.7).
-                                       Each record's ``coef_saturations`` must hold the results
-                                       written up to the load, as the bit-true model counts them
+                                       trigger comes 1,500 clocks later. The drain waits for the last
+                                       window, so the next marker must come at least G + 2,064 clocks
+                                       after the last one and no rotated saturation of the first pulse
+                                       may be lost. Each record's ``coef_saturations`` must hold the
+                                       results as the bit-true model counts them
 ``top_doppler_probe_rearm_cpi``        Two pulses per CPI with one contribution out of the window,
                                        a disable in the last pulse of CPI 0 and a new enable. Each
                                        record's ``dropped`` must count each played pulse once
@@ -1002,10 +1002,10 @@ Test                                   W                                     M
 ``top_doppler_probe_envelope_drain``   Pass, record 4,857 clocks after the   Pass, same, 25 s
                                        disable with every count, without
                                        the flushed set of pulse 3, 18 s
-``top_doppler_probe_quick_rearm``      Pass, 10 s. Markers 4,563 clocks      Pass, 16 s. Markers 4,564 clocks
-                                       apart, and CPI 0 holds the 9,067      apart, CPI 0 holds the 6,464
-                                       saturations written before the load,  written before the load, each
-                                       as specified. Each record holds       record ``dropped`` 1
+``top_doppler_probe_quick_rearm``      Pass, 23 s. Markers 6,644 clocks      Pass, 21 s. Markers 6,649 clocks
+                                       apart, and CPI 0 holds all 10,714     apart, CPI 0 holds all 8,092
+                                       rotated saturations of its gate, as   rotated saturations, each record
+                                       specified. Each record holds          ``dropped`` 1
                                        ``dropped`` 1 and the header count
                                        of its played set
 ``top_doppler_probe_rearm_cpi``        Pass, 12 s. Both records hold         Pass, 24 s, as in W

@@ -1199,15 +1199,16 @@ void test_long_products(Env& env) {
 }
 
 // =============================================================================
-// Re-enable with a silent input: the rotator report cut short
+// Re-enable with a silent input: the rotator report not cut short
 // =============================================================================
 
-// With no input the window memory stays clear, so after a disable the block
-// re-arms as soon as it is idle and its priming set is ready. The next
-// marker then comes less than G + 2,064 clocks after the last one, and the
-// rotator of the last pulse is cut short at the new load (Tap Bank
-// specification, section 11.7). Saturating taps near the largest delay
-// count past that point.
+// With no input the window memory stays clear, but the drain still ends only
+// once the last window has left the output (Interface specification,
+// section 5.2). The block is enabled again as soon as it is idle and the
+// next trigger comes 1,500 clocks later, so the next marker comes at least
+// G + 2,064 clocks after the last one and the rotator of the last pulse
+// reports its whole gate. Saturating taps near the largest delay count up to
+// the end of the gate.
 void test_quick_rearm(Env& env) {
   if (!env.need_probes()) return;
   Scene s = probe_scene(0xF19, kBinShiftMax, 10e9);
@@ -1251,13 +1252,14 @@ void test_quick_rearm(Env& env) {
 
   const int64_t spacing = bit.marker_clocks[1] - bit.marker_clocks[0];
   std::printf("markers %lld clocks apart, G + 2,064 is %u\n", (long long)spacing, s.gate_width + 2064);
-  if (spacing >= int64_t(s.gate_width) + 2064) {
-    env.error("stimulus: the second marker does not cut the first pulse short");
+  if (spacing < int64_t(s.gate_width) + 2064) {
+    env.error("the second marker cuts the first pulse short after a drain");
   }
 
   SceneBitTrue model(kBuild);
   std::vector<uint32_t> expected;
   int lost = 0;
+  int full_first = 0;
   for (size_t k = 0; k < plan.size(); ++k) {
     PulseCommand command;
     command.pulse = plan[k].event.pulse;
@@ -1267,14 +1269,18 @@ void test_quick_rearm(Env& env) {
     int full = pulse_set.rotator_saturations;
     auto rotated = bit.rotator_saturations.find(plan[k].event.pulse);
     int played = rotated == bit.rotator_saturations.end() ? 0 : rotated->second;
-    if (k == 0) lost = full - played;
+    if (k == 0) {
+      lost = full - played;
+      full_first = full;
+    }
     if (k == 1 && played != full) env.error("model: pulse 1 is not counted over its whole gate");
     expected.push_back(record_coef_saturations({pulse_set.counts.coef_saturations}, {played}));
     std::printf("pulse %u: %d set saturations, %d rotated saturations over the gate, %d written before the "
                 "next load\n",
                 plan[k].event.pulse, pulse_set.counts.coef_saturations, full, played);
   }
-  if (lost <= 0) env.error("stimulus: the cut loses no rotated saturation");
+  if (lost != 0) env.error("the first pulse loses " + std::to_string(lost) + " rotated saturations");
+  if (full_first <= 0) env.error("stimulus: the first pulse counts no rotated saturation");
   // The set of pulse 1 is computed after the strobe of pulse 0, flushed by
   // the disable, and computed again by the priming after the enable; the
   // record of CPI 1 holds the header counts of the set that was played
