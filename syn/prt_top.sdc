@@ -7,6 +7,10 @@ create_clock -name core_clk -period 2604 [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
 # Ports
+# These face the converters and the host bus, not another unit. A unit input
+# that a top input drives is timed at the same latest and an earlier first
+# arrival, and a unit output that reaches a top output is due earlier and held
+# longer than the top asks.
 set sync_inputs [get_ports {i_adc_* i_axil_* i_axi_* i_rst_n}]
 set_input_delay -clock core_clk -max 900 $sync_inputs
 set_input_delay -clock core_clk -min 100 $sync_inputs
