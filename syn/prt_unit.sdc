@@ -44,8 +44,15 @@ set_output_delay -clock core_clk -min $output_min {*}$reference [all_outputs]
 set_max_delay [expr {$input_max + $output_max + $uncertainty + $glue}] \
   -from $unit_inputs -to [all_outputs]
 
-# The trigger is asynchronous and enters the synchronizer wrapper only
+# Trigger synchronizer
+# The trigger is asynchronous and enters the synchronizer wrapper only. The
+# flops of its chain must stay side by side, so each stage is given at most
+# 300 ps to the next, which keeps over 2.2 ns of the period for settling.
 set trigger [get_ports -quiet i_trigger]
 if {[llength $trigger] > 0} {
   set_false_path -from $trigger
+}
+set sync_chain [get_cells -quiet {*u_sync.chain_r*}]
+if {[llength $sync_chain] > 0} {
+  set_max_delay 300 -from $sync_chain -to $sync_chain
 }

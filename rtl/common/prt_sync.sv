@@ -15,9 +15,13 @@ module prt_sync #(
   // Flop chain
   // ===========================================================================
 
-  // Replaced by the library's synchronizer cell at layout, never retimed
+  // ASAP7 has no synchronizer cell, so the chain is plain flops. The block is
+  // kept so that synthesis neither retimes, merges nor gates them, and the unit
+  // and top constraints give each stage at most 300 ps to the next so that
+  // layout places the flops together.
   logic [STAGES-1:0] chain_r;
 
+  (* dont_touch = "true" *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chain_r <= '0;
