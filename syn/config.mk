@@ -65,14 +65,6 @@ ifeq ($(DESIGN_NAME),prt_tap_shadow)
 export CORE_UTILIZATION = 15
 endif
 
-# The tree registers each of its 9,216 input bits, the shadow nearly all of
-# its inputs, and the bank at one copy has some 56,000 registers, so the clock
-# tree latency at their inputs is more than hold buffers can cover. Their
-# ports are timed at a register's clock pin.
-ifneq ($(filter prt_tap_tree prt_tap_shadow prt_taps_c1,$(DESIGN_NAME)),)
-export PORTS_AT_REGISTERS = 1
-endif
-
 # At one copy the broadcast register reaches the window RAMs over nets long
 # enough that their estimated delay counts for hold, and routing took up to
 # 26 ps off it. Hold is therefore repaired again after routing, on the
