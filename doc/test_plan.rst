@@ -37,7 +37,8 @@ but the two four-state testbenches, which run in the simulator alone.
 =====================  ===================  ======  ==========================================
 Testbench              Top                  Builds  Runs
 =====================  ===================  ======  ==========================================
-Top-level harness      ``prt_top``          W, M    Every top-level line of the test list
+Top-level harness      ``prt_top``          W, M    Every top-level line of the test list, and
+                                                    M with one window copy for the ``m1`` lines
 Coarse delay           ``tb_coarse``        W       Every ``coarse_*`` line of the test list
 Grouper                ``prt_group``        W, M    One run, seed 1, every case
 Grouper smoke          ``tb_group_smoke``   W, M    One run, seed 1
@@ -108,6 +109,11 @@ Record set counts of issued pulses only, never of a    Status testbench, ``top_d
 set flushed by a disable or a loss of lock             ``top_doppler_probe_lock_rearm``,
                                                        ``top_doppler_probe_quick_rearm``;
                                                        ``status_hold_flushed``
+Record of a drained CPI on ``o_record`` no later than  ``top_drain_record`` (pulsed, also on ``m1``),
+the first clock of ``STATUS.IDLE``, and in             ``top_cw_drain_record`` (CW)
+``RECORD[0..7]``, ``CPIS`` and ``IRQ_STATUS`` when
+software reads them after IDLE, after a disable and
+a loss of lock
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -152,6 +158,9 @@ each                                                   ``timing_glitch``, ``timi
                                                        ``timing_missing``, ``timing_late``
 Loss of lock drains, flushes and re-arms               ``top_lock_lost_rearm``; ``timing_lock_lost``,
                                                        ``timing_flush``
+No flush and no ``STATUS.IDLE`` before the marker of   ``top_drain_marker``,
+every pulse in flight has left the output, whatever    ``top_drain_marker_wide`` (zero input),
+the gated samples hold                                 ``top_drain_record``
 First trigger after enable waits for the first set     ``top_early_after_enable``, timing testbench
 At most one compute command per pulse, also with the   Timing testbench, flywheel proof; assertion
 shadow flag left set                                   ``a_one_command_per_pulse``
@@ -186,6 +195,47 @@ the write
 Disable and new enable during a trigger-sourced        ``top_cw_source_swap_to_internal``
 scene, then a swap to the internal source
 =====================================================  ======================================================
+
+The drain tests poll ``STATUS`` with AXI4-Lite reads of no random delay, one
+every other clock, and software reads ``RECORD[0..7]``, ``CPIS`` and
+``IRQ_STATUS`` right after the first read that shows IDLE. Each record is
+compared field by field with the model, and the output bit-exactly.
+
+The following table lists the stimulus of each.
+
+==========================  ================================================================
+Test                        Stimulus
+==========================  ================================================================
+``top_drain_record``        Random input. A scene with ``pri`` 4,000, ``early`` 16, ``late``
+                            8, ``gate_width`` 100, ``gate_delay`` 10, ``cpi_len`` 1, D = 0
+                            and one still echo 8,100.5 (W) or 2,020.5 (M) samples into the
+                            window. Two triggers 4,000 clocks apart and a disable written
+                            40 clocks after the second, then a scene of ``cpi_len`` 4 and
+                            D = 2,000 with two triggers and a loss of lock at the third
+                            window, decided before the last window has left, after which
+                            the enable is cleared once ``LOCK_LOST`` reads 1
+``top_drain_marker``,       Zero input. For each ``gate_width`` of 1 to 8 (the first line)
+``top_drain_marker_wide``   and 9 to 16 and 32 (the second), a scene
+                            with ``pri`` 3,840, ``early`` 0, ``late`` 4, ``gate_delay`` 0,
+                            ``cpi_len`` 1 and D = 2,000, one trigger high for 6 clocks from
+                            t0 and a disable written in t0 + 30. The polls alternate in
+                            parity from one width to the next
+``top_cw_drain_record``     Random input, trigger source. A CW scene of ``cpi_len`` 2 with
+                            the same echo, three updates and a disable a third into the
+                            third, then one update and a loss of lock with the enable
+                            cleared as above
+==========================  ================================================================
+
+``top_drain_record`` also runs on build M with one window copy
+(``TAP_COPIES`` = 1, build ``m1`` of the test list) under ``make long``.
+
+On the RTL of commit ``aafeb9a`` every line fails. The record of the drained
+CPI comes 2,083 clocks after the first clock of ``STATUS.IDLE`` (pulsed and
+CW, in W, M and ``m1``), and the zero-input drain fires ``a_flush_idle`` of
+the tap bank at the first gate width. On the RTL of commit ``e079434``
+every line passes in both builds and on ``m1``, by ``dv/run_tests.py --sim
+simulator``, and so do the top-level lines of the drain, enable, loss of
+lock, idle and record cases and of the CW ends, which follow the same rule.
 
 3.4 Sample path
 ---------------
@@ -1494,7 +1544,7 @@ Test                             Stimulus                                       
 ``top_cw_idle_arm``              The same trigger-sourced scene at ``arm_window``    ``STATUS.IDLE`` at its clock of the Interface
                                  0, 1, 32,768 and 65,535, each disabled a third      specification, section 5.5, the same after
                                  into its update, enabled again and drained by a     the gate close for every ``arm_window`` and
-                                 loss of lock at a missing limit of 1, with          never later than D + 2,118 clocks after it;
+                                 loss of lock at a missing limit of 1, with          D + 2,119 clocks after it;
                                  ``gate_delay`` 0 and D = 27, then 3,760 and         every output clock up to idle; the pulsed
                                  D = 1,000; then a pulsed scene                      scene against the model
 ``top_cw_lock_arm_window``       A trigger-sourced run with ``arm_window`` at 0 and  The first update after the loss within
@@ -1678,8 +1728,8 @@ four DC lines are listed as passing.
 and the reads for one ``arm_window`` fall on the other clock parity from
 those for the next, so rises of one placement that are equal meet in
 exactly one clock. The gate close c and the clock of the rise follow the
-Interface specification, section 5.5. The converter input is random and
-never zero, so the rise is due at c + D + 2,118. After the loss of lock the
+Interface specification, section 5.5, and the rise is due at c + D +
+2,119 whatever the input. After the loss of lock the
 host clears ``ENABLE`` as soon as it reads ``STATUS.LOCK_LOST``, long
 before the drain ends, so ``STATUS.IDLE`` rises when the drain ends, in the
 clock given for a disable. The two placements pair ``gate_delay`` 0 with
@@ -2142,7 +2192,7 @@ saturation of section 3.7 or of the rotator, or when there is nothing to
 measure. Each line prints, for every scene, the PRI, the update source, D,
 the largest count of kept contributions, the largest drift \|α\|·S·``pri``
 of a kept contribution, the NRMSE, the phase within the update and the
-clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,118. It then
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,119. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
@@ -2321,7 +2371,7 @@ Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
 the gate close where that was later, up to 61,946 clocks late at an
 ``arm_window`` of 65,109. The timing unit has since stopped counting
 ``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
-the lines, which now report the clocks beyond D + 2,118, were not run again
+the lines, which now report the clocks beyond D + 2,119, were not run again
 on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
 clock after a disable, and the timing unit testbench the flush that ends a
 CW drain.
