@@ -44,35 +44,66 @@ Target             Measures
 2 Constraints
 =============
 
-``syn/prt_top.sdc`` constrains the top, and ``syn/prt_unit.sdc`` gives
-every unit the same port budget so that unit results add up at the top.
-Before placement the reset is unbuffered, so the ``_pre`` variants of both
-files leave it untimed. Layout times it.
+``syn/prt_top.sdc`` constrains the top at the chip's pins, and
+``syn/prt_unit.sdc`` gives every unit port budgets that add up between
+units. Unit outputs leave registers or a read multiplexer, while unit inputs
+feed logic, so an input may arrive 900 ps after the edge and an output must
+be ready 1,800 ps before the next one. The two sum to 2,700 ps, which is the
+2,554 ps between uncertainties plus 146 ps for the wires and logic of the top
+between units, whose only logic is the merge of count strobes into
+``prt_host``. Minimum delays are 0 at both ends, so an output may change at
+the edge and every input assumes that it may, with the uncertainty counted at
+each end. Before placement the reset is unbuffered, so the ``_pre`` variants
+of both files leave it untimed. Layout times it.
+
+Unit ports are timed against the clock as it reaches one of the unit's
+registers, not at its clock pin. The top balances its clock tree at the
+registers of all units, while the units' own trees differ in latency by
+hundreds of picoseconds (604 ps at WC in ``prt_host``), so only this
+reference lets two budgets add up. Two units that each close also close
+between them if the top's glue stays within 146 ps and its tree reaches the
+registers of both at one edge. The top is not laid out, so neither condition
+is checked at WC and BC (Known issues, item 2).
 
 The following table lists the constraints.
 
-=========================  =============  ====================================
-Constraint                 Value          Applies to
-=========================  =============  ====================================
-Clock period               2604 ps        ``i_clk``
-Clock uncertainty          50 ps          ``core_clk``
-Input delay, max / min     900 / 100 ps   Every input but the clock
-Output delay, max / min    900 / 100 ps   Every output
-False path                 from port      ``i_trigger`` (asynchronous, enters
-                                          the synchronizer wrapper only)
-False path                 from port      ``i_rst_n``, synthesis only (the
-                                          reset is unbuffered before
-                                          placement)
-Port delay reference       register       ``prt_tap_tree``,
-                           clock pin      ``prt_tap_shadow`` and
-                                          ``prt_taps_c1``, whose clock tree
-                                          latency exceeds what hold repair
-                                          covers (``PORTS_AT_REGISTERS``)
-=========================  =============  ====================================
+=========================  ==============  ===================================
+Constraint                 Value           Applies to
+=========================  ==============  ===================================
+Clock period               2604 ps         ``i_clk``
+Clock uncertainty          50 ps           ``core_clk``
+Input delay, max / min     900 / 0 ps      Every unit input but the clock,
+                                           against a register of the unit
+Output delay, max / min    1800 / 0 ps     Every unit output, against a
+                                           register of the unit
+Input delay, max / min     900 / 100 ps    Every top input but the clock and
+                                           ``i_trigger``
+Output delay, max / min    900 / 100 ps    Every top output
+False path                 input to        Paths through a unit with no
+                           output          register, timed where both of their
+                                           ends lie (the tap bank at one copy
+                                           or the top's synthesis)
+False path                 from port       ``i_trigger`` (asynchronous, enters
+                                           the synchronizer wrapper only)
+False path                 from port       ``i_rst_n``, synthesis only (the
+                                           reset is unbuffered before
+                                           placement)
+Max delay                  300 ps          Between the flops of the trigger
+                                           synchronizer, which are kept
+                                           together and not retimed
+=========================  ==============  ===================================
 
-The constraints that layout writes with each routed unit were checked port
-by port. Every input but the clock and every output of the 20 layouts of
-section 5 carries both a minimum and a maximum delay.
+The top's ports face the converters and the host bus. A unit input that a
+top input drives is timed at the same latest and an earlier first arrival,
+and a unit output that reaches a top output is due earlier and held longer
+than the top asks. ASAP7 has no synchronizer cell, so the trigger
+synchronizer is a chain of three plain flops. Synthesis keeps its block
+whole (``dont_touch``), and the 300 ps limit between stages keeps the flops
+side by side in layout and leaves over 2.2 ns of the period for settling.
+
+The constraints that layout writes with each routed unit of section 11 were
+checked port by port. Every input but the clock and every output carries
+both a minimum and a maximum delay.
 
 3 Synthesis
 ===========
@@ -1063,7 +1094,123 @@ section 3). After 06:01 the time left was too short for one. The estimates
 that stand for the tap bank are those of the bank at one copy in section
 10.2, which meet the clock by 16 ps (W) and 15 ps (M).
 
-11 Not run
+11 Port budgets that add up
+===========================
+
+11.1 Runs
+---------
+
+The rows of sections 5, 9 and 10 were laid out at the port budgets of
+release 1.0, 900 ps (max) and 100 ps (min) at every port, timed at the clock
+pin in all designs but the adder tree, the shadow and the bank at one copy.
+Two units that each closed there could miss between them by 754 ps. This
+section gives the layouts at the budgets of section 2, which replace those
+rows where a design appears in both.
+
+Two sets of RTL were built. The units that the drain and CW step changes do
+not touch (``prt_host``, ``prt_ingress``, ``prt_agc``, ``prt_coarse``,
+``prt_noise``, ``prt_clutter``, ``prt_geom``, ``prt_amp`` and ``prt_group``)
+were built from 839848e and e668334, on which their RTL is that of version
+1.3 (efd7bce). ``prt_timing``, ``prt_status`` and the tap bank designs were
+built from 961973d, which adds the drain end of the status record, the
+drain end at the last output group in the timing unit, the held step of the
+tap bank at a CW lead start and the synchronizer chain kept whole.
+
+The synthesis, layout and equivalence steps ran by the scripts of ``make
+pnr``, first as ``make pnr`` itself with ``PNR_UNITS`` set to ``prt_host``,
+to the five units ``prt_ingress``, ``prt_agc``, ``prt_coarse``,
+``prt_noise`` and ``prt_clutter``, and to ``prt_group`` (stopped after
+build W), each in a ``BUILD_DIR`` of its own. The other designs then ran one
+design and build at a time, by the same three scripts with the arguments of
+the target, two at once. Every layout ran with four threads at a lower
+priority, on a machine shared with other jobs at a load average of 15 to 20
+on eight cores.
+
+11.2 Results
+------------
+
+The following table gives the layout and equivalence results. Cells are
+standard cells after layout, slack is in ps from the routed layout with
+extracted parasitics (``syn/signoff.tcl``), DRC is the count of the detailed
+router, and Layout and Check are the minutes of the layout flow and of the
+equivalence check.
+
+====================  =====  =======  ===  ========  ========  =======  ========  =======  ===========  ======  =====
+Design                Build    Cells  DRC  Unrouted  WC setup  WC hold  BC setup  BC hold  Equivalence  Layout  Check
+====================  =====  =======  ===  ========  ========  =======  ========  =======  ===========  ======  =====
+``prt_timing``        W/M      4,963    0         0     +51.0    +91.7    +156.1    +17.0  Equivalent      0.6    0.1
+``prt_status``        W/M     25,879    0         0     +82.9    +90.1    +652.2    +15.4  Equivalent      1.6    0.2
+``prt_host``          W      127,986    0         0     +63.4    +66.3    +423.3    +15.1  Equivalent      8.3    1.7
+``prt_host``          M      128,972    0         0     +79.1    +38.8    +455.5    +11.0  Equivalent     18.6    2.0
+``prt_ingress``       W       34,750    0         0    +157.4    +92.2    +653.6    +16.1  Equivalent      2.2    0.4
+``prt_ingress``       M       33,931    0         0     +39.3    +91.2    +651.5    +17.9  Equivalent      3.0    0.2
+``prt_agc``           W       44,287    0         0    +139.2    +85.7    +645.5    +15.4  Equivalent      3.4    1.1
+``prt_agc``           M       44,287    0         0    +139.2    +85.7    +645.5    +15.4  Equivalent      4.2    0.4
+``prt_coarse``        W       44,159    0         0    +314.6    +70.5    +578.0    +26.5  Equivalent      7.4    0.1
+``prt_coarse``        M       44,159    0         0    +314.6    +70.5    +578.0    +26.5  Equivalent     10.6    0.2
+``prt_noise``         W       22,367    0         0    +520.1    +93.9    +650.4    +17.8  Equivalent      4.8    0.9
+``prt_noise``         M       22,367    0         0    +520.1    +93.9    +650.4    +17.8  Equivalent      1.7    0.5
+``prt_clutter``       W       21,490    0         0    +109.3    +86.1    +533.5     +7.1  Equivalent      3.1    0.5
+``prt_clutter``       M       85,883    0         0    +194.5    +73.6    +529.6     +4.2  Equivalent      4.4    1.1
+``prt_geom``          W       96,957    0         0     +53.1    +73.4    +607.7     +6.9  Equivalent      2.8    0.4
+``prt_geom``          M       96,957    0         0     +53.1    +73.4    +607.7     +6.9  Equivalent      5.0    0.8
+``prt_amp``           W       98,629    0         0     +80.9    +82.2    +623.5    +13.1  Equivalent      5.7    4.2
+``prt_group``         W      165,318    0         0    +195.4    +84.8    +470.3     +7.5  Equivalent     13.9    5.0
+``prt_tap_prefetch``  W       55,641    0         0    +502.6    +84.1    +633.4    +15.6  Equivalent      1.9    0.2
+``prt_tap_prefetch``  M       56,068    0         0    +442.1    +94.0    +607.1    +14.0  Equivalent      2.4    0.9
+``prt_tap_rotator``   W      118,001    0         0    +194.2    +77.9    +568.4    +14.4  Equivalent      4.1    3.0
+====================  =====  =======  ===  ========  ========  =======  ========  =======  ===========  ======  =====
+
+Every layout of the table has every net routed, no router DRC violation and
+no negative setup or hold slack at WC and BC, and every routed netlist is
+equivalent to its RTL. The smallest margins are +39.3 ps of WC setup
+(``prt_ingress`` M) and +4.2 ps of BC hold (``prt_clutter`` M). Where both
+builds give one netlist (``prt_agc``, ``prt_coarse``, ``prt_noise`` and
+``prt_geom``) the two layouts give the same figures and differ only in run
+time. Every port of every layout but the clock carries both a minimum and a
+maximum delay in the constraints that layout wrote with it.
+
+The first layout of ``prt_host`` W at these budgets timed its ports at the
+clock pin and missed WC setup by 340.9 ps at ``o_path_rd_data[112]``. That
+path leaves the bank register of the path table 604 ps after the clock pin,
+so the 754 ps that the output budget leaves were nearly spent on the unit's
+own tree. With the ports timed at a register of the unit (section 2) both
+builds closed. Without the hold buffers that the clock pin reference needed
+at the inputs, ``prt_host`` W has 127,986 cells against 162,714 in section
+5, and ``prt_coarse`` 44,159 against 55,340.
+
+The first layout of ``prt_coarse`` W at the final constraints missed hold at
+BC by 6.0 ps, on ``o_data[61]`` and four more outputs. Hold repair after
+clock tree synthesis had left no violation at its 20 ps margin, so routing
+took 26 ps off these paths. The coarse delay now repairs hold again after
+routing (``syn/config.mk``), as the bank at one copy does, and closed in both
+builds at +26.5 ps of BC hold.
+
+In ``prt_timing`` the 300 ps limit of the synchronizer chain gives the
+smallest setup margins of the unit, +51.0 ps at WC and +156.1 ps at BC. Its
+latest path otherwise ends at ``u_flywheel.tag_wait_r`` with +128.6 ps.
+
+No script or patch of an ECO or metal change exists in ``syn/`` or
+``tools/``. The layout hooks that these layouts used (``syn/hold_repair.tcl``
+for every design, ``tools/route_repair.tcl`` for ``prt_coarse`` and the bank
+at one copy) are part of the flow.
+
+11.3 Designs not laid out again
+-------------------------------
+
+The following designs were not laid out at these budgets, and their latest
+layouts are those of sections 5, 9 and 10 at the budgets of release 1.0:
+
+- ``prt_group`` M, whose layout took 71.5 minutes in section 10 and whose
+  equivalence check did not end within 40 minutes there, more than the
+  time left for this round;
+- ``prt_taps_c1`` in both builds, whose layouts took two hours or more each
+  (section 9);
+- ``prt_amp`` M, ``prt_tap_rotator`` M, ``prt_tap_mac``, ``prt_window``,
+  ``prt_tap_tree`` and ``prt_tap_shadow``, which were under way or queued
+  when this table was written.
+
+12 Not run
 ==========
 
 The following were not run, and each stands as an open item:
@@ -1090,4 +1237,6 @@ The following were not run, and each stands as an open item:
   ``prt_tap_rotator`` W laid out (section 10);
 - on version 1.3, the synthesis of both tops and ``make gate`` (section
   10.5), and the layouts and equivalence checks that section 10 lists as not
-  finished or not started, ``prt_taps_c1`` in both builds among them.
+  finished or not started, ``prt_taps_c1`` in both builds among them;
+- at the port budgets of section 2, the layouts of section 11.3 and any
+  timing of the assembled unit netlists at WC and BC.

@@ -28,11 +28,19 @@ No.   Item                                                            Reason or 
                                                                       version 1.2 the bank at one copy was laid out on 347847c
                                                                       in both builds, and both routed netlists are equivalent to
                                                                       their RTL
-2     The adder tree, the tap shadow and the tap bank at one copy     Their clock tree latency (250, 480 and 400 ps in the
-      time their ports against the clock at one of their registers    layouts of ``make pnr``, Tap Bank specification, section
-                                                                      10) shows as hold violations at every input register
-                                                                      against the clock pin, more than hold repair covers. Every
-                                                                      other unit times its ports against the clock pin
+2     Unit port budgets add up only under a top that is not laid     Every unit times its ports against the clock at one of its
+      out                                                             registers, with budgets that leave 146 ps for the top
+                                                                      (Implementation report, section 2). Two units that each
+                                                                      close also close between them only if the top's tree
+                                                                      reaches the registers of both at one edge and its merge of
+                                                                      count strobes and wires stay within 146 ps. The top's
+                                                                      synthesis times it before placement, at the slow corner
+                                                                      only and with the reset cut, so neither is checked at WC
+                                                                      and BC. Paths through a unit with no register are left out
+                                                                      of the unit constraints. The lead match of the tap shadow
+                                                                      and the step decision of the rotator are timed in the
+                                                                      bank at one copy only, and the reset to the AXI-Lite ready
+                                                                      outputs of ``prt_host`` nowhere
 3     The netlist tests of the top run one harness test               ``make gate`` runs ``coarse_d0`` on each top netlist and
                                                                       an X check with idle inputs. Three tests read signals
                                                                       inside the top and are refused on a netlist
@@ -227,17 +235,13 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    Version 1.3 has not been laid out as a whole, and its tops      The units outside the tap bank (efd7bce) and the tap bank
-      were not synthesized                                            designs with the step cancel (433053b) meet the synthesis
-                                                                      estimate, the bank at one copy by 16 ps (W) and 15 ps (M).
-                                                                      Every layout that finished has every net routed, no router
-                                                                      DRC violation and no negative slack at WC and BC, the
-                                                                      smallest margins being +45.8 ps of WC setup and +8.6 ps of
-                                                                      BC hold in ``prt_group`` M, and every routed netlist that
-                                                                      was checked is equivalent to its RTL. The tops, ``make
-                                                                      gate``, ``prt_taps_c1`` in both builds and the layouts and
-                                                                      checks that the Implementation report, section 10, lists
-                                                                      as not finished or not laid out did not run to a result
+40    Version 1.3 has not been laid out as a whole, and its tops      At the port budgets of the Implementation report, section
+      were not synthesized                                            2, the units and tap bank designs of its section 11 were
+                                                                      laid out on the final RTL of the drain end and the held
+                                                                      CW step, each with every net routed, no router DRC
+                                                                      violation, no negative slack at WC and BC and a routed
+                                                                      netlist equivalent to its RTL. The tops, ``make gate`` and
+                                                                      the designs of item 44 did not run
 41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make synth`` of both
                                                                       tops, ``make gate``, ``make mutants-prove`` as a whole
                                                                       (rows 17, 35, 38, 47, 57 and 74 were proved, row 36
@@ -279,6 +283,15 @@ No.   Item                                                            Reason or 
                                                                       ``top_doppler_saturation_m`` passes. Found by the CI run
                                                                       of commit ``530d008``; the line is listed as known until
                                                                       its targets are placed again
+44    Designs not laid out at the port budgets that add up            ``prt_group`` M and ``prt_taps_c1`` in both builds, whose
+                                                                      layouts take over an hour each, more than the time of the
+                                                                      round, and ``prt_amp`` M, ``prt_tap_rotator`` M,
+                                                                      ``prt_tap_mac``, ``prt_window``, ``prt_tap_tree`` and
+                                                                      ``prt_tap_shadow``, which were under way or queued. Their
+                                                                      latest layouts are at the budgets of release 1.0
+                                                                      (Implementation report, sections 5, 9, 10 and 11.3).
+                                                                      ``prt_taps_c1`` and ``prt_tap_rotator`` M have not been
+                                                                      laid out on the RTL of the held CW step at all
 ====  ==============================================================  ==========================================================
 
 2 CI run time
