@@ -65,6 +65,15 @@ ifeq ($(DESIGN_NAME),prt_tap_shadow)
 export CORE_UTILIZATION = 15
 endif
 
+# The adder tree registers each of its 9,216 input bits at the port, and at
+# a minimum input delay of 0 every one of them needs some 80 ps of hold
+# buffers at BC, about eight buffers a bit. The tree is therefore placed at
+# 25% and its second hold repair may add buffers up to 250% of its cells.
+ifeq ($(DESIGN_NAME),prt_tap_tree)
+export CORE_UTILIZATION    = 25
+export HOLD_BUFFER_PERCENT = 250
+endif
+
 # At one copy the broadcast register reaches the window RAMs over nets long
 # enough that their estimated delay counts for hold, and routing took up to
 # 26 ps off it. In the coarse delay routing took 26 ps off the hold of the
