@@ -68,10 +68,10 @@ endif
 # The adder tree registers each of its 9,216 input bits at the port, and at
 # a minimum input delay of 0 every one of them needs some 80 ps of hold
 # buffers at BC, about eight buffers a bit. The tree is therefore placed at
-# 25% and its second hold repair may add buffers up to 250% of its cells.
+# 25% and its second hold repair may add buffers up to as many as its cells.
 ifeq ($(DESIGN_NAME),prt_tap_tree)
 export CORE_UTILIZATION    = 25
-export HOLD_BUFFER_PERCENT = 250
+export HOLD_BUFFER_PERCENT = 100
 endif
 
 # At one copy the broadcast register reaches the window RAMs over nets long
