@@ -1155,10 +1155,17 @@ Design                Build    Cells  DRC  Unrouted  WC setup  WC hold  BC setup
 ``prt_geom``          W       96,957    0         0     +53.1    +73.4    +607.7     +6.9  Equivalent      2.8    0.4
 ``prt_geom``          M       96,957    0         0     +53.1    +73.4    +607.7     +6.9  Equivalent      5.0    0.8
 ``prt_amp``           W       98,629    0         0     +80.9    +82.2    +623.5    +13.1  Equivalent      5.7    4.2
+``prt_amp``           M      149,059    0         0    +129.7    +80.6    +627.3    +14.3  Equivalent      9.0    7.9
 ``prt_group``         W      165,318    0         0    +195.4    +84.8    +470.3     +7.5  Equivalent     13.9    5.0
 ``prt_tap_prefetch``  W       55,641    0         0    +502.6    +84.1    +633.4    +15.6  Equivalent      1.9    0.2
 ``prt_tap_prefetch``  M       56,068    0         0    +442.1    +94.0    +607.1    +14.0  Equivalent      2.4    0.9
 ``prt_tap_rotator``   W      118,001    0         0    +194.2    +77.9    +568.4    +14.4  Equivalent      4.1    3.0
+``prt_tap_rotator``   M      392,056    0         0    +184.7    +59.6    +572.8     +7.3  Equivalent     19.4    5.7
+``prt_tap_mac``       W       29,944    0         0    +266.0    +87.7    +661.2    +16.6  Equivalent      1.6    0.7
+``prt_tap_mac``       M       32,755    0         0    +244.3    +65.8    +653.5    +14.6  Equivalent      2.3    0.8
+``prt_tap_shadow``    W       84,466    0         0    +346.9    +52.0    +560.5     +5.9  Equivalent      2.6    0.2
+``prt_tap_shadow``    M      276,644    0         0    +367.6    +64.9    +563.4     +7.7  Equivalent      7.1    0.4
+``prt_window``        W/M     41,866    0         0    +353.9    +87.1    +576.9    +10.2  Equivalent      1.7    0.1
 ====================  =====  =======  ===  ========  ========  =======  ========  =======  ===========  ======  =====
 
 Every layout of the table has every net routed, no router DRC violation and
@@ -1190,6 +1197,16 @@ In ``prt_timing`` the 300 ps limit of the synchronizer chain gives the
 smallest setup margins of the unit, +51.0 ps at WC and +156.1 ps at BC. Its
 latest path otherwise ends at ``u_flywheel.tag_wait_r`` with +128.6 ps.
 
+``prt_tap_tree`` did not close in two layouts, and both stopped in clock
+tree synthesis. The tree registers each of its 9,216 input bits at the
+port, and at a minimum input delay of 0 against a register of the tree some
+19,700 endpoints missed hold at BC by up to 78 ps. In the first layout the
+two hold repairs added 47,115 buffers and left -74.5 ps. The second was
+placed at 25% with a buffer limit of 100% of its cells for the second
+repair, which added 73,134 buffers in all and left -11.4 ps before it
+stopped the flow at that limit. Its latest layout that closed is that of
+release 1.0 (Known issues, item 44).
+
 No script or patch of an ECO or metal change exists in ``syn/`` or
 ``tools/``. The layout hooks that these layouts used (``syn/hold_repair.tcl``
 for every design, ``tools/route_repair.tcl`` for ``prt_coarse`` and the bank
@@ -1198,17 +1215,17 @@ at one copy) are part of the flow.
 11.3 Designs not laid out again
 -------------------------------
 
-The following designs were not laid out at these budgets, and their latest
-layouts are those of sections 5, 9 and 10 at the budgets of release 1.0:
+The following designs were not laid out at these budgets, or did not
+close, and their latest layouts are those of sections 5, 9 and 10 at the
+budgets of release 1.0:
 
+- ``prt_tap_tree``, which missed hold at BC in two layouts (section 11.2);
 - ``prt_group`` M, whose layout took 71.5 minutes in section 10 and whose
   equivalence check did not end within 40 minutes there, more than the
   time left for this round;
 - ``prt_taps_c1`` in both builds, whose layouts took two hours or more each
-  (section 9);
-- ``prt_amp`` M, ``prt_tap_rotator`` M, ``prt_tap_mac``, ``prt_window``,
-  ``prt_tap_tree`` and ``prt_tap_shadow``, which were under way or queued
-  when this table was written.
+  (section 9), and which has not been laid out on the RTL of the held CW
+  step at all.
 
 12 Not run
 ==========

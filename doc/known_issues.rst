@@ -236,12 +236,12 @@ No.   Item                                                            Reason or 
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
 40    Version 1.3 has not been laid out as a whole, and its tops      At the port budgets of the Implementation report, section
-      were not synthesized                                            2, the units and tap bank designs of its section 11 were
-                                                                      laid out on the final RTL of the drain end and the held
-                                                                      CW step, each with every net routed, no router DRC
-                                                                      violation, no negative slack at WC and BC and a routed
-                                                                      netlist equivalent to its RTL. The tops, ``make gate`` and
-                                                                      the designs of item 44 did not run
+      were not synthesized                                            2, the units and tap bank designs in the table of its
+                                                                      section 11.2 were laid out on the final RTL of the drain
+                                                                      end and the held CW step, each with every net routed, no
+                                                                      router DRC violation, no negative slack at WC and BC and a
+                                                                      routed netlist equivalent to its RTL. The tops, ``make
+                                                                      gate`` and the designs of item 44 did not run
 41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make synth`` of both
                                                                       tops, ``make gate``, ``make mutants-prove`` as a whole
                                                                       (rows 17, 35, 38, 47, 57 and 74 were proved, row 36
@@ -283,15 +283,17 @@ No.   Item                                                            Reason or 
                                                                       ``top_doppler_saturation_m`` passes. Found by the CI run
                                                                       of commit ``530d008``; the line is listed as known until
                                                                       its targets are placed again
-44    Designs not laid out at the port budgets that add up            ``prt_group`` M and ``prt_taps_c1`` in both builds, whose
-                                                                      layouts take over an hour each, more than the time of the
-                                                                      round, and ``prt_amp`` M, ``prt_tap_rotator`` M,
-                                                                      ``prt_tap_mac``, ``prt_window``, ``prt_tap_tree`` and
-                                                                      ``prt_tap_shadow``, which were under way or queued. Their
-                                                                      latest layouts are at the budgets of release 1.0
-                                                                      (Implementation report, sections 5, 9, 10 and 11.3).
-                                                                      ``prt_taps_c1`` and ``prt_tap_rotator`` M have not been
-                                                                      laid out on the RTL of the held CW step at all
+44    Designs not laid out at the port budgets that add up            ``prt_tap_tree`` missed hold at BC in both of its layouts,
+                                                                      by 11.4 ps at best after clock tree synthesis with 73,134
+                                                                      hold buffers, where the flow stopped at the buffer limit,
+                                                                      because each of its 9,216 input registers needs some 80 ps
+                                                                      of buffers at a minimum input delay of 0. ``prt_group`` M
+                                                                      and ``prt_taps_c1`` in both builds were not laid out
+                                                                      again, because each layout takes over an hour, more than
+                                                                      the time of the round. The latest layouts of all three are
+                                                                      at the budgets of release 1.0 (Implementation report,
+                                                                      sections 5, 9, 10 and 11), and ``prt_taps_c1`` has not
+                                                                      been laid out on the RTL of the held CW step at all
 ====  ==============================================================  ==========================================================
 
 2 CI run time
