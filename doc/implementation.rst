@@ -216,6 +216,18 @@ long jobs had ended. Its peak is the maximum resident size of the process.
 The run time of 7 minutes on the idle machine against 16 minutes for
 639ead6 comes from the load beside the earlier run.
 
+The W top of commit ``0240f5e``, which holds the drain end, the held CW
+step and the kept synchronizer chain, was synthesized by the same script
+with the top constraints of section 2, at a lower priority beside the CI run
+and other jobs. It gives 2,307,261 cells, 476,933 of them registers, and an
+area of 603,502.0 um2, and meets the estimate by 96 ps, with its latest
+estimated path from the DC settings of ``prt_host`` to the DC accumulator of
+``prt_ingress``. The run took 48 minutes and peaked at 13.3 GB. The worst
+slack before placement, -545.8 ps, is at the address pins of the coarse
+delay's macros, reached from one register over an unbuffered net to 33
+macros. The estimate counts the buffers that layout adds, and ``prt_coarse``
+closed in layout at +314.6 ps of WC setup (section 11).
+
 4 Paths that missed the clock
 =============================
 

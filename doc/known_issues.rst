@@ -255,18 +255,20 @@ No.   Item                                                            Reason or 
                                                                       double-precision model, 200 full-range CW scenes per build
                                                                       gave a worst NRMSE of 0.103 % (W) and 0.168 % (M), which
                                                                       the RTL lines have not yet measured
-42    The CI exceeds its time targets on the RTL and model of the     A CI run (``bash .ci/run``) of commit ``530d008`` in a
-      integer-delay steps                                             fresh clone on the 8-core machine, nothing else running,
-                                                                      took 3,089 s against a target of 30 minutes, and its test
-                                                                      and coverage steps some 26,000 CPU seconds. Profiles of
-                                                                      four lines put 97 to 99 % of their time in the simulated
-                                                                      RTL and at most 1.5 % in the model (Test plan, section
-                                                                      8.10). The RTL of the steps takes 1.5 to 3 times the
-                                                                      simulation time per clock of version 1.2. With the 73
-                                                                      lines that left the coverage run, the CI needs an
-                                                                      estimated 24,000 CPU seconds, some 3.3 hours on 2 cores
-                                                                      against a limit of 120 minutes. A run on 2 cores was
-                                                                      not made
+42    The CI exceeds its time targets on the RTL and model of the     The CI (``bash .ci/run``) of commit ``0240f5e``, which
+      integer-delay steps                                             holds the drain end and the held CW step, took 4,042 s on
+                                                                      the 8-core machine in a fresh clone with an empty HOME,
+                                                                      every step passing, with layout, synthesis and test jobs
+                                                                      running beside it for most of the run. That of
+                                                                      ``530d008`` took 3,089 s with nothing else running, against
+                                                                      a target of 30 minutes. Profiles of four lines put 97 to
+                                                                      99 % of their time in the simulated RTL and at most 1.5 %
+                                                                      in the model (Test plan, section 8.10). The RTL of the
+                                                                      steps takes 1.5 to 3 times the simulation time per clock
+                                                                      of version 1.2. With the 73 lines that left the coverage
+                                                                      run, the CI needs an estimated 24,000 CPU seconds, some
+                                                                      3.3 hours on 2 cores against a limit of 120 minutes. A
+                                                                      run on 2 cores was not made
 43    The W line of rotated saturations after group 2,048 no longer   ``top_doppler_saturation_w`` places its receding targets
       reaches its case                                                at fractions of 0.97 and 0.64 near the largest tap delay,
                                                                       so that with the delay taken at the middle of the gate a
