@@ -222,10 +222,14 @@ with the top constraints of section 2, at a lower priority beside the CI run
 and other jobs. It gives 2,307,261 cells, 476,933 of them registers, and an
 area of 603,502.0 um2, and meets the estimate by 96 ps, with its latest
 estimated path from the DC settings of ``prt_host`` to the DC accumulator of
-``prt_ingress``. The run took 48 minutes and peaked at 13.3 GB. The worst
-slack before placement, -545.8 ps, is at the address pins of the coarse
-delay's macros, reached from one register over an unbuffered net to 33
-macros. The estimate counts the buffers that layout adds, and ``prt_coarse``
+``prt_ingress``. The run took 48 minutes and peaked at 13.3 GB. The M top of the same commit, synthesized
+alone after the CI run with eight threads, gives 3,583,042 cells, 685,401 of
+them registers, and an area of 795,885.4 um2, and meets the estimate by
+40 ps, with its latest estimated path inside the slot moments of
+``prt_group``. It took 8 minutes and peaked at 23.3 GB, the whole memory
+of the machine. In both builds the worst slack before placement (-545.8 ps
+in W, -845.5 ps in M) is at the address pins of the coarse delay's macros,
+reached from one register over an unbuffered net to 33 macros. The estimate counts the buffers that layout adds, and ``prt_coarse``
 closed in layout at +314.6 ps of WC setup (section 11).
 
 4 Paths that missed the clock

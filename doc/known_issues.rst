@@ -236,15 +236,17 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    Version 1.3 has not been laid out as a whole, and its tops      At the port budgets of the Implementation report, section
-      were not synthesized                                            2, the units and tap bank designs in the table of its
+40    Version 1.3 has not been laid out as a whole                    At the port budgets of the Implementation report, section
+                                                                      2, the units and tap bank designs in the table of its
                                                                       section 11.2 were laid out on the final RTL of the drain
                                                                       end and the held CW step, each with every net routed, no
                                                                       router DRC violation, no negative slack at WC and BC and a
-                                                                      routed netlist equivalent to its RTL. The tops, ``make
-                                                                      gate`` and the designs of item 44 did not run
-41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make synth`` of both
-                                                                      tops, ``make gate``, ``make mutants-prove`` as a whole
+                                                                      routed netlist equivalent to its RTL. Both tops of commit
+                                                                      ``0240f5e`` meet the synthesis estimate, W by 96 ps and M
+                                                                      by 40 ps (Implementation report, section 3). ``make gate``
+                                                                      and the designs of item 44 did not run
+41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make gate``, ``make
+                                                                      mutants-prove`` as a whole
                                                                       (rows 17, 35, 38, 47, 57 and 74 were proved, row 36
                                                                       stopped unfinished), and the CI time on 2 cores. Of ``make
                                                                       accuracy``, the full-range CW lines, the feature-off
