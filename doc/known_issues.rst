@@ -28,7 +28,7 @@ No.   Item                                                            Reason or 
                                                                       version 1.2 the bank at one copy was laid out on 347847c
                                                                       in both builds, and both routed netlists are equivalent to
                                                                       their RTL
-2     Unit port budgets add up only under a top that is not laid     Every unit times its ports against the clock at one of its
+2     Unit port budgets add up only under a top that is not laid      Every unit times its ports against the clock at one of its
       out                                                             registers, with budgets that leave 146 ps for the top
                                                                       (Implementation report, section 2). Two units that each
                                                                       close also close between them only if the top's tree
