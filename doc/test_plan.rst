@@ -102,9 +102,11 @@ Interrupt level and W1C status                         Host testbench, cover poi
 Error log order of sources and overflow                Host testbench (error log), cover points ``log_*``,
                                                        ``top_log_overflow``
 Log read while entries arrive, none lost or added      ``top_log_read_while_filling``
-Status record once per CPI, snapshot reads             Status testbench, ``top_gain_step``,
-                                                       ``top_record_snapshot`` (RECORD[0] read from 8
-                                                       clocks before to 3 after a record strobe)
+Status record once per CPI, snapshot reads; a          Status testbench, ``top_gain_step``,
+RECORD[0] read accepted in the clock of the strobe     ``top_record_snapshot`` (RECORD[0] accepted at
+or earlier gives the old record, one accepted in       offsets −8, −4, −3, −2, −1, 0, +1 and +3 clocks
+the next clock or later the new one                    from a record strobe, each read checked against
+                                                       the rule)
 Record set counts of issued pulses only, never of a    Status testbench, ``top_doppler_probe_rearm_cpi``,
 set flushed by a disable or a loss of lock             ``top_doppler_probe_lock_rearm``,
                                                        ``top_doppler_probe_quick_rearm``;

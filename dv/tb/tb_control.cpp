@@ -727,8 +727,10 @@ void log_read_while_filling(Env& env) {
 // =============================================================================
 
 // RECORD[0] is read at clocks around the strobe of each new record, then
-// RECORD[1..7]. The eight words must always come from one record, the old one
-// when the read is well before the strobe and the new one well after it.
+// RECORD[1..7]. The eight words must always come from one record: the old one
+// when RECORD[0] is accepted in the clock of o_record_valid or earlier, and
+// the new one when it is accepted in the next clock or later (Interface
+// specification, status record).
 void record_snapshot(Env& env) {
   Scene s = moving_scene(0x60, 2);
   const int cpis = 9;
@@ -785,9 +787,17 @@ void record_snapshot(Env& env) {
     std::printf("RECORD[0] read %+lld clocks from the strobe of the record of CPI %zu: %s\n",
                 (long long)(snap.ar_clock - strobe), k, is_new ? "new" : is_old ? "old" : "torn");
     std::string what = "snapshot " + std::to_string(k);
+    if (snap.ar_clock - strobe != offsets[k]) {
+      env.error(what + ": RECORD[0] accepted " + std::to_string(snap.ar_clock - strobe) +
+                " clocks from the strobe, planned " + std::to_string(offsets[k]));
+    }
     if (!is_old && !is_new) env.error(what + " matches neither record");
-    if (snap.ar_clock <= strobe - 3 && !is_old) env.error(what + " read well before the strobe is not the old record");
-    if (snap.ar_clock >= strobe + 2 && !is_new) env.error(what + " read well after the strobe is not the new record");
+    if (snap.ar_clock <= strobe && !is_old) {
+      env.error(what + " accepted in or before the clock of o_record_valid is not the old record");
+    }
+    if (snap.ar_clock > strobe && !is_new) {
+      env.error(what + " accepted after the clock of o_record_valid is not the new record");
+    }
   }
 }
 
