@@ -262,8 +262,9 @@ No.   Item                                                            Reason or 
                                                                       the 8-core machine in a fresh clone with an empty HOME,
                                                                       every step passing, with layout, synthesis and test jobs
                                                                       running beside it for most of the run. That of
-                                                                      ``530d008`` took 3,089 s with nothing else running, against
-                                                                      a target of 30 minutes. Profiles of four lines put 97 to
+                                                                      ``530d008`` took 3,089 s and that of ``060ce72`` 3,280 s,
+                                                                      each with nothing else running, against a target of 30
+                                                                      minutes. Profiles of four lines put 97 to
                                                                       99 % of their time in the simulated RTL and at most 1.5 %
                                                                       in the model (Test plan, section 8.10). The RTL of the
                                                                       steps takes 1.5 to 3 times the simulation time per clock
