@@ -39,6 +39,10 @@ export IO_PLACER_V       = M5 M7
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # Timing repair
+# The platform bars every fractional-drive cell, the hold buffers among them.
+# Those are let back in, because an HB4xp67 delays some 45 ps at BC against
+# 17 ps for a BUFx2, for 40% more area.
+override export DONT_USE_CELLS = *x1p*_ASAP7* [A-GI-Z]*xp*_ASAP7* HA*xp*_ASAP7* SDF* ICG*
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
@@ -67,8 +71,8 @@ endif
 
 # The adder tree registers each of its 9,216 input bits at the port, and at
 # a minimum input delay of 0 every one of them needs some 80 ps of hold
-# buffers at BC, about eight buffers a bit. The tree is therefore placed at
-# 25% and its second hold repair may add buffers up to as many as its cells.
+# buffers at BC, several cells a bit. The tree is therefore placed at 25% and
+# its second hold repair may add buffers up to as many as its cells.
 ifeq ($(DESIGN_NAME),prt_tap_tree)
 export CORE_UTILIZATION    = 25
 export HOLD_BUFFER_PERCENT = 100
