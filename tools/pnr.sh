@@ -74,10 +74,15 @@ for spec in "${units[@]}"; do
   find "$work/results" \( -name '*.odb' -o -name '6_1_merged.gds' \
     -o -name route.guide \) -delete
 
-  if [ "$drc" != 0 ] || [ "${open_nets:-x}" != 0 ] || ! awk \
-    -v a="${wc_setup:-x}" -v b="${wc_hold:-x}" -v c="${bc_setup:-x}" \
-    -v d="${bc_hold:-x}" \
-    'BEGIN { exit !(a+0 >= 0 && b+0 >= 0 && c+0 >= 0 && d+0 >= 0 && a != "x" && d != "x") }'; then
+  # A figure that is missing or not a number fails like a negative one
+  slack_ok=1
+  for value in "${wc_setup:-x}" "${wc_hold:-x}" "${bc_setup:-x}" "${bc_hold:-x}"; do
+    if ! [[ "$value" =~ ^[+]?[0-9]+(\.[0-9]+)?$ ]]; then
+      slack_ok=0
+    fi
+  done
+  if [ "$drc" != 0 ] || [ "${open_nets:-x}" != 0 ] || [ "$slack_ok" != 1 ]; then
+    echo "$unit $name: layout misses its checks"
     status=1
   fi
 done
