@@ -13,13 +13,14 @@ module prt_tap_tree
     parameter int INPUTS = TAPS
 ) (
     input  logic                     i_clk,
+    input  logic                     i_enable,
     input  tap_lanes_t  [INPUTS-1:0] i_taps,
     output tree_group_t              o_tree
 );
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_clk, i_taps};
+  assign unused_inputs = ^{i_clk, i_enable, i_taps};
 
 endmodule
 `endif

@@ -9,6 +9,7 @@ module prt_tap_tree
     parameter int INPUTS = TAPS
 ) (
     input  logic                     i_clk,
+    input  logic                     i_enable,
     input  tap_lanes_t  [INPUTS-1:0] i_taps,
     output tree_group_t              o_tree
 );
@@ -170,13 +171,18 @@ module prt_tap_tree
   // Join of the halves
   // ===========================================================================
 
-  // Carries of the low half into the high half
+  // Carries of the low half into the high half. The output register loads
+  // zero while the enable is low, so the output leaves a register.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
-        joined_r[lane][part][HALF_W-1:0] <= l5_r[lane][part][LOW][HALF_W-1:0];
-        joined_r[lane][part][TREE_W-1:HALF_W] <= HIGH_W'(l5_r[lane][part][HIGH])
-            + HIGH_W'(l5_r[lane][part][LOW][L5_W-1:HALF_W]);
+        if (i_enable) begin
+          joined_r[lane][part][HALF_W-1:0] <= l5_r[lane][part][LOW][HALF_W-1:0];
+          joined_r[lane][part][TREE_W-1:HALF_W] <= HIGH_W'(l5_r[lane][part][HIGH])
+              + HIGH_W'(l5_r[lane][part][LOW][L5_W-1:HALF_W]);
+        end else begin
+          joined_r[lane][part] <= '0;
+        end
       end
     end
   end

@@ -807,27 +807,22 @@ module prt_taps
   // Adder tree
   // ===========================================================================
 
-  tree_group_t tree;
-
-  prt_tap_tree #(
-      .INPUTS(BUILT_TAPS)
-  ) u_tree (
-      .i_clk (i_clk),
-      .i_taps(tap_sum),
-      .o_tree(tree)
-  );
-
-  if (BUILT_TAPS < TAPS) begin : g_absent
-    logic unused_slots;
-    assign unused_slots = ^{slot[TAPS-1:BUILT_TAPS]};
-  end
-
   // The MAC and tree registers are not reset, so the output is held at zero
-  // until a group that entered after reset can have reached it
+  // until a group that entered after reset can have reached it. The tree
+  // loads its output register from the next value of the primed flag, which
+  // keeps the gate off the output path.
   localparam int PRIME_W = $clog2(LAT_TAPS + 1);
 
   logic [PRIME_W-1:0] prime_count_r;
   logic               primed_r;
+  logic               primed_nxt;
+
+  always_comb begin
+    primed_nxt = primed_r || (prime_count_r == PRIME_W'(LAT_TAPS - 2));
+    if (!i_rst_n) begin
+      primed_nxt = 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -835,11 +830,23 @@ module prt_taps
       primed_r <= 1'b0;
     end else if (!primed_r) begin
       prime_count_r <= prime_count_r + 1'b1;
-      primed_r <= (prime_count_r == PRIME_W'(LAT_TAPS - 2));
+      primed_r <= primed_nxt;
     end
   end
 
-  assign o_tree = primed_r ? tree : '0;
+  prt_tap_tree #(
+      .INPUTS(BUILT_TAPS)
+  ) u_tree (
+      .i_clk   (i_clk),
+      .i_enable(primed_nxt),
+      .i_taps  (tap_sum),
+      .o_tree  (o_tree)
+  );
+
+  if (BUILT_TAPS < TAPS) begin : g_absent
+    logic unused_slots;
+    assign unused_slots = ^{slot[TAPS-1:BUILT_TAPS]};
+  end
 
   // ===========================================================================
   // Rotated saturations
