@@ -36,6 +36,29 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "signoff unrouted $open_nets"
 
+# Ports without a minimum or a maximum delay, from the written constraints
+set delays [dict create]
+set handle [open $::env(RESULTS_DIR)/6_final.sdc]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^set_(?:input|output)_delay .* -(min|max) .*\[get_ports \{([^ ]+)\}\]$} $line -> kind port]} {
+    dict set delays "$port $kind" 1
+  }
+}
+close $handle
+set undelayed 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set name [$bterm getName]
+  if {[$bterm getSigType] in {POWER GROUND} || $name eq "i_clk"} {
+    continue
+  }
+  foreach kind {min max} {
+    if {![dict exists $delays "$name $kind"]} {
+      incr undelayed
+    }
+  }
+}
+puts "signoff undelayed $undelayed"
+
 # Worst paths by corner
 foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -format end -group_path_count 5
