@@ -81,11 +81,12 @@ endif
 # At one copy the broadcast register reaches the window RAMs over nets long
 # enough that their estimated delay counts for hold, and routing took up to
 # 26 ps off it. In the coarse delay routing took 26 ps off the hold of the
-# output registers against the register that times the ports. Hold is
-# therefore repaired again after routing, on the extracted wires and with
-# the same margin. The flow drops HOLD_SLACK_MARGIN before the routing step,
-# so the margin is passed on under a name of its own.
-ifneq ($(filter prt_taps_c1 prt_coarse,$(DESIGN_NAME)),)
+# output registers against the register that times the ports, and in the
+# grouper of build M some 33 ps off the write data of the set queue macros.
+# Hold is therefore repaired again after routing, on the extracted wires and
+# with the same margin. The flow drops HOLD_SLACK_MARGIN before the routing
+# step, so the margin is passed on under a name of its own.
+ifneq ($(filter prt_taps_c1 prt_coarse prt_group,$(DESIGN_NAME)),)
 export POST_DETAIL_ROUTE_TCL = $(PROJECT_DIR)/tools/route_repair.tcl
 export ROUTE_HOLD_MARGIN     = $(HOLD_SLACK_MARGIN)
 endif
