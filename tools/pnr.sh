@@ -20,8 +20,8 @@ source tools/top_spec.sh
 
 mkdir -p "$out"
 summary="$out/summary.txt"
-printf '%-16s %-5s %8s %6s %6s %9s %9s %9s %9s\n' unit build cells drc \
-  open wc_setup wc_hold bc_setup bc_hold > "$summary"
+printf '%-16s %-5s %8s %6s %6s %6s %9s %9s %9s %9s\n' unit build cells drc \
+  open nodelay wc_setup wc_hold bc_setup bc_hold > "$summary"
 
 status=0
 for spec in "${units[@]}"; do
@@ -63,11 +63,12 @@ for spec in "${units[@]}"; do
   drc="$(python3 -c "import json; print(json.load(open('$logs/5_2_route.json'))['detailedroute__route__drc_errors'])" 2>/dev/null || echo '?')"
   cells="$(python3 -c "import json; print(json.load(open('$logs/6_report.json'))['finish__design__instance__count__stdcell'])" 2>/dev/null || echo '?')"
   open_nets="$(sed -n 's/^signoff unrouted \([0-9]*\)/\1/p' "$work/signoff.log")"
+  undelayed="$(sed -n 's/^signoff undelayed \([0-9]*\)/\1/p' "$work/signoff.log")"
   read -r wc_setup wc_hold < <(sed -n 's/^signoff corner WC setup \(.*\) hold \(.*\)/\1 \2/p' "$work/signoff.log")
   read -r bc_setup bc_hold < <(sed -n 's/^signoff corner BC setup \(.*\) hold \(.*\)/\1 \2/p' "$work/signoff.log")
-  printf '%-16s %-5s %8s %6s %6s %9s %9s %9s %9s\n' "$unit" "$name" "$cells" \
-    "$drc" "${open_nets:-?}" "${wc_setup:-?}" "${wc_hold:-?}" "${bc_setup:-?}" \
-    "${bc_hold:-?}" >> "$summary"
+  printf '%-16s %-5s %8s %6s %6s %6s %9s %9s %9s %9s\n' "$unit" "$name" "$cells" \
+    "$drc" "${open_nets:-?}" "${undelayed:-?}" "${wc_setup:-?}" "${wc_hold:-?}" \
+    "${bc_setup:-?}" "${bc_hold:-?}" >> "$summary"
 
   # Stage databases take up to 3 GB a unit, and those of both builds
   # filled the disk, so only the final views are kept.
@@ -81,7 +82,8 @@ for spec in "${units[@]}"; do
       slack_ok=0
     fi
   done
-  if [ "$drc" != 0 ] || [ "${open_nets:-x}" != 0 ] || [ "$slack_ok" != 1 ]; then
+  if [ "$drc" != 0 ] || [ "${open_nets:-x}" != 0 ] || [ "${undelayed:-x}" != 0 ] \
+    || [ "$slack_ok" != 1 ]; then
     echo "$unit $name: layout misses its checks"
     status=1
   fi

@@ -23,17 +23,26 @@ PNR_TAPS  ?= prt_tap_mac prt_tap_prefetch prt_tap_tree prt_tap_shadow prt_tap_ro
 PNR_UNITS ?= prt_timing prt_agc prt_coarse prt_status prt_ingress \
   prt_clutter prt_noise prt_group prt_amp prt_geom prt_host $(PNR_TAPS)
 
-# The tap bank at one copy took some 13 minutes of equivalence search
+# The two builds are laid out and checked side by side, each into a log of
+# its own, which is printed when both have ended. Each layout peaked at some
+# 6 GB, and the two builds together at some 18 GB.
 EQ_BUDGET ?= 2400
 PNR_FLOW   = status=0; \
   bash tools/synth.sh $(BUILD_DIR)/pnr_synth $(PNR_UNITS) || status=1; \
+  mkdir -p $(BUILD_DIR)/pnr; \
+  pids=""; \
   for build in w m; do \
-    PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
-      bash tools/pnr.sh $(BUILD_DIR)/pnr/$$build $(PNR_UNITS) || status=1; \
-    PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
-      PNR_DIR=$(BUILD_DIR)/pnr/$$build EQ_BUDGET=$(EQ_BUDGET) \
-      bash tools/eqcheck.sh $(BUILD_DIR)/eq/$$build $(PNR_UNITS) || status=1; \
+    ( rc=0; \
+      PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
+        bash tools/pnr.sh $(BUILD_DIR)/pnr/$$build $(PNR_UNITS) || rc=1; \
+      PNR_BUILD=$$build SYNTH_DIR=$(BUILD_DIR)/pnr_synth \
+        PNR_DIR=$(BUILD_DIR)/pnr/$$build EQ_BUDGET=$(EQ_BUDGET) \
+        bash tools/eqcheck.sh $(BUILD_DIR)/eq/$$build $(PNR_UNITS) || rc=1; \
+      exit $$rc ) > $(BUILD_DIR)/pnr/$$build.log 2>&1 & \
+    pids="$$pids $$!"; \
   done; \
+  for pid in $$pids; do wait $$pid || status=1; done; \
+  cat $(BUILD_DIR)/pnr/w.log $(BUILD_DIR)/pnr/m.log; \
   exit $$status
 
 # Netlist checks from X: the timing unit smoke test, then one harness test
