@@ -62,13 +62,18 @@ module prt_flywheel
   localparam int TAG_MARGIN_CLOCKS = 8;
   localparam int MISSING_W = 4;
 
-  // IDLE rises three clocks after the drain end decision, and the record
-  // strobe comes one clock before it. A released pulse's receive window has
-  // left the output LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 clocks after its
-  // last group entered the tap bank, and a CW gate stop leaves ALIGN_CLOCKS
-  // after the reference of the close.
-  localparam int IDLE_AFTER_DONE = 3;
-  localparam int WINDOW_OUT_CLOCKS = LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 - IDLE_AFTER_DONE;
+  // The flush closes the status record, so it must come after the last output
+  // group of the window, whose saturations are counted at the end of its
+  // clock. In M that group is LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 clocks
+  // after the last gated group at the tap bank input, and in W one clock
+  // later, because the largest tap reaches 8,191 samples. Both builds wait
+  // for the group of W and flush in the clock after it. The record strobe
+  // and IDLE follow the flush by one and two clocks, and a CW gate stop
+  // leaves ALIGN_CLOCKS after the reference of the close.
+  localparam int FLUSH_AFTER_DONE = 1;
+  localparam int LARGEST_TAP_EXTRA_CLOCKS = 1;
+  localparam int WINDOW_OUT_CLOCKS = LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1
+                                   + LARGEST_TAP_EXTRA_CLOCKS - FLUSH_AFTER_DONE;
   localparam int RELEASE_WAIT_CLOCKS = WINDOW_OUT_CLOCKS - 2;
   localparam int STOP_WAIT_OUT_CLOCKS = LAT_INGRESS + LAT_COARSE + WINDOW_OUT_CLOCKS
                                       - ALIGN_CLOCKS - 1;
