@@ -347,6 +347,11 @@ nothing to ``dropped_power``. A set that was
 computed but flushed by a drain is never counted, also when the priming after
 the drain computes the same pulse number again.
 
+``out_saturations`` counts the ``o_dac_ovr`` bits set in the output clocks
+from that of the CPI's first ``o_pulse_marker`` up to two clocks before its
+``o_record_valid``. The record of a drained CPI therefore counts every group
+of the last window in both builds (5.2, 5.5).
+
 GLITCH, EARLY, MISSING and LATE are counted in ``trigger_faults``, and
 LOCK_LOST sets ``broken``, in the record of the CPI of the pulse that the log
 entry names (3.7). A GLITCH or EARLY fault whose pulse is not issued before a
@@ -595,12 +600,12 @@ output, whatever the samples hold. Let m be the output clock of
 pulsed run, ``STATUS.IDLE`` reads 0 before clock n_idle and 1 from it on,
 where
 
-  n_idle = max(m + w + 2,047, n_d + 6)
+  n_idle = max(m + w + 2,050, n_d + 6)
 
-The group of output clock m + w + 2,046 carries the echo of the last gated
-group at the largest delay, and is the last of the window. In trigger mode
-m + w + 2,047 is c + D + 2,119, with c = n_ref + ``gate_delay`` + w the first
-input clock after the gate (5.3). In envelope mode m is the clock of the
+The group of output clock m + w + 2,046 in M, or m + w + 2,047 in W, carries
+the echo of the last gated group at the largest delay, and is the last of the
+window. In trigger mode m + w + 2,050 is c + D + 2,122, with c = n_ref +
+``gate_delay`` + w the first input clock after the gate (5.3). In envelope mode m is the clock of the
 gate's opening, or of the last armed group when the gate never opened, and
 the formula holds also for a gate that closes before w groups. With no pulse
 issued since the enable, the drain also waits for the set of the first
@@ -810,10 +815,10 @@ The drain ends once the window of the last group played has left the
 output, whatever the samples hold. After a disable, ``STATUS.IDLE`` reads 0
 before clock n_idle and 1 from it on, where
 
-  n_idle = c + D + 2,119
+  n_idle = c + D + 2,122
 
-The group of output clock c + D + 2,118 carries the echo of input clock
-c − 1 at the largest delay. ``arm_window`` plays no part. A run drained
+The group of output clock c + D + 2,118 in M, or c + D + 2,119 in W, carries
+the echo of input clock c − 1 at the largest delay. ``arm_window`` plays no part. A run drained
 before its first update ends as a pulsed run with no pulse issued (5.2). A scene of either
 mode can be loaded from n_idle on when no scene is pending. After a loss of lock the drain ends in
 the same clock, and the block, still enabled, primes its next run as given

@@ -343,8 +343,8 @@ the table at least 81 clocks before the record is taken, and a report is
 never cut short by the scene rules.
 
 When a drain closes the record, the flush comes at the earliest
-max(G, 1) + 2,081 clocks after the last marker enters the tap bank, at least
-16 clocks after the report leaves it, also in envelope mode, where the gate
+max(G, 1) + 2,084 clocks after the last marker enters the tap bank, at least
+19 clocks after the report leaves it, also in envelope mode, where the gate
 can close early while G stays ``gate_width``. The timing unit also holds the
 flush until three clocks after the tap bank's rotator busy flag has fallen
 (Timing unit specification, section 7.2), so the report is in the table
@@ -356,8 +356,8 @@ when the record is taken.
 An output marker opens a new output CPI when ``cpi_first`` is set, when no
 CPI is open, or when its ``info.cpi`` differs from the open one. Output
 saturations are added to the open CPI in every clock from its first marker
-up to the clock before the next CPI opens, including the first marker's own
-clock.
+up to the clock before the next CPI opens or ``i_flush`` closes it, including
+the first marker's own clock.
 
 A record is emitted when an open CPI is closed, with ``o_record_valid`` high
 for one clock. A CPI closes when the next one opens or at ``i_flush``, and

@@ -313,7 +313,7 @@ The window wait times the last receive window out of the output, whatever
 the samples hold. ``i_release`` and ``i_rotator_busy`` are registered on
 entry. In the clock after a release of a pulsed bank (``cw_mode`` 0 in
 ``i_scene[info.bank]``) the wait is loaded with max(``gate_width``, 1) +
-2,078, and in the clock of ``o_gate_stop`` with ``gate_delay`` + D + 2,088,
+2,081, and in the clock of ``o_gate_stop`` with ``gate_delay`` + D + 2,091,
 both from the bank of the release or of the last pulse. It then counts down
 to zero. A release of a CW bank loads nothing, because its window lasts
 until the stop. The following table gives the clocks of a drain that the
@@ -323,16 +323,19 @@ the max(``gate_width``, 1) of its bank and c the gate close of a CW run.
 ============================  ==================  ====================
 Event                         Pulsed              CW
 ============================  ==================  ====================
-Drain end decided             a + w + 2,080       c + D + 2,116
-``o_flush``                   a + w + 2,081       c + D + 2,117
-``o_idle`` high (disable)     a + w + 2,083       c + D + 2,119
+Drain end decided             a + w + 2,083       c + D + 2,119
+``o_flush``                   a + w + 2,084       c + D + 2,120
+``o_idle`` high (disable)     a + w + 2,086       c + D + 2,122
 ============================  ==================  ====================
 
-The output group a + w + 2,082, which leaves the AGC 36 clocks after group
-a + w + 2,046 enters the tap bank, is the last of the window. The tap bank's
+The last output group of a pulsed window is a + w + 2,082 in M and
+a + w + 2,083 in W, where the largest tap reaches 8,191 samples, and that of
+a CW run c + D + 2,118 in M and c + D + 2,119 in W. Both builds decide in the
+clock of the last group of W, so the flush comes after the last group of
+either build and the status record counts its saturations. The tap bank's
 window-clear flag rises in the clock of the decision at the latest, because
 the input is zero after the gate, and the coarse delay is idle by then, so
-neither sets the clock. The rotator reports a pulse at least 15 clocks
+neither sets the clock. The rotator reports a pulse at least 18 clocks
 before the decision.
 
 The ``gate_delay``, ``arm_window`` and ``cw_mode`` of the wait are those of
@@ -506,7 +509,7 @@ been issued, and the wait of ``gate_delay`` + 9 clocks is counted from it,
 with ``gate_delay`` of the last pulse's bank. ``arm_window`` plays no part.
 As far as the wait is concerned, the drain can end from clock n_stop +
 ``gate_delay`` + 36 on. The stop loads the window wait (section 7.2), which
-ends the drain in clock n_stop + ``gate_delay`` + D + 2,116 whatever the
+ends the drain in clock n_stop + ``gate_delay`` + D + 2,119 whatever the
 samples hold. The clock at which ``STATUS.IDLE`` then rises is given in the
 Interface specification, section 5.5.
 
