@@ -1555,7 +1555,7 @@ Test                             Stimulus                                       
 ``top_cw_idle_arm``              The same trigger-sourced scene at ``arm_window``    ``STATUS.IDLE`` at its clock of the Interface
                                  0, 1, 32,768 and 65,535, each disabled a third      specification, section 5.5, the same after
                                  into its update, enabled again and drained by a     the gate close for every ``arm_window`` and
-                                 loss of lock at a missing limit of 1, with          D + 2,119 clocks after it;
+                                 loss of lock at a missing limit of 1, with          D + 2,122 clocks after it;
                                  ``gate_delay`` 0 and D = 27, then 3,760 and         every output clock up to idle; the pulsed
                                  D = 1,000; then a pulsed scene                      scene against the model
 ``top_cw_lock_arm_window``       A trigger-sourced run with ``arm_window`` at 0 and  The first update after the loss within
@@ -1740,7 +1740,7 @@ and the reads for one ``arm_window`` fall on the other clock parity from
 those for the next, so rises of one placement that are equal meet in
 exactly one clock. The gate close c and the clock of the rise follow the
 Interface specification, section 5.5, and the rise is due at c + D +
-2,119 whatever the input. After the loss of lock the
+2,122 whatever the input. After the loss of lock the
 host clears ``ENABLE`` as soon as it reads ``STATUS.LOCK_LOST``, long
 before the drain ends, so ``STATUS.IDLE`` rises when the drain ends, in the
 clock given for a disable. The two placements pair ``gate_delay`` 0 with
@@ -2203,7 +2203,7 @@ saturation of section 3.7 or of the rotator, or when there is nothing to
 measure. Each line prints, for every scene, the PRI, the update source, D,
 the largest count of kept contributions, the largest drift \|α\|·S·``pri``
 of a kept contribution, the NRMSE, the phase within the update and the
-clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,119. It then
+clocks from the gate close to ``STATUS.IDLE`` beyond D + 2,122. It then
 prints the same figures by PRI band (up to 10,000 clocks, 10,001 to 20,000
 and above) and by update source.
 
@@ -2382,7 +2382,7 @@ Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
 the gate close where that was later, up to 61,946 clocks late at an
 ``arm_window`` of 65,109. The timing unit has since stopped counting
 ``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
-the lines, which now report the clocks beyond D + 2,119, were not run again
+the lines, which now report the clocks beyond D + 2,122, were not run again
 on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
 clock after a disable, and the timing unit testbench the flush that ends a
 CW drain.

@@ -90,14 +90,15 @@ StatusRecord unpack_record(const std::array<uint32_t, 8>& words) {
   return r;
 }
 
-// Each drain ends one clock after the last output group of its window, the
-// echo of the last gated group at the largest delay
-int64_t pulsed_drain_end(int64_t marker, int gate_width, int64_t n_d) {
-  return std::max(marker + std::max(gate_width, 1) + kWindowClocks - 1, n_d + 6);
+int64_t window_last_group(int64_t end, Build build) {
+  return end + tap_delay_max(build) / samples_per_clock(build);
 }
 
-int64_t cw_drain_end(int64_t close, int coarse) {
-  return close + coarse + kLatencyClocks + kWindowClocks - 1;
+// Pulsed n_idle = max(m + w + 2,050, n_d + 6), and CW n_idle = c + D + 2,122
+int64_t pulsed_drain_end(int64_t marker, int gate_width, int64_t n_d) {
+  return std::max(marker + std::max(gate_width, 1) + kDrainEndClocks, n_d + 6);
 }
+
+int64_t cw_drain_end(int64_t close, int coarse) { return close + coarse + kLatencyClocks + kDrainEndClocks; }
 
 }  // namespace prt

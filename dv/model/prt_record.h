@@ -7,6 +7,8 @@
 #include <array>
 #include <cstdint>
 
+#include "prt_model.h"
+
 namespace prt {
 
 // =============================================================================
@@ -45,6 +47,15 @@ StatusRecord unpack_record(const std::array<uint32_t, 8>& words);
 // and 5.5). After a disable STATUS.IDLE reads 1 from it on, and after a loss
 // of lock the block primes again as after an enable taking effect in
 // n_idle - 2. n_d is the clock in which the drain begins.
+
+// n_idle lies this many clocks after the output clock of the first input
+// clock past the gate (m + w for a pulse, c + Lambda + D for a CW run)
+constexpr int kDrainEndClocks = kWindowClocks + 2;
+
+// Output clock of the last group of a window, the echo of the last gated
+// sample through the W1 weight at the largest integer delay, for a gate
+// whose first input clock past it leaves the output in clock end
+int64_t window_last_group(int64_t end, Build build);
 
 // Pulsed run: marker is the output clock of the last issued pulse's marker
 // and gate_width that of its scene

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "prt_cw.h"
+#include "prt_record.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -37,9 +38,9 @@ constexpr uint64_t kDescStride = 0x0010000;
 constexpr int kStrobeAfterRef         = 10;
 constexpr int kInternalRefAfterStrobe = prt::kNoticeLeadClocks + 1;
 
-// After a disable, STATUS.IDLE rises D + 2,119 clocks after the first closed
+// After a disable, STATUS.IDLE rises D + 2,122 clocks after the first closed
 // input clock, and the last record is written in the clock before
-constexpr int kDrainClocks = 2119;
+constexpr int kDrainClocks = prt::kLatencyClocks + prt::kDrainEndClocks;
 
 constexpr double kCarrierHz = 10e9;
 

@@ -12,6 +12,7 @@
 
 #include "prt_cw.h"
 #include "prt_cw_scenes.h"
+#include "prt_record.h"
 #include "prt_rotator.h"
 #include "prt_scene.h"
 #include "prt_scene_bt.h"
@@ -42,9 +43,9 @@ constexpr double kNrmseTarget    = 0.0025;
 
 constexpr int kUpdates = kCwSceneUpdates;
 
-// After a disable, STATUS.IDLE rises D + 2,119 clocks after the first
+// After a disable, STATUS.IDLE rises D + 2,122 clocks after the first
 // closed input clock
-constexpr int kDrainClocks = 2119;
+constexpr int kDrainClocks = kLatencyClocks + kDrainEndClocks;
 
 // Internal strobes come NOTICE_LEAD_CLOCKS + 1 clocks before their reference
 constexpr int kInternalRefAfterStrobe = kNoticeLeadClocks + 1;
