@@ -180,6 +180,13 @@ void check_triggers() {
   expect(lost.faults.back().entry.code == LOG_LOCK_LOST && lost.faults.back().entry.info == 3 &&
              lost.faults.back().entry.pulse == 2,
          "lock lost entry");
+
+  // Lock lost after the last pulse of a CPI breaks that CPI, not the next
+  TriggerConfig boundary = config;
+  boundary.missing_limit = 1;
+  TriggerResult closed = decide_triggers(pulses_at({100, 4100, 8100, 12100}, 20, 20000), boundary);
+  expect(closed.lock_lost == 1 && closed.pulses.size() == 4 && closed.broken_cpis == std::vector<uint32_t>{0},
+         "lock lost at a CPI boundary breaks the CPI of the last pulse");
 }
 
 // =============================================================================

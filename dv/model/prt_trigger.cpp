@@ -84,7 +84,7 @@ class Decider {
       if (config_->missing_limit > 0 && missing_run_ + 1 >= config_->missing_limit) {
         ++result_.lock_lost;
         fault(decision, LOG_LOCK_LOST, uint32_t(config_->missing_limit), last_pulse_);
-        result_.broken_cpis.push_back(cpi_);
+        result_.broken_cpis.push_back(last_cpi_);
         locked_ = false;
         missing_run_ = 0;
         if (cpi_index_ != 0) {
@@ -115,6 +115,7 @@ class Decider {
     event.triggered = triggered;
     result_.pulses.push_back(event);
     last_pulse_ = pulse_;
+    last_cpi_ = cpi_;
     ++pulse_;
     if (++cpi_index_ >= (config_->cpi_len < 1 ? 1 : config_->cpi_len)) {
       cpi_index_ = 0;
@@ -162,6 +163,7 @@ class Decider {
   int64_t arm_clock_ = 0;
   uint32_t pulse_ = 0;
   uint32_t last_pulse_ = 0;
+  uint32_t last_cpi_ = 0;
   uint32_t cpi_ = 0;
   int cpi_index_ = 0;
   int missing_run_ = 0;

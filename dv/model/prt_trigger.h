@@ -65,7 +65,8 @@ struct TriggerResult {
   int missing = 0;
   int late = 0;
   int lock_lost = 0;
-  // Pulse numbers of the CPIs marked broken
+  // CPIs marked broken by a loss of lock, each that of the last pulse
+  // issued, which the LOCK_LOST entry names
   std::vector<uint32_t> broken_cpis;
 };
 
