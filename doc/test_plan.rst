@@ -2382,7 +2382,7 @@ Interface specification, section 5.5, but ``arm_window`` + 41 clocks after
 the gate close where that was later, up to 61,946 clocks late at an
 ``arm_window`` of 65,109. The timing unit has since stopped counting
 ``arm_window`` for a CW bank (Timing unit specification, section 7.2), and
-the lines, which now report the clocks beyond D + 2,119, were not run again
+the lines, which now report the clocks beyond D + 2,122, were not run again
 on that RTL. With a long ``arm_window``, ``top_cw_drain`` checks the idle
 clock after a disable, and the timing unit testbench the flush that ends a
 CW drain.
