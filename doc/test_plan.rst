@@ -116,6 +116,10 @@ the first clock of ``STATUS.IDLE``, and in             ``top_cw_drain_record`` (
 ``RECORD[0..7]``, ``CPIS`` and ``IRQ_STATUS`` when
 software reads them after IDLE, after a disable and
 a loss of lock
+Record of a drained CPI counts every saturated lane    ``top_drain_saturation`` (pulsed),
+up to the last group of the window at the largest      ``top_cw_drain_saturation`` (CW)
+delay, in n_idle − 1, and no echo after that group,
+after a disable and a loss of lock
 =====================================================  ======================================================
 
 3.2 Descriptor and scene activation
@@ -205,28 +209,89 @@ compared field by field with the model, and the output bit-exactly.
 
 The following table lists the stimulus of each.
 
-==========================  ================================================================
-Test                        Stimulus
-==========================  ================================================================
-``top_drain_record``        Random input. A scene with ``pri`` 4,000, ``early`` 16, ``late``
-                            8, ``gate_width`` 100, ``gate_delay`` 10, ``cpi_len`` 1, D = 0
-                            and one still echo 8,100.5 (W) or 2,020.5 (M) samples into the
-                            window. Two triggers 4,000 clocks apart and a disable written
-                            40 clocks after the second, then a scene of ``cpi_len`` 4 and
-                            D = 2,000 with two triggers and a loss of lock at the third
-                            window, decided before the last window has left, after which
-                            the enable is cleared once ``LOCK_LOST`` reads 1
-``top_drain_marker``,       Zero input. For each ``gate_width`` of 1 to 8 (the first line)
-``top_drain_marker_wide``   and 9 to 16 and 32 (the second), a scene
-                            with ``pri`` 3,840, ``early`` 0, ``late`` 4, ``gate_delay`` 0,
-                            ``cpi_len`` 1 and D = 2,000, one trigger high for 6 clocks from
-                            t0 and a disable written in t0 + 30. The polls alternate in
-                            parity from one width to the next
-``top_cw_drain_record``     Random input, trigger source. A CW scene of ``cpi_len`` 2 with
-                            the same echo, three updates and a disable a third into the
-                            third, then one update and a loss of lock with the enable
-                            cleared as above
-==========================  ================================================================
+============================  ================================================================
+Test                          Stimulus
+============================  ================================================================
+``top_drain_record``          Random input. A scene with ``pri`` 4,000, ``early`` 16, ``late``
+                              8, ``gate_width`` 100, ``gate_delay`` 10, ``cpi_len`` 1, D = 0
+                              and one still echo 8,100.5 (W) or 2,020.5 (M) samples into the
+                              window. Two triggers 4,000 clocks apart and a disable written
+                              40 clocks after the second, then a scene of ``cpi_len`` 4 and
+                              D = 2,000 with two triggers and a loss of lock at the third
+                              window, decided before the last window has left, after which
+                              the enable is cleared once ``LOCK_LOST`` reads 1
+``top_drain_marker``,         Zero input. For each ``gate_width`` of 1 to 8 (the first line)
+``top_drain_marker_wide``     and 9 to 16 and 32 (the second), a scene
+                              with ``pri`` 3,840, ``early`` 0, ``late`` 4, ``gate_delay`` 0,
+                              ``cpi_len`` 1 and D = 2,000, one trigger high for 6 clocks from
+                              t0 and a disable written in t0 + 30. The polls alternate in
+                              parity from one width to the next
+``top_cw_drain_record``       Random input, trigger source. A CW scene of ``cpi_len`` 2 with
+                              the same echo, three updates and a disable a third into the
+                              third, then one update and a loss of lock with the enable
+                              cleared as above
+``top_drain_saturation``      Three runs, each with a new scene of ``cpi_len`` 1 and one still
+                              path at integer delay 8,190 (W) or 2,046 (M), its fraction
+                              drawn from 0.03 to 0.95 and its coefficient from 8,000 to
+                              20,000 LSB, with the AGC manual. Pulse 0 plays an impulse at
+                              shift 0 and fine gain 0x8000. ``AGC_MANUAL`` is then written
+                              1 to 200 clocks after pulse 0's marker with a shift of 6 to 10
+                              and fine gain 0xFFFF, and pulse 1's gate holds full-scale input
+                              of random sign. Two runs end with a disable written 30 clocks
+                              after pulse 1's trigger, and the third with a loss of lock at
+                              the missing third trigger, the enable left set
+``top_cw_drain_saturation``   Three trigger-sourced runs with the same path, full-scale input
+                              of random sign throughout, the manual gain written before the
+                              enable, ``cpi_len`` 1 or 2 and two to four updates. The first
+                              run ends with a disable in its last update, the second with a
+                              disable from two clocks before the next predicted reference to
+                              the last clock before the flywheel decides it, and the third
+                              with a loss of lock, the enable left set
+============================  ================================================================
+
+The saturation tests count the set bits of ``o_dac_ovr`` in every CPI from
+its first marker to the clock before the next CPI's first marker, and in the
+drained CPI up to the last group of the window, the group that carries the
+W1 echo of the last gated sample at the largest delay (Interface
+specification, sections 5.2 and 5.5). Each count must equal the model's and
+the record's ``out_saturations``. In the impulse pulse the two echo samples
+of every channel must be the only saturated lanes. Every record is compared
+field by field with the model in its clock, the drained one in n_idle − 1,
+and no lane may be nonzero or saturated from the clock after the last group
+to n_idle + 64. After a disable ``STATUS.IDLE`` must rise in n_idle, polled
+at opposite parities in the two disable runs, and ``RECORD[0..7]``, ``CPIS``
+and ``IRQ_STATUS`` are read as in ``top_drain_record``. After the loss of
+lock ``STATUS.IDLE`` must read 0 from n_idle − 8 to n_idle + 8. A stimulus
+check fails the line unless the set holds one slot at the largest delay with
+both weights nonzero on every channel, the model saturates a lane in the last
+group, the loss of lock of a pulsed run comes before its window has left,
+and the late CW disable closes the gate from its own clock.
+
+Each run draws its scene on the line's seed, with ``early``, ``late`` and
+``gate_delay`` over every value that the descriptor checks accept. The
+following table gives the draws that are narrower than the ranges of the
+descriptor.
+
+==============================  ================================================================
+Draw                            Reason
+==============================  ================================================================
+``pri`` 3,840 to 4,600          The drain clocks do not depend on the PRI, and a short PRI keeps
+                                each run short
+``gate_width`` 1 to 600         The drain end moves with m + w at any width, and a gate of at
+                                most 600 clocks leaves ``gate_delay`` and ``early`` a wide draw
+                                within the WINDOW check
+D 0 to 63, and 2,600 to 2,663   D moves every clock of the window alike. After a loss of lock
+for a pulsed loss of lock       the window must outlast n_d + 6 at the largest drawn PRI, or
+                                the drain end does not depend on it
+Coefficient 8,000 to 20,000     A level that saturates at the drawn gains on full-scale input
+LSB
+Shift 6 to 10, and at most the  The last group carries W1 alone, which then saturates on
+largest at which f times the    full-scale input of random sign, because one of I and Q sums
+coefficient times 65,535 /      the magnitudes of the two parts of W1 at full scale
+2^(15 + shift) is 1.25 or more
+``cpi_len`` 1 (pulsed), 1 or    Every run closes one CPI by its next marker and one by the
+2 (CW), two to four updates     drain
+==============================  ================================================================
 
 ``top_drain_record`` also runs on build M with one window copy
 (``TAP_COPIES`` = 1, build ``m1`` of the test list) under ``make long``.
@@ -247,6 +312,20 @@ lasts at least three clocks, every new line passes in both builds and on
 ``top_enable_toggle_short`` and ``top_cw_swap_drain`` in both builds. The
 other lines were not run again on that commit. Every run used
 ``dv/run_tests.py --sim simulator``.
+
+On the RTL of commit ``15e26fc``, whose drains end three clocks earlier,
+every saturation line fails. The drained record counts 11 lanes fewer in W
+and 8 fewer in M than ``o_dac_ovr`` shows up to the last group, the lanes of
+the last three (W) or two (M) output clocks of the window, and it comes three
+clocks before n_idle − 1, with ``STATUS.IDLE`` three clocks early. The twelve
+lines of ``top_drain_record``, ``top_drain_marker``,
+``top_drain_marker_wide``, ``top_cw_drain_record``, ``top_cw_idle_arm`` and
+``top_cw_drain`` (M) fail there on the drain end alone. On the RTL of commit
+``587b084``, whose flush waits until the last group has been counted, the
+saturation lines pass, and so do ``model_check`` and the 69 other top-level
+lines of the drain, idle, record, loss of lock, CW end and saturation cases.
+These runs used ``dv/run_tests.py --sim verilator``, and the saturation lines
+also passed under ``--sim simulator`` on commit ``587b084``.
 
 3.4 Sample path
 ---------------
