@@ -342,10 +342,12 @@ module tb_timing
   // Clocks that a drain lasts beyond its first, at the least
   localparam int DRAIN_MIN = 2;
 
-  // Clocks from a release to its flush and from a CW stop to its flush, D 0
-  localparam int RELEASE_FLUSH = 3 + LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 1 - 3 - 2;
+  // Clocks from a release to its flush and from a CW stop to its flush, D 0.
+  // The flush comes in the clock after the window's last output group in W,
+  // which is WINDOW_CLOCKS clocks after the last group entered the tap bank.
+  localparam int RELEASE_FLUSH = 3 + LAT_TAPS + LAT_AGC + WINDOW_CLOCKS - 3;
   localparam int CW_STOP_FLUSH = 2 + CW_GATE_DELAY + LAT_INGRESS + LAT_COARSE + LAT_TAPS + LAT_AGC
-                               + WINDOW_CLOCKS - 1 - 3 - ALIGN_CLOCKS - 1;
+                               + WINDOW_CLOCKS - ALIGN_CLOCKS - 2;
 
   localparam int F_FIRST = 2;
   localparam int F_SCENE = 1;
