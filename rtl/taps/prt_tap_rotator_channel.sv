@@ -36,11 +36,12 @@ module prt_tap_rotator_channel
     input logic signed [SINE_W-1:0] i_cos,
     input logic signed [SINE_W-1:0] i_sin,
 
-    // Stage 9: inverse step transform of a held tap, with its count and
-    // direction
-    input logic                    i_invert,
-    input logic [STEP_COUNT_W-1:0] i_invert_count,
-    input logic                    i_invert_down,
+    // Stage 9: inverse step transform of a held tap, with the count of each
+    // tap of the lane by direction and copies of the tap select
+    input logic                                       i_invert,
+    input logic [INVERT_COPIES-1:0][   LANE_TAPS-1:0] i_invert_select,
+    input logic [    LANE_TAPS-1:0][STEP_COUNT_W-1:0] i_invert_up_count,
+    input logic [    LANE_TAPS-1:0][STEP_COUNT_W-1:0] i_invert_down_count,
 
     // New base values of a step update, B0 and B1 registered after stage 4,
     // W0 and W1 in stage 6
@@ -565,16 +566,21 @@ module prt_tap_rotator_channel
   end
 
   // ===========================================================================
-  // Stage 8: rounded rotation
+  // Stage 8: rounded rotation and result clamp
   // ===========================================================================
 
+  // The clamp18 of the result is taken here, behind the rounding, so the
+  // inverse step transform of stage 9 starts from a register
   localparam int ROT_FULL_W = OPERAND_W + SINE_W + 2;
 
-  logic signed [ROT_FULL_W-1:0] rot_full             [2][2];
+  logic signed [ROT_FULL_W-1:0] rot_full             [2] [2];
   logic signed [ROT_FULL_W-1:0] cos_piece;
   logic signed [ROT_FULL_W-1:0] sin_piece;
-  logic signed [ ROTATED_W-1:0] rotated_r            [2][2];
-  logic        [           3:0] rotated_sat_r;
+  logic signed [ ROTATED_W-1:0] rotated              [2] [2];
+  coef_t                        result               [2];
+  logic        [           3:0] result_sat;
+  coef_t                        result_r             [2];
+  logic        [           3:0] forward_sat_r;
   logic        [           3:0] rotated_moment_sat_r;
 
   always_comb begin
@@ -594,78 +600,131 @@ module prt_tap_rotator_channel
             end
           end
         end
+        rotated[term][part] = ROTATED_W'(rot_full[term][part] >>> ROT_SHIFT);
       end
+      result[term].re = clamp18(rotated[term][0]);
+      result[term].im = clamp18(rotated[term][1]);
+      result_sat[2*term] = clamped18(rotated[term][0]);
+      result_sat[2*term+1] = clamped18(rotated[term][1]);
     end
   end
 
+  // A component clamped in several places of the forward path counts once
   always_ff @(posedge i_clk) begin
-    for (int term = 0; term < 2; term++) begin
-      for (int part = 0; part < 2; part++) begin
-        rotated_r[term][part] <= ROTATED_W'(rot_full[term][part] >>> ROT_SHIFT);
-      end
-    end
-    rotated_sat_r <= rot_sat_r;
+    result_r <= result;
+    forward_sat_r <= rot_sat_r | result_sat;
     rotated_moment_sat_r <= rot_moment_sat_r;
   end
 
   // ===========================================================================
-  // Stage 9: result clamp
+  // Stage 9: inverse step transform and saturation count
   // ===========================================================================
 
+  // W0 - sigma k S and W1 + sigma k S per component, with S = W0 + W1 summed
+  // while the count is selected. Each is one sum of its own result and the
+  // terms of S shifted by the bits of k. A subtracted term enters as the
+  // inverted S plus one, with the ones summed into the constant k, so no
+  // negation or adder of the direction follows the sum.
   localparam int INVERSE_SUM_W = COEF_W + 1;
-  localparam int INVERSE_SCALED_W = INVERSE_SUM_W + STEP_COUNT_W;
+  localparam int INVERSE_W = ROTATED_W;
 
-  coef_t                              result        [2];
-  logic        [                 3:0] result_sat;
-  logic signed [   INVERSE_SUM_W-1:0] inverse_sum   [2];
-  logic signed [INVERSE_SCALED_W-1:0] inverse_scaled[2];
-  logic signed [       ROTATED_W-1:0] inverse_full  [2] [2];
-  coef_t                              inverse       [2];
-  logic        [                 3:0] inverse_sat;
-  coef_t                              w0_r;
-  coef_t                              w1_r;
-  logic        [                 3:0] component_sat;
-  logic        [                 3:0] saturations_r;
+  function automatic logic signed [INVERSE_W-1:0] inverse_step(
+      input logic signed [COEF_W-1:0] own, input logic signed [INVERSE_SUM_W-1:0] sum,
+      input logic [STEP_COUNT_W-1:0] add_count, input logic [STEP_COUNT_W-1:0] subtract_count);
+    logic signed [INVERSE_W-1:0] term;
+    logic signed [INVERSE_W-1:0] total;
+    total = INVERSE_W'(own) + INVERSE_W'(subtract_count);
+    for (int bit_index = 0; bit_index < STEP_COUNT_W; bit_index++) begin
+      term = (INVERSE_W'(sum) & {INVERSE_W{add_count[bit_index]}})
+          | (~INVERSE_W'(sum) & {INVERSE_W{subtract_count[bit_index]}});
+      total = total + (term <<< bit_index);
+    end
+    return total;
+  endfunction
+
+  // Each copy of the select picks the counts of the tap with one AND-OR
+  logic [STEP_COUNT_W-1:0] up_count  [INVERT_COPIES];
+  logic [STEP_COUNT_W-1:0] down_count[INVERT_COPIES];
+
+  always_comb begin
+    for (int copy = 0; copy < INVERT_COPIES; copy++) begin
+      up_count[copy]   = '0;
+      down_count[copy] = '0;
+      for (int tap = 0; tap < LANE_TAPS; tap++) begin
+        up_count[copy] = up_count[copy]
+            | (i_invert_up_count[tap] & {STEP_COUNT_W{i_invert_select[copy][tap]}});
+        down_count[copy] = down_count[copy]
+            | (i_invert_down_count[tap] & {STEP_COUNT_W{i_invert_select[copy][tap]}});
+      end
+    end
+  end
+
+  // W0 subtracts the terms of a step up and W1 those of a step down. The
+  // components take the copies of the select in turn.
+  logic signed [       COEF_W-1:0] result_part     [2] [2];
+  logic signed [INVERSE_SUM_W-1:0] inverse_sum     [2];
+  logic signed [    INVERSE_W-1:0] inverse_full    [2] [2];
+  coef_t                           inverse         [2];
+  logic        [              3:0] inverse_clamped;
+  coef_t                           w0_r;
+  coef_t                           w1_r;
+  logic        [              3:0] saturations_r;
 
   always_comb begin
     for (int term = 0; term < 2; term++) begin
-      result[term].re = clamp18(rotated_r[term][0]);
-      result[term].im = clamp18(rotated_r[term][1]);
-      result_sat[2*term] = clamped18(rotated_r[term][0]);
-      result_sat[2*term+1] = clamped18(rotated_r[term][1]);
+      result_part[term][0] = result_r[term].re;
+      result_part[term][1] = result_r[term].im;
     end
-
-    // Inverse step transform per component: W0 - sigma k S and W1 + sigma k S
-    inverse_sum[0] = INVERSE_SUM_W'(result[0].re) + INVERSE_SUM_W'(result[1].re);
-    inverse_sum[1] = INVERSE_SUM_W'(result[0].im) + INVERSE_SUM_W'(result[1].im);
     for (int part = 0; part < 2; part++) begin
-      inverse_scaled[part] = INVERSE_SCALED_W'(inverse_sum[part])
-          * INVERSE_SCALED_W'(signed'({1'b0, i_invert_count}));
-      if (i_invert_down) begin
-        inverse_scaled[part] = -inverse_scaled[part];
-      end
+      inverse_sum[part] = INVERSE_SUM_W'(result_part[0][part])
+          + INVERSE_SUM_W'(result_part[1][part]);
+      inverse_full[0][part] = inverse_step(
+        result_part[0][part],
+        inverse_sum[part],
+        down_count[part%INVERT_COPIES],
+        up_count[part%INVERT_COPIES]
+      );
+      inverse_full[1][part] = inverse_step(
+        result_part[1][part],
+        inverse_sum[part],
+        up_count[(2+part)%INVERT_COPIES],
+        down_count[(2+part)%INVERT_COPIES]
+      );
     end
-    inverse_full[0][0] = ROTATED_W'(result[0].re) - ROTATED_W'(inverse_scaled[0]);
-    inverse_full[0][1] = ROTATED_W'(result[0].im) - ROTATED_W'(inverse_scaled[1]);
-    inverse_full[1][0] = ROTATED_W'(result[1].re) + ROTATED_W'(inverse_scaled[0]);
-    inverse_full[1][1] = ROTATED_W'(result[1].im) + ROTATED_W'(inverse_scaled[1]);
     for (int term = 0; term < 2; term++) begin
       inverse[term].re = clamp18(inverse_full[term][0]);
       inverse[term].im = clamp18(inverse_full[term][1]);
-      inverse_sat[2*term] = i_invert && clamped18(inverse_full[term][0]);
-      inverse_sat[2*term+1] = i_invert && clamped18(inverse_full[term][1]);
+      inverse_clamped[2*term] = clamped18(inverse_full[term][0]);
+      inverse_clamped[2*term+1] = clamped18(inverse_full[term][1]);
     end
+  end
 
-    // A component clamped twice counts once
-    component_sat = rotated_sat_r | result_sat | inverse_sat;
+  // The clamps of the inverse come last. The count is therefore formed
+  // beforehand for every pattern of them, with those in components that the
+  // forward path clamped already left out, and their pattern selects it.
+  localparam int CLAMP_PATTERNS = 16;
+
+  logic [3:0] early_count;
+  logic [3:0] count_option[CLAMP_PATTERNS];
+
+  assign early_count = 4'(forward_sat_r[0]) + 4'(forward_sat_r[1]) + 4'(forward_sat_r[2])
+      + 4'(forward_sat_r[3]) + 4'(rotated_moment_sat_r[0]) + 4'(rotated_moment_sat_r[1])
+      + 4'(rotated_moment_sat_r[2]) + 4'(rotated_moment_sat_r[3]);
+
+  always_comb begin
+    for (int pattern = 0; pattern < CLAMP_PATTERNS; pattern++) begin
+      count_option[pattern] = early_count;
+      for (int part = 0; part < 4; part++) begin
+        count_option[pattern] = count_option[pattern]
+            + 4'(pattern[part] && i_invert && !forward_sat_r[part]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    w0_r <= i_invert ? inverse[0] : result[0];
-    w1_r <= i_invert ? inverse[1] : result[1];
-    saturations_r <= 4'(component_sat[0]) + 4'(component_sat[1]) + 4'(component_sat[2])
-        + 4'(component_sat[3]) + 4'(rotated_moment_sat_r[0]) + 4'(rotated_moment_sat_r[1])
-        + 4'(rotated_moment_sat_r[2]) + 4'(rotated_moment_sat_r[3]);
+    w0_r <= i_invert ? inverse[0] : result_r[0];
+    w1_r <= i_invert ? inverse[1] : result_r[1];
+    saturations_r <= count_option[inverse_clamped];
   end
 
   assign o_w0 = w0_r;

@@ -413,6 +413,40 @@ module prt_tap_rotator_lane
   end
 
   // ===========================================================================
+  // Invert tap select
+  // ===========================================================================
+
+  // The tap of the clamp stage is decoded one stage early into one-hot
+  // copies for each channel, so the channels pick the count and direction of
+  // the held tap with an AND-OR instead of a multiplexer on the tap index.
+  // The copies are kept, because synthesis would otherwise join the equal
+  // registers and bring back the long nets.
+  logic [ CHANNELS-1:0][INVERT_COPIES-1:0][LANE_TAPS-1:0] channel_select;
+  logic [LANE_TAPS-1:0][ STEP_COUNT_W-1:0]                invert_up_count;
+  logic [LANE_TAPS-1:0][ STEP_COUNT_W-1:0]                invert_down_count;
+
+  // The count of each tap is split by direction before the select, so the
+  // direction drives a few gates of the lane rather than every copy
+  always_comb begin
+    for (int tap = 0; tap < LANE_TAPS; tap++) begin
+      invert_up_count[tap]   = i_invert_count[tap] & {STEP_COUNT_W{!i_invert_down[tap]}};
+      invert_down_count[tap] = i_invert_count[tap] & {STEP_COUNT_W{i_invert_down[tap]}};
+    end
+  end
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_select_channel
+    for (genvar copy = 0; copy < INVERT_COPIES; copy++) begin : g_select_copy
+      (* keep *) logic [LANE_TAPS-1:0] select_r;
+
+      always_ff @(posedge i_clk) begin
+        select_r <= LANE_TAPS'(1) << tap_q[ROT_DEPTH-2];
+      end
+
+      assign channel_select[ch][copy] = select_r;
+    end
+  end
+
+  // ===========================================================================
   // Channels
   // ===========================================================================
 
@@ -421,31 +455,32 @@ module prt_tap_rotator_lane
         .MOMENT_TIME_W(MOMENT_TIME_W),
         .TIME_FACTOR_W(TIME_FACTOR_W)
     ) u_channel (
-        .i_clk          (i_clk),
-        .i_time         (channel_time[ch]),
-        .i_c            (c_r[ch]),
-        .i_mpi          (channel_mpi[ch]),
-        .i_b0           (b0_r[ch]),
-        .i_b1           (b1_r[ch]),
-        .i_moment_step  (step_q[2]),
-        .i_moment_count (count_q[2]),
-        .i_moment_down  (down_q[2]),
-        .i_operand_count(count_q[4]),
-        .i_operand_down (down_q[4]),
-        .i_w0           (w0_r[ch]),
-        .i_w1           (w1_r[ch]),
-        .i_cos          (cos_r),
-        .i_sin          (sin_r),
-        .i_invert       (invert),
-        .i_invert_count (i_invert_count[tap_q[ROT_DEPTH-1]]),
-        .i_invert_down  (i_invert_down[tap_q[ROT_DEPTH-1]]),
-        .o_base_b0      (o_base_b0[ch]),
-        .o_base_b1      (o_base_b1[ch]),
-        .o_base_w0      (o_base_w0[ch]),
-        .o_base_w1      (o_base_w1[ch]),
-        .o_w0           (o_w0[ch]),
-        .o_w1           (o_w1[ch]),
-        .o_saturations  (o_saturations[ch])
+        .i_clk              (i_clk),
+        .i_time             (channel_time[ch]),
+        .i_c                (c_r[ch]),
+        .i_mpi              (channel_mpi[ch]),
+        .i_b0               (b0_r[ch]),
+        .i_b1               (b1_r[ch]),
+        .i_moment_step      (step_q[2]),
+        .i_moment_count     (count_q[2]),
+        .i_moment_down      (down_q[2]),
+        .i_operand_count    (count_q[4]),
+        .i_operand_down     (down_q[4]),
+        .i_w0               (w0_r[ch]),
+        .i_w1               (w1_r[ch]),
+        .i_cos              (cos_r),
+        .i_sin              (sin_r),
+        .i_invert           (invert),
+        .i_invert_select    (channel_select[ch]),
+        .i_invert_up_count  (invert_up_count),
+        .i_invert_down_count(invert_down_count),
+        .o_base_b0          (o_base_b0[ch]),
+        .o_base_b1          (o_base_b1[ch]),
+        .o_base_w0          (o_base_w0[ch]),
+        .o_base_w1          (o_base_w1[ch]),
+        .o_w0               (o_w0[ch]),
+        .o_w1               (o_w1[ch]),
+        .o_saturations      (o_saturations[ch])
     );
   end
 
@@ -486,6 +521,17 @@ module prt_tap_rotator_lane
     i_issue && !i_signed && local_time[TIME_W-1]
         |-> i_moment_offset[i_tap] == ORIGIN_W'({i_delay[i_tap], 1'b0})
   );
+
+  // Every copy of the invert select is the decode of the clamp stage's tap
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_select_check
+    for (genvar copy = 0; copy < INVERT_COPIES; copy++) begin : g_copy
+      a_invert_select :
+      assert property (
+        @(posedge i_clk) disable iff (!i_rst_n)
+        valid_q[ROT_DEPTH-1] |-> channel_select[ch][copy] == (LANE_TAPS'(1) << tap_q[ROT_DEPTH-1])
+      );
+    end
+  end
 
   // At a zero phase the table gives the cosine 2^20 and the sine 0 exactly
   a_zero_phase :

@@ -120,6 +120,10 @@ package prt_taps_pkg;
   localparam int LANE_TAPS = COPY_TAPS / ROT_LANES;
   localparam int LANE_TAP_W = 2;
 
+  // Copies of the invert tap select in each channel, one for the real and
+  // one for the imaginary parts of the result
+  localparam int INVERT_COPIES = 2;
+
   // Segment starts, saturating with the pulse group at 65,535
   localparam int SEGMENT_W = 18;
   localparam int SEGMENT_LAST = 65535;
