@@ -694,8 +694,8 @@ module prt_tap_rotator_channel
     for (int term = 0; term < 2; term++) begin
       inverse[term].re = clamp18(inverse_full[term][0]);
       inverse[term].im = clamp18(inverse_full[term][1]);
-      inverse_clamped[2*term] = clamped18(inverse_full[term][0]);
-      inverse_clamped[2*term+1] = clamped18(inverse_full[term][1]);
+      inverse_clamped[2*term] = i_invert && clamped18(inverse_full[term][0]);
+      inverse_clamped[2*term+1] = i_invert && clamped18(inverse_full[term][1]);
     end
   end
 
@@ -715,8 +715,7 @@ module prt_tap_rotator_channel
     for (int pattern = 0; pattern < CLAMP_PATTERNS; pattern++) begin
       count_option[pattern] = early_count;
       for (int part = 0; part < 4; part++) begin
-        count_option[pattern] = count_option[pattern]
-            + 4'(pattern[part] && i_invert && !forward_sat_r[part]);
+        count_option[pattern] = count_option[pattern] + 4'(pattern[part] && !forward_sat_r[part]);
       end
     end
   end
