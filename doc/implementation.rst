@@ -362,8 +362,12 @@ outnumber what one pair of layers holds on so small a die, so pins are
 placed on M4 to M7 at every track. Hold is repaired at both corners, with a
 second repair after clock tree synthesis (``syn/hold_repair.tcl``) because
 the flow caps hold buffers at a share that long shift registers exceed. The
-tap bank at one copy is repaired a third time after routing, on the
-extracted wires (section 8).
+tap bank at one copy, the coarse delay and the grouper are repaired a third
+time after routing, on the extracted wires (section 8). Hold repair may use
+the platform's hold buffers (HB1xp67 to HB4xp67), which the platform's list
+of cells not to use bars with every other fractional-drive cell and
+``syn/config.mk`` lets back in. An HB4xp67 delays some 45 ps at BC against
+17 ps for a BUFx2, for 40% more area.
 
 Every unit but the tap bank was laid out in both builds for release 1.0,
 with the layout and equivalence scripts that ``make pnr`` calls, one unit
@@ -1108,7 +1112,8 @@ bank layouts came first, and while they ran the machine had less free
 memory than a top synthesis needs (some 13 GB for W and 20 GB for M,
 section 3). After 06:01 the time left was too short for one. The estimates
 that stand for the tap bank are those of the bank at one copy in section
-10.2, which meet the clock by 16 ps (W) and 15 ps (M).
+10.2, which meet the clock by 16 ps (W) and 15 ps (M). Section 12 gives both tops and the
+full-size tap bank of the final RTL.
 
 11 Port budgets that add up
 ===========================
@@ -1213,43 +1218,143 @@ In ``prt_timing`` the 300 ps limit of the synchronizer chain gives the
 smallest setup margins of the unit, +51.0 ps at WC and +156.1 ps at BC. Its
 latest path otherwise ends at ``u_flywheel.tag_wait_r`` with +128.6 ps.
 
-``prt_tap_tree`` did not close in two layouts, and both stopped in clock
-tree synthesis. The tree registers each of its 9,216 input bits at the
-port, and at a minimum input delay of 0 against a register of the tree some
-19,700 endpoints missed hold at BC by up to 78 ps. In the first layout the
-two hold repairs added 47,115 buffers and left -74.5 ps. The second was
-placed at 25% with a buffer limit of 100% of its cells for the second
-repair, which added 73,134 buffers in all and left -11.4 ps before it
-stopped the flow at that limit. Its latest layout that closed is that of
-release 1.0 (Known issues, item 44).
+``prt_tap_tree`` did not close at these budgets with buffers of full drive
+only. It registers each of its 9,216 input bits at the port, and at a
+minimum input delay of 0 against a register of the tree some 19,700
+endpoints missed hold at BC by up to 78 ps. With the hold buffers of
+section 5 it closes (section 12).
 
 No script or patch of an ECO or metal change exists in ``syn/`` or
 ``tools/``. The layout hooks that these layouts used (``syn/hold_repair.tcl``
 for every design, ``tools/route_repair.tcl`` for ``prt_coarse`` and the bank
 at one copy) are part of the flow.
 
-11.3 Designs not laid out again
--------------------------------
+12 Final RTL
+============
 
-The following designs were not laid out at these budgets, or did not
-close, and their latest layouts are those of sections 5, 9 and 10 at the
-budgets of release 1.0:
+12.1 Runs
+---------
 
-- ``prt_tap_tree``, which missed hold at BC in two layouts (section 11.2);
-- ``prt_group`` M, whose layout took 71.5 minutes in section 10 and whose
-  equivalence check did not end within 40 minutes there, more than the
-  time left for this round;
-- ``prt_taps_c1`` in both builds, whose layouts took two hours or more each
-  (section 9), and which has not been laid out on the RTL of the held CW
-  step at all.
+``make synth`` and then ``make pnr`` ran as plain calls, each in a clean
+clone of the repository, on 8 cores shared with formal proofs and test runs of one or two cores
+for part of the time.
+``make synth`` ran on commit ``8a74f31`` and took 37 minutes. ``make pnr``
+ran on ``c732de5``, whose RTL, constraints and layout settings are those of
+``8a74f31``, and took 2 hours 21 minutes. Both passed. The RTL holds the drain end
+after the last group of the window (Interface specification, section 5.2),
+the shorter clamp stage of the rotator channel and the tree output register
+of the tap bank (Tap Bank specification), and the layout settings hold the
+hold buffers and the repair after routing of section 5.
 
-12 Not run
+12.2 Synthesis
+--------------
+
+The following table gives every design of ``make synth``. Cells and area
+are those after synthesis, and the estimate is the slack that synthesis
+estimates with layout buffering, which decides the target.
+
+==================  =====  =========  ==========  ========
+Design              Build      Cells  Area (um2)  Estimate
+==================  =====  =========  ==========  ========
+``prt_host``        W         70,362    46,180.3    +17 ps
+``prt_host``        M         68,523    46,116.1     +0 ps
+``prt_timing``      W/M        2,955       397.1     +2 ps
+``prt_ingress``     W         16,846     2,566.7     +2 ps
+``prt_ingress``     M         16,711     2,551.1     +8 ps
+``prt_coarse``      W         11,061    92,372.8    +99 ps
+``prt_coarse``      M         11,061    92,372.8    +99 ps
+``prt_taps``        W      1,878,607   394,689.2     +3 ps
+``prt_taps``        M      2,770,375   521,722.3     +4 ps
+``prt_agc``         W         28,611     4,318.2    +19 ps
+``prt_agc``         M         28,611     4,318.2    +19 ps
+``prt_clutter``     W         12,337    12,729.5    +43 ps
+``prt_clutter``     M         61,438    19,988.4     +8 ps
+``prt_noise``       W         17,768     2,282.9    +18 ps
+``prt_noise``       M         17,768     2,282.9    +18 ps
+``prt_geom``        W         52,024    12,803.5    +57 ps
+``prt_geom``        M         52,024    12,803.5    +57 ps
+``prt_amp``         W         64,500     9,640.5    +40 ps
+``prt_amp``         M         95,089    14,776.2     +3 ps
+``prt_group``       W        118,006    23,073.3     +4 ps
+``prt_group``       M        412,630    74,919.0    +28 ps
+``prt_status``      W/M       15,314     2,264.2     +3 ps
+``prt_top``         W      2,296,974   603,251.9    +15 ps
+``prt_top``         M      3,524,279   794,803.8    +48 ps
+==================  =====  =========  ==========  ========
+
+Every unit and both tops meet the estimate. The smallest margin is 0 ps, in
+``prt_host`` M, on the read data of the path table from its bank register to
+``o_path_rd_data``. The full-size tap bank meets by 3 ps in W, on the
+coefficient saturation count from the rotator reports, and by 4 ps in M, in
+the moment product of a step. The latest path of the W top runs from the DC
+configuration register of ``prt_host`` into the DC accumulator of
+``prt_ingress`` (+15 ps), and that of the M top is the moment product of the
+tap bank (+48 ps).
+
+12.3 Layout and equivalence
+---------------------------
+
+The following table gives every design of ``make pnr``: each unit whole, the
+tap bank at one window copy (``prt_taps_c1``) and each module of the tap
+bank. A design that both builds give as one netlist is laid out once.
+Cells are standard cells after layout, DRC is the count of the detailed
+router, slack is in ps from the routed layout with extracted parasitics
+(``syn/signoff.tcl``), and Equivalence is the result of the check of the
+routed netlist against its RTL.
+
+====================  =====  =========  ===  ========  ========  =======  ========  =======  ===========
+Design                Build      Cells  DRC  Unrouted  WC setup  WC hold  BC setup  BC hold  Equivalence
+====================  =====  =========  ===  ========  ========  =======  ========  =======  ===========
+``prt_timing``        W/M        4,446    0         0     +46.8    +89.8    +155.6    +16.7  Equivalent 
+``prt_agc``           W         37,362    0         0    +136.8    +85.8    +642.1    +14.8  Equivalent 
+``prt_agc``           M         37,362    0         0    +136.8    +85.8    +642.1    +14.8  Equivalent 
+``prt_coarse``        W         50,025    0         0    +380.0    +57.6    +587.3    +26.0  Equivalent 
+``prt_coarse``        M         50,025    0         0    +380.0    +57.6    +587.3    +26.0  Equivalent 
+``prt_status``        W/M       22,093    0         0    +105.0    +91.9    +649.5    +16.0  Equivalent 
+``prt_ingress``       W         24,867    0         0     +42.2    +90.5    +650.0    +16.4  Equivalent 
+``prt_ingress``       M         24,671    0         0     +48.9    +87.6    +647.2    +16.3  Equivalent 
+``prt_clutter``       W         19,927    0         0    +152.7    +87.7    +545.4    +10.4  Equivalent 
+``prt_clutter``       M         79,903    0         0    +169.7    +81.3    +535.4     +8.6  Equivalent 
+``prt_noise``         W         21,121    0         0    +541.2    +92.5    +652.2    +15.8  Equivalent 
+``prt_noise``         M         21,121    0         0    +541.2    +92.5    +652.2    +15.8  Equivalent 
+``prt_group``         W        156,924    0         0    +182.7    +86.2    +472.5    +20.8  Equivalent 
+``prt_group``         M        541,043    0         0    +150.7    +89.5    +461.8    +20.1  Equivalent 
+``prt_amp``           W         83,858    0         0     +37.5    +83.4    +630.6    +14.9  Equivalent 
+``prt_amp``           M        125,588    0         0    +125.7    +77.6    +624.8    +15.3  Equivalent 
+``prt_geom``          W         77,132    0         0     +59.1    +70.3    +616.7    +11.9  Equivalent 
+``prt_geom``          M         77,132    0         0     +59.1    +70.3    +616.7    +11.9  Equivalent 
+``prt_host``          W        112,417    0         0     +73.4    +13.4    +419.9     +3.3  Equivalent 
+``prt_host``          M        110,720    0         0     +90.4    +25.6    +487.2    +11.3  Equivalent 
+``prt_tap_mac``       W         29,083    0         0    +220.6    +90.6    +653.9    +14.4  Equivalent 
+``prt_tap_mac``       M         30,869    0         0    +206.7    +80.8    +646.6    +13.3  Equivalent 
+``prt_tap_prefetch``  W         43,796    0         0    +458.7    +90.1    +619.9    +15.9  Equivalent 
+``prt_tap_prefetch``  M         43,951    0         0    +469.0    +80.1    +620.3    +11.4  Equivalent 
+``prt_tap_tree``      W/M       83,987    0         0    +467.7    +79.8    +624.5    +14.4  Equivalent 
+``prt_tap_shadow``    W         68,770    0         0    +359.0    +84.7    +568.4    +14.7  Equivalent 
+``prt_tap_shadow``    M        229,650    0         0    +366.5    +75.1    +567.6    +12.1  Equivalent 
+``prt_tap_rotator``   W        106,269    0         0    +223.9    +76.8    +610.1    +12.9  Equivalent 
+``prt_tap_rotator``   M        343,658    0         0    +153.9    +53.6    +588.7    +12.5  Equivalent 
+``prt_window``        W/M       33,701    0         0    +306.5    +89.7    +552.8     +7.7  Equivalent 
+``prt_taps_c1``       W        671,011    0         0    +160.8    +72.2    +605.2    +20.6  Equivalent 
+``prt_taps_c1``       M        940,834    0         0    +119.8    +87.8    +581.9    +20.7  Equivalent 
+====================  =====  =========  ===  ========  ========  =======  ========  =======  ===========
+
+Every layout has every net routed, no router DRC violation, both a
+minimum and a maximum delay on every port but the clock in the constraints
+that layout wrote, and no negative setup or hold slack at WC and BC. The
+smallest margins are +37.5 ps of WC setup (``prt_amp`` W), +13.4 ps of WC
+hold and +3.3 ps of BC hold (both ``prt_host`` W). The layouts of build W
+took 68 minutes and those of build M 96 minutes, side by side, the largest
+being ``prt_taps_c1`` M with 940,834 cells (33 minutes) and ``prt_group`` M
+with 541,043 cells. Of the 83,987 cells of the adder tree, 40,927 are HB hold
+buffers, which the minimum input delay of 0 at its 9,216 input registers
+calls for. Every routed netlist is equivalent to its RTL.
+
+13 Not run
 ==========
 
 The following were not run, and each stands as an open item:
 
-- ``make pnr`` as one call (sections 5, 8, 9 and 10 list how the same
-  scripts were run);
 - layout of the full-size tap bank and of the whole top;
 - with intra-pulse Doppler, the synthesis of the full-size tap bank alone;
 - the equivalence check of ``prt_taps_c1`` W on the RTL before the hold of
@@ -1260,16 +1365,13 @@ The following were not run, and each stands as an open item:
 - any DRC other than the router's own count, and LVS;
 - top-level tests other than ``coarse_d0`` on the top netlists, and an X
   check with scene traffic;
-- ``make synth`` and ``make gate`` as one call each (sections 3 and 7 list
-  how their scripts were run);
+- ``make gate`` as one call (section 7 lists how its scripts were run);
 - ``coarse_d0`` on any M top netlist of version 1.1 or 1.2 (section 7);
 - layout and synthesis of the top, and layout of ``prt_ingress``,
   ``prt_tap_rotator`` and ``prt_taps_c1``, on the RTL with the DC hold of a
   CW run and the CW count up to the gate close (section 9), of which the
   later RTL of version 1.3 has ``prt_ingress`` in both builds and
   ``prt_tap_rotator`` W laid out (section 10);
-- on version 1.3, the synthesis of both tops and ``make gate`` (section
-  10.5), and the layouts and equivalence checks that section 10 lists as not
-  finished or not started, ``prt_taps_c1`` in both builds among them;
-- at the port budgets of section 2, the layouts of section 11.3 and any
-  timing of the assembled unit netlists at WC and BC.
+- on the final RTL, ``make gate`` (section 12 gives the synthesis of both
+  tops);
+- any timing of the assembled unit netlists at WC and BC.

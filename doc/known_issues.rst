@@ -22,12 +22,12 @@ No.   Item                                                            Reason or 
 ====  ==============================================================  ==========================================================
 1     The full-size tap bank and the whole top have not been laid     The tap bank has over a million cells. It is laid out at
       out                                                             one window copy and module by module (Implementation
-                                                                      report, sections 5 and 9), which does not cover the
+                                                                      report, sections 5 and 12), which does not cover the
                                                                       assembled word fanning out to four copies or the tap sums
-                                                                      crossing a full bank to the tree input register. On
-                                                                      version 1.2 the bank at one copy was laid out on 347847c
-                                                                      in both builds, and both routed netlists are equivalent to
-                                                                      their RTL
+                                                                      crossing a full bank to the tree input register. On the
+                                                                      final RTL the bank at one copy was laid out by ``make
+                                                                      pnr`` in both builds, and both routed netlists are
+                                                                      equivalent to their RTL
 2     Unit port budgets add up only under a top that is not laid      Every unit times its ports against the clock at one of its
       out                                                             registers, with budgets that leave 146 ps for the top
                                                                       (Implementation report, section 2). Two units that each
@@ -71,13 +71,13 @@ No.   Item                                                            Reason or 
 13    The update-time test reads three signals inside the top         A metacomment keeps them visible to every simulator
 14    The moving-target test uses one scatterer and one path per      It checks range and Doppler of isolated targets, with a
       target, a flat antenna and look angles up to 69.5°              flat antenna, no Swerling, clutter or noise
-15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 20 GB  Seen in the CI runs of the Test plan, section 8, and the
-                                                                      layouts of the Implementation report, sections 8 and 9.
+15    A CI run needs 5 to 11 GB of free disk, and ``make pnr`` 18 GB  Seen in the CI runs of the Test plan, section 8, and in
+                                                                      ``make pnr`` on the final RTL (Implementation report,
+                                                                      section 12), whose layouts keep 15 GB of final views and
+                                                                      whose synthesis and equivalence folders take 2.7 GB more.
                                                                       Coverage builds take 4 to 8 GB. A layout keeps only its
                                                                       final views, and the one-copy tap bank still needs about 9
-                                                                      GB while it runs. The final views of the other layouts of
-                                                                      version 1.2 take 5.0 GB, and those of the bank at one copy
-                                                                      on 347847c 3.2 GB in M and 2.5 GB in W
+                                                                      GB while it runs
 16    The netlist check ``coarse_d0`` has not run on an M top         The harness build holds the netlist in the front end of
       netlist of version 1.1 or 1.2                                   the simulator at about 7.8 kB per cell. On the M netlist
                                                                       of 347847c (3,322,938 cells) it was stopped at 22.7 GB
@@ -236,15 +236,6 @@ No.   Item                                                            Reason or 
                                                                       scene has at least one target, scatterer and path, and the
                                                                       AGC, noise and clutter fields are fixed. The reasons are
                                                                       given in the Test plan, section 3.16
-40    Version 1.3 has not been laid out as a whole                    At the port budgets of the Implementation report, section
-                                                                      2, the units and tap bank designs in the table of its
-                                                                      section 11.2 were laid out on the final RTL of the drain
-                                                                      end and the held CW step, each with every net routed, no
-                                                                      router DRC violation, no negative slack at WC and BC and a
-                                                                      routed netlist equivalent to its RTL. Both tops of commit
-                                                                      ``0240f5e`` meet the synthesis estimate, W by 96 ps and M
-                                                                      by 40 ps (Implementation report, section 3). ``make gate``
-                                                                      and the designs of item 44 did not run
 41    Checks of the integer-delay steps that have not run             On the final RTL of the steps: ``make gate``, ``make
                                                                       mutants-prove`` as a whole
                                                                       (rows 17, 35, 38, 47, 57 and 74 were proved, row 36
@@ -284,17 +275,6 @@ No.   Item                                                            Reason or 
                                                                       ``top_doppler_saturation_m`` passes. Found by the CI run
                                                                       of commit ``530d008``; the line is listed as known until
                                                                       its targets are placed again
-44    Designs not laid out at the port budgets that add up            ``prt_tap_tree`` missed hold at BC in both of its layouts,
-                                                                      by 11.4 ps at best after clock tree synthesis with 73,134
-                                                                      hold buffers, where the flow stopped at the buffer limit,
-                                                                      because each of its 9,216 input registers needs some 80 ps
-                                                                      of buffers at a minimum input delay of 0. ``prt_group`` M
-                                                                      and ``prt_taps_c1`` in both builds were not laid out
-                                                                      again, because each layout takes over an hour, more than
-                                                                      the time of the round. The latest layouts of all three are
-                                                                      at the budgets of release 1.0 (Implementation report,
-                                                                      sections 5, 9, 10 and 11), and ``prt_taps_c1`` has not
-                                                                      been laid out on the RTL of the held CW step at all
 ====  ==============================================================  ==========================================================
 
 2 CI run time

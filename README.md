@@ -165,8 +165,8 @@ The following table gives the verification and implementation figures.
 | Formal proofs | On `0240f5e`, in its CI run: 28 of 28 proof and cover tasks and the properties of the nine harnesses as assertions in the simulator, with the flywheel's drain wait and the held CW step. Version 1.2: 26 of 26 proof and cover tasks, with the unbounded spare-slot proof of CW mode and the CW switch and fill proofs bounded at depths 72 and 56, and the properties of the nine harnesses as assertions in the simulator | `make formal` |
 | Mutants | 55 rows (12 drawn from the lines of CW mode and the middle reference): 46 killed and 2 waived by `make mutants` in the CI run of version 1.2, and the other 7 proved equivalent by `make mutants-prove` on the final RTL (27212da), row 66 through a harness of the window read (Test plan, section 9) | `make mutants`, `make mutants-prove` |
 | Full CI (`bash .ci/run`) | On `060ce72`: 3,280 s (55 minutes) on 8 cores from a fresh clone with an empty HOME, nothing else running, every step passing (341 tests passed, 0 failed, 4 known; coverage, formal and mutants as on `0240f5e`), against a target of 30 minutes. On `0240f5e`: 4,042 s (67 minutes) on 8 cores from a fresh clone with an empty HOME, every step passing, with layout, synthesis and test jobs running beside it for most of the run, against a target of 30 minutes. Not run on 2 cores, where it is estimated at 3.3 hours against the limit of 120 minutes (Known issues, item 42). Version 1.2, final RTL, with the longest lines under `make long`: 15 minutes 16 seconds on 8 cores and 63 minutes 7 seconds on 2 cores, from a fresh clone with an empty HOME, nothing else running, every step passing, against targets of 30 and 100 minutes (Test plan, section 8.9). Version 1.1: 14 minutes 20 seconds on 8 cores, 48 minutes 42 seconds on 2 cores | `make ci` |
-| Synthesis at the slow corner, 2,604 ps | On `0240f5e` with the port budgets of the Implementation report, section 2: W 2.31 million cells, met by 96 ps; M 3.58 million cells, met by 40 ps (Implementation report, section 3). Version 1.2, final RTL (f7134f8): W 2.19 million cells, met by 8 ps; M 3.33 million cells, met by 30 ps. On 347847c, before the CW drain wait of the timing unit: W met by 35 ps, M by 28 ps. On 6733736, before the split AGC sum and the CW saturation count, W met by 38 ps. Alone, `prt_agc` with its split sum meets the estimate by 25 ps and the rotator with the CW count by 4 ps (W) and 1 ps (M). Version 1.1 (e32134a): W 1.94 million cells, met by 82 ps; M 3.00 million cells, met by 13 ps. On 639ead6, which differs from it only in the rotator: W met by 56 ps, M 3.00 million cells, met by 58 ps. Alone on the final RTL, the rotator meets the estimate by 53 ps (W) and 23 ps (M), and the tap bank at one window copy by 18 ps (W) and 2 ps (M). Version 1.0: W 1.45 million cells, met by 23 ps; M 1.66 million cells, met by 15 ps | `make synth` |
-| Layout and equivalence | At the port budgets that add up between units (Implementation report, sections 2 and 11): every unit in W and M but `prt_group` M, and every tap bank module in W and M but the adder tree, on the final RTL, with every net routed, no router DRC, no negative setup or hold slack at WC and BC and every routed netlist equivalent to its RTL, the smallest margins +39.3 ps of WC setup (`prt_ingress` M) and +4.2 ps of BC hold (`prt_clutter` M). The adder tree missed hold at BC in two layouts (11.4 ps at best), and it, `prt_group` M and the tap bank at one window copy are listed in the Known issues, item 44. Version 1.2, at the budgets of release 1.0: every unit and tap bank module that changed, in W and M (once where both builds give one netlist), with every net routed, no router DRC, no negative setup or hold slack at WC and BC and every routed netlist equivalent to its RTL: `prt_timing`, `prt_status`, `prt_coarse`, `prt_ingress`, `prt_geom`, `prt_amp`, `prt_agc`, `prt_host`, `prt_window`, `prt_tap_shadow`, `prt_tap_prefetch`, `prt_tap_mac` and `prt_tap_rotator`, the smallest margins +39.3 ps of WC setup (`prt_host` M, with a setup margin of 20 ps in the layout settings) and +8.0 ps of BC hold (rotator M). `prt_group` synthesizes to its netlist of version 1.1. The timing unit was laid out again on the final RTL (f7134f8). The tap bank at one window copy closed in W and M on 347847c, whose tap bank RTL is the final one, at +170.5 and +307.6 ps of WC setup and +20.1 and +21.9 ps of BC hold, with equivalent routed netlists (Known issues, item 24; Implementation report, section 9). Version 1.1: every unit in W and M, the tap bank modules and the tap bank at one window copy. The full-size tap bank and the whole top were not laid out (Known issues, item 1) | `make pnr` |
+| Synthesis at the slow corner, 2,604 ps | `make synth` as one call on `8a74f31`, in a clean clone: every unit and both tops meet the estimate, W top 2.30 million cells met by 15 ps, M top 3.52 million cells met by 48 ps, the full-size tap bank met by 3 ps (W) and 4 ps (M), the smallest unit margin 0 ps (`prt_host` M) (Implementation report, section 12) | `make synth` |
+| Layout and equivalence | `make pnr` as one call on `c732de5`, in a clean clone, at the port budgets of the Implementation report, section 2: every unit whole in W and M, the tap bank at one window copy (`prt_taps_c1`) and each tap bank module, 32 layouts (once where both builds give one netlist), each with every net routed, no router DRC, a minimum and a maximum delay on every port, no negative setup or hold slack at WC and BC and a routed netlist equivalent to its RTL; the smallest margins +37.5 ps of WC setup (`prt_amp` W) and +3.3 ps of BC hold (`prt_host` W) (Implementation report, section 12). The full-size tap bank and the whole top were not laid out (Known issues, item 1) | `make pnr` |
 | Netlist tests from X | Version 1.2, final RTL (f7134f8), and 347847c before it: on the W top netlist `coarse_d0` is bit-true and the X check after reset passes; on the M top netlist the X check passes. `coarse_d0` was not run on the M netlist because its harness build needs some 26 GB, against 23 GB on this machine, and lower optimization saved at most 5 % (Known issues, item 16). The timing unit smoke test passed on the netlist of f7134f8 (Implementation report, section 9). Version 1.1 and 1.0: `coarse_d0` and the X check pass on every W netlist, and the X check on every M netlist | `make gate` |
 
 Synthesis, layout, equivalence and the netlist tests are described in the
